@@ -1,0 +1,241 @@
+=====================================
+Uglich-TMU Unit Interfaces
+=====================================
+
+1 Conventions
+=============
+
+Every unit runs on the one clock ``clk`` and the synchronized active-low reset
+``rst_n`` that ``utm_top`` derives from its input reset. Every payload type
+named below is a packed struct or enum of ``utm_pkg``. Nets between units are
+named source, destination and meaning (``lcache_order_result``). A handshake
+is a ``valid``/``ready`` pair in which a transfer happens on a clock edge where
+both are high, the payload is held stable while ``valid`` is high and
+``ready`` is low, and ``valid`` never waits for ``ready``. An interface listed
+with ``valid`` only has no back-pressure: its receiver takes one transfer
+in every cycle that ``valid`` is high.
+
+The geometry comes from the macros ``UTM_D``, ``UTM_LEVELS``, ``UTM_PORTS``,
+``UTM_OWNERS`` and ``UTM_CACHE_BLOCKS``, which every build's file list sets.
+``utm_top`` refuses an illegal combination at elaboration.
+
+2 Time base
+===========
+
+``utm_root`` owns the 32-bit time base ``now`` and the one-cycle pulse
+``tick``. A prescaler value of N advances ``now`` by one every N cycles, and 0
+holds it still. ``now`` is a register, and ``tick`` is high in the first cycle
+that shows the new value. Every unit that needs time reads these two nets.
+
+The key of a deadline is ``deadline - now`` taken as a signed 32-bit number.
+Smaller keys are earlier. ``utm_pkg::key_before`` gives the compare.
+
+3 Command path
+==============
+
+3.1 Ingress to window
+---------------------
+
+The table below lists the nets between ``utm_ingress`` and ``utm_order``.
+
+======================== ========= ============== ==========================================
+Net                      Direction Type           Meaning
+======================== ========= ============== ==========================================
+ingress_order_cmd        I to O    win_cmd_t      a command that passed every ingress check
+ingress_order_cmd_valid  I to O    logic          handshake
+order_ingress_cmd_ready  O to I    logic          handshake
+order_ingress_cpl        O to I    completion_t   the outcome of one command
+order_ingress_cpl_valid  O to I    logic          valid only, one per cycle
+======================== ========= ============== ==========================================
+
+Ingress has already computed the deadline (``now`` plus duration), taken the
+quota unit of a START and taken a gate entry for a START or RESTART when it
+offers a command. ``port`` and ``rob`` name the response slot that the
+completion fills. The window returns exactly one completion for every command
+it accepts. ``handle`` in a completion is the handle of the timer, which for a
+START is the new handle built from the stash slot. Ingress releases the quota
+unit itself when a completion reports a successful STOP or a failed START.
+
+3.2 Pop gate
+------------
+
+The root offers a free gate entry on ``root_ingress_gate_ready`` with its
+number on ``root_ingress_gate_id``. Ingress asserts
+``ingress_root_gate_valid`` with the deadline in the cycle it accepts a START
+or RESTART, and places the number in ``win_cmd_t.gate_id``. A START or
+RESTART is never accepted while no gate entry is offered.
+
+Every gate entry is retired exactly once, by one of two means. A leaf
+operation returns it as a gate marker in its update message, which the root
+sees after the message has passed level 1. The window retires it directly on
+``order_root_retire`` (valid only) for an insert that never reaches the leaf:
+a START that completes FULL, and the older RESTART of a merged pair. The
+merged operation carries the younger RESTART's gate entry and deadline, so the
+gate holds the deadline that will be written.
+
+3.3 Expiry requests
+-------------------
+
+``root_order_expire`` (``expire_req_t``, handshake) asks the window for one
+EXPIRE of a block and a deadline. At most one is outstanding, until the pop
+marker of that EXPIRE has reached the root. The window admits it into its two
+held entries, so ``order_root_expire_ready`` never depends on commands.
+When an EXPIRE and a command reach the window in the same cycle, the EXPIRE is
+ordered first.
+
+3.4 Slot stash
+--------------
+
+``alloc_order_stash`` (``stash_slot_t``) is the head of the stash, valid on
+``alloc_order_stash_valid``. Its generation has already been bumped. The window
+asserts ``order_alloc_stash_take`` for one cycle to take the head for a START,
+only while the head is valid. ``alloc_order_full`` is high while the stash is
+empty and the free-count root is zero. A START that finds the stash empty
+waits in the window, unless ``alloc_order_full`` is high, when it completes
+FULL.
+
+``alloc_order_harvest`` (``harvest_req_t``, handshake) asks for one HARVEST of
+a block. The allocator asks only while its stash has room for four more slots
+beyond every HARVEST in flight.
+
+4 Leaf operations
+=================
+
+4.1 Issue and result
+--------------------
+
+``order_lcache_op`` (``leaf_op_t``, handshake) issues one operation on one
+block. The window issues the oldest operation that is ready and whose block has
+no older operation that is parked or waiting for reissue. Several operations of
+one block can be in flight in the leaf cache, which executes them in issue
+order.
+
+``lcache_order_result`` (``leaf_result_t``, valid only) returns exactly one
+result for every issued operation, in issue order:
+
+=========== =================================================================
+Result      Meaning
+=========== =================================================================
+RES_DONE    executed; ``status`` holds the leaf status (ST_OK, ST_STALE,
+            ST_NOT_OWNER, ST_FENCED) for a STOP or RESTART
+RES_PARKED  missed; held by an open MSHR of the block until a fill notice
+RES_RETRY   not executed and nothing held; the window issues it again
+=========== =================================================================
+
+An operation is answered RES_RETRY when it misses and no MSHR may be opened for
+it, or when it reaches a line that still waits for parked replays and is not
+itself a replay.
+
+``lcache_order_fill`` (``fill_notice_t``, valid only) names a block whose fill
+has been installed, after the last RES_PARKED of that block has been sent. The
+window then reissues every parked operation of the block in window order, with
+``replay`` set, before any other operation of that block. The installed line
+is pinned against eviction until as many replays as it parked have executed.
+
+4.2 Leaf statuses
+-----------------
+
+A STOP or RESTART is checked in this order: the slot must be ARMED with the
+handle's generation (else ST_STALE), then the owner must match (else
+ST_NOT_OWNER). A successful STOP frees the slot. A successful RESTART writes
+the new deadline and keeps the tag. A START operation writes an ARMED entry
+(deadline, owner, tag, new generation) into its RESERVED slot and returns no
+status to software, because its response was sent at window entry. An EXPIRE
+turns every ARMED entry of its block whose deadline equals its deadline into an
+EXPIRED event, in slot order, and frees those slots. A HARVEST turns up to four
+FREE or never-written entries into RESERVED, searching from a pseudo-random
+offset.
+
+4.3 Heap updates
+----------------
+
+An update message (``update_t``) travels from the leaf cache to the last
+on-chip level and on towards the root, on nets that carry ``valid`` only. No
+level stalls the one below it.
+
+================= ===========================================================
+Field             Meaning
+================= ===========================================================
+upd               ``node`` at the receiving level has the new minimum ``min``
+node              entry index at the receiving level, right-aligned
+min               valid, deadline and full leaf slot of the new minimum
+pop               the pop marker of an EXPIRE
+gate, gate_id     the gate marker of a START or RESTART
+================= ===========================================================
+
+The leaf cache reduces the block minimum over its ARMED entries after every
+write and sends an update with ``upd`` set only when the result differs from
+the line's stored minimum. On a fill the computed minimum becomes the stored
+one and nothing is sent, because every change to a block passes through the
+cache. Every executed EXPIRE returns one pop marker, and every executed START
+or RESTART returns one gate marker, whatever its status. Markers ride in the
+message of the same operation's update, or alone with ``upd`` low.
+
+A level applies messages in arrival order. It forwards a message when the row
+minimum (valid, deadline or slot) changed or when the message holds a marker,
+with ``node`` shifted right by log2 D. Level 1 forwards to the root, which takes
+``min`` as the new root register.
+
+4.4 Allocator notices
+---------------------
+
+The leaf cache tells the allocator of every leaf result that matters to it, on
+nets that carry ``valid`` only.
+
+==================== ================ =========================================
+Net                  Type             Sent
+==================== ================ =========================================
+lcache_alloc_harvest harvest_rsp_t    after every executed HARVEST, with the
+                                      slots it reserved and their generations
+lcache_alloc_count   count_delta_t    when an operation changes the block's
+                                      FREE count (HARVEST, STOP, EXPIRE)
+lcache_alloc_line    line_notice_t    on install, eviction and every change of
+                                      a resident line's FREE count
+==================== ================ =========================================
+
+4.5 Events
+----------
+
+``lcache_evq_event`` (``event_t``, handshake) carries events in the order they
+were produced. ``evq_lcache_room`` is high while the event buffer can take D
+more events than it has been sent, and an EXPIRE executes only while it is
+high.
+
+4.6 Prefetch
+------------
+
+``root_lcache_prefetch_block`` (handshake) asks for a fill of a block with no
+operation. The leaf cache takes it only when a free MSHR (held or shared) can
+hold it, or when the block is resident or already being filled, and drops it
+otherwise. Each level offers the root a row read (``root_rd_valid``,
+``root_rd_row``), answered a fixed number of cycles later on ``root_rd_ack``
+with the row's D entries, on read cycles that no update needs.
+
+5 Memory master
+===============
+
+Each client drives its own address and write-data handshakes with
+``axi_addr_t`` and ``axi_wbeat_t``. The leaf cache reads one block in one burst
+with ``id`` equal to its MSHR number, and writes back one block in one burst
+with ``id`` equal to its writeback entry. The event queue writes events with
+``WID_EVENT`` and producer indices with ``WID_PROD``. The master sends the
+write-data beats of each client in the order of its addresses, takes every read
+beat and write response at once, and returns them on the valid-only nets
+``axim_lcache_r``, ``axim_lcache_b`` and ``axim_evq_b``, routed by ID.
+
+6 Registers to units
+====================
+
+``utm_csr`` drives ``global_cfg_t`` and an ``owner_cfg_t`` per owner as plain
+registers. Consumer-index writes reach the event queue on ``csr_evq_cons``
+(handshake), which raises ``evq_csr_cons_refused`` with ready when the index
+lies beyond the producer index. The event queue shows each ring's indices on
+``evq_csr_ring`` and ingress shows each owner's quota count on
+``ingress_csr_count``.
+
+7 Initialization
+================
+
+Each level, the leaf cache and the allocator run their own walk after reset
+(rows cleared, tags invalid, free counts full) and raise ``init_done`` when it
+ends. ``utm_top`` gives the AND of the three to ingress and the registers.
