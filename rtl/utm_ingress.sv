@@ -1,0 +1,470 @@
+// ============================================================================
+// utm_ingress.sv
+// Command ports, checks, quota and response order
+// ============================================================================
+
+module utm_ingress
+  import utm_pkg::*;
+  import utm_ingress_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic        [TIME_BITS-1:0] now,
+    // the unit reads only the enable, the weights and each owner's enable,
+    // port mask and quota
+    /* verilator lint_off UNUSEDSIGNAL */
+    input global_cfg_t                 cfg,
+    input owner_cfg_t  [   OWNERS-1:0] owner_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                        init_done,
+
+    // command and response streams
+    input  logic [PORTS-1:0]        s_cmd_tvalid,
+    output logic [PORTS-1:0]        s_cmd_tready,
+    input  logic [PORTS-1:0][127:0] s_cmd_tdata,
+    output logic [PORTS-1:0]        m_rsp_tvalid,
+    input  logic [PORTS-1:0]        m_rsp_tready,
+    output logic [PORTS-1:0][ 63:0] m_rsp_tdata,
+
+    // window
+    output logic        ingress_order_cmd_valid,
+    input  logic        order_ingress_cmd_ready,
+    output win_cmd_t    ingress_order_cmd,
+    input  logic        order_ingress_cpl_valid,
+    input  completion_t order_ingress_cpl,
+
+    // pop gate
+    output logic                 ingress_root_gate_valid,
+    output logic [TIME_BITS-1:0] ingress_root_gate_deadline,
+    input  logic                 root_ingress_gate_ready,
+    input  logic [GATE_BITS-1:0] root_ingress_gate_id,
+
+    // quota
+    input  logic                                        evq_ingress_release_valid,
+    input  quota_release_t                              evq_ingress_release,
+    output logic           [OWNERS-1:0][COUNT_BITS-1:0] ingress_csr_count
+);
+
+  // --------------------------------------------------------------------------
+  // Port queues
+  // --------------------------------------------------------------------------
+
+  logic                    live_q;
+  logic                    accept_enable;
+  logic        [PORTS-1:0] queue_room;
+  logic        [PORTS-1:0] queue_valid;
+  port_entry_t [PORTS-1:0] queue_head;
+  logic        [PORTS-1:0] rob_full;
+  logic        [PORTS-1:0] grant;
+
+  // ready stays low while the unit is in reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign accept_enable = live_q && init_done && cfg.enable;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    // the reserved bits of word 3 are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    cmd_beat_t   beat;
+    /* verilator lint_on UNUSEDSIGNAL */
+    port_entry_t entry;
+    logic        owner_enable;
+    logic        owner_port;
+
+    assign beat = s_cmd_tdata[p];
+
+    always_comb begin
+      owner_enable = 1'b0;
+      owner_port   = 1'b0;
+      for (int o = 0; o < OWNERS; o++) begin
+        if (beat.owner == 8'(o)) begin
+          owner_enable = owner_cfg[o].enable;
+          owner_port   = owner_cfg[o].port_mask[p];
+        end
+      end
+    end
+
+    assign entry.owner_ok  = owner_enable && owner_port;
+    assign entry.opcode    = beat.opcode;
+    assign entry.owner     = beat.owner;
+    assign entry.cookie    = beat.cookie;
+    assign entry.handle    = beat.handle;
+    assign entry.duration  = beat.duration;
+    assign entry.tag       = beat.tag;
+    assign entry.now       = now;
+    assign s_cmd_tready[p] = queue_room[p] && accept_enable;
+
+    utm_ingress_fifo #(
+        .WIDTH($bits(port_entry_t))
+    ) u_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .room      (queue_room[p]),
+        .push      (s_cmd_tvalid[p] && s_cmd_tready[p]),
+        .push_data (entry),
+        .head_valid(queue_valid[p]),
+        .head_data (queue_head[p]),
+        .pop       (grant[p])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Arbitration
+  // --------------------------------------------------------------------------
+
+  logic                                  decode_valid_q;
+  decode_t                               decode_q;
+  logic                                  commit_valid_q;
+  commit_t                               commit_q;
+  logic                                  commit_fire;
+  logic                                  decode_advance;
+  logic                                  arbiter_advance;
+  logic                                  grant_valid;
+  logic    [PORT_BITS-1:0]               grant_port;
+  logic    [    PORTS-1:0][ROB_BITS-1:0] rob_tail;
+
+  assign decode_advance  = !commit_valid_q || commit_fire;
+  assign arbiter_advance = !decode_valid_q || decode_advance;
+
+  utm_ingress_wrr u_wrr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .weight     (cfg.wrr_weight),
+      .request    (queue_valid & ~rob_full),
+      .advance    (arbiter_advance),
+      .grant_valid(grant_valid),
+      .grant      (grant),
+      .grant_port (grant_port)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_valid_q <= 1'b0;
+    end else if (arbiter_advance) begin
+      decode_valid_q <= grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_valid) begin
+      decode_q.entry <= queue_head[grant_port];
+      decode_q.port  <= grant_port;
+      decode_q.rob   <= rob_tail[grant_port];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Decode: opcode, owner, handle range, horizon and deadline
+  // --------------------------------------------------------------------------
+
+  port_entry_t                  decode_entry;
+  logic                         decode_is_start;
+  logic                         decode_is_stop;
+  logic                         decode_is_restart;
+  logic        [COUNT_BITS-1:0] decode_quota;
+  logic                         decode_handle_ok;
+  logic                         decode_horizon_ok;
+  status_e                      decode_status;
+
+  assign decode_entry      = decode_q.entry;
+  assign decode_is_start   = decode_entry.opcode == OPC_START;
+  assign decode_is_stop    = decode_entry.opcode == OPC_STOP;
+  assign decode_is_restart = decode_entry.opcode == OPC_RESTART;
+
+  always_comb begin
+    decode_quota = '0;
+    for (int o = 0; o < OWNERS; o++) begin
+      if (decode_entry.owner[OWNER_BITS-1:0] == OWNER_BITS'(o)) begin
+        decode_quota = owner_cfg[o].quota;
+      end
+    end
+  end
+
+  // the slot field is 20 bits wide at every geometry
+  if (SLOT_BITS < HSLOT_BITS) begin : g_slot_range
+    assign decode_handle_ok = !(decode_is_stop || decode_is_restart) ||
+                              decode_entry.handle.slot[HSLOT_BITS-1:SLOT_BITS] == '0;
+  end else begin : g_slot_full
+    assign decode_handle_ok = 1'b1;
+  end
+
+  assign decode_horizon_ok = !(decode_is_start || decode_is_restart) ||
+                             !decode_entry.duration[TIME_BITS-1];
+
+  always_comb begin
+    if (!(decode_is_start || decode_is_stop || decode_is_restart)) begin
+      decode_status = ST_BAD_OPCODE;
+    end else if (!decode_entry.owner_ok) begin
+      decode_status = ST_BAD_OWNER;
+    end else if (!decode_handle_ok) begin
+      decode_status = ST_BAD_HANDLE;
+    end else if (!decode_horizon_ok) begin
+      decode_status = ST_HORIZON;
+    end else begin
+      decode_status = ST_OK;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_valid_q <= 1'b0;
+    end else if (decode_advance) begin
+      commit_valid_q <= decode_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decode_valid_q && decode_advance) begin
+      commit_q.port      <= decode_q.port;
+      commit_q.rob       <= decode_q.rob;
+      commit_q.opcode    <= opcode_e'(decode_entry.opcode);
+      commit_q.is_start  <= decode_is_start;
+      commit_q.is_stop   <= decode_is_stop;
+      commit_q.is_insert <= decode_is_start || decode_is_restart;
+      commit_q.owner     <= decode_entry.owner[OWNER_BITS-1:0];
+      commit_q.handle    <= decode_entry.handle;
+      commit_q.cookie    <= decode_entry.cookie;
+      commit_q.tag       <= decode_entry.tag;
+      commit_q.deadline  <= decode_entry.now + decode_entry.duration;
+      commit_q.quota     <= decode_quota;
+      commit_q.status    <= decode_status;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Commit: quota, gate entry and window or reorder buffer
+  // --------------------------------------------------------------------------
+
+  logic     [    OWNERS-1:0][COUNT_BITS-1:0] count_q;
+  logic     [COUNT_BITS-1:0]                 commit_count;
+  logic                                      commit_checks_ok;
+  logic                                      commit_quota_fail;
+  status_e                                   commit_status;
+  logic                                      commit_pass;
+  logic                                      commit_needs_gate;
+  logic                                      gate_taken_q;
+  logic     [ GATE_BITS-1:0]                 gate_id_q;
+  logic                                      gate_fire;
+  logic                                      window_room;
+  logic                                      window_push;
+  win_cmd_t                                  window_cmd;
+  logic                                      commit_take;
+
+  always_comb begin
+    commit_count = '0;
+    for (int o = 0; o < OWNERS; o++) begin
+      if (commit_q.owner == OWNER_BITS'(o)) begin
+        commit_count = count_q[o];
+      end
+    end
+  end
+
+  assign commit_checks_ok = commit_q.status == ST_OK;
+  assign commit_quota_fail = commit_q.is_start && commit_count >= commit_q.quota;
+  assign commit_status = !commit_checks_ok ? commit_q.status : commit_quota_fail ? ST_QUOTA : ST_OK;
+  assign commit_pass = commit_checks_ok && !commit_quota_fail;
+
+  // The stall does not wait for the quota compare: an insert that passed the
+  // earlier checks waits for a gate entry even when it will fail its quota.
+  assign commit_needs_gate = commit_checks_ok && commit_q.is_insert;
+  assign commit_fire       = commit_valid_q && window_room &&
+                             (!commit_needs_gate || gate_taken_q || root_ingress_gate_ready);
+
+  assign ingress_root_gate_valid    = commit_valid_q && commit_needs_gate &&
+                                      !commit_quota_fail && !gate_taken_q;
+  assign ingress_root_gate_deadline = commit_q.deadline;
+  assign gate_fire = ingress_root_gate_valid && root_ingress_gate_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_taken_q <= 1'b0;
+    end else if (commit_fire) begin
+      gate_taken_q <= 1'b0;
+    end else if (gate_fire) begin
+      gate_taken_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gate_fire) begin
+      gate_id_q <= root_ingress_gate_id;
+    end
+  end
+
+  assign window_push = commit_fire && commit_pass;
+  assign commit_take = window_push && commit_q.is_start;
+
+  always_comb begin
+    window_cmd          = '0;
+    window_cmd.opcode   = commit_q.opcode;
+    window_cmd.port     = commit_q.port;
+    window_cmd.rob      = commit_q.rob;
+    window_cmd.owner    = commit_q.owner;
+    window_cmd.handle   = commit_q.is_start ? '0 : commit_q.handle;
+    window_cmd.deadline = commit_q.deadline;
+    window_cmd.tag      = commit_q.is_start ? commit_q.tag : '0;
+    window_cmd.gate_id  = gate_taken_q ? gate_id_q : root_ingress_gate_id;
+  end
+
+  utm_ingress_fifo #(
+      .WIDTH($bits(win_cmd_t))
+  ) u_window_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .room      (window_room),
+      .push      (window_push),
+      .push_data (window_cmd),
+      .head_valid(ingress_order_cmd_valid),
+      .head_data (ingress_order_cmd),
+      .pop       (ingress_order_cmd_valid && order_ingress_cmd_ready)
+  );
+
+  // --------------------------------------------------------------------------
+  // Completions
+  // --------------------------------------------------------------------------
+
+  logic                         cpl_valid_q;
+  completion_t                  cpl_q;
+  rob_meta_t   [     PORTS-1:0] rob_cpl_meta;
+  logic                         cpl_is_start;
+  logic                         cpl_is_stop;
+  logic        [OWNER_BITS-1:0] cpl_owner;
+  logic                         cpl_release;
+  logic                         release_cpl_valid_q;
+  logic        [OWNER_BITS-1:0] release_cpl_owner_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_valid_q <= 1'b0;
+    end else begin
+      cpl_valid_q <= order_ingress_cpl_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (order_ingress_cpl_valid) begin
+      cpl_q <= order_ingress_cpl;
+    end
+  end
+
+  assign cpl_is_start = rob_cpl_meta[cpl_q.port].is_start;
+  assign cpl_is_stop = rob_cpl_meta[cpl_q.port].is_stop;
+  assign cpl_owner = rob_cpl_meta[cpl_q.port].owner;
+  assign cpl_release  = cpl_valid_q &&
+                        ((cpl_is_start && cpl_q.status != ST_OK) ||
+                         (cpl_is_stop && cpl_q.status == ST_OK));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_cpl_valid_q <= 1'b0;
+    end else begin
+      release_cpl_valid_q <= cpl_release;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cpl_release) begin
+      release_cpl_owner_q <= cpl_owner;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reorder buffers
+  // --------------------------------------------------------------------------
+
+  rob_meta_t commit_meta;
+
+  assign commit_meta.is_start = commit_q.is_start;
+  assign commit_meta.is_stop  = commit_q.is_stop;
+  assign commit_meta.owner    = commit_q.owner;
+  assign commit_meta.cookie   = commit_q.cookie;
+  assign commit_meta.handle   = commit_q.is_start ? '0 : commit_q.handle;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_rob
+    utm_ingress_rob u_rob (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .reserve      (grant[p]),
+        .reserve_index(rob_tail[p]),
+        .full         (rob_full[p]),
+        .commit_valid (commit_fire && commit_q.port == PORT_BITS'(p)),
+        .commit_index (commit_q.rob),
+        .commit_meta  (commit_meta),
+        .commit_reject(!commit_pass),
+        .commit_status(commit_status),
+        .cpl_valid    (cpl_valid_q && cpl_q.port == PORT_BITS'(p)),
+        .cpl_index    (cpl_q.rob),
+        .cpl_status   (cpl_q.status),
+        .cpl_handle   (cpl_q.handle),
+        .cpl_meta     (rob_cpl_meta[p]),
+        .m_rsp_tvalid (m_rsp_tvalid[p]),
+        .m_rsp_tready (m_rsp_tready[p]),
+        .m_rsp_tdata  (m_rsp_tdata[p])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Quota counts
+  // --------------------------------------------------------------------------
+
+  logic                                  release_evq_valid_q;
+  logic [OWNER_BITS-1:0]                 release_evq_owner_q;
+  logic [COUNT_BITS-1:0]                 release_evq_amount_q;
+  logic [COUNT_BITS-1:0]                 release_evq_amount_plus_q;
+  logic [    OWNERS-1:0]                 count_take;
+  logic [    OWNERS-1:0][COUNT_BITS-1:0] count_release;
+  logic [    OWNERS-1:0]                 count_update;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_evq_valid_q <= 1'b0;
+    end else begin
+      release_evq_valid_q <= evq_ingress_release_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (evq_ingress_release_valid) begin
+      release_evq_owner_q       <= evq_ingress_release.owner;
+      release_evq_amount_q      <= evq_ingress_release.amount;
+      release_evq_amount_plus_q <= evq_ingress_release.amount + 1'b1;
+    end
+  end
+
+  // Each owner sees at most one take and two releases per cycle. The sum of
+  // both releases is prepared at the input, so the update is one subtract
+  // and one increment.
+  always_comb begin
+    for (int o = 0; o < OWNERS; o++) begin
+      logic evq_hit;
+      logic cpl_hit;
+      evq_hit = release_evq_valid_q && release_evq_owner_q == OWNER_BITS'(o);
+      cpl_hit = release_cpl_valid_q && release_cpl_owner_q == OWNER_BITS'(o);
+      count_take[o] = commit_take && commit_q.owner == OWNER_BITS'(o);
+      count_release[o] = evq_hit ? (cpl_hit ? release_evq_amount_plus_q : release_evq_amount_q)
+                                 : COUNT_BITS'(cpl_hit);
+      count_update[o] = evq_hit || cpl_hit || count_take[o];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else begin
+      for (int o = 0; o < OWNERS; o++) begin
+        if (count_update[o]) begin
+          count_q[o] <= count_q[o] - count_release[o] + COUNT_BITS'(count_take[o]);
+        end
+      end
+    end
+  end
+
+  assign ingress_csr_count = count_q;
+
+endmodule

@@ -1,0 +1,178 @@
+// ============================================================================
+// utm_ingress_checker.sv
+// Assertions of the command ingress
+// ============================================================================
+
+module utm_ingress_checker
+  import utm_pkg::*;
+(
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     enable,
+    input logic                                     init_done,
+    input logic     [    PORTS-1:0]                 s_cmd_tvalid,
+    input logic     [    PORTS-1:0]                 s_cmd_tready,
+    input logic     [    PORTS-1:0]                 m_rsp_tvalid,
+    input logic     [    PORTS-1:0]                 m_rsp_tready,
+    input logic     [    PORTS-1:0][          63:0] m_rsp_tdata,
+    input logic                                     ingress_order_cmd_valid,
+    input logic                                     order_ingress_cmd_ready,
+    input win_cmd_t                                 ingress_order_cmd,
+    input logic                                     order_ingress_cpl_valid,
+    input logic     [PORT_BITS-1:0]                 cpl_port,
+    input logic     [ ROB_BITS-1:0]                 cpl_rob,
+    input logic                                     ingress_root_gate_valid,
+    input logic     [TIME_BITS-1:0]                 ingress_root_gate_deadline,
+    input logic                                     root_ingress_gate_ready,
+    input logic     [    PORTS-1:0]                 grant,
+    input logic     [    PORTS-1:0]                 rob_full,
+    input logic                                     gate_taken_q,
+    input logic     [   OWNERS-1:0][COUNT_BITS-1:0] count_q,
+    input logic     [   OWNERS-1:0]                 count_take,
+    input logic     [   OWNERS-1:0][COUNT_BITS-1:0] count_release,
+    input logic                                     release_evq_valid_q,
+    input logic                                     release_cpl_valid_q
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // the checks pause while the reset is asserted
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // --------------------------------------------------------------------------
+  // Streams and handshakes
+  // --------------------------------------------------------------------------
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    a_rsp_hold :
+    assert property (m_rsp_tvalid[p] && !m_rsp_tready[p] |=> m_rsp_tvalid[p] && $stable(
+        m_rsp_tdata[p]
+    ))
+    else $error("response of port %0d changed while stalled", p);
+
+    a_rsp_known :
+    assert property (!$isunknown(m_rsp_tvalid[p]))
+    else $error("response valid of port %0d unknown", p);
+
+    a_ready_gated :
+    assert property (s_cmd_tready[p] |-> init_done && enable)
+    else $error("port %0d ready before init or while disabled", p);
+
+    c_rsp_stall :
+    cover property (m_rsp_tvalid[p] && !m_rsp_tready[p]);
+    c_rob_full :
+    cover property (rob_full[p] && s_cmd_tvalid[p]);
+  end
+
+  a_cmd_hold :
+  assert property (
+    ingress_order_cmd_valid && !order_ingress_cmd_ready |=>
+      ingress_order_cmd_valid && $stable(
+      ingress_order_cmd
+  ))
+  else $error("window command changed while stalled");
+
+  a_gate_hold :
+  assert property (
+    ingress_root_gate_valid && !root_ingress_gate_ready |=>
+      ingress_root_gate_valid && $stable(
+      ingress_root_gate_deadline
+  ))
+  else $error("gate request changed while stalled");
+
+  a_known :
+  assert property (!$isunknown({ingress_order_cmd_valid, ingress_root_gate_valid, s_cmd_tready}))
+  else $error("control output unknown");
+
+  // --------------------------------------------------------------------------
+  // Arbitration
+  // --------------------------------------------------------------------------
+
+  a_one_grant :
+  assert property ($onehot0(grant))
+  else $error("more than one grant");
+
+  a_grant_room :
+  assert property ((grant & rob_full) == '0)
+  else $error("grant to a port with a full reorder buffer");
+
+  // --------------------------------------------------------------------------
+  // Completions: exactly one per command sent to the window
+  // --------------------------------------------------------------------------
+
+  logic [PORTS-1:0][RSP_DEPTH-1:0] pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      if (order_ingress_cpl_valid) begin
+        pending_q[cpl_port][cpl_rob] <= 1'b0;
+      end
+      if (ingress_order_cmd_valid && order_ingress_cmd_ready) begin
+        pending_q[ingress_order_cmd.port][ingress_order_cmd.rob] <= 1'b1;
+      end
+    end
+  end
+
+  a_cpl_pending :
+  assert property (order_ingress_cpl_valid |-> pending_q[cpl_port][cpl_rob])
+  else $error("completion for port %0d slot %0d that is not in the window", cpl_port, cpl_rob);
+
+  a_cmd_unique :
+  assert property (
+    ingress_order_cmd_valid && order_ingress_cmd_ready |->
+      !pending_q[ingress_order_cmd.port][ingress_order_cmd.rob]
+  )
+  else $error("window command for a slot already in the window");
+
+  // --------------------------------------------------------------------------
+  // Quota counts
+  // --------------------------------------------------------------------------
+
+  for (genvar o = 0; o < OWNERS; o++) begin : g_owner
+    a_no_underflow :
+    assert property (count_release[o] <= count_q[o] + COUNT_BITS'(count_take[o]))
+    else $error("quota count of owner %0d underflows", o);
+  end
+
+  c_gate_wait :
+  cover property (gate_taken_q);
+  c_release_both :
+  cover property (release_evq_valid_q && release_cpl_valid_q);
+  c_take_release :
+  cover property (|count_take && release_cpl_valid_q);
+
+endmodule
+
+bind utm_ingress utm_ingress_checker u_checker (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .enable                    (cfg.enable),
+    .init_done                 (init_done),
+    .s_cmd_tvalid              (s_cmd_tvalid),
+    .s_cmd_tready              (s_cmd_tready),
+    .m_rsp_tvalid              (m_rsp_tvalid),
+    .m_rsp_tready              (m_rsp_tready),
+    .m_rsp_tdata               (m_rsp_tdata),
+    .ingress_order_cmd_valid   (ingress_order_cmd_valid),
+    .order_ingress_cmd_ready   (order_ingress_cmd_ready),
+    .ingress_order_cmd         (ingress_order_cmd),
+    .order_ingress_cpl_valid   (order_ingress_cpl_valid),
+    .cpl_port                  (order_ingress_cpl.port),
+    .cpl_rob                   (order_ingress_cpl.rob),
+    .ingress_root_gate_valid   (ingress_root_gate_valid),
+    .ingress_root_gate_deadline(ingress_root_gate_deadline),
+    .root_ingress_gate_ready   (root_ingress_gate_ready),
+    .grant                     (grant),
+    .rob_full                  (rob_full),
+    .gate_taken_q              (gate_taken_q),
+    .count_q                   (count_q),
+    .count_take                (count_take),
+    .count_release             (count_release),
+    .release_evq_valid_q       (release_evq_valid_q),
+    .release_cpl_valid_q       (release_cpl_valid_q)
+);

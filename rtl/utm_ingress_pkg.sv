@@ -1,0 +1,68 @@
+// ============================================================================
+// utm_ingress_pkg.sv
+// Payloads inside the command ingress
+// ============================================================================
+
+package utm_ingress_pkg;
+
+  import utm_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Port queue entry
+  // --------------------------------------------------------------------------
+
+  // The time base and the owner check are captured with the beat, so both
+  // keep their values at acceptance while the beat waits for arbitration.
+  typedef struct packed {
+    logic                   owner_ok;
+    logic [7:0]             opcode;
+    logic [7:0]             owner;
+    logic [COOKIE_BITS-1:0] cookie;
+    handle_t                handle;
+    logic [TIME_BITS-1:0]   duration;
+    logic [TAG_BITS-1:0]    tag;
+    logic [TIME_BITS-1:0]   now;
+  } port_entry_t;
+
+  // --------------------------------------------------------------------------
+  // Check pipeline
+  // --------------------------------------------------------------------------
+
+  // arbitration to decode
+  typedef struct packed {
+    port_entry_t          entry;
+    logic [PORT_BITS-1:0] port;
+    logic [ROB_BITS-1:0]  rob;
+  } decode_t;
+
+  // decode to commit
+  typedef struct packed {
+    logic [PORT_BITS-1:0]   port;
+    logic [ROB_BITS-1:0]    rob;
+    opcode_e                opcode;
+    logic                   is_start;
+    logic                   is_stop;
+    logic                   is_insert;
+    logic [OWNER_BITS-1:0]  owner;
+    handle_t                handle;
+    logic [COOKIE_BITS-1:0] cookie;
+    logic [TAG_BITS-1:0]    tag;
+    logic [TIME_BITS-1:0]   deadline;
+    logic [COUNT_BITS-1:0]  quota;
+    status_e                status;
+  } commit_t;
+
+  // --------------------------------------------------------------------------
+  // Reorder buffer
+  // --------------------------------------------------------------------------
+
+  // written when a slot's command commits
+  typedef struct packed {
+    logic                   is_start;
+    logic                   is_stop;
+    logic [OWNER_BITS-1:0]  owner;
+    logic [COOKIE_BITS-1:0] cookie;
+    handle_t                handle;
+  } rob_meta_t;
+
+endpackage

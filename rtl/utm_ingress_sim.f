@@ -1,0 +1,2 @@
+-F utm_ingress.f
+utm_ingress_checker.sv
