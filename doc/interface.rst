@@ -130,7 +130,7 @@ Bits      Field      Meaning
 [15:8]    reserved   zero
 [31:16]   cookie     the command's cookie
 [63:32]   handle     START: the new handle, or 0 when the START failed.
-                     STOP and RESTART: the command's handle, unchanged
+                     Any other opcode: the command's handle, unchanged
 ========= ========== ==========================================================
 
 3.3 Statuses
