@@ -1,0 +1,2 @@
+utm_pkg.sv
+utm_csr.sv

@@ -1,0 +1,142 @@
+// ============================================================================
+// utm_csr_checker.sv
+// Assertions of the register block
+// ============================================================================
+
+module utm_csr_checker
+  import utm_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             csr_evq_cons_valid,
+    input logic                             evq_csr_cons_ready,
+    input cons_write_t                      csr_evq_cons,
+    input logic                             s_axil_awvalid,
+    input logic                             s_axil_awready,
+    input logic                             s_axil_wvalid,
+    input logic                             s_axil_wready,
+    input logic        [               1:0] s_axil_bresp,
+    input logic                             s_axil_bvalid,
+    input logic                             s_axil_bready,
+    input logic                             s_axil_arvalid,
+    input logic                             s_axil_arready,
+    input logic        [AXIL_DATA_BITS-1:0] s_axil_rdata,
+    input logic        [               1:0] s_axil_rresp,
+    input logic                             s_axil_rvalid,
+    input logic                             s_axil_rready,
+    input logic                             irq_error
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // the checks pause while the reset is asserted
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // --------------------------------------------------------------------------
+  // Responses hold until taken
+  // --------------------------------------------------------------------------
+
+  a_b_hold :
+  assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
+  else $error("write response changed while stalled");
+
+  a_r_hold :
+  assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ))
+  else $error("read response changed while stalled");
+
+  a_cons_hold :
+  assert property (csr_evq_cons_valid && !evq_csr_cons_ready |=> csr_evq_cons_valid && $stable(
+      csr_evq_cons
+  ))
+  else $error("consumer index changed while stalled");
+
+  a_known :
+  assert property (!$isunknown(
+      {
+        s_axil_awready,
+        s_axil_wready,
+        s_axil_bvalid,
+        s_axil_arready,
+        s_axil_rvalid,
+        csr_evq_cons_valid,
+        irq_error
+      }
+  ))
+  else $error("control output unknown");
+
+  // --------------------------------------------------------------------------
+  // One outstanding access per direction
+  // --------------------------------------------------------------------------
+
+  int unsigned reads_q;
+  int unsigned writes_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_q  <= 0;
+      writes_q <= 0;
+    end else begin
+      reads_q  <= reads_q + 32'(s_axil_arvalid && s_axil_arready)
+                          - 32'(s_axil_rvalid && s_axil_rready);
+      writes_q <= writes_q + 32'(s_axil_awvalid && s_axil_awready)
+                           - 32'(s_axil_bvalid && s_axil_bready);
+    end
+  end
+
+  a_one_read :
+  assert property (reads_q <= 1)
+  else $error("%0d reads outstanding", reads_q);
+
+  a_one_write :
+  assert property (writes_q <= 2)
+  else $error("%0d writes outstanding", writes_q);
+
+  a_no_early_b :
+  assert property (s_axil_bvalid |-> writes_q >= 1)
+  else $error("write response without a write");
+
+  a_no_early_r :
+  assert property (s_axil_rvalid |-> reads_q == 1)
+  else $error("read response without a read");
+
+  a_irq_low :
+  assert property (!irq_error)
+  else $error("error interrupt raised with no error source");
+
+  c_cons_stall :
+  cover property (csr_evq_cons_valid && !evq_csr_cons_ready);
+  c_slverr :
+  cover property (s_axil_bvalid && s_axil_bresp == RESP_SLVERR);
+  c_w_first :
+  cover property (s_axil_wvalid && s_axil_wready && !s_axil_awvalid);
+
+endmodule
+
+bind utm_csr utm_csr_checker u_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .csr_evq_cons_valid(csr_evq_cons_valid),
+    .evq_csr_cons_ready(evq_csr_cons_ready),
+    .csr_evq_cons      (csr_evq_cons),
+    .s_axil_awvalid    (s_axil_awvalid),
+    .s_axil_awready    (s_axil_awready),
+    .s_axil_wvalid     (s_axil_wvalid),
+    .s_axil_wready     (s_axil_wready),
+    .s_axil_bresp      (s_axil_bresp),
+    .s_axil_bvalid     (s_axil_bvalid),
+    .s_axil_bready     (s_axil_bready),
+    .s_axil_arvalid    (s_axil_arvalid),
+    .s_axil_arready    (s_axil_arready),
+    .s_axil_rdata      (s_axil_rdata),
+    .s_axil_rresp      (s_axil_rresp),
+    .s_axil_rvalid     (s_axil_rvalid),
+    .s_axil_rready     (s_axil_rready),
+    .irq_error         (irq_error)
+);

@@ -1,0 +1,2 @@
+-F utm_csr.f
+utm_csr_checker.sv
