@@ -1,0 +1,292 @@
+# ============================================================================
+# test_utm_model.py
+# Self-tests of the reference model against a serial executor
+# ============================================================================
+
+import random
+import unittest
+
+from utm_model import formats as fmt
+from utm_model import Geometry, Command, Event, LeafEntry, TimeBase, UtmModel, ModelError
+
+GEOMETRY = Geometry(d=4, levels=2, ports=2, owners=2, cache_blocks=4)
+RING_BASE = 0x10000
+
+
+class SerialDesign:
+    """A design that does everything at once, for feeding the model."""
+
+    def __init__(self, geometry, seed=1):
+        self.geo = geometry
+        self.random = random.Random(seed)
+        self.entries = {}
+        self.gens = {}
+        self.counts = {}
+        self.issued = {}
+
+    def now(self, cycle):
+        return cycle
+
+    def execute(self, port, cmd, cycle, model):
+        owner = model.owners[cmd.owner] if cmd.owner < self.geo.owners else None
+        if cmd.opcode not in (fmt.START, fmt.STOP, fmt.RESTART):
+            return fmt.Response(fmt.BAD_OPCODE, cmd.cookie, cmd.handle)
+        if owner is None or not owner.enable:
+            return fmt.Response(fmt.BAD_OWNER, cmd.cookie, 0 if cmd.opcode == fmt.START else cmd.handle)
+        if cmd.opcode == fmt.START:
+            if cmd.duration >= 1 << 31:
+                return fmt.Response(fmt.HORIZON, cmd.cookie, 0)
+            if owner.count + self.counts.get(cmd.owner, 0) >= owner.quota:
+                return fmt.Response(fmt.QUOTA, cmd.cookie, 0)
+            free = [slot for slot in range(self.geo.slots) if slot not in self.entries]
+            if not free:
+                return fmt.Response(fmt.FULL, cmd.cookie, 0)
+            slot = self.random.choice(free)
+            gen = (self.gens.get(slot, 0) + 1) % fmt.GEN_MOD
+            self.gens[slot] = gen
+            handle = fmt.handle_of(slot, gen)
+            self.entries[slot] = [handle, cmd.owner, cmd.tag, self.now(cycle) + cmd.duration]
+            return fmt.Response(fmt.OK, cmd.cookie, handle)
+        slot = fmt.handle_slot(cmd.handle)
+        if slot >> self.geo.slot_bits:
+            return fmt.Response(fmt.BAD_HANDLE, cmd.cookie, cmd.handle)
+        if cmd.opcode == fmt.RESTART and cmd.duration >= 1 << 31:
+            return fmt.Response(fmt.HORIZON, cmd.cookie, cmd.handle)
+        entry = self.entries.get(slot)
+        if entry is None or entry[0] != cmd.handle:
+            return fmt.Response(fmt.STALE, cmd.cookie, cmd.handle)
+        if entry[1] != cmd.owner:
+            return fmt.Response(fmt.NOT_OWNER, cmd.cookie, cmd.handle)
+        if cmd.opcode == fmt.STOP:
+            del self.entries[slot]
+        else:
+            entry[3] = self.now(cycle) + cmd.duration
+        return fmt.Response(fmt.OK, cmd.cookie, cmd.handle)
+
+    def expire(self, cycle):
+        due = sorted((entry[3], slot) for slot, entry in self.entries.items()
+                     if entry[3] <= self.now(cycle))
+        events = []
+        for deadline, slot in due:
+            handle, owner, tag, _ = self.entries.pop(slot)
+            events.append(Event(handle, deadline, self.now(cycle), fmt.EXPIRED, owner, tag))
+        return events
+
+
+def make_model():
+    timebase = TimeBase(1)
+    timebase.calibrate([(0, 0, 0), (10, 10, 10)])
+    model = UtmModel(GEOMETRY, timebase, read_latency=20, write_latency=20)
+    for owner in range(GEOMETRY.owners):
+        model.owner_write(owner, fmt.OWN_RING_BASE_LO, RING_BASE + owner * 0x1000)
+        model.owner_write(owner, fmt.OWN_RING_SIZE, 5)
+        model.owner_write(owner, fmt.OWN_QUOTA, 12)
+        model.owner_write(owner, fmt.OWN_CTRL, 0xFF01)
+    return model
+
+
+def run(model, design, steps, seed=1, mutate=None):
+    """Drive random commands through the serial design and feed the model."""
+    rng = random.Random(seed)
+    handles = []
+    cycle = 20
+    for step in range(steps):
+        cycle += rng.randint(1, 6)
+        port = rng.randrange(GEOMETRY.ports)
+        owner = rng.randrange(GEOMETRY.owners + 1) if rng.random() < 0.05 else rng.randrange(GEOMETRY.owners)
+        kind = rng.random()
+        if kind < 0.4 or not handles:
+            cmd = Command(fmt.START, owner, step, 0, rng.choice([0, 3, 20, 60, 400, 3000]), rng.randrange(4096))
+        elif kind < 0.7:
+            cmd = Command(fmt.STOP, owner, step, rng.choice(handles))
+        elif kind < 0.95:
+            cmd = Command(fmt.RESTART, owner, step, rng.choice(handles), rng.choice([0, 5, 40, 500]))
+        else:
+            cmd = Command(rng.choice([0, 7]), owner, step, rng.randrange(1 << 32), 0)
+        model.accept(port, cmd.encode(), cycle)
+        rsp = design.execute(port, cmd, cycle, model)
+        if mutate:
+            rsp = mutate("response", rsp) or rsp
+        model.response(port, rsp.encode(), cycle + 2)
+        if cmd.opcode == fmt.START and rsp.status == fmt.OK:
+            handles.append(rsp.handle)
+        cycle += 3
+        for event in design.expire(cycle):
+            if mutate:
+                event = mutate("event", event) or event
+            owner_state = model.owners[event.owner]
+            address = owner_state.ring_slot_address(owner_state.issued)
+            model.event_write(event.owner, address, event.encode(), cycle)
+            model.event_done(event.owner, cycle + 1)
+            model.prod_write(event.owner, owner_state.issued % owner_state.modulus, True, cycle + 2)
+            model.prod_done(event.owner, cycle + 3)
+            cycle += 4
+        for owner in range(GEOMETRY.owners):
+            state = model.owners[owner]
+            if state.unconsumed and rng.random() < 0.5:
+                assert model.owner_write(owner, fmt.OWN_CONS_INDEX, len(state.completed) % state.modulus)
+    cycle += 200
+    for event in design.expire(cycle):
+        owner_state = model.owners[event.owner]
+        address = owner_state.ring_slot_address(owner_state.issued)
+        model.event_write(event.owner, address, event.encode(), cycle)
+        model.event_done(event.owner, cycle + 1)
+        model.prod_write(event.owner, owner_state.issued % owner_state.modulus, True, cycle + 2)
+        model.prod_done(event.owner, cycle + 3)
+    return cycle + 10
+
+
+class ModelSelfTest(unittest.TestCase):
+
+    def test_serial_design_passes(self):
+        for seed in range(5):
+            model = make_model()
+            design = SerialDesign(GEOMETRY, seed)
+            cycle = run(model, design, 400, seed)
+            model.check_quiescent(cycle)
+            self.assertFalse(model.errors)
+            seen = {status for _, status in model.status_seen}
+            for status in (fmt.OK, fmt.STALE, fmt.NOT_OWNER, fmt.BAD_OWNER, fmt.BAD_OPCODE):
+                self.assertIn(status, seen)
+
+    def test_leaf_image(self):
+        model = make_model()
+        design = SerialDesign(GEOMETRY, 3)
+        run(model, design, 100, 3)
+        image = {}
+        for slot, (handle, owner, tag, deadline) in design.entries.items():
+            image[slot] = LeafEntry(deadline, fmt.handle_gen(handle), owner, fmt.ENT_ARMED, tag).encode()
+        for slot, gen in model.slot_gen.items():
+            if slot not in image:
+                image[slot] = LeafEntry(0, gen, 0, fmt.ENT_FREE, 0).encode()
+
+        def read_block(block):
+            return b"".join(image.get(block * GEOMETRY.d + offset, bytes(8))
+                            for offset in range(GEOMETRY.d))
+        self.assertEqual(model.leaf_mismatches(read_block), [])
+        slot = next(iter(design.entries))
+        image[slot] = LeafEntry(1, 1, 0, fmt.ENT_FREE, 0).encode()
+        self.assertEqual(len(model.leaf_mismatches(read_block)), 1)
+
+    def check_fault(self, mutate):
+        model = make_model()
+        design = SerialDesign(GEOMETRY, 7)
+        with self.assertRaises(ModelError):
+            cycle = run(model, design, 400, 7, mutate)
+            model.check_quiescent(cycle)
+
+    def test_wrong_status(self):
+        def mutate(kind, item):
+            if kind == "response" and item.status == fmt.STALE:
+                item.status = fmt.OK
+        self.check_fault(mutate)
+
+    def test_wrong_cookie(self):
+        count = [0]
+
+        def mutate(kind, item):
+            count[0] += 1
+            if kind == "response" and count[0] == 50:
+                item.cookie ^= 1
+        self.check_fault(mutate)
+
+    def test_lost_event(self):
+        dropped = []
+
+        def mutate(kind, item):
+            if kind == "event" and not dropped:
+                dropped.append(item)
+                item.handle ^= 1 << 20
+        self.check_fault(mutate)
+
+    def test_wrong_tag(self):
+        def mutate(kind, item):
+            if kind == "event":
+                item.tag ^= 1
+        self.check_fault(mutate)
+
+    def test_early_event(self):
+        model = make_model()
+        model.accept(0, Command(fmt.START, 0, 1, 0, 100, 5).encode(), 30)
+        model.response(0, fmt.Response(fmt.OK, 1, fmt.handle_of(3, 1)).encode(), 32)
+        with self.assertRaises(ModelError):
+            model.event_write(0, RING_BASE, Event(fmt.handle_of(3, 1), 130, 130, fmt.EXPIRED, 0, 5).encode(), 60)
+
+    def test_order(self):
+        model = make_model()
+        for cookie, duration in ((1, 10), (2, 20)):
+            model.accept(0, Command(fmt.START, 0, cookie, 0, duration, 0).encode(), 30)
+            model.response(0, fmt.Response(fmt.OK, cookie, fmt.handle_of(cookie, 1)).encode(), 32)
+        model.event_write(0, RING_BASE, Event(fmt.handle_of(2, 1), 50, 60, fmt.EXPIRED, 0, 0).encode(), 60)
+        with self.assertRaises(ModelError):
+            model.event_write(0, RING_BASE + 16, Event(fmt.handle_of(1, 1), 40, 61, fmt.EXPIRED, 0, 0).encode(), 61)
+
+    def test_stop_and_event(self):
+        model = make_model()
+        handle = fmt.handle_of(2, 1)
+        model.accept(0, Command(fmt.START, 0, 1, 0, 10, 0).encode(), 30)
+        model.response(0, fmt.Response(fmt.OK, 1, handle).encode(), 32)
+        model.accept(1, Command(fmt.STOP, 0, 2, handle).encode(), 35)
+        model.response(1, fmt.Response(fmt.OK, 2, handle).encode(), 50)
+        with self.assertRaises(ModelError):
+            model.event_write(0, RING_BASE, Event(handle, 40, 41, fmt.EXPIRED, 0, 0).encode(), 52)
+
+    def test_stale_race_needs_event(self):
+        model = make_model()
+        handle = fmt.handle_of(2, 1)
+        model.accept(0, Command(fmt.START, 0, 1, 0, 10, 0).encode(), 30)
+        model.response(0, fmt.Response(fmt.OK, 1, handle).encode(), 32)
+        model.accept(1, Command(fmt.STOP, 0, 2, handle).encode(), 38)
+        model.response(1, fmt.Response(fmt.STALE, 2, handle).encode(), 45)
+        with self.assertRaises(ModelError):
+            model.check_quiescent(5000)
+
+    def test_event_before_start_response(self):
+        model = make_model()
+        handle = fmt.handle_of(2, 1)
+        model.accept(0, Command(fmt.START, 0, 1, 0, 0, 9).encode(), 30)
+        model.event_write(0, RING_BASE, Event(handle, 30, 31, fmt.EXPIRED, 0, 9).encode(), 40)
+        model.event_done(0, 41)
+        model.prod_write(0, 1, True, 42)
+        model.prod_done(0, 43)
+        model.response(0, fmt.Response(fmt.OK, 1, handle).encode(), 45)
+        model.check_quiescent(60)
+        self.assertFalse(model.errors)
+
+    def test_writeback_ahead(self):
+        model = make_model()
+        model.accept(0, Command(fmt.START, 0, 1, 0, 0, 9).encode(), 30)
+        model.response(0, fmt.Response(fmt.OK, 1, fmt.handle_of(1, 1)).encode(), 32)
+        model.event_write(0, RING_BASE, Event(fmt.handle_of(1, 1), 30, 33, fmt.EXPIRED, 0, 9).encode(), 40)
+        with self.assertRaises(ModelError):
+            model.prod_write(0, 1, True, 42)
+
+    def test_slot_reuse_of_live_timer(self):
+        model = make_model()
+        model.accept(0, Command(fmt.START, 0, 1, 0, 1000, 0).encode(), 30)
+        model.response(0, fmt.Response(fmt.OK, 1, fmt.handle_of(1, 1)).encode(), 32)
+        model.accept(0, Command(fmt.START, 0, 2, 0, 1000, 0).encode(), 33)
+        with self.assertRaises(ModelError):
+            model.response(0, fmt.Response(fmt.OK, 2, fmt.handle_of(1, 2)).encode(), 35)
+
+    def test_register_refusals(self):
+        model = make_model()
+        self.assertFalse(model.owner_write(0, fmt.OWN_RING_SIZE, 4))
+        self.assertFalse(model.owner_write(0, fmt.OWN_QUOTA, 33))
+        self.assertTrue(model.owner_write(0, fmt.OWN_QUOTA, 32))
+        self.assertFalse(model.owner_write(0, fmt.OWN_CONS_INDEX, 1))
+        model.owner_write(0, fmt.OWN_CTRL, 0)
+        self.assertFalse(model.owner_write(0, fmt.OWN_RING_SIZE, 21))
+        self.assertTrue(model.owner_write(0, fmt.OWN_RING_SIZE, 6))
+
+    def test_timebase(self):
+        timebase = TimeBase(8)
+        width = timebase.calibrate([(100, 103, 12), (104, 107, 12), (108, 111, 13)])
+        self.assertLessEqual(width, 8)
+        lo, hi = timebase.now_range(200)
+        self.assertLessEqual(lo, hi)
+        self.assertLessEqual(hi - lo, 1)
+
+
+if __name__ == "__main__":
+    unittest.main()
