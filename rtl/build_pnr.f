@@ -1,0 +1,7 @@
+// Layout geometry
++define+UTM_D=8
++define+UTM_LEVELS=3
++define+UTM_PORTS=8
++define+UTM_OWNERS=64
++define+UTM_CACHE_BLOCKS=64
+-F utm.f

@@ -1,0 +1,22 @@
+// Synthesizable design in dependency order
+utm_pkg.sv
+
+// wrappers
+utm_ram_pkg.sv
+utm_ram_1rw_macro.sv
+utm_ram_1r1w_macro.sv
+utm_ram_1rw_tiles.sv
+utm_ram_1r1w_tiles.sv
+utm_ram_1rw.sv
+utm_ram_1r1w.sv
+utm_reset_sync.sv
+
+// units
+utm_ingress_pkg.sv
+utm_ingress_fifo.sv
+utm_ingress_wrr.sv
+utm_ingress_rob.sv
+utm_ingress.sv
+utm_csr.sv
+
+utm_top.sv

@@ -1,0 +1,9 @@
+// Design with every checker bound in
+-F utm.f
+
+// checkers
+utm_ram_1rw_checker.sv
+utm_ram_1r1w_checker.sv
+utm_reset_sync_checker.sv
+utm_ingress_checker.sv
+utm_csr_checker.sv
