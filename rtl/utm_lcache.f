@@ -1,0 +1,11 @@
+// Leaf cache
+utm_pkg.sv
+-F utm_ram.f
+utm_lcache_pkg.sv
+utm_lcache_tags.sv
+utm_lcache_mshr.sv
+utm_lcache_wb.sv
+utm_lcache_exec.sv
+utm_lcache_reduce.sv
+utm_lcache_events.sv
+utm_lcache.sv

@@ -1,0 +1,562 @@
+// ============================================================================
+// utm_lcache.sv
+// Leaf cache
+// ============================================================================
+
+module utm_lcache
+  import utm_pkg::*;
+  import utm_lcache_pkg::*;
+(
+  input  logic                  clk,
+  input  logic                  rst_n,
+  input  logic [TIME_BITS-1:0]  now,
+  input  global_cfg_t           cfg,
+  output logic                  init_done,
+
+  // --------------------------------------------------------------------------
+  // Window
+  // --------------------------------------------------------------------------
+
+  input  logic                  order_lcache_op_valid,
+  output logic                  lcache_order_op_ready,
+  input  leaf_op_t              order_lcache_op,
+  output logic                  lcache_order_result_valid,
+  output leaf_result_t          lcache_order_result,
+  output logic                  lcache_order_fill_valid,
+  output fill_notice_t          lcache_order_fill,
+
+  // --------------------------------------------------------------------------
+  // Last level
+  // --------------------------------------------------------------------------
+
+  output logic                  lcache_level_upd_valid,
+  output update_t               lcache_level_upd,
+
+  // --------------------------------------------------------------------------
+  // Allocator
+  // --------------------------------------------------------------------------
+
+  output logic                  lcache_alloc_harvest_valid,
+  output harvest_rsp_t          lcache_alloc_harvest,
+  output logic                  lcache_alloc_count_valid,
+  output count_delta_t          lcache_alloc_count,
+  output logic                  lcache_alloc_line_valid,
+  output line_notice_t          lcache_alloc_line,
+
+  // --------------------------------------------------------------------------
+  // Events
+  // --------------------------------------------------------------------------
+
+  output logic                  lcache_evq_event_valid,
+  input  logic                  evq_lcache_event_ready,
+  output event_t                lcache_evq_event,
+  input  logic                  evq_lcache_room,
+
+  // --------------------------------------------------------------------------
+  // Prefetch
+  // --------------------------------------------------------------------------
+
+  input  logic                  root_lcache_prefetch_valid,
+  output logic                  lcache_root_prefetch_ready,
+  input  logic [BLOCK_BITS-1:0] root_lcache_prefetch_block,
+
+  // --------------------------------------------------------------------------
+  // Memory master
+  // --------------------------------------------------------------------------
+
+  output logic                  lcache_axim_ar_valid,
+  input  logic                  axim_lcache_ar_ready,
+  output axi_addr_t             lcache_axim_ar,
+  input  logic                  axim_lcache_r_valid,
+  input  axi_rbeat_t            axim_lcache_r,
+  output logic                  lcache_axim_aw_valid,
+  input  logic                  axim_lcache_aw_ready,
+  output axi_addr_t             lcache_axim_aw,
+  output logic                  lcache_axim_w_valid,
+  input  logic                  axim_lcache_w_ready,
+  output axi_wbeat_t            lcache_axim_w,
+  input  logic                  axim_lcache_b_valid,
+  input  axi_bresp_t            axim_lcache_b
+);
+
+  typedef enum logic [1:0] {
+    S0_OP       = 2'd0,
+    S0_PREFETCH = 2'd1,
+    S0_INSTALL  = 2'd2
+  } s0_kind_e;
+
+  // --------------------------------------------------------------------------
+  // Nets between parts
+  // --------------------------------------------------------------------------
+
+  // tags
+  logic                        tags_s0_hit;
+  logic [LINE_BITS-1:0]        tags_s0_line;
+  logic                        tags_s0_pinned;
+  logic                        tags_s0_protect_room;
+  logic [D-1:0]                tags_s0_dirty_mask;
+  logic                        tags_victim_found;
+  logic [LINE_BITS-1:0]        tags_victim_line;
+  logic                        tags_victim_valid;
+  logic [BLOCK_BITS-1:0]       tags_victim_block;
+  logic                        tags_victim_dirty;
+  logic                        tags_victim_protect_room;
+
+  // miss registers
+  logic                        mshr_s0_match;
+  logic                        mshr_free_valid;
+  logic                        mshr_shared_full;
+  logic                        mshr_stage_valid;
+  logic [BLOCK_BITS-1:0]       mshr_stage_block;
+  logic [PIN_BITS-1:0]         mshr_stage_parked;
+  logic                        mshr_stage_prefetch;
+  logic [ROW_BITS-1:0]         mshr_stage_row;
+
+  // writeback
+  logic                        wb_s0_match;
+  logic [WB_BITS-1:0]          wb_s0_match_index;
+  logic                        wb_free_valid;
+  logic [WB_BITS-1:0]          wb_free_index;
+  logic                        wb_release_valid;
+  logic [WB_BITS-1:0]          wb_release_index;
+
+  // operation stages
+  logic                        exec_stage_release;
+  logic                        exec_wb_write;
+  logic [WB_BITS-1:0]          exec_wb_write_index;
+  logic [ROW_BITS-1:0]         exec_wb_write_row;
+  logic [1:0]                  exec_busy_valid;
+  logic [1:0][LINE_BITS-1:0]   exec_busy_line;
+  logic                        exec_expire_done;
+  logic                        exec_dirty_valid;
+  logic [LINE_BITS-1:0]        exec_dirty_line;
+  logic [D-1:0]                exec_dirty_set;
+  logic                        exec_reduce_valid;
+  logic [D-1:0]                exec_reduce_armed;
+  logic [D-1:0][TIME_BITS-1:0] exec_reduce_deadline;
+  reduce_side_t                exec_reduce_side;
+  logic                        exec_event_load;
+  logic [D-1:0]                exec_event_mask;
+  leaf_entry_t [D-1:0]         exec_event_row;
+  logic [BLOCK_BITS-1:0]       exec_event_block;
+  logic [TIME_BITS-1:0]        exec_event_deadline;
+
+  // reduction and events
+  logic                        reduce_valid;
+  min_t                        reduce_min;
+  reduce_side_t                reduce_side;
+  logic                        events_done;
+
+  // The cache reads only the leaf base of the global registers
+  logic unused_cfg;
+
+  assign unused_cfg = ^{cfg.enable, cfg.prescaler, cfg.wrr_weight};
+
+  // --------------------------------------------------------------------------
+  // Initialization
+  // --------------------------------------------------------------------------
+
+  // Every tag is invalid out of reset, so the cache is ready one cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done <= 1'b0;
+    end else begin
+      init_done <= 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Slot arbitration
+  // --------------------------------------------------------------------------
+
+  // An item enters s0 every other cycle. Its row read in s0 and the row write
+  // of the item ahead of it in s3 then take alternate cycles on the one port.
+  logic phase_q;
+  logic slot;
+  logic stage_taken_q;
+  logic install_go;
+  logic op_acceptable;
+  logic op_go;
+  logic prefetch_can;
+  logic prefetch_turn_q;
+  logic prefetch_go;
+  logic expire_busy_q;
+  logic expire_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= 1'b0;
+    end else begin
+      phase_q <= !phase_q;
+    end
+  end
+
+  assign slot          = phase_q && init_done;
+  assign install_go    = slot && mshr_stage_valid && !stage_taken_q && tags_victim_found
+                         && (!tags_victim_dirty || wb_free_valid);
+  assign expire_ok     = evq_lcache_room && !expire_busy_q;
+  assign op_acceptable = order_lcache_op.kind != OP_EXPIRE || expire_ok;
+  assign prefetch_can  = root_lcache_prefetch_valid && mshr_free_valid;
+
+  assign lcache_order_op_ready      = slot && !install_go && op_acceptable
+                                      && !(prefetch_turn_q && prefetch_can);
+  assign op_go                      = lcache_order_op_ready && order_lcache_op_valid;
+  assign lcache_root_prefetch_ready = slot && !install_go && mshr_free_valid && !op_go;
+  assign prefetch_go                = lcache_root_prefetch_ready && root_lcache_prefetch_valid;
+
+  // Commands and prefetches take turns when both wait
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefetch_turn_q <= 1'b0;
+    end else if (op_go) begin
+      prefetch_turn_q <= 1'b1;
+    end else if (prefetch_go) begin
+      prefetch_turn_q <= 1'b0;
+    end
+  end
+
+  // The staged fill stays in the fill register until its install leaves s2
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_taken_q <= 1'b0;
+    end else if (install_go) begin
+      stage_taken_q <= 1'b1;
+    end else if (exec_stage_release) begin
+      stage_taken_q <= 1'b0;
+    end
+  end
+
+  // One EXPIRE at a time, from acceptance until its last event has left, so
+  // the room that evq announced covers all of its events.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expire_busy_q <= 1'b0;
+    end else if (op_go && order_lcache_op.kind == OP_EXPIRE) begin
+      expire_busy_q <= 1'b1;
+    end else if (exec_expire_done || events_done) begin
+      expire_busy_q <= 1'b0;
+    end
+  end
+
+  // Harvest search start
+  logic [15:0] lfsr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lfsr_q <= 16'hace1;
+    end else begin
+      lfsr_q <= {lfsr_q[14:0], lfsr_q[15] ^ lfsr_q[13] ^ lfsr_q[12] ^ lfsr_q[10]};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // s0 register
+  // --------------------------------------------------------------------------
+
+  logic                  s0_valid_q;
+  s0_kind_e              s0_kind_q;
+  leaf_op_t              s0_op_q;
+  logic [D_BITS-1:0]     s0_rotate_q;
+  logic [LINE_BITS-1:0]  s0_victim_line_q;
+  logic                  s0_victim_valid_q;
+  logic [BLOCK_BITS-1:0] s0_victim_block_q;
+  logic                  s0_victim_dirty_q;
+  logic                  s0_protect_room_q;
+  leaf_op_t              side_op;
+
+  always_comb begin
+    side_op       = '0;
+    side_op.block = install_go ? mshr_stage_block : root_lcache_prefetch_block;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s0_valid_q <= 1'b0;
+    end else begin
+      s0_valid_q <= install_go || op_go || prefetch_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (install_go || op_go || prefetch_go) begin
+      s0_kind_q         <= install_go ? S0_INSTALL : op_go ? S0_OP : S0_PREFETCH;
+      s0_op_q           <= op_go ? order_lcache_op : side_op;
+      s0_rotate_q       <= lfsr_q[D_BITS-1:0];
+      s0_victim_line_q  <= tags_victim_line;
+      s0_victim_valid_q <= tags_victim_valid;
+      s0_victim_block_q <= tags_victim_block;
+      s0_victim_dirty_q <= tags_victim_dirty;
+      s0_protect_room_q <= tags_victim_protect_room;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // s0 decision
+  // --------------------------------------------------------------------------
+
+  logic       s0_is_op;
+  logic       s0_is_prefetch;
+  logic       s0_is_install;
+  logic       s0_no_effect;
+  logic       s0_blocked;
+  logic       s0_exec;
+  logic       s0_miss;
+  logic       s0_merge;
+  logic       s0_open_op;
+  logic       s0_open_prefetch;
+  logic       s0_victim_read;
+  op_result_e s0_result;
+  pipe_item_t s0_item;
+
+  assign s0_is_op         = s0_valid_q && s0_kind_q == S0_OP;
+  assign s0_is_prefetch   = s0_valid_q && s0_kind_q == S0_PREFETCH;
+  assign s0_is_install    = s0_valid_q && s0_kind_q == S0_INSTALL;
+  assign s0_no_effect     = s0_op_q.kind inside {OP_SWEEP, OP_REBUILD, OP_FENCE_CLEAR};
+
+  assign s0_blocked       = tags_s0_pinned && !s0_op_q.replay;
+  assign s0_exec          = s0_is_op && !s0_no_effect && tags_s0_hit && !s0_blocked;
+  assign s0_miss          = s0_is_op && !s0_no_effect && !tags_s0_hit;
+  assign s0_merge         = s0_miss && mshr_s0_match;
+  assign s0_open_op       = s0_miss && !mshr_s0_match && mshr_free_valid
+                            && (s0_op_q.kind == OP_EXPIRE || !mshr_shared_full);
+  assign s0_open_prefetch = s0_is_prefetch && !tags_s0_hit && !mshr_s0_match && mshr_free_valid;
+  assign s0_victim_read   = s0_is_install && s0_victim_dirty_q;
+
+  always_comb begin
+    if (s0_no_effect || s0_exec) begin
+      s0_result = RES_DONE;
+    end else if (s0_merge || s0_open_op) begin
+      s0_result = RES_PARKED;
+    end else begin
+      s0_result = RES_RETRY;
+    end
+  end
+
+  always_comb begin
+    s0_item             = '0;
+    s0_item.exec        = s0_exec;
+    s0_item.install     = s0_is_install;
+    s0_item.victim_read = s0_victim_read;
+    s0_item.wb          = wb_free_index;
+    s0_item.evict       = s0_is_install && s0_victim_valid_q;
+    s0_item.evict_block = s0_victim_block_q;
+    s0_item.notice      = mshr_stage_parked != '0;
+    s0_item.line        = s0_is_install ? s0_victim_line_q : tags_s0_line;
+    s0_item.rotate      = s0_rotate_q;
+    s0_item.result      = s0_is_op;
+    s0_item.result_code = s0_result;
+    s0_item.op          = s0_op_q;
+  end
+
+  // --------------------------------------------------------------------------
+  // Line registers
+  // --------------------------------------------------------------------------
+
+  utm_lcache_tags u_tags (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .s0_block            (s0_op_q.block),
+    .s0_hit              (tags_s0_hit),
+    .s0_line             (tags_s0_line),
+    .s0_pinned           (tags_s0_pinned),
+    .s0_protect_room     (tags_s0_protect_room),
+    .stage_block         (mshr_stage_block),
+    .busy_valid          (exec_busy_valid),
+    .busy_line           (exec_busy_line),
+    .victim_found        (tags_victim_found),
+    .victim_line         (tags_victim_line),
+    .victim_valid        (tags_victim_valid),
+    .victim_block        (tags_victim_block),
+    .victim_dirty        (tags_victim_dirty),
+    .victim_protect_room (tags_victim_protect_room),
+    .s0_update_line      (s0_item.line),
+    .s0_touch            (s0_exec),
+    .s0_pin_release      (s0_exec && s0_op_q.replay && tags_s0_pinned),
+    .s0_protect_set      (s0_is_prefetch && tags_s0_hit && tags_s0_protect_room),
+    .s0_protect_clear    (s0_exec && s0_op_q.kind == OP_EXPIRE),
+    .s0_install          (s0_is_install),
+    .s0_install_block    (s0_op_q.block),
+    .s0_install_pins     (mshr_stage_parked),
+    .s0_install_protect  (mshr_stage_prefetch && s0_protect_room_q),
+    .s0_dirty_mask       (tags_s0_dirty_mask),
+    .s3_dirty_valid      (exec_dirty_valid),
+    .s3_line             (exec_dirty_line),
+    .s3_dirty_set        (exec_dirty_set)
+  );
+
+  // --------------------------------------------------------------------------
+  // Miss registers
+  // --------------------------------------------------------------------------
+
+  utm_lcache_mshr u_mshr (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .leaf_base            (cfg.leaf_base),
+    .s0_block             (s0_op_q.block),
+    .s0_match             (mshr_s0_match),
+    .free_valid           (mshr_free_valid),
+    .shared_full          (mshr_shared_full),
+    .s0_open              (s0_open_op || s0_open_prefetch),
+    .s0_open_shared       (s0_open_op && s0_op_q.kind != OP_EXPIRE),
+    .s0_open_parked       (s0_open_op),
+    .s0_open_prefetch     (s0_open_prefetch),
+    .s0_open_wait         (wb_s0_match),
+    .s0_open_wb           (wb_s0_match_index),
+    .s0_merge             (s0_merge),
+    .s0_prefetch_mark     (s0_is_prefetch && !tags_s0_hit && mshr_s0_match),
+    .s0_install           (s0_is_install),
+    .wb_release_valid     (wb_release_valid),
+    .wb_release_index     (wb_release_index),
+    .stage_valid          (mshr_stage_valid),
+    .stage_block          (mshr_stage_block),
+    .stage_parked         (mshr_stage_parked),
+    .stage_prefetch       (mshr_stage_prefetch),
+    .stage_row            (mshr_stage_row),
+    .stage_release        (exec_stage_release),
+    .lcache_axim_ar_valid (lcache_axim_ar_valid),
+    .axim_lcache_ar_ready (axim_lcache_ar_ready),
+    .lcache_axim_ar       (lcache_axim_ar),
+    .axim_lcache_r_valid  (axim_lcache_r_valid),
+    .axim_lcache_r        (axim_lcache_r)
+  );
+
+  // --------------------------------------------------------------------------
+  // Writeback buffer
+  // --------------------------------------------------------------------------
+
+  utm_lcache_wb u_wb (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .leaf_base            (cfg.leaf_base),
+    .s0_block             (s0_op_q.block),
+    .s0_match             (wb_s0_match),
+    .s0_match_index       (wb_s0_match_index),
+    .free_valid           (wb_free_valid),
+    .free_index           (wb_free_index),
+    .s0_alloc             (s0_victim_read),
+    .s0_alloc_block       (s0_victim_block_q),
+    .s0_alloc_dirty       (tags_s0_dirty_mask),
+    .s2_write             (exec_wb_write),
+    .s2_index             (exec_wb_write_index),
+    .s2_row               (exec_wb_write_row),
+    .release_valid        (wb_release_valid),
+    .release_index        (wb_release_index),
+    .lcache_axim_aw_valid (lcache_axim_aw_valid),
+    .axim_lcache_aw_ready (axim_lcache_aw_ready),
+    .lcache_axim_aw       (lcache_axim_aw),
+    .lcache_axim_w_valid  (lcache_axim_w_valid),
+    .axim_lcache_w_ready  (axim_lcache_w_ready),
+    .lcache_axim_w        (lcache_axim_w),
+    .axim_lcache_b_valid  (axim_lcache_b_valid),
+    .axim_lcache_b        (axim_lcache_b)
+  );
+
+  // --------------------------------------------------------------------------
+  // Operation stages
+  // --------------------------------------------------------------------------
+
+  utm_lcache_exec u_exec (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .s0_valid                   (s0_valid_q && !s0_is_prefetch),
+    .s0_item                    (s0_item),
+    .stage_row                  (mshr_stage_row),
+    .stage_release              (exec_stage_release),
+    .wb_write                   (exec_wb_write),
+    .wb_write_index             (exec_wb_write_index),
+    .wb_write_row               (exec_wb_write_row),
+    .busy_valid                 (exec_busy_valid),
+    .busy_line                  (exec_busy_line),
+    .expire_done                (exec_expire_done),
+    .dirty_valid                (exec_dirty_valid),
+    .dirty_line                 (exec_dirty_line),
+    .dirty_set                  (exec_dirty_set),
+    .reduce_valid               (exec_reduce_valid),
+    .reduce_armed               (exec_reduce_armed),
+    .reduce_deadline            (exec_reduce_deadline),
+    .reduce_side                (exec_reduce_side),
+    .event_load                 (exec_event_load),
+    .event_mask                 (exec_event_mask),
+    .event_row                  (exec_event_row),
+    .event_block                (exec_event_block),
+    .event_deadline             (exec_event_deadline),
+    .lcache_order_result_valid  (lcache_order_result_valid),
+    .lcache_order_result        (lcache_order_result),
+    .lcache_order_fill_valid    (lcache_order_fill_valid),
+    .lcache_order_fill          (lcache_order_fill),
+    .lcache_alloc_harvest_valid (lcache_alloc_harvest_valid),
+    .lcache_alloc_harvest       (lcache_alloc_harvest),
+    .lcache_alloc_count_valid   (lcache_alloc_count_valid),
+    .lcache_alloc_count         (lcache_alloc_count),
+    .lcache_alloc_line_valid    (lcache_alloc_line_valid),
+    .lcache_alloc_line          (lcache_alloc_line)
+  );
+
+  // --------------------------------------------------------------------------
+  // Block minimum
+  // --------------------------------------------------------------------------
+
+  utm_lcache_reduce u_reduce (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .now         (now),
+    .in_valid    (exec_reduce_valid),
+    .in_armed    (exec_reduce_armed),
+    .in_deadline (exec_reduce_deadline),
+    .in_side     (exec_reduce_side),
+    .out_valid   (reduce_valid),
+    .out_min     (reduce_min),
+    .out_side    (reduce_side)
+  );
+
+  // Results leave the tree in issue order, so the stored minimum of a line
+  // always holds the previous result of that line when the next one arrives.
+  min_t [CACHE_BLOCKS-1:0] line_min_q;
+  min_t                    stored_min;
+  logic                    min_changed;
+
+  assign stored_min  = line_min_q[reduce_side.line];
+  assign min_changed = reduce_min.valid != stored_min.valid
+                       || (reduce_min.valid && (reduce_min.deadline != stored_min.deadline
+                                                || reduce_min.slot != stored_min.slot));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_min_q             <= '0;
+      lcache_level_upd_valid <= 1'b0;
+      lcache_level_upd       <= '0;
+    end else begin
+      lcache_level_upd_valid <= reduce_valid && !reduce_side.fill
+                                && (min_changed || reduce_side.pop || reduce_side.gate);
+      if (reduce_valid) begin
+        line_min_q[reduce_side.line] <= reduce_min;
+        lcache_level_upd.upd         <= !reduce_side.fill && min_changed;
+        lcache_level_upd.node        <= reduce_side.block;
+        lcache_level_upd.min         <= reduce_min;
+        lcache_level_upd.pop         <= reduce_side.pop;
+        lcache_level_upd.gate        <= reduce_side.gate;
+        lcache_level_upd.gate_id     <= reduce_side.gate_id;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Events
+  // --------------------------------------------------------------------------
+
+  utm_lcache_events u_events (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .now                    (now),
+    .load                   (exec_event_load),
+    .load_mask              (exec_event_mask),
+    .load_row               (exec_event_row),
+    .load_block             (exec_event_block),
+    .load_deadline          (exec_event_deadline),
+    .done                   (events_done),
+    .lcache_evq_event_valid (lcache_evq_event_valid),
+    .evq_lcache_event_ready (evq_lcache_event_ready),
+    .lcache_evq_event       (lcache_evq_event)
+  );
+
+endmodule

@@ -1,0 +1,288 @@
+// ============================================================================
+// utm_lcache_checker.sv
+// Leaf cache assertions
+// ============================================================================
+
+module utm_lcache_checker
+  import utm_pkg::*;
+  import utm_lcache_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // ports
+    input logic                          order_lcache_op_valid,
+    input logic                          lcache_order_op_ready,
+    input leaf_op_t                      order_lcache_op,
+    input logic                          lcache_order_result_valid,
+    input leaf_result_t                  lcache_order_result,
+    input logic                          lcache_level_upd_valid,
+    input update_t                       lcache_level_upd,
+    input logic                          lcache_evq_event_valid,
+    input logic                          evq_lcache_event_ready,
+    input event_t                        lcache_evq_event,
+    input logic                          evq_lcache_room,
+    input logic                          root_lcache_prefetch_valid,
+    input logic                          lcache_root_prefetch_ready,
+    input logic         [BLOCK_BITS-1:0] root_lcache_prefetch_block,
+    input logic                          lcache_axim_ar_valid,
+    input logic                          axim_lcache_ar_ready,
+    input axi_addr_t                     lcache_axim_ar,
+    input logic                          axim_lcache_r_valid,
+    input axi_rbeat_t                    axim_lcache_r,
+    input logic                          lcache_axim_aw_valid,
+    input logic                          axim_lcache_aw_ready,
+    input axi_addr_t                     lcache_axim_aw,
+    input logic                          lcache_axim_w_valid,
+    input logic                          axim_lcache_w_ready,
+    input axi_wbeat_t                    lcache_axim_w,
+    input logic                          axim_lcache_b_valid,
+    input axi_bresp_t                    axim_lcache_b,
+
+    // internals
+    input logic                                           s0_valid,
+    input logic                                           s0_is_install,
+    input logic                                           s0_is_prefetch,
+    input logic                                           s0_exec,
+    input leaf_op_t                                       s0_op,
+    input logic        [   LINE_BITS-1:0]                 s0_victim_line,
+    input logic                                           s3_valid,
+    input logic        [  CACHE_WAYS-1:0]                 way_hit,
+    input logic                                           tags_hit,
+    input logic                                           mshr_match,
+    input logic                                           mshr_free,
+    input logic        [CACHE_BLOCKS-1:0][  PIN_BITS-1:0] line_pins,
+    input logic        [CACHE_BLOCKS-1:0]                 line_protect,
+    input logic        [CACHE_BLOCKS-1:0]                 line_valid,
+    input logic        [CACHE_BLOCKS-1:0][BLOCK_BITS-1:0] line_block,
+    input logic        [       MSHRS-1:0][           2:0] mshr_state,
+    input logic        [       MSHRS-1:0][ BEAT_BITS-1:0] mshr_beats,
+    input int unsigned                                    mshr_shared_count,
+    input logic        [  WB_ENTRIES-1:0][           2:0] wb_state,
+    input logic                                           entry_check,
+    input leaf_entry_t                                    entry
+);
+
+  localparam int unsigned RESULT_LATENCY = 5;
+  localparam logic [2:0] MS_READ = 3'd3;
+  localparam logic [2:0] WB_RESP = 3'd4;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // --------------------------------------------------------------------------
+  // Handshakes
+  // --------------------------------------------------------------------------
+
+  a_ar_stable :
+  assert property (
+    lcache_axim_ar_valid && !axim_lcache_ar_ready
+    |=> lcache_axim_ar_valid && $stable(
+      lcache_axim_ar
+  ))
+  else $error("read address changed while waiting");
+
+  a_aw_stable :
+  assert property (
+    lcache_axim_aw_valid && !axim_lcache_aw_ready
+    |=> lcache_axim_aw_valid && $stable(
+      lcache_axim_aw
+  ))
+  else $error("write address changed while waiting");
+
+  a_w_stable :
+  assert property (lcache_axim_w_valid && !axim_lcache_w_ready |=> lcache_axim_w_valid && $stable(
+      lcache_axim_w
+  ))
+  else $error("write data changed while waiting");
+
+  a_event_stable :
+  assert property (
+    lcache_evq_event_valid && !evq_lcache_event_ready
+    |=> lcache_evq_event_valid && $stable(
+      lcache_evq_event
+  ))
+  else $error("event changed while waiting");
+
+  a_no_x :
+  assert property (!$isunknown(
+      {
+        lcache_axim_ar_valid,
+        lcache_axim_aw_valid,
+        lcache_axim_w_valid,
+        lcache_evq_event_valid,
+        lcache_order_result_valid,
+        lcache_level_upd_valid,
+        lcache_order_op_ready,
+        lcache_root_prefetch_ready
+      }
+  ))
+  else $error("control output is unknown");
+
+  // --------------------------------------------------------------------------
+  // Results
+  // --------------------------------------------------------------------------
+
+  a_result_follows_op :
+  assert property (
+    order_lcache_op_valid && lcache_order_op_ready
+    |-> ##RESULT_LATENCY lcache_order_result_valid
+        && lcache_order_result.win == $past(
+      order_lcache_op.win, RESULT_LATENCY
+  ))
+  else $error("an issued operation got no result in order");
+
+  a_result_has_op :
+  assert property (lcache_order_result_valid |-> $past(
+      order_lcache_op_valid && lcache_order_op_ready, RESULT_LATENCY
+  ))
+  else $error("a result without an issued operation");
+
+  a_expire_room :
+  assert property (
+    order_lcache_op_valid && lcache_order_op_ready && order_lcache_op.kind == OP_EXPIRE
+    |-> evq_lcache_room
+  )
+  else $error("an EXPIRE was taken without event room");
+
+  a_upd_known :
+  assert property (lcache_level_upd_valid |-> !$isunknown(lcache_level_upd))
+  else $error("update message is unknown");
+
+  // --------------------------------------------------------------------------
+  // Pipeline and lines
+  // --------------------------------------------------------------------------
+
+  a_cadence :
+  assert property (!(s0_valid && s3_valid))
+  else $error("s0 and s3 share a cycle, so the row port is contended");
+
+  a_one_way :
+  assert property (s0_valid |-> $onehot0(way_hit))
+  else $error("a block is held in two ways");
+
+  a_victim_free :
+  assert property (
+    s0_is_install |-> line_pins[s0_victim_line] == '0 && !line_protect[s0_victim_line]
+  )
+  else $error("an install evicts a pinned or protected line");
+
+  a_prefetch_taken :
+  assert property (s0_is_prefetch |-> tags_hit || mshr_match || mshr_free)
+  else $error("an accepted prefetch found nothing to take it");
+
+  a_start_reserved :
+  assert property (entry_check |-> entry.state == ENT_RESERVED)
+  else $error("a START wrote a slot that was not RESERVED");
+
+  for (genvar set = 0; set < CACHE_SETS; set++) begin : g_set
+    a_protect_limit :
+    assert property ($countones(line_protect[set*CACHE_WAYS+:CACHE_WAYS]) <= PROTECT_MAX)
+    else $error("more than two protected ways in a set");
+  end
+
+  // --------------------------------------------------------------------------
+  // Miss registers and writeback buffer
+  // --------------------------------------------------------------------------
+
+  a_shared_limit :
+  assert property (mshr_shared_count <= SHARED_MSHRS)
+  else $error("commands hold more than their share of miss registers");
+
+  a_beat_expected :
+  assert property (axim_lcache_r_valid |-> mshr_state[MSHR_BITS'(axim_lcache_r.id)] == MS_READ)
+  else $error("read data for a miss register that is not reading");
+
+  a_beat_last :
+  assert property (
+    axim_lcache_r_valid
+    |-> axim_lcache_r.last
+        == (mshr_beats[MSHR_BITS'(axim_lcache_r.id)] == BEAT_BITS'(BLOCK_BEATS - 1))
+  )
+  else $error("read burst length differs from the request");
+
+  a_bresp_expected :
+  assert property (axim_lcache_b_valid |-> wb_state[WB_BITS'(axim_lcache_b.id)] == WB_RESP)
+  else $error("write response for an entry that sent nothing");
+
+  // --------------------------------------------------------------------------
+  // Coverage
+  // --------------------------------------------------------------------------
+
+  c_exec :
+  cover property (s0_exec);
+  c_install :
+  cover property (s0_is_install);
+  c_prefetch :
+  cover property (s0_is_prefetch);
+  c_event_stall :
+  cover property (lcache_evq_event_valid && !evq_lcache_event_ready);
+  c_read_error :
+  cover property (axim_lcache_r_valid && axim_lcache_r.resp != RESP_OKAY);
+  c_write_error :
+  cover property (axim_lcache_b_valid && axim_lcache_b.resp != RESP_OKAY);
+
+  // Fields read only by other checks
+  logic unused_ports;
+
+  assign unused_ports = ^{root_lcache_prefetch_valid, lcache_root_prefetch_ready,
+                          root_lcache_prefetch_block, lcache_evq_event, s0_op, line_valid,
+                          line_block, axim_lcache_r.data, lcache_axim_ar.addr, order_lcache_op,
+                          lcache_order_result, entry};
+
+endmodule
+
+bind utm_lcache utm_lcache_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .order_lcache_op_valid(order_lcache_op_valid),
+    .lcache_order_op_ready(lcache_order_op_ready),
+    .order_lcache_op(order_lcache_op),
+    .lcache_order_result_valid(lcache_order_result_valid),
+    .lcache_order_result(lcache_order_result),
+    .lcache_level_upd_valid(lcache_level_upd_valid),
+    .lcache_level_upd(lcache_level_upd),
+    .lcache_evq_event_valid(lcache_evq_event_valid),
+    .evq_lcache_event_ready(evq_lcache_event_ready),
+    .lcache_evq_event(lcache_evq_event),
+    .evq_lcache_room(evq_lcache_room),
+    .root_lcache_prefetch_valid(root_lcache_prefetch_valid),
+    .lcache_root_prefetch_ready(lcache_root_prefetch_ready),
+    .root_lcache_prefetch_block(root_lcache_prefetch_block),
+    .lcache_axim_ar_valid(lcache_axim_ar_valid),
+    .axim_lcache_ar_ready(axim_lcache_ar_ready),
+    .lcache_axim_ar(lcache_axim_ar),
+    .axim_lcache_r_valid(axim_lcache_r_valid),
+    .axim_lcache_r(axim_lcache_r),
+    .lcache_axim_aw_valid(lcache_axim_aw_valid),
+    .axim_lcache_aw_ready(axim_lcache_aw_ready),
+    .lcache_axim_aw(lcache_axim_aw),
+    .lcache_axim_w_valid(lcache_axim_w_valid),
+    .axim_lcache_w_ready(axim_lcache_w_ready),
+    .lcache_axim_w(lcache_axim_w),
+    .axim_lcache_b_valid(axim_lcache_b_valid),
+    .axim_lcache_b(axim_lcache_b),
+    .s0_valid(s0_valid_q),
+    .s0_is_install(s0_is_install),
+    .s0_is_prefetch(s0_is_prefetch),
+    .s0_exec(s0_exec),
+    .s0_op(s0_op_q),
+    .s0_victim_line(s0_victim_line_q),
+    .s3_valid(u_exec.s3_valid_q),
+    .way_hit(u_tags.s0_way_hit),
+    .tags_hit(tags_s0_hit),
+    .mshr_match(mshr_s0_match),
+    .mshr_free(mshr_free_valid),
+    .line_pins(u_tags.line_pins_q),
+    .line_protect(u_tags.line_protect_q),
+    .line_valid(u_tags.line_valid_q),
+    .line_block(u_tags.line_block_q),
+    .mshr_state(u_mshr.state_q),
+    .mshr_beats(u_mshr.beats_q),
+    .mshr_shared_count(u_mshr.shared_count),
+    .wb_state(u_wb.state_q),
+    .entry_check(u_exec.s1_valid_q && u_exec.s1_q.exec && u_exec.s1_q.op.kind == utm_pkg::OP_START),
+    .entry(u_exec.entry_s1)
+);

@@ -1,0 +1,470 @@
+// ============================================================================
+// utm_lcache_exec.sv
+// Leaf cache data array and operation stages s1 to s3
+// ============================================================================
+
+module utm_lcache_exec
+  import utm_pkg::*;
+  import utm_lcache_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // --------------------------------------------------------------------------
+    // From s0
+    // --------------------------------------------------------------------------
+
+    input logic       s0_valid,
+    input pipe_item_t s0_item,
+
+    // --------------------------------------------------------------------------
+    // Fill and writeback rows
+    // --------------------------------------------------------------------------
+
+    input  logic [ROW_BITS-1:0] stage_row,
+    output logic                stage_release,
+    output logic                wb_write,
+    output logic [ WB_BITS-1:0] wb_write_index,
+    output logic [ROW_BITS-1:0] wb_write_row,
+
+    // --------------------------------------------------------------------------
+    // Pipeline state seen by s0
+    // --------------------------------------------------------------------------
+
+    output logic [1:0]                busy_valid,
+    output logic [1:0][LINE_BITS-1:0] busy_line,
+    output logic                      expire_done,
+
+    // --------------------------------------------------------------------------
+    // Line and reduction updates from s3
+    // --------------------------------------------------------------------------
+
+    output logic                                        dirty_valid,
+    output logic         [LINE_BITS-1:0]                dirty_line,
+    output logic         [        D-1:0]                dirty_set,
+    output logic                                        reduce_valid,
+    output logic         [        D-1:0]                reduce_armed,
+    output logic         [        D-1:0][TIME_BITS-1:0] reduce_deadline,
+    output reduce_side_t                                reduce_side,
+
+    // --------------------------------------------------------------------------
+    // Events from s3
+    // --------------------------------------------------------------------------
+
+    output logic                         event_load,
+    output logic        [         D-1:0] event_mask,
+    output leaf_entry_t [         D-1:0] event_row,
+    output logic        [BLOCK_BITS-1:0] event_block,
+    output logic        [ TIME_BITS-1:0] event_deadline,
+
+    // --------------------------------------------------------------------------
+    // Results and notices
+    // --------------------------------------------------------------------------
+
+    output logic         lcache_order_result_valid,
+    output leaf_result_t lcache_order_result,
+    output logic         lcache_order_fill_valid,
+    output fill_notice_t lcache_order_fill,
+    output logic         lcache_alloc_harvest_valid,
+    output harvest_rsp_t lcache_alloc_harvest,
+    output logic         lcache_alloc_count_valid,
+    output count_delta_t lcache_alloc_count,
+    output logic         lcache_alloc_line_valid,
+    output line_notice_t lcache_alloc_line
+);
+
+  localparam int unsigned COUNT_SAT = HARVEST_TAKE + 1;
+  localparam int unsigned PICK_BITS = $clog2(COUNT_SAT + 1);
+
+  // --------------------------------------------------------------------------
+  // Stage registers
+  // --------------------------------------------------------------------------
+
+  logic       s1_valid_q;
+  logic       s2_valid_q;
+  logic       s3_valid_q;
+  pipe_item_t s1_q;
+  pipe_item_t s2_q;
+  pipe_item_t s3_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= s0_valid;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s0_valid) begin
+      s1_q <= s0_item;
+    end
+    if (s1_valid_q) begin
+      s2_q <= s1_q;
+    end
+    if (s2_valid_q) begin
+      s3_q <= s2_q;
+    end
+  end
+
+  logic s1_row;
+  logic s3_write;
+  logic unused_s3;
+
+  assign unused_s3 = ^{s3_q.victim_read, s3_q.wb, s3_q.evict, s3_q.evict_block, s3_q.op.replay};
+
+  assign s1_row = s1_valid_q && (s1_q.exec || s1_q.victim_read);
+  assign s3_write = s3_valid_q && (s3_q.exec || s3_q.install);
+
+  assign busy_valid[0] = s1_valid_q && (s1_q.exec || s1_q.install);
+  assign busy_line[0] = s1_q.line;
+  assign busy_valid[1] = s3_write;
+  assign busy_line[1] = s3_q.line;
+
+  // --------------------------------------------------------------------------
+  // Data array
+  // --------------------------------------------------------------------------
+
+  // Reads happen in s0 and writes in s3. Items enter s0 every other cycle,
+  // so the two never meet on the port.
+  leaf_entry_t [D-1:0] ram_rdata;
+  leaf_entry_t [D-1:0] row_s3_q;
+
+  utm_ram_1rw #(
+      .WIDTH(ROW_BITS),
+      .DEPTH(CACHE_BLOCKS)
+  ) u_data_ram (
+      .clk  (clk),
+      .en   ((s0_valid && (s0_item.exec || s0_item.victim_read)) || s3_write),
+      .we   (s3_write),
+      .addr (s3_write ? s3_q.line : s0_item.line),
+      .wdata(row_s3_q),
+      .rdata(ram_rdata)
+  );
+
+  // --------------------------------------------------------------------------
+  // s1: forward, entry checks, matches, harvest rotation
+  // --------------------------------------------------------------------------
+
+  // The item two ahead writes its row in the cycle this one reads it back
+  leaf_entry_t [D-1:0] row_s1;
+  leaf_entry_t         entry_s1;
+  logic                forward_s1;
+  status_e             status_s1;
+  logic        [D-1:0] match_s1;
+  logic        [D-1:0] free_s1;
+  logic        [D-1:0] rotated_s1;
+
+  assign forward_s1 = s3_write && s3_q.line == s1_q.line;
+  assign row_s1     = forward_s1 ? row_s3_q : ram_rdata;
+  assign entry_s1   = row_s1[s1_q.op.offset];
+
+  logic unused_entry;
+
+  assign unused_entry = ^{entry_s1.deadline, entry_s1.tag};
+
+  always_comb begin
+    if (entry_s1.state != ENT_ARMED || entry_s1.gen != s1_q.op.gen) begin
+      status_s1 = ST_STALE;
+    end else if (entry_s1.owner != s1_q.op.owner) begin
+      status_s1 = ST_NOT_OWNER;
+    end else begin
+      status_s1 = ST_OK;
+    end
+    for (int index = 0; index < D; index++) begin
+      match_s1[index] = row_s1[index].state == ENT_ARMED
+                        && row_s1[index].deadline == s1_q.op.deadline;
+      free_s1[index] = is_free(row_s1[index].state);
+    end
+    rotated_s1 = D'({free_s1, free_s1} >> s1_q.rotate);
+  end
+
+  leaf_entry_t [D-1:0] row_s2_q;
+  status_e             status_s2_q;
+  logic        [D-1:0] match_s2_q;
+  logic        [D-1:0] rotated_s2_q;
+
+  always_ff @(posedge clk) begin
+    if (s1_row) begin
+      row_s2_q     <= row_s1;
+      status_s2_q  <= status_s1;
+      match_s2_q   <= match_s1;
+      rotated_s2_q <= rotated_s1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // s2: harvest picks and new row
+  // --------------------------------------------------------------------------
+
+  // Running count of free entries from the rotated start, saturated, in a
+  // prefix network of log2 D levels
+  function automatic logic [PICK_BITS-1:0] add_sat(logic [PICK_BITS-1:0] a,
+                                                   logic [PICK_BITS-1:0] b);
+    logic [PICK_BITS:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return (sum > (PICK_BITS + 1)'(COUNT_SAT)) ? PICK_BITS'(COUNT_SAT) : sum[PICK_BITS-1:0];
+  endfunction
+
+  for (genvar level = 0; level <= D_BITS; level++) begin : g_prefix
+    logic [D-1:0][PICK_BITS-1:0] count;
+
+    for (genvar index = 0; index < D; index++) begin : g_node
+      if (level == 0) begin : g_leaf
+        assign count[index] = PICK_BITS'(rotated_s2_q[index]);
+      end else if (index >= ((1 << level) >> 1)) begin : g_add
+        assign count[index] = add_sat(
+            g_prefix[level-1].count[index], g_prefix[level-1].count[index-((1<<level)>>1)]
+        );
+      end else begin : g_keep
+        assign count[index] = g_prefix[level-1].count[index];
+      end
+    end
+  end
+
+  logic [           D-1:0][PICK_BITS-1:0] prefix;
+  logic [           D-1:0]                pick_rotated;
+  logic [HARVEST_TAKE-1:0][        D-1:0] pick_onehot;
+  logic [           D-1:0]                pick_s2;
+
+  assign prefix = g_prefix[D_BITS].count;
+
+  always_comb begin
+    for (int index = 0; index < D; index++) begin
+      pick_rotated[index] = rotated_s2_q[index] && prefix[index] <= PICK_BITS'(HARVEST_TAKE);
+      for (int take = 0; take < HARVEST_TAKE; take++) begin
+        pick_onehot[take][index] = rotated_s2_q[index] && prefix[index] == PICK_BITS'(take + 1);
+      end
+    end
+    pick_s2 = D'({pick_rotated, pick_rotated} << s2_q.rotate >> D);
+  end
+
+  leaf_entry_t [D-1:0] row_s2;
+  logic        [D-1:0] change_s2;
+  logic                stop_ok_s2;
+
+  assign stop_ok_s2 = s2_q.op.kind == OP_STOP && status_s2_q == ST_OK;
+
+  always_comb begin
+    row_s2    = row_s2_q;
+    change_s2 = '0;
+    for (int index = 0; index < D; index++) begin
+      unique case (s2_q.op.kind)
+        OP_START: begin
+          if (s2_q.op.offset == D_BITS'(index)) begin
+            row_s2[index].deadline = s2_q.op.deadline;
+            row_s2[index].gen      = s2_q.op.gen;
+            row_s2[index].owner    = s2_q.op.owner;
+            row_s2[index].state    = ENT_ARMED;
+            row_s2[index].tag      = s2_q.op.tag;
+            change_s2[index]       = 1'b1;
+          end
+        end
+        OP_STOP: begin
+          if (s2_q.op.offset == D_BITS'(index) && status_s2_q == ST_OK) begin
+            row_s2[index].state = ENT_FREE;
+            change_s2[index]    = 1'b1;
+          end
+        end
+        OP_RESTART: begin
+          if (s2_q.op.offset == D_BITS'(index) && status_s2_q == ST_OK) begin
+            row_s2[index].deadline = s2_q.op.deadline;
+            change_s2[index]       = 1'b1;
+          end
+        end
+        OP_EXPIRE: begin
+          if (match_s2_q[index]) begin
+            row_s2[index].state = ENT_FREE;
+            change_s2[index]    = 1'b1;
+          end
+        end
+        OP_HARVEST: begin
+          if (pick_s2[index]) begin
+            row_s2[index].state = ENT_RESERVED;
+            change_s2[index]    = 1'b1;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  status_e                           status_s3_q;
+  logic    [           D-1:0]        change_s3_q;
+  logic    [           D-1:0]        match_s3_q;
+  logic    [           D-1:0]        pick_s3_q;
+  logic    [HARVEST_TAKE-1:0][D-1:0] pick_onehot_s3_q;
+  logic                              stop_ok_s3_q;
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q && s2_q.install) begin
+      row_s3_q <= stage_row;
+    end else if (s2_valid_q && s2_q.exec) begin
+      row_s3_q <= row_s2;
+    end
+    if (s2_valid_q) begin
+      status_s3_q <= (s2_q.exec && s2_q.op.kind inside {OP_STOP, OP_RESTART}) ? status_s2_q : ST_OK;
+      change_s3_q <= change_s2;
+      match_s3_q <= match_s2_q;
+      pick_s3_q <= pick_s2;
+      pick_onehot_s3_q <= pick_onehot;
+      stop_ok_s3_q <= stop_ok_s2;
+    end
+  end
+
+  assign stage_release  = s2_valid_q && s2_q.install;
+  assign wb_write       = s2_valid_q && s2_q.install && s2_q.victim_read && s2_q.evict;
+  assign wb_write_index = s2_q.wb;
+  assign wb_write_row   = row_s2_q;
+
+  // --------------------------------------------------------------------------
+  // s3: write, counts and notices
+  // --------------------------------------------------------------------------
+
+  logic                                s3_exec;
+  logic                                s3_expire;
+  logic                                s3_harvest;
+  logic [           D-1:0]             free_s3;
+  logic [   FREE_BITS-1:0]             free_count_s3;
+  logic [   FREE_BITS-1:0]             match_count_s3;
+  logic [   FREE_BITS-1:0]             pick_count_s3;
+  logic                                delta_s3;
+  logic [HARVEST_TAKE-1:0][D_BITS-1:0] take_offset_s3;
+
+  assign s3_exec    = s3_valid_q && s3_q.exec;
+  assign s3_expire  = s3_exec && s3_q.op.kind == OP_EXPIRE;
+  assign s3_harvest = s3_exec && s3_q.op.kind == OP_HARVEST;
+
+  always_comb begin
+    free_count_s3  = '0;
+    match_count_s3 = '0;
+    pick_count_s3  = '0;
+    for (int index = 0; index < D; index++) begin
+      free_s3[index] = is_free(row_s3_q[index].state);
+      free_count_s3  = free_count_s3 + FREE_BITS'(free_s3[index]);
+      match_count_s3 = match_count_s3 + FREE_BITS'(match_s3_q[index]);
+      pick_count_s3  = pick_count_s3 + FREE_BITS'(pick_s3_q[index]);
+    end
+    for (int take = 0; take < HARVEST_TAKE; take++) begin
+      logic [D_BITS-1:0] rotated_index;
+      rotated_index = '0;
+      for (int index = 0; index < D; index++) begin
+        if (pick_onehot_s3_q[take][index]) begin
+          rotated_index = rotated_index | D_BITS'(index);
+        end
+      end
+      take_offset_s3[take] = rotated_index + s3_q.rotate;
+    end
+  end
+
+  always_comb begin
+    unique case (1'b1)
+      s3_harvest:              delta_s3 = pick_count_s3 != '0;
+      s3_expire:               delta_s3 = match_count_s3 != '0;
+      s3_exec && stop_ok_s3_q: delta_s3 = 1'b1;
+      default:                 delta_s3 = 1'b0;
+    endcase
+  end
+
+  assign dirty_valid = s3_exec;
+  assign dirty_line = s3_q.line;
+  assign dirty_set = change_s3_q;
+
+  assign expire_done = s3_valid_q && !s3_q.install && s3_q.op.kind == OP_EXPIRE
+                       && !(s3_exec && match_s3_q != '0);
+
+  // --------------------------------------------------------------------------
+  // Reduction input
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    for (int index = 0; index < D; index++) begin
+      reduce_armed[index]    = row_s3_q[index].state == ENT_ARMED;
+      reduce_deadline[index] = row_s3_q[index].deadline;
+    end
+  end
+
+  assign reduce_valid = s3_write;
+  assign reduce_side.fill = s3_q.install;
+  assign reduce_side.line = s3_q.line;
+  assign reduce_side.block = s3_q.op.block;
+  assign reduce_side.pop = s3_expire;
+  assign reduce_side.gate = s3_exec && s3_q.op.gate && s3_q.op.kind inside {OP_START, OP_RESTART};
+  assign reduce_side.gate_id = s3_q.op.gate_id;
+
+  // --------------------------------------------------------------------------
+  // Events
+  // --------------------------------------------------------------------------
+
+  assign event_load = s3_expire && match_s3_q != '0;
+  assign event_mask = match_s3_q;
+  assign event_row = row_s3_q;
+  assign event_block = s3_q.op.block;
+  assign event_deadline = s3_q.op.deadline;
+
+  // --------------------------------------------------------------------------
+  // Result and notices
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lcache_order_result_valid  <= 1'b0;
+      lcache_order_fill_valid    <= 1'b0;
+      lcache_alloc_harvest_valid <= 1'b0;
+      lcache_alloc_count_valid   <= 1'b0;
+    end else begin
+      lcache_order_result_valid  <= s3_valid_q && s3_q.result;
+      lcache_order_fill_valid    <= s3_valid_q && s3_q.install && s3_q.notice;
+      lcache_alloc_harvest_valid <= s3_harvest;
+      lcache_alloc_count_valid   <= delta_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_valid_q) begin
+      lcache_order_result.win    <= s3_q.op.win;
+      lcache_order_result.result <= s3_q.result_code;
+      lcache_order_result.status <= status_s3_q;
+      lcache_order_fill.block    <= s3_q.op.block;
+      lcache_alloc_harvest.block <= s3_q.op.block;
+      for (int take = 0; take < HARVEST_TAKE; take++) begin
+        lcache_alloc_harvest.valid[take]  <= pick_onehot_s3_q[take] != '0;
+        lcache_alloc_harvest.offset[take] <= take_offset_s3[take];
+        lcache_alloc_harvest.gen[take]    <= row_s3_q[take_offset_s3[take]].gen;
+      end
+      lcache_alloc_count.block <= s3_q.op.block;
+      lcache_alloc_count.dec <= s3_harvest;
+      lcache_alloc_count.amount <= s3_harvest ? pick_count_s3
+                                 : s3_expire ? match_count_s3 : FREE_BITS'(1);
+    end
+  end
+
+  // Evictions are reported as an item leaves s0 and changes of a line as it
+  // leaves s3. The two fall in alternate cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lcache_alloc_line_valid <= 1'b0;
+      lcache_alloc_line       <= '0;
+    end else begin
+      lcache_alloc_line_valid <= (s0_valid && s0_item.evict)
+                                 || (s3_valid_q && (s3_q.install || delta_s3));
+      if (s0_valid && s0_item.evict) begin
+        lcache_alloc_line.line       <= s0_item.line;
+        lcache_alloc_line.resident   <= 1'b0;
+        lcache_alloc_line.block      <= s0_item.evict_block;
+        lcache_alloc_line.free_count <= '0;
+      end else if (s3_valid_q) begin
+        lcache_alloc_line.line       <= s3_q.line;
+        lcache_alloc_line.resident   <= 1'b1;
+        lcache_alloc_line.block      <= s3_q.op.block;
+        lcache_alloc_line.free_count <= free_count_s3;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,353 @@
+// ============================================================================
+// utm_lcache_mshr.sv
+// Miss registers, fill buffers and read requests
+// ============================================================================
+
+module utm_lcache_mshr
+  import utm_pkg::*;
+  import utm_lcache_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [ADDR_BITS-1:0] leaf_base,
+
+    // --------------------------------------------------------------------------
+    // Lookup and changes in s0
+    // --------------------------------------------------------------------------
+
+    input  logic [BLOCK_BITS-1:0] s0_block,
+    output logic                  s0_match,
+    output logic                  free_valid,
+    output logic                  shared_full,
+
+    input logic               s0_open,
+    input logic               s0_open_shared,
+    input logic               s0_open_parked,
+    input logic               s0_open_prefetch,
+    input logic               s0_open_wait,
+    input logic [WB_BITS-1:0] s0_open_wb,
+    input logic               s0_merge,
+    input logic               s0_prefetch_mark,
+    input logic               s0_install,
+
+    // --------------------------------------------------------------------------
+    // Writeback release (O4)
+    // --------------------------------------------------------------------------
+
+    input logic               wb_release_valid,
+    input logic [WB_BITS-1:0] wb_release_index,
+
+    // --------------------------------------------------------------------------
+    // Staged fill
+    // --------------------------------------------------------------------------
+
+    output logic                  stage_valid,
+    output logic [BLOCK_BITS-1:0] stage_block,
+    output logic [  PIN_BITS-1:0] stage_parked,
+    output logic                  stage_prefetch,
+    output logic [  ROW_BITS-1:0] stage_row,
+    input  logic                  stage_release,
+
+    // --------------------------------------------------------------------------
+    // Memory reads
+    // --------------------------------------------------------------------------
+
+    output logic       lcache_axim_ar_valid,
+    input  logic       axim_lcache_ar_ready,
+    output axi_addr_t  lcache_axim_ar,
+    input  logic       axim_lcache_r_valid,
+    input  axi_rbeat_t axim_lcache_r
+);
+
+  typedef enum logic [2:0] {
+    MS_FREE   = 3'd0,
+    MS_WAIT   = 3'd1,
+    MS_ISSUE  = 3'd2,
+    MS_READ   = 3'd3,
+    MS_FILLED = 3'd4,
+    MS_STAGED = 3'd5
+  } mshr_state_e;
+
+  // --------------------------------------------------------------------------
+  // Table
+  // --------------------------------------------------------------------------
+
+  mshr_state_e [    MSHRS-1:0]                 state_q;
+  logic        [    MSHRS-1:0][BLOCK_BITS-1:0] block_q;
+  logic        [    MSHRS-1:0]                 shared_q;
+  logic        [    MSHRS-1:0]                 prefetch_q;
+  logic        [    MSHRS-1:0][  PIN_BITS-1:0] parked_q;
+  logic        [    MSHRS-1:0][   WB_BITS-1:0] wb_q;
+  logic        [    MSHRS-1:0][ BEAT_BITS-1:0] beats_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read response codes are recorded for the fence logic, which reads them
+  axi_resp_e   [    MSHRS-1:0]                 resp_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic        [    MSHRS-1:0]                 busy;
+  logic        [MSHR_BITS-1:0]                 s0_match_index;
+  logic        [MSHR_BITS-1:0]                 free_index;
+  logic        [    MSHRS-1:0]                 match;
+  logic        [    MSHRS-1:0]                 issue;
+  logic        [    MSHRS-1:0]                 filled;
+
+  always_comb begin
+    for (int index = 0; index < MSHRS; index++) begin
+      busy[index]   = state_q[index] != MS_FREE;
+      match[index]  = busy[index] && block_q[index] == s0_block;
+      issue[index]  = state_q[index] == MS_ISSUE;
+      filled[index] = state_q[index] == MS_FILLED;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Lookup
+  // --------------------------------------------------------------------------
+
+  function automatic logic [MSHR_BITS-1:0] first_set(logic [MSHRS-1:0] bits);
+    logic [MSHR_BITS-1:0] index;
+    index = '0;
+    for (int bit_index = MSHRS - 1; bit_index >= 0; bit_index--) begin
+      if (bits[bit_index]) begin
+        index = MSHR_BITS'(bit_index);
+      end
+    end
+    return index;
+  endfunction
+
+  int unsigned shared_count;
+
+  always_comb begin
+    shared_count = 0;
+    for (int index = 0; index < MSHRS; index++) begin
+      if (busy[index] && shared_q[index]) begin
+        shared_count++;
+      end
+    end
+  end
+
+  assign s0_match       = |match;
+  assign s0_match_index = first_set(match);
+  assign free_valid     = !(&busy);
+  assign free_index     = first_set(~busy);
+  assign shared_full    = shared_count >= SHARED_MSHRS;
+
+  // --------------------------------------------------------------------------
+  // Read requests
+  // --------------------------------------------------------------------------
+
+  // The request register takes the lowest waiting miss whenever it is empty
+  // or handing over, so the payload is stable while it waits for ready.
+  logic                 ar_load;
+  logic [MSHR_BITS-1:0] ar_index;
+
+  assign ar_index = first_set(issue);
+  assign ar_load  = (|issue) && (!lcache_axim_ar_valid || axim_lcache_ar_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lcache_axim_ar_valid <= 1'b0;
+      lcache_axim_ar       <= '0;
+    end else if (ar_load) begin
+      lcache_axim_ar_valid <= 1'b1;
+      lcache_axim_ar.id    <= AXI_ID_BITS'(ar_index);
+      lcache_axim_ar.addr  <= block_addr(leaf_base, block_q[ar_index]);
+      lcache_axim_ar.len   <= BURST_LEN;
+      lcache_axim_ar.size  <= BURST_SIZE;
+    end else if (axim_lcache_ar_ready) begin
+      lcache_axim_ar_valid <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Read data
+  // --------------------------------------------------------------------------
+
+  logic                          beat_valid_q;
+  logic      [    MSHR_BITS-1:0] beat_index_q;
+  logic      [AXI_DATA_BITS-1:0] beat_data_q;
+  axi_resp_e                     beat_resp_q;
+  logic      [    FILL_BITS-1:0] beat_data;
+  logic                          beat_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q <= axim_lcache_r_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (axim_lcache_r_valid) begin
+      beat_data_q  <= axim_lcache_r.data;
+      beat_resp_q  <= axim_lcache_r.resp;
+      beat_index_q <= MSHR_BITS'(axim_lcache_r.id);
+    end
+  end
+
+  if (NARROW) begin : g_narrow_beat
+    assign beat_data = block_q[beat_index_q][0] ? FILL_BITS'(beat_data_q >> FILL_BITS)
+                                                : FILL_BITS'(beat_data_q);
+  end else begin : g_full_beat
+    assign beat_data = beat_data_q;
+  end
+
+  // The beat count ends the burst, and the checker compares it with last
+  logic unused_last;
+
+  assign beat_last   = beats_q[beat_index_q] == BEAT_BITS'(BLOCK_BEATS - 1);
+  assign unused_last = axim_lcache_r.last;
+
+  // --------------------------------------------------------------------------
+  // Staging
+  // --------------------------------------------------------------------------
+
+  // The fill buffer port serves read data first, so a staging read waits for
+  // a cycle without a beat.
+  logic                 stage_busy_q;
+  logic                 stage_done_q;
+  logic [MSHR_BITS-1:0] stage_index_q;
+  logic [BEAT_BITS-1:0] stage_issue_q;
+  logic                 stage_issue_all_q;
+  logic                 stage_read;
+  logic                 stage_start;
+  logic                 stage_rdata_valid_q;
+  logic [BEAT_BITS-1:0] stage_rdata_beat_q;
+  logic [FILL_BITS-1:0] fill_rdata;
+
+  assign stage_start = !stage_busy_q && (|filled);
+  assign stage_read  = stage_busy_q && !stage_issue_all_q && !beat_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_busy_q        <= 1'b0;
+      stage_done_q        <= 1'b0;
+      stage_index_q       <= '0;
+      stage_issue_q       <= '0;
+      stage_issue_all_q   <= 1'b0;
+      stage_rdata_valid_q <= 1'b0;
+      stage_rdata_beat_q  <= '0;
+    end else begin
+      stage_rdata_valid_q <= stage_read;
+      if (stage_read) begin
+        stage_rdata_beat_q <= stage_issue_q;
+        stage_issue_q      <= stage_issue_q + 1'b1;
+        if (stage_issue_q == BEAT_BITS'(BLOCK_BEATS - 1)) begin
+          stage_issue_all_q <= 1'b1;
+        end
+      end
+      if (stage_rdata_valid_q && stage_rdata_beat_q == BEAT_BITS'(BLOCK_BEATS - 1)) begin
+        stage_done_q <= 1'b1;
+      end
+      if (stage_start) begin
+        stage_busy_q      <= 1'b1;
+        stage_done_q      <= 1'b0;
+        stage_index_q     <= first_set(filled);
+        stage_issue_q     <= '0;
+        stage_issue_all_q <= 1'b0;
+      end else if (stage_release) begin
+        stage_busy_q <= 1'b0;
+        stage_done_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_rdata_valid_q) begin
+      stage_row[stage_rdata_beat_q*FILL_BITS+:FILL_BITS] <= fill_rdata;
+    end
+  end
+
+  assign stage_valid    = stage_done_q;
+  assign stage_block    = block_q[stage_index_q];
+  assign stage_parked   = parked_q[stage_index_q];
+  assign stage_prefetch = prefetch_q[stage_index_q];
+
+  // --------------------------------------------------------------------------
+  // Fill buffers
+  // --------------------------------------------------------------------------
+
+  logic [FILL_ADDR-1:0] fill_addr;
+
+  if (BLOCK_BEATS > 1) begin : g_fill_addr_beats
+    assign fill_addr = beat_valid_q ? {beat_index_q, beats_q[beat_index_q]}
+                                    : {stage_index_q, stage_issue_q};
+  end else begin : g_fill_addr_block
+    assign fill_addr = beat_valid_q ? beat_index_q : stage_index_q;
+  end
+
+  utm_ram_1rw #(
+      .WIDTH(FILL_BITS),
+      .DEPTH(FILL_DEPTH)
+  ) u_fill_ram (
+      .clk  (clk),
+      .en   (beat_valid_q || stage_read),
+      .we   (beat_valid_q),
+      .addr (fill_addr),
+      .wdata(beat_data),
+      .rdata(fill_rdata)
+  );
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+
+  // SLVERR and DECERR are kept with the fill, whose data is then installed
+  // like OKAY data. The fence of a block will branch off at its install.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q    <= '{default: MS_FREE};
+      block_q    <= '0;
+      shared_q   <= '0;
+      prefetch_q <= '0;
+      parked_q   <= '0;
+      wb_q       <= '0;
+      beats_q    <= '0;
+      resp_q     <= '{default: RESP_OKAY};
+    end else begin
+      if (s0_open) begin
+        state_q[free_index]    <= s0_open_wait ? MS_WAIT : MS_ISSUE;
+        block_q[free_index]    <= s0_block;
+        shared_q[free_index]   <= s0_open_shared;
+        prefetch_q[free_index] <= s0_open_prefetch;
+        parked_q[free_index]   <= PIN_BITS'(s0_open_parked);
+        wb_q[free_index]       <= s0_open_wb;
+        beats_q[free_index]    <= '0;
+        resp_q[free_index]     <= RESP_OKAY;
+      end
+      if (s0_merge) begin
+        parked_q[s0_match_index] <= parked_q[s0_match_index] + 1'b1;
+      end
+      if (s0_prefetch_mark) begin
+        prefetch_q[s0_match_index] <= 1'b1;
+      end
+      if (s0_install) begin
+        state_q[stage_index_q] <= MS_FREE;
+      end
+      if (stage_start) begin
+        state_q[first_set(filled)] <= MS_STAGED;
+      end
+      if (ar_load) begin
+        state_q[ar_index] <= MS_READ;
+      end
+      if (beat_valid_q) begin
+        beats_q[beat_index_q] <= beats_q[beat_index_q] + 1'b1;
+        if (beat_resp_q != RESP_OKAY && resp_q[beat_index_q] == RESP_OKAY) begin
+          resp_q[beat_index_q] <= beat_resp_q;
+        end
+        if (beat_last) begin
+          state_q[beat_index_q] <= MS_FILLED;
+        end
+      end
+      if (wb_release_valid) begin
+        for (int index = 0; index < MSHRS; index++) begin
+          if (state_q[index] == MS_WAIT && wb_q[index] == wb_release_index) begin
+            state_q[index] <= MS_ISSUE;
+          end
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,79 @@
+// ============================================================================
+// utm_lcache_pkg.sv
+// Leaf cache local sizes and pipeline formats
+// ============================================================================
+
+package utm_lcache_pkg;
+
+  import utm_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned ROW_BITS = D * 64;
+  localparam int unsigned FILL_BITS = (ROW_BITS < AXI_DATA_BITS) ? ROW_BITS : AXI_DATA_BITS;
+  localparam int unsigned FILL_DEPTH = MSHRS * BLOCK_BEATS;
+  localparam int unsigned FILL_ADDR = $clog2(FILL_DEPTH);
+  localparam int unsigned BEAT_BITS = (BLOCK_BEATS > 1) ? $clog2(BLOCK_BEATS) : 1;
+  localparam int unsigned WAY_BITS = 2;
+  localparam int unsigned PIN_BITS = WIN_BITS + 1;
+  localparam int unsigned FREE_BITS = D_BITS + 1;
+  localparam int unsigned SHARED_MSHRS = MSHRS - MSHR_HELD;
+  localparam int unsigned PROTECT_MAX = 2;
+  localparam int unsigned BLOCK_SHIFT = D_BITS + 3;
+  localparam logic [2:0] BURST_SIZE = (BLOCK_BYTES < BEAT_BYTES) ? 3'd5 : 3'd6;
+  localparam logic [7:0] BURST_LEN = 8'(BLOCK_BEATS - 1);
+
+  // Narrow blocks (D = 4) sit in one half of the data bus, chosen by address
+  // bit 5, which is bit 0 of the block number.
+  localparam bit NARROW = BLOCK_BYTES < BEAT_BYTES;
+
+  // --------------------------------------------------------------------------
+  // Pipeline item
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                  exec;
+    logic                  install;
+    logic                  victim_read;
+    logic [WB_BITS-1:0]    wb;
+    logic                  evict;
+    logic [BLOCK_BITS-1:0] evict_block;
+    logic                  notice;
+    logic [LINE_BITS-1:0]  line;
+    logic [D_BITS-1:0]     rotate;
+    logic                  result;
+    op_result_e            result_code;
+    leaf_op_t              op;
+  } pipe_item_t;
+
+  // Side information that rides along the minimum reduction
+  typedef struct packed {
+    logic                  fill;
+    logic [LINE_BITS-1:0]  line;
+    logic [BLOCK_BITS-1:0] block;
+    logic                  pop;
+    logic                  gate;
+    logic [GATE_BITS-1:0]  gate_id;
+  } reduce_side_t;
+
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+
+  function automatic logic [LINE_BITS-1:0] line_of(logic [SET_BITS-1:0] set,
+                                                   logic [WAY_BITS-1:0] way);
+    return (CACHE_SETS > 1) ? LINE_BITS'({set, way}) : LINE_BITS'(way);
+  endfunction
+
+  function automatic logic is_free(entry_state_e state);
+    return state == ENT_FREE || state == ENT_UNWRITTEN;
+  endfunction
+
+  function automatic logic [ADDR_BITS-1:0] block_addr(logic [ADDR_BITS-1:0] base,
+                                                      logic [BLOCK_BITS-1:0] block);
+    return base + (ADDR_BITS'(block) << BLOCK_SHIFT);
+  endfunction
+
+endpackage

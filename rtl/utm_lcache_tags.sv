@@ -1,0 +1,239 @@
+// ============================================================================
+// utm_lcache_tags.sv
+// Leaf cache line registers and victim choice
+// ============================================================================
+
+module utm_lcache_tags
+  import utm_pkg::*;
+  import utm_lcache_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // --------------------------------------------------------------------------
+    // Lookup in s0
+    // --------------------------------------------------------------------------
+
+    input  logic [BLOCK_BITS-1:0] s0_block,
+    output logic                  s0_hit,
+    output logic [ LINE_BITS-1:0] s0_line,
+    output logic                  s0_pinned,
+    output logic                  s0_protect_room,
+
+    // --------------------------------------------------------------------------
+    // Victim for the staged fill, chosen in the cycle before s0
+    // --------------------------------------------------------------------------
+
+    input  logic [BLOCK_BITS-1:0]                stage_block,
+    input  logic [           1:0]                busy_valid,
+    input  logic [           1:0][LINE_BITS-1:0] busy_line,
+    output logic                                 victim_found,
+    output logic [ LINE_BITS-1:0]                victim_line,
+    output logic                                 victim_valid,
+    output logic [BLOCK_BITS-1:0]                victim_block,
+    output logic                                 victim_dirty,
+    output logic                                 victim_protect_room,
+
+    // --------------------------------------------------------------------------
+    // Updates in s0
+    // --------------------------------------------------------------------------
+
+    input  logic [ LINE_BITS-1:0] s0_update_line,
+    input  logic                  s0_touch,
+    input  logic                  s0_pin_release,
+    input  logic                  s0_protect_set,
+    input  logic                  s0_protect_clear,
+    input  logic                  s0_install,
+    input  logic [BLOCK_BITS-1:0] s0_install_block,
+    input  logic [  PIN_BITS-1:0] s0_install_pins,
+    input  logic                  s0_install_protect,
+    output logic [         D-1:0] s0_dirty_mask,
+
+    // --------------------------------------------------------------------------
+    // Updates in s3
+    // --------------------------------------------------------------------------
+
+    input logic                 s3_dirty_valid,
+    input logic [LINE_BITS-1:0] s3_line,
+    input logic [        D-1:0] s3_dirty_set
+);
+
+  // --------------------------------------------------------------------------
+  // Line registers
+  // --------------------------------------------------------------------------
+
+  logic [CACHE_BLOCKS-1:0]                 line_valid_q;
+  logic [CACHE_BLOCKS-1:0][BLOCK_BITS-1:0] line_block_q;
+  logic [CACHE_BLOCKS-1:0][  PIN_BITS-1:0] line_pins_q;
+  logic [CACHE_BLOCKS-1:0]                 line_protect_q;
+  logic [CACHE_BLOCKS-1:0]                 line_used_q;
+  logic [CACHE_BLOCKS-1:0][         D-1:0] line_dirty_q;
+
+  // --------------------------------------------------------------------------
+  // Lookup
+  // --------------------------------------------------------------------------
+
+  logic [  CACHE_WAYS-1:0]                 s0_way_hit;
+  logic [    WAY_BITS-1:0]                 s0_way;
+  logic [    SET_BITS-1:0]                 s0_set;
+  logic [    SET_BITS-1:0]                 stage_set;
+
+  // Only the set of the staged block matters here
+  logic                                    unused_stage_block;
+
+  assign s0_set             = (CACHE_SETS > 1) ? s0_block[SET_BITS-1:0] : '0;
+  assign stage_set          = (CACHE_SETS > 1) ? stage_block[SET_BITS-1:0] : '0;
+  assign unused_stage_block = ^stage_block;
+
+  always_comb begin
+    s0_way = '0;
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      s0_way_hit[way] = line_valid_q[line_of(s0_set, WAY_BITS'(way))] &&
+          line_block_q[line_of(s0_set, WAY_BITS'(way))] == s0_block;
+      if (s0_way_hit[way]) begin
+        s0_way = WAY_BITS'(way);
+      end
+    end
+  end
+
+  assign s0_hit          = |s0_way_hit;
+  assign s0_line         = line_of(s0_set, s0_way);
+  assign s0_pinned       = line_pins_q[s0_line] != '0;
+  assign s0_protect_room = protect_count(s0_set) < PROTECT_MAX;
+  assign s0_dirty_mask   = line_dirty_q[s0_update_line];
+
+  function automatic int unsigned protect_count(logic [SET_BITS-1:0] set);
+    int unsigned count;
+    count = 0;
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      if (line_protect_q[line_of(set, WAY_BITS'(way))]) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Victim choice
+  // --------------------------------------------------------------------------
+
+  // Classes in order of preference: empty, not recently used and clean, not
+  // recently used, clean, any way that may be evicted.
+  logic [CACHE_WAYS-1:0] way_ok;
+  logic [CACHE_WAYS-1:0] way_empty;
+  logic [CACHE_WAYS-1:0] way_clean;
+  logic [CACHE_WAYS-1:0] way_old;
+  logic [4:0][CACHE_WAYS-1:0] way_class;
+  logic [WAY_BITS-1:0] victim_way;
+
+  always_comb begin
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      logic [LINE_BITS-1:0] line;
+      logic                 busy;
+      line = line_of(stage_set, WAY_BITS'(way));
+      busy = (busy_valid[0] && busy_line[0] == line) || (busy_valid[1] && busy_line[1] == line);
+      way_ok[way] = !busy && line_pins_q[line] == '0 && !line_protect_q[line];
+      way_empty[way] = !line_valid_q[line];
+      way_clean[way] = line_dirty_q[line] == '0;
+      way_old[way] = !line_used_q[line];
+    end
+    way_class[0] = way_ok & way_empty;
+    way_class[1] = way_ok & way_old & way_clean;
+    way_class[2] = way_ok & way_old;
+    way_class[3] = way_ok & way_clean;
+    way_class[4] = way_ok;
+  end
+
+  always_comb begin
+    logic [CACHE_WAYS-1:0] choice;
+    choice = '0;
+    for (int class_index = 4; class_index >= 0; class_index--) begin
+      if (way_class[class_index] != '0) begin
+        choice = way_class[class_index];
+      end
+    end
+    victim_way = '0;
+    for (int way = CACHE_WAYS - 1; way >= 0; way--) begin
+      if (choice[way]) begin
+        victim_way = WAY_BITS'(way);
+      end
+    end
+  end
+
+  assign victim_found        = way_ok != '0;
+  assign victim_line         = line_of(stage_set, victim_way);
+  assign victim_valid        = line_valid_q[victim_line];
+  assign victim_block        = line_block_q[victim_line];
+  assign victim_dirty        = line_valid_q[victim_line] && line_dirty_q[victim_line] != '0;
+  assign victim_protect_room = protect_count(stage_set) < PROTECT_MAX;
+
+  // --------------------------------------------------------------------------
+  // Update
+  // --------------------------------------------------------------------------
+
+  // Not-recently-used bits: touching the last unused way of a set clears the
+  // others.
+  logic [CACHE_WAYS-1:0] touch_used;
+  logic [  SET_BITS-1:0] touch_set;
+
+  assign touch_set = (CACHE_SETS > 1) ? SET_BITS'(s0_update_line >> WAY_BITS) : '0;
+
+  always_comb begin
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      touch_used[way] = line_used_q[line_of(touch_set, WAY_BITS'(way))] ||
+          line_of(touch_set, WAY_BITS'(way)) == s0_update_line;
+    end
+    if (&touch_used) begin
+      for (int way = 0; way < CACHE_WAYS; way++) begin
+        touch_used[way] = line_of(touch_set, WAY_BITS'(way)) == s0_update_line;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_valid_q   <= '0;
+      line_block_q   <= '0;
+      line_pins_q    <= '0;
+      line_protect_q <= '0;
+      line_used_q    <= '0;
+    end else begin
+      if (s0_install) begin
+        line_valid_q[s0_update_line]   <= 1'b1;
+        line_block_q[s0_update_line]   <= s0_install_block;
+        line_pins_q[s0_update_line]    <= s0_install_pins;
+        line_protect_q[s0_update_line] <= s0_install_protect;
+      end
+      if (s0_pin_release) begin
+        line_pins_q[s0_update_line] <= line_pins_q[s0_update_line] - 1'b1;
+      end
+      if (s0_protect_set) begin
+        line_protect_q[s0_update_line] <= 1'b1;
+      end
+      if (s0_protect_clear) begin
+        line_protect_q[s0_update_line] <= 1'b0;
+      end
+      if (s0_touch || s0_install) begin
+        for (int way = 0; way < CACHE_WAYS; way++) begin
+          line_used_q[line_of(touch_set, WAY_BITS'(way))] <= touch_used[way];
+        end
+      end
+    end
+  end
+
+  // An install clears the dirty bits in s0. No operation of that line is in
+  // s1 to s3 then, so an s3 update never names the same line.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_dirty_q <= '0;
+    end else begin
+      if (s0_install) begin
+        line_dirty_q[s0_update_line] <= '0;
+      end
+      if (s3_dirty_valid) begin
+        line_dirty_q[s3_line] <= line_dirty_q[s3_line] | s3_dirty_set;
+      end
+    end
+  end
+
+endmodule
