@@ -7,9 +7,11 @@ SIM          ?= poppy
 PYTHON       ?= python3
 SEED         ?= 1
 BUILD        ?= build
-COCOTB_VPI    = $(shell cocotb-config --lib-name-path vpi icarus)
-LIBPYTHON     = $(shell cocotb-config --libpython)
-PYGPI_ENTRY   = $(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point)
+
+# Asked of cocotb once, and only by a run that starts a cocotb test
+COCOTB_VPI    = $(eval COCOTB_VPI := $$(shell cocotb-config --lib-name-path vpi icarus))$(COCOTB_VPI)
+LIBPYTHON     = $(eval LIBPYTHON := $$(shell cocotb-config --libpython))$(LIBPYTHON)
+PYGPI_ENTRY   = $(eval PYGPI_ENTRY := $$(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point))$(PYGPI_ENTRY)
 
 TESTS        :=
 
@@ -37,11 +39,11 @@ test-$(1):
 	cd $(BUILD)/test/$(1) && \
 	  COCOTB_TEST_MODULES=$(4) COCOTB_TOPLEVEL=$(2) COCOTB_RANDOM_SEED=$(SEED) \
 	  COCOTB_RESULTS_FILE=results.xml \
-	  PYGPI_PYTHON_BIN=$$$$(which $(PYTHON)) LIBPYTHON_LOC=$(LIBPYTHON) \
-	  GPI_USERS="$(LIBPYTHON);$(PYGPI_ENTRY)" \
+	  PYGPI_PYTHON_BIN=$$$$(which $(PYTHON)) LIBPYTHON_LOC=$$(LIBPYTHON) \
+	  GPI_USERS="$$(LIBPYTHON);$$(PYGPI_ENTRY)" \
 	  PYTHONPATH=$(CURDIR)/$(3):$(CURDIR)/dv/common:$(CURDIR)/dv/model \
 	  $(SIM) sim -F $(call sim_list,$(5)) $(addprefix +define+,$(6)) $(addprefix -G,$(7)) \
-	    --top $(2) --timescale 1ns/1ps -vpi $(COCOTB_VPI) \
+	    --top $(2) --timescale 1ns/1ps -vpi $$(COCOTB_VPI) \
 	    --two-state=random:$(SEED) --two-state-module $(2) --seed $(SEED) \
 	    > sim.log 2>&1; echo $$$$? > sim.rc
 	@$(PYTHON) $(CURDIR)/tools/check_results.py $(BUILD)/test/$(1)
