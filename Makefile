@@ -4,15 +4,103 @@
 # ============================================================================
 
 include tools/sim.mk
+include tools/synth.mk
 
 # every testbench folder adds its own targets
 include $(wildcard dv/*/tests.mk)
 
-.PHONY: all test clean
+# the protocol models add their own target
+-include model/model.mk
+
+# ----------------------------------------------------------------------------
+# Builds
+# ----------------------------------------------------------------------------
+
+TOP          := utm_top
+BUILDS       := default measure pnr d4l2 d64l3 p1o1
+MACRO_MODELS := dv/ram/macros/macros.f
+WAIVERS      := rtl/utm_waivers.vlt
+
+# run CMD, keep its log in LOG and print PASS or FAIL with the first errors
+#   $(1) check name   $(2) log   $(3) command
+define checked
+@mkdir -p $(dir $(2))
+@if $(3) > $(2) 2>&1; then \
+  echo "PASS $(1)"; \
+else \
+  echo "FAIL $(1): see $(2)"; \
+  grep -m 8 -iE 'error|warning' $(2) | sed 's/^/  /'; \
+  exit 1; \
+fi
+endef
+
+.PHONY: all ci lint test elab model clean
 
 all: lint test elab
+
+ci: lint test elab mutants
 
 test: $(TESTS)
 
 clean:
 	rm -rf $(BUILD)
+
+# ----------------------------------------------------------------------------
+# Lint: every shipped build, and the default build on the macro models
+# ----------------------------------------------------------------------------
+
+LINT_CHECKS := $(addprefix lint-,$(BUILDS)) lint-default-macros
+
+.PHONY: lint $(LINT_CHECKS)
+
+lint: $(LINT_CHECKS)
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	$(call checked,lint-$*-verilator,$(BUILD)/lint/$*-verilator.log,\
+	  verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) -F rtl/build_$*.f)
+	$(call checked,lint-$*-slang,$(BUILD)/lint/$*-slang.log,\
+	  slang -q -Werror --top $(TOP) -F rtl/build_$*.f)
+
+lint-default-macros:
+	$(call checked,lint-default-macros-verilator,$(BUILD)/lint/default-macros-verilator.log,\
+	  verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) +define+UTM_ASAP7_MACROS \
+	    -F rtl/build_default.f -F $(MACRO_MODELS))
+	$(call checked,lint-default-macros-slang,$(BUILD)/lint/default-macros-slang.log,\
+	  slang -q -Werror --top $(TOP) +define+UTM_ASAP7_MACROS \
+	    -F rtl/build_default.f -F $(MACRO_MODELS))
+
+# ----------------------------------------------------------------------------
+# Elaboration for synthesis: no latch, loop, undriven or multiply driven net
+# ----------------------------------------------------------------------------
+
+ELAB_CHECKS := $(addprefix elab-,$(BUILDS)) elab-default-macros
+
+.PHONY: elab $(ELAB_CHECKS)
+
+elab: $(ELAB_CHECKS)
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	$(call checked,elab-$*,$(BUILD)/elab/$*.log,$(call synth_lint,rtl/build_$*.f))
+
+elab-default-macros:
+	$(call checked,elab-default-macros,$(BUILD)/elab/default-macros.log,\
+	  $(call synth_lint_macros,rtl/build_default.f,$(MACRO_MODELS)))
+
+# ----------------------------------------------------------------------------
+# Protocol models
+# ----------------------------------------------------------------------------
+
+ifeq ($(wildcard model/model.mk),)
+model:
+	@echo "FAIL model: model/model.mk is missing"
+	@exit 1
+endif
+
+# ----------------------------------------------------------------------------
+# Mutants: deliberate one-line faults in a copy of the RTL
+# ----------------------------------------------------------------------------
+
+.PHONY: mutants
+
+mutants:
+	$(PYTHON) dv/mutants/mutate.py run
