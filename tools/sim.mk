@@ -9,8 +9,8 @@ SEED         ?= 1
 BUILD        ?= build
 
 # Asked of cocotb once, and only by a run that starts a cocotb test
-COCOTB_VPI    = $(eval COCOTB_VPI := $$(shell cocotb-config --lib-name-path vpi icarus))$(COCOTB_VPI)
-LIBPYTHON     = $(eval LIBPYTHON := $$(shell cocotb-config --libpython))$(LIBPYTHON)
+COCOTB_VPI    = $(eval COCOTB_VPI := $$(shell $(PYTHON) -m cocotb_tools.config --lib-name-path vpi icarus))$(COCOTB_VPI)
+LIBPYTHON     = $(eval LIBPYTHON := $$(shell $(PYTHON) -m cocotb_tools.config --libpython))$(LIBPYTHON)
 PYGPI_ENTRY   = $(eval PYGPI_ENTRY := $$(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point))$(PYGPI_ENTRY)
 
 TESTS        :=
