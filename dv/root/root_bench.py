@@ -1,0 +1,234 @@
+# ============================================================================
+# root_bench.py
+# Reference model, driver and checker around the root
+# ============================================================================
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+TIME_MASK = (1 << 32) - 1
+GATE_BITS = 6
+GATE_ENTRIES = 64
+
+# A decision may rest on root, gate and time base up to this many cycles old,
+# and must be taken once a pop has been allowed for that long.
+DECISION_LAG = 3
+
+
+def key(deadline, now):
+    k = (deadline - now) & TIME_MASK
+    return k - (1 << 32) if k & (1 << 31) else k
+
+
+class RootModel:
+    """Root register, pop gate and pop protocol as the unit interfaces
+    describe them."""
+
+    def __init__(self, d_bits):
+        self.d_bits = d_bits
+        self.reset()
+
+    def reset(self):
+        self.root = (0, 0, 0)
+        self.gate = {}
+        self.pending = False
+
+    def allowed(self, now):
+        valid, deadline, _ = self.root
+        if not valid or self.pending or key(deadline, now) > 0:
+            return False
+        return all(key(g, now) >= key(deadline, now) for g in self.gate.values())
+
+
+class RootBench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.levels = len(dut.level_root_rd_valid) + 1
+        self.block_bits = len(dut.root_lcache_prefetch_block)
+        self.d_bits = self.block_bits // (self.levels - 1)
+        self.slot_bits = self.block_bits + self.d_bits
+        self.ports = (len(dut.cfg) - 73) // 4
+        self.model = RootModel(self.d_bits)
+        self.cycle = 0
+        self.prescaler = 0
+        self.history = []
+        self.expire_ready = 1
+        self.requests = []
+        self.accepted = []
+        self.last_valid = 0
+        self.valid = 0
+        self.taken = False
+        self.in_reset = False
+
+    # ------------------------------------------------------------------------
+    # Start and reset
+    # ------------------------------------------------------------------------
+
+    async def start(self, prescaler=0):
+        cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
+        self.dut.rst_n.value = 0
+        self.set_prescaler(prescaler)
+        self._idle_inputs()
+        for _ in range(2):
+            await FallingEdge(self.dut.clk)
+        await self.reset()
+
+    def set_prescaler(self, value):
+        self.prescaler = value
+        self.dut.cfg.value = value << (40 + 4 * self.ports)
+
+    def _idle_inputs(self):
+        dut = self.dut
+        dut.level_root_upd_valid.value = 0
+        dut.level_root_upd.value = 0
+        dut.ingress_root_gate_valid.value = 0
+        dut.ingress_root_gate_deadline.value = 0
+        dut.order_root_retire_valid.value = 0
+        dut.order_root_retire.value = 0
+        dut.order_root_expire_ready.value = 1
+        dut.lcache_root_prefetch_ready.value = 0
+        dut.level_root_rd_valid.value = 0
+        dut.level_root_rd_data.value = 0
+
+    async def reset(self, cycles=2):
+        self.dut.rst_n.value = 0
+        self.in_reset = True
+        self._idle_inputs()
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+            self.cycle += 1
+        self.model.reset()
+        self.history.clear()
+        self.last_valid = 0
+        self.taken = False
+        self.dut.rst_n.value = 1
+        self.in_reset = False
+        assert int(self.dut.now.value) == 0, "now not cleared by reset"
+        assert not int(self.dut.root_order_expire_valid.value), "request survived reset"
+
+    # ------------------------------------------------------------------------
+    # One cycle
+    # ------------------------------------------------------------------------
+
+    async def step(self, upd=None, insert=None, retire=None, ready=None):
+        """One cycle. upd is a dict of message fields, insert a deadline and
+        retire a gate entry. Returns the gate entry that an insert took."""
+        await FallingEdge(self.dut.clk)
+        now = int(self.dut.now.value)
+        self._check(now)
+        taken = self._drive(now, upd, insert, retire, ready)
+        self.cycle += 1
+        return taken
+
+    def _check(self, now):
+        dut = self.dut
+        model = self.model
+
+        # root register and gate offer
+        root = dut.root_min.value
+        assert root.is_resolvable, f"cycle {self.cycle}: root unknown"
+        got = self._unpack_min(int(root))
+        exp = model.root if model.root[0] else (0, 0, 0)
+        assert (got if got[0] else (0, 0, 0)) == exp, f"cycle {self.cycle}: root {got}, expected {exp}"
+        ready = int(dut.root_ingress_gate_ready.value)
+        assert ready == int(len(model.gate) < GATE_ENTRIES), f"cycle {self.cycle}: gate ready {ready}"
+        if ready:
+            gate_id = int(dut.root_ingress_gate_id.value)
+            assert gate_id not in model.gate, f"cycle {self.cycle}: offered entry {gate_id} in use"
+
+        # expiry requests
+        self.history.append((model.allowed(now), model.root, model.pending))
+        self.history = self.history[-(DECISION_LAG + 1):]
+        valid = int(dut.root_order_expire_valid.value)
+        if valid and not self.last_valid:
+            req = (int(dut.root_order_expire.value) >> 32, int(dut.root_order_expire.value) & TIME_MASK)
+            window = self.history[:-1]
+            ok = any(a and (r[2] >> self.d_bits, r[1]) == req for a, r, _ in window)
+            assert ok, f"cycle {self.cycle}: EXPIRE {req} not allowed in the last {DECISION_LAG} cycles"
+            assert not model.pending, f"cycle {self.cycle}: second EXPIRE before the pop marker"
+            model.pending = True
+            self.requests.append((self.cycle, req))
+        elif not valid and not model.pending and len(self.history) > DECISION_LAG:
+            stuck = all(a and r == model.root for a, r, _ in self.history[:-1])
+            assert not stuck, f"cycle {self.cycle}: EXPIRE of {model.root} allowed but not raised"
+        self.valid = valid
+
+    def _unpack_min(self, value):
+        slot = value & ((1 << self.slot_bits) - 1)
+        deadline = (value >> self.slot_bits) & TIME_MASK
+        valid = value >> (self.slot_bits + 32)
+        return (valid, deadline, slot)
+
+    def _pack_upd(self, upd=0, node=0, valid=0, deadline=0, slot=0, pop=0, gate=0, gate_id=0):
+        v = upd
+        v = (v << self.block_bits) | node
+        v = (v << 1) | valid
+        v = (v << 32) | (deadline & TIME_MASK)
+        v = (v << self.slot_bits) | slot
+        v = (v << 1) | pop
+        v = (v << 1) | gate
+        return (v << GATE_BITS) | gate_id
+
+    def _drive(self, now, upd, insert, retire, ready):
+        dut = self.dut
+        model = self.model
+        taken = None
+        if ready is not None:
+            self.expire_ready = ready
+        dut.order_root_expire_ready.value = self.expire_ready
+        if self.valid and self.expire_ready:
+            self.accepted.append(self.cycle)
+            self.taken = True
+            self.last_valid = 0
+        else:
+            self.last_valid = self.valid
+
+        if upd is not None:
+            dut.level_root_upd_valid.value = 1
+            dut.level_root_upd.value = self._pack_upd(**upd)
+            if upd.get("pop"):
+                assert model.pending and self.taken, "test sent a pop marker with no EXPIRE taken"
+                model.pending = False
+                self.taken = False
+            if upd.get("gate"):
+                del model.gate[upd["gate_id"]]
+            if upd.get("upd"):
+                model.root = (upd.get("valid", 0), upd.get("deadline", 0) & TIME_MASK,
+                              upd.get("slot", 0))
+        else:
+            dut.level_root_upd_valid.value = 0
+
+        if insert is not None:
+            assert int(dut.root_ingress_gate_ready.value)
+            taken = int(dut.root_ingress_gate_id.value)
+            dut.ingress_root_gate_valid.value = 1
+            dut.ingress_root_gate_deadline.value = insert & TIME_MASK
+            model.gate[taken] = insert & TIME_MASK
+        else:
+            dut.ingress_root_gate_valid.value = 0
+
+        if retire is not None:
+            dut.order_root_retire_valid.value = 1
+            dut.order_root_retire.value = retire
+            del model.gate[retire]
+        else:
+            dut.order_root_retire_valid.value = 0
+        return taken
+
+    # ------------------------------------------------------------------------
+    # Helpers
+    # ------------------------------------------------------------------------
+
+    async def idle(self, cycles, **kwargs):
+        for _ in range(cycles):
+            await self.step(**kwargs)
+
+    def root_update(self, deadline, block, offset=0, valid=1, **markers):
+        slot = (block << self.d_bits) | offset
+        return dict(upd=1, valid=valid, deadline=deadline & TIME_MASK, slot=slot if valid else 0,
+                    **markers)
+
+    async def pop_marker(self, **fields):
+        """Return the pop marker of the last EXPIRE, with an optional root update."""
+        await self.step(upd=dict(pop=1, **fields))

@@ -1,0 +1,282 @@
+# ============================================================================
+# test_root.py
+# Directed tests of the root, time base and pop gate
+# ============================================================================
+
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from root_bench import GATE_ENTRIES, TIME_MASK, RootBench
+
+
+async def bench_for(dut, prescaler=0):
+    bench = RootBench(dut)
+    await bench.start(prescaler)
+    return bench
+
+
+async def trace_time(bench, cycles):
+    """(now, tick) seen in each of the next cycles."""
+    seen = []
+    for _ in range(cycles):
+        await bench.step()
+        seen.append((int(bench.dut.now.value), int(bench.dut.tick.value)))
+    return seen
+
+
+def check_ticks(seen, period):
+    for (now_a, _), (now_b, tick_b) in zip(seen, seen[1:]):
+        assert now_b == (now_a + tick_b) & TIME_MASK, f"now {now_a} -> {now_b} with tick {tick_b}"
+    ticks = [i for i, (_, t) in enumerate(seen) if t]
+    if period == 0:
+        assert not ticks, "tick with the prescaler at 0"
+    else:
+        assert len(ticks) >= 2, "too few ticks"
+        gaps = {b - a for a, b in zip(ticks, ticks[1:])}
+        assert gaps == {period}, f"tick spacing {gaps}, expected {period}"
+
+
+async def set_now(bench, value):
+    """Place the time base at a value, with the prescaler at 0."""
+    bench.set_prescaler(0)
+    await bench.step()
+    bench.dut.now_q.value = value
+    await bench.step()
+    assert int(bench.dut.now.value) == value
+
+
+# ----------------------------------------------------------------------------
+# Time base
+# ----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_prescaler(dut):
+    """A tick every N cycles, none at 0, and now steps with every tick."""
+    bench = await bench_for(dut, prescaler=0)
+    check_ticks(await trace_time(bench, 40), 0)
+    assert int(dut.now.value) == 0
+
+    for period in (1, 2, 5, 13, 0, 3):
+        bench.set_prescaler(period)
+        await bench.idle(period + 2)
+        check_ticks(await trace_time(bench, 6 * max(period, 1) + 4), period)
+
+
+@cocotb.test()
+async def test_time_wrap(dut):
+    """now wraps from 2^32-1 to 0 on a tick."""
+    bench = await bench_for(dut)
+    await set_now(bench, 0xFFFFFFF9)
+    bench.set_prescaler(1)
+    seen = await trace_time(bench, 20)
+    check_ticks(seen, 1)
+    assert any(n == 0 for n, _ in seen) and seen[-1][0] < 0x20
+
+
+# ----------------------------------------------------------------------------
+# Due compare and pop protocol
+# ----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_due_across_wrap(dut):
+    """A deadline just past the wrap is not due before now reaches it."""
+    bench = await bench_for(dut)
+    await set_now(bench, 0xFFFFFFF0)
+    await bench.step(upd=bench.root_update(0x00000004, block=3, offset=1))
+    bench.set_prescaler(2)
+    for _ in range(80):
+        await bench.step()
+        if bench.requests:
+            break
+    assert bench.requests, "no EXPIRE after the deadline"
+    now = int(dut.now.value)
+    assert 4 <= now < 0x10, f"EXPIRE at now {now:#x}"
+    assert bench.requests[0][1] == (3, 4)
+
+    # an overdue root across the wrap fires at once
+    await bench.idle(2)
+    await bench.pop_marker(**bench.root_update(0xFFFFFFFE, block=5))
+    await bench.idle(8)
+    assert len(bench.requests) == 2 and bench.requests[1][1] == (5, 0xFFFFFFFE)
+
+
+@cocotb.test()
+async def test_pop_marker_protocol(dut):
+    """No second EXPIRE before the marker, and the next one after it."""
+    bench = await bench_for(dut, prescaler=1)
+    await bench.step(upd=bench.root_update(40, block=9, offset=2))
+
+    # request held stable under back-pressure
+    await bench.idle(60, ready=0)
+    assert len(bench.requests) == 1 and bench.requests[0][1] == (9, 40)
+    assert int(dut.root_order_expire_valid.value)
+    await bench.idle(3, ready=1)
+    assert bench.accepted
+
+    # root still due, but the marker has not returned
+    await bench.idle(50)
+    assert len(bench.requests) == 1
+
+    # a marker alone: the same root is popped again
+    await bench.pop_marker()
+    await bench.idle(8)
+    assert len(bench.requests) == 2 and bench.requests[1][1] == (9, 40)
+
+    # a marker with the next minimum, then one that empties the heap
+    await bench.pop_marker(**bench.root_update(45, block=2))
+    await bench.idle(8)
+    assert len(bench.requests) == 3 and bench.requests[2][1] == (2, 45)
+    await bench.pop_marker(**bench.root_update(0, block=0, valid=0))
+    await bench.idle(20)
+    assert len(bench.requests) == 3
+
+    # a later root becomes due on its own
+    await bench.step(upd=bench.root_update(int(dut.now.value) + 30, block=1))
+    await bench.idle(40)
+    assert len(bench.requests) == 4
+
+
+# ----------------------------------------------------------------------------
+# Pop gate (R1)
+# ----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_gate_retire(dut):
+    """Inserts earlier than the root hold the pop until each is retired, by
+    marker or by the window, and the root then fires."""
+    bench = await bench_for(dut, prescaler=1)
+    now = int(dut.now.value)
+    await bench.step(upd=bench.root_update(now + 30, block=6))
+
+    # a failed START, a merged RESTART and a slow insert, all earlier
+    failed = await bench.step(insert=now + 10)
+    merged = await bench.step(insert=now + 12)
+    slow = await bench.step(insert=now + 15)
+    late = await bench.step(insert=now + 500)
+    await bench.idle(60)
+    assert not bench.requests, "pop while the gate holds earlier inserts"
+
+    await bench.step(retire=failed)
+    await bench.idle(10)
+    assert not bench.requests
+
+    # the window and a marker retire in the same cycle
+    await bench.step(retire=merged, upd=dict(gate=1, gate_id=slow))
+    await bench.idle(8)
+    assert len(bench.requests) == 1 and bench.requests[0][1] == (6, now + 30)
+
+    # the late insert never held anything
+    await bench.pop_marker(gate=1, gate_id=late)
+    assert not bench.model.gate
+
+
+@cocotb.test()
+async def test_gate_equal_and_later(dut):
+    """An insert equal to the root deadline does not hold it."""
+    bench = await bench_for(dut, prescaler=2)
+    now = int(dut.now.value)
+    await bench.step(upd=bench.root_update(now + 10, block=4))
+    same = await bench.step(insert=now + 10)
+    await bench.idle(40)
+    assert len(bench.requests) == 1
+    await bench.pop_marker(gate=1, gate_id=same)
+    await bench.idle(6)
+    assert len(bench.requests) == 2
+
+
+@cocotb.test()
+async def test_gate_full(dut):
+    """All entries taken: no offer until one is retired."""
+    bench = await bench_for(dut)
+    taken = []
+    for i in range(GATE_ENTRIES):
+        taken.append(await bench.step(insert=1000 + i))
+    assert sorted(taken) == list(range(GATE_ENTRIES))
+    await bench.idle(3)
+    assert not int(dut.root_ingress_gate_ready.value)
+    victim = taken[17]
+    await bench.step(retire=victim)
+    await bench.step()
+    assert int(dut.root_ingress_gate_id.value) == victim
+    again = await bench.step(insert=5)
+    assert again == victim
+    for entry in taken:
+        await bench.step(retire=entry)
+    await bench.idle(2)
+
+
+# ----------------------------------------------------------------------------
+# Reset and random traffic
+# ----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_reset_mid_operation(dut):
+    """Reset with a pop outstanding and the gate in use clears everything."""
+    bench = await bench_for(dut, prescaler=1)
+    now = int(dut.now.value)
+    await bench.step(upd=bench.root_update(now + 20, block=3))
+    for i in range(10):
+        await bench.step(insert=now + 200 + i)
+    await bench.idle(30)
+    assert bench.requests
+
+    await bench.reset(cycles=3)
+    await bench.step()
+    assert int(dut.root_ingress_gate_ready.value)
+    assert int(dut.now.value) <= 2
+    assert not int(dut.root_order_expire_valid.value)
+
+    # traffic in the first cycle after reset
+    bench.requests.clear()
+    now = int(dut.now.value)
+    await bench.step(upd=bench.root_update(now + 6, block=8), insert=now + 2)
+    await bench.idle(30)
+    assert not bench.requests, "pop while an earlier insert is held"
+    await bench.step(retire=0)
+    await bench.idle(8)
+    assert bench.requests and bench.requests[0][1] == (8, now + 6)
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random root changes, inserts, retirements and markers against the
+    model."""
+    bench = await bench_for(dut, prescaler=1)
+    blocks = 1 << bench.block_bits
+    marker_at = None
+    for _ in range(4000):
+        now = int(dut.now.value)
+        kwargs = {}
+        roll = random.random()
+        if bench.taken and marker_at is None:
+            marker_at = bench.cycle + random.randrange(2, 30)
+        if marker_at is not None and bench.cycle >= marker_at:
+            fields = dict(pop=1)
+            if random.random() < 0.7:
+                fields.update(bench.root_update(now + random.randrange(-5, 60),
+                                                block=random.randrange(blocks)))
+            kwargs["upd"] = fields
+            marker_at = None
+        elif roll < 0.08:
+            kwargs["upd"] = bench.root_update(now + random.randrange(-3, 80),
+                                              block=random.randrange(blocks))
+        if roll > 0.85 and len(bench.model.gate) < GATE_ENTRIES - 2:
+            kwargs["insert"] = now + random.randrange(0, 90)
+        if bench.model.gate and random.random() < len(bench.model.gate) / 8:
+            entry = random.choice(list(bench.model.gate))
+            if random.random() < 0.5:
+                kwargs["retire"] = entry
+            elif "upd" not in kwargs:
+                kwargs["upd"] = dict(gate=1, gate_id=entry)
+            else:
+                kwargs["upd"].update(gate=1, gate_id=entry)
+        kwargs["ready"] = int(random.random() < 0.7)
+        await bench.step(**kwargs)
+    dut._log.info("%d EXPIREs", len(bench.requests))
+    assert len(bench.requests) > 20

@@ -1,0 +1,4 @@
+// Heap level with its assertions
+-F utm_level.f
+utm_ram_1r1w_checker.sv
+utm_level_checker.sv

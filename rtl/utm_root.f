@@ -1,0 +1,3 @@
+// Root, time base and pop gate
+utm_pkg.sv
+utm_root.sv

@@ -1,0 +1,271 @@
+// ============================================================================
+// utm_root.sv
+// Time base, root register and pop sequencing
+// ============================================================================
+
+module utm_root
+  import utm_pkg::*;
+(
+  input  logic                              clk,
+  input  logic                              rst_n,
+  input  global_cfg_t                       cfg,
+
+  // time base and root
+  output logic [TIME_BITS-1:0]              now,
+  output logic                              tick,
+  output min_t                              root_min,
+
+  // updates from level 1
+  input  logic                              level_root_upd_valid,
+  input  update_t                           level_root_upd,
+
+  // pop gate
+  input  logic                              ingress_root_gate_valid,
+  input  logic [TIME_BITS-1:0]              ingress_root_gate_deadline,
+  output logic                              root_ingress_gate_ready,
+  output logic [GATE_BITS-1:0]              root_ingress_gate_id,
+  input  logic                              order_root_retire_valid,
+  input  gate_retire_t                      order_root_retire,
+
+  // expiry requests
+  output logic                              root_order_expire_valid,
+  input  logic                              order_root_expire_ready,
+  output expire_req_t                       root_order_expire,
+
+  // prefetch
+  output logic                              root_lcache_prefetch_valid,
+  input  logic                              lcache_root_prefetch_ready,
+  output logic [BLOCK_BITS-1:0]             root_lcache_prefetch_block,
+  output logic [LEVELS-2:0]                 root_level_rd_valid,
+  output logic [LEVELS-2:0][BLOCK_BITS-1:0] root_level_rd_row,
+  input  logic [LEVELS-2:0]                 level_root_rd_valid,
+  input  min_t [LEVELS-2:0][D-1:0]          level_root_rd_data
+);
+
+  // --------------------------------------------------------------------------
+  // Prescaler and time base
+  // --------------------------------------------------------------------------
+
+  logic [TIME_BITS-1:0] prescale_count_q;
+  logic [TIME_BITS-1:0] prescale_count_next;
+  logic                 prescale_running;
+  logic                 prescale_wrap;
+  logic [TIME_BITS-1:0] now_q;
+  logic                 tick_q;
+
+  assign prescale_running    = cfg.prescaler != '0;
+  assign prescale_count_next = prescale_count_q + 1'b1;
+  assign prescale_wrap       = prescale_running && prescale_count_next >= cfg.prescaler;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prescale_count_q <= '0;
+    end else if (prescale_running) begin
+      prescale_count_q <= prescale_wrap ? '0 : prescale_count_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= '0;
+    end else if (prescale_wrap) begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_q <= 1'b0;
+    end else begin
+      tick_q <= prescale_wrap;
+    end
+  end
+
+  assign now  = now_q;
+  assign tick = tick_q;
+
+  // --------------------------------------------------------------------------
+  // Root register
+  // --------------------------------------------------------------------------
+
+  min_t root_q;
+  logic root_load;
+
+  assign root_load = level_root_upd_valid && level_root_upd.upd;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      root_q <= '0;
+    end else if (root_load) begin
+      root_q <= level_root_upd.min;
+    end
+  end
+
+  assign root_min = root_q;
+
+  // --------------------------------------------------------------------------
+  // Pop gate
+  // --------------------------------------------------------------------------
+
+  logic [GATE_ENTRIES-1:0]                gate_valid_q;
+  logic [GATE_ENTRIES-1:0][TIME_BITS-1:0] gate_deadline_q;
+  logic [GATE_ENTRIES-1:0]                gate_insert;
+  logic [GATE_ENTRIES-1:0]                gate_retire;
+  logic [GATE_BITS-1:0]                   gate_free_id;
+
+  // lowest free entry
+  always_comb begin
+    gate_free_id = '0;
+    for (int i = GATE_ENTRIES - 1; i >= 0; i--) begin
+      if (!gate_valid_q[i]) begin
+        gate_free_id = GATE_BITS'(i);
+      end
+    end
+  end
+
+  assign root_ingress_gate_ready = !(&gate_valid_q);
+  assign root_ingress_gate_id    = gate_free_id;
+
+  always_comb begin
+    gate_insert = '0;
+    gate_retire = '0;
+    if (ingress_root_gate_valid) begin
+      gate_insert[root_ingress_gate_id] = 1'b1;
+    end
+    if (level_root_upd_valid && level_root_upd.gate) begin
+      gate_retire[level_root_upd.gate_id] = 1'b1;
+    end
+    if (order_root_retire_valid) begin
+      gate_retire[order_root_retire.gate_id] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_valid_q <= '0;
+    end else begin
+      gate_valid_q <= (gate_valid_q & ~gate_retire) | gate_insert;
+    end
+  end
+
+  for (genvar i = 0; i < GATE_ENTRIES; i++) begin : g_gate
+    always_ff @(posedge clk) begin
+      if (gate_insert[i]) begin
+        gate_deadline_q[i] <= ingress_root_gate_deadline;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Pop decision: keys
+  // --------------------------------------------------------------------------
+
+  // The root, the gate and now are sampled in one cycle, keys are formed in
+  // that stage and compared in the next. A snapshot is fresh only when no pop
+  // was outstanding or being raised when it was taken.
+  //
+  // The gate may miss an entry inserted in the snapshot cycle or after it.
+  // That is safe: ingress forms such a deadline from a now no earlier than the
+  // snapshot now, and a root that is due in the snapshot has a deadline at or
+  // before that now, so the missed entry is never earlier than the root.
+  min_t                                   snap_root_q;
+  logic [TIME_BITS-1:0]                   snap_root_key_q;
+  logic [GATE_ENTRIES-1:0]                snap_gate_valid_q;
+  logic [GATE_ENTRIES-1:0][TIME_BITS-1:0] snap_gate_key_q;
+  logic                                   snap_fresh_q;
+  logic                                   pop_pending_q;
+  logic                                   pop_decide;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_fresh_q <= 1'b0;
+    end else begin
+      snap_fresh_q <= !pop_pending_q && !pop_decide;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    snap_root_q       <= root_q;
+    snap_root_key_q   <= key_of(root_q.deadline, now_q);
+    snap_gate_valid_q <= gate_valid_q;
+  end
+
+  for (genvar i = 0; i < GATE_ENTRIES; i++) begin : g_gate_key
+    always_ff @(posedge clk) begin
+      snap_gate_key_q[i] <= key_of(gate_deadline_q[i], now_q);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Pop decision: compare
+  // --------------------------------------------------------------------------
+
+  logic [GATE_ENTRIES-1:0] gate_earlier;
+  logic                    root_due;
+  logic                    gate_holds;
+
+  for (genvar i = 0; i < GATE_ENTRIES; i++) begin : g_gate_cmp
+    assign gate_earlier[i] = snap_gate_valid_q[i] && key_before(snap_gate_key_q[i], snap_root_key_q);
+  end
+
+  assign root_due   = snap_root_q.valid && ($signed(snap_root_key_q) <= 0);
+  assign gate_holds = |gate_earlier;
+  assign pop_decide = snap_fresh_q && !pop_pending_q && root_due && !gate_holds;
+
+  // --------------------------------------------------------------------------
+  // Expiry request and pop marker
+  // --------------------------------------------------------------------------
+
+  logic        expire_valid_q;
+  expire_req_t expire_q;
+  logic        pop_marker;
+
+  assign pop_marker = level_root_upd_valid && level_root_upd.pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expire_valid_q <= 1'b0;
+    end else if (pop_decide) begin
+      expire_valid_q <= 1'b1;
+    end else if (order_root_expire_ready) begin
+      expire_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_decide) begin
+      expire_q.block    <= snap_root_q.slot[SLOT_BITS-1:D_BITS];
+      expire_q.deadline <= snap_root_q.deadline;
+    end
+  end
+
+  // pending from the decision until the marker of its EXPIRE returns
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_pending_q <= 1'b0;
+    end else if (pop_decide) begin
+      pop_pending_q <= 1'b1;
+    end else if (pop_marker) begin
+      pop_pending_q <= 1'b0;
+    end
+  end
+
+  assign root_order_expire_valid = expire_valid_q;
+  assign root_order_expire       = expire_q;
+
+  // --------------------------------------------------------------------------
+  // Prefetch
+  // --------------------------------------------------------------------------
+
+  // The prefetch walk is not built yet. Its requests stay low, so no level
+  // read and no fill is ever asked for.
+  assign root_lcache_prefetch_valid = 1'b0;
+  assign root_lcache_prefetch_block = '0;
+  assign root_level_rd_valid        = '0;
+  assign root_level_rd_row          = '0;
+
+  logic unused_prefetch;
+  assign unused_prefetch = ^{lcache_root_prefetch_ready, level_root_rd_valid, level_root_rd_data,
+                             level_root_upd.node, cfg.enable, cfg.leaf_base, cfg.wrr_weight};
+
+endmodule

@@ -1,0 +1,120 @@
+// ============================================================================
+// utm_root_checker.sv
+// Assertions on the root and time base
+// ============================================================================
+
+module utm_root_checker
+  import utm_pkg::*;
+(
+  input logic                    clk,
+  input logic                    rst_n,
+  input logic [TIME_BITS-1:0]    now,
+  input logic                    tick,
+  input logic                    level_root_upd_valid,
+  input update_t                 level_root_upd,
+  input logic                    ingress_root_gate_valid,
+  input logic                    root_ingress_gate_ready,
+  input logic [GATE_BITS-1:0]    root_ingress_gate_id,
+  input logic                    order_root_retire_valid,
+  input gate_retire_t            order_root_retire,
+  input logic                    root_order_expire_valid,
+  input logic                    order_root_expire_ready,
+  input expire_req_t             root_order_expire,
+  input logic                    root_lcache_prefetch_valid,
+  input logic [LEVELS-2:0]       root_level_rd_valid,
+  input logic [GATE_ENTRIES-1:0] gate_valid_q,
+  input logic                    pop_pending_q
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic marker_gate;
+
+  assign marker_gate = level_root_upd_valid && level_root_upd.gate;
+
+  // --------------------------------------------------------------------------
+  // Time base
+  // --------------------------------------------------------------------------
+
+  a_tick_step : assert property (tick |-> now == $past(now) + 1'b1)
+    else $error("tick without a step of now");
+
+  // --------------------------------------------------------------------------
+  // Pop gate
+  // --------------------------------------------------------------------------
+
+  a_gate_insert_ready : assert property (ingress_root_gate_valid |-> root_ingress_gate_ready)
+    else $error("gate insert while no entry is offered");
+
+  a_gate_offer_free : assert property (
+    root_ingress_gate_ready |-> !gate_valid_q[root_ingress_gate_id]
+  ) else $error("offered gate entry %0d is in use", root_ingress_gate_id);
+
+  a_gate_marker_held : assert property (marker_gate |-> gate_valid_q[level_root_upd.gate_id])
+    else $error("gate marker for free entry %0d", level_root_upd.gate_id);
+
+  a_gate_retire_held : assert property (
+    order_root_retire_valid |-> gate_valid_q[order_root_retire.gate_id]
+  ) else $error("gate retire of free entry %0d", order_root_retire.gate_id);
+
+  a_gate_retire_once : assert property (
+    marker_gate && order_root_retire_valid |-> level_root_upd.gate_id != order_root_retire.gate_id
+  ) else $error("gate entry %0d retired twice in one cycle", order_root_retire.gate_id);
+
+  // --------------------------------------------------------------------------
+  // Expiry requests and pop markers
+  // --------------------------------------------------------------------------
+
+  a_expire_stable : assert property (
+    root_order_expire_valid && !order_root_expire_ready
+      |=> root_order_expire_valid && $stable(root_order_expire)
+  ) else $error("expire request changed before it was taken");
+
+  a_expire_pending : assert property (root_order_expire_valid |-> pop_pending_q)
+    else $error("expire request without a pending pop");
+
+  a_expire_due : assert property (
+    root_order_expire_valid |-> $signed(root_order_expire.deadline - now) <= 0
+  ) else $error("expire request before its deadline");
+
+  a_marker_expected : assert property (
+    level_root_upd_valid && level_root_upd.pop |-> pop_pending_q && !root_order_expire_valid
+  ) else $error("pop marker with no EXPIRE outstanding");
+
+  a_message_known : assert property (
+    level_root_upd_valid |-> !$isunknown({level_root_upd.upd, level_root_upd.pop,
+                                          level_root_upd.gate})
+  ) else $error("message control bits unknown");
+
+  a_prefetch_idle : assert property (!root_lcache_prefetch_valid && root_level_rd_valid == '0)
+    else $error("prefetch request from the root");
+
+  c_expire_waits : cover property (root_order_expire_valid && !order_root_expire_ready);
+  c_two_retires : cover property (marker_gate && order_root_retire_valid);
+  c_gate_full : cover property (!root_ingress_gate_ready);
+
+endmodule
+
+bind utm_root utm_root_checker u_checker (
+  .clk                        (clk),
+  .rst_n                      (rst_n),
+  .now                        (now),
+  .tick                       (tick),
+  .level_root_upd_valid       (level_root_upd_valid),
+  .level_root_upd             (level_root_upd),
+  .ingress_root_gate_valid    (ingress_root_gate_valid),
+  .root_ingress_gate_ready    (root_ingress_gate_ready),
+  .root_ingress_gate_id       (root_ingress_gate_id),
+  .order_root_retire_valid    (order_root_retire_valid),
+  .order_root_retire          (order_root_retire),
+  .root_order_expire_valid    (root_order_expire_valid),
+  .order_root_expire_ready    (order_root_expire_ready),
+  .root_order_expire          (root_order_expire),
+  .root_lcache_prefetch_valid (root_lcache_prefetch_valid),
+  .root_level_rd_valid        (root_level_rd_valid),
+  .gate_valid_q               (gate_valid_q),
+  .pop_pending_q              (pop_pending_q)
+);
