@@ -1,0 +1,405 @@
+# ============================================================================
+# test_ingress.py
+# Directed tests of the command ingress
+# ============================================================================
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from ingress_model import (OPC_RESTART, OPC_START, OPC_STOP, ST_BAD_HANDLE, ST_BAD_OPCODE,
+                           ST_BAD_OWNER, ST_FENCED, ST_FULL, ST_HORIZON, ST_NOT_OWNER, ST_OK,
+                           ST_QUOTA, ST_STALE, Command)
+from ingress_tb import IngressTb
+
+
+async def cycles(tb, count):
+    for _ in range(count):
+        await RisingEdge(tb.dut.clk)
+
+
+def handle_of(tb, generation, slot):
+    return (generation << 20) | (slot & ((1 << tb.geometry.slot_bits) - 1))
+
+
+def open_owners(tb):
+    for owner in range(tb.geometry.owners):
+        tb.set_owner(owner, quota=1 << 20)
+
+
+# ----------------------------------------------------------------------------
+# Statuses
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_statuses(dut):
+    """Every ingress status and the order of the checks."""
+    tb = IngressTb(dut, seed=11)
+    await tb.start()
+    geometry = tb.geometry
+    tb.set_owner(0, quota=3, port_mask=0xFD if geometry.ports > 1 else 0xFF)
+    disabled = geometry.owners - 1 if geometry.owners > 1 else geometry.owners
+    handle = handle_of(tb, 5, 9)
+
+    plan = [
+        Command(0x00, 0, cookie=1),
+        Command(0x04, 0, cookie=2),
+        Command(0xFF, 200, cookie=3, duration=1 << 31),
+        Command(OPC_STOP, geometry.owners, cookie=4, handle=handle),
+        Command(OPC_START, 255, cookie=5, duration=1 << 31),
+        Command(OPC_STOP, disabled, cookie=6, handle=handle),
+        Command(OPC_RESTART, 0, cookie=7, handle=handle, duration=(1 << 31) - 1, tag=0x5A5),
+        Command(OPC_RESTART, 0, cookie=8, handle=handle, duration=1 << 31),
+        Command(OPC_START, 0, cookie=9, duration=0xFFFFFFFF, tag=1),
+        Command(OPC_START, 0, cookie=10, duration=0, tag=0xABC, handle=0x12345678,
+                reserved=0xFFFFF),
+        Command(OPC_START, 0, cookie=11, duration=77, tag=2),
+        Command(OPC_START, 0, cookie=12, duration=78, tag=3),
+        Command(OPC_START, 0, cookie=13, duration=79, tag=4),
+        Command(OPC_START, 0, cookie=14, duration=1 << 31, tag=4),
+        Command(OPC_STOP, 0, cookie=15, handle=handle),
+    ]
+    if geometry.slot_bits < 20:
+        bad_slot = 1 << geometry.slot_bits
+        plan += [
+            Command(OPC_STOP, 0, cookie=16, handle=handle | bad_slot),
+            Command(OPC_RESTART, 0, cookie=17, handle=(1 << 19) | (3 << 20), duration=1 << 31),
+            Command(OPC_STOP, disabled, cookie=18, handle=handle | bad_slot),
+            Command(OPC_START, 0, cookie=19, handle=0xFFFFFFFF, duration=5),
+        ]
+    tb.send[0].extend(plan)
+    if geometry.ports > 1:
+        tb.send[1].append(Command(OPC_STOP, 0, cookie=20, handle=handle))
+    tb.cpl_policy = lambda record: (ST_STALE if record.command.opcode == OPC_STOP else ST_OK,
+                                    tb.new_handle())
+    await tb.drain()
+    tb.check_counts()
+    tb.finish()
+
+    wanted = {ST_BAD_OPCODE, ST_BAD_OWNER, ST_HORIZON, ST_QUOTA, ST_OK, ST_STALE}
+    if geometry.slot_bits < 20:
+        wanted.add(ST_BAD_HANDLE)
+    assert wanted <= tb.seen_statuses, f"statuses seen {sorted(tb.seen_statuses)}"
+    assert tb.responses[0] == len(plan)
+
+
+@cocotb.test()
+async def test_window_statuses(dut):
+    """Completion statuses and handles, out of order, with the releases of STOP and FULL."""
+    tb = IngressTb(dut, seed=12)
+    await tb.start()
+    tb.set_owner(0)
+    statuses = [ST_OK, ST_STALE, ST_NOT_OWNER, ST_FENCED]
+    tb.send[0].append(Command(OPC_START, 0, cookie=0x300, duration=5))
+    tb.send[0].append(Command(OPC_START, 0, cookie=0x301, duration=6))
+    for index, status in enumerate(statuses):
+        tb.send[0].append(Command(OPC_STOP, 0, cookie=index, handle=handle_of(tb, index, index)))
+        tb.send[0].append(Command(OPC_RESTART, 0, cookie=0x100 + index,
+                                  handle=handle_of(tb, index, 2 * index), duration=index))
+    for index in range(4):
+        tb.send[0].append(Command(OPC_START, 0, cookie=0x200 + index, duration=index, tag=index))
+
+    def policy(record):
+        cookie = record.command.cookie
+        if cookie >= 0x300:
+            return ST_OK, tb.new_handle()
+        if cookie >= 0x200:
+            return (ST_FULL if cookie & 1 else ST_OK), tb.new_handle()
+        return statuses[cookie & 0xFF], tb.new_handle()
+
+    tb.cpl_policy = policy
+    tb.cpl_delay = 6
+    await tb.drain()
+    tb.check_counts()
+    tb.finish()
+    assert tb.model.count[0] == 3
+    assert {ST_OK, ST_STALE, ST_NOT_OWNER, ST_FENCED, ST_FULL} <= tb.seen_statuses
+
+
+# ----------------------------------------------------------------------------
+# Traffic on every port
+# ----------------------------------------------------------------------------
+
+def random_command(tb, rnd, port, cookie):
+    geometry = tb.geometry
+    owner = port % geometry.owners
+    pick = rnd.random()
+    if pick < 0.03:
+        return Command(rnd.choice([0, 4, 0x80]), owner, cookie=cookie)
+    if pick < 0.06:
+        return Command(OPC_STOP, geometry.owners + rnd.randrange(4), cookie=cookie)
+    if pick < 0.09:
+        return Command(OPC_START, owner, cookie=cookie, duration=(1 << 31) + rnd.randrange(99))
+    opcode = rnd.choice([OPC_START, OPC_STOP, OPC_RESTART])
+    return Command(opcode, owner, cookie=cookie,
+                   handle=handle_of(tb, rnd.randrange(4096), rnd.randrange(1 << 20)),
+                   duration=rnd.randrange(1 << 31), tag=rnd.randrange(4096))
+
+
+async def random_traffic(tb, per_port, seed_statuses=True):
+    rnd = tb.random
+    tb.rsp_ready_rate = [0.3 + 0.7 * rnd.random() for _ in range(tb.ports)]
+    tb.cmd_ready_rate = 0.7
+    tb.gate_ready_rate = 0.6
+    tb.cpl_rate = 0.8
+    tb.cpl_delay = 3
+    tb.now_step = lambda: rnd.choice([0, 1, 1, 1000])
+    if seed_statuses:
+        def policy(record):
+            opcode = record.command.opcode
+            if opcode == OPC_START:
+                return rnd.choice([ST_OK, ST_OK, ST_OK, ST_FULL]), tb.new_handle()
+            status = rnd.choice([ST_OK, ST_STALE, ST_NOT_OWNER, ST_FENCED])
+            if opcode == OPC_STOP and tb.live[record.command.owner] == 0:
+                status = ST_STALE
+            return status, tb.new_handle()
+        tb.cpl_policy = policy
+    for port in range(tb.ports):
+        for index in range(per_port):
+            tb.send[port].append(random_command(tb, rnd, port, index))
+
+
+@cocotb.test()
+async def test_all_ports(dut):
+    """Random traffic on all ports, back-pressure everywhere, out-of-order completions."""
+    tb = IngressTb(dut, seed=21)
+    await tb.start()
+    open_owners(tb)
+    per_port = 400 // tb.ports + 20
+    await random_traffic(tb, per_port)
+    await tb.drain(limit=40000)
+    tb.check_counts()
+    tb.finish()
+    assert sum(tb.responses) == per_port * tb.ports
+
+
+@cocotb.test()
+async def test_response_backpressure(dut):
+    """A stalled response stream fills its reorder buffer and stops only its own port."""
+    tb = IngressTb(dut, seed=22)
+    await tb.start()
+    open_owners(tb)
+    for port in range(tb.ports):
+        for index in range(60):
+            tb.send[port].append(Command(OPC_STOP, port % tb.geometry.owners, cookie=index,
+                                         handle=handle_of(tb, 2, index)))
+    tb.rsp_ready_rate = [0.0] + [1.0] * (tb.ports - 1)
+    await cycles(tb, 100 + 60 * tb.ports)
+    # reorder buffer, response register and port queue
+    assert tb.accepted[0] == 16 + 1 + 2, f"port 0 accepted {tb.accepted[0]} while stalled"
+    assert all(tb.accepted[p] == 60 for p in range(1, tb.ports))
+    assert int(dut.s_cmd_tready.value) & 1 == 0
+    for port in range(tb.ports):
+        tb.rsp_ready_rate = [0.5] * tb.ports
+    await tb.drain()
+    tb.finish()
+    assert tb.responses == [60] * tb.ports
+
+
+@cocotb.test()
+async def test_wrr_weights(dut):
+    """Grant shares follow the weights over a long saturated run at one command per cycle."""
+    tb = IngressTb(dut, seed=31)
+    await tb.start()
+    open_owners(tb)
+    table = [3, 1, 0, 15, 2, 8, 5, 1]
+    tb.weights = table[:tb.ports]
+    tb.apply_config()
+    effective = [max(1, weight) for weight in tb.weights]
+    for port in range(tb.ports):
+        for index in range(3000):
+            tb.send[port].append(Command(OPC_STOP, port % tb.geometry.owners, cookie=index,
+                                         handle=handle_of(tb, 1, index)))
+    await cycles(tb, 100)
+    start = list(tb.window_grants)
+    start_cycle = tb.cycle
+    await cycles(tb, 1500)
+    grants = [after - before for after, before in zip(tb.window_grants, start)]
+    elapsed = tb.cycle - start_cycle
+    for queue in tb.send:
+        queue.clear()
+    await tb.drain()
+    tb.finish()
+    assert sum(grants) >= elapsed - 2, f"{sum(grants)} commands in {elapsed} cycles"
+    for port in range(tb.ports):
+        share = grants[port] / sum(grants)
+        want = effective[port] / sum(effective)
+        assert abs(share - want) < 0.01, f"port {port} share {share:.3f}, weights {want:.3f}"
+
+
+# ----------------------------------------------------------------------------
+# Quota
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_quota(dut):
+    """Quota taken back to back and released by completions and the event queue at once."""
+    tb = IngressTb(dut, seed=41)
+    await tb.start()
+    tb.set_owner(0, quota=4)
+    for index in range(6):
+        tb.send[0].append(Command(OPC_START, 0, cookie=index, duration=index))
+    tb.cpl_rate = 0.0
+    await cycles(tb, 40)
+    assert tb.counts()[0] == 4, f"count {tb.counts()[0]} after six STARTs at quota 4"
+    starts = sorted(tb.window, key=lambda record: record.command.cookie)
+    assert len(starts) == 4
+
+    def complete(record, status):
+        def action(bench):
+            bench.forced_cpl = (record, status, bench.new_handle())
+        return action
+
+    def release(amount):
+        def action(bench):
+            bench.release_queue.append((0, amount))
+        return action
+
+    def both(*actions):
+        def action(bench):
+            for item in actions:
+                item(bench)
+        return action
+
+    # same cycle at the ports, then aligned at the count (completions take one
+    # cycle more than event releases to reach it)
+    tb.at_next_cycles(both(complete(starts[0], ST_FULL), release(1)),
+                      complete(starts[1], ST_OK),
+                      complete(starts[2], ST_FULL),
+                      release(1),
+                      complete(starts[3], ST_OK))
+    await tb.settle()
+    await cycles(tb, 6)
+    assert tb.counts()[0] == 0, f"count {tb.counts()[0]} after releases"
+
+    # takes and releases meet: STOPs complete while STARTs commit
+    tb.send[0].extend([Command(OPC_START, 0, cookie=0x10 + i, duration=i) for i in range(2)])
+    tb.send[0].extend([Command(OPC_STOP, 0, cookie=0x20 + i, handle=handle_of(tb, 1, i))
+                       for i in range(2)])
+    tb.send[0].extend([Command(OPC_START, 0, cookie=0x30 + i, duration=i) for i in range(2)])
+    tb.cpl_rate = 1.0
+    tb.cpl_delay = 0
+    await tb.drain()
+    tb.check_counts()
+    tb.finish()
+    assert tb.model.count[0] == 2
+
+
+@cocotb.test()
+async def test_quota_shared_owner(dut):
+    """All ports start timers of one owner back to back, and exactly the quota passes."""
+    tb = IngressTb(dut, seed=42)
+    await tb.start()
+    quota = 5
+    tb.set_owner(0, quota=quota)
+    tb.scoreboard = False
+    for port in range(tb.ports):
+        for index in range(3):
+            tb.send[port].append(Command(OPC_START, 0, cookie=index, duration=index))
+    tb.cpl_rate = 0.0
+    await cycles(tb, 60)
+    expected = min(quota, 3 * tb.ports)
+    assert tb.counts()[0] == expected, f"count {tb.counts()[0]}"
+    assert len(tb.window) == expected, f"{len(tb.window)} STARTs reached the window"
+    tb.cpl_rate = 1.0
+    await tb.drain()
+    tb.finish()
+    assert tb.status_tally.get(ST_QUOTA, 0) == 3 * tb.ports - expected
+
+
+# ----------------------------------------------------------------------------
+# Gate entries
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_gate(dut):
+    """Inserts wait for a gate entry, and failed inserts take none."""
+    tb = IngressTb(dut, seed=51)
+    await tb.start()
+    tb.set_owner(0, quota=2)
+    tb.gate_ready_rate = 0.0
+    tb.send[0].extend([
+        Command(OPC_START, 0, cookie=1, duration=1 << 31),
+        Command(OPC_STOP, 0, cookie=2, handle=handle_of(tb, 1, 1)),
+        Command(OPC_RESTART, 0, cookie=3, handle=handle_of(tb, 1, 1), duration=40),
+        Command(OPC_STOP, 0, cookie=4, handle=handle_of(tb, 1, 2)),
+    ])
+    await cycles(tb, 30)
+    assert tb.window_grants[0] == 1, "only the STOP ahead of the RESTART may pass"
+    assert int(dut.ingress_root_gate_valid.value) == 1
+    assert tb.responses[0] == 2
+    tb.gate_ready_rate = 0.3
+    tb.send[0].extend([Command(OPC_START, 0, cookie=5 + i, duration=i) for i in range(4)])
+    await tb.drain()
+    tb.check_counts()
+    tb.finish()
+    assert tb.status_tally.get(ST_QUOTA) == 2
+
+
+# ----------------------------------------------------------------------------
+# Ready gating and reset
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_ready_gating(dut):
+    """Ready stays low before init and while disabled, and buffered commands still finish."""
+    tb = IngressTb(dut, seed=61)
+    tb.init_done = 0
+    tb.enable = 0
+    await tb.start()
+    open_owners(tb)
+    for port in range(tb.ports):
+        tb.send[port].extend(Command(OPC_STOP, 0, cookie=i, handle=handle_of(tb, 1, i))
+                             for i in range(30))
+    await cycles(tb, 20)
+    assert sum(tb.accepted) == 0
+
+    def set_flags(init_done, enable):
+        def action(bench):
+            bench.init_done = init_done
+            bench.enable = enable
+            bench.apply_config()
+        return action
+
+    tb.at_next_cycles(set_flags(1, 0))
+    await tb.settle()
+    await cycles(tb, 20)
+    assert sum(tb.accepted) == 0
+    tb.at_next_cycles(set_flags(1, 1))
+    await tb.settle()
+    await cycles(tb, 10)
+    tb.at_next_cycles(set_flags(1, 0))
+    await tb.settle()
+    held = list(tb.accepted)
+    await cycles(tb, 60)
+    assert tb.accepted == held and sum(held) > 0
+    assert tb.responses == held, "commands accepted before the enable dropped must finish"
+    tb.at_next_cycles(set_flags(1, 1))
+    await tb.drain()
+    tb.finish()
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    """Reset in mid-traffic clears everything, and a command in the first cycle is served."""
+    tb = IngressTb(dut, seed=71)
+    await tb.start()
+    open_owners(tb)
+    await random_traffic(tb, 60)
+    await cycles(tb, 150)
+    assert sum(tb.accepted) > 0 and any(tb.counts())
+    tb.at_next_cycles(lambda bench: bench.assert_reset())
+    await tb.settle()
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+        tb.check_idle_in_reset()
+
+    def restart(bench):
+        bench.release_reset()
+        bench.send[0].append(Command(OPC_START, 0, cookie=0xBEEF, duration=3, tag=7))
+    tb.cpl_policy = tb.default_policy
+    tb.at_next_cycles(restart)
+    await tb.settle()
+    await tb.drain()
+    tb.check_counts()
+    tb.finish()
+    assert tb.status_tally.get(ST_OK, 0) >= 1
