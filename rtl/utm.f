@@ -17,6 +17,17 @@ utm_ingress_fifo.sv
 utm_ingress_wrr.sv
 utm_ingress_rob.sv
 utm_ingress.sv
+utm_lcache_pkg.sv
+utm_lcache_tags.sv
+utm_lcache_mshr.sv
+utm_lcache_wb.sv
+utm_lcache_exec.sv
+utm_lcache_reduce.sv
+utm_lcache_events.sv
+utm_lcache.sv
+utm_level_tree.sv
+utm_level.sv
+utm_root.sv
 utm_csr.sv
 
 utm_top.sv
