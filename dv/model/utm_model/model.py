@@ -687,12 +687,16 @@ class UtmModel:
     # Leaf region
     # ------------------------------------------------------------------------
 
-    def leaf_mismatches(self, read_block):
+    def leaf_mismatches(self, read_block, blocks=None):
         """Blocks whose memory image disagrees with the live timers."""
         bad = []
         d = self.geo.d
         live_by_slot = {timer.slot: timer for timer in self.live.values()}
-        for block in range(self.geo.blocks):
+        if blocks is None:
+            blocks = range(self.geo.blocks)
+        else:
+            blocks = sorted(set(blocks) | {slot // d for slot in live_by_slot})
+        for block in blocks:
             data = read_block(block)
             problems = []
             for offset in range(d):

@@ -1,0 +1,525 @@
+# ============================================================================
+# bench.py
+# Top-level bench: memory, ports, registers and scoreboard
+# ============================================================================
+
+import logging
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge, Timer as SimTimer
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster
+
+from axi_memory import LatencyMemory
+from streams import PortStreams
+from utm_model import formats as fmt
+from utm_model import Command, Geometry, TimeBase, UtmModel
+
+import utm_coverage as coverage
+
+LEAF_BASE = 0x01_0000_0000
+RING_REGION = 0x02_0000_0000
+RING_SPAN = 0x100_0000
+PROD_REGION = 0x03_0000_0000
+
+OKAY = 0
+SLVERR = 2
+
+
+def expected_geometry():
+    """Geometry named by the make target, if any."""
+    text = os.environ.get("UTM_GEOMETRY")
+    if not text:
+        return None
+    d, levels, ports, owners, cache_blocks = (int(value) for value in text.split(","))
+    return Geometry(d, levels, ports, owners, cache_blocks)
+
+
+class BenchError(AssertionError):
+    pass
+
+
+class Bench:
+    """Everything around utm_top that a test drives or checks."""
+
+    def __init__(self, dut, seed=1, read_latency=200, write_latency=200,
+                 reads_in_flight=16, log=None):
+        self.dut = dut
+        self.seed = seed
+        self.random = random.Random(seed)
+        self.log = log or logging.getLogger("cocotb.bench")
+        self.read_latency = read_latency
+        self.write_latency = write_latency
+        self.cycle = 0
+        self.cookie = 0
+        self.errors = []
+        self.geo = None
+        self.model = None
+        self.time = TimeBase(1)
+        self.irq_clear_cycle = {}
+        self.irq_level = 0
+        self.prescale = 1
+        self.limit = None
+        self.answers = {}
+
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        dut.rst_n.value = 0
+        self._drive_axil_idle()
+        self.memory = LatencyMemory(dut, dut.clk, dut.rst_n, read_latency=read_latency,
+                                    write_latency=write_latency,
+                                    reads_in_flight=reads_in_flight, seed=seed)
+        self.memory.on_write = self._memory_write
+        self.memory.on_bresp = self._memory_bresp
+        self.memory.on_read = self._memory_read
+        self.memory.on_violation = self.fail
+        ports = len(dut.s_cmd_tvalid)
+        self.streams = PortStreams(dut, dut.clk, dut.rst_n, ports, seed=seed)
+        self.streams.on_accept = self._accepted
+        self.streams.on_response = self._answered
+        self.streams.on_violation = self.fail
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
+                                  reset_active_level=False)
+        for name in ("cocotb.utm_top.s_axil", "cocotb.utm_top"):
+            logging.getLogger(name).setLevel(logging.WARNING)
+        cocotb.start_soon(self._monitor())
+
+    def _drive_axil_idle(self):
+        for name in ("awvalid", "wvalid", "arvalid"):
+            getattr(self.dut, f"s_axil_{name}").value = 0
+        self.dut.s_axil_bready.value = 1
+        self.dut.s_axil_rready.value = 1
+        self.dut.s_cmd_tvalid.value = 0
+
+    # ------------------------------------------------------------------------
+    # Failures
+    # ------------------------------------------------------------------------
+
+    def fail(self, message):
+        self.errors.append(message)
+        self.log.error(message)
+        raise BenchError(message)
+
+    def check(self, condition, message):
+        if not condition:
+            self.fail(message)
+
+    # ------------------------------------------------------------------------
+    # Clock loop: cycle count, watchdog, interrupts, overdue timers
+    # ------------------------------------------------------------------------
+
+    async def _monitor(self):
+        edge = RisingEdge(self.dut.clk)
+        while True:
+            await edge
+            self.cycle += 1
+            if self.limit is not None and self.cycle > self.limit:
+                self.limit = None
+                self.fail(f"watchdog: test still running at cycle {self.cycle}")
+            if self.model is None or not int(self.dut.rst_n.value):
+                continue
+            level = int(self.dut.irq_event.value)
+            if level:
+                owner = 0
+                bits = level
+                while bits:
+                    if bits & 1 and not self.model.irq_allowed(owner, self.cycle):
+                        cleared = self.irq_clear_cycle.get(owner, -10)
+                        if self.cycle > cleared + 2:
+                            self.fail(f"irq_event[{owner}] high at cycle {self.cycle} with "
+                                      f"{self.model.owners[owner].wb_acked - self.model.owners[owner].irq_base} "
+                                      f"events counted")
+                    bits >>= 1
+                    owner += 1
+            self.irq_level = level
+            if self.cycle % 512 == 0 and self.time.known:
+                self.model.check_overdue(self.cycle)
+
+    def watchdog(self, cycles):
+        self.limit = self.cycle + cycles
+
+    async def cycles(self, count):
+        await ClockCycles(self.dut.clk, count)
+
+    # ------------------------------------------------------------------------
+    # Reset and bring-up
+    # ------------------------------------------------------------------------
+
+    async def reset(self, cycles=8):
+        self.dut.rst_n.value = 0
+        self.streams.flush()
+        await ClockCycles(self.dut.clk, cycles)
+        await SimTimer(2, unit="ns")
+        self.dut.rst_n.value = 1
+        await RisingEdge(self.dut.clk)
+
+    async def bring_up(self, prescale=16, owners=None, quota=64, ring_log2=8,
+                       moderation=0, port_mask=0xFF, zero=True):
+        """Reset, check identity, wait for init, program owners and enable."""
+        await self.reset()
+        value = await self.read_ok(fmt.REG_ID)
+        self.check(value == fmt.ID_VALUE, f"ID reads {value:#x}")
+        geometry = await self.read_ok(fmt.REG_GEOMETRY)
+        self.geo = Geometry.from_register(geometry)
+        wanted = expected_geometry()
+        if wanted is not None:
+            self.check(self.geo == wanted, f"GEOMETRY {self.geo}, build {wanted}")
+        self.check(self.geo.ports == len(self.dut.s_cmd_tvalid), "GEOMETRY ports")
+        self.model = UtmModel(self.geo, self.time, self.read_latency, self.write_latency,
+                              log=self.log)
+        if zero:
+            self.memory.zero(LEAF_BASE, self.geo.leaf_bytes)
+        await self.wait_init()
+        await self.write_ok(fmt.REG_LEAF_BASE_LO, LEAF_BASE & 0xFFFFFFFF)
+        await self.write_ok(fmt.REG_LEAF_BASE_HI, LEAF_BASE >> 32)
+        for owner in range(self.geo.owners) if owners is None else owners:
+            await self.setup_owner(owner, quota=quota, ring_log2=ring_log2,
+                                   moderation=moderation, port_mask=port_mask)
+        await self.set_prescale(prescale)
+        await self.write_ok(fmt.REG_CTRL, 1)
+
+    async def wait_init(self, limit=400_000):
+        start = self.cycle
+        while True:
+            status = await self.read_ok(fmt.REG_STATUS)
+            if status & 1:
+                return self.cycle - start
+            self.check(self.cycle - start < limit, f"INIT_DONE not set after {limit} cycles")
+            await ClockCycles(self.dut.clk, 64)
+
+    async def setup_owner(self, owner, quota=64, ring_log2=8, moderation=0, port_mask=0xFF):
+        ring = RING_REGION + owner * RING_SPAN
+        prod = PROD_REGION + owner * 64
+        await self.owner_write(owner, fmt.OWN_CTRL, 0, expect=True)
+        await self.owner_write(owner, fmt.OWN_RING_BASE_LO, ring & 0xFFFFFFFF, expect=True)
+        await self.owner_write(owner, fmt.OWN_RING_BASE_HI, ring >> 32, expect=True)
+        if quota > (1 << ring_log2):
+            quota = 1 << ring_log2
+        state = self.model.owners[owner]
+        if state.quota > (1 << ring_log2):
+            await self.owner_write(owner, fmt.OWN_QUOTA, quota, expect=True)
+        await self.owner_write(owner, fmt.OWN_RING_SIZE, ring_log2, expect=True)
+        await self.owner_write(owner, fmt.OWN_PROD_ADDR_LO, prod & 0xFFFFFFFF, expect=True)
+        await self.owner_write(owner, fmt.OWN_PROD_ADDR_HI, prod >> 32, expect=True)
+        await self.owner_write(owner, fmt.OWN_QUOTA, quota, expect=True)
+        await self.owner_write(owner, fmt.OWN_MODERATION, moderation, expect=True)
+        await self.owner_write(owner, fmt.OWN_CTRL, (port_mask << 8) | 1, expect=True)
+
+    async def set_prescale(self, prescale):
+        await self.write_ok(fmt.REG_PRESCALE, prescale)
+        self.prescale = prescale
+        self.time.restart(prescale, self.cycle - 8, self.cycle)
+        await self.calibrate()
+
+    async def calibrate(self):
+        """Bracket now by reading NOW across a tick."""
+        reads = []
+        period = max(self.prescale, 1)
+        first = None
+        while True:
+            before = self.cycle
+            value = await self.read_ok(fmt.REG_NOW)
+            after = self.cycle
+            reads.append((before - 1, after + 1, value))
+            if first is None:
+                first = value
+            elif value != first and len(reads) >= 3:
+                break
+            if self.prescale == 0 or len(reads) > 4 * period + 16:
+                break
+        width = self.time.calibrate(reads)
+        self.log.info("time base: prescale %d, tick known within %d cycles", self.prescale, width)
+
+    # ------------------------------------------------------------------------
+    # Registers
+    # ------------------------------------------------------------------------
+
+    async def read(self, address):
+        result = await self.axil.read(address, 4)
+        return int.from_bytes(result.data, "little"), int(result.resp)
+
+    async def write(self, address, value):
+        result = await self.axil.write(address, (value & 0xFFFFFFFF).to_bytes(4, "little"))
+        return int(result.resp)
+
+    async def read_ok(self, address):
+        value, resp = await self.read(address)
+        self.check(resp == OKAY, f"read of {address:#06x} answered {resp}")
+        return value
+
+    async def write_ok(self, address, value):
+        resp = await self.write(address, value)
+        self.check(resp == OKAY, f"write of {value:#x} to {address:#06x} answered {resp}")
+
+    async def owner_write(self, owner, offset, value, expect=None):
+        """Write an owner register; the model says whether it is refused."""
+        accepted = self.model.owner_write(owner, offset, value)
+        if expect is not None:
+            self.check(accepted == expect,
+                       f"bench: owner {owner} register {offset:#x} value {value:#x} "
+                       f"{'refused' if not accepted else 'accepted'} by the model")
+        resp = await self.write(fmt.owner_reg(owner, offset), value)
+        self.check(resp == (OKAY if accepted else SLVERR),
+                   f"owner {owner} register {offset:#04x} write {value:#x} answered {resp}, "
+                   f"expected {'OKAY' if accepted else 'SLVERR'}")
+        if accepted and offset == fmt.OWN_CONS_INDEX:
+            self.irq_clear_cycle[owner] = self.cycle
+        return accepted
+
+    async def owner_read(self, owner, offset):
+        return await self.read_ok(fmt.owner_reg(owner, offset))
+
+    # ------------------------------------------------------------------------
+    # Commands
+    # ------------------------------------------------------------------------
+
+    def next_cookie(self):
+        self.cookie = (self.cookie + 1) & 0xFFFF
+        return self.cookie
+
+    def send(self, port, opcode, owner=0, handle=0, duration=0, tag=0, reserved=0, cookie=None):
+        if cookie is None:
+            cookie = self.next_cookie()
+        cmd = Command(opcode, owner, cookie, handle, duration, tag, reserved)
+        self.streams.send(port, cmd.encode())
+        return cmd
+
+    def _accepted(self, port, beat, cycle):
+        self.model.accept(port, beat, cycle)
+
+    def _answered(self, port, beat, cycle):
+        entry = self.model.pending[port][0] if self.model.pending[port] else None
+        rsp = self.model.response(port, beat, cycle)
+        if entry is not None and rsp is not None:
+            coverage.sample_response(entry.cmd.opcode, rsp.status, port)
+            self.answers[(port, rsp.cookie)] = (rsp, entry.cycle, cycle)
+
+    async def call(self, port, opcode, owner=0, handle=0, duration=0, tag=0, limit=50_000, **fields):
+        """Send one command and wait for its response."""
+        cmd = self.send(port, opcode, owner, handle, duration, tag, **fields)
+        key = (port, cmd.cookie)
+        self.answers.pop(key, None)
+        start = self.cycle
+        while key not in self.answers:
+            self.check(self.cycle - start < limit, f"no response to {cmd} after {limit} cycles")
+            await RisingEdge(self.dut.clk)
+        return self.answers.pop(key)[0]
+
+    async def expect(self, port, opcode, status, owner=0, handle=0, duration=0, tag=0, **fields):
+        rsp = await self.call(port, opcode, owner, handle, duration, tag, **fields)
+        self.check(rsp.status == status,
+                   f"{fmt.OPCODE_NAMES.get(opcode, opcode)} owner {owner} handle {handle:#x} "
+                   f"duration {duration}: {fmt.STATUS_NAMES.get(rsp.status, rsp.status)}, "
+                   f"expected {fmt.STATUS_NAMES[status]}")
+        return rsp
+
+    def live_handles(self, owner=None):
+        return [timer.handle for timer in self.model.live.values()
+                if owner is None or timer.owner == owner]
+
+    def in_flight(self):
+        return self.streams.queued() + self.model.pending_count()
+
+    async def drain(self, limit=200_000):
+        """Wait until every queued command has its response."""
+        start = self.cycle
+        while self.in_flight():
+            self.check(self.cycle - start < limit,
+                       f"{self.in_flight()} commands unanswered after {limit} cycles")
+            await ClockCycles(self.dut.clk, 16)
+
+    # ------------------------------------------------------------------------
+    # Memory traffic
+    # ------------------------------------------------------------------------
+
+    def _ring_owner(self, address):
+        if not RING_REGION <= address < RING_REGION + RING_SPAN * 64:
+            return None
+        owner = (address - RING_REGION) // RING_SPAN
+        if owner >= self.geo.owners:
+            return None
+        state = self.model.owners[owner]
+        if state.ring_base <= address < state.ring_base + state.size * 16:
+            return owner
+        return None
+
+    def _prod_owner(self, address):
+        if not PROD_REGION <= address < PROD_REGION + 64 * 64:
+            return None
+        owner = (address - PROD_REGION) // 64
+        if owner < self.geo.owners and self.model.owners[owner].prod_addr == address:
+            return owner
+        return None
+
+    def _leaf_block(self, burst, kind):
+        block_bytes = self.geo.block_bytes
+        if not LEAF_BASE <= burst.addr < LEAF_BASE + self.geo.leaf_bytes:
+            return None
+        offset = burst.addr - LEAF_BASE
+        size = 6 if block_bytes >= 64 else block_bytes.bit_length() - 1
+        length = max(block_bytes // 64, 1) - 1
+        self.check(offset % block_bytes == 0 and burst.size == size and burst.len == length,
+                   f"leaf {kind} at {burst.addr:#x}: len {burst.len} size {burst.size}, "
+                   f"expected one burst of the {block_bytes}-byte block")
+        return offset // block_bytes
+
+    def _memory_read(self, burst):
+        if self.model is None:
+            return
+        self.check(self._leaf_block(burst, "read") is not None,
+                   f"read outside the leaf region at {burst.addr:#x}")
+
+    def _memory_write(self, burst):
+        if self.model is None:
+            return
+        cycle = min(burst.cycle, burst.data_cycle)
+        lane = burst.addr % 64
+        block = self._leaf_block(burst, "write")
+        if block is not None:
+            for data, strobe in burst.beats:
+                for entry in range(8):
+                    bits = (strobe >> (entry * 8)) & 0xFF
+                    self.check(bits in (0, 0xFF),
+                               f"leaf write at {burst.addr:#x}: strobes {strobe:#x} split an entry")
+            burst.kind = ("leaf", block)
+            return
+        owner = self._ring_owner(burst.addr)
+        if owner is not None:
+            data, strobe = burst.beats[0]
+            self.check(burst.len == 0 and burst.size == 4 and strobe == 0xFFFF << lane,
+                       f"event write at {burst.addr:#x}: len {burst.len} size {burst.size} "
+                       f"strobes {strobe:#x}")
+            payload = (data >> (8 * lane)).to_bytes(64, "little")[:16]
+            burst.kind = ("event", owner)
+            self.model.event_write(owner, burst.addr, payload, cycle)
+            coverage.sample_event(owner, self.model.lateness[-1] if self.model.lateness else 0)
+            return
+        owner = self._prod_owner(burst.addr)
+        if owner is not None:
+            data, strobe = burst.beats[0]
+            shape = burst.len == 0 and burst.size == 2 and strobe == 0xF << lane
+            value = (data >> (8 * lane)) & 0xFFFFFFFF
+            burst.kind = ("prod", owner)
+            self.model.prod_write(owner, value, shape, burst.cycle)
+            return
+        self.fail(f"write to {burst.addr:#x} outside the leaf region, rings and producer indices")
+
+    def _memory_bresp(self, burst, cycle):
+        kind = getattr(burst, "kind", None)
+        if kind is None or self.model is None:
+            return
+        if kind[0] == "event":
+            self.model.event_done(kind[1], cycle)
+        elif kind[0] == "prod":
+            self.model.prod_done(kind[1], cycle)
+
+    def read_leaf_block(self, block):
+        return self.memory.read(LEAF_BASE + block * self.geo.block_bytes, self.geo.block_bytes)
+
+    # ------------------------------------------------------------------------
+    # Software side of the rings
+    # ------------------------------------------------------------------------
+
+    def written_back(self, owner):
+        state = self.model.owners[owner]
+        return self.memory.read(state.prod_addr, 4)
+
+    async def consume(self, owner, count=None):
+        """Read the producer index in memory and consume up to it."""
+        state = self.model.owners[owner]
+        prod = int.from_bytes(self.written_back(owner), "little") % state.modulus
+        target = prod
+        if count is not None:
+            ahead = (prod - state.consumed) % state.modulus
+            target = (state.consumed + min(count, ahead)) % state.modulus
+        if target == state.consumed % state.modulus:
+            return 0
+        before = state.consumed
+        await self.owner_write(owner, fmt.OWN_CONS_INDEX, target, expect=True)
+        return state.consumed - before
+
+    async def consume_all(self):
+        for owner in range(self.geo.owners):
+            if self.model.owners[owner].unconsumed:
+                await self.consume(owner)
+
+    # ------------------------------------------------------------------------
+    # Quiescence
+    # ------------------------------------------------------------------------
+
+    def busy(self):
+        if self.in_flight() or self.memory.outstanding():
+            return True
+        for owner in self.model.owners:
+            if owner.written_back != owner.issued or len(owner.completed) != owner.issued:
+                return True
+        return any(True for _ in self.model.due_timers(self.cycle))
+
+    async def quiesce(self, limit=300_000, settle=64, consume=True):
+        """Wait for nothing in flight, then check every account."""
+        start = self.cycle
+        quiet = 0
+        while quiet < settle:
+            await ClockCycles(self.dut.clk, 8)
+            if consume:
+                await self.consume_all()
+            quiet = 0 if self.busy() else quiet + 8
+            if self.cycle - start > limit:
+                due = [hex(timer.handle) for timer in self.model.due_timers(self.cycle)][:8]
+                self.fail(f"not quiescent after {limit} cycles: {self.in_flight()} commands, "
+                          f"memory busy {self.memory.outstanding()}, due timers {due}")
+        self.model.check_quiescent(self.cycle)
+        await self.check_accounts()
+
+    async def check_accounts(self, leaf=True):
+        model = self.model
+        for owner in range(self.geo.owners):
+            state = model.owners[owner]
+            if not state.issued and not state.live and not state.consumed:
+                continue
+            count = await self.owner_read(owner, fmt.OWN_COUNT)
+            self.check(count == state.count,
+                       f"owner {owner}: COUNT {count}, model {state.count}")
+            prod = await self.owner_read(owner, fmt.OWN_PROD_INDEX)
+            self.check(prod == model.prod_index(owner),
+                       f"owner {owner}: PROD_INDEX {prod}, model {model.prod_index(owner)}")
+            memory = int.from_bytes(self.written_back(owner), "little")
+            self.check(memory == model.prod_index(owner),
+                       f"owner {owner}: producer index in memory {memory}, model {model.prod_index(owner)}")
+            irq = (int(self.dut.irq_event.value) >> owner) & 1
+            if model.irq_required(owner, self.cycle):
+                self.check(irq, f"irq_event[{owner}] low with events counted")
+        root = model.root_expected()
+        slot = await self.read_ok(fmt.REG_ROOT_SLOT)
+        deadline = await self.read_ok(fmt.REG_ROOT_DL)
+        if root is None:
+            self.check(not slot >> 31, f"ROOT_SLOT {slot:#x} valid with no live timer")
+        else:
+            self.check(slot >> 31, f"ROOT_SLOT {slot:#x} invalid with live timers")
+            self.check(deadline == root[0], f"ROOT_DL {deadline}, model {root[0]}")
+            if root[1] is not None:
+                self.check(slot & 0xFFFFF == root[1],
+                           f"ROOT_SLOT {slot & 0xFFFFF:#x}, model {root[1]:#x}")
+        if leaf:
+            self.check_leaf()
+
+    def check_leaf(self):
+        geo = self.geo
+        blocks = set()
+        for page in self.memory.mem.segs:
+            if LEAF_BASE <= page < LEAF_BASE + geo.leaf_bytes:
+                first = (page - LEAF_BASE) // geo.block_bytes
+                blocks.update(range(first, first + max(4096 // geo.block_bytes, 1)))
+        for slot in self.model.slot_gen:
+            blocks.add(slot // geo.d)
+        bad = self.model.leaf_mismatches(self.read_leaf_block, sorted(blocks))
+        for block, problems in bad[:4]:
+            self.log.info("leaf block %d differs (cached?): %s", block, "; ".join(problems[:3]))
+        self.check(len(bad) <= geo.cache_blocks,
+                   f"{len(bad)} leaf blocks disagree with the model, at most "
+                   f"{geo.cache_blocks} can be cached: {bad[:2]}")
+
+    def finish(self):
+        self.check(not self.model.errors, f"model errors: {self.model.errors[:3]}")
+        self.check(not self.errors, f"bench errors: {self.errors[:3]}")

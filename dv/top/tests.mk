@@ -1,0 +1,59 @@
+# ============================================================================
+# tests.mk
+# Top-level tests of utm_top on every build
+# ============================================================================
+
+# Each target runs the tests of one module that its filter selects, on one
+# build. UTM_GEOMETRY is what the build's GEOMETRY register must read.
+
+# ----------------------------------------------------------------------------
+# Reference model self-tests
+# ----------------------------------------------------------------------------
+
+TESTS += test-top-model
+.PHONY: test-top-model
+test-top-model:
+	@mkdir -p $(BUILD)/test/top-model
+	cd dv/model && $(PYTHON) -m unittest -v test_utm_model \
+	  > $(CURDIR)/$(BUILD)/test/top-model/sim.log 2>&1; \
+	  echo $$? > $(CURDIR)/$(BUILD)/test/top-model/sim.rc
+	@$(PYTHON) tools/check_results.py $(BUILD)/test/top-model
+
+# ----------------------------------------------------------------------------
+# Measurement build: D = 8, LEVELS = 4, CACHE_BLOCKS = 4
+# ----------------------------------------------------------------------------
+
+$(eval $(call cocotb_test,top-measure-directed,utm_top,dv/top,test_top,rtl/build_measure.f,,))
+test-top-measure-directed: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-directed: export COCOTB_TEST_FILTER = Registers|Statuses|ExpiryOrder|LongDurations|RingToQuota|RingRegisters|Interrupts
+
+$(eval $(call cocotb_test,top-measure-races,utm_top,dv/top,test_top,rtl/build_measure.f,,))
+test-top-measure-races: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-races: export COCOTB_TEST_FILTER = StopAtExpiry|FailedInserts|StaleAfterReuse|RestartRaise|ResetInTraffic
+
+$(eval $(call cocotb_test,top-measure-random,utm_top,dv/top,test_top,rtl/build_measure.f,,))
+test-top-measure-random: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-random: export COCOTB_TEST_FILTER = RandomTraffic|RandomBackpressure
+
+$(eval $(call cocotb_test,top-measure-perf,utm_top,dv/top,test_perf,rtl/build_measure.f,,))
+test-top-measure-perf: export UTM_GEOMETRY = 8,4,8,64,4
+
+# ----------------------------------------------------------------------------
+# Other builds
+# ----------------------------------------------------------------------------
+
+$(eval $(call cocotb_test,top-default,utm_top,dv/top,test_top,rtl/build_default.f,,))
+test-top-default: export UTM_GEOMETRY = 32,4,8,64,64
+test-top-default: export COCOTB_TEST_FILTER = Smoke
+
+$(eval $(call cocotb_test,top-d4l2,utm_top,dv/top,test_top,rtl/build_d4l2.f,,))
+test-top-d4l2: export UTM_GEOMETRY = 4,2,8,64,64
+test-top-d4l2: export COCOTB_TEST_FILTER = Statuses|FullOccupancy|RandomTraffic|FailedInserts
+
+$(eval $(call cocotb_test,top-d64l3,utm_top,dv/top,test_top,rtl/build_d64l3.f,,))
+test-top-d64l3: export UTM_GEOMETRY = 64,3,8,64,64
+test-top-d64l3: export COCOTB_TEST_FILTER = Smoke|ExpiryOrder
+
+$(eval $(call cocotb_test,top-p1o1,utm_top,dv/top,test_top,rtl/build_p1o1.f,,))
+test-top-p1o1: export UTM_GEOMETRY = 32,4,1,1,64
+test-top-p1o1: export COCOTB_TEST_FILTER = Statuses|RingToQuota|RandomTraffic
