@@ -1,0 +1,231 @@
+# ============================================================================
+# lcache_model.py
+# Leaf cache formats and reference model
+# ============================================================================
+
+from dataclasses import dataclass, field
+
+# ----------------------------------------------------------------------------
+# Codes
+# ----------------------------------------------------------------------------
+
+OP_START, OP_STOP, OP_RESTART, OP_EXPIRE, OP_HARVEST, OP_SWEEP, OP_REBUILD, OP_FENCE_CLEAR = range(8)
+RES_DONE, RES_PARKED, RES_RETRY = range(3)
+ST_OK, ST_STALE, ST_NOT_OWNER = 0x00, 0x06, 0x07
+ENT_FREE, ENT_ARMED, ENT_RESERVED, ENT_UNWRITTEN = range(4)
+EV_EXPIRED = 0x01
+RESP_OKAY, RESP_SLVERR = 0, 2
+
+HARVEST_TAKE = 4
+WIN_BITS = 6
+GATE_BITS = 6
+GEN_BITS = 12
+OWNER_BITS = 6
+TAG_BITS = 12
+TIME_BITS = 32
+MASK32 = (1 << 32) - 1
+
+
+def clog2(value):
+    return max(0, (value - 1).bit_length())
+
+
+# ----------------------------------------------------------------------------
+# Packing
+# ----------------------------------------------------------------------------
+
+
+class Layout:
+    """A packed struct, fields listed from the most significant one."""
+
+    def __init__(self, fields):
+        self.fields = []
+        offset = 0
+        for name, width in reversed(fields):
+            self.fields.append((name, width, offset))
+            offset += width
+        self.width = offset
+
+    def pack(self, **values):
+        word = 0
+        for name, width, offset in self.fields:
+            value = values.get(name, 0)
+            assert 0 <= value < (1 << width), (name, value)
+            word |= value << offset
+        return word
+
+    def unpack(self, word):
+        return {name: (word >> offset) & ((1 << width) - 1) for name, width, offset in self.fields}
+
+
+@dataclass
+class Geometry:
+    d: int
+    levels: int
+    cache_blocks: int
+
+    def __post_init__(self):
+        self.d_bits = clog2(self.d)
+        self.slot_bits = self.levels * self.d_bits
+        self.block_bits = self.slot_bits - self.d_bits
+        self.blocks = 1 << self.block_bits
+        self.line_bits = clog2(self.cache_blocks)
+        self.block_bytes = 8 * self.d
+        self.beats = max(1, self.block_bytes // 64)
+        self.op = Layout([("kind", 4), ("win", WIN_BITS), ("replay", 1), ("block", self.block_bits),
+                          ("offset", self.d_bits), ("gen", GEN_BITS), ("owner", OWNER_BITS),
+                          ("deadline", 32), ("tag", TAG_BITS), ("gate", 1), ("gate_id", GATE_BITS)])
+        self.result = Layout([("win", WIN_BITS), ("result", 2), ("status", 8)])
+        self.upd = Layout([("upd", 1), ("node", self.block_bits), ("valid", 1), ("deadline", 32),
+                           ("slot", self.slot_bits), ("pop", 1), ("gate", 1), ("gate_id", GATE_BITS)])
+        take = [(f"offset{k}", self.d_bits) for k in reversed(range(HARVEST_TAKE))]
+        gens = [(f"gen{k}", GEN_BITS) for k in reversed(range(HARVEST_TAKE))]
+        self.harvest = Layout([("block", self.block_bits), ("valid", HARVEST_TAKE)] + take + gens)
+        self.count = Layout([("block", self.block_bits), ("dec", 1), ("amount", self.d_bits + 1)])
+        self.line = Layout([("line", self.line_bits), ("resident", 1), ("block", self.block_bits),
+                            ("free_count", self.d_bits + 1)])
+        self.event = Layout([("reserved", 4), ("tag", 12), ("owner", 8), ("status", 8),
+                             ("fire_tick", 32), ("deadline", 32), ("gen", 12), ("slot", 20)])
+        self.addr = Layout([("id", 5), ("addr", 40), ("len", 8), ("size", 3)])
+        self.wbeat = Layout([("data", 512), ("strb", 64), ("last", 1)])
+        self.rbeat = Layout([("id", 5), ("data", 512), ("resp", 2), ("last", 1)])
+        self.bresp = Layout([("id", 5), ("resp", 2)])
+
+
+# ----------------------------------------------------------------------------
+# Leaf entries
+# ----------------------------------------------------------------------------
+
+
+@dataclass
+class Entry:
+    deadline: int = 0
+    gen: int = 0
+    owner: int = 0
+    state: int = ENT_FREE
+    tag: int = 0
+
+    def encode(self):
+        return (self.deadline | self.gen << 32 | self.owner << 44 | self.state << 50
+                | self.tag << 52)
+
+    @staticmethod
+    def decode(word):
+        return Entry(word & MASK32, (word >> 32) & 0xFFF, (word >> 44) & 0x3F,
+                     (word >> 50) & 0x3, (word >> 52) & 0xFFF)
+
+    def copy(self):
+        return Entry(self.deadline, self.gen, self.owner, self.state, self.tag)
+
+
+def key(deadline, now):
+    value = (deadline - now) & MASK32
+    return value - (1 << 32) if value & (1 << 31) else value
+
+
+# ----------------------------------------------------------------------------
+# Reference model
+# ----------------------------------------------------------------------------
+
+
+@dataclass
+class Outcome:
+    status: int = ST_OK
+    events: list = field(default_factory=list)
+    count: tuple = None
+    update: dict = None
+    free_count: int = 0
+
+
+class LeafModel:
+    """Leaf entries of every block and the minimum the last level holds."""
+
+    def __init__(self, geo):
+        self.geo = geo
+        self.blocks = {}
+        self.minimum = {}
+
+    def load(self, block, entries, now):
+        self.blocks[block] = [entry.copy() for entry in entries]
+        self.minimum[block] = self.block_min(block, now)
+
+    def entries(self, block):
+        if block not in self.blocks:
+            self.load(block, [Entry() for _ in range(self.geo.d)], 0)
+        return self.blocks[block]
+
+    def free_count(self, block):
+        return sum(entry.state in (ENT_FREE, ENT_UNWRITTEN) for entry in self.entries(block))
+
+    def block_min(self, block, now):
+        best = None
+        for offset, entry in enumerate(self.entries(block)):
+            if entry.state == ENT_ARMED:
+                if best is None or key(entry.deadline, now) < key(best[1], now):
+                    best = (offset, entry.deadline)
+        if best is None:
+            return (0, 0, 0)
+        return (1, best[1], (block << self.geo.d_bits) | best[0])
+
+    def apply(self, op, now, harvest=None):
+        """Executes one operation. harvest holds the offsets that the unit
+        reserved, checked here against the rule."""
+        entries = self.entries(op["block"])
+        outcome = Outcome()
+        kind = op["kind"]
+        entry = entries[op["offset"]]
+
+        if kind in (OP_STOP, OP_RESTART):
+            if entry.state != ENT_ARMED or entry.gen != op["gen"]:
+                outcome.status = ST_STALE
+            elif entry.owner != op["owner"]:
+                outcome.status = ST_NOT_OWNER
+            elif kind == OP_STOP:
+                entry.state = ENT_FREE
+                outcome.count = (0, 1)
+            else:
+                entry.deadline = op["deadline"]
+        elif kind == OP_START:
+            assert entry.state == ENT_RESERVED, "test issued a START into a slot it did not reserve"
+            entries[op["offset"]] = Entry(op["deadline"], op["gen"], op["owner"], ENT_ARMED, op["tag"])
+        elif kind == OP_EXPIRE:
+            block = op["block"]
+            for offset, item in enumerate(entries):
+                if item.state == ENT_ARMED and item.deadline == op["deadline"]:
+                    item.state = ENT_FREE
+                    outcome.events.append(dict(
+                        tag=item.tag, owner=item.owner, status=EV_EXPIRED, fire_tick=now,
+                        deadline=item.deadline, gen=item.gen,
+                        slot=(block << self.geo.d_bits) | offset, reserved=0))
+            if outcome.events:
+                outcome.count = (0, len(outcome.events))
+        elif kind == OP_HARVEST:
+            free = [i for i, item in enumerate(entries) if item.state in (ENT_FREE, ENT_UNWRITTEN)]
+            expect = min(HARVEST_TAKE, len(free))
+            assert harvest is not None
+            assert len(harvest) == expect, f"harvest took {len(harvest)} of {len(free)} free"
+            if harvest:
+                start = harvest[0]
+                order = sorted(free, key=lambda i: (i - start) % self.geo.d)
+                assert harvest == order[:expect], f"harvest {harvest} is not the first free from {start}"
+                for offset in harvest:
+                    entries[offset].state = ENT_RESERVED
+                outcome.count = (1, len(harvest))
+
+        outcome.free_count = self.free_count(op["block"])
+        new_min = self.block_min(op["block"], now)
+        upd = new_min != self.minimum[op["block"]]
+        self.minimum[op["block"]] = new_min
+        pop = kind == OP_EXPIRE
+        gate = kind in (OP_START, OP_RESTART) and op["gate"] == 1
+        if upd or pop or gate:
+            outcome.update = dict(upd=int(upd), node=op["block"], valid=new_min[0],
+                                  deadline=new_min[1], slot=new_min[2], pop=int(pop),
+                                  gate=int(gate), gate_id=op["gate_id"] if gate else None)
+        return outcome
+
+    def row_bytes(self, block):
+        data = bytearray()
+        for entry in self.entries(block):
+            data += entry.encode().to_bytes(8, "little")
+        return bytes(data)

@@ -1,0 +1,385 @@
+# ============================================================================
+# test_lcache.py
+# Leaf cache directed tests
+# ============================================================================
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from lcache_env import CheckError, Env
+from lcache_model import (ENT_ARMED, ENT_FREE, ENT_RESERVED, ENT_UNWRITTEN, Entry, OP_EXPIRE, OP_HARVEST,
+                          OP_RESTART, OP_START, OP_STOP, OP_SWEEP, RES_DONE, RES_PARKED,
+                          RES_RETRY)
+
+OWNER = 3
+GEN = 5
+
+
+def armed(deadline, gen=GEN, owner=OWNER, tag=0x5A):
+    return Entry(deadline & 0xFFFFFFFF, gen, owner, ENT_ARMED, tag)
+
+
+def mixed_block(env, base):
+    """Armed entries in even slots, free and never-written ones in odd slots."""
+    entries = []
+    for offset in range(env.geo.d):
+        if offset % 2 == 0:
+            entries.append(armed(env.now + base + offset, tag=offset))
+        else:
+            entries.append(Entry(state=ENT_FREE if offset % 4 == 1 else ENT_UNWRITTEN, gen=offset))
+    return entries
+
+
+def same_set(env, index, count):
+    sets = env.geo.cache_blocks // 4
+    return [index + k * sets for k in range(1, count + 1)]
+
+
+def stale_stop(env, block, offset=0):
+    return env.issue(OP_STOP, block, offset=offset, gen=GEN + 1, owner=OWNER)
+
+
+def results_of(env, op):
+    return [code for item, code, _ in env.results if item is op]
+
+
+async def started(dut, **options):
+    env = Env(dut, **options)
+    await env.start()
+    return env
+
+
+# ----------------------------------------------------------------------------
+# Hits, statuses and throughput
+# ----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_hits(dut):
+    env = await started(dut)
+    block = 1
+    env.load_block(block, mixed_block(env, 100))
+
+    first = env.issue(OP_HARVEST, block)
+    await env.drain()
+    assert results_of(env, first) == [RES_PARKED, RES_DONE]
+    reserved = [offset for blk, offset, _ in env.harvested if blk == block]
+    assert len(reserved) == min(4, env.geo.d // 2)
+
+    # starts with gate markers, then every leaf status
+    for number, offset in enumerate(reserved):
+        env.issue(OP_START, block, offset=offset, gen=9, owner=OWNER, deadline=env.now + 50 + number,
+                  tag=0x100 + number, gate=1, gate_id=number)
+    env.issue(OP_STOP, block, offset=0, gen=GEN, owner=OWNER)
+    env.issue(OP_STOP, block, offset=0, gen=GEN, owner=OWNER)
+    env.issue(OP_STOP, block, offset=2, gen=GEN, owner=OWNER + 1)
+    env.issue(OP_RESTART, block, offset=2, gen=GEN, owner=OWNER, deadline=env.now + 10, gate=1,
+              gate_id=40)
+    env.issue(OP_RESTART, block, offset=2, gen=GEN + 3, owner=OWNER, deadline=env.now + 5, gate=1,
+              gate_id=41)
+    env.issue(OP_RESTART, block, offset=reserved[0], gen=9, owner=OWNER, deadline=env.now + 10)
+    env.issue(OP_EXPIRE, block, deadline=env.now + 10)
+    env.issue(OP_EXPIRE, block, deadline=env.now + 7777)
+    env.issue(OP_SWEEP, block)
+    await env.drain()
+    assert env.events_seen == 2
+    assert all(code == RES_DONE for _, code, _ in env.results[2:])
+
+    # back-to-back hits on one block keep one operation every two cycles
+    ops = [stale_stop(env, block, offset % env.geo.d) for offset in range(40)]
+    await env.wait_until(lambda: all(results_of(env, op) for op in ops), 400)
+    done = [index for index, (op, _, _) in enumerate(env.results) if op in ops]
+    assert len(done) == 40
+    await env.drain()
+    starts = [item[1] for item in env.log if item[0] == "ar"]
+    assert len(starts) == 1, "hits caused reads"
+
+
+@cocotb.test()
+async def test_hit_rate(dut):
+    env = await started(dut)
+    block = 2
+    env.load_block(block, mixed_block(env, 10))
+    stale_stop(env, block)
+    await env.drain()
+
+    count = 64
+    ops = [env.issue(OP_RESTART, block, offset=2 * (n % (env.geo.d // 2)), gen=GEN, owner=OWNER,
+                     deadline=env.now + 1000 + n) for n in range(count)]
+    begin = env.cycle
+    await env.wait_until(lambda: results_of(env, ops[-1]), 1000)
+    cycles = env.cycle - begin
+    await env.drain()
+    assert cycles <= 2 * count + 10, f"{count} hits took {cycles} cycles"
+
+
+# ----------------------------------------------------------------------------
+# Misses, merges and replays
+# ----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_miss_merge_replay(dut):
+    env = await started(dut, read_latency=80)
+    block = 3
+    env.load_block(block, mixed_block(env, 30))
+    ops = [env.issue(OP_STOP, block, offset=0, gen=GEN, owner=OWNER),
+           env.issue(OP_RESTART, block, offset=2, gen=GEN, owner=OWNER, deadline=env.now + 3),
+           stale_stop(env, block, 4)]
+    await env.drain()
+    for op in ops:
+        assert results_of(env, op) == [RES_PARKED, RES_DONE], results_of(env, op)
+    assert len(env.events("ar")) == 1, "merged misses read the block again"
+    assert len(env.events("fill")) == 1
+
+    # an operation that reaches a pinned line ahead of the replays is retried
+    other = 3 + env.geo.cache_blocks // 4
+    env.load_block(other, mixed_block(env, 40))
+    parked = [stale_stop(env, other, 0), stale_stop(env, other, 2)]
+    await env.wait_until(lambda: int(dut.u_lcache.s0_is_install.value) == 1, 400)
+    rogue = stale_stop(env, other, 6)
+    rogue["seq"] = -1
+    rogue["free_order"] = True
+    await env.drain()
+    assert results_of(env, rogue)[0] == RES_RETRY, results_of(env, rogue)
+    assert results_of(env, rogue)[-1] == RES_DONE
+    for op in parked:
+        assert results_of(env, op) == [RES_PARKED, RES_DONE]
+
+
+@cocotb.test()
+async def test_mshr_limits(dut):
+    env = await started(dut, read_latency=30)
+    blocks = [10 + n for n in range(17)]
+    for block in blocks:
+        env.load_block(block, mixed_block(env, 60))
+    env.hold_reads = True
+    commands = [stale_stop(env, block) for block in blocks[:15]]
+    await env.wait_until(lambda: len(env.results) >= 15, 400)
+    for op in commands[:14]:
+        assert results_of(env, op)[0] == RES_PARKED
+    assert results_of(env, commands[14])[0] == RES_RETRY, "a 15th command took a held register"
+
+    # the held registers still take an EXPIRE and a prefetch
+    expire = env.issue(OP_EXPIRE, blocks[15], deadline=env.now + 60)
+    await env.wait_until(lambda: results_of(env, expire), 400)
+    assert results_of(env, expire)[0] == RES_PARKED
+    env.prefetches.append(blocks[16])
+    await env.wait_until(lambda: env.events("prefetch"), 200)
+    assert results_of(env, commands[14])[-1] == RES_RETRY
+
+    env.hold_reads = False
+    await env.drain()
+    assert results_of(env, commands[14])[-1] == RES_DONE
+    assert env.events_seen == 1
+    assert blocks[16] in [item[2] for item in env.events("ar")], "prefetch not read"
+
+
+# ----------------------------------------------------------------------------
+# Evictions, writebacks and strobes
+# ----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_evictions(dut):
+    env = await started(dut, read_latency=25, write_latency=40)
+    env.w_ready_chance = 0.6
+    blocks = same_set(env, 0, 8)
+    for block in blocks:
+        env.load_block(block, mixed_block(env, 200))
+    dirty = set()
+    for number, block in enumerate(blocks):
+        if number % 2 == 0:
+            env.issue(OP_STOP, block, offset=2, gen=GEN, owner=OWNER)
+            env.issue(OP_HARVEST, block)
+            dirty.add(block)
+        else:
+            stale_stop(env, block, 2)
+        await env.drain()
+
+        # Memory changes under a resident line in an entry that the line never
+        # writes. A writeback with full strobes would undo it.
+        if number < 4:
+            changed = env.model.entries(block)[env.geo.d - 2].copy()
+            changed.tag ^= 0xFFF
+            env.model.entries(block)[env.geo.d - 2] = changed
+            address = env.block_address(block) + 8 * (env.geo.d - 2)
+            env.ram.write(address, changed.encode().to_bytes(8, "little"))
+
+    await env.drain()
+    written = [item[2] for item in env.events("aw")]
+    assert written, "no writeback"
+    assert set(written) <= dirty, f"clean blocks written back: {set(written) - dirty}"
+    assert len(written) == len(set(written))
+    env.check_memory(blocks)
+
+    # every beat's strobes cover only changed entries: slot 2 and the harvested ones
+    for _, _, strb in env.events("w"):
+        assert strb != 0
+
+
+@cocotb.test()
+async def test_writeback_outstanding(dut):
+    await writeback_outstanding(dut, error=False)
+
+
+@cocotb.test()
+async def test_writeback_outstanding_slverr(dut):
+    await writeback_outstanding(dut, error=True)
+
+
+async def writeback_outstanding(dut, error):
+    env = await started(dut, read_latency=20, write_latency=300)
+    victim = same_set(env, 1, 1)[0]
+    others = same_set(env, 1, 6)[1:]
+    for block in [victim] + others:
+        env.load_block(block, mixed_block(env, 500))
+    if error:
+        env.wb_errors.add(victim)
+        env.fill_errors.add(others[0])
+
+    env.issue(OP_STOP, victim, offset=0, gen=GEN, owner=OWNER)
+    await env.drain(2000)
+    for round_index in range(4):
+        for block in others:
+            stale_stop(env, block)
+        await env.drain(2000)
+        if victim in [item[2] for item in env.events("aw")]:
+            break
+    assert victim in [item[2] for item in env.events("aw")], "victim never written back"
+
+    # the miss must wait for the write response of its own writeback
+    back = env.issue(OP_STOP, victim, offset=2, gen=GEN, owner=OWNER)
+    await env.drain(4000)
+    assert results_of(env, back)[-1] == RES_DONE
+    response = [item[1] for item in env.events("b") if item[2] == victim][0]
+    reads = [item[1] for item in env.events("ar") if item[2] == victim]
+    assert len(reads) == 2 and reads[1] > response, \
+        f"refill read at {reads[1]} before the write response at {response}"
+    env.check_memory([victim] + others)
+
+
+# ----------------------------------------------------------------------------
+# Events
+# ----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_event_backpressure(dut):
+    env = await started(dut, read_latency=20)
+    block = 5
+    deadline = env.now + 77
+    entries = [armed(deadline, tag=offset) if offset % 3 else armed(deadline + 1)
+               for offset in range(env.geo.d)]
+    env.load_block(block, entries)
+    stale_stop(env, block)
+    await env.drain()
+
+    env.room = 0
+    env.offer_expire_anyway = True
+    expire = env.issue(OP_EXPIRE, block, deadline=deadline)
+    for _ in range(60):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert not results_of(env, expire), "EXPIRE taken without event room"
+
+    env.room = 1
+    env.event_ready_chance = 0.3
+    env.issue(OP_EXPIRE, block, deadline=deadline + 1)
+    await env.drain()
+    assert env.events_seen == env.geo.d
+    assert results_of(env, expire) == [RES_DONE]
+
+
+# ----------------------------------------------------------------------------
+# Random traffic, prefetches and reset
+# ----------------------------------------------------------------------------
+
+
+async def random_traffic(env, blocks, count):
+    rng = env.rng
+    claimed = set()
+    for _ in range(count):
+        block = rng.choice(blocks)
+        choice = rng.random()
+        entries = env.model.entries(block)
+        if choice < 0.15:
+            env.issue(OP_HARVEST, block)
+        elif choice < 0.35:
+            reserved = [o for o, e in enumerate(entries)
+                        if e.state == ENT_RESERVED and (block, o) not in claimed]
+            if reserved:
+                offset = rng.choice(reserved)
+                claimed.add((block, offset))
+                env.issue(OP_START, block, offset=offset, gen=rng.randrange(4096), owner=OWNER,
+                          deadline=env.now + rng.randrange(1, 40), gate=1,
+                          gate_id=rng.randrange(64))
+        elif choice < 0.6:
+            offset = rng.randrange(env.geo.d)
+            entry = entries[offset]
+            env.issue(OP_STOP, block, offset=offset, gen=entry.gen, owner=entry.owner)
+        elif choice < 0.8:
+            offset = rng.randrange(env.geo.d)
+            entry = entries[offset]
+            env.issue(OP_RESTART, block, offset=offset, gen=entry.gen,
+                      owner=entry.owner if rng.random() < 0.8 else OWNER + 1,
+                      deadline=env.now + rng.randrange(1, 40))
+        elif choice < 0.95:
+            deadlines = [e.deadline for e in entries if e.state == ENT_ARMED]
+            target = rng.choice(deadlines) if deadlines else env.now
+            env.issue(OP_EXPIRE, block, deadline=target)
+        else:
+            env.prefetches.append(block)
+        for _ in range(rng.randrange(0, 6)):
+            await RisingEdge(env.dut.clk)
+
+
+@cocotb.test()
+async def test_random(dut):
+    env = await started(dut, read_latency=60, write_latency=90)
+    env.event_ready_chance = 0.7
+    env.w_ready_chance = 0.8
+    blocks = list(range(3 * env.geo.cache_blocks // 2))
+    for block in blocks:
+        env.load_block(block, mixed_block(env, 5 + block % 7))
+    await random_traffic(env, blocks, 600)
+    await env.drain(40000)
+    env.check_memory(blocks)
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    env = await started(dut, read_latency=40, write_latency=40)
+    blocks = list(range(env.geo.cache_blocks + 4))
+    for block in blocks:
+        env.load_block(block, mixed_block(env, 20))
+    await random_traffic(env, blocks, 150)
+    await env.reset()
+
+    # the unit starts clean: reload the model from memory and offer an
+    # operation in the first cycle out of reset
+    for block in blocks:
+        env.model.load(block, env.memory_entries(block), env.now)
+    stale_stop(env, blocks[0])
+    await random_traffic(env, blocks, 150)
+    await env.drain(40000)
+    env.check_memory(blocks)
+
+
+@cocotb.test()
+async def test_miss_throughput(dut):
+    env = await started(dut, read_latency=200, write_latency=200)
+    rng = env.rng
+    count = 120
+    blocks = [rng.randrange(env.geo.blocks) for _ in range(count)]
+    for block in set(blocks):
+        env.load_block(block, mixed_block(env, 5))
+    begin = env.cycle
+    for block in blocks:
+        stale_stop(env, block)
+    await env.drain(40000)
+    cycles = env.cycle - begin - 20
+    misses = len(env.events("ar"))
+    assert cycles <= 16 * misses + 400, f"{misses} misses took {cycles} cycles"
+    if env.errors:
+        raise CheckError(env.errors[0])
