@@ -1,0 +1,4 @@
+utm_pkg.sv
+-F utm_ram.f
+utm_alloc_count.sv
+utm_alloc.sv

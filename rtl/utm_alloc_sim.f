@@ -1,0 +1,3 @@
+-F utm_alloc.f
+utm_ram_1r1w_checker.sv
+utm_alloc_checker.sv

@@ -1,0 +1,3 @@
+utm_pkg.sv
+utm_order_deps.sv
+utm_order.sv

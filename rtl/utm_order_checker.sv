@@ -1,0 +1,321 @@
+// ============================================================================
+// utm_order_checker.sv
+// Window order, ownership and progress assertions
+// ============================================================================
+
+module utm_order_checker
+  import utm_pkg::*;
+#(
+    parameter int unsigned SHARED_ENTRIES = WINDOW - WIN_EXPIRE - WIN_HARVEST - WIN_FENCE,
+    localparam int unsigned ENTRIES = SHARED_ENTRIES + WIN_EXPIRE + WIN_HARVEST
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // ports
+    input logic         ingress_order_cmd_valid,
+    input logic         order_ingress_cmd_ready,
+    input win_cmd_t     ingress_order_cmd,
+    input logic         order_ingress_cpl_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input completion_t  order_ingress_cpl,
+    input leaf_result_t lcache_order_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         root_order_expire_valid,
+    input logic         order_root_expire_ready,
+    input expire_req_t  root_order_expire,
+    input logic         order_root_retire_valid,
+    input gate_retire_t order_root_retire,
+    input logic         alloc_order_stash_valid,
+    input logic         order_alloc_stash_take,
+    input logic         alloc_order_harvest_valid,
+    input logic         order_alloc_harvest_ready,
+    input harvest_req_t alloc_order_harvest,
+    input logic         order_lcache_op_valid,
+    input logic         lcache_order_op_ready,
+    input leaf_op_t     order_lcache_op,
+    input logic         lcache_order_result_valid,
+
+    // window state
+    input logic [              ENTRIES-1:0]                 valid_q,
+    input logic [              ENTRIES-1:0][           2:0] state_q,
+    input logic [              ENTRIES-1:0][BLOCK_BITS-1:0] block_q,
+    input logic [                      3:0][   ENTRIES-1:0] enter,
+    input logic [              ENTRIES-1:0]                 issue,
+    input logic [              ENTRIES-1:0]                 cpl_pend_q,
+    input logic [              ENTRIES-1:0]                 merge_pend_q,
+    input logic [              ENTRIES-1:0]                 cand_s1,
+    input logic [$clog2(HARVEST_MAX+1)-1:0]                 harvest_count_q
+);
+
+  localparam logic [2:0] WS_WAIT = 3'd0;
+  localparam logic [2:0] WS_IDLE = 3'd1;
+  localparam logic [2:0] WS_ISSUED = 3'd2;
+  localparam logic [2:0] WS_PARKED = 3'd3;
+  localparam int unsigned SEQ_BITS = 32;
+  localparam int unsigned CPL_SLOTS = PORTS * RSP_DEPTH;
+  localparam int unsigned CPL_BOUND = 2 * ENTRIES + 2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // --------------------------------------------------------------------------
+  // Checker state
+  // --------------------------------------------------------------------------
+
+  // Each entry gets a sequence number when it joins its block's order, kept
+  // apart from the window's own age matrix.
+  logic [          ENTRIES-1:0][ SEQ_BITS-1:0] seq_q;
+  logic [         SEQ_BITS-1:0]                seq_next_q;
+  logic [        CPL_SLOTS-1:0]                cpl_open_q;
+  logic [     GATE_ENTRIES-1:0]                gate_open_q;
+  logic [          ENTRIES-1:0][GATE_BITS-1:0] issued_gate_q;
+  logic [          ENTRIES-1:0]                issued_has_gate_q;
+  logic                                        cmd_fire;
+  logic                                        op_fire;
+  logic [$clog2(CPL_SLOTS)-1:0]                cmd_slot;
+  logic [$clog2(CPL_SLOTS)-1:0]                cpl_slot;
+  logic [          ENTRIES-1:0]                order_violation;
+  logic                                        result_issued;
+  logic                                        result_gate;
+
+  assign cmd_fire = ingress_order_cmd_valid && order_ingress_cmd_ready;
+  assign op_fire  = order_lcache_op_valid && lcache_order_op_ready;
+  assign cmd_slot = {ingress_order_cmd.port, ingress_order_cmd.rob};
+  assign cpl_slot = {order_ingress_cpl.port, order_ingress_cpl.rob};
+
+  logic [3:0][SEQ_BITS-1:0] seq_source;
+
+  always_comb begin
+    for (int s = 0; s < 4; s++) begin
+      seq_source[s] = seq_next_q + SEQ_BITS'(s);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_next_q <= '0;
+    end else begin
+      seq_next_q <= seq_next_q + 4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < 4; s++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (enter[s][i]) begin
+          seq_q[i] <= seq_source[s];
+        end
+      end
+    end
+    if (op_fire) begin
+      issued_gate_q[order_lcache_op.win] <= order_lcache_op.gate_id;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_open_q        <= '0;
+      gate_open_q       <= '0;
+      issued_has_gate_q <= '0;
+    end else begin
+      if (cmd_fire) begin
+        cpl_open_q[cmd_slot] <= 1'b1;
+        if (ingress_order_cmd.opcode != OPC_STOP) begin
+          gate_open_q[ingress_order_cmd.gate_id] <= 1'b1;
+        end
+      end
+      if (order_ingress_cpl_valid) begin
+        cpl_open_q[cpl_slot] <= 1'b0;
+      end
+      if (order_root_retire_valid) begin
+        gate_open_q[order_root_retire.gate_id] <= 1'b0;
+      end
+      if (op_fire) begin
+        issued_has_gate_q[order_lcache_op.win] <= order_lcache_op.gate;
+      end
+      if (result_gate) begin
+        gate_open_q[issued_gate_q[lcache_order_result.win]] <= 1'b0;
+      end
+    end
+  end
+
+  assign result_issued = valid_q[lcache_order_result.win]
+                         && state_q[lcache_order_result.win] == WS_ISSUED;
+  assign result_gate   = lcache_order_result_valid && lcache_order_result.result == RES_DONE
+                         && issued_has_gate_q[lcache_order_result.win];
+
+  // An entry may issue only when every older entry of its block that is
+  // still waiting at the window has been issued.
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      order_violation[i] = 1'b0;
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (issue[i] && j != i && valid_q[j] && block_q[j] == block_q[i]
+            && (state_q[j] == WS_IDLE || state_q[j] == WS_PARKED)
+            && $signed(
+                seq_q[j] - seq_q[i]
+            ) < 0) begin
+          order_violation[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Handshakes
+  // --------------------------------------------------------------------------
+
+  a_op_stable :
+  assert property (order_lcache_op_valid && !lcache_order_op_ready |=>
+                   order_lcache_op_valid && $stable(
+      order_lcache_op
+  ))
+  else $error("leaf operation changed while stalled");
+
+  a_cmd_stable :
+  assert property (ingress_order_cmd_valid && !order_ingress_cmd_ready |=>
+                   ingress_order_cmd_valid && $stable(
+      ingress_order_cmd
+  ))
+  else $error("command changed while stalled");
+
+  a_expire_stable :
+  assert property (root_order_expire_valid && !order_root_expire_ready |=>
+                   root_order_expire_valid && $stable(
+      root_order_expire
+  ))
+  else $error("expire request changed while stalled");
+
+  a_harvest_stable :
+  assert property (alloc_order_harvest_valid && !order_alloc_harvest_ready |=>
+                   alloc_order_harvest_valid && $stable(
+      alloc_order_harvest
+  ))
+  else $error("harvest request changed while stalled");
+
+  a_take_valid :
+  assert property (order_alloc_stash_take |-> alloc_order_stash_valid)
+  else $error("stash taken while empty");
+
+  // --------------------------------------------------------------------------
+  // Window invariants
+  // --------------------------------------------------------------------------
+
+  a_result_issued :
+  assert property (lcache_order_result_valid |-> result_issued)
+  else $error("result for entry %0d, which is not issued", lcache_order_result.win);
+
+  a_block_order :
+  assert property (order_violation == '0)
+  else $error("operation issued ahead of an older one of its block");
+
+  a_harvest_max :
+  assert property (32'(harvest_count_q) <= HARVEST_MAX)
+  else $error("more than HARVEST_MAX harvests in the window");
+
+  a_one_issue :
+  assert property ($onehot0(issue))
+  else $error("more than one operation issued");
+
+  a_one_candidate :
+  assert property ($onehot0(cand_s1))
+  else $error("more than one tail of one block");
+
+  for (genvar i = SHARED_ENTRIES; i < ENTRIES; i++) begin : g_held
+    a_wait_shared :
+    assert property (!(valid_q[i] && state_q[i] == WS_WAIT))
+    else $error("held entry %0d waits for a slot", i);
+  end
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
+    a_cpl_progress :
+    assert property ($rose(
+        cpl_pend_q[i] || merge_pend_q[i]
+    ) |-> ##[1:CPL_BOUND] !(cpl_pend_q[i] || merge_pend_q[i]))
+    else $error("completion of entry %0d not sent within %0d cycles", i, CPL_BOUND);
+  end
+
+  // --------------------------------------------------------------------------
+  // Nothing lost or duplicated
+  // --------------------------------------------------------------------------
+
+  a_cmd_once :
+  assert property (cmd_fire |-> !cpl_open_q[cmd_slot])
+  else $error("command accepted for a response slot still open");
+
+  a_cpl_once :
+  assert property (order_ingress_cpl_valid |-> cpl_open_q[cpl_slot])
+  else
+    $error(
+        "completion for port %0d slot %0d, which has none open",
+        order_ingress_cpl.port,
+        order_ingress_cpl.rob
+    );
+
+  a_retire_once :
+  assert property (order_root_retire_valid |-> gate_open_q[order_root_retire.gate_id])
+  else $error("gate entry %0d retired twice", order_root_retire.gate_id);
+
+  a_marker_once :
+  assert property (result_gate |-> gate_open_q[issued_gate_q[lcache_order_result.win]])
+  else $error("gate entry returned twice");
+
+  // --------------------------------------------------------------------------
+  // Coverage
+  // --------------------------------------------------------------------------
+
+  c_merge :
+  cover property (order_root_retire_valid && $past(cmd_fire));
+
+  c_expire_with_cmd :
+  cover property (root_order_expire_valid && order_root_expire_ready && cmd_fire);
+
+  c_window_full :
+  cover property (ingress_order_cmd_valid && !order_ingress_cmd_ready);
+
+  c_parked :
+  cover property (lcache_order_result_valid && lcache_order_result.result == RES_PARKED);
+
+  c_retry :
+  cover property (lcache_order_result_valid && lcache_order_result.result == RES_RETRY);
+
+endmodule
+
+bind utm_order utm_order_checker #(
+    .SHARED_ENTRIES(SHARED_ENTRIES)
+) u_checker (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .ingress_order_cmd_valid  (ingress_order_cmd_valid),
+    .order_ingress_cmd_ready  (order_ingress_cmd_ready),
+    .ingress_order_cmd        (ingress_order_cmd),
+    .order_ingress_cpl_valid  (order_ingress_cpl_valid),
+    .order_ingress_cpl        (order_ingress_cpl),
+    .root_order_expire_valid  (root_order_expire_valid),
+    .order_root_expire_ready  (order_root_expire_ready),
+    .root_order_expire        (root_order_expire),
+    .order_root_retire_valid  (order_root_retire_valid),
+    .order_root_retire        (order_root_retire),
+    .alloc_order_stash_valid  (alloc_order_stash_valid),
+    .order_alloc_stash_take   (order_alloc_stash_take),
+    .alloc_order_harvest_valid(alloc_order_harvest_valid),
+    .order_alloc_harvest_ready(order_alloc_harvest_ready),
+    .alloc_order_harvest      (alloc_order_harvest),
+    .order_lcache_op_valid    (order_lcache_op_valid),
+    .lcache_order_op_ready    (lcache_order_op_ready),
+    .order_lcache_op          (order_lcache_op),
+    .lcache_order_result_valid(lcache_order_result_valid),
+    .lcache_order_result      (lcache_order_result),
+    .valid_q                  (valid_q),
+    .state_q                  (state_q),
+    .block_q                  (block_q),
+    .enter                    (enter),
+    .issue                    (issue),
+    .cpl_pend_q               (cpl_pend_q),
+    .merge_pend_q             (merge_pend_q),
+    .cand_s1                  (cand_s1),
+    .harvest_count_q          (harvest_count_q)
+);

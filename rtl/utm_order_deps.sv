@@ -1,0 +1,147 @@
+// ============================================================================
+// utm_order_deps.sv
+// Window age and block-match matrices, oldest-ready pick
+// ============================================================================
+
+module utm_order_deps
+  import utm_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 63,
+    parameter int unsigned SOURCES = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // entries joining their block's order, sources in window order
+    input  logic [SOURCES-1:0][   ENTRIES-1:0] enter,
+    input  logic [SOURCES-1:0][BLOCK_BITS-1:0] enter_block,
+    input  logic [ENTRIES-1:0][BLOCK_BITS-1:0] entry_block,
+    output logic [SOURCES-1:0][   ENTRIES-1:0] enter_same,
+    output logic [SOURCES-1:0][   SOURCES-1:0] enter_cross,
+
+    // issue
+    input  logic [ENTRIES-1:0] issuable,
+    input  logic [ENTRIES-1:0] blocker,
+    output logic [ENTRIES-1:0] pick
+);
+
+  // One bit per unordered pair (a < b) for both matrices: age says a is older
+  // than b, match says a and b are on one block.
+  localparam int unsigned PAIRS = ENTRIES * (ENTRIES - 1) / 2;
+
+  function automatic int unsigned pair_index(int unsigned a, int unsigned b);
+    return a * (2 * ENTRIES - a - 1) / 2 + (b - a - 1);
+  endfunction
+
+  logic [  PAIRS-1:0] age_q;
+  logic [  PAIRS-1:0] age_d;
+  logic [  PAIRS-1:0] match_q;
+  logic [  PAIRS-1:0] match_d;
+  logic [ENTRIES-1:0] entering;
+
+  // --------------------------------------------------------------------------
+  // Block compares at entry
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    entering = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      entering |= enter[s];
+    end
+  end
+
+  // An entry that joins on another source this cycle still shows its old
+  // block, so its compare is replaced by the compare between the two sources.
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      for (int t = 0; t < SOURCES; t++) begin
+        enter_cross[s][t] = enter_block[s] == enter_block[t];
+      end
+    end
+    for (int s = 0; s < SOURCES; s++) begin
+      for (int j = 0; j < ENTRIES; j++) begin
+        enter_same[s][j] = entry_block[j] == enter_block[s];
+        for (int t = 0; t < SOURCES; t++) begin
+          if (t != s && enter[t][j]) begin
+            enter_same[s][j] = enter_cross[s][t];
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Matrix update
+  // --------------------------------------------------------------------------
+
+  // A joining entry becomes the youngest. Later sources win on a shared pair,
+  // so same-cycle joins keep source order.
+  for (genvar a = 0; a < ENTRIES; a++) begin : g_row
+    for (genvar b = a + 1; b < ENTRIES; b++) begin : g_pair
+      localparam int unsigned P = pair_index(a, b);
+
+      always_comb begin
+        age_d[P]   = age_q[P];
+        match_d[P] = match_q[P];
+        for (int s = 0; s < SOURCES; s++) begin
+          if (enter[s][b]) begin
+            age_d[P]   = 1'b1;
+            match_d[P] = enter_same[s][a];
+          end
+          if (enter[s][a]) begin
+            age_d[P]   = 1'b0;
+            match_d[P] = enter_same[s][b];
+          end
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          age_q[P]   <= 1'b0;
+          match_q[P] <= 1'b0;
+        end else if (entering[a] || entering[b]) begin
+          age_q[P]   <= age_d[P];
+          match_q[P] <= match_d[P];
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Oldest ready
+  // --------------------------------------------------------------------------
+
+  logic [ENTRIES-1:0][ENTRIES-1:0] older;
+  logic [ENTRIES-1:0][ENTRIES-1:0] older_same;
+  logic [ENTRIES-1:0]              blocked;
+  logic [ENTRIES-1:0]              ready;
+
+  // older[i][j]: entry j is older than entry i
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (j < i) begin
+          older[i][j]      = age_q[pair_index(j, i)];
+          older_same[i][j] = age_q[pair_index(j, i)] & match_q[pair_index(j, i)];
+        end else if (j > i) begin
+          older[i][j]      = !age_q[pair_index(i, j)];
+          older_same[i][j] = !age_q[pair_index(i, j)] & match_q[pair_index(i, j)];
+        end else begin
+          older[i][j]      = 1'b0;
+          older_same[i][j] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      blocked[i] = |(older_same[i] & blocker);
+    end
+    ready = issuable & ~blocked;
+    for (int i = 0; i < ENTRIES; i++) begin
+      pick[i] = ready[i] && !(|(older[i] & ready));
+    end
+  end
+
+endmodule

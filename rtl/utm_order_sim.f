@@ -1,0 +1,2 @@
+-F utm_order.f
+utm_order_checker.sv
