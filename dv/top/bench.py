@@ -212,24 +212,30 @@ class Bench:
         self.time.restart(prescale, self.cycle - 8, self.cycle)
         await self.calibrate()
 
+    async def _sample_now(self):
+        before = self.cycle
+        value = await self.read_ok(fmt.REG_NOW)
+        return (before - 1, self.cycle + 1, value)
+
     async def calibrate(self):
-        """Bracket now by reading NOW across a tick."""
-        reads = []
-        period = max(self.prescale, 1)
-        first = None
-        while True:
-            before = self.cycle
-            value = await self.read_ok(fmt.REG_NOW)
-            after = self.cycle
-            reads.append((before - 1, after + 1, value))
-            if first is None:
-                first = value
-            elif value != first and len(reads) >= 3:
-                break
-            if self.prescale == 0 or len(reads) > 4 * period + 16:
-                break
+        """Bracket now by reading NOW on both sides of a tick."""
+        reads = [await self._sample_now()]
+        period = self.prescale
+        if period:
+            # a long period is first crossed coarsely, then the next tick closely
+            if period > 16:
+                while reads[-1][2] == reads[0][2]:
+                    await ClockCycles(self.dut.clk, period // 8)
+                    reads.append(await self._sample_now())
+                target = reads[-2][0] + period - 8
+                if self.cycle < target:
+                    await ClockCycles(self.dut.clk, target - self.cycle)
+                reads = reads[-1:] + [await self._sample_now()]
+            while reads[-1][2] == reads[0][2]:
+                reads.append(await self._sample_now())
+            reads.append(await self._sample_now())
         width = self.time.calibrate(reads)
-        self.log.info("time base: prescale %d, tick known within %d cycles", self.prescale, width)
+        self.log.info("time base: prescale %d, tick known within %d cycles", period, width)
 
     # ------------------------------------------------------------------------
     # Registers

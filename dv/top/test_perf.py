@@ -94,7 +94,7 @@ class HotSet:
 class PerfTest(UtmTest):
     watchdog_cycles = 3_000_000
 
-    async def setup(self, bench, prescale=1 << 16, quota=64, ring_log2=6):
+    async def setup(self, bench, prescale=0, quota=64, ring_log2=6):
         await bench.bring_up(prescale=prescale, quota=quota, ring_log2=ring_log2)
 
 
