@@ -8,41 +8,45 @@ module utm_level
 #(
   parameter int unsigned LEVEL = 1
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  logic [TIME_BITS-1:0]  now,
-  output logic                  init_done,
+  input  logic                 clk,
+  input  logic                 rst_n,
+  input  logic [TIME_BITS-1:0] now,
+  output logic                 init_done,
 
   // updates from the level below and to the level above
-  input  logic                  child_upd_valid,
-  input  update_t               child_upd,
-  output logic                  parent_upd_valid,
-  output update_t               parent_upd,
+  input  logic    child_upd_valid,
+  input  update_t child_upd,
+  output logic    parent_upd_valid,
+  output update_t parent_upd,
 
   // prefetch row reads
   input  logic                  root_rd_valid,
   input  logic [BLOCK_BITS-1:0] root_rd_row,
   output logic                  root_rd_ack,
-  output min_t [D-1:0]          root_rd_data
+  output min_t [         D-1:0] root_rd_data
 );
 
   // --------------------------------------------------------------------------
   // Geometry
   // --------------------------------------------------------------------------
 
-  localparam int unsigned INDEX_BITS  = (LEVELS - LEVEL) * D_BITS;
-  localparam int unsigned OFFSET_BITS = INDEX_BITS + D_BITS;
-  localparam int unsigned NODE_BITS   = LEVEL * D_BITS;
-  localparam int unsigned ROW_BITS    = (LEVEL - 1) * D_BITS;
-  localparam int unsigned ROWS        = 1 << ROW_BITS;
-  localparam int unsigned ROW_ADDR_BITS   = (ROW_BITS > 0) ? ROW_BITS : 1;
+  // verilog_format: off
+  localparam int unsigned INDEX_BITS    = (LEVELS - LEVEL) * D_BITS;
+  localparam int unsigned OFFSET_BITS   = INDEX_BITS + D_BITS;
+  localparam int unsigned NODE_BITS     = LEVEL * D_BITS;
+  localparam int unsigned ROW_BITS      = (LEVEL - 1) * D_BITS;
+  localparam int unsigned ROWS          = 1 << ROW_BITS;
+  localparam int unsigned ROW_ADDR_BITS = (ROW_BITS > 0) ? ROW_BITS : 1;
+  // verilog_format: on
 
   // Stages: s0 read, s1 forward and merge, s2 .. s(TREE+1) tree, WR write,
   // ECHO holds the row written in the cycle before
-  localparam int unsigned TREE      = (D_BITS + 1) / 2;
-  localparam int unsigned WR        = TREE + 2;
-  localparam int unsigned ECHO      = TREE + 3;
-  localparam int unsigned FORWARDS  = TREE + 2;
+  // verilog_format: off
+  localparam int unsigned TREE     = (D_BITS + 1) / 2;
+  localparam int unsigned WR       = TREE + 2;
+  localparam int unsigned ECHO     = TREE + 3;
+  localparam int unsigned FORWARDS = TREE + 2;
+  // verilog_format: on
 
   typedef struct packed {
     logic                  valid;
@@ -58,8 +62,8 @@ module utm_level
   } row_min_t;
 
   typedef struct packed {
-    row_min_t           min;
-    entry_t [D-1:0]     entry;
+    row_min_t       min;
+    entry_t [D-1:0] entry;
   } row_t;
 
   typedef struct packed {
@@ -69,32 +73,34 @@ module utm_level
     logic [GATE_BITS-1:0]     gate_id;
   } stage_msg_t;
 
+  // verilog_format: off
   localparam int unsigned ROW_WORD_BITS = $bits(row_t);
   localparam bit          USE_RAM       = LEVEL > 1 && ROWS * ROW_WORD_BITS > 4096;
+  // verilog_format: on
 
   // --------------------------------------------------------------------------
   // Row storage
   // --------------------------------------------------------------------------
 
-  logic                 store_rd_en;
+  logic                     store_rd_en;
   logic [ROW_ADDR_BITS-1:0] store_rd_addr;
-  row_t                 store_rd_data;
-  logic                 store_wr_en;
+  row_t                     store_rd_data;
+  logic                     store_wr_en;
   logic [ROW_ADDR_BITS-1:0] store_wr_addr;
-  row_t                 store_wr_data;
+  row_t                     store_wr_data;
 
   if (USE_RAM) begin : g_ram
     utm_ram_1r1w #(
-      .WIDTH (ROW_WORD_BITS),
-      .DEPTH (ROWS)
+      .WIDTH(ROW_WORD_BITS),
+      .DEPTH(ROWS)
     ) u_rows (
-      .clk     (clk),
-      .rd_en   (store_rd_en),
-      .rd_addr (store_rd_addr),
-      .rd_data (store_rd_data),
-      .wr_en   (store_wr_en),
-      .wr_addr (store_wr_addr),
-      .wr_data (store_wr_data)
+      .clk    (clk),
+      .rd_en  (store_rd_en),
+      .rd_addr(store_rd_addr),
+      .rd_data(store_rd_data),
+      .wr_en  (store_wr_en),
+      .wr_addr(store_wr_addr),
+      .wr_data(store_wr_data)
     );
   end else begin : g_registers
     row_t rows_q    [ROWS];
@@ -120,8 +126,8 @@ module utm_level
   // --------------------------------------------------------------------------
 
   logic [ROW_ADDR_BITS-1:0] init_row_q;
-  logic                 init_done_q;
-  logic                 init_last;
+  logic                     init_done_q;
+  logic                     init_last;
 
   assign init_last = init_row_q == ROW_ADDR_BITS'(ROWS - 1);
 
@@ -143,30 +149,31 @@ module utm_level
 
   // Stage k holds the update that is k-1 stages ahead of s1. Rows are kept as
   // merged in s1, so a younger update to the same row can take them.
-  logic                 stage_valid_q [1:WR];
-  logic                 stage_write_q [1:WR];
-  stage_msg_t           stage_msg_q   [1:WR];
-  entry_t [D-1:0]       stage_entry_q [2:ECHO];
+  logic                           stage_valid_q    [  1:WR];
+  logic                           stage_write_q    [  1:WR];
+  stage_msg_t                     stage_msg_q      [  1:WR];
+  entry_t     [            D-1:0] stage_entry_q    [2:ECHO];
 
   // s1 forward choice and stored minimum, carried to WR
-  logic [FORWARDS:1]    stage_forward_q [1:WR];
-  row_min_t             stage_old_min_q [2:WR];
+  logic       [       FORWARDS:1] stage_forward_q  [  1:WR];
+  row_min_t                       stage_old_min_q  [  2:WR];
 
   // --------------------------------------------------------------------------
   // s0: read
   // --------------------------------------------------------------------------
 
-  stage_msg_t           msg_s0;
-  logic [D_BITS-1:0]    pos_s0;
-  logic [D_BITS-1:0]    pos_s1;
-  entry_t               entry_s0;
-  entry_t               entry_s1;
-  logic                 write_s0;
-  logic [FORWARDS:1]    match_s0;
-  logic [FORWARDS:1]    forward_s0;
-  logic                 prefetch_s0;
-  logic [ROW_ADDR_BITS-1:0] prefetch_row_s0;
-  logic                 prefetch_echo_s0;
+  min_t                           child_min;
+  stage_msg_t                     msg_s0;
+  logic       [       D_BITS-1:0] pos_s0;
+  logic       [       D_BITS-1:0] pos_s1;
+  entry_t                         entry_s0;
+  entry_t                         entry_s1;
+  logic                           write_s0;
+  logic       [       FORWARDS:1] match_s0;
+  logic       [       FORWARDS:1] forward_s0;
+  logic                           prefetch_s0;
+  logic       [ROW_ADDR_BITS-1:0] prefetch_row_s0;
+  logic                           prefetch_echo_s0;
 
   if (LEVEL > 1) begin : g_row
     assign msg_s0.row      = child_upd.node[NODE_BITS-1:D_BITS];
@@ -178,20 +185,19 @@ module utm_level
 
   // node and row bits above this level are zero
   logic unused_upper_bits;
-  assign unused_upper_bits = ^{child_upd.node, child_upd.min.slot, root_rd_row};
+  assign unused_upper_bits = ^{child_upd.node, child_min.slot, root_rd_row};
 
-  assign msg_s0.pop     = child_upd.pop;
-  assign msg_s0.gate    = child_upd.gate;
-  assign msg_s0.gate_id = child_upd.gate_id;
+  assign msg_s0.pop        = child_upd.pop;
+  assign msg_s0.gate       = child_upd.gate;
+  assign msg_s0.gate_id    = child_upd.gate_id;
 
-  assign pos_s0   = child_upd.node[D_BITS-1:0];
-  assign entry_s0 = '{
-    valid:    child_upd.min.valid,
-    deadline: child_upd.min.deadline,
-    index:    child_upd.min.slot[INDEX_BITS-1:0]
-  };
+  assign child_min         = child_upd.min;
+  assign pos_s0            = child_upd.node[D_BITS-1:0];
+  assign entry_s0.valid    = child_min.valid;
+  assign entry_s0.deadline = child_min.deadline;
+  assign entry_s0.index    = child_min.slot[INDEX_BITS-1:0];
 
-  assign write_s0 = child_upd_valid && child_upd.upd;
+  assign write_s0          = child_upd_valid && child_upd.upd;
 
   // An older update to the same row that will still be in flight next cycle
   // supplies the row. Stage k now is stage k+1 then, k stages ahead of s1.
@@ -215,8 +221,8 @@ module utm_level
   assign prefetch_s0      = root_rd_valid && init_done_q && !write_s0;
   assign prefetch_echo_s0 = stage_write_q[WR] && stage_msg_q[WR].row == prefetch_row_s0;
 
-  assign store_rd_en   = write_s0 || prefetch_s0;
-  assign store_rd_addr = write_s0 ? msg_s0.row : prefetch_row_s0;
+  assign store_rd_en      = write_s0 || prefetch_s0;
+  assign store_rd_addr    = write_s0 ? msg_s0.row : prefetch_row_s0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,13 +252,13 @@ module utm_level
   // s1: forward, merge, subtract now
   // --------------------------------------------------------------------------
 
-  stage_msg_t                  msg_s1;
-  logic                        write_s1;
-  logic [FORWARDS:1]           forward_s1;
-  entry_t [D-1:0]              base_s1;
-  entry_t [D-1:0]              merged_s1;
-  logic [D-1:0][TIME_BITS-1:0] key_s1;
-  logic [D-1:0][TIME_BITS-1:0] key_s2;
+  stage_msg_t                             msg_s1;
+  logic                                   write_s1;
+  logic       [FORWARDS:1]                forward_s1;
+  entry_t     [     D-1:0]                base_s1;
+  entry_t     [     D-1:0]                merged_s1;
+  logic       [     D-1:0][TIME_BITS-1:0] key_s1;
+  logic       [     D-1:0][TIME_BITS-1:0] key_s2;
 
   assign msg_s1     = stage_msg_q[1];
   assign write_s1   = stage_write_q[1];
@@ -266,7 +272,7 @@ module utm_level
   end
 
   always_comb begin
-    merged_s1 = base_s1;
+    merged_s1         = base_s1;
     merged_s1[pos_s1] = entry_s1;
   end
 
@@ -304,14 +310,14 @@ module utm_level
   // s2 .. WR: comparator tree
   // --------------------------------------------------------------------------
 
-  logic [D-1:0]                 tree_entry_valid;
-  logic [D-1:0][TIME_BITS-1:0]  tree_deadline;
-  logic [D-1:0][INDEX_BITS-1:0] tree_index;
-  logic [TREE-1:0]              tree_load;
-  logic                         tree_entry_valid_wr;
-  logic [TIME_BITS-1:0]         tree_deadline_wr;
-  logic [INDEX_BITS-1:0]        tree_index_wr;
-  logic [D_BITS-1:0]            tree_pos_wr;
+  logic [         D-1:0]                 tree_entry_valid;
+  logic [         D-1:0][ TIME_BITS-1:0] tree_deadline;
+  logic [         D-1:0][INDEX_BITS-1:0] tree_index;
+  logic [      TREE-1:0]                 tree_load;
+  logic                                  tree_entry_valid_wr;
+  logic [ TIME_BITS-1:0]                 tree_deadline_wr;
+  logic [INDEX_BITS-1:0]                 tree_index_wr;
+  logic [    D_BITS-1:0]                 tree_pos_wr;
 
   for (genvar i = 0; i < D; i++) begin : g_leaf
     assign tree_entry_valid[i] = stage_entry_q[2][i].valid;
@@ -324,19 +330,19 @@ module utm_level
   end
 
   utm_level_tree #(
-    .LEAVES     (D),
-    .INDEX_BITS (INDEX_BITS)
+    .LEAVES    (D),
+    .INDEX_BITS(INDEX_BITS)
   ) u_tree (
-    .clk             (clk),
-    .in_load         (tree_load),
-    .in_entry_valid  (tree_entry_valid),
-    .in_key          (key_s2),
-    .in_deadline     (tree_deadline),
-    .in_index        (tree_index),
-    .out_entry_valid (tree_entry_valid_wr),
-    .out_deadline    (tree_deadline_wr),
-    .out_index       (tree_index_wr),
-    .out_pos         (tree_pos_wr)
+    .clk            (clk),
+    .in_load        (tree_load),
+    .in_entry_valid (tree_entry_valid),
+    .in_key         (key_s2),
+    .in_deadline    (tree_deadline),
+    .in_index       (tree_index),
+    .out_entry_valid(tree_entry_valid_wr),
+    .out_deadline   (tree_deadline_wr),
+    .out_index      (tree_index_wr),
+    .out_pos        (tree_pos_wr)
   );
 
   for (genvar k = 3; k <= WR; k++) begin : g_carry
@@ -369,26 +375,24 @@ module utm_level
   // WR: write the row, decide the message
   // --------------------------------------------------------------------------
 
-  stage_msg_t        msg_wr;
-  logic              write_wr;
-  logic [FORWARDS:1] forward_wr;
-  row_min_t          new_min_wr;
-  row_min_t          old_min_wr;
-  logic              changed_wr;
-  logic              send_wr;
+  stage_msg_t              msg_wr;
+  logic                    write_wr;
+  logic       [FORWARDS:1] forward_wr;
+  row_min_t                new_min_wr;
+  row_min_t                old_min_wr;
+  logic                    changed_wr;
+  logic                    send_wr;
 
   // minimum written k cycles ago, for updates that forwarded from stage k+1
-  row_min_t          written_min_q [1:FORWARDS];
+  row_min_t                written_min_q[1:FORWARDS];
 
-  assign msg_wr     = stage_msg_q[WR];
-  assign write_wr   = stage_write_q[WR];
+  assign msg_wr = stage_msg_q[WR];
+  assign write_wr = stage_write_q[WR];
   assign forward_wr = stage_forward_q[WR];
 
-  assign new_min_wr = tree_entry_valid_wr ? '{
-    valid:    1'b1,
-    deadline: tree_deadline_wr,
-    offset:   {tree_pos_wr, tree_index_wr}
-  } : '0;
+  assign new_min_wr = tree_entry_valid_wr ?
+      '{valid: 1'b1, deadline: tree_deadline_wr, offset: {tree_pos_wr, tree_index_wr}}
+      : '0;
 
   // The stored minimum of a forwarded row was not known at s1. It is the one
   // written by the update forwarded from, k cycles before this one.
@@ -428,18 +432,18 @@ module utm_level
   // --------------------------------------------------------------------------
 
   update_t parent_upd_d;
+  min_t    parent_min_d;
 
-  always_comb begin
-    parent_upd_d           = '0;
-    parent_upd_d.upd       = write_wr && changed_wr;
-    parent_upd_d.node      = BLOCK_BITS'(msg_wr.row);
-    parent_upd_d.min.valid = new_min_wr.valid;
-    parent_upd_d.min.deadline = new_min_wr.deadline;
-    parent_upd_d.min.slot  = SLOT_BITS'({msg_wr.row, new_min_wr.offset});
-    parent_upd_d.pop       = msg_wr.pop;
-    parent_upd_d.gate      = msg_wr.gate;
-    parent_upd_d.gate_id   = msg_wr.gate_id;
-  end
+  assign parent_min_d.valid    = new_min_wr.valid;
+  assign parent_min_d.deadline = new_min_wr.deadline;
+  assign parent_min_d.slot     = SLOT_BITS'({msg_wr.row, new_min_wr.offset});
+
+  assign parent_upd_d.upd      = write_wr && changed_wr;
+  assign parent_upd_d.node     = BLOCK_BITS'(msg_wr.row);
+  assign parent_upd_d.min      = parent_min_d;
+  assign parent_upd_d.pop      = msg_wr.pop;
+  assign parent_upd_d.gate     = msg_wr.gate;
+  assign parent_upd_d.gate_id  = msg_wr.gate_id;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -459,11 +463,11 @@ module utm_level
   // Prefetch read data
   // --------------------------------------------------------------------------
 
-  logic                 prefetch_s1;
-  logic                 prefetch_echo_s1;
-  logic [ROW_ADDR_BITS-1:0] prefetch_row_s1;
-  entry_t [D-1:0]       prefetch_entry_s1;
-  min_t [D-1:0]         prefetch_data_s1;
+  logic                       prefetch_s1;
+  logic                       prefetch_echo_s1;
+  logic   [ROW_ADDR_BITS-1:0] prefetch_row_s1;
+  entry_t [            D-1:0] prefetch_entry_s1;
+  min_t   [            D-1:0] prefetch_data_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -483,11 +487,11 @@ module utm_level
   assign prefetch_entry_s1 = prefetch_echo_s1 ? stage_entry_q[ECHO] : store_rd_data.entry;
 
   for (genvar i = 0; i < D; i++) begin : g_prefetch
-    assign prefetch_data_s1[i] = '{
-      valid:    prefetch_entry_s1[i].valid,
-      deadline: prefetch_entry_s1[i].deadline,
-      slot:     SLOT_BITS'({prefetch_row_s1, D_BITS'(i), prefetch_entry_s1[i].index})
-    };
+    assign prefetch_data_s1[i].valid = prefetch_entry_s1[i].valid;
+    assign prefetch_data_s1[i].deadline = prefetch_entry_s1[i].deadline;
+    assign prefetch_data_s1[i].slot = SLOT_BITS'({
+      prefetch_row_s1, D_BITS'(i), prefetch_entry_s1[i].index
+    });
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

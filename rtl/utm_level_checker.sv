@@ -8,29 +8,39 @@ module utm_level_checker
 #(
   parameter int unsigned LEVEL = 1
 ) (
-  input logic                  clk,
-  input logic                  rst_n,
-  input logic                  init_done,
-  input logic                  child_upd_valid,
-  input update_t               child_upd,
-  input logic                  parent_upd_valid,
-  input update_t               parent_upd,
-  input logic                  root_rd_valid,
-  input logic [BLOCK_BITS-1:0] root_rd_row,
-  input logic                  root_rd_ack,
-  input min_t [D-1:0]          root_rd_data
+  input logic                     clk,
+  input logic                     rst_n,
+  input logic                     init_done,
+  input logic                     child_upd_valid,
+  input update_t                  child_upd,
+  input logic                     parent_upd_valid,
+  input update_t                  parent_upd,
+  input logic                     root_rd_valid,
+  input logic    [BLOCK_BITS-1:0] root_rd_row,
+  input logic                     root_rd_ack,
+  input min_t    [         D-1:0] root_rd_data
 );
 
+  // verilog_format: off
   localparam int unsigned INDEX_BITS = (LEVELS - LEVEL) * D_BITS;
   localparam int unsigned NODE_BITS  = LEVEL * D_BITS;
   localparam int unsigned ROW_BITS   = (LEVEL - 1) * D_BITS;
   localparam int unsigned LATENCY    = (D_BITS + 1) / 2 + 3;
   localparam int unsigned RD_LATENCY = 2;
+  // verilog_format: on
+
+  min_t child_min;
+  min_t parent_min;
+
+  assign child_min  = child_upd.min;
+  assign parent_min = parent_upd.min;
 
   default clocking cb @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
+
+  // verilog_format: off
 
   // --------------------------------------------------------------------------
   // Input messages
@@ -48,9 +58,9 @@ module utm_level_checker
   ) else $error("node %0d beyond level %0d", child_upd.node, LEVEL);
 
   a_child_slot_node : assert property (
-    child_upd_valid && child_upd.upd && child_upd.min.valid
-      |-> 64'(child_upd.min.slot) >> INDEX_BITS == 64'(child_upd.node)
-  ) else $error("slot %0h outside node %0d", child_upd.min.slot, child_upd.node);
+    child_upd_valid && child_upd.upd && child_min.valid
+      |-> 64'(child_min.slot) >> INDEX_BITS == 64'(child_upd.node)
+  ) else $error("slot %0h outside node %0d", child_min.slot, child_upd.node);
 
   // --------------------------------------------------------------------------
   // Markers pass unchanged at a fixed latency
@@ -88,11 +98,11 @@ module utm_level_checker
 
   a_parent_known : assert property (
     parent_upd_valid |-> !$isunknown({parent_upd.upd, parent_upd.node, parent_upd.pop,
-                                      parent_upd.gate, parent_upd.min.valid})
+                                      parent_upd.gate, parent_min.valid})
   ) else $error("message control bits unknown");
 
   a_parent_min_known : assert property (
-    parent_upd_valid && parent_upd.upd && parent_upd.min.valid |-> !$isunknown(parent_upd.min)
+    parent_upd_valid && parent_upd.upd && parent_min.valid |-> !$isunknown(parent_min)
   ) else $error("new minimum unknown");
 
   a_parent_node_range : assert property (
@@ -100,9 +110,9 @@ module utm_level_checker
   ) else $error("row %0d beyond level %0d", parent_upd.node, LEVEL);
 
   a_parent_slot_row : assert property (
-    parent_upd_valid && parent_upd.upd && parent_upd.min.valid
-      |-> 64'(parent_upd.min.slot) >> (INDEX_BITS + D_BITS) == 64'(parent_upd.node)
-  ) else $error("slot %0h outside row %0d", parent_upd.min.slot, parent_upd.node);
+    parent_upd_valid && parent_upd.upd && parent_min.valid
+      |-> 64'(parent_min.slot) >> (INDEX_BITS + D_BITS) == 64'(parent_upd.node)
+  ) else $error("slot %0h outside row %0d", parent_min.slot, parent_upd.node);
 
   // --------------------------------------------------------------------------
   // Initialization and prefetch reads
@@ -125,23 +135,25 @@ module utm_level_checker
   c_rd_served : cover property (root_rd_ack);
   c_back_to_back_row : cover property (
     child_upd_valid && child_upd.upd ##1 child_upd_valid && child_upd.upd
-      && child_upd.node >> D_BITS == $past(child_upd.node) >> D_BITS
+      && 64'(child_upd.node) >> D_BITS == 64'($past(child_upd.node)) >> D_BITS
   );
+
+  // verilog_format: on
 
 endmodule
 
 bind utm_level utm_level_checker #(
-  .LEVEL (LEVEL)
+  .LEVEL(LEVEL)
 ) u_checker (
-  .clk              (clk),
-  .rst_n            (rst_n),
-  .init_done        (init_done),
-  .child_upd_valid  (child_upd_valid),
-  .child_upd        (child_upd),
-  .parent_upd_valid (parent_upd_valid),
-  .parent_upd       (parent_upd),
-  .root_rd_valid    (root_rd_valid),
-  .root_rd_row      (root_rd_row),
-  .root_rd_ack      (root_rd_ack),
-  .root_rd_data     (root_rd_data)
+  .clk             (clk),
+  .rst_n           (rst_n),
+  .init_done       (init_done),
+  .child_upd_valid (child_upd_valid),
+  .child_upd       (child_upd),
+  .parent_upd_valid(parent_upd_valid),
+  .parent_upd      (parent_upd),
+  .root_rd_valid   (root_rd_valid),
+  .root_rd_row     (root_rd_row),
+  .root_rd_ack     (root_rd_ack),
+  .root_rd_data    (root_rd_data)
 );

@@ -11,22 +11,22 @@ module utm_level_tree
   localparam int unsigned POS_BITS   = $clog2(LEAVES),
   localparam int unsigned STAGES     = (POS_BITS + 1) / 2
 ) (
-  input  logic                                  clk,
+  input logic clk,
 
   // stage k loads while it holds a row
-  input  logic [STAGES-1:0]                     in_load,
+  input logic [STAGES-1:0] in_load,
 
   // leaves, in position order
-  input  logic [LEAVES-1:0]                     in_entry_valid,
-  input  logic [LEAVES-1:0][TIME_BITS-1:0]      in_key,
-  input  logic [LEAVES-1:0][TIME_BITS-1:0]      in_deadline,
-  input  logic [LEAVES-1:0][INDEX_BITS-1:0]     in_index,
+  input logic [LEAVES-1:0]                 in_entry_valid,
+  input logic [LEAVES-1:0][ TIME_BITS-1:0] in_key,
+  input logic [LEAVES-1:0][ TIME_BITS-1:0] in_deadline,
+  input logic [LEAVES-1:0][INDEX_BITS-1:0] in_index,
 
   // winner, STAGES cycles later
-  output logic                                  out_entry_valid,
-  output logic [TIME_BITS-1:0]                  out_deadline,
-  output logic [INDEX_BITS-1:0]                 out_index,
-  output logic [POS_BITS-1:0]                   out_pos
+  output logic                  out_entry_valid,
+  output logic [ TIME_BITS-1:0] out_deadline,
+  output logic [INDEX_BITS-1:0] out_index,
+  output logic [  POS_BITS-1:0] out_pos
 );
 
   // --------------------------------------------------------------------------
@@ -59,18 +59,18 @@ module utm_level_tree
   node_t node[1:2*LEAVES-1];
 
   for (genvar p = 0; p < LEAVES; p++) begin : g_leaf
-    assign node[LEAVES+p] = '{
-      valid:    in_entry_valid[p],
-      key:      in_key[p],
-      deadline: in_deadline[p],
-      index:    in_index[p],
-      pos:      POS_BITS'(p)
-    };
+    assign node[LEAVES+p].valid    = in_entry_valid[p];
+    assign node[LEAVES+p].key      = in_key[p];
+    assign node[LEAVES+p].deadline = in_deadline[p];
+    assign node[LEAVES+p].index    = in_index[p];
+    assign node[LEAVES+p].pos      = POS_BITS'(p);
   end
 
   for (genvar i = 1; i < LEAVES; i++) begin : g_node
+    // verilog_format: off
     localparam int unsigned DEPTH = $clog2(i + 1) - 1;
     localparam int unsigned STEP  = POS_BITS - 1 - DEPTH;
+    // verilog_format: on
 
     node_t winner;
 

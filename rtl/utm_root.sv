@@ -6,40 +6,40 @@
 module utm_root
   import utm_pkg::*;
 (
-  input  logic                              clk,
-  input  logic                              rst_n,
-  input  global_cfg_t                       cfg,
+  input logic        clk,
+  input logic        rst_n,
+  input global_cfg_t cfg,
 
   // time base and root
-  output logic [TIME_BITS-1:0]              now,
-  output logic                              tick,
-  output min_t                              root_min,
+  output logic [TIME_BITS-1:0] now,
+  output logic                 tick,
+  output min_t                 root_min,
 
   // updates from level 1
-  input  logic                              level_root_upd_valid,
-  input  update_t                           level_root_upd,
+  input logic    level_root_upd_valid,
+  input update_t level_root_upd,
 
   // pop gate
-  input  logic                              ingress_root_gate_valid,
-  input  logic [TIME_BITS-1:0]              ingress_root_gate_deadline,
-  output logic                              root_ingress_gate_ready,
-  output logic [GATE_BITS-1:0]              root_ingress_gate_id,
-  input  logic                              order_root_retire_valid,
-  input  gate_retire_t                      order_root_retire,
+  input  logic                         ingress_root_gate_valid,
+  input  logic         [TIME_BITS-1:0] ingress_root_gate_deadline,
+  output logic                         root_ingress_gate_ready,
+  output logic         [GATE_BITS-1:0] root_ingress_gate_id,
+  input  logic                         order_root_retire_valid,
+  input  gate_retire_t                 order_root_retire,
 
   // expiry requests
-  output logic                              root_order_expire_valid,
-  input  logic                              order_root_expire_ready,
-  output expire_req_t                       root_order_expire,
+  output logic        root_order_expire_valid,
+  input  logic        order_root_expire_ready,
+  output expire_req_t root_order_expire,
 
   // prefetch
-  output logic                              root_lcache_prefetch_valid,
-  input  logic                              lcache_root_prefetch_ready,
-  output logic [BLOCK_BITS-1:0]             root_lcache_prefetch_block,
-  output logic [LEVELS-2:0]                 root_level_rd_valid,
-  output logic [LEVELS-2:0][BLOCK_BITS-1:0] root_level_rd_row,
-  input  logic [LEVELS-2:0]                 level_root_rd_valid,
-  input  min_t [LEVELS-2:0][D-1:0]          level_root_rd_data
+  output logic                                  root_lcache_prefetch_valid,
+  input  logic                                  lcache_root_prefetch_ready,
+  output logic [BLOCK_BITS-1:0]                 root_lcache_prefetch_block,
+  output logic [    LEVELS-2:0]                 root_level_rd_valid,
+  output logic [    LEVELS-2:0][BLOCK_BITS-1:0] root_level_rd_row,
+  input  logic [    LEVELS-2:0]                 level_root_rd_valid,
+  input  min_t [    LEVELS-2:0][         D-1:0] level_root_rd_data
 );
 
   // --------------------------------------------------------------------------
@@ -48,20 +48,36 @@ module utm_root
 
   logic [TIME_BITS-1:0] prescale_count_q;
   logic [TIME_BITS-1:0] prescale_count_next;
+  logic [TIME_BITS-1:0] prescale_seen_q;
   logic                 prescale_running;
+  logic                 prescale_changed;
+  logic                 prescale_due;
   logic                 prescale_wrap;
   logic [TIME_BITS-1:0] now_q;
   logic                 tick_q;
 
+  // A new prescaler value restarts the count towards the next tick
   assign prescale_running    = cfg.prescaler != '0;
+  assign prescale_changed    = cfg.prescaler != prescale_seen_q;
   assign prescale_count_next = prescale_count_q + 1'b1;
-  assign prescale_wrap       = prescale_running && prescale_count_next >= cfg.prescaler;
+  assign prescale_due        = prescale_count_next >= cfg.prescaler;
+  assign prescale_wrap       = prescale_running && !prescale_changed && prescale_due;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prescale_seen_q <= '0;
+    end else if (prescale_changed) begin
+      prescale_seen_q <= cfg.prescaler;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prescale_count_q <= '0;
+    end else if (prescale_changed || prescale_wrap) begin
+      prescale_count_q <= '0;
     end else if (prescale_running) begin
-      prescale_count_q <= prescale_wrap ? '0 : prescale_count_next;
+      prescale_count_q <= prescale_count_next;
     end
   end
 
@@ -111,7 +127,7 @@ module utm_root
   logic [GATE_ENTRIES-1:0][TIME_BITS-1:0] gate_deadline_q;
   logic [GATE_ENTRIES-1:0]                gate_insert;
   logic [GATE_ENTRIES-1:0]                gate_retire;
-  logic [GATE_BITS-1:0]                   gate_free_id;
+  logic [   GATE_BITS-1:0]                gate_free_id;
 
   // lowest free entry
   always_comb begin
@@ -169,7 +185,7 @@ module utm_root
   // snapshot now, and a root that is due in the snapshot has a deadline at or
   // before that now, so the missed entry is never earlier than the root.
   min_t                                   snap_root_q;
-  logic [TIME_BITS-1:0]                   snap_root_key_q;
+  logic [   TIME_BITS-1:0]                snap_root_key_q;
   logic [GATE_ENTRIES-1:0]                snap_gate_valid_q;
   logic [GATE_ENTRIES-1:0][TIME_BITS-1:0] snap_gate_key_q;
   logic                                   snap_fresh_q;
@@ -205,7 +221,9 @@ module utm_root
   logic                    gate_holds;
 
   for (genvar i = 0; i < GATE_ENTRIES; i++) begin : g_gate_cmp
-    assign gate_earlier[i] = snap_gate_valid_q[i] && key_before(snap_gate_key_q[i], snap_root_key_q);
+    assign gate_earlier[i] = snap_gate_valid_q[i] && key_before(
+        snap_gate_key_q[i], snap_root_key_q
+    );
   end
 
   assign root_due   = snap_root_q.valid && ($signed(snap_root_key_q) <= 0);
@@ -250,8 +268,8 @@ module utm_root
     end
   end
 
-  assign root_order_expire_valid = expire_valid_q;
-  assign root_order_expire       = expire_q;
+  assign root_order_expire_valid    = expire_valid_q;
+  assign root_order_expire          = expire_q;
 
   // --------------------------------------------------------------------------
   // Prefetch

@@ -6,30 +6,32 @@
 module utm_root_checker
   import utm_pkg::*;
 (
-  input logic                    clk,
-  input logic                    rst_n,
-  input logic [TIME_BITS-1:0]    now,
-  input logic                    tick,
-  input logic                    level_root_upd_valid,
-  input update_t                 level_root_upd,
-  input logic                    ingress_root_gate_valid,
-  input logic                    root_ingress_gate_ready,
-  input logic [GATE_BITS-1:0]    root_ingress_gate_id,
-  input logic                    order_root_retire_valid,
-  input gate_retire_t            order_root_retire,
-  input logic                    root_order_expire_valid,
-  input logic                    order_root_expire_ready,
-  input expire_req_t             root_order_expire,
-  input logic                    root_lcache_prefetch_valid,
-  input logic [LEVELS-2:0]       root_level_rd_valid,
-  input logic [GATE_ENTRIES-1:0] gate_valid_q,
-  input logic                    pop_pending_q
+  input logic                            clk,
+  input logic                            rst_n,
+  input logic         [   TIME_BITS-1:0] now,
+  input logic                            tick,
+  input logic                            level_root_upd_valid,
+  input update_t                         level_root_upd,
+  input logic                            ingress_root_gate_valid,
+  input logic                            root_ingress_gate_ready,
+  input logic         [   GATE_BITS-1:0] root_ingress_gate_id,
+  input logic                            order_root_retire_valid,
+  input gate_retire_t                    order_root_retire,
+  input logic                            root_order_expire_valid,
+  input logic                            order_root_expire_ready,
+  input expire_req_t                     root_order_expire,
+  input logic                            root_lcache_prefetch_valid,
+  input logic         [      LEVELS-2:0] root_level_rd_valid,
+  input logic         [GATE_ENTRIES-1:0] gate_valid_q,
+  input logic                            pop_pending_q
 );
 
   default clocking cb @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
+
+  // verilog_format: off
 
   logic marker_gate;
 
@@ -96,25 +98,27 @@ module utm_root_checker
   c_two_retires : cover property (marker_gate && order_root_retire_valid);
   c_gate_full : cover property (!root_ingress_gate_ready);
 
+  // verilog_format: on
+
 endmodule
 
 bind utm_root utm_root_checker u_checker (
-  .clk                        (clk),
-  .rst_n                      (rst_n),
-  .now                        (now),
-  .tick                       (tick),
-  .level_root_upd_valid       (level_root_upd_valid),
-  .level_root_upd             (level_root_upd),
-  .ingress_root_gate_valid    (ingress_root_gate_valid),
-  .root_ingress_gate_ready    (root_ingress_gate_ready),
-  .root_ingress_gate_id       (root_ingress_gate_id),
-  .order_root_retire_valid    (order_root_retire_valid),
-  .order_root_retire          (order_root_retire),
-  .root_order_expire_valid    (root_order_expire_valid),
-  .order_root_expire_ready    (order_root_expire_ready),
-  .root_order_expire          (root_order_expire),
-  .root_lcache_prefetch_valid (root_lcache_prefetch_valid),
-  .root_level_rd_valid        (root_level_rd_valid),
-  .gate_valid_q               (gate_valid_q),
-  .pop_pending_q              (pop_pending_q)
+  .clk                       (clk),
+  .rst_n                     (rst_n),
+  .now                       (now),
+  .tick                      (tick),
+  .level_root_upd_valid      (level_root_upd_valid),
+  .level_root_upd            (level_root_upd),
+  .ingress_root_gate_valid   (ingress_root_gate_valid),
+  .root_ingress_gate_ready   (root_ingress_gate_ready),
+  .root_ingress_gate_id      (root_ingress_gate_id),
+  .order_root_retire_valid   (order_root_retire_valid),
+  .order_root_retire         (order_root_retire),
+  .root_order_expire_valid   (root_order_expire_valid),
+  .order_root_expire_ready   (order_root_expire_ready),
+  .root_order_expire         (root_order_expire),
+  .root_lcache_prefetch_valid(root_lcache_prefetch_valid),
+  .root_level_rd_valid       (root_level_rd_valid),
+  .gate_valid_q              (gate_valid_q),
+  .pop_pending_q             (pop_pending_q)
 );

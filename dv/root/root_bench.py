@@ -224,8 +224,12 @@ class RootBench:
         for _ in range(cycles):
             await self.step(**kwargs)
 
+    def block(self, number):
+        """A block number that exists at this geometry."""
+        return number % (1 << self.block_bits)
+
     def root_update(self, deadline, block, offset=0, valid=1, **markers):
-        slot = (block << self.d_bits) | offset
+        slot = (self.block(block) << self.d_bits) | offset
         return dict(upd=1, valid=valid, deadline=deadline & TIME_MASK, slot=slot if valid else 0,
                     **markers)
 

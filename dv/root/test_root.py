@@ -66,6 +66,19 @@ async def test_prescaler(dut):
 
 
 @cocotb.test()
+async def test_prescaler_restart(dut):
+    """A new prescaler value restarts the count towards the next tick."""
+    bench = await bench_for(dut, prescaler=9)
+    for period, wait in ((7, 4), (3, 8), (20, 13), (5, 1)):
+        await bench.idle(wait)
+        bench.set_prescaler(period)
+        seen = await trace_time(bench, 3 * period + 3)
+        first = next(i for i, (_, t) in enumerate(seen) if t)
+        assert period - 1 <= first <= period + 1, f"first tick {first} cycles after N={period}"
+        check_ticks(seen, period)
+
+
+@cocotb.test()
 async def test_time_wrap(dut):
     """now wraps from 2^32-1 to 0 on a tick."""
     bench = await bench_for(dut)
@@ -95,13 +108,13 @@ async def test_due_across_wrap(dut):
     assert bench.requests, "no EXPIRE after the deadline"
     now = int(dut.now.value)
     assert 4 <= now < 0x10, f"EXPIRE at now {now:#x}"
-    assert bench.requests[0][1] == (3, 4)
+    assert bench.requests[0][1] == (bench.block(3), 4)
 
     # an overdue root across the wrap fires at once
     await bench.idle(2)
     await bench.pop_marker(**bench.root_update(0xFFFFFFFE, block=5))
     await bench.idle(8)
-    assert len(bench.requests) == 2 and bench.requests[1][1] == (5, 0xFFFFFFFE)
+    assert len(bench.requests) == 2 and bench.requests[1][1] == (bench.block(5), 0xFFFFFFFE)
 
 
 @cocotb.test()
@@ -112,7 +125,7 @@ async def test_pop_marker_protocol(dut):
 
     # request held stable under back-pressure
     await bench.idle(60, ready=0)
-    assert len(bench.requests) == 1 and bench.requests[0][1] == (9, 40)
+    assert len(bench.requests) == 1 and bench.requests[0][1] == (bench.block(9), 40)
     assert int(dut.root_order_expire_valid.value)
     await bench.idle(3, ready=1)
     assert bench.accepted
@@ -124,12 +137,12 @@ async def test_pop_marker_protocol(dut):
     # a marker alone: the same root is popped again
     await bench.pop_marker()
     await bench.idle(8)
-    assert len(bench.requests) == 2 and bench.requests[1][1] == (9, 40)
+    assert len(bench.requests) == 2 and bench.requests[1][1] == (bench.block(9), 40)
 
     # a marker with the next minimum, then one that empties the heap
     await bench.pop_marker(**bench.root_update(45, block=2))
     await bench.idle(8)
-    assert len(bench.requests) == 3 and bench.requests[2][1] == (2, 45)
+    assert len(bench.requests) == 3 and bench.requests[2][1] == (bench.block(2), 45)
     await bench.pop_marker(**bench.root_update(0, block=0, valid=0))
     await bench.idle(20)
     assert len(bench.requests) == 3
@@ -168,7 +181,7 @@ async def test_gate_retire(dut):
     # the window and a marker retire in the same cycle
     await bench.step(retire=merged, upd=dict(gate=1, gate_id=slow))
     await bench.idle(8)
-    assert len(bench.requests) == 1 and bench.requests[0][1] == (6, now + 30)
+    assert len(bench.requests) == 1 and bench.requests[0][1] == (bench.block(6), now + 30)
 
     # the late insert never held anything
     await bench.pop_marker(gate=1, gate_id=late)
@@ -240,7 +253,7 @@ async def test_reset_mid_operation(dut):
     assert not bench.requests, "pop while an earlier insert is held"
     await bench.step(retire=0)
     await bench.idle(8)
-    assert bench.requests and bench.requests[0][1] == (8, now + 6)
+    assert bench.requests and bench.requests[0][1] == (bench.block(8), now + 6)
 
 
 @cocotb.test()
