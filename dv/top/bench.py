@@ -462,8 +462,7 @@ class Bench:
                 return True
         return any(True for _ in self.model.due_timers(self.cycle))
 
-    async def quiesce(self, limit=300_000, settle=64, consume=True):
-        """Wait for nothing in flight, then check every account."""
+    async def settle(self, limit, settle, consume):
         start = self.cycle
         quiet = 0
         while quiet < settle:
@@ -475,8 +474,22 @@ class Bench:
                 due = [hex(timer.handle) for timer in self.model.due_timers(self.cycle)][:8]
                 self.fail(f"not quiescent after {limit} cycles: {self.in_flight()} commands, "
                           f"memory busy {self.memory.outstanding()}, due timers {due}")
+
+    async def quiesce(self, limit=300_000, settle=64, consume=True):
+        """Wait for nothing in flight, hold time, then check every account.
+
+        Time is held while the registers are read, so that no timer falls
+        due between the reads, and runs again afterwards.
+        """
+        await self.settle(limit, settle, consume)
+        prescale = self.prescale
+        if prescale:
+            await self.set_prescale(0)
+            await self.settle(limit, settle, consume)
         self.model.check_quiescent(self.cycle)
         await self.check_accounts()
+        if prescale:
+            await self.set_prescale(prescale)
 
     async def check_accounts(self, leaf=True):
         model = self.model
@@ -496,17 +509,10 @@ class Bench:
             irq = (int(self.dut.irq_event.value) >> owner) & 1
             if model.irq_required(owner, self.cycle):
                 self.check(irq, f"irq_event[{owner}] low with events counted")
-        root = model.root_expected()
         slot = await self.read_ok(fmt.REG_ROOT_SLOT)
         deadline = await self.read_ok(fmt.REG_ROOT_DL)
-        if root is None:
-            self.check(not slot >> 31, f"ROOT_SLOT {slot:#x} valid with no live timer")
-        else:
-            self.check(slot >> 31, f"ROOT_SLOT {slot:#x} invalid with live timers")
-            self.check(deadline == root[0], f"ROOT_DL {deadline}, model {root[0]}")
-            if root[1] is not None:
-                self.check(slot & 0xFFFFF == root[1],
-                           f"ROOT_SLOT {slot & 0xFFFFF:#x}, model {root[1]:#x}")
+        problem = model.root_check(slot >> 31, deadline, slot & 0xFFFFF)
+        self.check(problem is None, f"ROOT_DL and ROOT_SLOT: {problem}")
         if leaf:
             self.check_leaf()
 

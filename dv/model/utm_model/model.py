@@ -724,13 +724,22 @@ class UtmModel:
         return (serial_diff(deadline, timer.dl_lo) >= 0
                 and serial_diff(timer.dl_hi, deadline) >= 0)
 
-    def root_expected(self):
-        """Earliest deadline and lowest slot holding it, or None."""
-        first = self.earliest()
-        if first is None:
+    def root_check(self, valid, deadline, slot):
+        """Problem with the root registers at quiescence, or None."""
+        if not self.live:
+            return None if not valid else f"root valid ({slot:#x}) with no live timer"
+        if not valid:
+            return "root invalid with live timers"
+        first_hi = min(timer.dl_hi for timer in self.live.values())
+        candidates = [timer for timer in self.live.values()
+                      if serial_diff(timer.dl_lo, first_hi) <= 0]
+        exact = all(timer.dl_lo == timer.dl_hi for timer in candidates)
+        if exact:
+            best = min(candidates, key=lambda timer: (timer.dl_lo, timer.slot))
+            if deadline != best.dl_lo or slot != best.slot:
+                return (f"root {deadline}/{slot:#x}, expected {best.dl_lo}/{best.slot:#x}")
             return None
-        if first.dl_lo != first.dl_hi:
-            return (first.dl_lo, None)
-        slots = [timer.slot for timer in self.live.values()
-                 if timer.dl_lo == first.dl_lo and timer.dl_hi == first.dl_lo]
-        return (first.dl_lo, min(slots))
+        for timer in candidates:
+            if timer.slot == slot and self._deadline_ok(timer, deadline):
+                return None
+        return f"root {deadline}/{slot:#x} is none of the earliest timers"
