@@ -173,7 +173,8 @@ class Bench:
         await self.wait_init()
         await self.write_ok(fmt.REG_LEAF_BASE_LO, LEAF_BASE & 0xFFFFFFFF)
         await self.write_ok(fmt.REG_LEAF_BASE_HI, LEAF_BASE >> 32)
-        for owner in range(self.geo.owners) if owners is None else owners:
+        owners = range(self.geo.owners) if owners is None else [o for o in owners if o < self.geo.owners]
+        for owner in owners:
             await self.setup_owner(owner, quota=quota, ring_log2=ring_log2,
                                    moderation=moderation, port_mask=port_mask)
         await self.set_prescale(prescale)

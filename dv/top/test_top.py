@@ -148,7 +148,11 @@ class Statuses(UtmTest):
         await bench.bring_up(prescale=32, owners=[0, 1], quota=8, ring_log2=4)
         geo = bench.geo
         last = geo.ports - 1
-        await bench.owner_write(1, fmt.OWN_CTRL, 0x0101 if geo.ports > 1 else 0x0001, expect=True)
+        other = 1 if geo.owners > 1 else 0
+        if other:
+            await bench.owner_write(1, fmt.OWN_CTRL, 0x0101 if geo.ports > 1 else 0x0001, expect=True)
+        else:
+            await bench.owner_write(0, fmt.OWN_QUOTA, 16, expect=True)
 
         # START ignores its handle field and keeps its tag, reserved bits ignored
         rsp = await bench.expect(0, fmt.START, fmt.OK, 0, 0xFFFFFFFF, LONG, 0xABC, reserved=0xFFFFF)
@@ -164,7 +168,7 @@ class Statuses(UtmTest):
         await bench.expect(0, fmt.START, fmt.BAD_OWNER, 0xFF, 0, 10)
         await bench.expect(0, fmt.STOP, fmt.BAD_OWNER, 2 if geo.owners > 2 else 0xFF,
                            0xFFFFFFFF)
-        if geo.ports > 1:
+        if geo.ports > 1 and other:
             await bench.expect(1, fmt.START, fmt.BAD_OWNER, 1, 0, 10)
             await bench.expect(1, fmt.STOP, fmt.BAD_OWNER, 1, timer)
         # BAD_HANDLE before HORIZON
@@ -178,41 +182,46 @@ class Statuses(UtmTest):
         await bench.expect(0, fmt.RESTART, fmt.HORIZON, 0, timer, 1 << 31)
         far = (await bench.expect(0, fmt.START, fmt.OK, 0, 0, (1 << 31) - 1, 7)).handle
 
-        # QUOTA: owner 1 has quota 8
+        # QUOTA: the other owner is filled to its quota
         handles = []
-        for index in range(8):
-            handles.append((await bench.expect(0, fmt.START, fmt.OK, 1, 0, LONG, index)).handle)
-        await bench.expect(0, fmt.START, fmt.QUOTA, 1, 0, 5)
-        await bench.expect(0, fmt.START, fmt.HORIZON, 1, 0, 1 << 31)
+        room = bench.model.owners[other].quota - bench.model.quota_count(other)
+        for index in range(room):
+            handles.append((await bench.expect(0, fmt.START, fmt.OK, other, 0, LONG, index)).handle)
+        await bench.expect(0, fmt.START, fmt.QUOTA, other, 0, 5)
+        await bench.expect(0, fmt.START, fmt.HORIZON, other, 0, 1 << 31)
 
         # STALE and NOT_OWNER
-        await bench.expect(0, fmt.STOP, fmt.NOT_OWNER, 0, handles[0])
-        await bench.expect(last, fmt.RESTART, fmt.NOT_OWNER, 0, handles[0], 10)
-        await bench.expect(0, fmt.STOP, fmt.OK, 1, handles[0])
-        await bench.expect(0, fmt.STOP, fmt.STALE, 1, handles[0])
-        await bench.expect(0, fmt.RESTART, fmt.STALE, 1, handles[0], 10)
+        if other:
+            await bench.expect(0, fmt.STOP, fmt.NOT_OWNER, 0, handles[0])
+            await bench.expect(last, fmt.RESTART, fmt.NOT_OWNER, 0, handles[0], 10)
+        await bench.expect(0, fmt.STOP, fmt.OK, other, handles[0])
+        await bench.expect(0, fmt.STOP, fmt.STALE, other, handles[0])
+        await bench.expect(0, fmt.RESTART, fmt.STALE, other, handles[0], 10)
         await bench.expect(0, fmt.STOP, fmt.STALE, 0, handles[0])
         wrong_gen = (handles[1] + (1 << 20)) & 0xFFFFFFFF
-        await bench.expect(0, fmt.STOP, fmt.STALE, 1, wrong_gen)
+        await bench.expect(0, fmt.STOP, fmt.STALE, other, wrong_gen)
         never = next(slot for slot in range(geo.slots) if slot not in bench.model.slot_gen)
         await bench.expect(0, fmt.STOP, fmt.STALE, 0, fmt.handle_of(never, 1))
         await bench.expect(0, fmt.STOP, fmt.STALE, 0, fmt.handle_of(never, 0))
         # the freed unit lets a START in again
-        handles.append((await bench.expect(0, fmt.START, fmt.OK, 1, 0, 0, 0x55)).handle)
+        handles.append((await bench.expect(0, fmt.START, fmt.OK, other, 0, 0, 0x55)).handle)
 
         # duration 0 fires at once, a RESTART to 0 as well
-        await bench.expect(0, fmt.RESTART, fmt.OK, 1, handles[1], 0)
+        await bench.expect(0, fmt.RESTART, fmt.OK, other, handles[1], 0)
         await bench.expect(0, fmt.STOP, fmt.OK, 0, far)
         await bench.quiesce()
 
         # owner disabled after its timers: events still arrive, commands refused
-        await bench.expect(0, fmt.RESTART, fmt.OK, 1, handles[2], 40)
-        await bench.owner_write(1, fmt.OWN_CTRL, 0, expect=True)
-        await bench.expect(0, fmt.STOP, fmt.BAD_OWNER, 1, handles[3])
+        await bench.expect(0, fmt.RESTART, fmt.OK, other, handles[2], 40)
+        await bench.owner_write(other, fmt.OWN_CTRL, 0, expect=True)
+        await bench.expect(0, fmt.STOP, fmt.BAD_OWNER, other, handles[3])
         await bench.quiesce()
-        await bench.owner_write(1, fmt.OWN_CTRL, 0xFF01, expect=True)
-        for handle in handles[3:8]:
-            await bench.expect(0, fmt.STOP, fmt.OK, 1, handle)
+        await bench.owner_write(other, fmt.OWN_CTRL, 0xFF01, expect=True)
+        for handle in handles[3:]:
+            if bench.model.timers[handle].state == "live":
+                await bench.expect(0, fmt.STOP, fmt.OK, other, handle)
+        for handle in bench.live_handles():
+            await bench.expect(0, fmt.STOP, fmt.OK, bench.model.timers[handle].owner, handle)
         await bench.quiesce()
 
 
