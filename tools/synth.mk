@@ -60,4 +60,4 @@ pnr:
 	$(call synth_build,rtl/build_pnr.f,$(PNR_DIR)/synth)
 	@test -x "$(LAYOUT_EXE)" || { echo "FAIL pnr: no router"; exit 1; }
 	$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; echo "FAIL pnr: see $(PNR_DIR)/flow.log"; exit 1; }
-	@tail -5 $(PNR_DIR)/flow.log
+	@$(PYTHON) syn/pnr_check.py $(PNR_DIR)/logs/asap7/utm/base
