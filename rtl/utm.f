@@ -17,6 +17,10 @@ utm_ingress_fifo.sv
 utm_ingress_wrr.sv
 utm_ingress_rob.sv
 utm_ingress.sv
+utm_order_deps.sv
+utm_order.sv
+utm_alloc_count.sv
+utm_alloc.sv
 utm_lcache_pkg.sv
 utm_lcache_tags.sv
 utm_lcache_mshr.sv
