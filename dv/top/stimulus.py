@@ -37,6 +37,7 @@ class Traffic:
         self.ended = deque(maxlen=256)
         self.sent = 0
         self.chooser = None
+        self.route = {}
 
     def duration(self):
         if self.random.random() < self.mix.short:
@@ -85,6 +86,7 @@ class Traffic:
         opcode = fmt.STOP if choice < mix.start + mix.stop else fmt.RESTART
         if self.ended and rand() < mix.stale:
             handle = self.random.choice(self.ended)
+            port = self.route.setdefault(handle, port)
             return bench.send(port, opcode, owner, handle, self.duration())
         timer = self.pick_live()
         if timer is None:
@@ -94,6 +96,9 @@ class Traffic:
             owner = self.random.choice([o for o in self.owners if o != timer.owner])
         if opcode == fmt.STOP:
             self.ended.append(timer.handle)
+        # Every command on one handle goes to one port, so that port order is
+        # the order in which they take effect.
+        port = self.route.setdefault(timer.handle, port)
         return bench.send(port, opcode, owner, timer.handle, self.duration(),
                           self.random.getrandbits(12))
 
