@@ -261,6 +261,9 @@ class Bench:
 
     async def owner_write(self, owner, offset, value, expect=None):
         """Write an owner register; the model says whether it is refused."""
+        state = self.model.owners[owner]
+        if offset == fmt.OWN_CONS_INDEX:
+            state.shadow = state.count
         accepted = self.model.owner_write(owner, offset, value)
         if expect is not None:
             self.check(accepted == expect,
@@ -270,6 +273,7 @@ class Bench:
         self.check(resp == (OKAY if accepted else SLVERR),
                    f"owner {owner} register {offset:#04x} write {value:#x} answered {resp}, "
                    f"expected {'OKAY' if accepted else 'SLVERR'}")
+        state.shadow = None
         if accepted and offset == fmt.OWN_CONS_INDEX:
             self.irq_clear_cycle[owner] = self.cycle
         return accepted

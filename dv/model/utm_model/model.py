@@ -40,7 +40,7 @@ class Owner:
     consumed: int = 0
     irq_base: int = 0        # wb_acked at the last clear
     irq_first_cycle: int = None
-    irq_raised_cycle: int = None
+    shadow: int = None       # count before a CONS_INDEX write still in flight
 
     @property
     def size(self):
@@ -270,6 +270,8 @@ class UtmModel:
             owner = self.owners[cmd.owner]
             entry.quota = owner.quota
             entry.quota_lo = entry.quota_hi = owner.count
+            if owner.shadow is not None:
+                entry.quota_hi = max(entry.quota_hi, owner.shadow)
             entry.overlap_starts = self._pending_of(cmd.owner, (fmt.START,))
             entry.overlap_stops = self._pending_of(cmd.owner, (fmt.STOP,))
             entry.live_all = self.live_count()
