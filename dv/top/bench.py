@@ -274,6 +274,9 @@ class Bench:
                    f"owner {owner} register {offset:#04x} write {value:#x} answered {resp}, "
                    f"expected {'OKAY' if accepted else 'SLVERR'}")
         state.shadow = None
+        if accepted and offset in (fmt.OWN_RING_BASE_LO, fmt.OWN_RING_BASE_HI, fmt.OWN_RING_SIZE,
+                                   fmt.OWN_PROD_ADDR_LO, fmt.OWN_PROD_ADDR_HI):
+            self.memory.write(state.prod_addr, bytes(4))
         if accepted and offset == fmt.OWN_CONS_INDEX:
             self.irq_clear_cycle[owner] = self.cycle
         return accepted

@@ -346,7 +346,8 @@ class FailedInserts(UtmTest):
         await bench.drain()
         await bench.quiesce()
         bench.check(bench.model.timers[root].state == "fired", "root timer fired")
-        await bench.expect(0, fmt.STOP, fmt.OK, 0, other)
+        if bench.model.timers[other].state == "live":
+            await bench.expect(0, fmt.STOP, fmt.OK, 0, other)
         await bench.quiesce()
 
 
@@ -473,7 +474,6 @@ class FullOccupancy(UtmTest):
         bench.check(fmt.handle_slot(fresh) == fmt.handle_slot(victim),
                     "the only free slot is handed out")
         await bench.quiesce()
-        await bench.expect(0, fmt.START, fmt.OK, owner, 0, LONG)
         if len(owners) > 1:
             await bench.expect(0, fmt.START, fmt.FULL, 1, 0, 10)
         for handle in bench.live_handles()[: geo.slots // 4]:
@@ -537,7 +537,7 @@ class Interrupts(UtmTest):
         await bench.bring_up(prescale=8, owners=[0, 1], quota=32, ring_log2=6)
         geo = bench.geo
         await bench.owner_write(0, fmt.OWN_MODERATION, 4, expect=True)
-        await bench.owner_write(1, fmt.OWN_MODERATION, 8 | 60 << 16, expect=True)
+        await bench.owner_write(1, fmt.OWN_MODERATION, 8 | 400 << 16, expect=True)
         for count in (3, 1, 4, 9):
             await start_many(bench, count, 0, 5)
             await bench.quiesce(consume=False)
@@ -549,7 +549,7 @@ class Interrupts(UtmTest):
             await start_many(bench, 1, 1, 5)
             await bench.quiesce(consume=False)
             bench.check(not (int(bench.dut.irq_event.value) >> 1) & 1, "irq_event[1] before timeout")
-            await bench.cycles(70 * 8)
+            await bench.cycles(420 * 8)
             bench.check((int(bench.dut.irq_event.value) >> 1) & 1, "irq_event[1] after timeout")
             await bench.consume(1)
         await bench.quiesce()

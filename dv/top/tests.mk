@@ -29,7 +29,7 @@ test-top-measure-directed: export COCOTB_TEST_FILTER = Registers|Statuses|Expiry
 
 $(eval $(call cocotb_test,top-measure-races,utm_top,dv/top,test_top,rtl/build_measure.f,,))
 test-top-measure-races: export UTM_GEOMETRY = 8,4,8,64,4
-test-top-measure-races: export COCOTB_TEST_FILTER = StopAtExpiry|FailedInserts|StaleAfterReuse|RestartRaise|ResetInTraffic
+test-top-measure-races: export COCOTB_TEST_FILTER = StopAtExpiry|FailedInserts|RestartRaise|ResetInTraffic
 
 $(eval $(call cocotb_test,top-measure-random,utm_top,dv/top,test_top,rtl/build_measure.f,,))
 test-top-measure-random: export UTM_GEOMETRY = 8,4,8,64,4
@@ -48,7 +48,7 @@ test-top-default: export COCOTB_TEST_FILTER = Smoke
 
 $(eval $(call cocotb_test,top-d4l2,utm_top,dv/top,test_top,rtl/build_d4l2.f,,))
 test-top-d4l2: export UTM_GEOMETRY = 4,2,8,64,64
-test-top-d4l2: export COCOTB_TEST_FILTER = Statuses|FullOccupancy|RandomTraffic|FailedInserts
+test-top-d4l2: export COCOTB_TEST_FILTER = Statuses|FullOccupancy|StaleAfterReuse|RandomTraffic|FailedInserts
 
 $(eval $(call cocotb_test,top-d64l3,utm_top,dv/top,test_top,rtl/build_d64l3.f,,))
 test-top-d64l3: export UTM_GEOMETRY = 64,3,8,64,64
