@@ -95,6 +95,7 @@ class Pending:
     overlap_starts: int = 0
     overlap_stops: int = 0
     live_all: int = 0
+    live_peak: int = 0
     due_all: int = 0
     pending_ends: int = 0
     timer: Timer = None
@@ -380,7 +381,7 @@ class UtmModel:
                    f"{lo} at quota {entry.quota}")
         if status == fmt.FULL:
             self.check(rsp.handle == 0, f"{where}: FULL returned handle {rsp.handle:#x}")
-            possible = max(entry.live_all, self.live_count()) + self.pending_starts()
+            possible = max(entry.live_all, entry.live_peak, self.live_count()) + self.pending_starts()
             self.check(possible >= self.geo.slots,
                        f"{where}: FULL with at most {possible} of {self.geo.slots} slots used")
             self._quota_changed(cmd.owner)
@@ -419,6 +420,11 @@ class UtmModel:
         self._insert(timer)
         owner.live += 1
         self.stats["started"] += 1
+        live = self.live_count()
+        for queue in self.pending:
+            for item in queue:
+                if item.cmd.opcode == fmt.START and item.live_peak < live:
+                    item.live_peak = live
         self._claim(timer)
 
     def pending_starts(self):
