@@ -15,16 +15,21 @@ module utm_reset_sync #(
     $error("utm_reset_sync needs two or more stages");
   end
 
-  logic [STAGES-1:0] sync_q;
+  // The last stage is a flop of its own because only its output is used as a
+  // reset. One vector of every stage would read to lint as reset and data.
+  logic [STAGES-2:0] chain_q;
+  logic              out_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sync_q <= '0;
+      chain_q <= '0;
+      out_q   <= 1'b0;
     end else begin
-      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+      chain_q <= (chain_q << 1) | (STAGES - 1)'(1);
+      out_q   <= chain_q[STAGES-2];
     end
   end
 
-  assign rst_out_n = sync_q[STAGES-1];
+  assign rst_out_n = out_q;
 
 endmodule
