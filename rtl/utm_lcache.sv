@@ -7,76 +7,76 @@ module utm_lcache
   import utm_pkg::*;
   import utm_lcache_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  logic [TIME_BITS-1:0]  now,
-  input  global_cfg_t           cfg,
-  output logic                  init_done,
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic        [TIME_BITS-1:0] now,
+    input  global_cfg_t                 cfg,
+    output logic                        init_done,
 
-  // --------------------------------------------------------------------------
-  // Window
-  // --------------------------------------------------------------------------
+    // --------------------------------------------------------------------------
+    // Window
+    // --------------------------------------------------------------------------
 
-  input  logic                  order_lcache_op_valid,
-  output logic                  lcache_order_op_ready,
-  input  leaf_op_t              order_lcache_op,
-  output logic                  lcache_order_result_valid,
-  output leaf_result_t          lcache_order_result,
-  output logic                  lcache_order_fill_valid,
-  output fill_notice_t          lcache_order_fill,
+    input  logic         order_lcache_op_valid,
+    output logic         lcache_order_op_ready,
+    input  leaf_op_t     order_lcache_op,
+    output logic         lcache_order_result_valid,
+    output leaf_result_t lcache_order_result,
+    output logic         lcache_order_fill_valid,
+    output fill_notice_t lcache_order_fill,
 
-  // --------------------------------------------------------------------------
-  // Last level
-  // --------------------------------------------------------------------------
+    // --------------------------------------------------------------------------
+    // Last level
+    // --------------------------------------------------------------------------
 
-  output logic                  lcache_level_upd_valid,
-  output update_t               lcache_level_upd,
+    output logic    lcache_level_upd_valid,
+    output update_t lcache_level_upd,
 
-  // --------------------------------------------------------------------------
-  // Allocator
-  // --------------------------------------------------------------------------
+    // --------------------------------------------------------------------------
+    // Allocator
+    // --------------------------------------------------------------------------
 
-  output logic                  lcache_alloc_harvest_valid,
-  output harvest_rsp_t          lcache_alloc_harvest,
-  output logic                  lcache_alloc_count_valid,
-  output count_delta_t          lcache_alloc_count,
-  output logic                  lcache_alloc_line_valid,
-  output line_notice_t          lcache_alloc_line,
+    output logic         lcache_alloc_harvest_valid,
+    output harvest_rsp_t lcache_alloc_harvest,
+    output logic         lcache_alloc_count_valid,
+    output count_delta_t lcache_alloc_count,
+    output logic         lcache_alloc_line_valid,
+    output line_notice_t lcache_alloc_line,
 
-  // --------------------------------------------------------------------------
-  // Events
-  // --------------------------------------------------------------------------
+    // --------------------------------------------------------------------------
+    // Events
+    // --------------------------------------------------------------------------
 
-  output logic                  lcache_evq_event_valid,
-  input  logic                  evq_lcache_event_ready,
-  output event_t                lcache_evq_event,
-  input  logic                  evq_lcache_room,
+    output logic   lcache_evq_event_valid,
+    input  logic   evq_lcache_event_ready,
+    output event_t lcache_evq_event,
+    input  logic   evq_lcache_room,
 
-  // --------------------------------------------------------------------------
-  // Prefetch
-  // --------------------------------------------------------------------------
+    // --------------------------------------------------------------------------
+    // Prefetch
+    // --------------------------------------------------------------------------
 
-  input  logic                  root_lcache_prefetch_valid,
-  output logic                  lcache_root_prefetch_ready,
-  input  logic [BLOCK_BITS-1:0] root_lcache_prefetch_block,
+    input  logic                  root_lcache_prefetch_valid,
+    output logic                  lcache_root_prefetch_ready,
+    input  logic [BLOCK_BITS-1:0] root_lcache_prefetch_block,
 
-  // --------------------------------------------------------------------------
-  // Memory master
-  // --------------------------------------------------------------------------
+    // --------------------------------------------------------------------------
+    // Memory master
+    // --------------------------------------------------------------------------
 
-  output logic                  lcache_axim_ar_valid,
-  input  logic                  axim_lcache_ar_ready,
-  output axi_addr_t             lcache_axim_ar,
-  input  logic                  axim_lcache_r_valid,
-  input  axi_rbeat_t            axim_lcache_r,
-  output logic                  lcache_axim_aw_valid,
-  input  logic                  axim_lcache_aw_ready,
-  output axi_addr_t             lcache_axim_aw,
-  output logic                  lcache_axim_w_valid,
-  input  logic                  axim_lcache_w_ready,
-  output axi_wbeat_t            lcache_axim_w,
-  input  logic                  axim_lcache_b_valid,
-  input  axi_bresp_t            axim_lcache_b
+    output logic       lcache_axim_ar_valid,
+    input  logic       axim_lcache_ar_ready,
+    output axi_addr_t  lcache_axim_ar,
+    input  logic       axim_lcache_r_valid,
+    input  axi_rbeat_t axim_lcache_r,
+    output logic       lcache_axim_aw_valid,
+    input  logic       axim_lcache_aw_ready,
+    output axi_addr_t  lcache_axim_aw,
+    output logic       lcache_axim_w_valid,
+    input  logic       axim_lcache_w_ready,
+    output axi_wbeat_t lcache_axim_w,
+    input  logic       axim_lcache_b_valid,
+    input  axi_bresp_t axim_lcache_b
 );
 
   typedef enum logic [1:0] {
@@ -90,65 +90,65 @@ module utm_lcache
   // --------------------------------------------------------------------------
 
   // tags
-  logic                        tags_s0_hit;
-  logic [LINE_BITS-1:0]        tags_s0_line;
-  logic                        tags_s0_pinned;
-  logic                        tags_s0_protect_room;
-  logic [D-1:0]                tags_s0_dirty_mask;
-  logic                        tags_victim_found;
-  logic [LINE_BITS-1:0]        tags_victim_line;
-  logic                        tags_victim_valid;
-  logic [BLOCK_BITS-1:0]       tags_victim_block;
-  logic                        tags_victim_dirty;
-  logic                        tags_victim_protect_room;
+  logic                                         tags_s0_hit;
+  logic         [ LINE_BITS-1:0]                tags_s0_line;
+  logic                                         tags_s0_pinned;
+  logic                                         tags_s0_protect_room;
+  logic         [         D-1:0]                tags_s0_dirty_mask;
+  logic                                         tags_victim_found;
+  logic         [ LINE_BITS-1:0]                tags_victim_line;
+  logic                                         tags_victim_valid;
+  logic         [BLOCK_BITS-1:0]                tags_victim_block;
+  logic                                         tags_victim_dirty;
+  logic                                         tags_victim_protect_room;
 
   // miss registers
-  logic                        mshr_s0_match;
-  logic                        mshr_free_valid;
-  logic                        mshr_shared_full;
-  logic                        mshr_stage_valid;
-  logic [BLOCK_BITS-1:0]       mshr_stage_block;
-  logic [PIN_BITS-1:0]         mshr_stage_parked;
-  logic                        mshr_stage_prefetch;
-  logic [ROW_BITS-1:0]         mshr_stage_row;
+  logic                                         mshr_s0_match;
+  logic                                         mshr_free_valid;
+  logic                                         mshr_shared_full;
+  logic                                         mshr_stage_valid;
+  logic         [BLOCK_BITS-1:0]                mshr_stage_block;
+  logic         [  PIN_BITS-1:0]                mshr_stage_parked;
+  logic                                         mshr_stage_prefetch;
+  logic         [  ROW_BITS-1:0]                mshr_stage_row;
 
   // writeback
-  logic                        wb_s0_match;
-  logic [WB_BITS-1:0]          wb_s0_match_index;
-  logic                        wb_free_valid;
-  logic [WB_BITS-1:0]          wb_free_index;
-  logic                        wb_release_valid;
-  logic [WB_BITS-1:0]          wb_release_index;
+  logic                                         wb_s0_match;
+  logic         [   WB_BITS-1:0]                wb_s0_match_index;
+  logic                                         wb_free_valid;
+  logic         [   WB_BITS-1:0]                wb_free_index;
+  logic                                         wb_release_valid;
+  logic         [   WB_BITS-1:0]                wb_release_index;
 
   // operation stages
-  logic                        exec_stage_release;
-  logic                        exec_wb_write;
-  logic [WB_BITS-1:0]          exec_wb_write_index;
-  logic [ROW_BITS-1:0]         exec_wb_write_row;
-  logic [1:0]                  exec_busy_valid;
-  logic [1:0][LINE_BITS-1:0]   exec_busy_line;
-  logic                        exec_expire_done;
-  logic                        exec_dirty_valid;
-  logic [LINE_BITS-1:0]        exec_dirty_line;
-  logic [D-1:0]                exec_dirty_set;
-  logic                        exec_reduce_valid;
-  logic [D-1:0]                exec_reduce_armed;
-  logic [D-1:0][TIME_BITS-1:0] exec_reduce_deadline;
-  reduce_side_t                exec_reduce_side;
-  logic                        exec_event_load;
-  logic [D-1:0]                exec_event_mask;
-  leaf_entry_t [D-1:0]         exec_event_row;
-  logic [BLOCK_BITS-1:0]       exec_event_block;
-  logic [TIME_BITS-1:0]        exec_event_deadline;
+  logic                                         exec_stage_release;
+  logic                                         exec_wb_write;
+  logic         [   WB_BITS-1:0]                exec_wb_write_index;
+  logic         [  ROW_BITS-1:0]                exec_wb_write_row;
+  logic         [           1:0]                exec_busy_valid;
+  logic         [           1:0][LINE_BITS-1:0] exec_busy_line;
+  logic                                         exec_expire_done;
+  logic                                         exec_dirty_valid;
+  logic         [ LINE_BITS-1:0]                exec_dirty_line;
+  logic         [         D-1:0]                exec_dirty_set;
+  logic                                         exec_reduce_valid;
+  logic         [         D-1:0]                exec_reduce_armed;
+  logic         [         D-1:0][TIME_BITS-1:0] exec_reduce_deadline;
+  reduce_side_t                                 exec_reduce_side;
+  logic                                         exec_event_load;
+  logic         [         D-1:0]                exec_event_mask;
+  leaf_entry_t  [         D-1:0]                exec_event_row;
+  logic         [BLOCK_BITS-1:0]                exec_event_block;
+  logic         [ TIME_BITS-1:0]                exec_event_deadline;
 
   // reduction and events
-  logic                        reduce_valid;
-  min_t                        reduce_min;
-  reduce_side_t                reduce_side;
-  logic                        events_done;
+  logic                                         reduce_valid;
+  min_t                                         reduce_min;
+  reduce_side_t                                 reduce_side;
+  logic                                         events_done;
 
   // The cache reads only the leaf base of the global registers
-  logic unused_cfg;
+  logic                                         unused_cfg;
 
   assign unused_cfg = ^{cfg.enable, cfg.prescaler, cfg.wrr_weight};
 
@@ -191,18 +191,18 @@ module utm_lcache
     end
   end
 
-  assign slot          = phase_q && init_done;
+  assign slot = phase_q && init_done;
   assign install_go    = slot && mshr_stage_valid && !stage_taken_q && tags_victim_found
                          && (!tags_victim_dirty || wb_free_valid);
-  assign expire_ok     = evq_lcache_room && !expire_busy_q;
+  assign expire_ok = evq_lcache_room && !expire_busy_q;
   assign op_acceptable = order_lcache_op.kind != OP_EXPIRE || expire_ok;
-  assign prefetch_can  = root_lcache_prefetch_valid && mshr_free_valid;
+  assign prefetch_can = root_lcache_prefetch_valid && mshr_free_valid;
 
   assign lcache_order_op_ready      = slot && !install_go && op_acceptable
                                       && !(prefetch_turn_q && prefetch_can);
-  assign op_go                      = lcache_order_op_ready && order_lcache_op_valid;
+  assign op_go = lcache_order_op_ready && order_lcache_op_valid;
   assign lcache_root_prefetch_ready = slot && !install_go && mshr_free_valid && !op_go;
-  assign prefetch_go                = lcache_root_prefetch_ready && root_lcache_prefetch_valid;
+  assign prefetch_go = lcache_root_prefetch_ready && root_lcache_prefetch_valid;
 
   // Commands and prefetches take turns when both wait
   always_ff @(posedge clk or negedge rst_n) begin
@@ -253,16 +253,16 @@ module utm_lcache
   // s0 register
   // --------------------------------------------------------------------------
 
-  logic                  s0_valid_q;
-  s0_kind_e              s0_kind_q;
-  leaf_op_t              s0_op_q;
-  logic [D_BITS-1:0]     s0_rotate_q;
-  logic [LINE_BITS-1:0]  s0_victim_line_q;
-  logic                  s0_victim_valid_q;
-  logic [BLOCK_BITS-1:0] s0_victim_block_q;
-  logic                  s0_victim_dirty_q;
-  logic                  s0_protect_room_q;
-  leaf_op_t              side_op;
+  logic                      s0_valid_q;
+  s0_kind_e                  s0_kind_q;
+  leaf_op_t                  s0_op_q;
+  logic     [    D_BITS-1:0] s0_rotate_q;
+  logic     [ LINE_BITS-1:0] s0_victim_line_q;
+  logic                      s0_victim_valid_q;
+  logic     [BLOCK_BITS-1:0] s0_victim_block_q;
+  logic                      s0_victim_dirty_q;
+  logic                      s0_protect_room_q;
+  leaf_op_t                  side_op;
 
   always_comb begin
     side_op       = '0;
@@ -308,19 +308,50 @@ module utm_lcache
   op_result_e s0_result;
   pipe_item_t s0_item;
 
-  assign s0_is_op         = s0_valid_q && s0_kind_q == S0_OP;
-  assign s0_is_prefetch   = s0_valid_q && s0_kind_q == S0_PREFETCH;
-  assign s0_is_install    = s0_valid_q && s0_kind_q == S0_INSTALL;
-  assign s0_no_effect     = s0_op_q.kind inside {OP_SWEEP, OP_REBUILD, OP_FENCE_CLEAR};
+  assign s0_is_op       = s0_valid_q && s0_kind_q == S0_OP;
+  assign s0_is_prefetch = s0_valid_q && s0_kind_q == S0_PREFETCH;
+  assign s0_is_install  = s0_valid_q && s0_kind_q == S0_INSTALL;
+  assign s0_no_effect   = s0_op_q.kind inside {OP_SWEEP, OP_REBUILD, OP_FENCE_CLEAR};
 
-  assign s0_blocked       = tags_s0_pinned && !s0_op_q.replay;
-  assign s0_exec          = s0_is_op && !s0_no_effect && tags_s0_hit && !s0_blocked;
-  assign s0_miss          = s0_is_op && !s0_no_effect && !tags_s0_hit;
-  assign s0_merge         = s0_miss && mshr_s0_match;
+  // An operation issued behind a retried one of the same block, before the
+  // window saw that retry, is retried as well. The block then keeps its order
+  // when a miss register or a line becomes free in between. Replays are older
+  // than any such retry and are exempt.
+  localparam int unsigned SHADOW = 4;
+
+  logic [SHADOW-1:0]                 retry_valid_q;
+  logic [SHADOW-1:0][BLOCK_BITS-1:0] retry_block_q;
+  logic                              s0_shadow;
+
+  always_comb begin
+    s0_shadow = 1'b0;
+    for (int age = 0; age < SHADOW; age++) begin
+      if (retry_valid_q[age] && retry_block_q[age] == s0_op_q.block && !s0_op_q.replay) begin
+        s0_shadow = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_valid_q <= '0;
+      retry_block_q <= '0;
+    end else begin
+      retry_valid_q <= {
+        retry_valid_q[SHADOW-2:0], s0_is_op && !s0_no_effect && s0_result == RES_RETRY
+      };
+      retry_block_q <= {retry_block_q[SHADOW-2:0], s0_op_q.block};
+    end
+  end
+
+  assign s0_blocked = s0_shadow || (tags_s0_pinned && !s0_op_q.replay);
+  assign s0_exec = s0_is_op && !s0_no_effect && tags_s0_hit && !s0_blocked;
+  assign s0_miss = s0_is_op && !s0_no_effect && !tags_s0_hit && !s0_shadow;
+  assign s0_merge = s0_miss && mshr_s0_match;
   assign s0_open_op       = s0_miss && !mshr_s0_match && mshr_free_valid
                             && (s0_op_q.kind == OP_EXPIRE || !mshr_shared_full);
   assign s0_open_prefetch = s0_is_prefetch && !tags_s0_hit && !mshr_s0_match && mshr_free_valid;
-  assign s0_victim_read   = s0_is_install && s0_victim_dirty_q;
+  assign s0_victim_read = s0_is_install && s0_victim_dirty_q;
 
   always_comb begin
     if (s0_no_effect || s0_exec) begin
@@ -353,35 +384,35 @@ module utm_lcache
   // --------------------------------------------------------------------------
 
   utm_lcache_tags u_tags (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .s0_block            (s0_op_q.block),
-    .s0_hit              (tags_s0_hit),
-    .s0_line             (tags_s0_line),
-    .s0_pinned           (tags_s0_pinned),
-    .s0_protect_room     (tags_s0_protect_room),
-    .stage_block         (mshr_stage_block),
-    .busy_valid          (exec_busy_valid),
-    .busy_line           (exec_busy_line),
-    .victim_found        (tags_victim_found),
-    .victim_line         (tags_victim_line),
-    .victim_valid        (tags_victim_valid),
-    .victim_block        (tags_victim_block),
-    .victim_dirty        (tags_victim_dirty),
-    .victim_protect_room (tags_victim_protect_room),
-    .s0_update_line      (s0_item.line),
-    .s0_touch            (s0_exec),
-    .s0_pin_release      (s0_exec && s0_op_q.replay && tags_s0_pinned),
-    .s0_protect_set      (s0_is_prefetch && tags_s0_hit && tags_s0_protect_room),
-    .s0_protect_clear    (s0_exec && s0_op_q.kind == OP_EXPIRE),
-    .s0_install          (s0_is_install),
-    .s0_install_block    (s0_op_q.block),
-    .s0_install_pins     (mshr_stage_parked),
-    .s0_install_protect  (mshr_stage_prefetch && s0_protect_room_q),
-    .s0_dirty_mask       (tags_s0_dirty_mask),
-    .s3_dirty_valid      (exec_dirty_valid),
-    .s3_line             (exec_dirty_line),
-    .s3_dirty_set        (exec_dirty_set)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s0_block           (s0_op_q.block),
+      .s0_hit             (tags_s0_hit),
+      .s0_line            (tags_s0_line),
+      .s0_pinned          (tags_s0_pinned),
+      .s0_protect_room    (tags_s0_protect_room),
+      .stage_block        (mshr_stage_block),
+      .busy_valid         (exec_busy_valid),
+      .busy_line          (exec_busy_line),
+      .victim_found       (tags_victim_found),
+      .victim_line        (tags_victim_line),
+      .victim_valid       (tags_victim_valid),
+      .victim_block       (tags_victim_block),
+      .victim_dirty       (tags_victim_dirty),
+      .victim_protect_room(tags_victim_protect_room),
+      .s0_update_line     (s0_item.line),
+      .s0_touch           (s0_exec),
+      .s0_pin_release     (s0_exec && s0_op_q.replay && tags_s0_pinned),
+      .s0_protect_set     (s0_is_prefetch && tags_s0_hit && tags_s0_protect_room),
+      .s0_protect_clear   (s0_exec && s0_op_q.kind == OP_EXPIRE),
+      .s0_install         (s0_is_install),
+      .s0_install_block   (s0_op_q.block),
+      .s0_install_pins    (mshr_stage_parked),
+      .s0_install_protect (mshr_stage_prefetch && s0_protect_room_q),
+      .s0_dirty_mask      (tags_s0_dirty_mask),
+      .s3_dirty_valid     (exec_dirty_valid),
+      .s3_line            (exec_dirty_line),
+      .s3_dirty_set       (exec_dirty_set)
   );
 
   // --------------------------------------------------------------------------
@@ -389,35 +420,35 @@ module utm_lcache
   // --------------------------------------------------------------------------
 
   utm_lcache_mshr u_mshr (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .leaf_base            (cfg.leaf_base),
-    .s0_block             (s0_op_q.block),
-    .s0_match             (mshr_s0_match),
-    .free_valid           (mshr_free_valid),
-    .shared_full          (mshr_shared_full),
-    .s0_open              (s0_open_op || s0_open_prefetch),
-    .s0_open_shared       (s0_open_op && s0_op_q.kind != OP_EXPIRE),
-    .s0_open_parked       (s0_open_op),
-    .s0_open_prefetch     (s0_open_prefetch),
-    .s0_open_wait         (wb_s0_match),
-    .s0_open_wb           (wb_s0_match_index),
-    .s0_merge             (s0_merge),
-    .s0_prefetch_mark     (s0_is_prefetch && !tags_s0_hit && mshr_s0_match),
-    .s0_install           (s0_is_install),
-    .wb_release_valid     (wb_release_valid),
-    .wb_release_index     (wb_release_index),
-    .stage_valid          (mshr_stage_valid),
-    .stage_block          (mshr_stage_block),
-    .stage_parked         (mshr_stage_parked),
-    .stage_prefetch       (mshr_stage_prefetch),
-    .stage_row            (mshr_stage_row),
-    .stage_release        (exec_stage_release),
-    .lcache_axim_ar_valid (lcache_axim_ar_valid),
-    .axim_lcache_ar_ready (axim_lcache_ar_ready),
-    .lcache_axim_ar       (lcache_axim_ar),
-    .axim_lcache_r_valid  (axim_lcache_r_valid),
-    .axim_lcache_r        (axim_lcache_r)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .leaf_base           (cfg.leaf_base),
+      .s0_block            (s0_op_q.block),
+      .s0_match            (mshr_s0_match),
+      .free_valid          (mshr_free_valid),
+      .shared_full         (mshr_shared_full),
+      .s0_open             (s0_open_op || s0_open_prefetch),
+      .s0_open_shared      (s0_open_op && s0_op_q.kind != OP_EXPIRE),
+      .s0_open_parked      (s0_open_op),
+      .s0_open_prefetch    (s0_open_prefetch),
+      .s0_open_wait        (wb_s0_match),
+      .s0_open_wb          (wb_s0_match_index),
+      .s0_merge            (s0_merge),
+      .s0_prefetch_mark    (s0_is_prefetch && !tags_s0_hit && mshr_s0_match),
+      .s0_install          (s0_is_install),
+      .wb_release_valid    (wb_release_valid),
+      .wb_release_index    (wb_release_index),
+      .stage_valid         (mshr_stage_valid),
+      .stage_block         (mshr_stage_block),
+      .stage_parked        (mshr_stage_parked),
+      .stage_prefetch      (mshr_stage_prefetch),
+      .stage_row           (mshr_stage_row),
+      .stage_release       (exec_stage_release),
+      .lcache_axim_ar_valid(lcache_axim_ar_valid),
+      .axim_lcache_ar_ready(axim_lcache_ar_ready),
+      .lcache_axim_ar      (lcache_axim_ar),
+      .axim_lcache_r_valid (axim_lcache_r_valid),
+      .axim_lcache_r       (axim_lcache_r)
   );
 
   // --------------------------------------------------------------------------
@@ -425,30 +456,30 @@ module utm_lcache
   // --------------------------------------------------------------------------
 
   utm_lcache_wb u_wb (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .leaf_base            (cfg.leaf_base),
-    .s0_block             (s0_op_q.block),
-    .s0_match             (wb_s0_match),
-    .s0_match_index       (wb_s0_match_index),
-    .free_valid           (wb_free_valid),
-    .free_index           (wb_free_index),
-    .s0_alloc             (s0_victim_read),
-    .s0_alloc_block       (s0_victim_block_q),
-    .s0_alloc_dirty       (tags_s0_dirty_mask),
-    .s2_write             (exec_wb_write),
-    .s2_index             (exec_wb_write_index),
-    .s2_row               (exec_wb_write_row),
-    .release_valid        (wb_release_valid),
-    .release_index        (wb_release_index),
-    .lcache_axim_aw_valid (lcache_axim_aw_valid),
-    .axim_lcache_aw_ready (axim_lcache_aw_ready),
-    .lcache_axim_aw       (lcache_axim_aw),
-    .lcache_axim_w_valid  (lcache_axim_w_valid),
-    .axim_lcache_w_ready  (axim_lcache_w_ready),
-    .lcache_axim_w        (lcache_axim_w),
-    .axim_lcache_b_valid  (axim_lcache_b_valid),
-    .axim_lcache_b        (axim_lcache_b)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .leaf_base           (cfg.leaf_base),
+      .s0_block            (s0_op_q.block),
+      .s0_match            (wb_s0_match),
+      .s0_match_index      (wb_s0_match_index),
+      .free_valid          (wb_free_valid),
+      .free_index          (wb_free_index),
+      .s0_alloc            (s0_victim_read),
+      .s0_alloc_block      (s0_victim_block_q),
+      .s0_alloc_dirty      (tags_s0_dirty_mask),
+      .s2_write            (exec_wb_write),
+      .s2_index            (exec_wb_write_index),
+      .s2_row              (exec_wb_write_row),
+      .release_valid       (wb_release_valid),
+      .release_index       (wb_release_index),
+      .lcache_axim_aw_valid(lcache_axim_aw_valid),
+      .axim_lcache_aw_ready(axim_lcache_aw_ready),
+      .lcache_axim_aw      (lcache_axim_aw),
+      .lcache_axim_w_valid (lcache_axim_w_valid),
+      .axim_lcache_w_ready (axim_lcache_w_ready),
+      .lcache_axim_w       (lcache_axim_w),
+      .axim_lcache_b_valid (axim_lcache_b_valid),
+      .axim_lcache_b       (axim_lcache_b)
   );
 
   // --------------------------------------------------------------------------
@@ -456,40 +487,40 @@ module utm_lcache
   // --------------------------------------------------------------------------
 
   utm_lcache_exec u_exec (
-    .clk                        (clk),
-    .rst_n                      (rst_n),
-    .s0_valid                   (s0_valid_q && !s0_is_prefetch),
-    .s0_item                    (s0_item),
-    .stage_row                  (mshr_stage_row),
-    .stage_release              (exec_stage_release),
-    .wb_write                   (exec_wb_write),
-    .wb_write_index             (exec_wb_write_index),
-    .wb_write_row               (exec_wb_write_row),
-    .busy_valid                 (exec_busy_valid),
-    .busy_line                  (exec_busy_line),
-    .expire_done                (exec_expire_done),
-    .dirty_valid                (exec_dirty_valid),
-    .dirty_line                 (exec_dirty_line),
-    .dirty_set                  (exec_dirty_set),
-    .reduce_valid               (exec_reduce_valid),
-    .reduce_armed               (exec_reduce_armed),
-    .reduce_deadline            (exec_reduce_deadline),
-    .reduce_side                (exec_reduce_side),
-    .event_load                 (exec_event_load),
-    .event_mask                 (exec_event_mask),
-    .event_row                  (exec_event_row),
-    .event_block                (exec_event_block),
-    .event_deadline             (exec_event_deadline),
-    .lcache_order_result_valid  (lcache_order_result_valid),
-    .lcache_order_result        (lcache_order_result),
-    .lcache_order_fill_valid    (lcache_order_fill_valid),
-    .lcache_order_fill          (lcache_order_fill),
-    .lcache_alloc_harvest_valid (lcache_alloc_harvest_valid),
-    .lcache_alloc_harvest       (lcache_alloc_harvest),
-    .lcache_alloc_count_valid   (lcache_alloc_count_valid),
-    .lcache_alloc_count         (lcache_alloc_count),
-    .lcache_alloc_line_valid    (lcache_alloc_line_valid),
-    .lcache_alloc_line          (lcache_alloc_line)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .s0_valid                  (s0_valid_q && !s0_is_prefetch),
+      .s0_item                   (s0_item),
+      .stage_row                 (mshr_stage_row),
+      .stage_release             (exec_stage_release),
+      .wb_write                  (exec_wb_write),
+      .wb_write_index            (exec_wb_write_index),
+      .wb_write_row              (exec_wb_write_row),
+      .busy_valid                (exec_busy_valid),
+      .busy_line                 (exec_busy_line),
+      .expire_done               (exec_expire_done),
+      .dirty_valid               (exec_dirty_valid),
+      .dirty_line                (exec_dirty_line),
+      .dirty_set                 (exec_dirty_set),
+      .reduce_valid              (exec_reduce_valid),
+      .reduce_armed              (exec_reduce_armed),
+      .reduce_deadline           (exec_reduce_deadline),
+      .reduce_side               (exec_reduce_side),
+      .event_load                (exec_event_load),
+      .event_mask                (exec_event_mask),
+      .event_row                 (exec_event_row),
+      .event_block               (exec_event_block),
+      .event_deadline            (exec_event_deadline),
+      .lcache_order_result_valid (lcache_order_result_valid),
+      .lcache_order_result       (lcache_order_result),
+      .lcache_order_fill_valid   (lcache_order_fill_valid),
+      .lcache_order_fill         (lcache_order_fill),
+      .lcache_alloc_harvest_valid(lcache_alloc_harvest_valid),
+      .lcache_alloc_harvest      (lcache_alloc_harvest),
+      .lcache_alloc_count_valid  (lcache_alloc_count_valid),
+      .lcache_alloc_count        (lcache_alloc_count),
+      .lcache_alloc_line_valid   (lcache_alloc_line_valid),
+      .lcache_alloc_line         (lcache_alloc_line)
   );
 
   // --------------------------------------------------------------------------
@@ -497,16 +528,16 @@ module utm_lcache
   // --------------------------------------------------------------------------
 
   utm_lcache_reduce u_reduce (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .now         (now),
-    .in_valid    (exec_reduce_valid),
-    .in_armed    (exec_reduce_armed),
-    .in_deadline (exec_reduce_deadline),
-    .in_side     (exec_reduce_side),
-    .out_valid   (reduce_valid),
-    .out_min     (reduce_min),
-    .out_side    (reduce_side)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .now        (now),
+      .in_valid   (exec_reduce_valid),
+      .in_armed   (exec_reduce_armed),
+      .in_deadline(exec_reduce_deadline),
+      .in_side    (exec_reduce_side),
+      .out_valid  (reduce_valid),
+      .out_min    (reduce_min),
+      .out_side   (reduce_side)
   );
 
   // Results leave the tree in issue order, so the stored minimum of a line
@@ -515,7 +546,7 @@ module utm_lcache
   min_t                    stored_min;
   logic                    min_changed;
 
-  assign stored_min  = line_min_q[reduce_side.line];
+  assign stored_min = line_min_q[reduce_side.line];
   assign min_changed = reduce_min.valid != stored_min.valid
                        || (reduce_min.valid && (reduce_min.deadline != stored_min.deadline
                                                 || reduce_min.slot != stored_min.slot));
@@ -528,14 +559,18 @@ module utm_lcache
     end else begin
       lcache_level_upd_valid <= reduce_valid && !reduce_side.fill
                                 && (min_changed || reduce_side.pop || reduce_side.gate);
+      // Packed in field order, because the formatter reads the field name
+      // min as a keyword
       if (reduce_valid) begin
         line_min_q[reduce_side.line] <= reduce_min;
-        lcache_level_upd.upd         <= !reduce_side.fill && min_changed;
-        lcache_level_upd.node        <= reduce_side.block;
-        lcache_level_upd.min         <= reduce_min;
-        lcache_level_upd.pop         <= reduce_side.pop;
-        lcache_level_upd.gate        <= reduce_side.gate;
-        lcache_level_upd.gate_id     <= reduce_side.gate_id;
+        lcache_level_upd <= {
+          !reduce_side.fill && min_changed,
+          reduce_side.block,
+          reduce_min,
+          reduce_side.pop,
+          reduce_side.gate,
+          reduce_side.gate_id
+        };
       end
     end
   end
@@ -545,18 +580,18 @@ module utm_lcache
   // --------------------------------------------------------------------------
 
   utm_lcache_events u_events (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .now                    (now),
-    .load                   (exec_event_load),
-    .load_mask              (exec_event_mask),
-    .load_row               (exec_event_row),
-    .load_block             (exec_event_block),
-    .load_deadline          (exec_event_deadline),
-    .done                   (events_done),
-    .lcache_evq_event_valid (lcache_evq_event_valid),
-    .evq_lcache_event_ready (evq_lcache_event_ready),
-    .lcache_evq_event       (lcache_evq_event)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .now                   (now),
+      .load                  (exec_event_load),
+      .load_mask             (exec_event_mask),
+      .load_row              (exec_event_row),
+      .load_block            (exec_event_block),
+      .load_deadline         (exec_event_deadline),
+      .done                  (events_done),
+      .lcache_evq_event_valid(lcache_evq_event_valid),
+      .evq_lcache_event_ready(evq_lcache_event_ready),
+      .lcache_evq_event      (lcache_evq_event)
   );
 
 endmodule

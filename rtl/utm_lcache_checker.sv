@@ -58,6 +58,8 @@ module utm_lcache_checker
     input logic        [       MSHRS-1:0][           2:0] mshr_state,
     input logic        [       MSHRS-1:0][ BEAT_BITS-1:0] mshr_beats,
     input int unsigned                                    mshr_shared_count,
+    input logic                                           beat_pending,
+    input logic        [   MSHR_BITS-1:0]                 beat_pending_index,
     input logic        [  WB_ENTRIES-1:0][           2:0] wb_state,
     input logic                                           entry_check,
     input leaf_entry_t                                    entry
@@ -195,11 +197,15 @@ module utm_lcache_checker
   assert property (axim_lcache_r_valid |-> mshr_state[MSHR_BITS'(axim_lcache_r.id)] == MS_READ)
   else $error("read data for a miss register that is not reading");
 
+  // The count lags the input by the registered beat of the same burst
+  logic [BEAT_BITS-1:0] beats_seen;
+
+  assign beats_seen = mshr_beats[MSHR_BITS'(axim_lcache_r.id)]
+                      + BEAT_BITS'(beat_pending && beat_pending_index == MSHR_BITS'(axim_lcache_r.id));
+
   a_beat_last :
   assert property (
-    axim_lcache_r_valid
-    |-> axim_lcache_r.last
-        == (mshr_beats[MSHR_BITS'(axim_lcache_r.id)] == BEAT_BITS'(BLOCK_BEATS - 1))
+    axim_lcache_r_valid |-> axim_lcache_r.last == (beats_seen == BEAT_BITS'(BLOCK_BEATS - 1))
   )
   else $error("read burst length differs from the request");
 
@@ -282,6 +288,8 @@ bind utm_lcache utm_lcache_checker u_checker (
     .mshr_state(u_mshr.state_q),
     .mshr_beats(u_mshr.beats_q),
     .mshr_shared_count(u_mshr.shared_count),
+    .beat_pending(u_mshr.beat_valid_q),
+    .beat_pending_index(u_mshr.beat_index_q),
     .wb_state(u_wb.state_q),
     .entry_check(u_exec.s1_valid_q && u_exec.s1_q.exec && u_exec.s1_q.op.kind == utm_pkg::OP_START),
     .entry(u_exec.entry_s1)

@@ -115,15 +115,15 @@ module utm_lcache_exec
   logic s3_write;
   logic unused_s3;
 
-  assign unused_s3 = ^{s3_q.victim_read, s3_q.wb, s3_q.evict, s3_q.evict_block, s3_q.op.replay};
+  assign unused_s3     = ^{s3_q.victim_read, s3_q.wb, s3_q.evict, s3_q.evict_block, s3_q.op.replay};
 
-  assign s1_row = s1_valid_q && (s1_q.exec || s1_q.victim_read);
-  assign s3_write = s3_valid_q && (s3_q.exec || s3_q.install);
+  assign s1_row        = s1_valid_q && (s1_q.exec || s1_q.victim_read);
+  assign s3_write      = s3_valid_q && (s3_q.exec || s3_q.install);
 
   assign busy_valid[0] = s1_valid_q && (s1_q.exec || s1_q.install);
-  assign busy_line[0] = s1_q.line;
+  assign busy_line[0]  = s1_q.line;
   assign busy_valid[1] = s3_write;
-  assign busy_line[1] = s3_q.line;
+  assign busy_line[1]  = s3_q.line;
 
   // --------------------------------------------------------------------------
   // Data array

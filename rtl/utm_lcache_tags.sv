@@ -119,12 +119,12 @@ module utm_lcache_tags
 
   // Classes in order of preference: empty, not recently used and clean, not
   // recently used, clean, any way that may be evicted.
-  logic [CACHE_WAYS-1:0] way_ok;
-  logic [CACHE_WAYS-1:0] way_empty;
-  logic [CACHE_WAYS-1:0] way_clean;
-  logic [CACHE_WAYS-1:0] way_old;
-  logic [4:0][CACHE_WAYS-1:0] way_class;
-  logic [WAY_BITS-1:0] victim_way;
+  logic [CACHE_WAYS-1:0]                 way_ok;
+  logic [CACHE_WAYS-1:0]                 way_empty;
+  logic [CACHE_WAYS-1:0]                 way_clean;
+  logic [CACHE_WAYS-1:0]                 way_old;
+  logic [           4:0][CACHE_WAYS-1:0] way_class;
+  logic [  WAY_BITS-1:0]                 victim_way;
 
   always_comb begin
     for (int way = 0; way < CACHE_WAYS; way++) begin

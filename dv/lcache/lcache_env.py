@@ -354,7 +354,7 @@ class Env:
         op = self.inflight.popleft()
         result = geo.result.unpack(int(dut.result.value))
         assert result["win"] == op["win"], "results out of issue order"
-        self.results.append((op, result["result"], result["status"]))
+        self.results.append((op, result["result"], result["status"], self.cycle))
         if result["result"] == RES_PARKED:
             self.parked.setdefault(op["block"], []).append(op)
             return None
