@@ -122,12 +122,21 @@ RES_PARKED  missed; held by an open MSHR of the block until a fill notice
 RES_RETRY   not executed and nothing held; the window issues it again
 =========== =================================================================
 
-An operation is answered RES_RETRY when it misses and no MSHR may be opened for
-it, or when it reaches a line that still waits for parked replays and is not
-itself a replay.
+An operation is answered RES_RETRY in three cases: it misses and no MSHR may
+be opened for it, it reaches a line that still waits for parked replays and
+is not itself a replay, or it reaches the first stage within four cycles of a
+RES_RETRY of its own block and is not a replay. The third case keeps a younger
+operation from overtaking an older one of the same block that was just
+retried while an MSHR of the block opened between them.
+
+The leaf cache holds ``lcache_order_op_ready`` low while the operation offered
+is an EXPIRE and ``evq_lcache_room`` is low or another EXPIRE is still under
+way. The window keeps offering the same operation, as the handshake requires,
+so every operation behind it waits until the event buffer drains.
 
 ``lcache_order_fill`` (``fill_notice_t``, valid only) names a block whose fill
-has been installed, after the last RES_PARKED of that block has been sent. The
+has been installed, after the last RES_PARKED of that block has been sent. A
+fill that parked nothing (a prefetch) sends no notice. The
 window then reissues every parked operation of the block in window order, with
 ``replay`` set, before any other operation of that block. The installed line
 is pinned against eviction until as many replays as it parked have executed.
@@ -174,7 +183,11 @@ message of the same operation's update, or alone with ``upd`` low.
 A level applies messages in arrival order. It forwards a message when the row
 minimum (valid, deadline or slot) changed or when the message holds a marker,
 with ``node`` shifted right by log2 D. Level 1 forwards to the root, which takes
-``min`` as the new root register.
+``min`` as the new root register. Every level has the same fixed latency of
+ceil(log2 D / 2) + 3 cycles from its input to its output (5 cycles at D = 8,
+6 at D = 32), and the root issues the next EXPIRE 3 cycles after a pop marker
+arrives, so the heap's share of the pop loop is 18 cycles at D = 8 with
+LEVELS = 4 and 21 at the default build.
 
 4.4 Allocator notices
 ---------------------
@@ -208,8 +221,12 @@ high.
 operation. The leaf cache takes it only when a free MSHR (held or shared) can
 hold it, or when the block is resident or already being filled, and drops it
 otherwise. Each level offers the root a row read (``root_rd_valid``,
-``root_rd_row``), answered a fixed number of cycles later on ``root_rd_ack``
-with the row's D entries, on read cycles that no update needs.
+``root_rd_row``). A read is served only in a cycle in which no update reads
+the level, and is then answered 2 cycles later on ``root_rd_ack`` with the
+row's D entries and their full slots. A read that is not served gets no
+``root_rd_ack`` and must be asked again. The answer is a hint, because it
+does not see updates still in the level's pipeline. The root's prefetch walk
+is not implemented in this release, so the root never asks.
 
 5 Memory master
 ===============
@@ -236,6 +253,6 @@ lies beyond the producer index. The event queue shows each ring's indices on
 7 Initialization
 ================
 
-Each level, the leaf cache and the allocator run their own walk after reset
-(rows cleared, tags invalid, free counts full) and raise ``init_done`` when it
-ends. ``utm_top`` gives the AND of the three to ingress and the registers.
+Each level and the allocator run their own walk after reset (rows cleared,
+free counts full) and raise ``init_done`` when it ends. The leaf cache keeps
+its tags in reset flops and raises ``init_done`` one cycle after reset. ``utm_top`` gives the AND of the three to ingress and the registers.
