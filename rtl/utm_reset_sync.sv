@@ -25,7 +25,7 @@ module utm_reset_sync #(
       chain_q <= '0;
       out_q   <= 1'b0;
     end else begin
-      chain_q <= (chain_q << 1) | (STAGES - 1)'(1);
+      chain_q <= (STAGES - 1)'({chain_q, 1'b1});
       out_q   <= chain_q[STAGES-2];
     end
   end

@@ -5,5 +5,9 @@
 
 `verilator_config
 
-// None at present. Each waiver names the rule, the file and the message
-// text it covers, and a comment above it gives the reason.
+// Each waiver names the rule, the file and the message it covers, and the
+// comment above it gives the reason.
+
+// The synchronized reset is sampled at the clock by checkers and assertions,
+// which are simulation only. The logic uses it as an asynchronous reset alone.
+lint_off -rule SYNCASYNCNET -file "*/utm_reset_sync.sv" -match "*u_reset_sync.out_q*"
