@@ -1,0 +1,360 @@
+# ============================================================================
+# test_csr.py
+# Directed tests of the register block
+# ============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge, Timer
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster
+
+from csr_model import (COUNT_BITS, GLOBAL_REGS, OKAY, OWNER_REGS, RING_IDX_BITS, SLVERR,
+                       UNMAPPED, CsrModel, Geometry, global_address, owner_address)
+
+RING_STATE_BITS = 2 * RING_IDX_BITS + 1
+
+
+class CsrTb:
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.geometry = Geometry()
+        self.model = CsrModel(self.geometry)
+        self.random = random.Random(seed)
+        self.forwarded = []
+        self.cons_delay = (0, 3)
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
+                                  reset_active_level=False)
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.evq_csr_cons_ready.value = 0
+        dut.evq_csr_cons_refused.value = 0
+        self.drive_inputs()
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.event_queue())
+
+    def drive_inputs(self):
+        dut = self.dut
+        model = self.model
+        dut.now.value = model.now
+        valid, deadline, slot = model.root
+        dut.root_min.value = (valid << (32 + self.geometry.slot_bits)) | \
+            (deadline << self.geometry.slot_bits) | slot
+        dut.init_done.value = model.init_done
+        dut.owner_count.value = sum(c << (COUNT_BITS * o) for o, c in enumerate(model.count))
+        rings = 0
+        for owner, ring in enumerate(model.rings):
+            state = ring.prod << (RING_IDX_BITS + 1) | ring.cons << 1 | ring.failed
+            rings |= state << (RING_STATE_BITS * owner)
+        dut.evq_csr_ring.value = rings
+
+    async def event_queue(self):
+        """Answers forwarded consumer indices as the event queue would."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            dut.evq_csr_cons_ready.value = 0
+            if not int(dut.csr_evq_cons_valid.value):
+                continue
+            value = int(dut.csr_evq_cons.value)
+            owner, index = value >> RING_IDX_BITS, value & ((1 << RING_IDX_BITS) - 1)
+            for _ in range(self.random.randint(*self.cons_delay)):
+                await RisingEdge(dut.clk)
+                if int(dut.csr_evq_cons.value) != value:
+                    raise AssertionError("consumer index changed while waiting")
+            refused = self.model.consume(owner, index)
+            self.forwarded.append((owner, index, refused))
+            dut.evq_csr_cons_refused.value = int(refused)
+            dut.evq_csr_cons_ready.value = 1
+            await RisingEdge(dut.clk)
+            dut.evq_csr_cons_ready.value = 0
+            self.drive_inputs()
+
+    # ------------------------------------------------------------------------
+    # Accesses checked against the model
+    # ------------------------------------------------------------------------
+
+    async def read(self, address):
+        result = await self.axil.read(address, 4)
+        return result.resp, int.from_bytes(result.data, "little")
+
+    async def check_read(self, address):
+        resp, data = await self.read(address)
+        want_resp, want_data = self.model.read(address)
+        assert (int(resp), data) == (want_resp, want_data), \
+            f"read {address:#06x}: {int(resp)}/{data:#010x}, expected {want_resp}/{want_data:#010x}"
+
+    async def check_write(self, address, data):
+        want, forward = self.model.write(address, data)
+        before = len(self.forwarded)
+        result = await self.axil.write(address, data.to_bytes(4, "little"))
+        if forward is not None:
+            assert len(self.forwarded) == before + 1, f"write {address:#06x} not forwarded"
+            owner, index, refused = self.forwarded[-1]
+            assert (owner, index) == forward, f"forwarded {owner}/{index}, expected {forward}"
+            want = SLVERR if refused else OKAY
+        else:
+            assert len(self.forwarded) == before, f"write {address:#06x} forwarded"
+        assert int(result.resp) == want, \
+            f"write {address:#06x} <- {data:#010x}: {int(result.resp)}, expected {want}"
+        return want
+
+    def owners_under_test(self):
+        return sorted({0, self.geometry.owners - 1, self.geometry.owners // 2})
+
+    def check_outputs(self):
+        """Configuration outputs match the model's registers."""
+        g = self.geometry
+        model = self.model
+        cfg = int(self.dut.cfg.value)
+        weights = cfg & ((1 << (4 * g.ports)) - 1)
+        cfg >>= 4 * g.ports
+        leaf_base = cfg & ((1 << 40) - 1)
+        cfg >>= 40
+        prescaler = cfg & 0xFFFFFFFF
+        enable = cfg >> 32
+        values = model.values
+        assert weights == values[global_address("WRR_WEIGHT")]
+        assert leaf_base == values[global_address("LEAF_BASE_LO")] | \
+            values[global_address("LEAF_BASE_HI")] << 32
+        assert prescaler == values[global_address("PRESCALE")]
+        assert enable == values[global_address("CTRL")]
+
+        width = 139
+        owner_cfg = int(self.dut.owner_cfg.value)
+        for owner in range(g.owners):
+            item = (owner_cfg >> (width * owner)) & ((1 << width) - 1)
+            fields = {}
+            for name, bits in [("mod_ticks", 16), ("mod_count", 8), ("prod_addr", 40),
+                               ("ring_log2", 5), ("ring_base", 40), ("quota", 21),
+                               ("port_mask", 8), ("enable", 1)]:
+                fields[name] = item & ((1 << bits) - 1)
+                item >>= bits
+
+            def reg(name):
+                return model.owner_value(owner, name)
+            want = {
+                "enable": reg("OWNER_CTRL") & 1, "port_mask": reg("OWNER_CTRL") >> 8,
+                "quota": reg("QUOTA"),
+                "ring_base": reg("RING_BASE_LO") | reg("RING_BASE_HI") << 32,
+                "ring_log2": reg("RING_SIZE"),
+                "prod_addr": reg("PROD_ADDR_LO") | reg("PROD_ADDR_HI") << 32,
+                "mod_count": reg("MODERATION") & 0xFF, "mod_ticks": reg("MODERATION") >> 16,
+            }
+            assert fields == want, f"owner {owner} outputs {fields}, expected {want}"
+
+
+async def cycles(dut, count):
+    for _ in range(count):
+        await RisingEdge(dut.clk)
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_reset_values(dut):
+    """Every register reads its reset value, and the outputs match."""
+    tb = CsrTb(dut, seed=1)
+    await tb.start()
+    for _, offset, _, _, _ in GLOBAL_REGS:
+        await tb.check_read(offset)
+    for owner in tb.owners_under_test():
+        for name, _, _, _, _ in OWNER_REGS:
+            await tb.check_read(owner_address(owner, name))
+    tb.check_outputs()
+    assert int(dut.irq_error.value) == 0
+
+
+@cocotb.test()
+async def test_read_write(dut):
+    """Every writable register takes random values, reads them back and drives its output."""
+    tb = CsrTb(dut, seed=2)
+    await tb.start()
+    rnd = tb.random
+    for _ in range(3):
+        for name, offset, access, _, _ in GLOBAL_REGS:
+            if access in ("RW", "LATER"):
+                await tb.check_write(offset, rnd.getrandbits(32))
+                await tb.check_read(offset)
+        for owner in tb.owners_under_test():
+            # ring registers first, while the owner is idle, then the quota
+            for name in ("RING_SIZE", "RING_BASE_LO", "RING_BASE_HI", "PROD_ADDR_LO",
+                         "PROD_ADDR_HI", "MODERATION", "QUOTA", "OWNER_CTRL"):
+                value = rnd.getrandbits(32)
+                if name == "RING_SIZE":
+                    value = (value & ~0x1F) | rnd.randint(4, 20)
+                if name == "QUOTA":
+                    value = rnd.randint(0, 1 << tb.model.owner_value(owner, "RING_SIZE"))
+                if name == "OWNER_CTRL":
+                    value &= ~1
+                await tb.check_write(owner_address(owner, name), value)
+                await tb.check_read(owner_address(owner, name))
+        tb.check_outputs()
+
+
+@cocotb.test()
+async def test_refusals(dut):
+    """Refused writes answer SLVERR and change nothing."""
+    tb = CsrTb(dut, seed=3)
+    await tb.start()
+    for owner in tb.owners_under_test():
+        quota = owner_address(owner, "QUOTA")
+        size = owner_address(owner, "RING_SIZE")
+        ctrl = owner_address(owner, "OWNER_CTRL")
+        base = owner_address(owner, "RING_BASE_LO")
+        # quota against the ring of 16 events
+        assert await tb.check_write(quota, 17) == SLVERR
+        assert await tb.check_write(quota, 16) == OKAY
+        assert await tb.check_write(quota, 0x00200000) == OKAY  # reserved bits ignored
+        assert await tb.check_write(quota, 16) == OKAY
+        # ring size range and quota
+        for value in (0, 3, 21, 31):
+            assert await tb.check_write(size, value) == SLVERR
+        assert await tb.check_write(size, 0x20 | 20) == OKAY
+        assert await tb.check_write(quota, 1 << 20) == OKAY
+        assert await tb.check_write(size, 19) == SLVERR
+        assert await tb.check_write(quota, 300) == OKAY
+        assert await tb.check_write(size, 8) == SLVERR
+        assert await tb.check_write(size, 9) == OKAY
+        await tb.check_read(size)
+        # ring registers while enabled or while the count is not zero
+        assert await tb.check_write(ctrl, 0x0000AA01) == OKAY
+        for name in ("RING_BASE_LO", "RING_BASE_HI", "RING_SIZE", "PROD_ADDR_LO",
+                     "PROD_ADDR_HI"):
+            assert await tb.check_write(owner_address(owner, name), 0x10) == SLVERR
+        assert await tb.check_write(quota, 7) == OKAY
+        assert await tb.check_write(ctrl, 0x0000AA00) == OKAY
+        tb.model.count[owner] = 1
+        tb.drive_inputs()
+        assert await tb.check_write(base, 0x1230) == SLVERR
+        tb.model.count[owner] = 0
+        tb.drive_inputs()
+        assert await tb.check_write(base, 0x1230) == OKAY
+        for name, _, _, _, _ in OWNER_REGS:
+            await tb.check_read(owner_address(owner, name))
+    # read-only registers
+    for name, offset, access, _, _ in GLOBAL_REGS:
+        if access in ("RO", "LATER_RO"):
+            assert await tb.check_write(offset, 0xFFFFFFFF) == SLVERR
+            await tb.check_read(offset)
+    for name in ("PROD_INDEX", "COUNT", "RING_STATUS", "START_COUNT", "ERROR_COUNT"):
+        assert await tb.check_write(owner_address(0, name), 1) == SLVERR
+    tb.check_outputs()
+
+
+@cocotb.test()
+async def test_unmapped(dut):
+    """Unmapped addresses answer SLVERR to reads and writes."""
+    tb = CsrTb(dut, seed=4)
+    await tb.start()
+    addresses = list(UNMAPPED) + [0x2000, 0x3000, 0xFFFC, 0x8000]
+    if tb.geometry.owners < 64:
+        addresses += [owner_address(tb.geometry.owners, "OWNER_CTRL"),
+                      0x1000 + 63 * 0x40 + 0x24]
+    for address in addresses:
+        assert tb.model.entry(address) is None
+        await tb.check_read(address)
+        assert await tb.check_write(address, 0xFFFFFFFF) == SLVERR
+    tb.check_outputs()
+
+
+@cocotb.test()
+async def test_live_values(dut):
+    """Time base, root, init state, counts and ring indices read from their inputs."""
+    tb = CsrTb(dut, seed=5)
+    await tb.start()
+    rnd = tb.random
+    g = tb.geometry
+    for _ in range(4):
+        tb.model.now = rnd.getrandbits(32)
+        tb.model.root = (rnd.getrandbits(1), rnd.getrandbits(32), rnd.getrandbits(g.slot_bits))
+        tb.model.init_done = rnd.getrandbits(1)
+        for owner in range(g.owners):
+            tb.model.count[owner] = rnd.getrandbits(COUNT_BITS)
+            ring = tb.model.rings[owner]
+            ring.prod = rnd.getrandbits(RING_IDX_BITS)
+            ring.cons = rnd.getrandbits(RING_IDX_BITS)
+            ring.failed = rnd.getrandbits(1)
+        tb.drive_inputs()
+        for name in ("STATUS", "NOW", "ROOT_DL", "ROOT_SLOT"):
+            await tb.check_read(global_address(name))
+        for owner in tb.owners_under_test():
+            for name in ("PROD_INDEX", "CONS_INDEX", "COUNT", "RING_STATUS"):
+                await tb.check_read(owner_address(owner, name))
+
+
+@cocotb.test()
+async def test_cons_index(dut):
+    """Consumer-index writes are forwarded, and refusals answer SLVERR."""
+    tb = CsrTb(dut, seed=6)
+    await tb.start()
+    for owner in tb.owners_under_test():
+        address = owner_address(owner, "CONS_INDEX")
+        ring = tb.model.rings[owner]
+        ring.prod = 10
+        tb.drive_inputs()
+        assert await tb.check_write(address, 4) == OKAY
+        assert await tb.check_write(address, 11) == SLVERR
+        assert await tb.check_write(address, 10) == OKAY
+        assert await tb.check_write(address, 10) == OKAY
+        # bits at and above k + 1 are refused before the event queue sees them
+        assert await tb.check_write(address, 32) == SLVERR
+        assert await tb.check_write(address, 1 << 21) == SLVERR
+        assert await tb.check_write(address, 0x80000000) == SLVERR
+        # a ring that wraps
+        ring.prod = 3
+        tb.drive_inputs()
+        assert await tb.check_write(address, 31) == OKAY
+        assert await tb.check_write(address, 2) == OKAY
+        assert await tb.check_write(address, 5) == SLVERR
+        await tb.check_read(address)
+    # slow event queue
+    tb.cons_delay = (5, 12)
+    ring = tb.model.rings[0]
+    ring.prod = 9
+    tb.drive_inputs()
+    assert await tb.check_write(owner_address(0, "CONS_INDEX"), 9) == OKAY
+
+
+@cocotb.test()
+async def test_first_cycle(dut):
+    """Ready is low in reset, and accesses from the first cycle after reset are answered."""
+    tb = CsrTb(dut, seed=7)
+    await tb.start()
+    await tb.check_write(global_address("PRESCALE"), 77)
+
+    # reset in the middle of an access burst
+    writes = [cocotb.start_soon(tb.axil.write(global_address("CTRL"), b"\x01\x00\x00\x00"))]
+    await cycles(dut, 1)
+    dut.rst_n.value = 0
+    await Timer(1, unit="ns")
+    for name in ("s_axil_awready", "s_axil_wready", "s_axil_arready", "s_axil_bvalid",
+                 "s_axil_rvalid", "csr_evq_cons_valid"):
+        assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+    await cycles(dut, 3)
+    for name in ("s_axil_awready", "s_axil_wready", "s_axil_arready"):
+        assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+    for task in writes:
+        task.cancel()
+    tb.model.reset()
+
+    # requests presented in the first cycle after reset
+    await Timer(2, unit="ns")
+    dut.rst_n.value = 1
+    read = cocotb.start_soon(tb.read(global_address("PRESCALE")))
+    write = cocotb.start_soon(tb.axil.write(global_address("CTRL"), b"\x01\x00\x00\x00"))
+    resp, data = await read
+    assert (int(resp), data) == (OKAY, 1), f"first read {int(resp)}/{data:#x}"
+    result = await write
+    assert int(result.resp) == OKAY
+    tb.model.write(global_address("CTRL"), 1)
+    await tb.check_read(global_address("CTRL"))
+    tb.check_outputs()
