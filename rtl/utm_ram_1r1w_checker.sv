@@ -3,6 +3,8 @@
 // Port assertions of the one-read one-write RAM wrapper
 // ============================================================================
 
+// Simulation only
+`ifndef SYNTHESIS
 module utm_ram_1r1w_checker #(
   parameter  int unsigned WIDTH     = 32,
   parameter  int unsigned DEPTH     = 64,
@@ -102,3 +104,5 @@ bind utm_ram_1r1w utm_ram_1r1w_checker #(
   .wr_addr(wr_addr),
   .wr_data(wr_data)
 );
+
+`endif

@@ -3,6 +3,8 @@
 // Port assertions of the one-port RAM wrapper
 // ============================================================================
 
+// Simulation only
+`ifndef SYNTHESIS
 module utm_ram_1rw_checker #(
   parameter  int unsigned WIDTH     = 32,
   parameter  int unsigned DEPTH     = 64,
@@ -87,3 +89,5 @@ bind utm_ram_1rw utm_ram_1rw_checker #(
   .wdata(wdata),
   .rdata(rdata)
 );
+
+`endif

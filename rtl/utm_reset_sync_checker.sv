@@ -3,6 +3,8 @@
 // Assertions of the reset synchronizer
 // ============================================================================
 
+// Simulation only
+`ifndef SYNTHESIS
 module utm_reset_sync_checker #(
   parameter int unsigned STAGES = 2
 ) (
@@ -57,3 +59,5 @@ bind utm_reset_sync utm_reset_sync_checker #(
   .rst_n    (rst_n),
   .rst_out_n(rst_out_n)
 );
+
+`endif
