@@ -148,8 +148,19 @@ def outside_brackets(pattern, body):
 
 def split_assignment(text):
     """Index where the expression starts, after a blocking or nonblocking =."""
-    match = re.match(r"^\s*(assign\s+)?[\w.\[\]:+\-' ]+?\s*(<=|=)(?!=)", text)
-    return match.end() if match else 0
+    if not re.match(r"^\s*(assign\s+)?[A-Za-z_]", text) or re.match(r"^\s*(if|else|case)\b", text):
+        return 0
+    depth = 0
+    for index, char in enumerate(text):
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif depth == 0 and char == "=" and text[index + 1:index + 2] != "=":
+            if index > 0 and text[index - 1] in "=!>":
+                continue
+            return index + 1
+    return 0
 
 
 def op_invert_condition(text):
