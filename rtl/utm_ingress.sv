@@ -151,11 +151,24 @@ module utm_ingress
     end
   end
 
+  // the grant is one-hot, so the selection is an AND-OR over the ports
+  port_entry_t                grant_entry;
+  logic        [ROB_BITS-1:0] grant_rob;
+
+  always_comb begin
+    grant_entry = '0;
+    grant_rob   = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      grant_entry |= grant[p] ? queue_head[p] : '0;
+      grant_rob |= grant[p] ? rob_tail[p] : '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (grant_valid) begin
-      decode_q.entry <= queue_head[grant_port];
+      decode_q.entry <= grant_entry;
       decode_q.port  <= grant_port;
-      decode_q.rob   <= rob_tail[grant_port];
+      decode_q.rob   <= grant_rob;
     end
   end
 
@@ -353,9 +366,19 @@ module utm_ingress
     end
   end
 
-  assign cpl_is_start = rob_cpl_meta[cpl_q.port].is_start;
-  assign cpl_is_stop = rob_cpl_meta[cpl_q.port].is_stop;
-  assign cpl_owner = rob_cpl_meta[cpl_q.port].owner;
+  always_comb begin
+    cpl_is_start = 1'b0;
+    cpl_is_stop  = 1'b0;
+    cpl_owner    = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (cpl_q.port == PORT_BITS'(p)) begin
+        cpl_is_start = rob_cpl_meta[p].is_start;
+        cpl_is_stop  = rob_cpl_meta[p].is_stop;
+        cpl_owner    = rob_cpl_meta[p].owner;
+      end
+    end
+  end
+
   assign cpl_release  = cpl_valid_q &&
                         ((cpl_is_start && cpl_q.status != ST_OK) ||
                          (cpl_is_stop && cpl_q.status == ST_OK));
@@ -438,8 +461,7 @@ module utm_ingress
   end
 
   // Each owner sees at most one take and two releases per cycle. The sum of
-  // both releases is prepared at the input, so the update is one subtract
-  // and one increment.
+  // both releases is prepared at the input.
   always_comb begin
     for (int o = 0; o < OWNERS; o++) begin
       logic evq_hit;
@@ -453,13 +475,23 @@ module utm_ingress
     end
   end
 
+  // The releases are subtracted from the registers alone, and the take from
+  // the late quota compare only selects the incremented value.
+  logic [OWNERS-1:0][COUNT_BITS-1:0] count_base;
+
+  always_comb begin
+    for (int o = 0; o < OWNERS; o++) begin
+      count_base[o] = count_q[o] - count_release[o];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
     end else begin
       for (int o = 0; o < OWNERS; o++) begin
         if (count_update[o]) begin
-          count_q[o] <= count_q[o] - count_release[o] + COUNT_BITS'(count_take[o]);
+          count_q[o] <= count_take[o] ? count_base[o] + 1'b1 : count_base[o];
         end
       end
     end

@@ -19,6 +19,7 @@ module utm_ingress_wrr
   logic [PORT_BITS-1:0] current_q;
   logic [          3:0] used_q;
   logic [          3:0] current_weight;
+  logic                 current_request;
   logic                 stay;
   logic [PORT_BITS-1:0] next_port;
   logic                 next_found;
@@ -27,14 +28,20 @@ module utm_ingress_wrr
   // Burst on the current port
   // --------------------------------------------------------------------------
 
+  // Ports are selected by compare rather than by index, so no read passes
+  // the end of the vectors when PORTS is not a power of two.
   always_comb begin
-    current_weight = weight[current_q];
-    if (current_weight == 4'd0) begin
-      current_weight = 4'd1;
+    current_weight  = 4'd1;
+    current_request = 1'b0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (current_q == PORT_BITS'(p)) begin
+        current_weight  = (weight[p] == 4'd0) ? 4'd1 : weight[p];
+        current_request = request[p];
+      end
     end
   end
 
-  assign stay = request[current_q] && used_q < current_weight;
+  assign stay = current_request && used_q < current_weight;
 
   // --------------------------------------------------------------------------
   // Next requesting port after the current one
@@ -51,9 +58,11 @@ module utm_ingress_wrr
       if (candidate >= PORTS) begin
         candidate -= PORTS;
       end
-      if (!next_found && request[candidate]) begin
-        next_port  = PORT_BITS'(candidate);
-        next_found = 1'b1;
+      for (int p = 0; p < PORTS; p++) begin
+        if (!next_found && candidate == p && request[p]) begin
+          next_port  = PORT_BITS'(p);
+          next_found = 1'b1;
+        end
       end
     end
   end
