@@ -1,0 +1,3 @@
+utm_pkg.sv
+utm_axim_slice.sv
+utm_axim.sv

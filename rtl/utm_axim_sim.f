@@ -1,0 +1,2 @@
+-F utm_axim.f
+utm_axim_checker.sv

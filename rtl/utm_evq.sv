@@ -1,0 +1,659 @@
+// ============================================================================
+// utm_evq.sv
+// Per-owner event rings and producer-index writeback
+// ============================================================================
+
+module utm_evq
+  import utm_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    // The fire tick arrives with each event, so the time base is not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic       [TIME_BITS-1:0] now,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                       tick,
+    input owner_cfg_t [   OWNERS-1:0] owner_cfg,
+
+    // events from the leaf cache
+    input  logic   lcache_evq_event_valid,
+    output logic   evq_lcache_event_ready,
+    input  event_t lcache_evq_event,
+    output logic   evq_lcache_room,
+
+    // consumer-index writes
+    input  logic                        csr_evq_cons_valid,
+    output logic                        evq_csr_cons_ready,
+    input  cons_write_t                 csr_evq_cons,
+    output logic                        evq_csr_cons_refused,
+    output ring_state_t    [OWNERS-1:0] evq_csr_ring,
+    output logic                        evq_ingress_release_valid,
+    output quota_release_t              evq_ingress_release,
+
+    // memory writes
+    output logic       evq_axim_aw_valid,
+    input  logic       axim_evq_aw_ready,
+    output axi_addr_t  evq_axim_aw,
+    output logic       evq_axim_w_valid,
+    input  logic       axim_evq_w_ready,
+    output axi_wbeat_t evq_axim_w,
+    input  logic       axim_evq_b_valid,
+    input  axi_bresp_t axim_evq_b,
+
+    output logic [OWNERS-1:0] irq_event
+);
+
+  localparam int unsigned OWNER_IDX_BITS = (OWNERS > 1) ? $clog2(OWNERS) : 1;
+  localparam int unsigned SLOT_MAX_BITS = RING_IDX_BITS - 1;
+  localparam int unsigned BASE_BITS = ADDR_BITS - 4;
+  localparam int unsigned EVENT_WRITES = 32;
+  localparam int unsigned EVENT_WR_BITS = $clog2(EVENT_WRITES);
+  localparam int unsigned PROD_WRITES = (OWNERS > 1) ? OWNERS : 2;
+  localparam int unsigned PROD_WR_BITS = $clog2(PROD_WRITES);
+  localparam logic [2:0] SIZE_EVENT = 3'd4;
+  localparam logic [2:0] SIZE_PROD = 3'd2;
+
+  typedef logic [OWNER_IDX_BITS-1:0] owner_idx_t;
+  typedef logic [RING_IDX_BITS-1:0] ring_idx_t;
+
+  // ring registers as last seen, 16-byte and 4-byte aligned
+  typedef struct packed {
+    logic [ADDR_BITS-1:4] base;
+    logic [4:0]           log2;
+    logic [ADDR_BITS-1:2] prod_addr;
+  } ring_cfg_t;
+
+  typedef struct packed {
+    owner_idx_t owner;
+    ring_idx_t  delta;
+  } prod_write_t;
+
+  // indices count modulo twice the ring size
+  function automatic ring_idx_t index_mask(logic [4:0] log2);
+    return ring_idx_t'((32'd2 << log2) - 32'd1);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Per-owner state
+  // --------------------------------------------------------------------------
+
+  ring_cfg_t [OWNERS-1:0] ring_q;
+  ring_idx_t [OWNERS-1:0] issue_q;
+  ring_idx_t [OWNERS-1:0] done_q;
+  ring_idx_t [OWNERS-1:0] cons_q;
+  ring_idx_t [OWNERS-1:0] sent_q;
+  logic      [OWNERS-1:0] dirty_q;
+  logic      [OWNERS-1:0] busy_q;
+  logic      [OWNERS-1:0] stale_q;
+  logic      [OWNERS-1:0] failed_q;
+  logic      [OWNERS-1:0] ring_reset;
+
+  // A change of ring registers restarts the owner's indices. The registers
+  // allow it only while the owner is disabled and holds no quota, so no event
+  // of the owner is in flight.
+  for (genvar o = 0; o < OWNERS; o++) begin : g_ring
+    ring_cfg_t ring_now;
+
+    assign ring_now.base      = owner_cfg[o].ring_base[ADDR_BITS-1:4];
+    assign ring_now.log2      = owner_cfg[o].ring_log2;
+    assign ring_now.prod_addr = owner_cfg[o].prod_addr[ADDR_BITS-1:2];
+    assign ring_reset[o]      = ring_now != ring_q[o];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ring_q[o] <= '0;
+      end else if (ring_reset[o]) begin
+        ring_q[o] <= ring_now;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Event buffer
+  // --------------------------------------------------------------------------
+
+  logic   head_valid;
+  event_t head_event;
+  logic   head_take;
+
+  utm_evq_buffer #(
+      .DEPTH(2 * D)
+  ) u_buffer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(lcache_evq_event_valid),
+      .push_ready(evq_lcache_event_ready),
+      .push_event(lcache_evq_event),
+      .room      (evq_lcache_room),
+      .head_valid(head_valid),
+      .head_event(head_event),
+      .head_take (head_take)
+  );
+
+  // --------------------------------------------------------------------------
+  // Slot stage: producer slot of the head event
+  // --------------------------------------------------------------------------
+
+  owner_idx_t                     slot_owner_s2;
+  ring_idx_t                      slot_issue_s2;
+  logic       [    BASE_BITS-1:0] slot_base_s2;
+  logic       [              4:0] slot_log2_s2;
+  ring_idx_t                      index_mask_s2;
+  logic                           event_go;
+  logic                           event_s3_valid_q;
+  event_t                         event_s3_q;
+  owner_idx_t                     event_owner_s3_q;
+  logic       [    BASE_BITS-1:0] event_base_s3_q;
+  logic       [SLOT_MAX_BITS-1:0] event_slot_s3_q;
+
+  assign slot_owner_s2 = owner_idx_t'(head_event.owner);
+  assign head_take     = head_valid && (!event_s3_valid_q || event_go);
+
+  always_comb begin
+    slot_issue_s2 = '0;
+    slot_base_s2  = '0;
+    slot_log2_s2  = '0;
+    for (int o = 0; o < OWNERS; o++) begin
+      if (slot_owner_s2 == owner_idx_t'(o)) begin
+        slot_issue_s2 = issue_q[o];
+        slot_base_s2  = ring_q[o].base;
+        slot_log2_s2  = ring_q[o].log2;
+      end
+    end
+  end
+
+  assign index_mask_s2 = index_mask(slot_log2_s2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_s3_valid_q <= 1'b0;
+    end else if (!event_s3_valid_q || event_go) begin
+      event_s3_valid_q <= head_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_take) begin
+      event_s3_q          <= head_event;
+      event_s3_q.reserved <= '0;
+      event_owner_s3_q    <= slot_owner_s2;
+      event_base_s3_q     <= slot_base_s2;
+      event_slot_s3_q     <= SLOT_MAX_BITS'(slot_issue_s2 & (index_mask_s2 >> 1));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Producer-index writeback pick
+  // --------------------------------------------------------------------------
+
+  logic       [   OWNERS-1:0] prod_candidates;
+  logic                       prod_pick_valid;
+  owner_idx_t                 prod_pick_owner;
+  logic                       prod_pick;
+  logic                       prod_s1_valid_q;
+  owner_idx_t                 prod_owner_s1_q;
+  logic                       prod_s1_take;
+  logic                       prod_go;
+  logic                       prod_s2_valid_q;
+  owner_idx_t                 prod_owner_s2_q;
+  ring_idx_t                  prod_value_s2_q;
+  ring_idx_t                  prod_delta_s2_q;
+  logic       [ADDR_BITS-1:2] prod_addr_s2_q;
+  ring_idx_t                  prod_value_s1;
+  ring_idx_t                  prod_sent_s1;
+  logic       [          4:0] prod_log2_s1;
+  logic       [ADDR_BITS-1:2] prod_addr_s1;
+
+  // One writeback per owner in flight, each carrying the latest index
+  assign prod_candidates = dirty_q & ~busy_q;
+  assign prod_pick_valid = prod_candidates != '0;
+
+  always_comb begin
+    prod_pick_owner = '0;
+    for (int o = OWNERS - 1; o >= 0; o--) begin
+      if (prod_candidates[o]) begin
+        prod_pick_owner = owner_idx_t'(o);
+      end
+    end
+  end
+
+  assign prod_s1_take = prod_s1_valid_q && (!prod_s2_valid_q || prod_go);
+  assign prod_pick    = prod_pick_valid && (!prod_s1_valid_q || prod_s1_take);
+
+  always_comb begin
+    prod_value_s1 = '0;
+    prod_sent_s1  = '0;
+    prod_log2_s1  = '0;
+    prod_addr_s1  = '0;
+    for (int o = 0; o < OWNERS; o++) begin
+      if (prod_owner_s1_q == owner_idx_t'(o)) begin
+        prod_value_s1 = done_q[o];
+        prod_sent_s1  = sent_q[o];
+        prod_log2_s1  = ring_q[o].log2;
+        prod_addr_s1  = ring_q[o].prod_addr;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prod_s1_valid_q <= 1'b0;
+      prod_s2_valid_q <= 1'b0;
+    end else begin
+      if (!prod_s1_valid_q || prod_s1_take) begin
+        prod_s1_valid_q <= prod_pick_valid;
+      end
+      if (!prod_s2_valid_q || prod_go) begin
+        prod_s2_valid_q <= prod_s1_valid_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prod_pick) begin
+      prod_owner_s1_q <= prod_pick_owner;
+    end
+    if (prod_s1_take) begin
+      prod_owner_s2_q <= prod_owner_s1_q;
+      prod_value_s2_q <= prod_value_s1;
+      prod_delta_s2_q <= (prod_value_s1 - prod_sent_s1) & index_mask(prod_log2_s1);
+      prod_addr_s2_q  <= prod_addr_s1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Write issue
+  // --------------------------------------------------------------------------
+
+  logic                       out_free;
+  logic                       event_ok;
+  logic                       prod_turn_q;
+  logic                       aw_valid_q;
+  logic                       w_valid_q;
+  axi_addr_t                  aw_q;
+  axi_wbeat_t                 w_q;
+  logic       [ADDR_BITS-1:0] event_addr_s3;
+  logic                       event_room;
+
+  // The address and the data of a write leave together, and the next write
+  // waits until both were taken.
+  assign out_free      = (!aw_valid_q || axim_evq_aw_ready) && (!w_valid_q || axim_evq_w_ready);
+  assign event_ok      = event_s3_valid_q && event_room;
+  assign event_go      = out_free && event_ok && (!prod_s2_valid_q || !prod_turn_q);
+  assign prod_go       = out_free && prod_s2_valid_q && (!event_ok || prod_turn_q);
+  assign event_addr_s3 = {event_base_s3_q + BASE_BITS'(event_slot_s3_q), 4'h0};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prod_turn_q <= 1'b0;
+      aw_valid_q  <= 1'b0;
+      w_valid_q   <= 1'b0;
+    end else begin
+      if (event_go || prod_go) begin
+        prod_turn_q <= event_go;
+      end
+      if (event_go || prod_go) begin
+        aw_valid_q <= 1'b1;
+      end else if (axim_evq_aw_ready) begin
+        aw_valid_q <= 1'b0;
+      end
+      if (event_go || prod_go) begin
+        w_valid_q <= 1'b1;
+      end else if (axim_evq_w_ready) begin
+        w_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (event_go) begin
+      aw_q.id   <= WID_EVENT;
+      aw_q.addr <= event_addr_s3;
+      aw_q.len  <= '0;
+      aw_q.size <= SIZE_EVENT;
+      w_q.data  <= {(AXI_DATA_BITS / 128) {event_s3_q}};
+      w_q.strb  <= AXI_STRB_BITS'(16'hFFFF) << {event_addr_s3[5:4], 4'h0};
+      w_q.last  <= 1'b1;
+    end else if (prod_go) begin
+      aw_q.id   <= WID_PROD;
+      aw_q.addr <= {prod_addr_s2_q, 2'b00};
+      aw_q.len  <= '0;
+      aw_q.size <= SIZE_PROD;
+      w_q.data  <= {(AXI_DATA_BITS / 32) {32'(prod_value_s2_q)}};
+      w_q.strb  <= AXI_STRB_BITS'(4'hF) << {prod_addr_s2_q[5:2], 2'b00};
+      w_q.last  <= 1'b1;
+    end
+  end
+
+  assign evq_axim_aw_valid = aw_valid_q;
+  assign evq_axim_aw       = aw_q;
+  assign evq_axim_w_valid  = w_valid_q;
+  assign evq_axim_w        = w_q;
+
+  // --------------------------------------------------------------------------
+  // Writes awaiting their responses
+  // --------------------------------------------------------------------------
+
+  // Responses of one ID return in issue order, so each queue head names the
+  // owner of the next response.
+  owner_idx_t                      event_wr_q       [EVENT_WRITES];
+  logic        [EVENT_WR_BITS-1:0] event_wr_write_q;
+  logic        [EVENT_WR_BITS-1:0] event_wr_read_q;
+  logic        [  EVENT_WR_BITS:0] event_wr_count_q;
+  prod_write_t                     prod_wr_q        [ PROD_WRITES];
+  logic        [ PROD_WR_BITS-1:0] prod_wr_write_q;
+  logic        [ PROD_WR_BITS-1:0] prod_wr_read_q;
+  logic        [   PROD_WR_BITS:0] prod_wr_count_q;
+  logic                            b_event;
+  logic                            b_prod;
+  prod_write_t                     prod_wr_in;
+
+  assign event_room       = event_wr_count_q != (EVENT_WR_BITS + 1)'(EVENT_WRITES);
+  assign b_event          = axim_evq_b_valid && axim_evq_b.id == WID_EVENT;
+  assign b_prod           = axim_evq_b_valid && axim_evq_b.id == WID_PROD;
+
+  assign prod_wr_in.owner = prod_owner_s2_q;
+  assign prod_wr_in.delta = prod_delta_s2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_wr_write_q <= '0;
+      event_wr_read_q  <= '0;
+      event_wr_count_q <= '0;
+      prod_wr_write_q  <= '0;
+      prod_wr_read_q   <= '0;
+      prod_wr_count_q  <= '0;
+    end else begin
+      if (event_go) begin
+        event_wr_write_q <= event_wr_write_q + 1'b1;
+      end
+      if (b_event) begin
+        event_wr_read_q <= event_wr_read_q + 1'b1;
+      end
+      if (event_go != b_event) begin
+        event_wr_count_q <= event_go ? event_wr_count_q + 1'b1 : event_wr_count_q - 1'b1;
+      end
+
+      if (prod_go) begin
+        prod_wr_write_q <= prod_wr_write_q == PROD_WR_BITS'(PROD_WRITES - 1) ? '0
+                                                                             : prod_wr_write_q + 1'b1;
+      end
+      if (b_prod) begin
+        prod_wr_read_q <= prod_wr_read_q == PROD_WR_BITS'(PROD_WRITES - 1) ? '0
+                                                                           : prod_wr_read_q + 1'b1;
+      end
+      if (prod_go != b_prod) begin
+        prod_wr_count_q <= prod_go ? prod_wr_count_q + 1'b1 : prod_wr_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (event_go) begin
+      event_wr_q[event_wr_write_q] <= event_owner_s3_q;
+    end
+    for (int i = 0; i < PROD_WRITES; i++) begin
+      if (prod_go && prod_wr_write_q == PROD_WR_BITS'(i)) begin
+        prod_wr_q[i] <= prod_wr_in;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Write responses
+  // --------------------------------------------------------------------------
+
+  logic        b_event_s1_q;
+  logic        b_prod_s1_q;
+  logic        b_error_s1_q;
+  owner_idx_t  b_owner_s1_q;
+  ring_idx_t   b_delta_s1_q;
+  prod_write_t prod_wr_head;
+
+  always_comb begin
+    prod_wr_head = '0;
+    for (int i = 0; i < PROD_WRITES; i++) begin
+      if (prod_wr_read_q == PROD_WR_BITS'(i)) begin
+        prod_wr_head = prod_wr_q[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_event_s1_q <= 1'b0;
+      b_prod_s1_q  <= 1'b0;
+    end else begin
+      b_event_s1_q <= b_event;
+      b_prod_s1_q  <= b_prod;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_event || b_prod) begin
+      b_error_s1_q <= axim_evq_b.resp == RESP_SLVERR || axim_evq_b.resp == RESP_DECERR;
+      b_owner_s1_q <= b_event ? event_wr_q[event_wr_read_q] : prod_wr_head.owner;
+      b_delta_s1_q <= prod_wr_head.delta;
+    end
+  end
+
+  ring_idx_t done_s1;
+  ring_idx_t done_mask_s1;
+
+  always_comb begin
+    done_s1      = '0;
+    done_mask_s1 = '0;
+    for (int o = 0; o < OWNERS; o++) begin
+      if (b_owner_s1_q == owner_idx_t'(o)) begin
+        done_s1      = done_q[o];
+        done_mask_s1 = index_mask(ring_q[o].log2);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Consumer-index writes
+  // --------------------------------------------------------------------------
+
+  // One write at a time: read the indices, check, then answer
+  logic             cons_busy_q;
+  logic             cons_capture;
+  logic             cons_s1_valid_q;
+  owner_idx_t       cons_owner_s1_q;
+  ring_idx_t        cons_index_s1_q;
+  ring_idx_t        cons_old_s1_q;
+  ring_idx_t        cons_done_s1_q;
+  logic       [4:0] cons_log2_s1_q;
+  ring_idx_t        cons_old_s0;
+  ring_idx_t        cons_done_s0;
+  logic       [4:0] cons_log2_s0;
+  owner_idx_t       cons_owner_s0;
+  ring_idx_t        cons_mask_s1;
+  ring_idx_t        cons_amount_s1;
+  ring_idx_t        cons_avail_s1;
+  logic             cons_refused_s1;
+  logic             cons_apply;
+  logic             cons_s2_valid_q;
+  logic             cons_refused_s2_q;
+  owner_idx_t       cons_owner_s2_q;
+  ring_idx_t        cons_amount_s2_q;
+
+  assign cons_owner_s0 = owner_idx_t'(csr_evq_cons.owner);
+  assign cons_capture  = csr_evq_cons_valid && !cons_busy_q;
+
+  always_comb begin
+    cons_old_s0  = '0;
+    cons_done_s0 = '0;
+    cons_log2_s0 = '0;
+    for (int o = 0; o < OWNERS; o++) begin
+      if (cons_owner_s0 == owner_idx_t'(o)) begin
+        cons_old_s0  = cons_q[o];
+        cons_done_s0 = done_q[o];
+        cons_log2_s0 = ring_q[o].log2;
+      end
+    end
+  end
+
+  assign cons_mask_s1 = index_mask(cons_log2_s1_q);
+  assign cons_amount_s1 = (cons_index_s1_q - cons_old_s1_q) & cons_mask_s1;
+  assign cons_avail_s1 = (cons_done_s1_q - cons_old_s1_q) & cons_mask_s1;
+  assign cons_refused_s1 = (cons_index_s1_q & ~cons_mask_s1) != '0
+                           || cons_amount_s1 > cons_avail_s1
+                           || ring_reset[cons_owner_s1_q];
+  assign cons_apply = cons_s1_valid_q && !cons_refused_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cons_busy_q     <= 1'b0;
+      cons_s1_valid_q <= 1'b0;
+      cons_s2_valid_q <= 1'b0;
+    end else begin
+      if (cons_capture) begin
+        cons_busy_q <= 1'b1;
+      end else if (cons_s2_valid_q) begin
+        cons_busy_q <= 1'b0;
+      end
+      cons_s1_valid_q <= cons_capture;
+      cons_s2_valid_q <= cons_s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cons_capture) begin
+      cons_owner_s1_q <= cons_owner_s0;
+      cons_index_s1_q <= csr_evq_cons.index;
+      cons_old_s1_q   <= cons_old_s0;
+      cons_done_s1_q  <= cons_done_s0;
+      cons_log2_s1_q  <= cons_log2_s0;
+    end
+    if (cons_s1_valid_q) begin
+      cons_refused_s2_q <= cons_refused_s1;
+      cons_owner_s2_q   <= cons_owner_s1_q;
+      cons_amount_s2_q  <= cons_refused_s1 ? '0 : cons_amount_s1;
+    end
+  end
+
+  assign evq_csr_cons_ready         = cons_s2_valid_q;
+  assign evq_csr_cons_refused       = cons_refused_s2_q;
+
+  assign evq_ingress_release_valid  = cons_s2_valid_q && cons_amount_s2_q != '0;
+  assign evq_ingress_release.owner  = OWNER_BITS'(cons_owner_s2_q);
+  assign evq_ingress_release.amount = COUNT_BITS'(cons_amount_s2_q);
+
+  // --------------------------------------------------------------------------
+  // Index updates
+  // --------------------------------------------------------------------------
+
+  ring_idx_t slot_next_s2;
+  ring_idx_t done_next_s1;
+
+  assign slot_next_s2 = (slot_issue_s2 + 1'b1) & index_mask_s2;
+  assign done_next_s1 = (done_s1 + 1'b1) & done_mask_s1;
+
+  for (genvar o = 0; o < OWNERS; o++) begin : g_index
+    logic issue_hit;
+    logic done_hit;
+    logic pick_hit;
+    logic sent_hit;
+    logic cons_hit;
+    logic prod_ack;
+
+    assign issue_hit = head_take && slot_owner_s2 == owner_idx_t'(o);
+    assign done_hit  = b_event_s1_q && b_owner_s1_q == owner_idx_t'(o);
+    assign pick_hit  = prod_pick && prod_pick_owner == owner_idx_t'(o);
+    assign sent_hit  = prod_s1_take && prod_owner_s1_q == owner_idx_t'(o);
+    assign cons_hit  = cons_apply && cons_owner_s1_q == owner_idx_t'(o);
+    assign prod_ack  = b_prod_s1_q && b_owner_s1_q == owner_idx_t'(o);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        issue_q[o]  <= '0;
+        done_q[o]   <= '0;
+        cons_q[o]   <= '0;
+        sent_q[o]   <= '0;
+        dirty_q[o]  <= 1'b0;
+        busy_q[o]   <= 1'b0;
+        stale_q[o]  <= 1'b0;
+        failed_q[o] <= 1'b0;
+      end else if (ring_reset[o]) begin
+        issue_q[o]  <= '0;
+        done_q[o]   <= '0;
+        cons_q[o]   <= '0;
+        sent_q[o]   <= '0;
+        dirty_q[o]  <= 1'b0;
+        busy_q[o]   <= busy_q[o] && !prod_ack;
+        stale_q[o]  <= busy_q[o] && !prod_ack;
+        failed_q[o] <= 1'b0;
+      end else begin
+        if (issue_hit) begin
+          issue_q[o] <= slot_next_s2;
+        end
+        if (done_hit) begin
+          done_q[o] <= done_next_s1;
+        end
+        if (cons_hit) begin
+          cons_q[o] <= cons_index_s1_q;
+        end
+        if (sent_hit) begin
+          sent_q[o] <= prod_value_s1;
+        end
+
+        if (done_hit) begin
+          dirty_q[o] <= 1'b1;
+        end else if (pick_hit) begin
+          dirty_q[o] <= 1'b0;
+        end
+
+        if (pick_hit) begin
+          busy_q[o] <= 1'b1;
+        end else if (prod_ack) begin
+          busy_q[o] <= 1'b0;
+        end
+
+        if (prod_ack) begin
+          stale_q[o] <= 1'b0;
+        end
+
+        if ((done_hit || prod_ack) && b_error_s1_q) begin
+          failed_q[o] <= 1'b1;
+        end
+      end
+    end
+
+    assign evq_csr_ring[o].prod   = done_q[o];
+    assign evq_csr_ring[o].cons   = cons_q[o];
+    assign evq_csr_ring[o].failed = failed_q[o];
+  end
+
+  // --------------------------------------------------------------------------
+  // Interrupt moderation
+  // --------------------------------------------------------------------------
+
+  logic [OWNERS-1:0][ 7:0] mod_count;
+  logic [OWNERS-1:0][15:0] mod_ticks;
+  logic [OWNERS-1:0]       mod_clear;
+  logic                    mod_add;
+
+  for (genvar o = 0; o < OWNERS; o++) begin : g_moderation
+    assign mod_count[o] = owner_cfg[o].mod_count;
+    assign mod_ticks[o] = owner_cfg[o].mod_ticks;
+    assign mod_clear[o] = ring_reset[o] || (cons_apply && cons_owner_s1_q == owner_idx_t'(o));
+  end
+
+  // a writeback issued before a ring change counts nothing
+  assign mod_add = b_prod_s1_q && !stale_q[b_owner_s1_q];
+
+  utm_evq_moderate u_moderate (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .tick      (tick),
+      .mod_count (mod_count),
+      .mod_ticks (mod_ticks),
+      .add_valid (mod_add),
+      .add_owner (b_owner_s1_q),
+      .add_amount(b_delta_s1_q),
+      .clear     (mod_clear),
+      .irq_event (irq_event)
+  );
+
+endmodule

@@ -1,0 +1,198 @@
+// ============================================================================
+// utm_evq_checker.sv
+// Assertions of the event rings
+// ============================================================================
+
+module utm_evq_checker
+  import utm_pkg::*;
+#(
+    localparam int unsigned OWNER_IDX_BITS = (OWNERS > 1) ? $clog2(OWNERS) : 1,
+    localparam int unsigned RING_CFG_BITS  = (ADDR_BITS - 4) + 5 + (ADDR_BITS - 2),
+    localparam int unsigned LOG2_LSB       = ADDR_BITS - 2
+) (
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 lcache_evq_event_valid,
+    input logic                                                 evq_lcache_event_ready,
+    input event_t                                               lcache_evq_event,
+    input logic                                                 csr_evq_cons_valid,
+    input logic                                                 evq_csr_cons_ready,
+    input logic                                                 evq_ingress_release_valid,
+    input quota_release_t                                       evq_ingress_release,
+    input logic                                                 evq_axim_aw_valid,
+    input logic                                                 axim_evq_aw_ready,
+    input axi_addr_t                                            evq_axim_aw,
+    input logic                                                 evq_axim_w_valid,
+    input logic                                                 axim_evq_w_ready,
+    input axi_wbeat_t                                           evq_axim_w,
+    input logic                                                 axim_evq_b_valid,
+    input axi_bresp_t                                           axim_evq_b,
+    input logic           [             5:0]                    event_wr_count_q,
+    input logic           [OWNER_IDX_BITS:0]                    prod_wr_count_q,
+    input logic           [      OWNERS-1:0][RING_IDX_BITS-1:0] issue_q,
+    input logic           [      OWNERS-1:0][RING_IDX_BITS-1:0] done_q,
+    input logic           [      OWNERS-1:0][RING_IDX_BITS-1:0] cons_q,
+    // only the size field of the ring registers is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic           [      OWNERS-1:0][RING_CFG_BITS-1:0] ring_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic           [      OWNERS-1:0]                    busy_q
+);
+
+  localparam int unsigned EVENT_WRITES = 32;
+  localparam int unsigned PROD_WRITES = (OWNERS > 1) ? OWNERS : 2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // the checks pause while the reset is asserted
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // --------------------------------------------------------------------------
+  // Handshakes
+  // --------------------------------------------------------------------------
+
+  a_aw_hold :
+  assert property (evq_axim_aw_valid && !axim_evq_aw_ready |=> evq_axim_aw_valid && $stable(
+      evq_axim_aw
+  ))
+  else $error("event write address changed while stalled");
+
+  a_w_hold :
+  assert property (evq_axim_w_valid && !axim_evq_w_ready |=> evq_axim_w_valid && $stable(
+      evq_axim_w
+  ))
+  else $error("event write data changed while stalled");
+
+  a_event_hold :
+  assert property (lcache_evq_event_valid && !evq_lcache_event_ready |=> lcache_evq_event_valid
+                   && $stable(
+      lcache_evq_event
+  ))
+  else $error("event changed while stalled");
+
+  a_cons_answer :
+  assert property (evq_csr_cons_ready |-> csr_evq_cons_valid)
+  else $error("consumer-index answer without a write");
+
+  a_release_with_answer :
+  assert property (evq_ingress_release_valid |-> evq_csr_cons_ready
+                   && evq_ingress_release.amount != '0)
+  else $error("quota release outside a consumer-index answer");
+
+  a_release_owner :
+  assert property (evq_ingress_release_valid |-> 32'(evq_ingress_release.owner) < OWNERS)
+  else $error("quota release for owner %0d beyond OWNERS", evq_ingress_release.owner);
+
+  a_no_exokay :
+  assert property (axim_evq_b_valid |-> axim_evq_b.resp != RESP_EXOKAY)
+  else $error("EXOKAY on a write that was not exclusive");
+
+  a_event_owner :
+  assert property (lcache_evq_event_valid |-> 32'(lcache_evq_event.owner) < OWNERS)
+  else $error("event of owner %0d beyond OWNERS", lcache_evq_event.owner);
+
+  // --------------------------------------------------------------------------
+  // Write shapes
+  // --------------------------------------------------------------------------
+
+  a_event_shape :
+  assert property (evq_axim_aw_valid && evq_axim_aw.id == WID_EVENT |-> evq_axim_aw.len == '0
+                   && evq_axim_aw.size == 3'd4 && evq_axim_aw.addr[3:0] == '0)
+  else $error("event write not one aligned 16-byte beat");
+
+  a_prod_shape :
+  assert property (evq_axim_aw_valid && evq_axim_aw.id == WID_PROD |-> evq_axim_aw.len == '0
+                   && evq_axim_aw.size == 3'd2 && evq_axim_aw.addr[1:0] == '0)
+  else $error("producer-index write not one aligned 4-byte beat");
+
+  a_id :
+  assert property (evq_axim_aw_valid |-> evq_axim_aw.id == WID_EVENT || evq_axim_aw.id == WID_PROD)
+  else $error("write with a foreign ID");
+
+  a_w_single :
+  assert property (evq_axim_w_valid |-> evq_axim_w.last && $countones(
+      evq_axim_w.strb
+  ) inside {4, 16})
+  else $error("write data not a single beat of 4 or 16 bytes");
+
+  // --------------------------------------------------------------------------
+  // Outstanding writes
+  // --------------------------------------------------------------------------
+
+  a_event_queue_bound :
+  assert property (event_wr_count_q <= 6'(EVENT_WRITES))
+  else $error("event write queue overflow");
+
+  a_prod_queue_bound :
+  assert property (32'(prod_wr_count_q) <= PROD_WRITES)
+  else $error("producer write queue overflow");
+
+  a_event_response :
+  assert property (axim_evq_b_valid && axim_evq_b.id == WID_EVENT |-> event_wr_count_q != '0)
+  else $error("event write response with none outstanding");
+
+  a_prod_response :
+  assert property (axim_evq_b_valid && axim_evq_b.id == WID_PROD |-> prod_wr_count_q != '0)
+  else $error("producer write response with none outstanding");
+
+  a_prod_per_owner :
+  assert property (32'(prod_wr_count_q) <= 32'($countones(busy_q)))
+  else $error("more producer writes in flight than busy owners");
+
+  // --------------------------------------------------------------------------
+  // Ring indices
+  // --------------------------------------------------------------------------
+
+  // Quota keeps every ring within its size, so the issued index never runs
+  // more than one ring ahead of the consumer.
+  for (genvar o = 0; o < OWNERS; o++) begin : g_owner
+    logic [RING_IDX_BITS-1:0] mask;
+    logic [RING_IDX_BITS-1:0] size;
+
+    assign mask = RING_IDX_BITS'((32'd2 << ring_q[o][LOG2_LSB+:5]) - 32'd1);
+    assign size = RING_IDX_BITS'(32'd1 << ring_q[o][LOG2_LSB+:5]);
+
+    a_in_range :
+    assert property (((issue_q[o] | done_q[o] | cons_q[o]) & ~mask) == '0)
+    else $error("owner %0d index beyond twice the ring size", o);
+
+    a_no_overflow :
+    assert property (((issue_q[o] - cons_q[o]) & mask) <= size)
+    else $error("owner %0d ring overflow", o);
+
+    a_done_behind_issue :
+    assert property (((done_q[o] - cons_q[o]) & mask) <= ((issue_q[o] - cons_q[o]) & mask))
+    else $error("owner %0d completed index ahead of the issued one", o);
+  end
+
+endmodule
+
+bind utm_evq utm_evq_checker u_checker (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .lcache_evq_event_valid   (lcache_evq_event_valid),
+    .evq_lcache_event_ready   (evq_lcache_event_ready),
+    .lcache_evq_event         (lcache_evq_event),
+    .csr_evq_cons_valid       (csr_evq_cons_valid),
+    .evq_csr_cons_ready       (evq_csr_cons_ready),
+    .evq_ingress_release_valid(evq_ingress_release_valid),
+    .evq_ingress_release      (evq_ingress_release),
+    .evq_axim_aw_valid        (evq_axim_aw_valid),
+    .axim_evq_aw_ready        (axim_evq_aw_ready),
+    .evq_axim_aw              (evq_axim_aw),
+    .evq_axim_w_valid         (evq_axim_w_valid),
+    .axim_evq_w_ready         (axim_evq_w_ready),
+    .evq_axim_w               (evq_axim_w),
+    .axim_evq_b_valid         (axim_evq_b_valid),
+    .axim_evq_b               (axim_evq_b),
+    .event_wr_count_q         (event_wr_count_q),
+    .prod_wr_count_q          (prod_wr_count_q),
+    .issue_q                  (issue_q),
+    .done_q                   (done_q),
+    .cons_q                   (cons_q),
+    .ring_q                   (ring_q),
+    .busy_q                   (busy_q)
+);

@@ -1,0 +1,2 @@
+-F utm_evq.f
+utm_evq_checker.sv
