@@ -569,7 +569,9 @@ block, and software must zero the leaf region again before it sets ENABLE.
 
 After reset the block runs an initialization walk over its on-chip state.
 STATUS.INIT_DONE is set when it ends. Each command port holds ``s_cmd_tready``
-low until INIT_DONE and ENABLE are both set. The register port serves
+low until INIT_DONE and ENABLE are both set. The block issues no memory
+access before ENABLE is first set after a reset, because until then the leaf
+region may hold stale entries and LEAF_BASE may not be programmed. The register port serves
 requests from the first cycle after ``rst_n`` rises. A request presented in
 that cycle is held by the master until the register port accepts it (at most
 a few cycles of reset synchronization) and is then answered normally.
