@@ -70,11 +70,11 @@ module utm_axim_checker
 
   /* verilator lint_off SYNCASYNCNET */
   a_reset_quiet :
-  assert property (disable iff (1'b0) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid
-                   && !m_axi_arvalid && !m_axi_rready && !m_axi_bready
-                   && !axim_lcache_aw_ready && !axim_lcache_w_ready && !axim_lcache_ar_ready
-                   && !axim_evq_aw_ready && !axim_evq_w_ready
-                   && !axim_lcache_r_valid && !axim_lcache_b_valid && !axim_evq_b_valid)
+  assert property (disable iff (1'b0) !rst_n && $past(
+      !rst_n
+  ) |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_rready && !m_axi_bready &&
+      !axim_lcache_aw_ready && !axim_lcache_w_ready && !axim_lcache_ar_ready && !axim_evq_aw_ready
+      && !axim_evq_w_ready && !axim_lcache_r_valid && !axim_lcache_b_valid && !axim_evq_b_valid)
   else $error("AXI transfer while in reset");
 
   // the remaining checks pause while the reset is asserted
@@ -107,8 +107,10 @@ module utm_axim_checker
   assert property ((m_axi_awvalid |-> m_axi_awburst == 2'b01) and (m_axi_arvalid |-> m_axi_arburst == 2'b01))
   else $error("burst type other than INCR");
 
+  // ready rises with the first clock edge after reset, before which the
+  // subordinate may not assert a valid
   a_ready_high :
-  assert property (m_axi_rready && m_axi_bready)
+  assert property ($past(rst_n) |-> m_axi_rready && m_axi_bready)
   else $error("read data or write response stalled out of reset");
 
   // --------------------------------------------------------------------------
@@ -147,7 +149,6 @@ module utm_axim_checker
   logic [BURST_BITS-1:0] burst_write_q;
   logic [BURST_BITS-1:0] burst_read_q;
   logic [           7:0] burst_beat_q;
-  logic [           7:0] client_beat_q [     2];
   logic                  lcache_grant;
   logic                  evq_grant;
   logic                  w_beat;
@@ -190,31 +191,46 @@ module utm_axim_checker
   else $error("wlast not on the last beat of its burst");
 
   // The clients mark their own last beat, which must agree with the length
-  // of the burst they asked for.
-  for (genvar c = 0; c < 2; c++) begin : g_client
-    logic       beat;
-    logic       last;
-    logic [7:0] len;
-    logic       head_ok;
+  // of the burst they asked for. Client beats run ahead of the bus beats by
+  // the W slice, so they follow their own read pointer.
+  logic [BURST_BITS-1:0] client_read_q;
+  logic [           7:0] client_beat_q;
+  logic                  lcache_beat;
+  logic                  evq_beat;
+  logic                  client_last;
+  logic                  client_head_evq;
+  logic [           7:0] client_len;
 
-    assign beat    = c == 0 ? lcache_axim_w_valid && axim_lcache_w_ready
-                            : evq_axim_w_valid && axim_evq_w_ready;
-    assign last = c == 0 ? lcache_w_last : evq_w_last;
-    assign len = burst_len_q[burst_read_q];
-    assign head_ok = burst_evq_q[burst_read_q] == 1'(c);
+  assign lcache_beat     = lcache_axim_w_valid && axim_lcache_w_ready;
+  assign evq_beat        = evq_axim_w_valid && axim_evq_w_ready;
+  assign client_last     = evq_beat ? evq_w_last : lcache_w_last;
+  assign client_head_evq = burst_evq_q[client_read_q];
+  assign client_len      = burst_len_q[client_read_q];
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        client_beat_q[c] <= '0;
-      end else if (beat) begin
-        client_beat_q[c] <= last ? '0 : client_beat_q[c] + 1'b1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      client_read_q <= '0;
+      client_beat_q <= '0;
+    end else if (lcache_beat || evq_beat) begin
+      client_beat_q <= client_last ? '0 : client_beat_q + 1'b1;
+      if (client_last) begin
+        client_read_q <= client_read_q + 1'b1;
       end
     end
-
-    a_client_last :
-    assert property (beat |-> last == (client_beat_q[c] == len) && head_ok)
-    else $error("client %0d write beat out of burst order or with a wrong last", c);
   end
+
+  a_client_one :
+  assert property (!(lcache_beat && evq_beat))
+  else $error("write beats of both clients in one cycle");
+
+  a_client_order :
+  assert property (lcache_beat || evq_beat |-> client_head_evq == evq_beat
+                   && client_read_q != burst_write_q)
+  else $error("client write beat out of burst order");
+
+  a_client_last :
+  assert property (lcache_beat || evq_beat |-> client_last == (client_beat_q == client_len))
+  else $error("client write beat with a wrong last");
 
   // --------------------------------------------------------------------------
   // Responses only for outstanding transfers
