@@ -81,8 +81,12 @@ module utm_lcache_tags
   // Only the set of the staged block matters here
   logic                                    unused_stage_block;
 
-  assign s0_set             = (CACHE_SETS > 1) ? s0_block[SET_BITS-1:0] : '0;
-  assign stage_set          = (CACHE_SETS > 1) ? stage_block[SET_BITS-1:0] : '0;
+  // A geometry can have more sets than blocks (D = 4, LEVELS = 2). Only the
+  // low sets are used then.
+  localparam int unsigned SET_USED = (BLOCK_BITS < SET_BITS) ? BLOCK_BITS : SET_BITS;
+
+  assign s0_set             = (CACHE_SETS > 1) ? SET_BITS'(s0_block[SET_USED-1:0]) : '0;
+  assign stage_set          = (CACHE_SETS > 1) ? SET_BITS'(stage_block[SET_USED-1:0]) : '0;
   assign unused_stage_block = ^stage_block;
 
   always_comb begin
