@@ -26,6 +26,7 @@ PROD_REGION = 0x03_0000_0000
 
 OKAY = 0
 SLVERR = 2
+TRACE = bool(os.environ.get("UTM_TRACE"))
 
 
 def expected_geometry():
@@ -119,7 +120,10 @@ class Bench:
                 self.fail(f"watchdog: test still running at cycle {self.cycle}")
             if self.model is None or not int(self.dut.rst_n.value):
                 continue
-            level = int(self.dut.irq_event.value)
+            # judge the level seen at the previous edge, after every monitor
+            # has taken the handshakes of that edge
+            level = self.irq_level
+            self.irq_level = int(self.dut.irq_event.value)
             if level:
                 owner = 0
                 bits = level
@@ -127,12 +131,13 @@ class Bench:
                     if bits & 1 and not self.model.irq_allowed(owner, self.cycle):
                         cleared = self.irq_clear_cycle.get(owner, -10)
                         if self.cycle > cleared + 2:
+                            state = self.model.owners[owner]
                             self.fail(f"irq_event[{owner}] high at cycle {self.cycle} with "
-                                      f"{self.model.owners[owner].wb_acked - self.model.owners[owner].irq_base} "
-                                      f"events counted")
+                                      f"{state.wb_acked - state.irq_base} events counted "
+                                      f"({state.issued} written, {len(state.completed)} answered, "
+                                      f"index {state.wb_acked} written back, {state.consumed} consumed)")
                     bits >>= 1
                     owner += 1
-            self.irq_level = level
             if self.cycle % 512 == 0 and self.time.known:
                 self.model.check_overdue(self.cycle)
 
@@ -158,21 +163,22 @@ class Bench:
                        moderation=0, port_mask=0xFF, zero=True):
         """Reset, check identity, wait for init, program owners and enable."""
         await self.reset()
-        value = await self.read_ok(fmt.REG_ID)
-        self.check(value == fmt.ID_VALUE, f"ID reads {value:#x}")
         geometry = await self.read_ok(fmt.REG_GEOMETRY)
         self.geo = Geometry.from_register(geometry)
+        if zero:
+            self.memory.zero(LEAF_BASE, self.geo.leaf_bytes)
+        # the leaf base goes in first, during the initialization walk
+        await self.write_ok(fmt.REG_LEAF_BASE_LO, LEAF_BASE & 0xFFFFFFFF)
+        await self.write_ok(fmt.REG_LEAF_BASE_HI, LEAF_BASE >> 32)
+        value = await self.read_ok(fmt.REG_ID)
+        self.check(value == fmt.ID_VALUE, f"ID reads {value:#x}")
         wanted = expected_geometry()
         if wanted is not None:
             self.check(self.geo == wanted, f"GEOMETRY {self.geo}, build {wanted}")
         self.check(self.geo.ports == len(self.dut.s_cmd_tvalid), "GEOMETRY ports")
         self.model = UtmModel(self.geo, self.time, self.read_latency, self.write_latency,
                               log=self.log)
-        if zero:
-            self.memory.zero(LEAF_BASE, self.geo.leaf_bytes)
         await self.wait_init()
-        await self.write_ok(fmt.REG_LEAF_BASE_LO, LEAF_BASE & 0xFFFFFFFF)
-        await self.write_ok(fmt.REG_LEAF_BASE_HI, LEAF_BASE >> 32)
         owners = range(self.geo.owners) if owners is None else [o for o in owners if o < self.geo.owners]
         for owner in owners:
             await self.setup_owner(owner, quota=quota, ring_log2=ring_log2,
@@ -262,6 +268,7 @@ class Bench:
     async def owner_write(self, owner, offset, value, expect=None):
         """Write an owner register; the model says whether it is refused."""
         state = self.model.owners[owner]
+        acked = state.wb_acked
         if offset == fmt.OWN_CONS_INDEX:
             state.shadow = state.count
         accepted = self.model.owner_write(owner, offset, value)
@@ -269,6 +276,8 @@ class Bench:
             self.check(accepted == expect,
                        f"bench: owner {owner} register {offset:#x} value {value:#x} "
                        f"{'refused' if not accepted else 'accepted'} by the model")
+        if TRACE:
+            self.log.info("trace %d: owner %d register %#x <- %#x", self.cycle, owner, offset, value)
         resp = await self.write(fmt.owner_reg(owner, offset), value)
         self.check(resp == (OKAY if accepted else SLVERR),
                    f"owner {owner} register {offset:#04x} write {value:#x} answered {resp}, "
@@ -278,6 +287,7 @@ class Bench:
                                    fmt.OWN_PROD_ADDR_LO, fmt.OWN_PROD_ADDR_HI):
             self.memory.write(state.prod_addr, bytes(4))
         if accepted and offset == fmt.OWN_CONS_INDEX:
+            self.model.irq_clear(owner, acked)
             self.irq_clear_cycle[owner] = self.cycle
         return accepted
 
@@ -387,6 +397,9 @@ class Bench:
     def _memory_write(self, burst):
         if self.model is None:
             return
+        if TRACE:
+            self.log.info("trace %d: write at %#x (address %d, data %d)", self.cycle, burst.addr,
+                          burst.cycle, burst.data_cycle)
         cycle = min(burst.cycle, burst.data_cycle)
         lane = burst.addr % 64
         block = self._leaf_block(burst, "write")
@@ -421,6 +434,8 @@ class Bench:
 
     def _memory_bresp(self, burst, cycle):
         kind = getattr(burst, "kind", None)
+        if TRACE:
+            self.log.info("trace %d: write response %s at %#x (issued %d)", cycle, kind, burst.addr, burst.cycle)
         if kind is None or self.model is None:
             return
         if kind[0] == "event":
@@ -461,6 +476,16 @@ class Bench:
     # ------------------------------------------------------------------------
     # Quiescence
     # ------------------------------------------------------------------------
+
+    async def expire_all(self, limit=400_000, consume=True):
+        """Wait until every live timer has its event."""
+        start = self.cycle
+        while self.model.live or self.in_flight():
+            self.check(self.cycle - start < limit,
+                       f"{len(self.model.live)} timers still live after {limit} cycles")
+            await ClockCycles(self.dut.clk, 32)
+            if consume:
+                await self.consume_all()
 
     def busy(self):
         if self.in_flight() or self.memory.outstanding():
@@ -541,5 +566,6 @@ class Bench:
                    f"{geo.cache_blocks} can be cached: {bad[:2]}")
 
     def finish(self):
-        self.check(not self.model.errors, f"model errors: {self.model.errors[:3]}")
+        if self.model is not None:
+            self.check(not self.model.errors, f"model errors: {self.model.errors[:3]}")
         self.check(not self.errors, f"bench errors: {self.errors[:3]}")

@@ -19,7 +19,7 @@ LONG = 1_000_000
 # ----------------------------------------------------------------------------
 
 @pyuvm.test()
-class Registers(UtmTest):
+class RegisterMap(UtmTest):
     """Reset values, access types, unmapped addresses and refusals."""
 
     watchdog_cycles = 200_000
@@ -136,6 +136,21 @@ class Registers(UtmTest):
         bench.check(value == 12, f"RING_SIZE reads {value}")
 
 
+@pyuvm.test()
+class QuietBeforeEnable(UtmTest):
+    """No memory access between reset and the first ENABLE."""
+
+    async def body(self, bench):
+        accesses = []
+        bench.memory.on_read = lambda burst: accesses.append(("read", burst.addr, bench.cycle))
+        bench.memory.on_aw = lambda burst: accesses.append(("write", burst.addr, bench.cycle))
+        await bench.reset()
+        await bench.wait_init()
+        await bench.cycles(4000)
+        bench.check(not accesses, f"{len(accesses)} memory accesses before ENABLE, first "
+                                  f"{[(kind, hex(address), cycle) for kind, address, cycle in accesses[:4]]}")
+
+
 # ----------------------------------------------------------------------------
 # Commands and statuses
 # ----------------------------------------------------------------------------
@@ -245,6 +260,7 @@ class ExpiryOrder(UtmTest):
             if bench.streams.queued(port) > 3:
                 await ClockCycles(bench.dut.clk, 4)
         await bench.drain()
+        await bench.expire_all()
         await bench.quiesce()
         bench.check(bench.model.stats["events"] >= count, "every timer expired")
 
@@ -493,6 +509,7 @@ class RingToQuota(UtmTest):
             for index in range(16):
                 bench.send(index % bench.geo.ports, fmt.START, 0, 0, 20 + index // 4, lap)
             await bench.drain()
+            await bench.expire_all(consume=False)
             await bench.quiesce(consume=False)
             count = await bench.owner_read(0, fmt.OWN_COUNT)
             bench.check(count == 16, f"COUNT {count} with a full ring")
@@ -516,6 +533,7 @@ class RingRegisters(UtmTest):
         handle = (await bench.expect(0, fmt.START, fmt.OK, 0, 0, 30)).handle
         await bench.owner_write(0, fmt.OWN_RING_SIZE, 6)
         await bench.owner_write(0, fmt.OWN_CTRL, 0, expect=True)
+        await bench.expire_all(consume=False)
         await bench.quiesce(consume=False)
         await bench.owner_write(0, fmt.OWN_RING_SIZE, 6, expect=False)
         await bench.owner_write(0, fmt.OWN_PROD_ADDR_LO, 0x40, expect=False)
@@ -540,6 +558,7 @@ class Interrupts(UtmTest):
         await bench.owner_write(1, fmt.OWN_MODERATION, 8 | 400 << 16, expect=True)
         for count in (3, 1, 4, 9):
             await start_many(bench, count, 0, 5)
+            await bench.expire_all(consume=False)
             await bench.quiesce(consume=False)
             await bench.cycles(16)
             await bench.consume(0)
@@ -547,6 +566,7 @@ class Interrupts(UtmTest):
             bench.check(not (int(bench.dut.irq_event.value) & 1), "irq_event[0] cleared")
         if geo.owners > 1:
             await start_many(bench, 1, 1, 5)
+            await bench.expire_all(consume=False)
             await bench.quiesce(consume=False)
             bench.check(not (int(bench.dut.irq_event.value) >> 1) & 1, "irq_event[1] before timeout")
             await bench.cycles(420 * 8)

@@ -25,7 +25,7 @@ test-top-model:
 
 $(eval $(call cocotb_test,top-measure-directed,utm_top,dv/top,test_top,rtl/build_measure.f,,))
 test-top-measure-directed: export UTM_GEOMETRY = 8,4,8,64,4
-test-top-measure-directed: export COCOTB_TEST_FILTER = Registers|Statuses|ExpiryOrder|LongDurations|RingToQuota|RingRegisters|Interrupts
+test-top-measure-directed: export COCOTB_TEST_FILTER = RegisterMap|QuietBeforeEnable|Statuses|ExpiryOrder|LongDurations|RingToQuota|RingRegisters|Interrupts
 
 $(eval $(call cocotb_test,top-measure-races,utm_top,dv/top,test_top,rtl/build_measure.f,,))
 test-top-measure-races: export UTM_GEOMETRY = 8,4,8,64,4

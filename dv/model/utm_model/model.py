@@ -239,15 +239,15 @@ class UtmModel:
         if ahead > available:
             return False
         state.consumed += ahead
-        state.irq_base = state.wb_acked
-        state.irq_first_cycle = None
         self._quota_changed(owner)
         return True
 
-    def irq_clear(self, owner, cycle):
+    def irq_clear(self, owner, base):
+        """A CONS_INDEX write was answered; base is the acknowledged index
+        when it was issued, because later writebacks may count again."""
         state = self.owners[owner]
-        state.irq_base = state.wb_acked
-        state.irq_first_cycle = None
+        state.irq_base = max(state.irq_base, base)
+        state.irq_first_cycle = None if state.wb_acked == state.irq_base else state.irq_first_cycle
 
     def consume_expected(self, owner, value):
         """Whether a CONS_INDEX write of value must be accepted."""
