@@ -1,0 +1,81 @@
+# ============================================================================
+# evq_model.py
+# Reference model of the event rings
+# ============================================================================
+
+RING_IDX_BITS = 21
+COUNT_BITS = 21
+EVENT_BYTES = 16
+EXPIRED = 0x01
+LOST = 0x02
+
+
+def index_mask(log2):
+    """Indices count modulo twice the ring size."""
+    return (2 << log2) - 1
+
+
+def event_address(base, log2, index):
+    return base + (index % (1 << log2)) * EVENT_BYTES
+
+
+def event_bytes(handle, deadline, fire, status, owner, tag):
+    """Four little-endian words: handle, deadline, fire tick, status/owner/tag."""
+    word3 = status | (owner << 8) | (tag << 16)
+    return b"".join(w.to_bytes(4, "little") for w in (handle, deadline, fire, word3))
+
+
+def cons_write(old, new, prod, log2):
+    """Outcome of a CONS_INDEX write: (refused, events released)."""
+    mask = index_mask(log2)
+    if new & ~mask:
+        return True, 0
+    amount = (new - old) & mask
+    if amount > ((prod - old) & mask):
+        return True, 0
+    return False, amount
+
+
+class Owner:
+    """One owner's ring as software sees it."""
+
+    def __init__(self, base, log2, prod_addr, mod_count=0, mod_ticks=0):
+        self.base = base
+        self.log2 = log2
+        self.prod_addr = prod_addr
+        self.mod_count = mod_count
+        self.mod_ticks = mod_ticks
+        self.sent = []          # events in the order they were handed over
+        self.written = 0        # event writes seen
+        self.responded = 0      # event write responses returned
+        self.prod_seen = 0      # unbounded index of the last producer writeback
+        self.cons = 0           # consumer index (modulo twice the size)
+        self.consumed = 0       # unbounded count of consumed events
+
+    @property
+    def size(self):
+        return 1 << self.log2
+
+    @property
+    def mask(self):
+        return index_mask(self.log2)
+
+    def unconsumed(self):
+        return len(self.sent) - self.consumed
+
+    def prod_index(self):
+        return self.responded & self.mask
+
+    def next_write(self):
+        """Address and bytes of the next event write of this owner."""
+        index = self.written
+        return event_address(self.base, self.log2, index), self.sent[index]
+
+    def check_prod(self, value):
+        """A writeback may only cover events whose responses have returned,
+        and never goes backwards."""
+        behind = (self.responded - value) & self.mask
+        unbounded = self.responded - behind
+        assert unbounded >= self.prod_seen, \
+            f"producer index {value} went back from {self.prod_seen & self.mask}"
+        self.prod_seen = unbounded

@@ -1,0 +1,553 @@
+# ============================================================================
+# test_evq.py
+# Directed tests of the event rings
+# ============================================================================
+
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
+
+from evq_model import (COUNT_BITS, EXPIRED, LOST, RING_IDX_BITS, Owner, cons_write,
+                       event_bytes)
+
+D = int(os.environ.get("UTM_D", "32"))
+OWNERS = int(os.environ.get("UTM_OWNERS", "64"))
+WID_EVENT = 16
+WID_PROD = 17
+OKAY, SLVERR, DECERR = 0, 2, 3
+BEAT = 64
+CFG_BITS = 139
+RING_STATE_BITS = 2 * RING_IDX_BITS + 1
+OWNER_BITS = 6
+
+
+# ----------------------------------------------------------------------------
+# Payload packing (utm_pkg structs, first field most significant)
+# ----------------------------------------------------------------------------
+
+def pack_cfg(owner):
+    value = 1                                   # enable
+    value = (value << 8) | 0xFF                 # port mask
+    value = (value << 21) | owner.size          # quota
+    value = (value << 40) | owner.base
+    value = (value << 5) | owner.log2
+    value = (value << 40) | owner.prod_addr
+    value = (value << 8) | owner.mod_count
+    return (value << 16) | owner.mod_ticks
+
+
+def unpack_aw(value):
+    return dict(id=value >> 51, addr=(value >> 11) & ((1 << 40) - 1), len=(value >> 3) & 0xFF,
+                size=value & 7)
+
+
+def unpack_w(value):
+    return dict(data=value >> 65, strb=(value >> 1) & ((1 << 64) - 1), last=value & 1)
+
+
+# ----------------------------------------------------------------------------
+# Memory on the write client port
+# ----------------------------------------------------------------------------
+
+class EvqMemory:
+    """Takes event and producer writes with random ready, answers each ID in
+    order after a random latency, and lets the two IDs overtake each other."""
+
+    def __init__(self, tb, seed):
+        self.tb = tb
+        self.dut = tb.dut
+        self.random = random.Random(seed)
+        self.ready_chance = 1.0
+        self.latency = {WID_EVENT: (1, 20), WID_PROD: (1, 20)}
+        self.error_for = lambda ident, address: OKAY
+        self.mem = {}
+        self.clear()
+        cocotb.start_soon(self.run())
+
+    def clear(self):
+        self.aw = deque()
+        self.w = deque()
+        self.pending = {WID_EVENT: deque(), WID_PROD: deque()}
+        self.dut.axim_evq_aw_ready.value = 0
+        self.dut.axim_evq_w_ready.value = 0
+        self.dut.axim_evq_b_valid.value = 0
+
+    def idle(self):
+        return not (self.aw or self.w or self.pending[WID_EVENT] or self.pending[WID_PROD])
+
+    async def run(self):
+        dut = self.dut
+        cycle = 0
+        while True:
+            await RisingEdge(dut.clk)
+            cycle += 1
+            if not int(dut.rst_n.value):
+                self.clear()
+                continue
+            if int(dut.evq_axim_aw_valid.value) and int(dut.axim_evq_aw_ready.value):
+                self.aw.append(unpack_aw(int(dut.evq_axim_aw.value)))
+            if int(dut.evq_axim_w_valid.value) and int(dut.axim_evq_w_ready.value):
+                self.w.append(unpack_w(int(dut.evq_axim_w.value)))
+            while self.aw and self.w:
+                aw, w = self.aw.popleft(), self.w.popleft()
+                resp = self.error_for(aw["id"], aw["addr"])
+                owner = self.tb.on_write(aw, w, resp)
+                if resp == OKAY:
+                    lane = aw["addr"] % BEAT
+                    payload = w["data"].to_bytes(BEAT, "little")
+                    for byte in range(BEAT):
+                        if (w["strb"] >> byte) & 1:
+                            self.mem[aw["addr"] - lane + byte] = payload[byte]
+                due = cycle + self.random.randint(*self.latency[aw["id"]])
+                self.pending[aw["id"]].append((due, aw, resp, owner))
+
+            ready = [i for i in (WID_EVENT, WID_PROD)
+                     if self.pending[i] and self.pending[i][0][0] <= cycle]
+            if ready:
+                ident = self.random.choice(ready)
+                _, aw, resp, owner = self.pending[ident].popleft()
+                dut.axim_evq_b.value = (ident << 2) | resp
+                dut.axim_evq_b_valid.value = 1
+                self.tb.on_response(ident, resp, owner, aw)
+            else:
+                dut.axim_evq_b_valid.value = 0
+            chance = self.ready_chance
+            dut.axim_evq_aw_ready.value = int(self.random.random() < chance)
+            dut.axim_evq_w_ready.value = int(self.random.random() < chance)
+
+    def read(self, address, length):
+        return bytes(self.mem.get(address + i, 0) for i in range(length))
+
+
+# ----------------------------------------------------------------------------
+# Testbench
+# ----------------------------------------------------------------------------
+
+class Tb:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.random = random.Random(seed)
+        self.memory = EvqMemory(self, seed)
+        self.owners = []
+        self.events = deque()
+        self.event_gap = 0.0
+        self.releases = []
+        self.failures = []
+        self.tick_period = 0
+        self.ticks = 0
+        self.prod_writes = []
+        dut.lcache_evq_event_valid.value = 0
+        dut.csr_evq_cons_valid.value = 0
+        dut.tick.value = 0
+        dut.now.value = 0
+
+    async def start(self):
+        self.dut.rst_n.value = 1
+        cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
+        await Timer(1, unit="ns")
+        self.dut.rst_n.value = 0
+        await ClockCycles(self.dut.clk, 3)
+        self.dut.rst_n.value = 1
+        cocotb.start_soon(self.event_source())
+        cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.ticker())
+
+    def configure(self, owners):
+        self.owners = owners
+        value = 0
+        for index, owner in enumerate(owners):
+            value |= pack_cfg(owner) << (CFG_BITS * index)
+        self.dut.owner_cfg.value = value
+
+    def ring_layout(self, log2_choices=(4, 5, 6), mod_count=0, mod_ticks=0):
+        owners = []
+        address = 0x100000
+        for index in range(OWNERS):
+            log2 = self.random.choice(log2_choices)
+            owners.append(Owner(address, log2, 0x800000 + 4 * index + 64 * (index % 3),
+                                mod_count, mod_ticks))
+            address += 16 << log2
+        return owners
+
+    # ------------------------------------------------------------------------
+    # Stimulus
+    # ------------------------------------------------------------------------
+
+    def send(self, owner_index, status=EXPIRED):
+        owner = self.owners[owner_index]
+        handle = self.random.getrandbits(32)
+        deadline = self.random.getrandbits(32)
+        fire = self.random.getrandbits(32)
+        tag = self.random.getrandbits(12)
+        image = event_bytes(handle, deadline, fire, status, owner_index, tag)
+        owner.sent.append(image)
+        # reserved bits set on input must still be written as zero
+        reserved = self.random.getrandbits(4) << 124
+        self.events.append(int.from_bytes(image, "little") | reserved)
+
+    async def event_source(self):
+        dut = self.dut
+        busy = False
+        while True:
+            await RisingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                busy = False
+                dut.lcache_evq_event_valid.value = 0
+                continue
+            if busy and int(dut.evq_lcache_event_ready.value):
+                self.events.popleft()
+                busy = False
+            if not busy and self.events and self.random.random() >= self.event_gap:
+                dut.lcache_evq_event.value = self.events[0]
+                busy = True
+            dut.lcache_evq_event_valid.value = int(busy)
+
+    async def ticker(self):
+        count = 0
+        while True:
+            await RisingEdge(self.dut.clk)
+            count += 1
+            pulse = self.tick_period and count % self.tick_period == 0
+            self.dut.tick.value = int(bool(pulse))
+            if pulse:
+                self.ticks += 1
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.rst_n.value) and int(dut.evq_ingress_release_valid.value):
+                value = int(dut.evq_ingress_release.value)
+                self.releases.append((value >> COUNT_BITS, value & ((1 << COUNT_BITS) - 1)))
+
+    async def consume(self, owner_index, index=None):
+        """Writes CONS_INDEX and checks refusal and release against the model."""
+        dut = self.dut
+        owner = self.owners[owner_index]
+        if index is None:
+            index = owner.prod_index()
+        refused_want, amount_want = cons_write(owner.cons, index, owner.prod_index(), owner.log2)
+        await RisingEdge(dut.clk)
+        dut.csr_evq_cons.value = (owner_index << RING_IDX_BITS) | (index & ((1 << RING_IDX_BITS) - 1))
+        dut.csr_evq_cons_valid.value = 1
+        self.releases.clear()
+        for _ in range(20):
+            await RisingEdge(dut.clk)
+            if int(dut.evq_csr_cons_ready.value):
+                refused = int(dut.evq_csr_cons_refused.value)
+                break
+        else:
+            raise AssertionError("consumer-index write not answered")
+        dut.csr_evq_cons_valid.value = 0
+        await RisingEdge(dut.clk)
+        assert refused == int(refused_want), \
+            f"owner {owner_index} cons {owner.cons} -> {index} refused {refused}, want {refused_want}"
+        want = [(owner_index, amount_want)] if amount_want else []
+        assert self.releases == want, f"releases {self.releases}, want {want}"
+        if not refused:
+            owner.cons = index
+            owner.consumed += amount_want
+        return refused
+
+    # ------------------------------------------------------------------------
+    # Checks on every write
+    # ------------------------------------------------------------------------
+
+    def on_write(self, aw, w, resp):
+        assert aw["len"] == 0 and w["last"] == 1, "event queue write is not a single beat"
+        lane = aw["addr"] % BEAT
+        if aw["id"] == WID_EVENT:
+            assert aw["size"] == 4 and aw["addr"] % 16 == 0, f"event write shape {aw}"
+            assert w["strb"] == 0xFFFF << lane, f"event strobes {w['strb']:#x} at {aw['addr']:#x}"
+            image = (w["data"] >> (8 * lane)).to_bytes(BEAT, "little")[:16]
+            owner_index = image[13]
+            owner = self.owners[owner_index]
+            address, want = owner.next_write()
+            assert aw["addr"] == address, \
+                f"owner {owner_index} event {owner.written} at {aw['addr']:#x}, want {address:#x}"
+            assert image == want, f"owner {owner_index} event {owner.written} data differs"
+            owner.written += 1
+            return owner_index
+        assert aw["id"] == WID_PROD, f"write with ID {aw['id']}"
+        assert aw["size"] == 2 and aw["addr"] % 4 == 0, f"producer write shape {aw}"
+        assert w["strb"] == 0xF << lane, f"producer strobes {w['strb']:#x}"
+        matches = [i for i, o in enumerate(self.owners) if o.prod_addr == aw["addr"]]
+        assert len(matches) == 1, f"producer write to unknown address {aw['addr']:#x}"
+        owner = self.owners[matches[0]]
+        value = (w["data"] >> (8 * lane)) & 0xFFFFFFFF
+        assert value >> (owner.log2 + 1) == 0, f"producer index {value:#x} has high bits set"
+        owner.check_prod(value)
+        self.prod_writes.append((matches[0], value))
+        return matches[0]
+
+    def on_response(self, ident, resp, owner_index, aw):
+        if ident == WID_EVENT:
+            self.owners[owner_index].responded += 1
+        if resp != OKAY:
+            self.failures.append(owner_index)
+
+    # ------------------------------------------------------------------------
+    # Quiescence and ring state
+    # ------------------------------------------------------------------------
+
+    async def settle(self, limit=20000):
+        idle = 0
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk)
+            busy = (self.events or not self.memory.idle()
+                    or int(self.dut.evq_axim_aw_valid.value) or int(self.dut.evq_axim_w_valid.value))
+            idle = 0 if busy else idle + 1
+            if idle > 40:
+                return
+        raise AssertionError("event queue did not settle")
+
+    def ring_state(self, owner_index):
+        value = int(self.dut.evq_csr_ring.value) >> (RING_STATE_BITS * owner_index)
+        mask = (1 << RING_IDX_BITS) - 1
+        return dict(prod=(value >> (RING_IDX_BITS + 1)) & mask, cons=(value >> 1) & mask,
+                    failed=value & 1)
+
+    def check_quiet(self, failed=()):
+        """After settling: every event written, answered and covered by a
+        producer writeback, and the ring registers agree with the model."""
+        for index, owner in enumerate(self.owners):
+            assert owner.written == len(owner.sent), \
+                f"owner {index}: {owner.written} of {len(owner.sent)} events written"
+            assert owner.responded == owner.written
+            state = self.ring_state(index)
+            assert state["prod"] == owner.prod_index(), \
+                f"owner {index} PROD_INDEX {state['prod']}, want {owner.prod_index()}"
+            assert state["cons"] == owner.cons, f"owner {index} CONS_INDEX {state['cons']}"
+            assert state["failed"] == int(index in failed), f"owner {index} failed bit"
+            if owner.sent:
+                assert owner.prod_seen == owner.responded, \
+                    f"owner {index} last writeback {owner.prod_seen}, want {owner.responded}"
+                value = int.from_bytes(self.memory.read(owner.prod_addr, 4), "little")
+                if index not in failed:
+                    assert value == owner.prod_index(), f"owner {index} index in memory {value}"
+
+    def irq(self, owner_index):
+        return (int(self.dut.irq_event.value) >> owner_index) & 1
+
+
+async def new_tb(dut, seed):
+    tb = Tb(dut, seed)
+    tb.configure(tb.ring_layout())
+    await tb.start()
+    return tb
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_many_owners(dut):
+    """Events of every owner with rings wrapping, memory back-pressure and
+    skewed responses; consumption keeps each ring within its size."""
+    tb = await new_tb(dut, 1)
+    tb.memory.ready_chance = 0.5
+    tb.memory.latency = {WID_EVENT: (5, 80), WID_PROD: (1, 10)}
+    tb.event_gap = 0.3
+    total = max(160, 6 * OWNERS)
+    for step in range(total):
+        # half the events go to one owner, so its ring wraps at every geometry
+        index = 0 if tb.random.random() < 0.5 else tb.random.randrange(OWNERS)
+        owner = tb.owners[index]
+        if owner.unconsumed() >= owner.size:
+            await tb.settle()
+            await tb.consume(index)
+        tb.send(index)
+    await tb.settle()
+    tb.check_quiet()
+    wrapped = [o for o in tb.owners if len(o.sent) > o.size]
+    assert wrapped, "no ring wrapped"
+    for index in range(OWNERS):
+        await tb.consume(index)
+
+
+@cocotb.test()
+async def test_fill_to_quota(dut):
+    """A ring filled exactly to its size, with indices modulo twice the size."""
+    tb = Tb(dut, 2)
+    owners = tb.ring_layout(log2_choices=(4,))
+    tb.configure(owners)
+    await tb.start()
+    owner = owners[0]
+    for _ in range(16):
+        tb.send(0)
+    await tb.settle()
+    tb.check_quiet()
+    assert tb.ring_state(0)["prod"] == 16, "a full ring must not read as empty"
+    assert await tb.consume(0, 17), "index beyond the producer index accepted"
+    assert await tb.consume(0, 32), "index with bit k+1 set accepted"
+    assert not await tb.consume(0, 16)
+    for _ in range(16):
+        tb.send(0)
+    await tb.settle()
+    tb.check_quiet()
+    assert tb.ring_state(0)["prod"] == 0
+    assert owner.written == 32
+    assert await tb.consume(0, 5), "index past the producer index across the wrap accepted"
+    assert not await tb.consume(0, 21)
+    assert await tb.consume(0, 20), "index behind the consumer index accepted"
+    assert not await tb.consume(0, 0)
+    assert not await tb.consume(0, 0), "an unchanged index must be accepted"
+
+
+@cocotb.test()
+async def test_room(dut):
+    """Room means D more events can be taken while memory is stalled."""
+    tb = Tb(dut, 3)
+    tb.configure(tb.ring_layout(log2_choices=(9,)))
+    await tb.start()
+    tb.memory.ready_chance = 0.0
+    await ClockCycles(dut.clk, 2)
+    owner_index = 0
+    taken = 0
+    for _ in range(4 * D + 16):
+        await RisingEdge(dut.clk)
+        if not int(dut.evq_lcache_room.value):
+            break
+        for _ in range(D):
+            tb.send(owner_index)
+        for _ in range(8 * D):
+            await RisingEdge(dut.clk)
+            if not tb.events:
+                break
+        assert not tb.events, f"room was high but {len(tb.events)} of {D} events stalled"
+        taken += D
+    assert not int(dut.evq_lcache_room.value), "room never fell while memory was stalled"
+    assert taken >= D, "room was never high"
+    assert taken <= tb.owners[owner_index].size, "test ring too small for the buffer"
+    tb.memory.ready_chance = 0.7
+    await tb.settle()
+    tb.check_quiet()
+    assert int(dut.evq_lcache_room.value), "room did not return"
+
+
+@cocotb.test()
+async def test_moderation_count(dut):
+    """The interrupt rises when the counted events reach the moderation count."""
+    tb = Tb(dut, 4)
+    owners = tb.ring_layout(log2_choices=(6,), mod_count=4)
+    if OWNERS > 1:
+        owners[1].mod_count = 0
+    tb.configure(owners)
+    await tb.start()
+    for _ in range(3):
+        tb.send(0)
+    await tb.settle()
+    assert not tb.irq(0), "interrupt before the moderation count"
+    tb.send(0)
+    await tb.settle()
+    assert tb.irq(0), "no interrupt at the moderation count"
+    await tb.consume(0)
+    assert not tb.irq(0), "consumer-index write did not clear the interrupt"
+    await tb.consume(0)
+    assert not tb.irq(0)
+    if OWNERS > 1:
+        tb.send(1)
+        await tb.settle()
+        assert tb.irq(1), "moderation count 0 must raise on every event"
+        assert not tb.irq(0)
+    assert await tb.consume(0, 60)
+    tb.check_quiet()
+
+
+@cocotb.test()
+async def test_moderation_timeout(dut):
+    """One counted event raises the interrupt after the moderation ticks."""
+    tb = Tb(dut, 5)
+    ticks = 6
+    tb.configure(tb.ring_layout(log2_choices=(4,), mod_count=50, mod_ticks=ticks))
+    await tb.start()
+    tb.tick_period = 10
+    tb.send(0)
+    for _ in range(2000):
+        await RisingEdge(dut.clk)
+        if tb.owners[0].prod_seen == 1 and not tb.memory.pending[WID_PROD]:
+            break
+    start = tb.ticks
+    for _ in range(40 * tb.tick_period):
+        await RisingEdge(dut.clk)
+        if tb.irq(0):
+            break
+    waited = tb.ticks - start
+    assert tb.irq(0), "no interrupt after the moderation ticks"
+    assert ticks - 1 <= waited <= ticks + 1, f"interrupt after {waited} ticks, want {ticks}"
+    await tb.consume(0)
+    assert not tb.irq(0)
+    tb.check_quiet()
+
+
+@cocotb.test()
+async def test_write_errors(dut):
+    """An error on an event write marks the ring failed and traffic goes on."""
+    tb = await new_tb(dut, 6)
+    bad = tb.owners[OWNERS - 1]
+    tb.memory.error_for = lambda ident, address: (
+        SLVERR if ident == WID_EVENT and bad.base <= address < bad.base + 16 * bad.size else OKAY)
+    for _ in range(3):
+        for index in range(OWNERS):
+            tb.send(index)
+    await tb.settle()
+    tb.check_quiet(failed=(OWNERS - 1,))
+    assert tb.ring_state(OWNERS - 1)["prod"] == 3
+
+
+@cocotb.test()
+async def test_ring_change(dut):
+    """New ring registers restart the owner's indices at zero."""
+    tb = await new_tb(dut, 7)
+    for _ in range(5):
+        tb.send(0)
+    await tb.settle()
+    tb.check_quiet()
+    await tb.consume(0, 3)
+    old = tb.owners[0]
+    new = Owner(0x4000000, 5, 0x4100000)
+    tb.owners[0] = new
+    tb.configure(tb.owners)
+    await ClockCycles(dut.clk, 3)
+    assert tb.ring_state(0) == dict(prod=0, cons=0, failed=0), "indices not reset"
+    for _ in range(3):
+        tb.send(0)
+    await tb.settle()
+    tb.check_quiet()
+    assert tb.memory.read(new.base, 16) == new.sent[0]
+    assert old.written == 5
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    """Reset with events in every stage, then a clean run."""
+    tb = await new_tb(dut, 8)
+    tb.memory.ready_chance = 0.5
+    tb.memory.latency = {WID_EVENT: (20, 60), WID_PROD: (20, 60)}
+    for step in range(3 * D):
+        tb.send(step % OWNERS)
+    await ClockCycles(dut.clk, 2 * D + 7)
+    await Timer(3, unit="ns")
+    dut.rst_n.value = 0
+    tb.events.clear()
+    await Timer(1, unit="ns")
+    for name in ("evq_axim_aw_valid", "evq_axim_w_valid", "evq_lcache_event_ready",
+                 "evq_csr_cons_ready", "evq_ingress_release_valid", "irq_event"):
+        assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+    await ClockCycles(dut.clk, 3)
+    tb.memory.mem.clear()
+    tb.prod_writes.clear()
+    tb.configure(tb.ring_layout())
+    dut.rst_n.value = 1
+    for index in range(OWNERS):
+        assert tb.ring_state(index) == dict(prod=0, cons=0, failed=0)
+    tb.memory.latency = {WID_EVENT: (1, 20), WID_PROD: (1, 20)}
+    for step in range(2 * D):
+        tb.send(step % OWNERS)
+    await tb.settle()
+    tb.check_quiet()
