@@ -439,14 +439,17 @@ module utm_evq
 
   ring_idx_t done_s1;
   ring_idx_t done_mask_s1;
+  logic      stale_s1;
 
   always_comb begin
     done_s1      = '0;
     done_mask_s1 = '0;
+    stale_s1     = 1'b0;
     for (int o = 0; o < OWNERS; o++) begin
       if (b_owner_s1_q == owner_idx_t'(o)) begin
         done_s1      = done_q[o];
         done_mask_s1 = index_mask(ring_q[o].log2);
+        stale_s1     = stale_q[o];
       end
     end
   end
@@ -472,6 +475,7 @@ module utm_evq
   ring_idx_t        cons_amount_s1;
   ring_idx_t        cons_avail_s1;
   logic             cons_refused_s1;
+  logic             cons_ring_reset_s1;
   logic             cons_apply;
   logic             cons_s2_valid_q;
   logic             cons_refused_s2_q;
@@ -494,12 +498,21 @@ module utm_evq
     end
   end
 
+  always_comb begin
+    cons_ring_reset_s1 = 1'b0;
+    for (int o = 0; o < OWNERS; o++) begin
+      if (cons_owner_s1_q == owner_idx_t'(o)) begin
+        cons_ring_reset_s1 = ring_reset[o];
+      end
+    end
+  end
+
   assign cons_mask_s1 = index_mask(cons_log2_s1_q);
   assign cons_amount_s1 = (cons_index_s1_q - cons_old_s1_q) & cons_mask_s1;
   assign cons_avail_s1 = (cons_done_s1_q - cons_old_s1_q) & cons_mask_s1;
   assign cons_refused_s1 = (cons_index_s1_q & ~cons_mask_s1) != '0
                            || cons_amount_s1 > cons_avail_s1
-                           || ring_reset[cons_owner_s1_q];
+                           || cons_ring_reset_s1;
   assign cons_apply = cons_s1_valid_q && !cons_refused_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -641,7 +654,7 @@ module utm_evq
   end
 
   // a writeback issued before a ring change counts nothing
-  assign mod_add = b_prod_s1_q && !stale_q[b_owner_s1_q];
+  assign mod_add = b_prod_s1_q && !stale_s1;
 
   utm_evq_moderate u_moderate (
       .clk       (clk),
