@@ -321,7 +321,8 @@ module utm_order
 
   // A RESTART finds the tail of its block at entry and merges one cycle later,
   // after the handle and owner compare. Both entries sit out issue for that
-  // cycle. The younger entry survives, so it keeps its deadline and gate entry.
+  // cycle and block their block, so nothing younger overtakes them. The
+  // younger entry survives, so it keeps its deadline and gate entry.
   logic      [   ENTRIES-1:0] fresh;
   logic      [   ENTRIES-1:0] cand_vector;
   logic                       cand_load;
@@ -414,7 +415,7 @@ module utm_order
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       issuable[i] = valid_q[i] && state_q[i] == WS_IDLE && !hold_s1[i];
-      blocker[i]  = valid_q[i] && (state_q[i] == WS_PARKED
+      blocker[i]  = valid_q[i] && (state_q[i] == WS_PARKED || hold_s1[i]
                                    || (state_q[i] == WS_IDLE && (replay_q[i] || retried_q[i])));
     end
   end

@@ -1,0 +1,192 @@
+# ============================================================================
+# alloc_bench.py
+# Window and leaf-cache stand-ins around utm_alloc
+# ============================================================================
+
+import os
+import random
+import sys
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "order"))
+
+from order_model import ARMED, FREE, GEN_MASK, HARVEST_TAKE, RESERVED, Formats, Geometry, Leaf  # noqa: E402
+
+
+class AllocBench:
+    """Plays the window (takes, harvest acceptance) and the leaf cache (harvests,
+    count deltas, line notices) against a leaf model written from the specification."""
+
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.geometry = Geometry()
+        self.formats = Formats(self.geometry)
+        self.random = random.Random(seed)
+        self.leaf = Leaf(self.geometry)
+        self.cycle = 0
+        self.stopped = False
+
+        # window side
+        self.take_rate = 0.0
+        self.takes_wanted = 0
+        self.harvest_ready_rate = 1.0
+        self.harvest_latency = (2, 8)
+        self.taken = []
+        self.requests = []
+
+        # leaf side
+        self.pending = deque()
+        self.counts = deque()
+        self.notices = deque()
+        self.lines = {}
+        self.harvest_start = 0
+        self.in_flight = 0
+        self.errors = []
+        self.full_seen = []
+
+    async def start(self, clock=True):
+        dut = self.dut
+        if clock:
+            cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        for name in ("order_alloc_stash_take", "order_alloc_harvest_ready",
+                     "lcache_alloc_harvest_valid", "lcache_alloc_count_valid",
+                     "lcache_alloc_line_valid", "lcache_alloc_harvest", "lcache_alloc_count",
+                     "lcache_alloc_line"):
+            getattr(dut, name).value = 0
+        dut.rst_n.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.run())
+        await RisingEdge(dut.clk)
+
+    async def wait_init(self, limit=10000):
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk)
+            if int(self.dut.init_done.value):
+                return
+        raise AssertionError("initialization walk never ended")
+
+    # ------------------------------------------------------------------------
+    # Leaf actions
+    # ------------------------------------------------------------------------
+
+    def block_free(self, block):
+        d = self.geometry.d
+        return sum(self.leaf.entry(s).state == FREE for s in range(block * d, block * d + d))
+
+    def total_free(self):
+        d = self.geometry.d
+        occupied = sum(1 for e in self.leaf.entries.values() if e.state != FREE)
+        return self.geometry.blocks * d - occupied
+
+    def notify_line(self, block):
+        for line, resident_block in self.lines.items():
+            if resident_block == block:
+                self.notices.append(dict(line=line, resident=1, block=block,
+                                         free_count=self.block_free(block)))
+
+    def install(self, line, block):
+        self.lines[line] = block
+        self.notices.append(dict(line=line, resident=1, block=block,
+                                 free_count=self.block_free(block)))
+
+    def evict(self, line):
+        block = self.lines.pop(line)
+        self.notices.append(dict(line=line, resident=0, block=block, free_count=0))
+
+    def occupy(self, slot, gen=0):
+        """Arm a slot before the run, with its count taken from the tree."""
+        entry = self.leaf.entry(slot)
+        assert entry.state == FREE
+        entry.state, entry.gen = ARMED, gen
+        self.counts.append(dict(block=slot // self.geometry.d, dec=1, amount=1))
+
+    def stop(self, slot):
+        entry = self.leaf.entry(slot)
+        assert entry.state == ARMED
+        entry.state = FREE
+        block = slot // self.geometry.d
+        self.counts.append(dict(block=block, dec=0, amount=1))
+        self.notify_line(block)
+
+    def execute_harvest(self, block):
+        self.harvest_start = (self.harvest_start + 5) % self.geometry.d
+        taken = self.leaf.harvest(block, self.harvest_start)
+        rsp = dict(block=block, valid=(1 << len(taken)) - 1)
+        for k, (slot, gen) in enumerate(taken):
+            rsp[f"offset{k}"] = slot % self.geometry.d
+            rsp[f"gen{k}"] = gen
+        if taken:
+            self.counts.append(dict(block=block, dec=1, amount=len(taken)))
+            self.notify_line(block)
+        return rsp
+
+    # ------------------------------------------------------------------------
+    # Cycle loop
+    # ------------------------------------------------------------------------
+
+    async def run(self):
+        dut = self.dut
+        f = self.formats
+        while not self.stopped:
+            if self.cycle:
+                await FallingEdge(dut.clk)
+                if self.stopped:
+                    break
+            self.cycle += 1
+            cycle = self.cycle
+
+            harvest_ready = int(self.random.random() < self.harvest_ready_rate)
+            dut.order_alloc_harvest_ready.value = harvest_ready
+
+            rsp = None
+            if self.pending and self.pending[0][0] <= cycle:
+                _, block = self.pending.popleft()
+                rsp = self.execute_harvest(block)
+            dut.lcache_alloc_harvest_valid.value = int(rsp is not None)
+            if rsp is not None:
+                dut.lcache_alloc_harvest.value = f.harvest_rsp.pack(**rsp)
+
+            count = self.counts.popleft() if self.counts else None
+            dut.lcache_alloc_count_valid.value = int(count is not None)
+            if count is not None:
+                dut.lcache_alloc_count.value = f.count.pack(**count)
+
+            notice = self.notices.popleft() if self.notices else None
+            dut.lcache_alloc_line_valid.value = int(notice is not None)
+            if notice is not None:
+                dut.lcache_alloc_line.value = f.line.pack(**notice)
+
+            # the stash head and full are registered, so they are read before the edge
+            take = 0
+            if int(dut.alloc_order_stash_valid.value) and int(dut.init_done.value):
+                if self.takes_wanted > 0 or self.random.random() < self.take_rate:
+                    take = 1
+                    stash = f.stash.unpack(int(dut.alloc_order_stash.value))
+                    self.take(cycle, stash["slot"], stash["gen"])
+            dut.order_alloc_stash_take.value = take
+
+            await ReadOnly()
+            self.full_seen.append((cycle, int(dut.alloc_order_full.value)))
+            if int(dut.alloc_order_harvest_valid.value) and harvest_ready:
+                block = f.harvest.unpack(int(dut.alloc_order_harvest.value))["block"]
+                self.requests.append((cycle, block))
+                self.pending.append((cycle + self.random.randint(*self.harvest_latency), block))
+
+    def take(self, cycle, slot, gen):
+        entry = self.leaf.entry(slot)
+        if entry.state != RESERVED:
+            self.errors.append(f"cycle {cycle}: slot {slot} handed out while not RESERVED")
+        elif gen != (entry.gen + 1) & GEN_MASK:
+            self.errors.append(f"cycle {cycle}: slot {slot} generation {gen}, "
+                               f"expected {(entry.gen + 1) & GEN_MASK}")
+        entry.state, entry.gen = ARMED, gen
+        self.taken.append((cycle, slot, gen))
+        if self.takes_wanted:
+            self.takes_wanted -= 1

@@ -1,0 +1,366 @@
+# ============================================================================
+# test_order.py
+# Directed tests of the operation window
+# ============================================================================
+
+import cocotb
+from cocotb.triggers import RisingEdge, Timer
+
+from order_bench import Command, OrderBench
+from order_model import (OP_EXPIRE, OP_RESTART, OP_STOP, OPC_RESTART, OPC_START, OPC_STOP,
+                         ST_FULL, ST_OK, ST_STALE, handle_of)
+
+
+async def cycles(bench, count):
+    for _ in range(count):
+        await RisingEdge(bench.dut.clk)
+
+
+async def wait_for(bench, condition, limit=2000):
+    for _ in range(limit):
+        if condition():
+            return
+        await RisingEdge(bench.dut.clk)
+    raise AssertionError("condition not reached")
+
+
+def slot_in(bench, block, offset):
+    return block * bench.geometry.d + offset
+
+
+# ----------------------------------------------------------------------------
+# Per-block order
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_block_order_with_parks(dut):
+    """Commands on a few blocks that miss, park, replay and retry keep block order."""
+    bench = OrderBench(dut, seed=3)
+    resp = bench.responder
+    resp.resident = set()
+    resp.mshrs = 2
+    resp.fill_latency = (5, 30)
+    resp.evict_rate = 0.05
+    resp.ready_rate = 0.7
+    await bench.start()
+
+    blocks = [0, 1, 2, bench.geometry.blocks - 1]
+    timers = []
+    for index, block in enumerate(blocks):
+        for offset in range(min(4, bench.geometry.d)):
+            slot = slot_in(bench, block, offset)
+            bench.arm(slot, gen=index + 1, owner=offset, deadline=1000 + slot)
+            timers.append((slot, index + 1, offset))
+    for step in range(300):
+        slot, gen, owner = bench.random.choice(timers)
+        kind = bench.random.choice([OPC_STOP, OPC_RESTART, OPC_RESTART])
+        wrong_owner = bench.random.random() < 0.1
+        bench.send(Command(kind, slot=slot, gen=gen, owner=owner ^ wrong_owner,
+                           deadline=2000 + step, port=step % bench.geometry.ports))
+    await bench.drain()
+    bench.check()
+    assert any(op["replay"] for op in bench.issue_log), "no replay was issued"
+
+
+# ----------------------------------------------------------------------------
+# Stop and restart against expiry
+# ----------------------------------------------------------------------------
+
+async def expire_race(bench, opcode, command_first, same_cycle):
+    block = 3 % bench.geometry.blocks
+    slot = slot_in(bench, block, 1)
+    bench.arm(slot, gen=7, owner=2, deadline=500)
+    command = Command(opcode, slot=slot, gen=7, owner=2, deadline=900)
+    bench.ops_held = True
+    if same_cycle:
+        bench.expires.append((block, 500))
+        bench.send(command)
+    elif command_first:
+        bench.send(command)
+        await wait_for(bench, lambda: command.accept_cycle is not None)
+        bench.expires.append((block, 500))
+    else:
+        bench.expires.append((block, 500))
+        await wait_for(bench, lambda: not bench.expires)
+        bench.send(command)
+    await cycles(bench, 4)
+    bench.ops_held = False
+    await bench.drain()
+    bench.check()
+    return command
+
+
+@cocotb.test()
+async def test_expire_against_stop_and_restart(dut):
+    """EXPIRE meets STOP or RESTART in one cycle and in either order."""
+    first = True
+    for opcode in (OPC_STOP, OPC_RESTART):
+        for same_cycle, command_first, want in ((True, False, ST_STALE),
+                                                (False, True, ST_OK),
+                                                (False, False, ST_STALE)):
+            bench = OrderBench(dut, seed=5)
+            await bench.start(clock=first)
+            first = False
+            command = await expire_race(bench, opcode, command_first, same_cycle)
+            assert command.completion[0] == want, \
+                f"opcode {opcode}, same cycle {same_cycle}: status {command.completion[0]:#x}"
+            fired = len(bench.responder.leaf.events)
+            assert fired == (1 if want == ST_STALE else 0), f"{fired} events"
+            bench.stopped = True
+            await cycles(bench, 2)
+
+
+@cocotb.test()
+async def test_restart_expire_restart(dut):
+    """RESTART, EXPIRE, RESTART on one block never merge across the EXPIRE."""
+    bench = OrderBench(dut, seed=7)
+    await bench.start()
+    block = 1
+    slot = slot_in(bench, block, 0)
+    bench.arm(slot, gen=3, owner=1, deadline=100)
+    bench.ops_held = True
+    bench.plug()
+    first = bench.send(Command(OPC_RESTART, slot=slot, gen=3, owner=1, deadline=150))
+    await wait_for(bench, lambda: first.accept_cycle is not None)
+    bench.expires.append((block, 150))
+    await wait_for(bench, lambda: not bench.expires)
+    second = bench.send(Command(OPC_RESTART, slot=slot, gen=3, owner=1, deadline=300))
+    await wait_for(bench, lambda: second.accept_cycle is not None)
+    await cycles(bench, 4)
+    assert not bench.retired, "a RESTART merged across an EXPIRE"
+    bench.ops_held = False
+    await bench.drain()
+    bench.check()
+    kinds = [op["kind"] for op in bench.issue_log[1:]]
+    assert kinds == [OP_RESTART, OP_EXPIRE, OP_RESTART], kinds
+    assert first.completion[0] == ST_OK and second.completion[0] == ST_STALE
+
+
+# ----------------------------------------------------------------------------
+# RESTART coalescing
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_restart_merge(dut):
+    """Adjacent RESTARTs merge: one leaf write, two completions, the older gate retired."""
+    bench = OrderBench(dut, seed=9)
+    await bench.start()
+    block = 2 % bench.geometry.blocks
+    slot = slot_in(bench, block, 2)
+    bench.arm(slot, gen=9, owner=4, deadline=1000)
+    bench.ops_held = True
+    bench.plug()
+
+    # the younger deadline is earlier, and the gate must keep it
+    older = bench.send(Command(OPC_RESTART, slot=slot, gen=9, owner=4, deadline=800, port=0))
+    younger = bench.send(Command(OPC_RESTART, slot=slot, gen=9, owner=4, deadline=600,
+                                 port=1 % bench.geometry.ports))
+    await wait_for(bench, lambda: younger.accept_cycle is not None)
+    await cycles(bench, 4)
+    assert [gate for _, gate in bench.retired] == [older.gate_id], bench.retired
+    bench.ops_held = False
+    await bench.drain()
+    bench.check()
+    restarts = [op for op in bench.issue_log if op["kind"] == OP_RESTART]
+    assert len(restarts) == 1, restarts
+    assert restarts[0]["deadline"] == 600 and restarts[0]["gate_id"] == younger.gate_id
+    assert older.completion == younger.completion == (ST_OK, handle_of(9, slot))
+    cycles_seen = {bench.cpl_cycles[(c.port, c.rob)] for c in (older, younger)}
+    assert len(cycles_seen) == 2, "two completions in one cycle"
+    assert bench.responder.leaf.entry(slot).deadline == 600
+
+
+@cocotb.test()
+async def test_restart_no_merge(dut):
+    """RESTARTs of another handle, another owner or with an operation between stay apart."""
+    bench = OrderBench(dut, seed=11)
+    await bench.start()
+    block = 1
+    first_slot = slot_in(bench, block, 0)
+    other_slot = slot_in(bench, block, 1)
+    bench.arm(first_slot, gen=1, owner=1, deadline=100)
+    bench.arm(other_slot, gen=1, owner=1, deadline=100)
+    bench.ops_held = True
+    bench.plug()
+    plan = [
+        Command(OPC_RESTART, slot=first_slot, gen=1, owner=1, deadline=200),
+        Command(OPC_RESTART, slot=other_slot, gen=1, owner=1, deadline=210),
+        Command(OPC_RESTART, slot=other_slot, gen=1, owner=2, deadline=220),
+        Command(OPC_STOP, slot=first_slot, gen=1, owner=3),
+        Command(OPC_RESTART, slot=first_slot, gen=1, owner=1, deadline=230),
+        Command(OPC_RESTART, slot=first_slot, gen=2, owner=1, deadline=240),
+    ]
+    for command in plan:
+        bench.send(command)
+    await wait_for(bench, lambda: plan[-1].accept_cycle is not None)
+    await cycles(bench, 4)
+    assert not bench.retired, bench.retired
+    bench.ops_held = False
+    await bench.drain()
+    bench.check()
+    assert len(bench.issue_log) == len(plan) + 1
+
+
+@cocotb.test()
+async def test_merge_chain(dut):
+    """Three adjacent RESTARTs: the first pair merges, the third stays apart."""
+    bench = OrderBench(dut, seed=13)
+    await bench.start()
+    slot = slot_in(bench, 0, 3 % bench.geometry.d)
+    bench.arm(slot, gen=5, owner=0, deadline=50)
+    bench.ops_held = True
+    bench.plug()
+    plan = [bench.send(Command(OPC_RESTART, slot=slot, gen=5, owner=0, deadline=60 + k))
+            for k in range(3)]
+    await wait_for(bench, lambda: plan[-1].accept_cycle is not None)
+    await cycles(bench, 4)
+    bench.ops_held = False
+    await bench.drain()
+    bench.check()
+    assert [gate for _, gate in bench.retired] == [plan[0].gate_id]
+    assert all(c.completion[0] == ST_OK for c in plan)
+    assert bench.responder.leaf.entry(slot).deadline == 62
+
+
+# ----------------------------------------------------------------------------
+# Full window
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_window_full_of_starts(dut):
+    """STARTs waiting for slots fill the window, and HARVEST and EXPIRE still enter."""
+    bench = OrderBench(dut, seed=15)
+    await bench.start()
+    starts = [bench.send(Command(OPC_START, owner=1, deadline=5000 + k, tag=k,
+                                 port=k % bench.geometry.ports)) for k in range(70)]
+    await wait_for(bench, lambda: len(bench.accepted) == 60)
+    await cycles(bench, 10)
+    assert len(bench.accepted) == 60, "more than 60 commands in the window"
+    assert int(dut.order_ingress_cmd_ready.value) == 0
+    bench.harvests.append(4 % bench.geometry.blocks)
+    bench.expires.append((5 % bench.geometry.blocks, 77))
+    await wait_for(bench, lambda: not bench.harvests and not bench.expires, limit=50)
+    await cycles(bench, 20)
+    assert any(op["kind"] == 4 for op in bench.issue_log), "HARVEST was not issued"
+    # slots for as many as the heap holds, FULL for the rest
+    slots = min(70, bench.geometry.blocks * bench.geometry.d)
+    for k in range(slots):
+        bench.free_slot(k, gen=k)
+    await wait_for(bench, lambda: not bench.stash, limit=500)
+    await cycles(bench, 20)
+    bench.full = 1
+    await bench.drain()
+    bench.check()
+    assert sum(s.completion[0] == ST_OK for s in starts) == slots
+
+
+@cocotb.test()
+async def test_starts_full(dut):
+    """With the stash empty and no free slot, waiting STARTs complete FULL and retire."""
+    bench = OrderBench(dut, seed=17)
+    await bench.start()
+    starts = [bench.send(Command(OPC_START, owner=2, deadline=900 + k)) for k in range(6)]
+    await wait_for(bench, lambda: len(bench.accepted) == 6)
+    await cycles(bench, 5)
+    assert all(s.completion is None for s in starts), "START answered before FULL"
+    bench.full = 1
+    await bench.drain()
+    bench.check()
+    assert all(s.completion == (ST_FULL, 0) for s in starts)
+    assert sorted(g for _, g in bench.retired) == sorted(s.gate_id for s in starts)
+
+
+# ----------------------------------------------------------------------------
+# Random streams
+# ----------------------------------------------------------------------------
+
+async def random_stream(bench, count, blocks):
+    geometry = bench.geometry
+    live = []
+    slots = [b * geometry.d + o for b in blocks for o in range(geometry.d)]
+    for index, slot in enumerate(slots[: len(slots) // 2]):
+        bench.arm(slot, gen=1, owner=index % 4, deadline=10 + index % 8)
+        live.append((slot, 1, index % 4))
+    for index, slot in enumerate(slots[len(slots) // 2:]):
+        bench.free_slot(slot, gen=index % 3)
+    bench.auto_stash = True
+    for step in range(count):
+        roll = bench.random.random()
+        if roll < 0.05:
+            bench.expires.append((bench.random.choice(blocks), 10 + bench.random.randrange(8)))
+        elif roll < 0.08:
+            bench.harvests.append(bench.random.choice(blocks))
+        elif roll < 0.3:
+            bench.send(Command(OPC_START, owner=bench.random.randrange(4),
+                               deadline=10 + bench.random.randrange(8),
+                               port=bench.random.randrange(geometry.ports)))
+        else:
+            slot, gen, owner = bench.random.choice(live)
+            opcode = OPC_STOP if roll < 0.5 else OPC_RESTART
+            bench.send(Command(opcode, slot=slot, gen=gen, owner=owner,
+                               deadline=10 + bench.random.randrange(8),
+                               port=bench.random.randrange(geometry.ports)))
+        if step % 8 == 0:
+            await RisingEdge(bench.dut.clk)
+    while bench.commands:
+        await RisingEdge(bench.dut.clk)
+
+
+@cocotb.test()
+async def test_random_hits(dut):
+    """Random commands, expiries and harvests with back-pressure and no misses."""
+    bench = OrderBench(dut, seed=19)
+    bench.responder.ready_rate = 0.6
+    await bench.start()
+    blocks = list(range(min(4, bench.geometry.blocks)))
+    await random_stream(bench, 600, blocks)
+    await bench.drain()
+    bench.check()
+
+
+@cocotb.test()
+async def test_random_misses(dut):
+    """Random commands on blocks that miss, park, fill and retry."""
+    bench = OrderBench(dut, seed=21)
+    resp = bench.responder
+    resp.resident = set()
+    resp.miss_rate = 0.02
+    resp.evict_rate = 0.1
+    resp.mshrs = 2
+    resp.ready_rate = 0.8
+    await bench.start()
+    blocks = list(range(min(6, bench.geometry.blocks)))
+    await random_stream(bench, 600, blocks)
+    await bench.drain(limit=40000)
+    bench.check()
+    assert any(op["replay"] for op in bench.issue_log)
+
+
+# ----------------------------------------------------------------------------
+# Reset
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    """A reset in mid-traffic empties the window, and a command in the first cycle works."""
+    bench = OrderBench(dut, seed=23)
+    bench.responder.resident = set()
+    await bench.start()
+    await random_stream(bench, 100, [0, 1])
+    await cycles(bench, 37)
+    bench.stopped = True
+    await Timer(3, unit="ns")
+    dut.rst_n.value = 0
+    await cycles(bench, 2)
+    assert int(dut.order_lcache_op_valid.value) == 0
+    assert int(dut.order_ingress_cpl_valid.value) == 0
+
+    fresh = OrderBench(dut, seed=25)
+    slot = slot_in(fresh, 1, 1)
+    fresh.arm(slot, gen=2, owner=0, deadline=40)
+    stop = fresh.send(Command(OPC_STOP, slot=slot, gen=2, owner=0))
+    await fresh.start(clock=False)
+    await fresh.drain()
+    fresh.check()
+    assert stop.completion == (ST_OK, handle_of(2, slot))
+    assert stop.accept_cycle == 1, f"first command accepted in cycle {stop.accept_cycle}"
