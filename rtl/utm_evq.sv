@@ -589,13 +589,15 @@ module utm_evq
         stale_q[o]  <= 1'b0;
         failed_q[o] <= 1'b0;
       end else if (ring_reset[o]) begin
+        // A writeback already picked still completes, and its response must
+        // not count towards the interrupt of the new ring.
         issue_q[o]  <= '0;
         done_q[o]   <= '0;
         cons_q[o]   <= '0;
         sent_q[o]   <= '0;
         dirty_q[o]  <= 1'b0;
-        busy_q[o]   <= busy_q[o] && !prod_ack;
-        stale_q[o]  <= busy_q[o] && !prod_ack;
+        busy_q[o]   <= (busy_q[o] || pick_hit) && !prod_ack;
+        stale_q[o]  <= (busy_q[o] || pick_hit) && !prod_ack;
         failed_q[o] <= 1'b0;
       end else begin
         if (issue_hit) begin
