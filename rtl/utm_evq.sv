@@ -65,7 +65,7 @@ module utm_evq
 
   typedef struct packed {
     owner_idx_t owner;
-    ring_idx_t  delta;
+    logic [7:0] count;
   } prod_write_t;
 
   // indices count modulo twice the ring size
@@ -195,10 +195,18 @@ module utm_evq
   logic                       prod_s1_take;
   logic                       prod_go;
   logic                       prod_s2_valid_q;
+  logic                       prod_s2_take;
   owner_idx_t                 prod_owner_s2_q;
   ring_idx_t                  prod_value_s2_q;
-  ring_idx_t                  prod_delta_s2_q;
+  ring_idx_t                  prod_sent_s2_q;
+  logic       [          4:0] prod_log2_s2_q;
   logic       [ADDR_BITS-1:2] prod_addr_s2_q;
+  ring_idx_t                  prod_delta_s2;
+  logic                       prod_s3_valid_q;
+  owner_idx_t                 prod_owner_s3_q;
+  ring_idx_t                  prod_value_s3_q;
+  logic       [          7:0] prod_count_s3_q;
+  logic       [ADDR_BITS-1:2] prod_addr_s3_q;
   ring_idx_t                  prod_value_s1;
   ring_idx_t                  prod_sent_s1;
   logic       [          4:0] prod_log2_s1;
@@ -217,7 +225,8 @@ module utm_evq
     end
   end
 
-  assign prod_s1_take = prod_s1_valid_q && (!prod_s2_valid_q || prod_go);
+  assign prod_s2_take = prod_s2_valid_q && (!prod_s3_valid_q || prod_go);
+  assign prod_s1_take = prod_s1_valid_q && (!prod_s2_valid_q || prod_s2_take);
   assign prod_pick    = prod_pick_valid && (!prod_s1_valid_q || prod_s1_take);
 
   always_comb begin
@@ -239,12 +248,16 @@ module utm_evq
     if (!rst_n) begin
       prod_s1_valid_q <= 1'b0;
       prod_s2_valid_q <= 1'b0;
+      prod_s3_valid_q <= 1'b0;
     end else begin
       if (!prod_s1_valid_q || prod_s1_take) begin
         prod_s1_valid_q <= prod_pick_valid;
       end
-      if (!prod_s2_valid_q || prod_go) begin
+      if (!prod_s2_valid_q || prod_s2_take) begin
         prod_s2_valid_q <= prod_s1_valid_q;
+      end
+      if (!prod_s3_valid_q || prod_go) begin
+        prod_s3_valid_q <= prod_s2_valid_q;
       end
     end
   end
@@ -256,10 +269,21 @@ module utm_evq
     if (prod_s1_take) begin
       prod_owner_s2_q <= prod_owner_s1_q;
       prod_value_s2_q <= prod_value_s1;
-      prod_delta_s2_q <= (prod_value_s1 - prod_sent_s1) & index_mask(prod_log2_s1);
+      prod_sent_s2_q  <= prod_sent_s1;
+      prod_log2_s2_q  <= prod_log2_s1;
       prod_addr_s2_q  <= prod_addr_s1;
     end
+    if (prod_s2_take) begin
+      prod_owner_s3_q <= prod_owner_s2_q;
+      prod_value_s3_q <= prod_value_s2_q;
+      prod_count_s3_q <= prod_delta_s2 > RING_IDX_BITS'(8'hFF) ? 8'hFF : 8'(prod_delta_s2);
+      prod_addr_s3_q  <= prod_addr_s2_q;
+    end
   end
+
+  // Events this writeback newly covers, for the interrupt count, which
+  // saturates at 255
+  assign prod_delta_s2 = (prod_value_s2_q - prod_sent_s2_q) & index_mask(prod_log2_s2_q);
 
   // --------------------------------------------------------------------------
   // Write issue
@@ -279,8 +303,8 @@ module utm_evq
   // waits until both were taken.
   assign out_free      = (!aw_valid_q || axim_evq_aw_ready) && (!w_valid_q || axim_evq_w_ready);
   assign event_ok      = event_s3_valid_q && event_room;
-  assign event_go      = out_free && event_ok && (!prod_s2_valid_q || !prod_turn_q);
-  assign prod_go       = out_free && prod_s2_valid_q && (!event_ok || prod_turn_q);
+  assign event_go      = out_free && event_ok && (!prod_s3_valid_q || !prod_turn_q);
+  assign prod_go       = out_free && prod_s3_valid_q && (!event_ok || prod_turn_q);
   assign event_addr_s3 = {event_base_s3_q + BASE_BITS'(event_slot_s3_q), 4'h0};
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -316,11 +340,11 @@ module utm_evq
       w_q.last  <= 1'b1;
     end else if (prod_go) begin
       aw_q.id   <= WID_PROD;
-      aw_q.addr <= {prod_addr_s2_q, 2'b00};
+      aw_q.addr <= {prod_addr_s3_q, 2'b00};
       aw_q.len  <= '0;
       aw_q.size <= SIZE_PROD;
-      w_q.data  <= {(AXI_DATA_BITS / 32) {32'(prod_value_s2_q)}};
-      w_q.strb  <= AXI_STRB_BITS'(4'hF) << {prod_addr_s2_q[5:2], 2'b00};
+      w_q.data  <= {(AXI_DATA_BITS / 32) {32'(prod_value_s3_q)}};
+      w_q.strb  <= AXI_STRB_BITS'(4'hF) << {prod_addr_s3_q[5:2], 2'b00};
       w_q.last  <= 1'b1;
     end
   end
@@ -352,8 +376,8 @@ module utm_evq
   assign b_event          = axim_evq_b_valid && axim_evq_b.id == WID_EVENT;
   assign b_prod           = axim_evq_b_valid && axim_evq_b.id == WID_PROD;
 
-  assign prod_wr_in.owner = prod_owner_s2_q;
-  assign prod_wr_in.delta = prod_delta_s2_q;
+  assign prod_wr_in.owner = prod_owner_s3_q;
+  assign prod_wr_in.count = prod_count_s3_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -403,12 +427,12 @@ module utm_evq
   // Write responses
   // --------------------------------------------------------------------------
 
-  logic        b_event_s1_q;
-  logic        b_prod_s1_q;
-  logic        b_error_s1_q;
-  owner_idx_t  b_owner_s1_q;
-  ring_idx_t   b_delta_s1_q;
-  prod_write_t prod_wr_head;
+  logic              b_event_s1_q;
+  logic              b_prod_s1_q;
+  logic              b_error_s1_q;
+  owner_idx_t        b_owner_s1_q;
+  logic        [7:0] b_count_s1_q;
+  prod_write_t       prod_wr_head;
 
   always_comb begin
     prod_wr_head = '0;
@@ -433,7 +457,7 @@ module utm_evq
     if (b_event || b_prod) begin
       b_error_s1_q <= axim_evq_b.resp == RESP_SLVERR || axim_evq_b.resp == RESP_DECERR;
       b_owner_s1_q <= b_event ? event_wr_q[event_wr_read_q] : prod_wr_head.owner;
-      b_delta_s1_q <= prod_wr_head.delta;
+      b_count_s1_q <= prod_wr_head.count;
     end
   end
 
@@ -648,11 +672,24 @@ module utm_evq
   logic [OWNERS-1:0][15:0] mod_ticks;
   logic [OWNERS-1:0]       mod_clear;
   logic                    mod_add;
+  logic [OWNERS-1:0]       ring_reset_q;
+
+  // Clears come from registers, one cycle after the change, to keep the
+  // index compares out of the count path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_reset_q <= '0;
+    end else begin
+      ring_reset_q <= ring_reset;
+    end
+  end
 
   for (genvar o = 0; o < OWNERS; o++) begin : g_moderation
     assign mod_count[o] = owner_cfg[o].mod_count;
     assign mod_ticks[o] = owner_cfg[o].mod_ticks;
-    assign mod_clear[o] = ring_reset[o] || (cons_apply && cons_owner_s1_q == owner_idx_t'(o));
+    assign mod_clear[o] = ring_reset_q[o]
+                          || (cons_s2_valid_q && !cons_refused_s2_q
+                              && cons_owner_s2_q == owner_idx_t'(o));
   end
 
   // a writeback issued before a ring change counts nothing
@@ -666,7 +703,7 @@ module utm_evq
       .mod_ticks (mod_ticks),
       .add_valid (mod_add),
       .add_owner (b_owner_s1_q),
-      .add_amount(b_delta_s1_q),
+      .add_amount(b_count_s1_q),
       .clear     (mod_clear),
       .irq_event (irq_event)
   );

@@ -15,7 +15,7 @@ module utm_evq_moderate
     input  logic [        OWNERS-1:0][15:0] mod_ticks,
     input  logic                            add_valid,
     input  logic [OWNER_IDX_BITS-1:0]       add_owner,
-    input  logic [ RING_IDX_BITS-1:0]       add_amount,
+    input  logic [               7:0]       add_amount,
     input  logic [        OWNERS-1:0]       clear,
     output logic [        OWNERS-1:0]       irq_event
 );
@@ -26,11 +26,6 @@ module utm_evq_moderate
   logic [OWNERS-1:0][ 7:0] count_q;
   logic [OWNERS-1:0][15:0] age_q;
   logic [OWNERS-1:0]       irq_q;
-
-  // Counts saturate at 255, which already meets every moderation count
-  logic [       7:0]       amount_saturated;
-
-  assign amount_saturated = add_amount > RING_IDX_BITS'(COUNT_MAX) ? COUNT_MAX : 8'(add_amount);
 
   for (genvar o = 0; o < OWNERS; o++) begin : g_owner
     logic       add;
@@ -43,7 +38,7 @@ module utm_evq_moderate
 
     assign add           = add_valid && add_owner == OWNER_IDX_BITS'(o);
     assign count_base    = clear[o] ? 8'd0 : count_q[o];
-    assign count_sum     = {1'b0, count_base} + {1'b0, amount_saturated};
+    assign count_sum     = {1'b0, count_base} + {1'b0, add_amount};
     assign count_next    = !add ? count_base : (count_sum[8] ? COUNT_MAX : count_sum[7:0]);
     assign threshold     = mod_count[o] > 8'd1 ? mod_count[o] : 8'd1;
 
