@@ -93,7 +93,6 @@ module utm_lcache
   logic                                         tags_s0_hit;
   logic         [ LINE_BITS-1:0]                tags_s0_line;
   logic                                         tags_s0_pinned;
-  logic                                         tags_s0_protect_room;
   logic         [         D-1:0]                tags_s0_dirty_mask;
   logic                                         tags_victim_found;
   logic         [ LINE_BITS-1:0]                tags_victim_line;
@@ -107,10 +106,11 @@ module utm_lcache
   logic                                         mshr_free_valid;
   logic                                         mshr_shared_full;
   logic                                         mshr_stage_valid;
+  logic         [ MSHR_BITS-1:0]                mshr_stage_index;
   logic         [BLOCK_BITS-1:0]                mshr_stage_block;
   logic         [  PIN_BITS-1:0]                mshr_stage_parked;
   logic                                         mshr_stage_prefetch;
-  logic         [  ROW_BITS-1:0]                mshr_stage_row;
+  logic         [  ROW_BITS-1:0]                mshr_fill_row;
 
   // writeback
   logic                                         wb_s0_match;
@@ -121,7 +121,8 @@ module utm_lcache
   logic         [   WB_BITS-1:0]                wb_release_index;
 
   // operation stages
-  logic                                         exec_stage_release;
+  logic                                         exec_fill_read;
+  logic         [ MSHR_BITS-1:0]                exec_fill_index;
   logic                                         exec_wb_write;
   logic         [   WB_BITS-1:0]                exec_wb_write_index;
   logic         [  ROW_BITS-1:0]                exec_wb_write_row;
@@ -146,6 +147,9 @@ module utm_lcache
   min_t                                         reduce_min;
   reduce_side_t                                 reduce_side;
   logic                                         events_done;
+  logic                                         protect_release;
+  logic         [ LINE_BITS-1:0]                protect_release_line;
+  logic         [BLOCK_BITS-1:0]                protect_release_block;
 
   // The cache reads only the leaf base of the global registers
   logic                                         unused_cfg;
@@ -173,7 +177,6 @@ module utm_lcache
   // of the item ahead of it in s3 then take alternate cycles on the one port.
   logic phase_q;
   logic slot;
-  logic stage_taken_q;
   logic install_go;
   logic op_acceptable;
   logic op_go;
@@ -192,7 +195,7 @@ module utm_lcache
   end
 
   assign slot = phase_q && init_done;
-  assign install_go    = slot && mshr_stage_valid && !stage_taken_q && tags_victim_found
+  assign install_go    = slot && mshr_stage_valid && tags_victim_found
                          && (!tags_victim_dirty || wb_free_valid);
   assign expire_ok = evq_lcache_room && !expire_busy_q;
   assign op_acceptable = order_lcache_op.kind != OP_EXPIRE || expire_ok;
@@ -212,17 +215,6 @@ module utm_lcache
       prefetch_turn_q <= 1'b1;
     end else if (prefetch_go) begin
       prefetch_turn_q <= 1'b0;
-    end
-  end
-
-  // The staged fill stays in the fill register until its install leaves s2
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_taken_q <= 1'b0;
-    end else if (install_go) begin
-      stage_taken_q <= 1'b1;
-    end else if (exec_stage_release) begin
-      stage_taken_q <= 1'b0;
     end
   end
 
@@ -369,6 +361,7 @@ module utm_lcache
     s0_item.install     = s0_is_install;
     s0_item.victim_read = s0_victim_read;
     s0_item.wb          = wb_free_index;
+    s0_item.mshr        = mshr_stage_index;
     s0_item.evict       = s0_is_install && s0_victim_valid_q;
     s0_item.evict_block = s0_victim_block_q;
     s0_item.notice      = mshr_stage_parked != '0;
@@ -390,7 +383,6 @@ module utm_lcache
       .s0_hit             (tags_s0_hit),
       .s0_line            (tags_s0_line),
       .s0_pinned          (tags_s0_pinned),
-      .s0_protect_room    (tags_s0_protect_room),
       .stage_block        (mshr_stage_block),
       .busy_valid         (exec_busy_valid),
       .busy_line          (exec_busy_line),
@@ -403,7 +395,7 @@ module utm_lcache
       .s0_update_line     (s0_item.line),
       .s0_touch           (s0_exec),
       .s0_pin_release     (s0_exec && s0_op_q.replay && tags_s0_pinned),
-      .s0_protect_set     (s0_is_prefetch && tags_s0_hit && tags_s0_protect_room),
+      .s0_prefetch_hit    (s0_is_prefetch && tags_s0_hit),
       .s0_protect_clear   (s0_exec && s0_op_q.kind == OP_EXPIRE),
       .s0_install         (s0_is_install),
       .s0_install_block   (s0_op_q.block),
@@ -412,7 +404,10 @@ module utm_lcache
       .s0_dirty_mask      (tags_s0_dirty_mask),
       .s3_dirty_valid     (exec_dirty_valid),
       .s3_line            (exec_dirty_line),
-      .s3_dirty_set       (exec_dirty_set)
+      .s3_dirty_set       (exec_dirty_set),
+      .release_valid      (protect_release),
+      .release_line       (protect_release_line),
+      .release_block      (protect_release_block)
   );
 
   // --------------------------------------------------------------------------
@@ -439,11 +434,13 @@ module utm_lcache
       .wb_release_valid    (wb_release_valid),
       .wb_release_index    (wb_release_index),
       .stage_valid         (mshr_stage_valid),
+      .stage_index         (mshr_stage_index),
       .stage_block         (mshr_stage_block),
       .stage_parked        (mshr_stage_parked),
       .stage_prefetch      (mshr_stage_prefetch),
-      .stage_row           (mshr_stage_row),
-      .stage_release       (exec_stage_release),
+      .s1_fill_read        (exec_fill_read),
+      .s1_fill_index       (exec_fill_index),
+      .s2_fill_row         (mshr_fill_row),
       .lcache_axim_ar_valid(lcache_axim_ar_valid),
       .axim_lcache_ar_ready(axim_lcache_ar_ready),
       .lcache_axim_ar      (lcache_axim_ar),
@@ -491,8 +488,9 @@ module utm_lcache
       .rst_n                     (rst_n),
       .s0_valid                  (s0_valid_q && !s0_is_prefetch),
       .s0_item                   (s0_item),
-      .stage_row                 (mshr_stage_row),
-      .stage_release             (exec_stage_release),
+      .s1_fill_read              (exec_fill_read),
+      .s1_fill_index             (exec_fill_index),
+      .s2_fill_row               (mshr_fill_row),
       .wb_write                  (exec_wb_write),
       .wb_write_index            (exec_wb_write_index),
       .wb_write_row              (exec_wb_write_row),
@@ -540,36 +538,65 @@ module utm_lcache
       .out_side   (reduce_side)
   );
 
-  // Results leave the tree in issue order, so the stored minimum of a line
-  // always holds the previous result of that line when the next one arrives.
-  min_t [CACHE_BLOCKS-1:0] line_min_q;
-  min_t                    stored_min;
-  logic                    min_changed;
-
-  assign stored_min = line_min_q[reduce_side.line];
-  assign min_changed = reduce_min.valid != stored_min.valid
-                       || (reduce_min.valid && (reduce_min.deadline != stored_min.deadline
-                                                || reduce_min.slot != stored_min.slot));
+  // The stored minimum of the line is read and replaced as the result leaves
+  // the tree, and compared in the next stage, so no compare sits behind the
+  // line mux. Results leave in issue order and at most every other cycle, so
+  // the next result of a line always reads the one before it.
+  min_t         [CACHE_BLOCKS-1:0] line_min_q;
+  logic                            compare_valid_q;
+  min_t                            compare_min_q;
+  min_t                            compare_stored_q;
+  reduce_side_t                    compare_side_q;
+  logic                            min_changed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      line_min_q             <= '0;
+      line_min_q      <= '0;
+      compare_valid_q <= 1'b0;
+    end else begin
+      compare_valid_q <= reduce_valid;
+      if (reduce_valid) begin
+        line_min_q[reduce_side.line] <= reduce_min;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reduce_valid) begin
+      compare_min_q    <= reduce_min;
+      compare_stored_q <= line_min_q[reduce_side.line];
+      compare_side_q   <= reduce_side;
+    end
+  end
+
+  assign min_changed = compare_min_q.valid != compare_stored_q.valid
+                       || (compare_min_q.valid
+                           && (compare_min_q.deadline != compare_stored_q.deadline
+                               || compare_min_q.slot != compare_stored_q.slot));
+
+  // A change of minimum by anything but an EXPIRE ends the line's protection
+  assign protect_release = compare_valid_q && !compare_side_q.fill && !compare_side_q.pop
+                           && min_changed;
+  assign protect_release_line = compare_side_q.line;
+  assign protect_release_block = compare_side_q.block;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       lcache_level_upd_valid <= 1'b0;
       lcache_level_upd       <= '0;
     end else begin
-      lcache_level_upd_valid <= reduce_valid && !reduce_side.fill
-                                && (min_changed || reduce_side.pop || reduce_side.gate);
+      lcache_level_upd_valid <= compare_valid_q && !compare_side_q.fill
+                                && (min_changed || compare_side_q.pop || compare_side_q.gate);
       // Packed in field order, because the formatter reads the field name
       // min as a keyword
-      if (reduce_valid) begin
-        line_min_q[reduce_side.line] <= reduce_min;
+      if (compare_valid_q) begin
         lcache_level_upd <= {
-          !reduce_side.fill && min_changed,
-          reduce_side.block,
-          reduce_min,
-          reduce_side.pop,
-          reduce_side.gate,
-          reduce_side.gate_id
+          !compare_side_q.fill && min_changed,
+          compare_side_q.block,
+          compare_min_q,
+          compare_side_q.pop,
+          compare_side_q.gate,
+          compare_side_q.gate_id
         };
       end
     end

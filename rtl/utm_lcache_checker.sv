@@ -62,7 +62,10 @@ module utm_lcache_checker
     input logic        [   MSHR_BITS-1:0]                 beat_pending_index,
     input logic        [  WB_ENTRIES-1:0][           2:0] wb_state,
     input logic                                           entry_check,
-    input leaf_entry_t                                    entry
+    input leaf_entry_t                                    entry,
+    input logic                                           fill_read,
+    input logic        [   MSHR_BITS-1:0]                 fill_index,
+    input logic                                           reduce_valid
 );
 
   localparam int unsigned RESULT_LATENCY = 5;
@@ -209,6 +212,14 @@ module utm_lcache_checker
   )
   else $error("read burst length differs from the request");
 
+  a_fill_row_quiet :
+  assert property (!(fill_read && beat_pending && beat_pending_index == fill_index))
+  else $error("a read beat wrote the fill row being installed");
+
+  a_reduce_spacing :
+  assert property (reduce_valid |=> !reduce_valid)
+  else $error("two block minima in a row, so the stored minimum is read stale");
+
   a_bresp_expected :
   assert property (axim_lcache_b_valid |-> wb_state[WB_BITS'(axim_lcache_b.id)] == WB_RESP)
   else $error("write response for an entry that sent nothing");
@@ -292,5 +303,8 @@ bind utm_lcache utm_lcache_checker u_checker (
     .beat_pending_index(u_mshr.beat_index_q),
     .wb_state(u_wb.state_q),
     .entry_check(u_exec.s1_valid_q && u_exec.s1_q.exec && u_exec.s1_q.op.kind == utm_pkg::OP_START),
-    .entry(u_exec.entry_s1)
+    .entry(u_exec.entry_s1),
+    .fill_read(exec_fill_read),
+    .fill_index(exec_fill_index),
+    .reduce_valid(reduce_valid)
 );

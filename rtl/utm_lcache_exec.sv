@@ -21,11 +21,12 @@ module utm_lcache_exec
     // Fill and writeback rows
     // --------------------------------------------------------------------------
 
-    input  logic [ROW_BITS-1:0] stage_row,
-    output logic                stage_release,
-    output logic                wb_write,
-    output logic [ WB_BITS-1:0] wb_write_index,
-    output logic [ROW_BITS-1:0] wb_write_row,
+    output logic                 s1_fill_read,
+    output logic [MSHR_BITS-1:0] s1_fill_index,
+    input  logic [ ROW_BITS-1:0] s2_fill_row,
+    output logic                 wb_write,
+    output logic [  WB_BITS-1:0] wb_write_index,
+    output logic [ ROW_BITS-1:0] wb_write_row,
 
     // --------------------------------------------------------------------------
     // Pipeline state seen by s0
@@ -115,15 +116,16 @@ module utm_lcache_exec
   logic s3_write;
   logic unused_s3;
 
-  assign unused_s3     = ^{s3_q.victim_read, s3_q.wb, s3_q.evict, s3_q.evict_block, s3_q.op.replay};
+  assign unused_s3     = ^{s3_q.victim_read, s3_q.wb, s3_q.mshr, s3_q.evict, s3_q.evict_block,
+                          s3_q.op.replay};
 
-  assign s1_row        = s1_valid_q && (s1_q.exec || s1_q.victim_read);
-  assign s3_write      = s3_valid_q && (s3_q.exec || s3_q.install);
+  assign s1_row = s1_valid_q && (s1_q.exec || s1_q.victim_read);
+  assign s3_write = s3_valid_q && (s3_q.exec || s3_q.install);
 
   assign busy_valid[0] = s1_valid_q && (s1_q.exec || s1_q.install);
-  assign busy_line[0]  = s1_q.line;
+  assign busy_line[0] = s1_q.line;
   assign busy_valid[1] = s3_write;
-  assign busy_line[1]  = s3_q.line;
+  assign busy_line[1] = s3_q.line;
 
   // --------------------------------------------------------------------------
   // Data array
@@ -147,7 +149,7 @@ module utm_lcache_exec
   );
 
   // --------------------------------------------------------------------------
-  // s1: forward, entry checks, matches, harvest rotation
+  // s1: forward, entry checks, matches, harvest counts
   // --------------------------------------------------------------------------
 
   // The item two ahead writes its row in the cycle this one reads it back
@@ -183,24 +185,6 @@ module utm_lcache_exec
     rotated_s1 = D'({free_s1, free_s1} >> s1_q.rotate);
   end
 
-  leaf_entry_t [D-1:0] row_s2_q;
-  status_e             status_s2_q;
-  logic        [D-1:0] match_s2_q;
-  logic        [D-1:0] rotated_s2_q;
-
-  always_ff @(posedge clk) begin
-    if (s1_row) begin
-      row_s2_q     <= row_s1;
-      status_s2_q  <= status_s1;
-      match_s2_q   <= match_s1;
-      rotated_s2_q <= rotated_s1;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // s2: harvest picks and new row
-  // --------------------------------------------------------------------------
-
   // Running count of free entries from the rotated start, saturated, in a
   // prefix network of log2 D levels
   function automatic logic [PICK_BITS-1:0] add_sat(logic [PICK_BITS-1:0] a,
@@ -215,7 +199,7 @@ module utm_lcache_exec
 
     for (genvar index = 0; index < D; index++) begin : g_node
       if (level == 0) begin : g_leaf
-        assign count[index] = PICK_BITS'(rotated_s2_q[index]);
+        assign count[index] = PICK_BITS'(rotated_s1[index]);
       end else if (index >= ((1 << level) >> 1)) begin : g_add
         assign count[index] = add_sat(
             g_prefix[level-1].count[index], g_prefix[level-1].count[index-((1<<level)>>1)]
@@ -226,18 +210,39 @@ module utm_lcache_exec
     end
   end
 
-  logic [           D-1:0][PICK_BITS-1:0] prefix;
-  logic [           D-1:0]                pick_rotated;
-  logic [HARVEST_TAKE-1:0][        D-1:0] pick_onehot;
-  logic [           D-1:0]                pick_s2;
+  leaf_entry_t [D-1:0]                row_s2_q;
+  status_e                            status_s2_q;
+  logic        [D-1:0]                match_s2_q;
+  logic        [D-1:0]                rotated_s2_q;
+  logic        [D-1:0][PICK_BITS-1:0] prefix_s2_q;
 
-  assign prefix = g_prefix[D_BITS].count;
+  always_ff @(posedge clk) begin
+    if (s1_row) begin
+      row_s2_q     <= row_s1;
+      status_s2_q  <= status_s1;
+      match_s2_q   <= match_s1;
+      rotated_s2_q <= rotated_s1;
+      prefix_s2_q  <= g_prefix[D_BITS].count;
+    end
+  end
+
+  assign s1_fill_read  = s1_valid_q && s1_q.install;
+  assign s1_fill_index = s1_q.mshr;
+
+  // --------------------------------------------------------------------------
+  // s2: harvest picks and new row
+  // --------------------------------------------------------------------------
+
+  logic [           D-1:0]        pick_rotated;
+  logic [HARVEST_TAKE-1:0][D-1:0] pick_onehot;
+  logic [           D-1:0]        pick_s2;
 
   always_comb begin
     for (int index = 0; index < D; index++) begin
-      pick_rotated[index] = rotated_s2_q[index] && prefix[index] <= PICK_BITS'(HARVEST_TAKE);
+      pick_rotated[index] = rotated_s2_q[index] && prefix_s2_q[index] <= PICK_BITS'(HARVEST_TAKE);
       for (int take = 0; take < HARVEST_TAKE; take++) begin
-        pick_onehot[take][index] = rotated_s2_q[index] && prefix[index] == PICK_BITS'(take + 1);
+        pick_onehot[take][index] = rotated_s2_q[index]
+                                   && prefix_s2_q[index] == PICK_BITS'(take + 1);
       end
     end
     pick_s2 = D'({pick_rotated, pick_rotated} << s2_q.rotate >> D);
@@ -303,7 +308,7 @@ module utm_lcache_exec
 
   always_ff @(posedge clk) begin
     if (s2_valid_q && s2_q.install) begin
-      row_s3_q <= stage_row;
+      row_s3_q <= s2_fill_row;
     end else if (s2_valid_q && s2_q.exec) begin
       row_s3_q <= row_s2;
     end
@@ -317,7 +322,6 @@ module utm_lcache_exec
     end
   end
 
-  assign stage_release  = s2_valid_q && s2_q.install;
   assign wb_write       = s2_valid_q && s2_q.install && s2_q.victim_read && s2_q.evict;
   assign wb_write_index = s2_q.wb;
   assign wb_write_row   = row_s2_q;

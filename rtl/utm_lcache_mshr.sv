@@ -38,15 +38,17 @@ module utm_lcache_mshr
     input logic [WB_BITS-1:0] wb_release_index,
 
     // --------------------------------------------------------------------------
-    // Staged fill
+    // Next fill to install, and its row read in s1
     // --------------------------------------------------------------------------
 
     output logic                  stage_valid,
+    output logic [ MSHR_BITS-1:0] stage_index,
     output logic [BLOCK_BITS-1:0] stage_block,
     output logic [  PIN_BITS-1:0] stage_parked,
     output logic                  stage_prefetch,
-    output logic [  ROW_BITS-1:0] stage_row,
-    input  logic                  stage_release,
+    input  logic                  s1_fill_read,
+    input  logic [ MSHR_BITS-1:0] s1_fill_index,
+    output logic [  ROW_BITS-1:0] s2_fill_row,
 
     // --------------------------------------------------------------------------
     // Memory reads
@@ -200,67 +202,39 @@ module utm_lcache_mshr
   assign unused_last = axim_lcache_r.last;
 
   // --------------------------------------------------------------------------
-  // Staging
+  // Next install
   // --------------------------------------------------------------------------
 
-  // The fill buffer port serves read data first, so a staging read waits for
-  // a cycle without a beat.
-  logic                 stage_busy_q;
-  logic                 stage_done_q;
-  logic [MSHR_BITS-1:0] stage_index_q;
-  logic [BEAT_BITS-1:0] stage_issue_q;
-  logic                 stage_issue_all_q;
-  logic                 stage_read;
-  logic                 stage_start;
-  logic                 stage_rdata_valid_q;
-  logic [BEAT_BITS-1:0] stage_rdata_beat_q;
-  logic [FILL_BITS-1:0] fill_rdata;
+  // The lowest filled miss waits here for a victim way. A new one is chosen in
+  // the cycle the previous one installs, so installs can follow every slot.
+  logic                  stage_valid_q;
+  logic [ MSHR_BITS-1:0] stage_index_q;
+  logic [BLOCK_BITS-1:0] stage_block_q;
+  logic                  stage_load;
+  logic [ MSHR_BITS-1:0] stage_pick;
 
-  assign stage_start = !stage_busy_q && (|filled);
-  assign stage_read  = stage_busy_q && !stage_issue_all_q && !beat_valid_q;
+  assign stage_pick = first_set(filled);
+  assign stage_load = (|filled) && (!stage_valid_q || s0_install);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_busy_q        <= 1'b0;
-      stage_done_q        <= 1'b0;
-      stage_index_q       <= '0;
-      stage_issue_q       <= '0;
-      stage_issue_all_q   <= 1'b0;
-      stage_rdata_valid_q <= 1'b0;
-      stage_rdata_beat_q  <= '0;
+      stage_valid_q <= 1'b0;
+      stage_index_q <= '0;
+      stage_block_q <= '0;
     end else begin
-      stage_rdata_valid_q <= stage_read;
-      if (stage_read) begin
-        stage_rdata_beat_q <= stage_issue_q;
-        stage_issue_q      <= stage_issue_q + 1'b1;
-        if (stage_issue_q == BEAT_BITS'(BLOCK_BEATS - 1)) begin
-          stage_issue_all_q <= 1'b1;
-        end
-      end
-      if (stage_rdata_valid_q && stage_rdata_beat_q == BEAT_BITS'(BLOCK_BEATS - 1)) begin
-        stage_done_q <= 1'b1;
-      end
-      if (stage_start) begin
-        stage_busy_q      <= 1'b1;
-        stage_done_q      <= 1'b0;
-        stage_index_q     <= first_set(filled);
-        stage_issue_q     <= '0;
-        stage_issue_all_q <= 1'b0;
-      end else if (stage_release) begin
-        stage_busy_q <= 1'b0;
-        stage_done_q <= 1'b0;
+      if (stage_load) begin
+        stage_valid_q <= 1'b1;
+        stage_index_q <= stage_pick;
+        stage_block_q <= block_q[stage_pick];
+      end else if (s0_install) begin
+        stage_valid_q <= 1'b0;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (stage_rdata_valid_q) begin
-      stage_row[stage_rdata_beat_q*FILL_BITS+:FILL_BITS] <= fill_rdata;
-    end
-  end
-
-  assign stage_valid    = stage_done_q;
-  assign stage_block    = block_q[stage_index_q];
+  assign stage_valid    = stage_valid_q;
+  assign stage_index    = stage_index_q;
+  assign stage_block    = stage_block_q;
   assign stage_parked   = parked_q[stage_index_q];
   assign stage_prefetch = prefetch_q[stage_index_q];
 
@@ -268,26 +242,25 @@ module utm_lcache_mshr
   // Fill buffers
   // --------------------------------------------------------------------------
 
-  logic [FILL_ADDR-1:0] fill_addr;
-
-  if (BLOCK_BEATS > 1) begin : g_fill_addr_beats
-    assign fill_addr = beat_valid_q ? {beat_index_q, beats_q[beat_index_q]}
-                                    : {stage_index_q, stage_issue_q};
-  end else begin : g_fill_addr_block
-    assign fill_addr = beat_valid_q ? beat_index_q : stage_index_q;
+  // One buffer per beat of a block, each with a row per miss register. Beats
+  // take the write ports and installs read every buffer at once on the read
+  // ports, so read data is never held back and an install reads its row in
+  // one cycle. The row is read in the cycle after the install frees its miss
+  // register, before any beat of a new miss can arrive.
+  for (genvar beat = 0; beat < BLOCK_BEATS; beat++) begin : g_fill_ram
+    utm_ram_1r1w #(
+        .WIDTH(FILL_BITS),
+        .DEPTH(MSHRS)
+    ) u_fill_ram (
+        .clk    (clk),
+        .rd_en  (s1_fill_read),
+        .rd_addr(s1_fill_index),
+        .rd_data(s2_fill_row[beat*FILL_BITS+:FILL_BITS]),
+        .wr_en  (beat_valid_q && beats_q[beat_index_q] == BEAT_BITS'(beat)),
+        .wr_addr(beat_index_q),
+        .wr_data(beat_data)
+    );
   end
-
-  utm_ram_1rw #(
-      .WIDTH(FILL_BITS),
-      .DEPTH(FILL_DEPTH)
-  ) u_fill_ram (
-      .clk  (clk),
-      .en   (beat_valid_q || stage_read),
-      .we   (beat_valid_q),
-      .addr (fill_addr),
-      .wdata(beat_data),
-      .rdata(fill_rdata)
-  );
 
   // --------------------------------------------------------------------------
   // State
@@ -325,8 +298,8 @@ module utm_lcache_mshr
       if (s0_install) begin
         state_q[stage_index_q] <= MS_FREE;
       end
-      if (stage_start) begin
-        state_q[first_set(filled)] <= MS_STAGED;
+      if (stage_load) begin
+        state_q[stage_pick] <= MS_STAGED;
       end
       if (ar_load) begin
         state_q[ar_index] <= MS_READ;

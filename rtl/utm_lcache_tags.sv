@@ -18,7 +18,6 @@ module utm_lcache_tags
     output logic                  s0_hit,
     output logic [ LINE_BITS-1:0] s0_line,
     output logic                  s0_pinned,
-    output logic                  s0_protect_room,
 
     // --------------------------------------------------------------------------
     // Victim for the staged fill, chosen in the cycle before s0
@@ -41,7 +40,7 @@ module utm_lcache_tags
     input  logic [ LINE_BITS-1:0] s0_update_line,
     input  logic                  s0_touch,
     input  logic                  s0_pin_release,
-    input  logic                  s0_protect_set,
+    input  logic                  s0_prefetch_hit,
     input  logic                  s0_protect_clear,
     input  logic                  s0_install,
     input  logic [BLOCK_BITS-1:0] s0_install_block,
@@ -55,7 +54,15 @@ module utm_lcache_tags
 
     input logic                 s3_dirty_valid,
     input logic [LINE_BITS-1:0] s3_line,
-    input logic [        D-1:0] s3_dirty_set
+    input logic [        D-1:0] s3_dirty_set,
+
+    // --------------------------------------------------------------------------
+    // Minimum changes after the reduction
+    // --------------------------------------------------------------------------
+
+    input logic                  release_valid,
+    input logic [ LINE_BITS-1:0] release_line,
+    input logic [BLOCK_BITS-1:0] release_block
 );
 
   // --------------------------------------------------------------------------
@@ -66,6 +73,7 @@ module utm_lcache_tags
   logic [CACHE_BLOCKS-1:0][BLOCK_BITS-1:0] line_block_q;
   logic [CACHE_BLOCKS-1:0][  PIN_BITS-1:0] line_pins_q;
   logic [CACHE_BLOCKS-1:0]                 line_protect_q;
+  logic [CACHE_BLOCKS-1:0][  AGE_BITS-1:0] line_age_q;
   logic [CACHE_BLOCKS-1:0]                 line_used_q;
   logic [CACHE_BLOCKS-1:0][         D-1:0] line_dirty_q;
 
@@ -77,6 +85,7 @@ module utm_lcache_tags
   logic [    WAY_BITS-1:0]                 s0_way;
   logic [    SET_BITS-1:0]                 s0_set;
   logic [    SET_BITS-1:0]                 stage_set;
+  logic                                    s0_protect_room;
 
   // Only the set of the staged block matters here
   logic                                    unused_stage_block;
@@ -196,31 +205,81 @@ module utm_lcache_tags
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      line_valid_q   <= '0;
-      line_block_q   <= '0;
-      line_pins_q    <= '0;
-      line_protect_q <= '0;
-      line_used_q    <= '0;
+      line_valid_q <= '0;
+      line_block_q <= '0;
+      line_pins_q  <= '0;
+      line_used_q  <= '0;
     end else begin
       if (s0_install) begin
-        line_valid_q[s0_update_line]   <= 1'b1;
-        line_block_q[s0_update_line]   <= s0_install_block;
-        line_pins_q[s0_update_line]    <= s0_install_pins;
-        line_protect_q[s0_update_line] <= s0_install_protect;
+        line_valid_q[s0_update_line] <= 1'b1;
+        line_block_q[s0_update_line] <= s0_install_block;
+        line_pins_q[s0_update_line]  <= s0_install_pins;
       end
       if (s0_pin_release) begin
         line_pins_q[s0_update_line] <= line_pins_q[s0_update_line] - 1'b1;
-      end
-      if (s0_protect_set) begin
-        line_protect_q[s0_update_line] <= 1'b1;
-      end
-      if (s0_protect_clear) begin
-        line_protect_q[s0_update_line] <= 1'b0;
       end
       if (s0_touch || s0_install) begin
         for (int way = 0; way < CACHE_WAYS; way++) begin
           line_used_q[line_of(touch_set, WAY_BITS'(way))] <= touch_used[way];
         end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Protection
+  // --------------------------------------------------------------------------
+
+  // A prefetch protects its line until the line's EXPIRE executes. Any other
+  // change of the line's minimum ends the protection, because the root will
+  // then ask for another deadline. A line whose EXPIRE never comes is released
+  // at the third epoch end after it was protected, and a prefetch that hits a
+  // protected line renews it.
+  logic [EPOCH_BITS-1:0] epoch_q;
+  logic                  epoch_end;
+  logic                  s0_protect_set;
+  logic                  release_current;
+
+  assign epoch_end = epoch_q == '1;
+  assign s0_protect_set = s0_prefetch_hit && (line_protect_q[s0_line] || s0_protect_room);
+  assign release_current = line_valid_q[release_line] && line_block_q[release_line] == release_block;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+    end else begin
+      epoch_q <= epoch_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_protect_q <= '0;
+      line_age_q     <= '0;
+    end else begin
+      if (epoch_end) begin
+        for (int line = 0; line < CACHE_BLOCKS; line++) begin
+          if (line_protect_q[line]) begin
+            line_age_q[line] <= line_age_q[line] + 1'b1;
+            if (line_age_q[line] == AGE_LAST) begin
+              line_protect_q[line] <= 1'b0;
+            end
+          end
+        end
+      end
+      if (release_valid && release_current) begin
+        line_protect_q[release_line] <= 1'b0;
+      end
+      if (s0_install) begin
+        line_protect_q[s0_update_line] <= s0_install_protect;
+        line_age_q[s0_update_line]     <= '0;
+      end
+      if (s0_protect_set) begin
+        line_protect_q[s0_update_line] <= 1'b1;
+        line_age_q[s0_update_line]     <= '0;
+      end
+      if (s0_protect_clear) begin
+        line_protect_q[s0_update_line] <= 1'b0;
       end
     end
   end
