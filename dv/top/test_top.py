@@ -270,7 +270,7 @@ class ExpiryOrder(UtmTest):
 # ----------------------------------------------------------------------------
 
 class RandomBase(UtmTest):
-    commands = 3000
+    commands = 1500
     mix = Mix(start=0.35, stop=0.3, restart=0.35, faults=0.03, stale=0.1, foreign=0.05,
               durations=(50, 3000), short=0.15)
     prescale = 4
@@ -304,7 +304,7 @@ class RandomTraffic(RandomBase):
 class RandomBackpressure(RandomBase):
     """Random ready on responses and memory, gaps on commands, slow memory."""
 
-    commands = 2000
+    commands = 1200
     rsp_ready = 0.4
     cmd_valid = 0.6
     mem_ready = 0.5

@@ -74,6 +74,7 @@ class Timer:
     pending: int = 0          # STOP or RESTART accepted and not answered
     must_end: bool = False    # its slot was reused or a STOP found it expired
     created_cycle: int = 0
+    end_cycle: int = 0
     key: tuple = None
 
     @property
@@ -442,8 +443,15 @@ class UtmModel:
         _, now_hi = self.time.now_range(cycle)
         name = fmt.STATUS_NAMES.get(status, str(status))
 
+        if timer is not None and timer.state != "live" and timer.end_cycle > entry.cycle \
+                and timer.owner != cmd.owner and status == fmt.NOT_OWNER:
+            # ran before the timer ended while the command was in flight
+            return
         if timer is None or timer.state != "live":
-            self.check(status == fmt.STALE, f"{where}: {name} for a handle with no live timer")
+            history = "never started" if timer is None else f"{timer.state}, owner {timer.owner}"
+            self.check(status == fmt.STALE,
+                       f"{where}: {name} for handle {cmd.handle:#010x} of owner {cmd.owner} "
+                       f"with no live timer ({history})")
             return
 
         # a timer answered after this command was accepted may be created after it ran
@@ -463,7 +471,7 @@ class UtmModel:
             self.fail(f"{where}: {name} for a live timer of the same owner")
             return
         if cmd.opcode == fmt.STOP:
-            self._end(timer, "stopped")
+            self._end(timer, "stopped", cycle)
             self.stats["stopped"] += 1
             return
         self._remove(timer)
@@ -474,8 +482,9 @@ class UtmModel:
         self.stats["restarted"] += 1
         self._claim(timer)
 
-    def _end(self, timer, how):
+    def _end(self, timer, how, cycle):
         timer.state = how
+        timer.end_cycle = cycle
         self._remove(timer)
         self.owners[timer.owner].live -= 1
         if how == "stopped":
@@ -565,7 +574,7 @@ class UtmModel:
             self.check(late <= bound,
                        f"{where}: written {late} cycles after its deadline, bound {bound} "
                        f"with {backlog} events ahead")
-        self._end(timer, "fired")
+        self._end(timer, "fired", cycle)
 
     def late_bound(self, backlog):
         latency = max(self.read_latency, self.write_latency)
