@@ -40,6 +40,7 @@ class Env:
         self.event_ready_chance = 1.0
         self.w_ready_chance = 1.0
         self.hold_reads = False
+        self.hold_replays = set()
         self.offer_expire_anyway = False
         self.fill_errors = set()
         self.wb_errors = set()
@@ -58,6 +59,9 @@ class Env:
         self.expect_updates = deque()
         self.expect_events = deque()
         self.resident = {}
+        self.dirty = {}
+        self.wb_expect = {}
+        self.expect_w = deque()
         self.mem_ar = deque()
         self.mem_aw = deque()
         self.mem_w = deque()
@@ -155,6 +159,9 @@ class Env:
             if op["kind"] == OP_EXPIRE and not self.room and not self.offer_expire_anyway:
                 held.add(op["block"])
             parked = bool(self.parked.get(op["block"]))
+            if op["replay"] and op["block"] in self.hold_replays:
+                held.add(op["block"])
+                continue
             if op["free_order"] or (op["block"] not in held and (op["replay"] or not parked)):
                 return op
             held.add(op["block"])
@@ -279,9 +286,11 @@ class Env:
             self.write_block[addr["id"]] = block
             self.log.append(("aw", self.cycle, block))
             self.mem_aw.append((self.cycle + self.write_latency, addr))
+            self.expect_burst(block)
         if fire("w_valid", "w_ready"):
             beat = geo.wbeat.unpack(int(dut.w.value))
             self.log.append(("w", self.cycle, beat["strb"]))
+            self.check_beat(beat)
             self.mem_w.append(beat)
 
         # memory side
@@ -347,6 +356,37 @@ class Env:
         assert addr["size"] == (5 if geo.d == 4 else 6), "burst size"
         return offset // geo.block_bytes
 
+    def expect_burst(self, block):
+        """Beats of a writeback: strobes on exactly the entries written while
+        the block was resident, carrying the values they had at eviction."""
+        assert block in self.wb_expect, f"writeback of block {block}, which was not changed"
+        written, entries = self.wb_expect.pop(block)
+        lane = self.block_address(block) % 64
+        beats = [dict(strb=0, data=0, last=int(n == self.geo.beats - 1))
+                 for n in range(self.geo.beats)]
+        for offset in written:
+            position = lane + 8 * offset
+            beat = beats[position // 64]
+            byte = position % 64
+            beat["strb"] |= 0xFF << byte
+            beat["data"] |= entries[offset].encode() << (8 * byte)
+        for number, beat in enumerate(beats):
+            beat.update(block=block, number=number)
+            self.expect_w.append(beat)
+
+    def check_beat(self, beat):
+        assert self.expect_w, "write beat without a writeback address"
+        expect = self.expect_w.popleft()
+        where = f"block {expect['block']} beat {expect['number']}"
+        assert beat["strb"] == expect["strb"], \
+            f"{where}: strobes {beat['strb']:#x}, expected {expect['strb']:#x}"
+        mask = 0
+        for byte in range(64):
+            if expect["strb"] >> byte & 1:
+                mask |= 0xFF << (8 * byte)
+        assert beat["data"] & mask == expect["data"], f"{where}: data under the strobes"
+        assert beat["last"] == expect["last"], f"{where}: last"
+
     def on_result(self):
         dut = self.dut
         geo = self.geo
@@ -388,6 +428,7 @@ class Env:
         assert result["status"] == expect_status, \
             f"status {result['status']:#x}, expected {expect_status:#x} for {op}"
         self.expect_events.extend(outcome.events)
+        self.dirty.setdefault(op["block"], set()).update(outcome.written)
         if outcome.update is not None:
             self.expect_updates.append(outcome.update)
         if outcome.count is None:
@@ -407,6 +448,11 @@ class Env:
         if notice["resident"] == 0:
             assert self.resident.get(line) == block, f"evicting {block} from line {line}"
             del self.resident[line]
+            self.log.append(("evict", self.cycle, block))
+            written = self.dirty.pop(block, set())
+            if written:
+                entries = [entry.copy() for entry in self.model.entries(block)]
+                self.wb_expect[block] = (written, entries)
             return
         if outcome is not None and outcome[0]["block"] == block:
             assert self.resident.get(line) == block, "change notice for a line not resident"
@@ -416,6 +462,7 @@ class Env:
         assert block not in self.resident.values(), f"block {block} resident twice"
         self.resident[line] = block
         assert notice["free_count"] == self.model.free_count(block), "free count at install"
+        self.dirty[block] = set()
         self.log.append(("install", self.cycle, block))
 
     # ------------------------------------------------------------------------
@@ -434,7 +481,8 @@ class Env:
         return (not self.pending and self.current is None and not self.inflight
                 and not self.parked and not self.mem_ar and not self.mem_aw and not self.mem_w
                 and not self.r_queue and not self.b_queue and not self.expect_updates
-                and not self.expect_events and int(self.dut.ar_valid.value) == 0
+                and not self.expect_events and not self.expect_w
+                and int(self.dut.ar_valid.value) == 0
                 and int(self.dut.aw_valid.value) == 0 and int(self.dut.w_valid.value) == 0
                 and int(self.dut.event_valid.value) == 0 and not self.prefetches
                 and self.prefetch_current is None)

@@ -135,6 +135,7 @@ class Outcome:
     count: tuple = None
     update: dict = None
     free_count: int = 0
+    written: set = field(default_factory=set)
 
 
 class LeafModel:
@@ -183,16 +184,20 @@ class LeafModel:
             elif kind == OP_STOP:
                 entry.state = ENT_FREE
                 outcome.count = (0, 1)
+                outcome.written.add(op["offset"])
             else:
                 entry.deadline = op["deadline"]
+                outcome.written.add(op["offset"])
         elif kind == OP_START:
             assert entry.state == ENT_RESERVED, "test issued a START into a slot it did not reserve"
             entries[op["offset"]] = Entry(op["deadline"], op["gen"], op["owner"], ENT_ARMED, op["tag"])
+            outcome.written.add(op["offset"])
         elif kind == OP_EXPIRE:
             block = op["block"]
             for offset, item in enumerate(entries):
                 if item.state == ENT_ARMED and item.deadline == op["deadline"]:
                     item.state = ENT_FREE
+                    outcome.written.add(offset)
                     outcome.events.append(dict(
                         tag=item.tag, owner=item.owner, status=EV_EXPIRED, fire_tick=now,
                         deadline=item.deadline, gen=item.gen,
@@ -210,6 +215,7 @@ class LeafModel:
                 assert harvest == order[:expect], f"harvest {harvest} is not the first free from {start}"
                 for offset in harvest:
                     entries[offset].state = ENT_RESERVED
+                    outcome.written.add(offset)
                 outcome.count = (1, len(harvest))
 
         outcome.free_count = self.free_count(op["block"])
