@@ -158,6 +158,8 @@ class Bench:
         await SimTimer(2, unit="ns")
         self.dut.rst_n.value = 1
         await RisingEdge(self.dut.clk)
+        if TRACE:
+            self.log.info("trace %d: reset released, irq_event %#x", self.cycle, int(self.dut.irq_event.value))
 
     async def bring_up(self, prescale=16, owners=None, quota=64, ring_log2=8,
                        moderation=0, port_mask=0xFF, zero=True):

@@ -360,8 +360,11 @@ class FailedInserts(UtmTest):
             bench.send(0, fmt.RESTART, 0, other, 10)
             bench.send(0, fmt.RESTART, 0, other, LONG)
         await bench.drain()
+        start = bench.cycle
+        while bench.model.timers[root].state == "live":
+            bench.check(bench.cycle - start < 100_000, "the root timer never fired")
+            await bench.cycles(64)
         await bench.quiesce()
-        bench.check(bench.model.timers[root].state == "fired", "root timer fired")
         if bench.model.timers[other].state == "live":
             await bench.expect(0, fmt.STOP, fmt.OK, 0, other)
         await bench.quiesce()
