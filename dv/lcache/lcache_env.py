@@ -265,6 +265,7 @@ class Env:
             return int(getattr(dut, valid).value) == 1 and int(getattr(dut, ready).value) == 1
 
         if self.current is not None and fire("op_valid", "op_ready"):
+            self.current.setdefault("issued", []).append(self.cycle)
             self.inflight.append(self.current)
             self.current = None
         if self.prefetch_current is not None and fire("prefetch_valid", "prefetch_ready"):

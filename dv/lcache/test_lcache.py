@@ -9,7 +9,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from lcache_env import CheckError, Env
 from lcache_model import (ENT_ARMED, ENT_FREE, ENT_RESERVED, ENT_UNWRITTEN, Entry, OP_EXPIRE, OP_HARVEST,
                           OP_RESTART, OP_START, OP_STOP, OP_SWEEP, RES_DONE, RES_PARKED,
-                          RES_RETRY)
+                          RES_RETRY, ST_OK)
 
 OWNER = 3
 GEN = 5
@@ -37,6 +37,14 @@ def same_set(env, index, count):
 
 def stale_stop(env, block, offset=0):
     return env.issue(OP_STOP, block, offset=offset, gen=GEN + 1, owner=OWNER)
+
+
+def is_resident(env, block):
+    return block in env.resident.values()
+
+
+def install_cycles(env, block):
+    return [cycle for kind, cycle, item in env.log if kind == "install" and item == block]
 
 
 def results_of(env, op):
@@ -177,6 +185,130 @@ async def test_mshr_limits(dut):
     assert results_of(env, commands[14])[-1] == RES_DONE
     assert env.events_seen == 1
     assert blocks[16] in [item[2] for item in env.events("ar")], "prefetch not read"
+
+
+@cocotb.test()
+async def test_retry_shadow(dut):
+    env = await started(dut, read_latency=30)
+    fillers = [40 + n for n in range(14)]
+    target = 60
+    for block in fillers + [target]:
+        env.load_block(block, mixed_block(env, 300))
+    env.hold_reads = True
+    for block in fillers:
+        stale_stop(env, block)
+    await env.wait_until(lambda: len(env.results) >= 14, 400)
+
+    # The older RESTART finds no miss register and is retried. A prefetch then
+    # opens one for its block before the younger STOP of the same timer
+    # arrives, which must not park ahead of the RESTART.
+    older = env.issue(OP_RESTART, target, offset=0, gen=GEN, owner=OWNER, deadline=env.now + 700)
+    younger = env.issue(OP_STOP, target, offset=0, gen=GEN, owner=OWNER)
+    await env.wait_until(lambda: older in env.inflight or results_of(env, older), 100)
+    env.prefetches.append(target)
+    await env.wait_until(lambda: results_of(env, younger), 100)
+    accepted = [item[1] for item in env.events("prefetch")]
+    assert accepted and results_of(env, older)[0] == RES_RETRY, "the case was not reached"
+    assert older["issued"][0] < accepted[0] < younger["issued"][0], "the prefetch came elsewhere"
+    assert results_of(env, younger)[0] == RES_RETRY, "the younger STOP was not retried"
+
+    env.hold_reads = False
+    await env.drain()
+    finished = {id(op): (cycle, status) for op, code, status, cycle in env.results
+                if code == RES_DONE}
+    assert finished[id(older)][0] < finished[id(younger)][0], "the STOP overtook the RESTART"
+    assert finished[id(older)][1] == ST_OK and finished[id(younger)][1] == ST_OK
+
+
+# ----------------------------------------------------------------------------
+# Prefetch protection
+# ----------------------------------------------------------------------------
+
+
+async def prefetch(env, block):
+    env.prefetches.append(block)
+    await env.wait_until(lambda: is_resident(env, block), 400)
+
+
+async def pin(env, blocks):
+    """Lines whose replays the window holds back stay pinned."""
+    env.hold_replays.update(blocks)
+    for block in blocks:
+        stale_stop(env, block)
+        await env.wait_until(lambda: is_resident(env, block), 400)
+
+
+@cocotb.test()
+async def test_protect_limit(dut):
+    env = await started(dut, read_latency=30)
+    blocks = same_set(env, 2, 5)
+    prefetched, pinned, late = blocks[:3], blocks[3], blocks[4]
+    for block in blocks:
+        env.load_block(block, mixed_block(env, 900))
+
+    # three prefetched lines and a pinned one fill the set, and only two of
+    # the prefetched lines may be protected
+    for block in prefetched:
+        await prefetch(env, block)
+    await pin(env, [pinned])
+    stale_stop(env, late)
+    await env.wait_until(lambda: is_resident(env, late), 400)
+    assert not is_resident(env, prefetched[2]), "the third prefetched line was not the victim"
+    assert is_resident(env, prefetched[0]) and is_resident(env, prefetched[1])
+
+    env.hold_replays.clear()
+    await env.drain()
+
+
+@cocotb.test()
+async def test_protect_release(dut):
+    env = await started(dut, read_latency=30)
+    blocks = same_set(env, 3, 9)
+    pinned, guarded, waiting = blocks[:3], blocks[3:6], blocks[6:]
+    for block in blocks:
+        env.load_block(block, mixed_block(env, 900))
+    await pin(env, pinned)
+
+    async def blocked(block, cycles):
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+        await ReadOnly()
+        return not is_resident(env, block)
+
+    # A RESTART that keeps the minimum leaves the protection, and one that
+    # moves the minimum (entry 0) releases it
+    await prefetch(env, guarded[0])
+    stale_stop(env, waiting[0])
+    assert await blocked(waiting[0], 150), "a miss evicted a protected line"
+    env.issue(OP_RESTART, guarded[0], offset=2, gen=GEN, owner=OWNER, deadline=env.now + 5000)
+    assert await blocked(waiting[0], 150), "a RESTART that kept the minimum released the line"
+    moved = env.issue(OP_RESTART, guarded[0], offset=0, gen=GEN, owner=OWNER,
+                      deadline=env.now + 5000)
+    await env.wait_until(lambda: is_resident(env, waiting[0]), 100)
+    assert not is_resident(env, guarded[0])
+    assert install_cycles(env, waiting[0])[0] > result_cycles(env, moved)[0]
+
+    # the EXPIRE of the line releases it
+    await prefetch(env, guarded[1])
+    stale_stop(env, waiting[1])
+    assert await blocked(waiting[1], 150), "a miss evicted a protected line"
+    expire = env.issue(OP_EXPIRE, guarded[1], deadline=env.now + 900)
+    await env.wait_until(lambda: is_resident(env, waiting[1]), 100)
+    assert install_cycles(env, waiting[1])[0] > result_cycles(env, expire)[0]
+    assert env.events_seen == 1
+
+    # A line whose EXPIRE never comes is released more than 2,048 and at most
+    # 3,072 cycles after it was protected
+    await prefetch(env, guarded[2])
+    protected = install_cycles(env, guarded[2])[0]
+    stale_stop(env, waiting[2])
+    await env.wait_until(lambda: is_resident(env, waiting[2]), 3200)
+    age = install_cycles(env, waiting[2])[0] - protected
+    dut._log.info(f"protection without EXPIRE lasted {age} cycles")
+    assert 2048 < age <= 3072 + 8, f"released after {age} cycles"
+
+    env.hold_replays.clear()
+    await env.drain()
 
 
 # ----------------------------------------------------------------------------
@@ -381,20 +513,24 @@ async def test_reset_mid_traffic(dut):
 async def test_miss_throughput(dut):
     env = await started(dut, read_latency=200, write_latency=200)
     rng = env.rng
-    count = 120
+    count = 200
     blocks = [rng.randrange(env.geo.blocks) for _ in range(count)]
     for block in set(blocks):
         env.load_block(block, mixed_block(env, 5))
+    ops = {id(stale_stop(env, block)) for block in blocks}
     begin = env.cycle
-    for block in blocks:
-        stale_stop(env, block)
-    await env.drain(40000)
-    cycles = env.cycle - begin - 20
-    misses = len(env.events("ar"))
-    dut._log.info(f"{misses} misses in {cycles} cycles")
+    await env.drain(60000)
 
-    # the target holds at the measurement geometry (D = 8)
-    if env.geo.d == 8:
-        assert cycles <= 16 * misses + 400, f"{misses} misses took {cycles} cycles"
-    if env.errors:
-        raise CheckError(env.errors[0])
+    # Throughput is taken between the first and the last completion, which
+    # leaves out the latency of the first fill and nothing else
+    done = sorted(cycle for op, code, _, cycle in env.results
+                  if id(op) in ops and code == RES_DONE)
+    misses = len(env.events("ar"))
+    span = done[-1] - done[0]
+    per_miss = span / (misses - 1)
+    dut._log.info(f"{count} commands, {misses} misses: {span} cycles from the first to the last "
+                  f"completion, {per_miss:.2f} cycles per miss, {done[-1] - begin} in all")
+
+    # the budget holds at the measurement geometry
+    if env.geo.d == 8 and env.geo.cache_blocks == 4:
+        assert per_miss <= 16, f"{per_miss:.2f} cycles per miss"
