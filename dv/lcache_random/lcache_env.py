@@ -1,0 +1,598 @@
+# ============================================================================
+# lcache_env.py
+# Window driver, memory shim and scoreboard around the leaf cache
+# ============================================================================
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge
+from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
+from cocotbext.axi.sparse_memory import SparseMemory
+from pyuvm import uvm_env
+
+from lcache_ref import (ARMED, FREE, GEN_MASK, OP_EXPIRE, OP_HARVEST, OP_NAMES, OP_RESTART,
+                        OP_START, OP_STOP, RES_DONE, RES_PARKED, RES_RETRY, RESERVED,
+                        UNWRITTEN, CacheGeometry, LeafRef, entry_fields, entry_word)
+
+LEAF_BASE = 0x12_3400_0000
+NOW = 0x8000_0100
+MATCH_LIMIT = 400
+PROGRESS_LIMIT = 6000
+
+# ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+
+
+@CoverPoint("lcache.kind", xf=lambda kind, result, replay: kind, bins=OP_NAMES)
+@CoverPoint("lcache.result", xf=lambda kind, result, replay: result, bins=[0, 1, 2])
+@CoverCross("lcache.kind_x_result", items=["lcache.kind", "lcache.result"])
+@CoverPoint("lcache.replay", xf=lambda kind, result, replay: (replay, result),
+            bins=[(1, RES_DONE)])
+def sample_result(kind, result, replay):
+    pass
+
+
+@CoverPoint("lcache.cases", xf=lambda name: name,
+            bins=["writeback_dirty", "evict_clean", "fill_waits_writeback", "mshrs_full",
+                  "expire_on_held_mshr", "room_low", "event_stall", "status_stale",
+                  "status_not_owner", "status_ok", "reset"])
+def sample_case(name):
+    pass
+
+
+def coverage_holes(ignore=()):
+    holes = []
+    for name in ["lcache.kind_x_result", "lcache.replay", "lcache.cases"]:
+        item = coverage_db[name]
+        missing = [b for b, hits in item.detailed_coverage.items()
+                   if hits < 1 and b not in ignore]
+        if missing:
+            holes.append(f"{name}: {missing}")
+    return holes
+
+
+# ----------------------------------------------------------------------------
+# Bench
+# ----------------------------------------------------------------------------
+
+
+class LcacheBench:
+    """Plays the window, the last level, the allocator, the event queue and
+    the memory master around utm_lcache. Handshakes are read at the rising
+    edge and inputs are driven right after it."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.g = CacheGeometry(dut)
+        self.rng = random.Random(seed)
+        self.memory = SparseMemory(1 << 40)
+        self.cycle = 0
+        self.limit = 0
+        self.hot = sorted({self.rng.randrange(self.g.blocks)
+                           for _ in range(max(6, 2 * self.g.cache_blocks))})
+        self.set_knobs()
+        self._clear()
+
+    def set_knobs(self, **changes):
+        base = {
+            "read_latency": (10, 300),
+            "write_latency": (10, 300),
+            "ar_ready": 0.8,
+            "aw_ready": 0.8,
+            "w_ready": 0.8,
+            "event_ready": 0.7,
+            "drain": 0.3,
+            "buffer": 2 * self.g.d,
+            "issue": 0.7,
+        }
+        base.update(changes)
+        self.knobs = base
+
+    def _clear(self):
+        self.ref = LeafRef(self.g, NOW)
+        for slot in list(self._memory_slots()):
+            self.ref.words[slot] = self._read_entry(slot)
+        self.queues = {}
+        self.offer = None
+        self.inflight = deque()
+        self.win_free = list(range(64))
+        self.expect = {"update": deque(), "event": deque(), "count": deque()}
+        self.seen = {"update": deque(), "event": deque(), "count": deque()}
+        self.harvests = deque()
+        self.pending_harvest = deque()
+        self.claimed = set()
+        self.history = {}
+        self.written = set()
+        self.reads = []
+        self.r_beats = deque()
+        self.writes = deque()
+        self.w_beats = deque()
+        self.b_pending = []
+        self.writing = {}
+        self.ar_ready = self.aw_ready = self.w_ready = 0
+        self.event_ready = 0
+        self.room = 1
+        self.buffer = 0
+        self.dirty = {}
+        self.last_progress = self.cycle
+        self.trace = deque(maxlen=40)
+        self.gate_id = 0
+
+    # ------------------------------------------------------------------------
+    # Memory
+    # ------------------------------------------------------------------------
+
+    def block_address(self, block):
+        return LEAF_BASE + block * 8 * self.g.d
+
+    def _memory_slots(self):
+        return getattr(self, "planted", [])
+
+    def _read_entry(self, slot):
+        return int.from_bytes(self.memory.read(LEAF_BASE + slot * 8, 8), "little")
+
+    def plant(self, armed=0.4, unwritten=0.1):
+        """Random leaf contents in the hot blocks: ARMED timers with close
+        deadlines (ties included), FREE entries with old generations, and
+        never-written entries."""
+        rng = self.rng
+        self.planted = []
+        for block in self.hot:
+            for offset in range(self.g.d):
+                slot = block * self.g.d + offset
+                roll = rng.random()
+                gen = rng.randrange(1, 4096)
+                if roll < armed:
+                    word = entry_word(ARMED, gen, rng.randrange(4),
+                                      (NOW + rng.choice([-5, 0, 3, 3, 40, 1000])) & 0xFFFFFFFF,
+                                      rng.randrange(4096))
+                elif roll < armed + unwritten:
+                    word = entry_word(UNWRITTEN, gen)
+                else:
+                    word = entry_word(FREE, gen)
+                self.memory.write(LEAF_BASE + slot * 8, word.to_bytes(8, "little"))
+                self.planted.append(slot)
+                self.ref.words[slot] = word
+
+    # ------------------------------------------------------------------------
+    # Start and reset
+    # ------------------------------------------------------------------------
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
+        dut = self.dut
+        dut.now.value = NOW
+        dut.cfg.value = self.g.cfg.pack(enable=1, prescaler=0, leaf_base=LEAF_BASE)
+        self._drive_idle()
+        await self.reset(3)
+
+    def _drive_idle(self):
+        dut = self.dut
+        for name in ("order_lcache_op_valid", "evq_lcache_event_ready", "evq_lcache_room",
+                     "root_lcache_prefetch_valid", "axim_lcache_ar_ready",
+                     "axim_lcache_r_valid", "axim_lcache_aw_ready", "axim_lcache_w_ready",
+                     "axim_lcache_b_valid", "order_lcache_op", "root_lcache_prefetch_block",
+                     "axim_lcache_r", "axim_lcache_b"):
+            getattr(dut, name).value = 0
+
+    async def reset(self, cycles):
+        busy = bool(self.inflight or self.reads or self.writes or self.b_pending)
+        dut = self.dut
+        dut.rst_n.value = 0
+        self._drive_idle()
+        for count in range(cycles):
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if count:
+                for name in ("lcache_order_result_valid", "lcache_order_fill_valid",
+                             "lcache_level_upd_valid", "lcache_alloc_harvest_valid",
+                             "lcache_alloc_count_valid", "lcache_evq_event_valid",
+                             "lcache_axim_ar_valid", "lcache_axim_aw_valid",
+                             "lcache_axim_w_valid"):
+                    assert not int(getattr(dut, name).value), f"{name} high in reset"
+        # memory keeps what was written, and the cache starts cold
+        self._clear()
+        dut.rst_n.value = 1
+        if busy:
+            sample_case("reset")
+        for _ in range(40):
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if int(dut.init_done.value):
+                break
+        else:
+            raise AssertionError("init_done did not rise after reset")
+        self._drive()
+
+    # ------------------------------------------------------------------------
+    # Window side: per-block order and the issue rule
+    # ------------------------------------------------------------------------
+
+    def add(self, kind, block, **fields):
+        op = {"kind": kind, "block": block, "offset": 0, "gen": 0, "owner": 0,
+              "deadline": 0, "tag": 0, "gate": 0, "gate_id": 0, "replay": 0}
+        op.update(fields)
+        if kind in (OP_START, OP_RESTART):
+            op["gate"] = 1
+            op["gate_id"] = self.gate_id
+            self.gate_id = (self.gate_id + 1) % 64
+        op["state"] = "waiting"
+        self.queues.setdefault(block, []).append(op)
+
+    def random_op(self, block=None):
+        rng = self.rng
+        g = self.g
+        block = rng.choice(self.hot) if block is None else block
+        offset = rng.randrange(g.d)
+        slot = block * g.d + offset
+        state, gen, owner, deadline, _ = entry_fields(self.ref.word(slot))
+        roll = rng.random()
+        if roll < 0.12:
+            armed = [entry_fields(self.ref.word(s))[3] for s in range(block * g.d, (block + 1) * g.d)
+                     if entry_fields(self.ref.word(s))[0] == ARMED]
+            self.add(OP_EXPIRE, block, deadline=rng.choice(armed) if armed and rng.random() < 0.8
+                     else NOW + 7)
+        elif roll < 0.22:
+            self.add(OP_HARVEST, block)
+        elif roll < 0.35 and state == RESERVED and slot not in self.claimed:
+            self.claimed.add(slot)
+            self.add(OP_START, block, offset=offset, gen=(gen + 1) & GEN_MASK,
+                     owner=rng.randrange(4), deadline=(NOW + rng.choice([0, 3, 50, -2])) & 0xFFFFFFFF,
+                     tag=rng.randrange(4096))
+        else:
+            kind = OP_STOP if rng.random() < 0.45 else OP_RESTART
+            if rng.random() < 0.15:
+                gen = (gen + 1) & GEN_MASK
+            if rng.random() < 0.15:
+                owner = (owner + 1) % 64
+            self.add(kind, block, offset=offset, gen=gen, owner=owner,
+                     deadline=(NOW + rng.choice([-5, 0, 3, 40, 2000])) & 0xFFFFFFFF)
+
+    def _eligible(self):
+        """Per block, the operation the window may issue next: a notified
+        parked one first, then a RETRY one, then the oldest waiting, and
+        nothing while an older one is parked or awaits its reissue."""
+        choices = []
+        for block, queue in self.queues.items():
+            for op in queue:
+                if op["state"] == "inflight":
+                    continue
+                if op["state"] in ("waiting", "retry", "notified"):
+                    choices.append(op)
+                break
+        return choices
+
+    def _next_offer(self):
+        if self.offer is not None or not self.win_free or self.rng.random() > self.knobs["issue"]:
+            return
+        choices = self._eligible()
+        if choices:
+            op = self.rng.choice(choices)
+            op["replay"] = int(op["state"] == "notified")
+            if "win" not in op:
+                op["win"] = self.win_free.pop(self.rng.randrange(len(self.win_free)))
+            self.offer = op
+
+    # ------------------------------------------------------------------------
+    # Cycle
+    # ------------------------------------------------------------------------
+
+    async def step(self):
+        await RisingEdge(self.dut.clk)
+        self.cycle += 1
+        assert self.limit == 0 or self.cycle < self.limit, f"watchdog: {self.cycle} cycles"
+        busy = self.inflight or any(self.queues.values())
+        assert not busy or self.cycle - self.last_progress < PROGRESS_LIMIT, \
+            f"cycle {self.cycle}: no result for {PROGRESS_LIMIT} cycles, in flight " \
+            f"{[self._text(op) for op in list(self.inflight)[:4]]}"
+        try:
+            self._sample()
+            self._match()
+            self._drive()
+        except AssertionError:
+            self.dut._log.error("last events:\n  " + "\n  ".join(self.trace))
+            raise
+
+    def note(self, text):
+        self.trace.append(f"{self.cycle}: {text}")
+
+    def _text(self, op):
+        return f"{OP_NAMES[op['kind']]} block {op['block']} offset {op['offset']} " \
+               f"win {op.get('win')} replay {op['replay']}"
+
+    def _value(self, name, struct=None):
+        signal = getattr(self.dut, name)
+        assert signal.value.is_resolvable, f"cycle {self.cycle}: {name} has X or Z"
+        value = int(signal.value)
+        return struct.unpack(value) if struct else value
+
+    def _sample(self):
+        dut = self.dut
+        g = self.g
+
+        # operation taken
+        if self.offer is not None and int(dut.lcache_order_op_ready.value):
+            op = self.offer
+            self.offer = None
+            if op["kind"] == OP_EXPIRE and not self.room:
+                raise AssertionError(f"EXPIRE taken while evq_lcache_room was low")
+            op["state"] = "inflight"
+            self.inflight.append(op)
+            self.note(f"issue {self._text(op)}")
+
+        # result of the oldest operation in flight
+        if int(dut.lcache_order_result_valid.value):
+            self._result(self._value("lcache_order_result", g.result))
+        if int(dut.lcache_order_fill_valid.value):
+            self._fill(self._value("lcache_order_fill", g.fill)["block"])
+
+        # outputs checked against the model in order
+        if int(dut.lcache_level_upd_valid.value):
+            self.seen["update"].append((self.cycle, self._value("lcache_level_upd", g.update)))
+        if int(dut.lcache_alloc_count_valid.value):
+            self.seen["count"].append((self.cycle, self._value("lcache_alloc_count", g.count)))
+        if int(dut.lcache_alloc_harvest_valid.value):
+            self.harvests.append(self._value("lcache_alloc_harvest", g.harvest))
+        if int(dut.lcache_evq_event_valid.value) and self.event_ready:
+            event = self._value("lcache_evq_event", g.event)
+            self.seen["event"].append((self.cycle, event))
+            self.buffer += 1
+            assert self.buffer <= self.knobs["buffer"], "event buffer overrun"
+
+        self._memory_sample()
+
+    def _result(self, result):
+        self.last_progress = self.cycle
+        assert self.inflight, f"cycle {self.cycle}: result {result} with nothing in flight"
+        op = self.inflight.popleft()
+        assert result["win"] == op["win"], \
+            f"result for window entry {result['win']}, oldest in flight is {self._text(op)}"
+        kind = result["result"]
+        self.note(f"result {kind} status {result['status']:#x} for {self._text(op)}")
+        sample_result(OP_NAMES[op["kind"]], kind, op["replay"])
+        assert kind in (RES_DONE, RES_PARKED, RES_RETRY), f"result code {kind}"
+        if op["replay"]:
+            assert kind == RES_DONE, f"replay of {self._text(op)} answered {kind}"
+        if kind == RES_PARKED:
+            op["state"] = "parked"
+            return
+        if kind == RES_RETRY:
+            op["state"] = "retry"
+            return
+        self.queues[op["block"]].remove(op)
+        self.win_free.append(op["win"])
+        if op["kind"] == OP_HARVEST:
+            op["status"] = result["status"]
+            self.pending_harvest.append(op)
+            return
+        status, events, delta, update = self.ref.execute(op)
+        self.history.setdefault(op["block"], []).append(
+            f"{self.cycle}: {self._text(op)} gen {op['gen']} deadline {op['deadline']:#x} "
+            f"-> {status:#x}, {len(events)} events")
+        if op["kind"] in (OP_STOP, OP_RESTART):
+            assert result["status"] == status, \
+                f"{self._text(op)}: status {result['status']:#x}, expected {status:#x}"
+            sample_case({0: "status_ok", 6: "status_stale", 7: "status_not_owner"}[status])
+        self._expect(op, events, delta, update)
+
+    def _expect(self, op, events, delta, update, dec=0):
+        slots = set()
+        if op["kind"] in (OP_START, OP_STOP, OP_RESTART, OP_HARVEST):
+            slots = {op["block"] * self.g.d + op["offset"]}
+        for event in events:
+            self.expect["event"].append(event)
+            slots.add(event["handle"] & 0xFFFFF)
+        if delta:
+            self.expect["count"].append({"block": op["block"], "dec": dec, "amount": delta})
+        if update is not None:
+            self.expect["update"].append(update)
+        self.dirty.setdefault(op["block"], set()).update(slots)
+
+    def _fill(self, block):
+        self.note(f"fill notice block {block}")
+        parked = [op for op in self.queues.get(block, []) if op["state"] == "parked"]
+        assert parked, f"fill notice of block {block}, which parked nothing"
+        for op in parked:
+            op["state"] = "notified"
+
+    def _match(self):
+        """Pair observed outputs with the model's, in order."""
+        while self.pending_harvest and self.harvests:
+            op = self.pending_harvest.popleft()
+            notice = self.harvests.popleft()
+            assert notice["block"] == op["block"], \
+                f"harvest notice of block {notice['block']}, expected {op['block']}"
+            reported = [(notice[f"offset{k}"], notice[f"gen{k}"]) for k in range(4)
+                        if (notice["valid"] >> k) & 1]
+            self.dirty.setdefault(op["block"], set()).update(
+                op["block"] * self.g.d + offset for offset, _ in reported)
+            taken, update = self.ref.harvest(op, reported)
+            self._expect(op, [], taken, update, dec=1)
+        for kind in ("update", "event", "count"):
+            seen, expect = self.seen[kind], self.expect[kind]
+            while seen and expect:
+                cycle, got = seen.popleft()
+                want = expect.popleft()
+                for name, value in want.items():
+                    if kind == "update" and name in ("deadline", "slot") and not want["valid"]:
+                        continue
+                    if kind == "update" and not want["upd"] and name in ("node", "valid"):
+                        continue
+                    assert got[name] == value, \
+                        f"cycle {cycle}: {kind} {got}, expected {want}"
+            if seen:
+                assert self.cycle - seen[0][0] < MATCH_LIMIT, \
+                    f"cycle {seen[0][0]}: {kind} {seen[0][1]} not expected by the model"
+        assert len(self.harvests) < 4, "harvest notices without an executed HARVEST"
+
+    # ------------------------------------------------------------------------
+    # Memory shim
+    # ------------------------------------------------------------------------
+
+    def _memory_sample(self):
+        dut = self.dut
+        g = self.g
+        if self.ar_ready and int(dut.lcache_axim_ar_valid.value):
+            ar = self._value("lcache_axim_ar", g.addr)
+            self._accept_read(ar)
+        if self.aw_ready and int(dut.lcache_axim_aw_valid.value):
+            aw = self._value("lcache_axim_aw", g.addr)
+            block = self._check_burst(aw, "write")
+            self.writes.append((aw, block, []))
+            self.writing[block] = self.writing.get(block, 0) + 1
+        if self.w_ready and int(dut.lcache_axim_w_valid.value):
+            self.w_beats.append(self._value("lcache_axim_w", g.wbeat))
+        while self.writes and self.w_beats:
+            aw, block, beats = self.writes[0]
+            beats.append(self.w_beats.popleft())
+            if len(beats) == aw["len"] + 1:
+                self.writes.popleft()
+                self._complete_write(aw, block, beats)
+
+    def _check_burst(self, burst, kind):
+        g = self.g
+        offset = burst["addr"] - LEAF_BASE
+        assert offset % (8 * g.d) == 0 and 0 <= offset < g.blocks * 8 * g.d, \
+            f"{kind} at {burst['addr']:#x} is no leaf block address"
+        size = 5 if g.d == 4 else 6
+        beats = max(1, 8 * g.d // 64)
+        assert (burst["size"], burst["len"]) == (size, beats - 1), \
+            f"{kind} burst size {burst['size']} len {burst['len']}"
+        return offset // (8 * g.d)
+
+    def _accept_read(self, ar):
+        block = self._check_burst(ar, "read")
+        assert not self.writing.get(block), \
+            f"fill of block {block} issued while its writeback awaits the write response"
+        if block in self.written:
+            sample_case("fill_waits_writeback")
+        low, high = self.knobs["read_latency"]
+        self.reads.append((self.cycle + self.rng.randint(low, high), ar, block))
+        self.note(f"read block {block} id {ar['id']}")
+
+    def _complete_write(self, aw, block, beats):
+        g = self.g
+        base = self.block_address(block)
+        dirty = self.dirty.get(block, set())
+        written = set()
+        for index, beat in enumerate(beats):
+            data = beat["data"].to_bytes(64, "little")
+            lane_base = aw["addr"] % 64 if g.d == 4 else 0
+            for entry in range(8 if g.d > 4 else 4):
+                strobe = (beat["strb"] >> (8 * entry + lane_base)) & 0xFF
+                if not strobe:
+                    continue
+                assert strobe == 0xFF, f"writeback of block {block}: partial entry strobes"
+                offset = index * 8 + entry
+                slot = block * g.d + offset
+                assert slot in dirty, \
+                    f"writeback of block {block} strobes entry {offset}, which no " \
+                    f"operation wrote since the fill"
+                chunk = data[8 * entry + lane_base:8 * entry + lane_base + 8]
+                self.memory.write(base + offset * 8, chunk)
+                written.add(slot)
+        if any(self._read_entry(slot) != self.ref.word(slot)
+               for slot in range(block * g.d, (block + 1) * g.d)):
+            self.dut._log.error(f"operations on block {block}:\n  " +
+                                "\n  ".join(self.history.get(block, [])[-12:]))
+        for slot in range(block * g.d, (block + 1) * g.d):
+            assert self._read_entry(slot) == self.ref.word(slot), \
+                f"after the writeback of block {block}, slot {slot} holds " \
+                f"{self._read_entry(slot):#x}, expected {self.ref.word(slot):#x} " \
+                f"(strobed {slot in written}, written since the fill {slot in dirty})"
+        self.dirty[block] = set()
+        sample_case("writeback_dirty")
+        self.written.add(block)
+        low, high = self.knobs["write_latency"]
+        self.b_pending.append((self.cycle + self.rng.randint(low, high), aw["id"], block))
+        self.note(f"writeback block {block} id {aw['id']}, entries {len(written)}")
+
+    # ------------------------------------------------------------------------
+    # Drive the next cycle
+    # ------------------------------------------------------------------------
+
+    def _drive(self):
+        dut = self.dut
+        g = self.g
+        rng = self.rng
+        k = self.knobs
+
+        self._next_offer()
+        dut.order_lcache_op_valid.value = int(self.offer is not None)
+        if self.offer is not None:
+            dut.order_lcache_op.value = g.op.pack(**self.offer)
+
+        # event queue: a buffer that drains at random
+        if self.buffer and rng.random() < k["drain"]:
+            self.buffer -= 1
+        self.event_ready = int(self.buffer < k["buffer"] and rng.random() < k["event_ready"])
+        self.room = int(k["buffer"] - self.buffer >= g.d + int(self.event_ready))
+        if not self.room:
+            sample_case("room_low")
+        if not self.event_ready and int(dut.lcache_evq_event_valid.value):
+            sample_case("event_stall")
+        dut.evq_lcache_event_ready.value = self.event_ready
+        dut.evq_lcache_room.value = self.room
+
+        # memory: ready at random, responses out of order across IDs
+        self.ar_ready = int(rng.random() < k["ar_ready"])
+        self.aw_ready = int(rng.random() < k["aw_ready"])
+        self.w_ready = int(rng.random() < k["w_ready"])
+        dut.axim_lcache_ar_ready.value = self.ar_ready
+        dut.axim_lcache_aw_ready.value = self.aw_ready
+        dut.axim_lcache_w_ready.value = self.w_ready
+        if not self.r_beats:
+            due = [read for read in self.reads if read[0] <= self.cycle]
+            if due:
+                read = rng.choice(due)
+                self.reads.remove(read)
+                _, ar, block = read
+                data = self.memory.read(self.block_address(block), 8 * g.d)
+                for index in range(ar["len"] + 1):
+                    chunk = data[64 * index:64 * index + 64]
+                    self.r_beats.append({"id": ar["id"], "data": int.from_bytes(chunk, "little"),
+                                         "resp": 0, "last": int(index == ar["len"])})
+        beat = self.r_beats.popleft() if self.r_beats else None
+        if beat is not None:
+            dut.axim_lcache_r.value = g.rbeat.pack(**beat)
+        dut.axim_lcache_r_valid.value = int(beat is not None)
+        due = [b for b in self.b_pending if b[0] <= self.cycle]
+        if due:
+            response = rng.choice(due)
+            self.b_pending.remove(response)
+            _, wid, block = response
+            self.writing[block] -= 1
+            dut.axim_lcache_b.value = g.bresp.pack(id=wid, resp=0)
+        dut.axim_lcache_b_valid.value = int(bool(due))
+
+    # ------------------------------------------------------------------------
+    # Run and drain
+    # ------------------------------------------------------------------------
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain(self, limit=30000):
+        waited = 0
+        while self.inflight or any(self.queues.values()) or self.offer is not None:
+            await self.step()
+            waited += 1
+            assert waited < limit, "drain did not end: " + ", ".join(
+                f"{self._text(op)} {op['state']}" for q in self.queues.values() for op in q)[:500]
+        for _ in range(MATCH_LIMIT):
+            await self.step()
+        for kind in ("update", "event", "count"):
+            assert not self.seen[kind], f"unexpected {kind}: {self.seen[kind][0]}"
+            assert not self.expect[kind], f"missing {kind}: {self.expect[kind][0]}"
+        assert not self.pending_harvest, "harvest notice missing"
+        assert not self.harvests, "harvest notice without a HARVEST"
+
+
+class LcacheEnv(uvm_env):
+    def build_phase(self):
+        self.bench = LcacheBench(cocotb.top, int(cocotb.RANDOM_SEED))

@@ -1,0 +1,185 @@
+# ============================================================================
+# lcache_ref.py
+# Transaction-level reference model of the leaf cache
+# ============================================================================
+
+OP_START, OP_STOP, OP_RESTART, OP_EXPIRE, OP_HARVEST = 0, 1, 2, 3, 4
+OP_NAMES = ["START", "STOP", "RESTART", "EXPIRE", "HARVEST"]
+RES_DONE, RES_PARKED, RES_RETRY = 0, 1, 2
+ST_OK, ST_STALE, ST_NOT_OWNER = 0x00, 0x06, 0x07
+FREE, ARMED, RESERVED, UNWRITTEN = 0, 1, 2, 3
+EV_EXPIRED = 0x01
+TIME_MASK = (1 << 32) - 1
+GEN_MASK = 0xFFF
+HARVEST_TAKE = 4
+INVALID = (0, 0, 0)
+
+
+def serial_key(deadline, now):
+    value = (deadline - now) & TIME_MASK
+    return value - (1 << 32) if value >> 31 else value
+
+
+class Struct:
+    def __init__(self, *fields):
+        self.fields = fields
+        self.width = sum(width for _, width in fields)
+
+    def pack(self, **values):
+        word = 0
+        for name, width in self.fields:
+            word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
+        return word
+
+    def unpack(self, word):
+        values = {}
+        for name, width in reversed(self.fields):
+            values[name] = word & ((1 << width) - 1)
+            word >>= width
+        return values
+
+
+class CacheGeometry:
+    def __init__(self, dut):
+        self.block_bits = len(dut.root_lcache_prefetch_block)
+        upd_bits = len(dut.lcache_level_upd)
+        # update_t: upd, node, valid, deadline, slot, pop, gate, gate_id
+        self.slot_bits = upd_bits - 1 - self.block_bits - 33 - 8
+        self.d_bits = self.slot_bits - self.block_bits
+        self.d = 1 << self.d_bits
+        self.blocks = 1 << self.block_bits
+        self.ports = (len(dut.cfg) - 73) // 4
+        self.line_bits = len(dut.lcache_alloc_line) - 1 - self.block_bits - self.d_bits - 1
+        self.cache_blocks = 1 << self.line_bits
+        b, d = self.block_bits, self.d_bits
+        self.cfg = Struct(("enable", 1), ("prescaler", 32), ("leaf_base", 40),
+                          ("wrr", 4 * self.ports))
+        self.op = Struct(("kind", 4), ("win", 6), ("replay", 1), ("block", b), ("offset", d),
+                         ("gen", 12), ("owner", 6), ("deadline", 32), ("tag", 12), ("gate", 1),
+                         ("gate_id", 6))
+        self.result = Struct(("win", 6), ("result", 2), ("status", 8))
+        self.fill = Struct(("block", b))
+        self.update = Struct(("upd", 1), ("node", b), ("valid", 1), ("deadline", 32),
+                             ("slot", self.slot_bits), ("pop", 1), ("gate", 1), ("gate_id", 6))
+        self.harvest = Struct(("block", b), ("valid", HARVEST_TAKE),
+                              *[(f"offset{k}", d) for k in reversed(range(HARVEST_TAKE))],
+                              *[(f"gen{k}", 12) for k in reversed(range(HARVEST_TAKE))])
+        self.count = Struct(("block", b), ("dec", 1), ("amount", d + 1))
+        self.event = Struct(("reserved", 4), ("tag", 12), ("owner", 8), ("status", 8),
+                            ("fire_tick", 32), ("deadline", 32), ("handle", 32))
+        self.addr = Struct(("id", 5), ("addr", 40), ("len", 8), ("size", 3))
+        self.wbeat = Struct(("data", 512), ("strb", 64), ("last", 1))
+        self.rbeat = Struct(("id", 5), ("data", 512), ("resp", 2), ("last", 1))
+        self.bresp = Struct(("id", 5), ("resp", 2))
+
+    def __str__(self):
+        return f"D={self.d} blocks={self.blocks} CACHE_BLOCKS={self.cache_blocks}"
+
+
+# ----------------------------------------------------------------------------
+# Leaf entries
+# ----------------------------------------------------------------------------
+
+
+def entry_word(state, gen, owner=0, deadline=0, tag=0):
+    return (tag << 52) | (state << 50) | (owner << 44) | (gen << 32) | deadline
+
+
+def entry_fields(word):
+    return ((word >> 50) & 3, (word >> 32) & GEN_MASK, (word >> 44) & 0x3F,
+            word & TIME_MASK, (word >> 52) & 0xFFF)
+
+
+class LeafRef:
+    """Every leaf entry and every block's stored minimum. Operations are
+    applied in execution order, and each returns what the leaf cache must
+    emit for it."""
+
+    def __init__(self, g, now):
+        self.g = g
+        self.now = now
+        self.words = {}
+        self.stored = {}
+
+    def word(self, slot):
+        return self.words.get(slot, 0)
+
+    def minimum(self, block):
+        best = None
+        for slot in range(block * self.g.d, (block + 1) * self.g.d):
+            state, _, _, deadline, _ = entry_fields(self.word(slot))
+            if state == ARMED:
+                rank = (serial_key(deadline, self.now), slot)
+                if best is None or rank < best[0]:
+                    best = (rank, (1, deadline, slot))
+        return best[1] if best else INVALID
+
+    def touch(self, block):
+        self.stored.setdefault(block, self.minimum(block))
+
+    def execute(self, op):
+        """Apply one executed operation. Returns (status, events, count
+        delta, update or None); a HARVEST is applied by harvest()."""
+        g = self.g
+        block = op["block"]
+        self.touch(block)
+        slot = block * g.d + op["offset"]
+        state, gen, owner, deadline, tag = entry_fields(self.word(slot))
+        kind = op["kind"]
+        status, events, delta = ST_OK, [], 0
+        if kind == OP_START:
+            self.words[slot] = entry_word(ARMED, op["gen"], op["owner"], op["deadline"], op["tag"])
+        elif kind in (OP_STOP, OP_RESTART):
+            if state != ARMED or gen != op["gen"]:
+                status = ST_STALE
+            elif owner != op["owner"]:
+                status = ST_NOT_OWNER
+            elif kind == OP_STOP:
+                self.words[slot] = entry_word(FREE, gen)
+                delta = 1
+            else:
+                self.words[slot] = entry_word(ARMED, gen, owner, op["deadline"], tag)
+        elif kind == OP_EXPIRE:
+            for each in range(block * g.d, (block + 1) * g.d):
+                state, gen, owner, deadline, tag = entry_fields(self.word(each))
+                if state == ARMED and deadline == op["deadline"]:
+                    events.append({"handle": (gen << 20) | each, "deadline": deadline,
+                                   "fire_tick": self.now, "owner": owner, "tag": tag,
+                                   "status": EV_EXPIRED})
+                    self.words[each] = entry_word(FREE, gen)
+                    delta += 1
+        return status, events, delta, self._update(op)
+
+    def harvest(self, op, reported):
+        """Check and apply the slots a HARVEST reported; return the expected
+        count delta and the update message."""
+        g = self.g
+        block = op["block"]
+        self.touch(block)
+        free = [s for s in range(block * g.d, (block + 1) * g.d)
+                if entry_fields(self.word(s))[0] in (FREE, UNWRITTEN)]
+        offsets = [offset for offset, _ in reported]
+        assert len(set(offsets)) == len(offsets), f"HARVEST of block {block}: repeated slots"
+        assert len(reported) == min(HARVEST_TAKE, len(free)), \
+            f"HARVEST of block {block}: {len(reported)} slots, {len(free)} were FREE"
+        for offset, gen in reported:
+            slot = block * g.d + offset
+            state, now_gen = entry_fields(self.word(slot))[:2]
+            assert state in (FREE, UNWRITTEN), f"HARVEST took slot {slot} in state {state}"
+            assert gen == now_gen, f"HARVEST slot {slot}: generation {gen}, entry has {now_gen}"
+            self.words[slot] = entry_word(RESERVED, now_gen)
+        return len(reported), self._update(op)
+
+    def _update(self, op):
+        block = op["block"]
+        minimum = self.minimum(block)
+        changed = minimum != self.stored[block]
+        self.stored[block] = minimum
+        pop = int(op["kind"] == OP_EXPIRE)
+        gate = int(op["kind"] in (OP_START, OP_RESTART))
+        if not (changed or pop or gate):
+            return None
+        valid, deadline, slot = minimum if changed else INVALID
+        return {"upd": int(changed), "node": block, "valid": valid, "deadline": deadline,
+                "slot": slot, "pop": pop, "gate": gate,
+                "gate_id": op["gate_id"] if gate else 0}

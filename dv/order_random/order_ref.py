@@ -1,0 +1,333 @@
+# ============================================================================
+# order_ref.py
+# Reference model of the operation window and its neighbours
+# ============================================================================
+
+from dataclasses import dataclass, field
+
+OPC_START, OPC_STOP, OPC_RESTART = 0x01, 0x02, 0x03
+OP_START, OP_STOP, OP_RESTART, OP_EXPIRE, OP_HARVEST = 0, 1, 2, 3, 4
+OP_NAMES = {OP_START: "START", OP_STOP: "STOP", OP_RESTART: "RESTART", OP_EXPIRE: "EXPIRE",
+            OP_HARVEST: "HARVEST"}
+KIND_OF_OPCODE = {OPC_START: OP_START, OPC_STOP: OP_STOP, OPC_RESTART: OP_RESTART}
+RES_DONE, RES_PARKED, RES_RETRY = 0, 1, 2
+ST_OK, ST_STALE, ST_NOT_OWNER, ST_FULL = 0x00, 0x06, 0x07, 0x08
+FREE, ARMED, RESERVED = 0, 1, 2
+GEN_MASK = 0xFFF
+HARVEST_TAKE = 4
+
+
+# ----------------------------------------------------------------------------
+# Packed structs, first field most significant
+# ----------------------------------------------------------------------------
+
+
+class Struct:
+    def __init__(self, *fields):
+        self.fields = fields
+        self.width = sum(width for _, width in fields)
+
+    def pack(self, **values):
+        word = 0
+        for name, width in self.fields:
+            word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
+        return word
+
+    def unpack(self, word):
+        values = {}
+        for name, width in reversed(self.fields):
+            values[name] = word & ((1 << width) - 1)
+            word >>= width
+        return values
+
+
+class OrderGeometry:
+    def __init__(self, dut):
+        self.block_bits = len(dut.alloc_order_harvest)
+        self.slot_bits = len(dut.alloc_order_stash) - 12
+        self.d_bits = self.slot_bits - self.block_bits
+        self.d = 1 << self.d_bits
+        self.port_bits = len(dut.order_ingress_cpl) - 4 - 8 - 32
+        self.ports = 1 << self.port_bits
+        self.blocks = 1 << self.block_bits
+        self.win_cmd = Struct(("opcode", 8), ("port", self.port_bits), ("rob", 4),
+                              ("owner", 6), ("handle", 32), ("deadline", 32), ("tag", 12),
+                              ("gate_id", 6))
+        self.completion = Struct(("port", self.port_bits), ("rob", 4), ("status", 8),
+                                 ("handle", 32))
+        self.expire = Struct(("block", self.block_bits), ("deadline", 32))
+        self.stash = Struct(("slot", self.slot_bits), ("gen", 12))
+        self.harvest = Struct(("block", self.block_bits))
+        self.leaf_op = Struct(("kind", 4), ("win", 6), ("replay", 1),
+                              ("block", self.block_bits), ("offset", self.d_bits), ("gen", 12),
+                              ("owner", 6), ("deadline", 32), ("tag", 12), ("gate", 1),
+                              ("gate_id", 6))
+        self.result = Struct(("win", 6), ("result", 2), ("status", 8))
+        self.fill = Struct(("block", self.block_bits))
+
+    def __str__(self):
+        return f"D={self.d} blocks={self.blocks} ports={self.ports}"
+
+
+def handle_of(gen, slot):
+    return ((gen & GEN_MASK) << 20) | slot
+
+
+# ----------------------------------------------------------------------------
+# Operations in the window
+# ----------------------------------------------------------------------------
+
+
+@dataclass
+class Operation:
+    """One command or internal operation from admission to its end."""
+
+    seq: int
+    kind: int
+    cycle: int
+    port: int = 0
+    rob: int = 0
+    owner: int = 0
+    slot: int = 0
+    gen: int = 0
+    deadline: int = 0
+    tag: int = 0
+    gate_id: int = 0
+    block: int = None
+    stamp: tuple = None
+    state: str = "queued"
+    issued: bool = False
+    status: int = None
+    completions: int = 0
+    retired: int = 0
+    gate_freed: bool = False
+    state_cycle: int = 0
+    win: int = None
+    merged_into: "Operation" = None
+    merged: list = field(default_factory=list)
+    outcome: str = None
+
+    @property
+    def is_command(self):
+        return self.kind in (OP_START, OP_STOP, OP_RESTART)
+
+    @property
+    def handle(self):
+        return handle_of(self.gen, self.slot)
+
+    def __str__(self):
+        text = f"#{self.seq}@{self.cycle} {OP_NAMES[self.kind]}"
+        if self.block is not None:
+            text += f" block {self.block}"
+        if self.kind in (OP_STOP, OP_RESTART, OP_START):
+            text += f" slot {self.slot} gen {self.gen} owner {self.owner}"
+        if self.kind in (OP_RESTART, OP_START, OP_EXPIRE):
+            text += f" deadline {self.deadline}"
+        return text
+
+
+class WindowRef:
+    """Per-block order of every admitted operation and the rules of issue.
+
+    Operations of one block are kept in window order. Entries admitted in
+    one cycle with equal rank have no defined order between them, and the
+    first of them that issues fixes it. An EXPIRE ranks before a command
+    of its cycle.
+    """
+
+    def __init__(self, g):
+        self.g = g
+        self.queues = {}
+        self.seq = 0
+
+    def admit(self, operation, cycle, rank):
+        operation.stamp = (cycle, rank, operation.seq)
+        queue = self.queues.setdefault(operation.block, [])
+        queue.append(operation)
+        queue.sort(key=lambda o: o.stamp)
+
+    def new(self, kind, cycle, **fields):
+        self.seq += 1
+        return Operation(seq=self.seq, kind=kind, cycle=cycle, **fields)
+
+    def pending(self, block):
+        return [o for o in self.queues.get(block, []) if o.state not in ("done", "merged")]
+
+    def older_open(self, o):
+        queue = self.queues.get(o.block, [])
+        return [x for x in queue[:queue.index(o)] if x.state not in ("done", "merged")
+                and not self._unordered(o, x)]
+
+    @staticmethod
+    def _unordered(o, x):
+        """The place of a START's leaf write in its block lies anywhere from
+        its entry to its slot take, and only an EXPIRE can tell, so a START
+        is ordered against EXPIREs admitted before its entry alone."""
+        if o.kind == OP_START:
+            return not (x.kind == OP_EXPIRE and x.cycle < o.cycle)
+        return x.kind == OP_START
+
+    def match_issue(self, op, offer_start):
+        """The window operation that an issued leaf_op_t stands for, with
+        the older RESTARTs merged into it; raises on any rule broken.
+
+        An older operation that turned parked, RETRY or notified at the edge
+        before the offer began, or later, does not block it, because a
+        valid offer cannot be withdrawn. The leaf cache parks or retries
+        such an operation, and the execution order is checked at DONE."""
+        block = op["block"]
+        queue = self.pending(block)
+        waiting = [o for o in queue if o.state != "inflight"]
+        if op["kind"] == OP_START:
+            return self._match_start(op, waiting, offer_start)
+        waiting = [o for o in waiting if o.kind != OP_START]
+        assert waiting, f"issue of {op_text(op)}: no operation of block {block} waits"
+        group = None
+        index = 0
+        while index < len(waiting):
+            first = waiting[index]
+            tied = [o for o in waiting[index:] if o.stamp[:2] == first.stamp[:2]]
+            for candidate in tied:
+                group = self._merge_group(candidate, queue, op)
+                if group is not None:
+                    break
+            if group is not None:
+                break
+            blocker = first.state in ("parked", "retry", "notified") and \
+                first.state_cycle >= offer_start - 1
+            if not blocker:
+                raise AssertionError(
+                    f"issued {op_text(op)}, but the block's next operation is {first} "
+                    f"({first.state}); waiting: {[f'{o} {o.state} {o.stamp}' for o in waiting[:4]]}")
+            index += 1
+        if group is None:
+            raise AssertionError(f"issued {op_text(op)}, which matches no waiting operation "
+                                 f"of block {block}")
+        head = group[0]
+        first = waiting[index]
+        if head is not first:
+            # a tie broken by the design: the issued one is the older
+            head.stamp = (first.stamp[0], first.stamp[1] - 0.5, head.seq)
+            self.queues[block].sort(key=lambda o: o.stamp)
+        assert head.state != "parked", \
+            f"{head} reissued before the fill notice of block {block}"
+        want_replay = int(head.state == "notified")
+        assert op["replay"] == want_replay, \
+            f"{head} issued with replay {op['replay']}, expected {want_replay}"
+        return group
+
+    def _match_start(self, op, waiting, offer_start):
+        starts = [o for o in waiting if o.kind == OP_START
+                  and self._merge_group(o, waiting, op) is not None]
+        assert starts, f"issued {op_text(op)}, which matches no START of its block"
+        o = starts[0]
+        for x in waiting[:waiting.index(o)]:
+            if x.kind == OP_EXPIRE and x.cycle < o.cycle and not (
+                    x.state in ("parked", "retry", "notified") and x.state_cycle >= offer_start - 1):
+                raise AssertionError(f"issued {op_text(op)} before the older {x} ({x.state})")
+        assert o.state != "parked", f"{o} reissued before the fill notice of block {o.block}"
+        assert op["replay"] == int(o.state == "notified"), \
+            f"{o} issued with replay {op['replay']}"
+        return [o]
+
+    def _merge_group(self, candidate, queue, op):
+        # a reissue keeps its window entry, and a first issue takes an entry
+        # that no issued operation holds
+        if candidate.issued and op["win"] != candidate.win:
+            return None
+        if not candidate.issued and any(o.issued and o.win == op["win"]
+                                        for q in self.queues.values() for o in q
+                                        if o.state not in ("done", "merged")):
+            return None
+        if op["kind"] != candidate.kind or not self._fields_match(candidate, op, merged=True):
+            return None
+        if candidate.kind != OP_RESTART:
+            return [candidate] if self._fields_match(candidate, op) else None
+        if op["gate_id"] == candidate.gate_id and op["deadline"] == candidate.deadline:
+            return [candidate]
+        if candidate.issued:
+            return None
+        group = [candidate]
+        for younger in queue[queue.index(candidate) + 1:]:
+            if (younger.kind != OP_RESTART or younger.issued or younger.state != "queued"
+                    or (younger.slot, younger.gen, younger.owner)
+                    != (candidate.slot, candidate.gen, candidate.owner)):
+                return None
+            group.append(younger)
+            if op["gate_id"] == younger.gate_id and op["deadline"] == younger.deadline:
+                return group
+        return None
+
+    def _fields_match(self, o, op, merged=False):
+        d_mask = self.g.d - 1
+        if o.kind in (OP_START, OP_STOP, OP_RESTART):
+            if (op["offset"], op["gen"], op["owner"]) != (o.slot & d_mask, o.gen, o.owner):
+                return False
+        if o.kind == OP_START:
+            return (op["deadline"], op["tag"], op["gate"], op["gate_id"]) == \
+                (o.deadline, o.tag, 1, o.gate_id)
+        if o.kind == OP_RESTART:
+            return op["gate"] == 1 and (merged or (op["deadline"], op["gate_id"])
+                                        == (o.deadline, o.gate_id))
+        if o.kind == OP_EXPIRE:
+            return op["gate"] == 0 and op["deadline"] == o.deadline
+        return op["gate"] == 0
+
+
+def op_text(op):
+    return (f"{OP_NAMES.get(op['kind'], op['kind'])}(block {op['block']} offset {op['offset']} "
+            f"gen {op['gen']} owner {op['owner']} deadline {op['deadline']} "
+            f"gate {op['gate']}/{op['gate_id']} win {op['win']} replay {op['replay']})")
+
+
+# ----------------------------------------------------------------------------
+# Leaf entries, applied in execution order
+# ----------------------------------------------------------------------------
+
+
+class LeafEntries:
+    def __init__(self, d):
+        self.d = d
+        self.entries = {}
+
+    def get(self, slot):
+        return self.entries.get(slot, [FREE, 0, 0, 0, 0])
+
+    def set(self, slot, state, gen, owner=0, deadline=0, tag=0):
+        self.entries[slot] = [state, gen & GEN_MASK, owner, deadline, tag]
+
+    def execute(self, o, rng):
+        """Apply one operation and return its leaf status and, for a HARVEST,
+        the slots it reserved."""
+        if o.kind == OP_START:
+            state, gen = self.get(o.slot)[:2]
+            assert state == RESERVED, f"{o}: slot not RESERVED at its leaf write"
+            self.set(o.slot, ARMED, o.gen, o.owner, o.deadline, o.tag)
+            return ST_OK, []
+        if o.kind in (OP_STOP, OP_RESTART):
+            state, gen, owner, deadline, tag = self.get(o.slot)
+            if state != ARMED or gen != o.gen:
+                return ST_STALE, []
+            if owner != o.owner:
+                return ST_NOT_OWNER, []
+            if o.kind == OP_STOP:
+                self.set(o.slot, FREE, gen)
+            else:
+                self.set(o.slot, ARMED, gen, owner, o.deadline, tag)
+            return ST_OK, []
+        base = o.block * self.d
+        if o.kind == OP_EXPIRE:
+            for slot in range(base, base + self.d):
+                state, gen, _, deadline, _ = self.get(slot)
+                if state == ARMED and deadline == o.deadline:
+                    self.set(slot, FREE, gen)
+            return ST_OK, []
+        taken = []
+        start = rng.randrange(self.d)
+        for step in range(self.d):
+            slot = base + (start + step) % self.d
+            state, gen = self.get(slot)[:2]
+            if state == FREE and len(taken) < HARVEST_TAKE:
+                self.set(slot, RESERVED, gen)
+                taken.append((slot, (gen + 1) & GEN_MASK))
+        return ST_OK, taken

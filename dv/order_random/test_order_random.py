@@ -1,0 +1,169 @@
+# ============================================================================
+# test_order_random.py
+# Model-based random tests of the operation window
+# ============================================================================
+
+import cocotb
+import pyuvm
+from pyuvm import uvm_test
+
+from order_env import OrderEnv, coverage_holes
+from order_ref import OPC_RESTART, OPC_START, OPC_STOP
+
+
+class OrderTest(uvm_test):
+    """Runs one scenario from reset and ends with a full drain."""
+
+    def build_phase(self):
+        self.env = OrderEnv("env", self)
+
+    async def run_phase(self):
+        self.raise_objection()
+        bench = self.env.bench
+        bench.limit = 120_000
+        await bench.start()
+        bench.dut._log.info("%s, hot blocks %s", bench.g, bench.hot_blocks)
+        await self.scenario(bench)
+        await bench.drain()
+        done = sum(o.state == "done" for o in bench.all)
+        bench.dut._log.info("%d operations ended, %d cycles", done, bench.cycle)
+        assert done > 0, "no operation ran"
+        self.drop_objection()
+
+    async def scenario(self, bench):
+        raise NotImplementedError
+
+
+@pyuvm.test()
+class RandomTraffic(OrderTest):
+    """Mixed commands on a few blocks with hits, misses, retries, expiries
+    and harvests, and a leaf cache that stalls at random."""
+
+    async def scenario(self, bench):
+        bench.seed_stash(12)
+        bench.queue_random(60, mix=(0.6, 0.2, 0.2))
+        await bench.run(600)
+        bench.queue_random(500)
+        await bench.run(4000)
+
+
+@pyuvm.test()
+class MissHeavy(OrderTest):
+    """Every first touch misses, fills are slow and MSHRs are few, so
+    operations park, retry and replay."""
+
+    async def scenario(self, bench):
+        bench.set_knobs(hit=0.0, mshrs=2, fill=(50, 300), evict=0.05, park=0.6,
+                        latency=(1, 12))
+        bench.seed_stash(12)
+        bench.queue_random(40, mix=(0.7, 0.15, 0.15))
+        await bench.run(800)
+        bench.queue_random(300)
+        await bench.run(5000)
+
+
+@pyuvm.test()
+class RestartMerging(OrderTest):
+    """Runs of RESTARTs on few handles while the leaf cache holds back, and
+    RESTART, EXPIRE, RESTART on one handle, which must not merge."""
+
+    async def scenario(self, bench):
+        bench.seed_stash(8)
+        bench.queue_random(8, mix=(1.0, 0.0, 0.0))
+        await bench.run(300)
+        for _ in range(30):
+            bench.set_knobs(op_ready=0.0, expire=0.0)
+            slot, gen, owner = bench.rng.choice(bench.live[-8:])
+            handle = (gen << 20) | slot
+            for _ in range(bench.rng.randint(2, 4)):
+                bench.commands.append({"opcode": OPC_RESTART, "handle": handle, "owner": owner})
+            await bench.run(12)
+            bench.commands.append({"opcode": OPC_RESTART, "handle": handle, "owner": owner})
+            await bench.run(6)
+            bench.expire_offer = (slot >> bench.g.d_bits, bench.rng.getrandbits(32))
+            await bench.run(4)
+            bench.commands.append({"opcode": OPC_RESTART, "handle": handle, "owner": owner})
+            await bench.run(10)
+            bench.set_knobs(op_ready=0.9, expire=0.0)
+            await bench.run(60)
+
+
+@pyuvm.test()
+class WindowFullOfStarts(OrderTest):
+    """STARTs fill the window while the stash is empty; a HARVEST must still
+    enter, and the STARTs then complete from its slots."""
+
+    async def scenario(self, bench):
+        bench.set_knobs(harvest=False, expire=0.0)
+        bench.queue_random(70, mix=(1.0, 0.0, 0.0))
+        await bench.run(300)
+        bench.set_knobs(harvest=True, expire=0.0)
+        await bench.run(3000)
+
+
+@pyuvm.test()
+class WindowFullWithExpire(OrderTest):
+    """The leaf cache takes nothing, commands fill the window, and an EXPIRE
+    must still be admitted. A command offered with it goes after it."""
+
+    async def scenario(self, bench):
+        bench.seed_stash(16)
+        bench.queue_random(16, mix=(1.0, 0.0, 0.0))
+        await bench.run(400)
+        bench.set_knobs(op_ready=0.0, expire=0.0, harvest=False)
+        bench.queue_random(80, mix=(0.0, 0.5, 0.5))
+        await bench.run(300)
+        slot, gen, owner = bench.live[0]
+        bench.commands.appendleft({"opcode": OPC_STOP, "handle": (gen << 20) | slot,
+                                   "owner": owner})
+        bench.expire_offer = bench._pick_expire()
+        await bench.run(200)
+        assert bench.expire_offer is None, "EXPIRE not admitted into a full window"
+        bench.set_knobs(op_ready=0.9, expire=0.0)
+        await bench.run(2000)
+        for _ in range(20):
+            slot, gen, owner = bench.rng.choice(bench.live)
+            bench.set_knobs(op_ready=0.0, expire=0.0)
+            await bench.run(2)
+            bench.commands.append({"opcode": OPC_RESTART, "handle": (gen << 20) | slot,
+                                   "owner": owner})
+            bench._drive()
+            bench.expire_offer = (slot >> bench.g.d_bits, bench.rng.getrandbits(32))
+            await bench.run(30)
+            bench.set_knobs(op_ready=0.9, expire=0.0)
+            await bench.run(60)
+
+
+@pyuvm.test()
+class FullHeap(OrderTest):
+    """The stash runs dry with the free-count root at zero: STARTs complete
+    FULL and their gate entries are retired."""
+
+    async def scenario(self, bench):
+        bench.set_knobs(full=True, harvest=False)
+        bench.seed_stash(6)
+        bench.queue_random(120, mix=(0.7, 0.15, 0.15))
+        await bench.run(2500)
+
+
+@pyuvm.test()
+class ResetInTraffic(OrderTest):
+    """Reset with operations in flight, then a command in the first cycle
+    after reset."""
+
+    async def scenario(self, bench):
+        for _ in range(3):
+            bench.seed_stash(12)
+            bench.queue_random(200)
+            await bench.run(bench.rng.randint(200, 900))
+            await bench.reset(bench.rng.randint(1, 4))
+        bench.seed_stash(12)
+        bench.queue_random(200)
+        await bench.run(2000)
+
+
+@cocotb.test()
+async def coverage_closed(dut):
+    """Every cover point of the cases above was hit by this run."""
+    holes = coverage_holes()
+    assert not holes, "coverage holes: " + "; ".join(holes)
