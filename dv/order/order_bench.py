@@ -54,7 +54,6 @@ class Responder:
         self.fills = deque()
         self.executed = []
         self.issued = []
-        self.harvest_start = 0
 
     def accept(self, cycle, op):
         block, win = op["block"], op["win"]
@@ -100,9 +99,8 @@ class Responder:
         if kind == OP_EXPIRE:
             return leaf.expire(op["block"], op["deadline"])
         if kind == OP_HARVEST:
-            self.harvest_start = (self.harvest_start + 3) % self.bench.geometry.d
-            self.bench.harvested.append((op["block"], leaf.harvest(op["block"],
-                                                                    self.harvest_start)))
+            start = self.bench.harvest_starts[op["block"]].popleft()
+            self.bench.harvested.append((op["block"], leaf.harvest(op["block"], start)))
             return ST_OK
         raise AssertionError(f"unknown operation kind {kind}")
 
@@ -175,6 +173,7 @@ class OrderBench:
         self.cpl_cycles = {}
         self.gate_ops = {}
         self.gates_open = set()
+        self.harvest_starts = {}
         self.ops_held = False
         self.stopped = False
         self.auto_stash = False
@@ -367,8 +366,12 @@ class OrderBench:
                 self.reference.start(slot, gen, start.owner, start.deadline, start.tag)
                 start.expected = (ST_OK, handle_of(gen, slot))
 
+        # a harvest searches from a position that both leaf copies share
         if self.harvests and int(dut.order_alloc_harvest_ready.value):
-            self.harvests.popleft()
+            block = self.harvests.popleft()
+            start = self.random.randrange(self.geometry.d)
+            self.harvest_starts.setdefault(block, deque()).append(start)
+            self.reference.harvest(block, start)
 
 
         if int(dut.order_ingress_cpl_valid.value):

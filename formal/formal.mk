@@ -1,0 +1,22 @@
+# ============================================================================
+# formal.mk
+# Bounded proofs of the window and the allocator
+# ============================================================================
+
+FORMAL_JOBS := order alloc
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
+
+formal: $(addprefix formal-,$(FORMAL_JOBS))
+
+$(addprefix formal-,$(FORMAL_JOBS)): formal-%:
+	@mkdir -p $(BUILD)/formal
+	@rm -rf $(BUILD)/formal/$*
+	@if sby -f formal/$*.sby -d $(BUILD)/formal/$* > $(BUILD)/formal/$*.log 2>&1 \
+	    && grep -q "DONE (PASS" $(BUILD)/formal/$*.log; then \
+	  echo "PASS formal-$*"; \
+	else \
+	  echo "FAIL formal-$*: see $(BUILD)/formal/$*.log"; \
+	  grep -m 4 -E "failed assertion|ERROR" $(BUILD)/formal/$*.log | sed 's/^/  /'; \
+	  exit 1; \
+	fi

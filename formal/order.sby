@@ -1,0 +1,16 @@
+[options]
+mode bmc
+depth 10
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -DUTM_D=4 -DUTM_LEVELS=2 -DUTM_PORTS=2 -DUTM_OWNERS=4 -DUTM_CACHE_BLOCKS=4 -G SHARED_ENTRIES=2 utm_pkg.sv utm_order_deps.sv utm_order.sv utm_order_props.sv --top utm_order
+prep -top utm_order
+
+[files]
+../rtl/utm_pkg.sv
+../rtl/utm_order_deps.sv
+../rtl/utm_order.sv
+utm_order_props.sv

@@ -1,0 +1,245 @@
+// ============================================================================
+// utm_alloc_props.sv
+// Proof environment and properties of the allocator
+// ============================================================================
+
+module utm_alloc_props
+  import utm_pkg::*;
+#(
+    localparam int unsigned ROOT_BITS  = SLOT_BITS + 1,
+    localparam int unsigned SLOTS      = 1 << SLOT_BITS,
+    localparam int unsigned STASH_BITS = $clog2(STASH_DEPTH),
+    localparam int unsigned INFLIGHT   = STASH_DEPTH / HARVEST_TAKE
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // ports
+    input logic         init_done,
+    input logic         alloc_order_stash_valid,
+    input stash_slot_t  alloc_order_stash,
+    input logic         order_alloc_stash_take,
+    input logic         alloc_order_full,
+    input logic         alloc_order_harvest_valid,
+    input logic         order_alloc_harvest_ready,
+    input harvest_req_t alloc_order_harvest,
+    input logic         lcache_alloc_harvest_valid,
+    input harvest_rsp_t lcache_alloc_harvest,
+    input logic         lcache_alloc_count_valid,
+    input count_delta_t lcache_alloc_count,
+    input logic         lcache_alloc_line_valid,
+    input line_notice_t lcache_alloc_line,
+
+    // allocator state
+    input logic        [     LEVELS-2:0]                 level_upd_valid_s1,
+    input logic        [     LEVELS-2:0][BLOCK_BITS-1:0] level_upd_node_s1,
+    input logic        [     LEVELS-2:0][ ROOT_BITS-1:0] level_upd_after_s1,
+    input logic        [  ROOT_BITS-1:0]                 root_count_q,
+    input stash_slot_t [STASH_DEPTH-1:0]                 stash_q,
+    input logic        [ STASH_BITS-1:0]                 stash_head_q,
+    input logic        [   STASH_BITS:0]                 stash_count_q,
+    input logic                                          req_valid_q,
+    input logic                                          descent_busy_q,
+    input logic        [   INFLIGHT-1:0]                 flight_valid_q
+);
+
+  // The environment is a leaf model of every slot: FREE, ARMED or RESERVED.
+  // The leaf cache may answer any requested harvest with any FREE entries of
+  // its block, and may free any ARMED slot at any time (a STOP or expiry).
+  localparam logic [1:0] FREE = 2'd0;
+  localparam logic [1:0] ARMED = 2'd1;
+  localparam logic [1:0] RESERVED = 2'd2;
+  localparam int unsigned PROGRESS = 4 * LEVELS + 8;
+
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  // A count increase is a STOP or expiry of one ARMED slot. The proof keeps
+  // line notices off, so the offset of that slot is taken from the unused
+  // payload of the line notice, which is a free input.
+  logic                 stop_valid;
+  logic [SLOT_BITS-1:0] stop_slot;
+
+  assign stop_valid = lcache_alloc_count_valid && !lcache_alloc_count.dec;
+  assign stop_slot  = {lcache_alloc_count.block, lcache_alloc_line.free_count[D_BITS-1:0]};
+
+  logic [       SLOTS-1:0][          1:0] leaf_q;
+  logic [      BLOCKS-1:0][          2:0] asked_q;
+  logic [      BLOCKS-1:0][     D_BITS:0] free_ref;
+  logic [   ROOT_BITS-1:0]                root_ref;
+  logic                                   harvest_fire;
+  logic [HARVEST_TAKE-1:0][SLOT_BITS-1:0] harvest_slot;
+  logic [        D_BITS:0]                harvest_count;
+
+  assign harvest_fire = alloc_order_harvest_valid && order_alloc_harvest_ready;
+
+  always_comb begin
+    for (int k = 0; k < HARVEST_TAKE; k++) begin
+      harvest_slot[k] = {lcache_alloc_harvest.block, lcache_alloc_harvest.offset[k]};
+    end
+    harvest_count = '0;
+    for (int k = 0; k < HARVEST_TAKE; k++) begin
+      harvest_count += (D_BITS + 1)'(lcache_alloc_harvest.valid[k]);
+    end
+    root_ref = '0;
+    for (int b = 0; b < BLOCKS; b++) begin
+      free_ref[b] = '0;
+      for (int o = 0; o < D; o++) begin
+        free_ref[b] += (D_BITS + 1)'(leaf_q[b*D+o] == FREE);
+      end
+      root_ref += ROOT_BITS'(free_ref[b]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Environment
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    assume (rst_n == !init_q);
+    assume (!lcache_alloc_line_valid);
+    assume (!order_alloc_stash_take || alloc_order_stash_valid);
+    if (!init_done) begin
+      assume (!lcache_alloc_harvest_valid && !lcache_alloc_count_valid);
+    end
+
+    // a harvest answers a request and takes distinct FREE entries
+    if (lcache_alloc_harvest_valid) begin
+      assume (asked_q[lcache_alloc_harvest.block] != '0);
+      for (int k = 0; k < HARVEST_TAKE; k++) begin
+        if (lcache_alloc_harvest.valid[k]) begin
+          assume (leaf_q[harvest_slot[k]] == FREE);
+          for (int j = 0; j < k; j++) begin
+            assume (!lcache_alloc_harvest.valid[j]
+                    || lcache_alloc_harvest.offset[j] != lcache_alloc_harvest.offset[k]);
+          end
+        end
+      end
+    end
+
+    // every count change comes from a leaf result in the same cycle
+    if (stop_valid) begin
+      assume (leaf_q[stop_slot] == ARMED);
+      assume (!(lcache_alloc_harvest_valid && harvest_count != '0));
+    end
+    assume (lcache_alloc_count_valid == (stop_valid
+                                         || (lcache_alloc_harvest_valid && harvest_count != '0)));
+    if (stop_valid) begin
+      assume (lcache_alloc_count.amount == 1);
+    end else if (lcache_alloc_count_valid) begin
+      assume (lcache_alloc_count.block == lcache_alloc_harvest.block);
+      assume (lcache_alloc_count.dec && lcache_alloc_count.amount == harvest_count);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      leaf_q  <= '0;
+      asked_q <= '0;
+    end else begin
+      if (harvest_fire) begin
+        asked_q[alloc_order_harvest.block] <= asked_q[alloc_order_harvest.block] + 1'b1;
+      end
+      if (lcache_alloc_harvest_valid) begin
+        asked_q[lcache_alloc_harvest.block] <= asked_q[lcache_alloc_harvest.block]
+                                               + (harvest_fire && alloc_order_harvest.block
+                                                  == lcache_alloc_harvest.block) - 1'b1;
+        for (int k = 0; k < HARVEST_TAKE; k++) begin
+          if (lcache_alloc_harvest.valid[k]) leaf_q[harvest_slot[k]] <= RESERVED;
+        end
+      end
+      if (order_alloc_stash_take) leaf_q[alloc_order_stash.slot] <= ARMED;
+      if (stop_valid) leaf_q[stop_slot] <= FREE;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Properties
+  // --------------------------------------------------------------------------
+
+  logic [STASH_DEPTH-1:0] live;
+  logic                   duplicate;
+  logic                   not_reserved;
+  logic                   count_wrong;
+  logic [            7:0] idle_q;
+
+  always_comb begin
+    duplicate    = 1'b0;
+    not_reserved = 1'b0;
+    for (int e = 0; e < STASH_DEPTH; e++) begin
+      live[e] = 32'(STASH_BITS'(e - 32'(stash_head_q))) < 32'(stash_count_q);
+      if (live[e] && leaf_q[stash_q[e].slot] != RESERVED) not_reserved = 1'b1;
+    end
+    for (int a = 0; a < STASH_DEPTH; a++) begin
+      for (int b = a + 1; b < STASH_DEPTH; b++) begin
+        if (live[a] && live[b] && stash_q[a].slot == stash_q[b].slot) duplicate = 1'b1;
+      end
+    end
+    count_wrong = 1'b0;
+    for (int l = 0; l < LEVELS - 1; l++) begin
+      if (l == LEVELS - 2 && level_upd_valid_s1[l]
+          && level_upd_after_s1[l] != ROOT_BITS'(free_ref[level_upd_node_s1[l]])) begin
+        count_wrong = 1'b1;
+      end
+      if (level_upd_valid_s1[l] && level_upd_after_s1[l] > (ROOT_BITS'(1) << (LEVELS - 1 - l) * D_BITS)) begin
+        count_wrong = 1'b1;
+      end
+    end
+  end
+
+  // Consecutive cycles with free slots, an empty stash, no harvest asked for
+  // or in flight, and no count change, which holds a descent back.
+  always_ff @(posedge clk) begin
+    if (!rst_n || !init_done || root_count_q == '0 || alloc_order_stash_valid
+        || alloc_order_harvest_valid || flight_valid_q != '0 || lcache_alloc_count_valid) begin
+      idle_q <= '0;
+    end else begin
+      idle_q <= idle_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !init_q) begin
+      a_stash_unique : assert (!duplicate);
+      a_stash_reserved : assert (!not_reserved);
+      a_counts : assert (!count_wrong);
+      a_root : assert (!init_done || root_count_q == root_ref);
+      a_full : assert (!alloc_order_full || (root_ref == '0 && !alloc_order_stash_valid));
+      a_stash_room : assert (32'(stash_count_q) <= STASH_DEPTH);
+      a_progress : assert (idle_q <= PROGRESS);
+    end
+  end
+
+endmodule
+
+bind utm_alloc utm_alloc_props u_props (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .init_done                 (init_done),
+    .alloc_order_stash_valid   (alloc_order_stash_valid),
+    .alloc_order_stash         (alloc_order_stash),
+    .order_alloc_stash_take    (order_alloc_stash_take),
+    .alloc_order_full          (alloc_order_full),
+    .alloc_order_harvest_valid (alloc_order_harvest_valid),
+    .order_alloc_harvest_ready (order_alloc_harvest_ready),
+    .alloc_order_harvest       (alloc_order_harvest),
+    .lcache_alloc_harvest_valid(lcache_alloc_harvest_valid),
+    .lcache_alloc_harvest      (lcache_alloc_harvest),
+    .lcache_alloc_count_valid  (lcache_alloc_count_valid),
+    .lcache_alloc_count        (lcache_alloc_count),
+    .lcache_alloc_line_valid   (lcache_alloc_line_valid),
+    .lcache_alloc_line         (lcache_alloc_line),
+    .level_upd_valid_s1        (level_upd_valid_s1),
+    .level_upd_node_s1         (level_upd_node_s1),
+    .level_upd_after_s1        (level_upd_after_s1),
+    .root_count_q              (root_count_q),
+    .stash_q                   (stash_q),
+    .stash_head_q              (stash_head_q),
+    .stash_count_q             (stash_count_q),
+    .req_valid_q               (req_valid_q),
+    .descent_busy_q            (descent_busy_q),
+    .flight_valid_q            (flight_valid_q)
+);

@@ -1,0 +1,310 @@
+// ============================================================================
+// utm_order_props.sv
+// Proof environment and properties of the window
+// ============================================================================
+
+module utm_order_props
+  import utm_pkg::*;
+#(
+    parameter  int unsigned SHARED_ENTRIES = 2,
+    parameter  int unsigned ENTRY_BITS     = 64,
+    localparam int unsigned ENTRIES        = SHARED_ENTRIES + WIN_EXPIRE + WIN_HARVEST
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // ports
+    input logic         ingress_order_cmd_valid,
+    input logic         order_ingress_cmd_ready,
+    input win_cmd_t     ingress_order_cmd,
+    input logic         order_ingress_cpl_valid,
+    input completion_t  order_ingress_cpl,
+    input logic         root_order_expire_valid,
+    input logic         order_root_expire_ready,
+    input expire_req_t  root_order_expire,
+    input logic         order_root_retire_valid,
+    input gate_retire_t order_root_retire,
+    input logic         alloc_order_stash_valid,
+    input stash_slot_t  alloc_order_stash,
+    input logic         order_alloc_stash_take,
+    input logic         alloc_order_full,
+    input logic         alloc_order_harvest_valid,
+    input logic         order_alloc_harvest_ready,
+    input harvest_req_t alloc_order_harvest,
+    input logic         order_lcache_op_valid,
+    input logic         lcache_order_op_ready,
+    input leaf_op_t     order_lcache_op,
+    input logic         lcache_order_result_valid,
+    input leaf_result_t lcache_order_result,
+
+    // window state
+    input logic [ ENTRIES-1:0]                 valid_q,
+    input logic [ ENTRIES-1:0][           2:0] state_q,
+    input logic [ ENTRIES-1:0][BLOCK_BITS-1:0] block_q,
+    input logic [ ENTRIES-1:0][ENTRY_BITS-1:0] entry_q,
+    input logic [         3:0][   ENTRIES-1:0] enter,
+    input logic [ ENTRIES-1:0]                 issue,
+    input logic [ ENTRIES-1:0]                 merge_kill,
+    input logic [WIN_BITS-1:0]                 cmd_index,
+    input logic [ ENTRIES-1:0]                 cpl_pend_q,
+    input logic [ ENTRIES-1:0]                 merge_pend_q
+);
+
+  localparam logic [2:0] WS_IDLE = 3'd1;
+  localparam logic [2:0] WS_ISSUED = 3'd2;
+  localparam logic [2:0] WS_PARKED = 3'd3;
+  localparam int unsigned SEQ_BITS = 8;
+  localparam int unsigned CPL_SLOTS = PORTS * RSP_DEPTH;
+  localparam int unsigned SLOT_IDX = $clog2(CPL_SLOTS);
+  localparam int unsigned CPL_BOUND = 2 * ENTRIES + 2;
+  localparam int unsigned WAIT_BITS = 5;
+  localparam int unsigned SLOTS_USED = 1 << SLOT_BITS;
+
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  // --------------------------------------------------------------------------
+  // Environment
+  // --------------------------------------------------------------------------
+
+  logic                                               cmd_fire;
+  logic                                               op_fire;
+  logic         [         SLOT_IDX-1:0]               cmd_slot;
+  logic         [         SLOT_IDX-1:0]               cpl_slot;
+  logic         [        CPL_SLOTS-1:0]               cpl_open_q;
+  logic         [     GATE_ENTRIES-1:0]               gate_open_q;
+  logic                                               cmd_wait_q;
+  win_cmd_t                                           cmd_q;
+  logic                                               expire_wait_q;
+  expire_req_t                                        expire_q;
+  logic                                               harvest_wait_q;
+  harvest_req_t                                       harvest_q;
+  logic                                               stash_hold_q;
+  stash_slot_t                                        stash_q;
+  logic         [          ENTRIES-1:0][WIN_BITS-1:0] flight_q;
+  logic         [$clog2(ENTRIES+1)-1:0]               flight_count_q;
+
+  assign cmd_fire = ingress_order_cmd_valid && order_ingress_cmd_ready;
+  assign op_fire  = order_lcache_op_valid && lcache_order_op_ready;
+  assign cmd_slot = SLOT_IDX'({ingress_order_cmd.port, ingress_order_cmd.rob});
+  assign cpl_slot = SLOT_IDX'({order_ingress_cpl.port, order_ingress_cpl.rob});
+
+  always_comb begin
+    assume (rst_n == !init_q);
+  end
+
+  // held requests stay until taken, with the same payload
+  always_ff @(posedge clk) begin
+    cmd_wait_q     <= ingress_order_cmd_valid && !order_ingress_cmd_ready;
+    cmd_q          <= ingress_order_cmd;
+    expire_wait_q  <= root_order_expire_valid && !order_root_expire_ready;
+    expire_q       <= root_order_expire;
+    harvest_wait_q <= alloc_order_harvest_valid && !order_alloc_harvest_ready;
+    harvest_q      <= alloc_order_harvest;
+    stash_hold_q   <= alloc_order_stash_valid && !order_alloc_stash_take;
+    stash_q        <= alloc_order_stash;
+  end
+
+  always_comb begin
+    if (rst_n && !init_q) begin
+      if (cmd_wait_q) assume (ingress_order_cmd_valid && ingress_order_cmd == cmd_q);
+      if (expire_wait_q) assume (root_order_expire_valid && root_order_expire == expire_q);
+      if (harvest_wait_q) assume (alloc_order_harvest_valid && alloc_order_harvest == harvest_q);
+      if (stash_hold_q) assume (alloc_order_stash_valid && alloc_order_stash == stash_q);
+    end
+    assume (ingress_order_cmd.opcode inside {OPC_START, OPC_STOP, OPC_RESTART});
+
+    // Payload the window only copies is held at zero, and the fields it
+    // compares take two values, so the solver spends its effort on control.
+    assume (ingress_order_cmd.deadline == '0 && ingress_order_cmd.tag == '0);
+    assume (ingress_order_cmd.owner < 2 && ingress_order_cmd.handle.gen < 2);
+    assume (ingress_order_cmd.handle.slot < SLOTS_USED && ingress_order_cmd.rob < 4);
+    assume (ingress_order_cmd.gate_id < 8);
+    assume (root_order_expire.deadline == '0 && alloc_order_stash.gen < 2);
+    assume (!alloc_order_full || !alloc_order_stash_valid);
+    if (ingress_order_cmd_valid) begin
+      assume (!cpl_open_q[cmd_slot]);
+      if (ingress_order_cmd.opcode != OPC_STOP) assume (!gate_open_q[ingress_order_cmd.gate_id]);
+    end
+    assume (!lcache_order_result_valid || (flight_count_q != '0
+                                           && lcache_order_result.win == flight_q[0]));
+  end
+
+  // operations in flight in the leaf cache, answered in issue order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight_count_q <= '0;
+    end else begin
+      if (lcache_order_result_valid) begin
+        for (int f = 0; f + 1 < ENTRIES; f++) begin
+          flight_q[f] <= flight_q[f+1];
+        end
+      end
+      if (op_fire) begin
+        flight_q[flight_count_q-(lcache_order_result_valid?1 : 0)] <= order_lcache_op.win;
+      end
+      flight_count_q <= flight_count_q + op_fire - lcache_order_result_valid;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reference bookkeeping
+  // --------------------------------------------------------------------------
+
+  logic [ ENTRIES-1:0][ SEQ_BITS-1:0] seq_q;
+  logic [SEQ_BITS-1:0]                seq_next_q;
+  logic [ ENTRIES-1:0][GATE_BITS-1:0] issued_gate_q;
+  logic [ ENTRIES-1:0]                issued_has_gate_q;
+  logic [ ENTRIES-1:0][WAIT_BITS-1:0] cpl_age_q;
+  logic                               result_gate;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < 4; s++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (enter[s][i]) seq_q[i] <= seq_next_q + SEQ_BITS'(s);
+      end
+    end
+    if (op_fire) issued_gate_q[order_lcache_op.win] <= order_lcache_op.gate_id;
+    if (!rst_n) begin
+      seq_next_q        <= '0;
+      cpl_open_q        <= '0;
+      gate_open_q       <= '0;
+      issued_has_gate_q <= '0;
+      cpl_age_q         <= '0;
+    end else begin
+      seq_next_q <= seq_next_q + 4;
+      if (cmd_fire) begin
+        cpl_open_q[cmd_slot] <= 1'b1;
+        if (ingress_order_cmd.opcode != OPC_STOP) gate_open_q[ingress_order_cmd.gate_id] <= 1'b1;
+      end
+      if (order_ingress_cpl_valid) cpl_open_q[cpl_slot] <= 1'b0;
+      if (order_root_retire_valid) gate_open_q[order_root_retire.gate_id] <= 1'b0;
+      if (result_gate) gate_open_q[issued_gate_q[lcache_order_result.win]] <= 1'b0;
+      if (op_fire) issued_has_gate_q[order_lcache_op.win] <= order_lcache_op.gate;
+      for (int i = 0; i < ENTRIES; i++) begin
+        cpl_age_q[i] <= (cpl_pend_q[i] || merge_pend_q[i]) ? cpl_age_q[i] + 1'b1 : '0;
+      end
+    end
+  end
+
+  assign result_gate = lcache_order_result_valid && lcache_order_result.result == RES_DONE
+                       && issued_has_gate_q[lcache_order_result.win];
+
+  // --------------------------------------------------------------------------
+  // Properties
+  // --------------------------------------------------------------------------
+
+  logic [ENTRIES-1:0] order_violation;
+  logic [ENTRIES-1:0] lost;
+  logic [ENTRIES-1:0] freed;
+  logic [ENTRIES-1:0] cpl_late;
+  logic [ENTRIES-1:0] was_command;
+  logic [ENTRIES-1:0] past_kill;
+  logic [ENTRIES-1:0] owed_q;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      order_violation[i] = 1'b0;
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (issue[i] && j != i && valid_q[j] && block_q[j] == block_q[i]
+            && (state_q[j] == WS_IDLE || state_q[j] == WS_PARKED)
+            && $signed(
+                seq_q[j] - seq_q[i]
+            ) < 0) begin
+          order_violation[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A command entry owes its completion until one leaves with its port and
+  // slot. An entry that leaves the window, other than a merged RESTART, owes
+  // nothing.
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      was_command[i] <= valid_q[i] && owed_q[i];
+      past_kill[i]   <= merge_kill[i];
+      if (!rst_n) begin
+        owed_q[i] <= 1'b0;
+      end else if (cmd_fire && cmd_index == WIN_BITS'(i)) begin
+        owed_q[i] <= 1'b1;
+      end else if (order_ingress_cpl_valid && valid_q[i]
+                   && SLOT_IDX'(entry_q[i][PORT_BITS+ROB_BITS-1:0]) == cpl_slot) begin
+        owed_q[i] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      freed[i] = was_command[i] && !valid_q[i] && !past_kill[i];
+      lost[i] = freed[i] && owed_q[i];
+      cpl_late[i] = cpl_age_q[i] > CPL_BOUND;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !init_q) begin
+      a_block_order : assert (order_violation == '0);
+      a_cpl_once : assert (!order_ingress_cpl_valid || cpl_open_q[cpl_slot]);
+      a_retire_once : assert (!order_root_retire_valid || gate_open_q[order_root_retire.gate_id]);
+      a_marker_once : assert (!result_gate || gate_open_q[issued_gate_q[lcache_order_result.win]]);
+      a_take_valid : assert (!order_alloc_stash_take || alloc_order_stash_valid);
+      a_one_issue : assert ((issue & (issue - 1'b1)) == '0);
+      a_not_lost : assert (lost == '0);
+      a_op_stable :
+      assert (!($past(
+          order_lcache_op_valid && !lcache_order_op_ready
+      ) && $past(
+          rst_n
+      )) || (order_lcache_op_valid && order_lcache_op == $past(
+          order_lcache_op
+      )));
+      a_cpl_progress : assert (cpl_late == '0);
+    end
+  end
+
+endmodule
+
+bind utm_order utm_order_props #(
+    .SHARED_ENTRIES(SHARED_ENTRIES),
+    .ENTRY_BITS    ($bits(win_entry_t))
+) u_props (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .ingress_order_cmd_valid  (ingress_order_cmd_valid),
+    .order_ingress_cmd_ready  (order_ingress_cmd_ready),
+    .ingress_order_cmd        (ingress_order_cmd),
+    .order_ingress_cpl_valid  (order_ingress_cpl_valid),
+    .order_ingress_cpl        (order_ingress_cpl),
+    .root_order_expire_valid  (root_order_expire_valid),
+    .order_root_expire_ready  (order_root_expire_ready),
+    .root_order_expire        (root_order_expire),
+    .order_root_retire_valid  (order_root_retire_valid),
+    .order_root_retire        (order_root_retire),
+    .alloc_order_stash_valid  (alloc_order_stash_valid),
+    .alloc_order_stash        (alloc_order_stash),
+    .order_alloc_stash_take   (order_alloc_stash_take),
+    .alloc_order_full         (alloc_order_full),
+    .alloc_order_harvest_valid(alloc_order_harvest_valid),
+    .order_alloc_harvest_ready(order_alloc_harvest_ready),
+    .alloc_order_harvest      (alloc_order_harvest),
+    .order_lcache_op_valid    (order_lcache_op_valid),
+    .lcache_order_op_ready    (lcache_order_op_ready),
+    .order_lcache_op          (order_lcache_op),
+    .lcache_order_result_valid(lcache_order_result_valid),
+    .lcache_order_result      (lcache_order_result),
+    .valid_q                  (valid_q),
+    .state_q                  (state_q),
+    .block_q                  (block_q),
+    .entry_q                  (entry_q),
+    .enter                    (enter),
+    .issue                    (issue),
+    .merge_kill               (merge_kill),
+    .cmd_index                (cmd_index),
+    .cpl_pend_q               (cpl_pend_q),
+    .merge_pend_q             (merge_pend_q)
+);
