@@ -308,7 +308,9 @@ module utm_lcache
   // An operation issued behind a retried one of the same block, before the
   // window saw that retry, is retried as well. The block then keeps its order
   // when a miss register or a line becomes free in between. Replays are older
-  // than any such retry and are exempt.
+  // than any such retry and are exempt. A retry that the shadow itself gave
+  // does not extend it, or two operations of a block issued two cycles apart
+  // would retry each other for ever.
   localparam int unsigned SHADOW = 4;
 
   logic [SHADOW-1:0]                 retry_valid_q;
@@ -330,7 +332,7 @@ module utm_lcache
       retry_block_q <= '0;
     end else begin
       retry_valid_q <= {
-        retry_valid_q[SHADOW-2:0], s0_is_op && !s0_no_effect && s0_result == RES_RETRY
+        retry_valid_q[SHADOW-2:0], s0_is_op && !s0_no_effect && s0_result == RES_RETRY && !s0_shadow
       };
       retry_block_q <= {retry_block_q[SHADOW-2:0], s0_op_q.block};
     end

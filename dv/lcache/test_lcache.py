@@ -220,6 +220,34 @@ async def test_retry_shadow(dut):
     assert finished[id(older)][1] == ST_OK and finished[id(younger)][1] == ST_OK
 
 
+@cocotb.test()
+async def test_retry_shadow_pinned(dut):
+    env = await started(dut, read_latency=30)
+    block = 7
+    env.load_block(block, mixed_block(env, 300))
+    parked = stale_stop(env, block, 2)
+    await env.wait_until(lambda: int(dut.u_lcache.s0_is_install.value) == 1, 400)
+
+    # Two operations issued in a race with the fill notice: the older one
+    # meets the pinned line and is retried, the replay then unpins the line,
+    # and the younger one arrives before the window has seen the retry.
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    older = env.issue(OP_RESTART, block, offset=0, gen=GEN, owner=OWNER, deadline=env.now + 700,
+                      free_order=True)
+    younger = env.issue(OP_STOP, block, offset=0, gen=GEN, owner=OWNER, free_order=True)
+    await env.drain()
+    assert results_of(env, older)[0] == RES_RETRY
+    assert older["issued"][0] < parked["issued"][-1] < younger["issued"][0] < \
+        result_cycles(env, older)[0], "the case was not reached"
+    assert results_of(env, younger)[0] == RES_RETRY, "the younger STOP was not retried"
+    finished = {id(op): (cycle, status) for op, code, status, cycle in env.results
+                if code == RES_DONE}
+    assert finished[id(older)][0] < finished[id(younger)][0], "the STOP overtook the RESTART"
+    assert finished[id(older)][1] == ST_OK and finished[id(younger)][1] == ST_OK
+
+
 # ----------------------------------------------------------------------------
 # Prefetch protection
 # ----------------------------------------------------------------------------
