@@ -32,6 +32,11 @@ utm_lcache.sv
 utm_level_tree.sv
 utm_level.sv
 utm_root.sv
+utm_axim_slice.sv
+utm_axim.sv
+utm_evq_buffer.sv
+utm_evq_moderate.sv
+utm_evq.sv
 utm_csr.sv
 
 utm_top.sv

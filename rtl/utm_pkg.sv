@@ -54,7 +54,6 @@ package utm_pkg;
   localparam int unsigned ADDR_BITS    = 40;
   localparam int unsigned ENTRY_BYTES  = 8;
   localparam int unsigned BLOCK_BYTES  = D * ENTRY_BYTES;
-  localparam int unsigned EVENT_BYTES  = 16;
 
   // --------------------------------------------------------------------------
   // Resource sizes
@@ -66,7 +65,6 @@ package utm_pkg;
   localparam int unsigned WIN_HARVEST  = 1;
   localparam int unsigned WIN_FENCE    = 1;
   localparam int unsigned HARVEST_MAX  = 4;
-  localparam int unsigned SWEEP_MAX    = 4;
   localparam int unsigned GATE_ENTRIES = 64;
   localparam int unsigned GATE_BITS    = $clog2(GATE_ENTRIES);
   localparam int unsigned RSP_DEPTH    = 16;
@@ -76,7 +74,6 @@ package utm_pkg;
   localparam int unsigned MSHRS        = 16;
   localparam int unsigned MSHR_BITS    = $clog2(MSHRS);
   localparam int unsigned MSHR_HELD    = 2;
-  localparam int unsigned MSHR_SWEEP   = 4;
   localparam int unsigned WB_ENTRIES   = 16;
   localparam int unsigned WB_BITS      = $clog2(WB_ENTRIES);
   localparam int unsigned COUNT_BITS   = 21;
@@ -95,7 +92,6 @@ package utm_pkg;
   localparam int unsigned AXIL_DATA_BITS = 32;
   localparam int unsigned BEAT_BYTES    = AXI_DATA_BITS / 8;
   localparam int unsigned BLOCK_BEATS   = (BLOCK_BYTES > BEAT_BYTES) ? BLOCK_BYTES / BEAT_BYTES : 1;
-  localparam int unsigned BLOCK_DATA_BITS = D * 64;
 
   // Write IDs: writebacks use their buffer entry, the event path its own two
   localparam logic [AXI_ID_BITS-1:0] WID_EVENT = 5'd16;

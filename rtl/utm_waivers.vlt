@@ -11,3 +11,7 @@
 // The synchronized reset is sampled at the clock by checkers and assertions,
 // which are simulation only. The logic uses it as an asynchronous reset alone.
 lint_off -rule SYNCASYNCNET -file "*/utm_reset_sync.sv" -match "*u_reset_sync.out_q*"
+
+// Checkers take whole unit payloads and assert on some of their fields, so
+// the remaining bits of those ports are unused by design.
+lint_off -rule UNUSEDSIGNAL -file "*/utm_*_checker.sv"
