@@ -310,7 +310,7 @@ module utm_lcache
   // when a miss register or a line becomes free in between. Replays are older
   // than any such retry and are exempt. A retry that the shadow itself gave
   // does not extend it, or two operations of a block issued two cycles apart
-  // would retry each other for ever.
+  // would retry each other forever.
   localparam int unsigned SHADOW = 4;
 
   logic [SHADOW-1:0]                 retry_valid_q;
