@@ -25,6 +25,6 @@ $(addprefix model-,$(MODELS)): model-%: model/%.m
 	  timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/$* > $(MODEL_BUILD)/$*.log 2>&1; \
 	  status=$$?; \
 	  echo "$*: exit $$status after $$(( $$(date +%s) - start )) s"; \
-	  grep -A1 "^State Space Explored" $(MODEL_BUILD)/$*.log | tail -n 1; \
+	  grep -A2 "^State Space Explored" $(MODEL_BUILD)/$*.log | tail -n 1; \
 	  test $$status -eq 0 && grep -q "No error found" $(MODEL_BUILD)/$*.log \
 	    || { grep -m 3 -i "failed\|error" $(MODEL_BUILD)/$*.log; exit 1; }
