@@ -552,9 +552,12 @@ class LcacheBench:
                 self.reads.remove(read)
                 _, ar, block = read
                 data = self.memory.read(self.block_address(block), 8 * g.d)
+                # a narrow beat (D = 4) sits on the lanes of its address
+                lane = 8 * (ar["addr"] % 64) if g.d == 4 else 0
                 for index in range(ar["len"] + 1):
                     chunk = data[64 * index:64 * index + 64]
-                    self.r_beats.append({"id": ar["id"], "data": int.from_bytes(chunk, "little"),
+                    self.r_beats.append({"id": ar["id"],
+                                         "data": int.from_bytes(chunk, "little") << lane,
                                          "resp": 0, "last": int(index == ar["len"])})
         beat = self.r_beats.popleft() if self.r_beats else None
         if beat is not None:

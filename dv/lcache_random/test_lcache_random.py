@@ -69,11 +69,13 @@ class MshrsFull(LcacheTest):
             bench.random_op(block)
         await bench.run(150)
         bench.add(OP_EXPIRE, blocks[16], deadline=7)
-        await bench.run(60)
-        parked = [op for q in bench.queues.values() for op in q
-                  if op["kind"] == OP_EXPIRE and op["block"] == blocks[16]]
-        assert parked and parked[0]["state"] in ("parked", "notified"), \
-            f"EXPIRE with the shared MSHRs full was not parked: {parked}"
+        expire = bench.queues[blocks[16]][-1]
+        for _ in range(300):
+            await bench.step()
+            if expire["state"] not in ("waiting", "inflight"):
+                break
+        assert expire["state"] in ("parked", "notified"), \
+            f"EXPIRE with the shared MSHRs full was answered {expire['state']}, not parked"
 
 
 @pyuvm.test()
