@@ -335,6 +335,12 @@ class LcacheBench:
             self.seen["update"].append((self.cycle, self._value("lcache_level_upd", g.update)))
         if int(dut.lcache_alloc_count_valid.value):
             self.seen["count"].append((self.cycle, self._value("lcache_alloc_count", g.count)))
+        if int(dut.lcache_alloc_line_valid.value):
+            value = self._value("lcache_alloc_line")
+            resident = (value >> (g.block_bits + g.d_bits + 1)) & 1
+            block = (value >> (g.d_bits + 1)) & (g.blocks - 1)
+            if not resident and not self.dirty.get(block):
+                sample_case("evict_clean")
         if int(dut.lcache_alloc_harvest_valid.value):
             self.harvests.append(self._value("lcache_alloc_harvest", g.harvest))
         if int(dut.lcache_evq_event_valid.value) and self.event_ready:

@@ -7,7 +7,7 @@ import cocotb
 import pyuvm
 from pyuvm import uvm_test
 
-from lcache_env import LcacheEnv, coverage_holes
+from lcache_env import LcacheEnv, coverage_holes, sample_case
 from lcache_ref import OP_EXPIRE
 
 
@@ -76,6 +76,8 @@ class MshrsFull(LcacheTest):
                 break
         assert expire["state"] in ("parked", "notified"), \
             f"EXPIRE with the shared MSHRs full was answered {expire['state']}, not parked"
+        sample_case("mshrs_full")
+        sample_case("expire_on_held_mshr")
 
 
 @pyuvm.test()
