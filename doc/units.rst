@@ -129,6 +129,15 @@ RES_RETRY of its own block and is not a replay. The third case keeps a younger
 operation from overtaking an older one of the same block that was just
 retried while an MSHR of the block opened between them.
 
+Installs follow three rules, which the protocol models of
+doc/protocol_models.rst showed to be needed. An install counts the operation
+in the tag stage as in flight and waits while that operation is on the filled
+block or on the victim's block. An install takes the data RAM ahead of new
+operations, so a stream of retried operations can never starve it. A replay
+gives up one pin of its line at its tag-stage verdict. Operations of a fenced
+block may complete FENCED in any order among themselves, because none of them
+touches the block's data.
+
 The leaf cache holds ``lcache_order_op_ready`` low while the operation offered
 is an EXPIRE and ``evq_lcache_room`` is low or another EXPIRE is still under
 way. The window keeps offering the same operation, as the handshake requires,
