@@ -12,7 +12,7 @@ formal: $(addprefix formal-,$(FORMAL_JOBS))
 $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	@mkdir -p $(BUILD)/formal
 	@rm -rf $(BUILD)/formal/$*
-	@if sby -f formal/$*.sby -d $(BUILD)/formal/$* > $(BUILD)/formal/$*.log 2>&1 \
+	@if (cd formal && sby -f $*.sby -d $(CURDIR)/$(BUILD)/formal/$*) > $(BUILD)/formal/$*.log 2>&1 \
 	    && grep -q "DONE (PASS" $(BUILD)/formal/$*.log; then \
 	  echo "PASS formal-$*"; \
 	else \

@@ -49,7 +49,7 @@ module utm_alloc_props
   localparam logic [1:0] FREE = 2'd0;
   localparam logic [1:0] ARMED = 2'd1;
   localparam logic [1:0] RESERVED = 2'd2;
-  localparam int unsigned PROGRESS = 4 * LEVELS + 8;
+  localparam int unsigned PROGRESS = 2 * LEVELS + 4;
 
   logic init_q = 1'b1;
 

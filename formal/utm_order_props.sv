@@ -56,7 +56,7 @@ module utm_order_props
   localparam int unsigned SEQ_BITS = 8;
   localparam int unsigned CPL_SLOTS = PORTS * RSP_DEPTH;
   localparam int unsigned SLOT_IDX = $clog2(CPL_SLOTS);
-  localparam int unsigned CPL_BOUND = 2 * ENTRIES + 2;
+  localparam int unsigned CPL_BOUND = 2 * ENTRIES;
   localparam int unsigned WAIT_BITS = 5;
   localparam int unsigned SLOTS_USED = 1 << SLOT_BITS;
 

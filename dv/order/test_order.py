@@ -136,6 +136,32 @@ async def test_restart_expire_restart(dut):
     assert first.completion[0] == ST_OK and second.completion[0] == ST_STALE
 
 
+@cocotb.test()
+async def test_restart_expire_restart_same_cycle(dut):
+    """An EXPIRE entering with the younger RESTART sits between the two RESTARTs."""
+    bench = OrderBench(dut, seed=8)
+    await bench.start()
+    block = 1
+    slot = slot_in(bench, block, 1)
+    bench.arm(slot, gen=4, owner=2, deadline=100)
+    bench.ops_held = True
+    bench.plug()
+    first = bench.send(Command(OPC_RESTART, slot=slot, gen=4, owner=2, deadline=150))
+    await wait_for(bench, lambda: first.accept_cycle is not None)
+    await cycles(bench, 2)
+    second = Command(OPC_RESTART, slot=slot, gen=4, owner=2, deadline=300)
+    bench.expires.append((block, 150))
+    bench.send(second)
+    await wait_for(bench, lambda: second.accept_cycle is not None)
+    await cycles(bench, 4)
+    assert not bench.retired, "a RESTART merged across an EXPIRE of the same cycle"
+    bench.ops_held = False
+    await bench.drain()
+    bench.check()
+    assert first.completion[0] == ST_OK and second.completion[0] == ST_STALE
+    assert len(bench.responder.leaf.events) == 1
+
+
 # ----------------------------------------------------------------------------
 # RESTART coalescing
 # ----------------------------------------------------------------------------
