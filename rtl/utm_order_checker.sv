@@ -45,6 +45,8 @@ module utm_order_checker
     input logic [              ENTRIES-1:0]                 cpl_pend_q,
     input logic [              ENTRIES-1:0]                 merge_pend_q,
     input logic [              ENTRIES-1:0]                 cand_s1,
+    input logic [              ENTRIES-1:0]                 replay_q,
+    input logic [              ENTRIES-1:0]                 retried_q,
     input logic [$clog2(HARVEST_MAX+1)-1:0]                 harvest_count_q
 );
 
@@ -164,6 +166,26 @@ module utm_order_checker
     end
   end
 
+  // The leaf cache must not execute an operation while an older one of its
+  // block is parked or waits to be issued again.
+  logic result_early;
+
+  always_comb begin
+    result_early = 1'b0;
+    for (int j = 0; j < ENTRIES; j++) begin
+      if (lcache_order_result_valid && lcache_order_result.result == RES_DONE
+          && j != 32'(lcache_order_result.win) && valid_q[j]
+          && block_q[j] == block_q[lcache_order_result.win]
+          && (state_q[j] == WS_PARKED
+              || (state_q[j] == WS_IDLE && (replay_q[j] || retried_q[j])))
+          && $signed(
+              seq_q[j] - seq_q[lcache_order_result.win]
+          ) < 0) begin
+        result_early = 1'b1;
+      end
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Handshakes
   // --------------------------------------------------------------------------
@@ -207,6 +229,14 @@ module utm_order_checker
   a_result_issued :
   assert property (lcache_order_result_valid |-> result_issued)
   else $error("result for entry %0d, which is not issued", lcache_order_result.win);
+
+  a_result_in_order :
+  assert property (!result_early)
+  else
+    $error(
+        "leaf cache executed entry %0d ahead of an older parked or retried one",
+        lcache_order_result.win
+    );
 
   a_block_order :
   assert property (order_violation == '0)
@@ -317,5 +347,7 @@ bind utm_order utm_order_checker #(
     .cpl_pend_q               (cpl_pend_q),
     .merge_pend_q             (merge_pend_q),
     .cand_s1                  (cand_s1),
+    .replay_q                 (replay_q),
+    .retried_q                (retried_q),
     .harvest_count_q          (harvest_count_q)
 );

@@ -92,22 +92,27 @@ async def expire_race(bench, opcode, command_first, same_cycle):
 
 @cocotb.test()
 async def test_expire_against_stop_and_restart(dut):
-    """EXPIRE meets STOP or RESTART in one cycle and in either order."""
+    """EXPIRE meets STOP or RESTART in one cycle and in either order, on a hit and
+    on a miss."""
     first = True
-    for opcode in (OPC_STOP, OPC_RESTART):
-        for same_cycle, command_first, want in ((True, False, ST_STALE),
-                                                (False, True, ST_OK),
-                                                (False, False, ST_STALE)):
-            bench = OrderBench(dut, seed=5)
-            await bench.start(clock=first)
-            first = False
-            command = await expire_race(bench, opcode, command_first, same_cycle)
-            assert command.completion[0] == want, \
-                f"opcode {opcode}, same cycle {same_cycle}: status {command.completion[0]:#x}"
-            fired = len(bench.responder.leaf.events)
-            assert fired == (1 if want == ST_STALE else 0), f"{fired} events"
-            bench.stopped = True
-            await cycles(bench, 2)
+    cases = [(opcode, miss, same_cycle, command_first, want)
+             for opcode in (OPC_STOP, OPC_RESTART) for miss in (False, True)
+             for same_cycle, command_first, want in ((True, False, ST_STALE),
+                                                     (False, True, ST_OK),
+                                                     (False, False, ST_STALE))]
+    for opcode, miss, same_cycle, command_first, want in cases:
+        bench = OrderBench(dut, seed=5)
+        if miss:
+            bench.responder.resident = set()
+        await bench.start(clock=first)
+        first = False
+        command = await expire_race(bench, opcode, command_first, same_cycle)
+        assert command.completion[0] == want, \
+            f"opcode {opcode}, miss {miss}, same cycle {same_cycle}: status {command.completion[0]:#x}"
+        fired = len(bench.responder.leaf.events)
+        assert fired == (1 if want == ST_STALE else 0), f"{fired} events"
+        bench.stopped = True
+        await cycles(bench, 2)
 
 
 @cocotb.test()
