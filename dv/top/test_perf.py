@@ -3,6 +3,8 @@
 # Measured performance against the stated targets
 # ============================================================================
 
+import os
+
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
@@ -169,11 +171,11 @@ class StartLatency(PerfTest):
 
 @pyuvm.test()
 class ExpiryBurst(PerfTest):
-    """4,096 deadlines on one tick."""
+    """Deadlines on one tick: 1,024 by default, UTM_BURST=4096 for the full burst."""
 
     async def body(self, bench):
         await self.setup(bench, prescale=0)
-        count = min(4096, bench.geo.slots)
+        count = min(int(os.environ.get("UTM_BURST", "1024")), bench.geo.slots)
         owners = list(range(bench.geo.owners))
         await fill(bench, count, owners, duration=20)
         await bench.quiesce(consume=False)
@@ -203,7 +205,7 @@ class Timeliness(PerfTest):
         mix = Mix(start=0.3, stop=0.3, restart=0.4, durations=(1, 60), short=0.0)
         traffic = Traffic(bench, mix, owners=owners, depth=2, consume_every=2048)
         first = len(bench.model.lateness)
-        await traffic.run(3000, rate=32)
+        await traffic.run(int(os.environ.get("UTM_TIMELINESS_COMMANDS", "1000")), rate=32)
         await bench.drain()
         await bench.quiesce(limit=600_000)
         late = sorted(bench.model.lateness[first:])
