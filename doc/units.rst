@@ -125,7 +125,8 @@ RES_RETRY   not executed and nothing held; the window issues it again
 An operation is answered RES_RETRY in three cases: it misses and no MSHR may
 be opened for it, it reaches a line that still waits for parked replays and
 is not itself a replay, or it reaches the first stage within four cycles of a
-RES_RETRY of its own block and is not a replay. The third case keeps a younger
+RES_RETRY of its own block given for one of the first two reasons and is not
+a replay. The third case keeps a younger
 operation from overtaking an older one of the same block that was just
 retried while an MSHR of the block opened between them.
 
@@ -236,6 +237,13 @@ row's D entries and their full slots. A read that is not served gets no
 ``root_rd_ack`` and must be asked again. The answer is a hint, because it
 does not see updates still in the level's pipeline. The root's prefetch walk
 is not implemented in this release, so the root never asks.
+
+A prefetched line stays protected until an EXPIRE executes on it. Any other
+operation that changes the line's minimum ends the protection, and a line
+whose EXPIRE never comes is released at the third 1,024-cycle epoch boundary
+after it was protected (after more than 2,048 and at most 3,072 cycles). A
+prefetch that hits a protected line renews it, and at most two lines of a set
+are protected at once.
 
 5 Memory master
 ===============
