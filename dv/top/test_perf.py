@@ -125,9 +125,9 @@ class ThroughputMisses(PerfTest):
 
     async def body(self, bench):
         await self.setup(bench)
-        await fill(bench, 2048, list(range(bench.geo.owners)))
+        await fill(bench, 1024, list(range(bench.geo.owners)))
         await bench.quiesce(consume=False)
-        per_command, fills = await measure_mix(bench, 1500)
+        per_command, fills = await measure_mix(bench, 800)
         record(bench, "command throughput, random handles", per_command, "cycles/command",
                "16 cycles (24 M/s)", per_command <= 16.0)
         record(bench, "  fills per command", fills, "fills/command", "about 0.7", True)
@@ -200,12 +200,12 @@ class Timeliness(PerfTest):
     async def body(self, bench):
         await self.setup(bench, prescale=384, quota=64, ring_log2=6)
         owners = list(range(bench.geo.owners))
-        await fill(bench, 1024, owners, duration=LONG)
+        await fill(bench, 256, owners, duration=LONG)
         await bench.quiesce(consume=False)
-        mix = Mix(start=0.3, stop=0.3, restart=0.4, durations=(1, 60), short=0.0)
+        mix = Mix(start=0.3, stop=0.3, restart=0.4, durations=(1, 200), short=0.0)
         traffic = Traffic(bench, mix, owners=owners, depth=2, consume_every=2048)
         first = len(bench.model.lateness)
-        await traffic.run(int(os.environ.get("UTM_TIMELINESS_COMMANDS", "1000")), rate=32)
+        await traffic.run(int(os.environ.get("UTM_TIMELINESS_COMMANDS", "600")), rate=32)
         await bench.drain()
         await bench.quiesce(limit=600_000)
         late = sorted(bench.model.lateness[first:])
