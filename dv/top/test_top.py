@@ -252,7 +252,7 @@ class ExpiryOrder(UtmTest):
         await bench.bring_up(prescale=8, quota=64, ring_log2=6)
         geo = bench.geo
         owners = list(range(min(geo.owners, 8)))
-        count = min(geo.slots - 4, 120)
+        count = min(geo.slots - 4, 200)
         for index in range(count):
             port = index % geo.ports
             bench.send(port, fmt.START, owners[index % len(owners)], 0,
@@ -270,7 +270,7 @@ class ExpiryOrder(UtmTest):
 # ----------------------------------------------------------------------------
 
 class RandomBase(UtmTest):
-    commands = 1000
+    commands = 1500
     mix = Mix(start=0.35, stop=0.3, restart=0.35, faults=0.03, stale=0.1, foreign=0.05,
               durations=(50, 3000), short=0.15)
     prescale = 4
@@ -304,7 +304,7 @@ class RandomTraffic(RandomBase):
 class RandomBackpressure(RandomBase):
     """Random ready on responses and memory, gaps on commands, slow memory."""
 
-    commands = 800
+    commands = 1200
     rsp_ready = 0.4
     cmd_valid = 0.6
     mem_ready = 0.5
