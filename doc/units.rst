@@ -60,10 +60,11 @@ unit itself when a completion reports a successful STOP or a failed START.
 ------------
 
 The root offers a free gate entry on ``root_ingress_gate_ready`` with its
-number on ``root_ingress_gate_id``. Ingress asserts
-``ingress_root_gate_valid`` with the deadline in the cycle it accepts a START
-or RESTART, and places the number in ``win_cmd_t.gate_id``. A START or
-RESTART is never accepted while no gate entry is offered.
+number on ``root_ingress_gate_id``. Ingress raises ``ingress_root_gate_valid``
+with the deadline for a START or RESTART, and the entry is inserted in the
+cycle where valid and ready are both high. Ingress places the number taken in
+``win_cmd_t.gate_id`` and never passes a START or RESTART to the window
+without a gate entry.
 
 Every gate entry is retired exactly once, by one of two means. A leaf
 operation returns it as a gate marker in its update message, which the root

@@ -145,7 +145,7 @@ module utm_root
   always_comb begin
     gate_insert = '0;
     gate_retire = '0;
-    if (ingress_root_gate_valid) begin
+    if (ingress_root_gate_valid && root_ingress_gate_ready) begin
       gate_insert[root_ingress_gate_id] = 1'b1;
     end
     if (level_root_upd_valid && level_root_upd.gate) begin

@@ -48,8 +48,9 @@ module utm_root_checker
   // Pop gate
   // --------------------------------------------------------------------------
 
-  a_gate_insert_ready : assert property (ingress_root_gate_valid |-> root_ingress_gate_ready)
-    else $error("gate insert while no entry is offered");
+  a_gate_insert_hold : assert property (
+    ingress_root_gate_valid && !root_ingress_gate_ready |=> ingress_root_gate_valid
+  ) else $error("gate insert withdrawn before an entry was offered");
 
   a_gate_offer_free : assert property (
     root_ingress_gate_ready |-> !gate_valid_q[root_ingress_gate_id]
