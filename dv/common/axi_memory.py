@@ -66,6 +66,8 @@ class LatencyMemory:
         self.on_read = None
         self.on_violation = None
         self.cycle = 0
+        self.max_read_latency = 0
+        self.max_write_latency = 0
         self.counts = {"reads": 0, "writes": 0, "read_bytes": 0, "write_bytes": 0}
         self.sig = {name: getattr(dut, f"{prefix}_{name}") for name in (
             "awid", "awaddr", "awlen", "awsize", "awburst", "awvalid", "awready",
@@ -90,6 +92,7 @@ class LatencyMemory:
         self.read_queue = deque()
         self.r_beats = deque()
         self.reads_open = 0
+        self.read_started = deque()
         self.driven = {"awready": 0, "wready": 0, "arready": 0, "bvalid": 0, "rvalid": 0}
         self.held = {}
 
@@ -152,6 +155,7 @@ class LatencyMemory:
         if self.driven["bvalid"] and int(sig["bready"].value):
             burst = self.b_queue.popleft()
             self.open_writes.remove(burst)
+            self.max_write_latency = max(self.max_write_latency, cycle - burst.data_cycle)
             if self.on_bresp:
                 self.on_bresp(burst, cycle)
         if int(sig["arvalid"].value):
@@ -169,6 +173,8 @@ class LatencyMemory:
             beat = self.r_beats.popleft()
             if beat[3]:
                 self.reads_open -= 1
+                started = self.read_started.popleft()
+                self.max_read_latency = max(self.max_read_latency, cycle - started)
         self._match_writes()
 
     def _check_held(self, channel, names):
@@ -195,6 +201,7 @@ class LatencyMemory:
 
     def _accept_read(self, burst):
         self.reads_open += 1
+        self.read_started.append(self.cycle)
         self.counts["reads"] += 1
         self.counts["read_bytes"] += burst.nbytes
         low, high = burst.addr, burst.addr + burst.nbytes

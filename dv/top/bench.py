@@ -180,6 +180,9 @@ class Bench:
         self.check(self.geo.ports == len(self.dut.s_cmd_tvalid), "GEOMETRY ports")
         self.model = UtmModel(self.geo, self.time, self.read_latency, self.write_latency,
                               log=self.log)
+        # the lateness bound is stated for the memory's longest answer
+        self.model.observed_latency = lambda: max(self.memory.max_read_latency,
+                                                  self.memory.max_write_latency)
         await self.wait_init()
         owners = range(self.geo.owners) if owners is None else [o for o in owners if o < self.geo.owners]
         for owner in owners:

@@ -122,6 +122,7 @@ class UtmModel:
         self.write_latency = write_latency
         self.strict = strict
         self.log = log
+        self.observed_latency = None
         self.errors = []
         self.reset()
 
@@ -577,8 +578,12 @@ class UtmModel:
         self._end(timer, "fired", cycle)
 
     def late_bound(self, backlog):
-        latency = max(self.read_latency, self.write_latency)
+        latency = max(self.read_latency, self.write_latency, self.latency_seen())
         return 1024 + 4 * latency + (latency + 64) * backlog
+
+    def latency_seen(self):
+        """Longest memory answer so far, which the caller may supply."""
+        return self.observed_latency() if self.observed_latency else 0
 
     def _due_cycle(self, timer):
         reach = self.time.cycle_reaching(timer.dl_hi)
