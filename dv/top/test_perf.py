@@ -215,3 +215,5 @@ class Timeliness(PerfTest):
         share = 100.0 * within / len(late)
         record(bench, f"events within 2 ticks ({len(late)} events)", share, "percent",
                "99.9%", share >= 99.9)
+        record(bench, "  median lateness", late[len(late) // 2] / 384, "ticks", "", True)
+        record(bench, "  99th percentile lateness", late[len(late) * 99 // 100] / 384, "ticks", "", True)
