@@ -9,7 +9,6 @@ from cocotb.triggers import ClockCycles, RisingEdge, Timer as SimTimer
 from env import UtmTest
 from stimulus import Mix, Traffic, start_many
 from utm_model import formats as fmt
-from utm_model import LeafEntry
 
 LONG = 1_000_000
 
