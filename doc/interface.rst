@@ -87,8 +87,8 @@ The streams and both AXI interfaces follow the AMBA handshake rules. A
 command is accepted in the cycle where ``s_cmd_tvalid`` and ``s_cmd_tready``
 are both high. The AXI4 master has no lock, cache, protection, QoS or user
 signals, always drives ``awburst`` and ``arburst`` as INCR, and keeps
-``bready`` and ``rready`` high outside reset, so it never stalls a read data
-beat or a write response. It uses read and write IDs freely and accepts
+``bready`` and ``rready`` high from the second cycle after reset, so it never
+stalls a read data beat or a write response. It uses read and write IDs freely and accepts
 responses of different IDs in any order.
 
 3 Formats
@@ -282,8 +282,8 @@ and commands of one port on one handle take effect in port order.
 
 The time base ``now`` is a 32-bit tick counter, 0 after reset, that wraps
 from 2^32 - 1 to 0. With PRESCALE = N (N > 0) it advances by one every N
-cycles, and with PRESCALE = 0 it holds still. A write of PRESCALE restarts
-the count of cycles towards the next tick. NOW reads the time base.
+cycles, and with PRESCALE = 0 it holds still. A change of the PRESCALE value
+restarts the count of cycles towards the next tick. NOW reads the time base.
 
 5.2 Serial order
 ----------------
@@ -545,7 +545,8 @@ leaf block read     block address, one INCR burst of the      miss, prefetch
                     whole block (64-byte beats, or one
                     32-byte beat where D = 4)
 leaf block write    block address, same shape, strobes on     eviction of a
-                    whole entries that changed                changed block
+                    the entries written while the block was   written block
+                    resident
 event write         section 7.1                               event
 producer writeback  section 7.2                               after events
 =================== ========================================= ==================
