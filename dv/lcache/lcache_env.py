@@ -508,7 +508,7 @@ class Env:
             actual = self.memory_entries(block)
             expect = self.model.entries(block)
             for offset in range(self.geo.d):
-                if actual[offset] != expect[offset]:
+                if not actual[offset].same_as(expect[offset]):
                     raise CheckError(f"block {block} entry {offset}: memory {actual[offset]}, "
                                      f"model {expect[offset]}")
 

@@ -117,6 +117,13 @@ class Entry:
     def copy(self):
         return Entry(self.deadline, self.gen, self.owner, self.state, self.tag)
 
+    # Only the state and generation of an entry that holds no timer have a
+    # meaning, so the other fields are left out of the compare.
+    def same_as(self, other):
+        if self.state != other.state or self.gen != other.gen:
+            return False
+        return self.state != ENT_ARMED or self == other
+
 
 def key(deadline, now):
     value = (deadline - now) & MASK32

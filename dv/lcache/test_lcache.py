@@ -162,7 +162,7 @@ async def test_miss_merge_replay(dut):
 @cocotb.test()
 async def test_mshr_limits(dut):
     env = await started(dut, read_latency=30)
-    blocks = [10 + n for n in range(17)]
+    blocks = [10 + n for n in range(18)]
     for block in blocks:
         env.load_block(block, mixed_block(env, 60))
     env.hold_reads = True
@@ -179,6 +179,11 @@ async def test_mshr_limits(dut):
     env.prefetches.append(blocks[16])
     await env.wait_until(lambda: env.events("prefetch"), 200)
     assert results_of(env, commands[14])[-1] == RES_RETRY
+
+    # every register is open now, so a second EXPIRE finds none
+    late = env.issue(OP_EXPIRE, blocks[17], deadline=env.now + 7)
+    await env.wait_until(lambda: results_of(env, late), 400)
+    assert results_of(env, late)[0] == RES_RETRY, "an EXPIRE parked with every register open"
 
     env.hold_reads = False
     await env.drain()
