@@ -14,7 +14,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "order"))
 
-from order_model import ARMED, FREE, GEN_MASK, HARVEST_TAKE, RESERVED, Formats, Geometry, Leaf  # noqa: E402
+from order_model import ARMED, FREE, GEN_MASK, RESERVED, Formats, Geometry, Leaf  # noqa: E402
 
 
 class AllocBench:

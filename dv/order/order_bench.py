@@ -11,7 +11,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from order_model import (GEN_MASK, OP_EXPIRE, OP_HARVEST, OP_RESTART, OP_START, OP_STOP,
-                         OPC_RESTART, OPC_START, OPC_STOP, RES_DONE, RES_PARKED, RES_RETRY,
+                         OPC_START, OPC_STOP, RES_DONE, RES_PARKED, RES_RETRY,
                          ST_FULL, ST_OK, Formats, Geometry, Leaf, handle_of)
 
 
@@ -52,18 +52,26 @@ class Responder:
         self.retried = {}
         self.results = deque()
         self.fills = deque()
+        self.position = None
         self.executed = []
         self.issued = []
 
     def accept(self, cycle, op):
         block, win = op["block"], op["win"]
         self.issued.append(op)
-        retried = self.retried.setdefault(block, set())
-        if win in retried:
-            retried.discard(win)
-        elif retried and not op["replay"]:
-            retried.add(win)
-            return self.respond(cycle, win, RES_RETRY)
+
+        # Retry shadow: an operation that the window picked before it saw a
+        # RES_RETRY of an older operation of its block is retried too, unless
+        # it is a replay. Retried operations are listed oldest first, and a
+        # reissue is held only by those ahead of it.
+        waiting = self.retried.setdefault(block, [])
+        self.position = next((k for k, (w, _) in enumerate(waiting) if w == win), None)
+        if not op["replay"]:
+            ahead = waiting if self.position is None else waiting[:self.position]
+            if any(v[0] is None or v[0] >= op["picked"] for _, v in ahead):
+                return self.retry(cycle, win, block)
+            if self.position is not None:
+                del waiting[self.position]
         if block in self.mshr:
             self.parked[block] = self.parked.get(block, 0) + 1
             self.parked_unsent[block] = self.parked_unsent.get(block, 0) + 1
@@ -72,13 +80,11 @@ class Responder:
             if op["replay"]:
                 self.replays[block] -= 1
             else:
-                retried.add(win)
-                return self.respond(cycle, win, RES_RETRY)
+                return self.retry(cycle, win, block)
         elif block not in self.resident or self.random.random() < self.miss_rate:
             self.resident.discard(block)
             if len(self.mshr) >= self.mshrs:
-                retried.add(win)
-                return self.respond(cycle, win, RES_RETRY)
+                return self.retry(cycle, win, block)
             self.mshr[block] = cycle + self.random.randint(*self.fill_latency)
             self.parked[block] = 1
             self.parked_unsent[block] = self.parked_unsent.get(block, 0) + 1
@@ -104,16 +110,29 @@ class Responder:
             return ST_OK
         raise AssertionError(f"unknown operation kind {kind}")
 
-    def respond(self, cycle, win, result, status=0, block=None):
+    def retry(self, cycle, win, block):
+        verdict = [None]
+        waiting = self.retried[block]
+        if self.position is None:
+            waiting.append((win, verdict))
+        elif self.position < len(waiting) and waiting[self.position][0] == win:
+            waiting[self.position] = (win, verdict)
+        else:
+            waiting.insert(self.position, (win, verdict))
+        self.respond(cycle, win, RES_RETRY, block=block, verdict=verdict)
+
+    def respond(self, cycle, win, result, status=0, block=None, verdict=None):
         due = max(cycle + self.random.randint(*self.latency),
                   self.results[-1][0] + 1 if self.results else 0)
-        self.results.append((due, win, result, status, block))
+        self.results.append((due, win, result, status, block, verdict))
 
     def result_due(self, cycle):
         if self.results and self.results[0][0] <= cycle:
-            _, win, result, status, block = self.results.popleft()
+            _, win, result, status, block, verdict = self.results.popleft()
             if result == RES_PARKED:
                 self.parked_unsent[block] -= 1
+            if verdict is not None:
+                verdict[0] = cycle
             return win, result, status
         return None
 
@@ -174,6 +193,7 @@ class OrderBench:
         self.gate_ops = {}
         self.gates_open = set()
         self.harvest_starts = {}
+        self.op_shown = None
         self.ops_held = False
         self.stopped = False
         self.auto_stash = False
@@ -385,9 +405,15 @@ class OrderBench:
                 self.cpl_cycles[key] = cycle
                 self.ports_rob[command.port].append(command.rob)
 
-        if int(dut.order_lcache_op_valid.value) and op_ready:
+        # an operation is picked in the cycle before it shows on the port
+        op_valid = int(dut.order_lcache_op_valid.value)
+        if op_valid and self.op_shown is None:
+            self.op_shown = cycle
+        if op_valid and op_ready:
             op = f.leaf_op.unpack(int(dut.order_lcache_op.value))
             op["cycle"] = cycle
+            op["picked"] = self.op_shown - 1
+            self.op_shown = None
             self.issue_log.append(op)
             self.responder.accept(cycle, op)
             if op["gate"]:
@@ -422,6 +448,10 @@ class OrderBench:
 
     def check(self):
         errors = list(self.errors)
+        if self.open:
+            errors.append(f"{len(self.open)} commands never completed; last issues "
+                          f"{[(op['cycle'], op['win'], op['kind'], op['block'], op['replay']) for op in self.issue_log[-6:]]}, "
+                          f"retried {[(b, v) for b, v in self.responder.retried.items() if v]}")
         for command in self.accepted:
             if command.completion is None:
                 errors.append(f"no completion for {command.opcode:#x} port {command.port} "

@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
 from order_bench import Command, OrderBench
-from order_model import (OP_EXPIRE, OP_RESTART, OP_STOP, OPC_RESTART, OPC_START, OPC_STOP,
+from order_model import (OP_EXPIRE, OP_RESTART, OPC_RESTART, OPC_START, OPC_STOP,
                          ST_FULL, ST_OK, ST_STALE, handle_of)
 
 
@@ -333,8 +333,11 @@ async def random_stream(bench, count, blocks):
                                port=bench.random.randrange(geometry.ports)))
         if step % 8 == 0:
             await RisingEdge(bench.dut.clk)
-    while bench.commands:
-        await RisingEdge(bench.dut.clk)
+    try:
+        await wait_for(bench, lambda: not bench.commands, limit=20000)
+    except AssertionError:
+        bench.check()
+        raise
 
 
 @cocotb.test()
