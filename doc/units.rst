@@ -106,10 +106,14 @@ beyond every HARVEST in flight.
 --------------------
 
 ``order_lcache_op`` (``leaf_op_t``, handshake) issues one operation on one
-block. The window issues the oldest operation that is ready and whose block has
-no older operation that is parked or waiting for reissue. Several operations of
-one block can be in flight in the leaf cache, which executes them in issue
-order.
+block. The window issues the oldest ready operation among those that are the
+oldest operation of their block in the window, so at most one operation of a
+block is in the leaf cache at a time and every later operation of the block
+waits until the earlier one has completed. Operations of different blocks
+follow each other every cycle. This rule keeps per-block order whatever the
+back-pressure on ``order_lcache_op`` and whatever mix of parks and retries
+the leaf cache answers, at the cost of a lower rate for a run of operations
+on one block.
 
 ``lcache_order_result`` (``leaf_result_t``, valid only) returns exactly one
 result for every issued operation, in issue order:
