@@ -9,8 +9,9 @@ include tools/synth.mk
 # every testbench folder adds its own targets
 include $(wildcard dv/*/tests.mk)
 
-# the protocol models add their own target
+# the protocol models and the proofs add their own targets
 -include model/model.mk
+include formal/formal.mk
 
 # ----------------------------------------------------------------------------
 # Builds
