@@ -23,6 +23,7 @@ module utm_csr
     output cons_write_t              csr_evq_cons,
     input  logic                     evq_csr_cons_refused,
     input  ring_state_t [OWNERS-1:0] evq_csr_ring,
+    output logic        [OWNERS-1:0] csr_evq_ring_reset,
     output logic                     irq_error,
 
     // AXI4-Lite slave, address bits [1:0] ignored
@@ -392,6 +393,32 @@ module utm_csr
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Ring restart pulse
+  // --------------------------------------------------------------------------
+
+  // The pulse leaves with the new ring registers, so the event queue zeroes
+  // the indices in the same cycle as it sees the new ring. A rewrite of the
+  // same value restarts the ring as well.
+  logic              write_ring;
+  logic [OWNERS-1:0] ring_reset_q;
+
+  assign write_ring = write_apply && write_target.name inside {REG_RING_BASE_LO, REG_RING_BASE_HI,
+                                                              REG_RING_SIZE, REG_PROD_ADDR_LO,
+                                                              REG_PROD_ADDR_HI};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_reset_q <= '0;
+    end else if (write_ring || ring_reset_q != '0) begin
+      for (int o = 0; o < OWNERS; o++) begin
+        ring_reset_q[o] <= write_ring && write_owner == OWNER_BITS'(o);
+      end
+    end
+  end
+
+  assign csr_evq_ring_reset = ring_reset_q;
 
   // --------------------------------------------------------------------------
   // Read channel

@@ -14,6 +14,7 @@ module utm_evq
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                       tick,
     input owner_cfg_t [   OWNERS-1:0] owner_cfg,
+    input logic       [   OWNERS-1:0] csr_evq_ring_reset,
 
     // events from the leaf cache
     input  logic   lcache_evq_event_valid,
@@ -56,13 +57,6 @@ module utm_evq
   typedef logic [OWNER_IDX_BITS-1:0] owner_idx_t;
   typedef logic [RING_IDX_BITS-1:0] ring_idx_t;
 
-  // ring registers as last seen, 16-byte and 4-byte aligned
-  typedef struct packed {
-    logic [ADDR_BITS-1:4] base;
-    logic [4:0]           log2;
-    logic [ADDR_BITS-1:2] prod_addr;
-  } ring_cfg_t;
-
   typedef struct packed {
     owner_idx_t owner;
     logic [7:0] count;
@@ -77,7 +71,6 @@ module utm_evq
   // Per-owner state
   // --------------------------------------------------------------------------
 
-  ring_cfg_t [OWNERS-1:0] ring_q;
   ring_idx_t [OWNERS-1:0] issue_q;
   ring_idx_t [OWNERS-1:0] done_q;
   ring_idx_t [OWNERS-1:0] cons_q;
@@ -88,25 +81,10 @@ module utm_evq
   logic      [OWNERS-1:0] failed_q;
   logic      [OWNERS-1:0] ring_reset;
 
-  // A change of ring registers restarts the owner's indices. The registers
-  // allow it only while the owner is disabled and holds no quota, so no event
-  // of the owner is in flight.
-  for (genvar o = 0; o < OWNERS; o++) begin : g_ring
-    ring_cfg_t ring_now;
-
-    assign ring_now.base      = owner_cfg[o].ring_base[ADDR_BITS-1:4];
-    assign ring_now.log2      = owner_cfg[o].ring_log2;
-    assign ring_now.prod_addr = owner_cfg[o].prod_addr[ADDR_BITS-1:2];
-    assign ring_reset[o]      = ring_now != ring_q[o];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ring_q[o] <= '0;
-      end else if (ring_reset[o]) begin
-        ring_q[o] <= ring_now;
-      end
-    end
-  end
+  // An accepted ring register write restarts the owner's indices. The
+  // registers allow it only while the owner is disabled and holds no quota,
+  // so no event of the owner is in flight.
+  assign ring_reset = csr_evq_ring_reset;
 
   // --------------------------------------------------------------------------
   // Event buffer
@@ -156,8 +134,8 @@ module utm_evq
     for (int o = 0; o < OWNERS; o++) begin
       if (slot_owner_s2 == owner_idx_t'(o)) begin
         slot_issue_s2 = issue_q[o];
-        slot_base_s2  = ring_q[o].base;
-        slot_log2_s2  = ring_q[o].log2;
+        slot_base_s2  = owner_cfg[o].ring_base[ADDR_BITS-1:4];
+        slot_log2_s2  = owner_cfg[o].ring_log2;
       end
     end
   end
@@ -238,8 +216,8 @@ module utm_evq
       if (prod_owner_s1_q == owner_idx_t'(o)) begin
         prod_value_s1 = done_q[o];
         prod_sent_s1  = sent_q[o];
-        prod_log2_s1  = ring_q[o].log2;
-        prod_addr_s1  = ring_q[o].prod_addr;
+        prod_log2_s1  = owner_cfg[o].ring_log2;
+        prod_addr_s1  = owner_cfg[o].prod_addr[ADDR_BITS-1:2];
       end
     end
   end
@@ -472,7 +450,7 @@ module utm_evq
     for (int o = 0; o < OWNERS; o++) begin
       if (b_owner_s1_q == owner_idx_t'(o)) begin
         done_s1      = done_q[o];
-        done_mask_s1 = index_mask(ring_q[o].log2);
+        done_mask_s1 = index_mask(owner_cfg[o].ring_log2);
         stale_s1     = stale_q[o];
       end
     end
@@ -517,7 +495,7 @@ module utm_evq
       if (cons_owner_s0 == owner_idx_t'(o)) begin
         cons_old_s0  = cons_q[o];
         cons_done_s0 = done_q[o];
-        cons_log2_s0 = ring_q[o].log2;
+        cons_log2_s0 = owner_cfg[o].ring_log2;
       end
     end
   end
@@ -672,22 +650,11 @@ module utm_evq
   logic [OWNERS-1:0][15:0] mod_ticks;
   logic [OWNERS-1:0]       mod_clear;
   logic                    mod_add;
-  logic [OWNERS-1:0]       ring_reset_q;
-
-  // Clears come from registers, one cycle after the change, to keep the
-  // index compares out of the count path.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_reset_q <= '0;
-    end else begin
-      ring_reset_q <= ring_reset;
-    end
-  end
 
   for (genvar o = 0; o < OWNERS; o++) begin : g_moderation
     assign mod_count[o] = owner_cfg[o].mod_count;
     assign mod_ticks[o] = owner_cfg[o].mod_ticks;
-    assign mod_clear[o] = ring_reset_q[o]
+    assign mod_clear[o] = ring_reset[o]
                           || (cons_s2_valid_q && !cons_refused_s2_q
                               && cons_owner_s2_q == owner_idx_t'(o));
   end

@@ -6,9 +6,7 @@
 module utm_evq_checker
   import utm_pkg::*;
 #(
-    localparam int unsigned OWNER_IDX_BITS = (OWNERS > 1) ? $clog2(OWNERS) : 1,
-    localparam int unsigned RING_CFG_BITS  = (ADDR_BITS - 4) + 5 + (ADDR_BITS - 2),
-    localparam int unsigned LOG2_LSB       = ADDR_BITS - 2
+    localparam int unsigned OWNER_IDX_BITS = (OWNERS > 1) ? $clog2(OWNERS) : 1
 ) (
     input logic                                                 clk,
     input logic                                                 rst_n,
@@ -32,11 +30,14 @@ module utm_evq_checker
     input logic           [      OWNERS-1:0][RING_IDX_BITS-1:0] issue_q,
     input logic           [      OWNERS-1:0][RING_IDX_BITS-1:0] done_q,
     input logic           [      OWNERS-1:0][RING_IDX_BITS-1:0] cons_q,
-    // only the size field of the ring registers is checked
+    // only the ring size is checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic           [      OWNERS-1:0][RING_CFG_BITS-1:0] ring_q,
+    input owner_cfg_t     [      OWNERS-1:0]                    owner_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic           [      OWNERS-1:0]                    busy_q
+    input logic           [      OWNERS-1:0]                    csr_evq_ring_reset,
+    input logic           [      OWNERS-1:0]                    busy_q,
+    input logic           [      OWNERS-1:0]                    irq_event,
+    input logic           [      OWNERS-1:0][              7:0] irq_counted
 );
 
   localparam int unsigned EVENT_WRITES = 32;
@@ -152,8 +153,8 @@ module utm_evq_checker
     logic [RING_IDX_BITS-1:0] mask;
     logic [RING_IDX_BITS-1:0] size;
 
-    assign mask = RING_IDX_BITS'((32'd2 << ring_q[o][LOG2_LSB+:5]) - 32'd1);
-    assign size = RING_IDX_BITS'(32'd1 << ring_q[o][LOG2_LSB+:5]);
+    assign mask = RING_IDX_BITS'((32'd2 << owner_cfg[o].ring_log2) - 32'd1);
+    assign size = RING_IDX_BITS'(32'd1 << owner_cfg[o].ring_log2);
 
     a_in_range :
     assert property (((issue_q[o] | done_q[o] | cons_q[o]) & ~mask) == '0)
@@ -166,6 +167,26 @@ module utm_evq_checker
     a_done_behind_issue :
     assert property (((done_q[o] - cons_q[o]) & mask) <= ((issue_q[o] - cons_q[o]) & mask))
     else $error("owner %0d completed index ahead of the issued one", o);
+
+    // The registers refuse a ring change while the owner holds quota, and
+    // every written event holds quota until it is consumed.
+    a_ring_reset_drained :
+    assert property (csr_evq_ring_reset[o] |-> issue_q[o] == cons_q[o] && done_q[o] == cons_q[o])
+    else $error("owner %0d ring restarted with unconsumed events", o);
+
+    a_ring_reset_irq :
+    assert property (csr_evq_ring_reset[o] |=> !irq_event[o])
+    else $error("owner %0d interrupt survived a ring restart", o);
+  end
+
+  // --------------------------------------------------------------------------
+  // Interrupts
+  // --------------------------------------------------------------------------
+
+  for (genvar o = 0; o < OWNERS; o++) begin : g_irq
+    a_irq_counted :
+    assert property (irq_event[o] |-> irq_counted[o] != '0)
+    else $error("owner %0d interrupt with no event counted", o);
   end
 
 endmodule
@@ -193,6 +214,9 @@ bind utm_evq utm_evq_checker u_checker (
     .issue_q                  (issue_q),
     .done_q                   (done_q),
     .cons_q                   (cons_q),
-    .ring_q                   (ring_q),
-    .busy_q                   (busy_q)
+    .owner_cfg                (owner_cfg),
+    .csr_evq_ring_reset       (csr_evq_ring_reset),
+    .busy_q                   (busy_q),
+    .irq_event                (irq_event),
+    .irq_counted              (u_moderate.count_q)
 );

@@ -135,6 +135,7 @@ module utm_top
   logic                         evq_csr_cons_ready;
   logic                         evq_csr_cons_refused;
   ring_state_t [OWNERS-1:0]     evq_csr_ring;
+  logic [OWNERS-1:0]            csr_evq_ring_reset;
   logic [OWNERS-1:0][COUNT_BITS-1:0] ingress_csr_count;
   logic                         all_csr_init_done;
   min_t                         root_csr_min;
@@ -429,6 +430,7 @@ module utm_top
     .now                       (root_all_now),
     .tick                      (root_all_tick),
     .owner_cfg                 (csr_all_owner_cfg),
+    .csr_evq_ring_reset        (csr_evq_ring_reset),
     .lcache_evq_event_valid    (lcache_evq_event_valid),
     .evq_lcache_event_ready    (evq_lcache_event_ready),
     .lcache_evq_event          (lcache_evq_event),
@@ -530,6 +532,7 @@ module utm_top
     .csr_evq_cons         (csr_evq_cons),
     .evq_csr_cons_refused (evq_csr_cons_refused),
     .evq_csr_ring         (evq_csr_ring),
+    .csr_evq_ring_reset   (csr_evq_ring_reset),
     .irq_error            (irq_error),
     .s_axil_awaddr        (s_axil_awaddr),
     .s_axil_awvalid       (s_axil_awvalid),

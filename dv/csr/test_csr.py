@@ -10,8 +10,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge, Timer
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
-from csr_model import (COUNT_BITS, GLOBAL_REGS, OKAY, OWNER_REGS, RING_IDX_BITS, SLVERR,
-                       UNMAPPED, CsrModel, Geometry, global_address, owner_address)
+from csr_model import (COUNT_BITS, GLOBAL_REGS, OKAY, OWNER_REGS, RING_IDX_BITS, RING_REGS,
+                       SLVERR, UNMAPPED, CsrModel, Geometry, global_address, owner_address)
 
 RING_STATE_BITS = 2 * RING_IDX_BITS + 1
 
@@ -23,6 +23,7 @@ class CsrTb:
         self.model = CsrModel(self.geometry)
         self.random = random.Random(seed)
         self.forwarded = []
+        self.ring_resets = []
         self.cons_delay = (0, 3)
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
                                   reset_active_level=False)
@@ -38,6 +39,7 @@ class CsrTb:
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         cocotb.start_soon(self.event_queue())
+        cocotb.start_soon(self.ring_reset_monitor())
 
     def drive_inputs(self):
         dut = self.dut
@@ -76,6 +78,36 @@ class CsrTb:
             dut.evq_csr_cons_ready.value = 0
             self.drive_inputs()
 
+    async def ring_reset_monitor(self):
+        """Records each ring restart pulse with the owner configuration seen
+        in the same cycle."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                continue
+            mask = int(dut.csr_evq_ring_reset.value)
+            if mask:
+                self.ring_resets.append((mask, int(dut.owner_cfg.value)))
+
+    def owner_fields(self, owner_cfg, owner):
+        width = 139
+        item = (owner_cfg >> (width * owner)) & ((1 << width) - 1)
+        fields = {}
+        for name, bits in [("mod_ticks", 16), ("mod_count", 8), ("prod_addr", 40),
+                           ("ring_log2", 5), ("ring_base", 40), ("quota", 21),
+                           ("port_mask", 8), ("enable", 1)]:
+            fields[name] = item & ((1 << bits) - 1)
+            item >>= bits
+        return fields
+
+    def ring_fields(self, owner):
+        def reg(name):
+            return self.model.owner_value(owner, name)
+        return {"ring_base": reg("RING_BASE_LO") | reg("RING_BASE_HI") << 32,
+                "ring_log2": reg("RING_SIZE"),
+                "prod_addr": reg("PROD_ADDR_LO") | reg("PROD_ADDR_HI") << 32}
+
     # ------------------------------------------------------------------------
     # Accesses checked against the model
     # ------------------------------------------------------------------------
@@ -93,7 +125,21 @@ class CsrTb:
     async def check_write(self, address, data):
         want, forward = self.model.write(address, data)
         before = len(self.forwarded)
+        self.ring_resets.clear()
         result = await self.axil.write(address, data.to_bytes(4, "little"))
+        await RisingEdge(self.dut.clk)
+        entry = self.model.entry(address)
+        if want == OKAY and entry is not None and entry[0] in RING_REGS:
+            owner = entry[3]
+            assert [mask for mask, _ in self.ring_resets] == [1 << owner], \
+                f"write {address:#06x}: ring restart pulses {self.ring_resets}, expected owner {owner}"
+            fields = self.owner_fields(self.ring_resets[0][1], owner)
+            seen = {name: fields[name] for name in ("ring_base", "ring_log2", "prod_addr")}
+            assert seen == self.ring_fields(owner), \
+                f"ring restart pulse with {seen}, registers {self.ring_fields(owner)}"
+        else:
+            assert not self.ring_resets, \
+                f"write {address:#06x} -> {want}: ring restart pulses {self.ring_resets}"
         if forward is not None:
             assert len(self.forwarded) == before + 1, f"write {address:#06x} not forwarded"
             owner, index, refused = self.forwarded[-1]
@@ -166,11 +212,35 @@ async def test_reset_values(dut):
     await tb.start()
     for _, offset, _, _, _ in GLOBAL_REGS:
         await tb.check_read(offset)
-    for owner in tb.owners_under_test():
+    for owner in range(tb.geometry.owners):
         for name, _, _, _, _ in OWNER_REGS:
             await tb.check_read(owner_address(owner, name))
     tb.check_outputs()
     assert int(dut.irq_error.value) == 0
+    assert not tb.ring_resets, f"ring restart pulses after reset: {tb.ring_resets}"
+
+
+@cocotb.test()
+async def test_ring_restart(dut):
+    """Every accepted ring register write pulses its owner's restart, also
+    when it writes the value already held."""
+    tb = CsrTb(dut, seed=8)
+    await tb.start()
+    rnd = tb.random
+    for owner in tb.owners_under_test():
+        for name in RING_REGS:
+            address = owner_address(owner, name)
+            value = rnd.randint(4, 20) if name == "RING_SIZE" else rnd.getrandbits(32)
+            assert await tb.check_write(address, value) == OKAY
+            assert await tb.check_write(address, value) == OKAY
+            await tb.check_read(address)
+        # writes that are not ring registers, and refused ones, give no pulse
+        assert await tb.check_write(owner_address(owner, "MODERATION"), 0x00030002) == OKAY
+        assert await tb.check_write(owner_address(owner, "RING_SIZE"), 3) == SLVERR
+        assert await tb.check_write(owner_address(owner, "OWNER_CTRL"), 0xFF01) == OKAY
+        assert await tb.check_write(owner_address(owner, "PROD_ADDR_LO"), 0x40) == SLVERR
+        assert await tb.check_write(owner_address(owner, "OWNER_CTRL"), 0xFF00) == OKAY
+    tb.check_outputs()
 
 
 @cocotb.test()

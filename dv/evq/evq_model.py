@@ -3,6 +3,8 @@
 # Reference model of the event rings
 # ============================================================================
 
+from collections import deque
+
 RING_IDX_BITS = 21
 COUNT_BITS = 21
 EVENT_BYTES = 16
@@ -51,6 +53,9 @@ class Owner:
         self.prod_seen = 0      # unbounded index of the last producer writeback
         self.cons = 0           # consumer index (modulo twice the size)
         self.consumed = 0       # unbounded count of consumed events
+        self.prod_pending = deque()  # writeback values awaiting responses
+        self.prod_acked = 0     # index of the last answered writeback
+        self.counted = 0        # events counted towards the interrupt
 
     @property
     def size(self):
@@ -79,3 +84,23 @@ class Owner:
         assert unbounded >= self.prod_seen, \
             f"producer index {value} went back from {self.prod_seen & self.mask}"
         self.prod_seen = unbounded
+
+    # ------------------------------------------------------------------------
+    # Interrupt
+    # ------------------------------------------------------------------------
+
+    def count_writeback(self, value):
+        """An answered writeback counts the events it newly covers."""
+        self.counted += (value - self.prod_acked) & self.mask
+        self.prod_acked = value
+
+    def clear_irq(self):
+        self.counted = 0
+
+    def irq_due(self):
+        """Count rule: moderation count 0 or 1 means every event."""
+        return self.counted >= max(1, self.mod_count)
+
+    def irq_allowed(self):
+        """The tick rule can raise the interrupt on any counted event."""
+        return self.irq_due() or (self.mod_ticks != 0 and self.counted > 0)

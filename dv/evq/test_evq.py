@@ -64,6 +64,7 @@ class EvqMemory:
         self.ready_chance = 1.0
         self.latency = {WID_EVENT: (1, 20), WID_PROD: (1, 20)}
         self.error_for = lambda ident, address: OKAY
+        self.noise = False
         self.mem = {}
         self.clear()
         cocotb.start_soon(self.run())
@@ -87,6 +88,11 @@ class EvqMemory:
             cycle += 1
             if not int(dut.rst_n.value):
                 self.clear()
+                if self.noise:
+                    dut.axim_evq_b.value = self.random.getrandbits(len(dut.axim_evq_b))
+                    dut.axim_evq_b_valid.value = self.random.getrandbits(1)
+                    dut.axim_evq_aw_ready.value = self.random.getrandbits(1)
+                    dut.axim_evq_w_ready.value = self.random.getrandbits(1)
                 continue
             if int(dut.evq_axim_aw_valid.value) and int(dut.axim_evq_aw_ready.value):
                 self.aw.append(unpack_aw(int(dut.evq_axim_aw.value)))
@@ -137,6 +143,8 @@ class Tb:
         self.event_gap = 0.0
         self.releases = []
         self.failures = []
+        self.irq_errors = []
+        self.cycle = 0
         self.tick_period = 0
         self.ticks = 0
         self.prod_writes = []
@@ -144,6 +152,8 @@ class Tb:
         dut.csr_evq_cons_valid.value = 0
         dut.tick.value = 0
         dut.now.value = 0
+        dut.csr_evq_ring_reset.value = 0
+        self.irq_watch = False
 
     async def start(self):
         self.dut.rst_n.value = 1
@@ -162,6 +172,16 @@ class Tb:
         for index, owner in enumerate(owners):
             value |= pack_cfg(owner) << (CFG_BITS * index)
         self.dut.owner_cfg.value = value
+
+    async def restart_rings(self, owners, indices):
+        """Loads new ring registers with the one-cycle restart pulse of the
+        register block, which comes with the new values."""
+        await RisingEdge(self.dut.clk)
+        self.configure(owners)
+        self.dut.csr_evq_ring_reset.value = sum(1 << i for i in indices)
+        await RisingEdge(self.dut.clk)
+        self.dut.csr_evq_ring_reset.value = 0
+        await RisingEdge(self.dut.clk)
 
     def ring_layout(self, log2_choices=(4, 5, 6), mod_count=0, mod_ticks=0):
         owners = []
@@ -196,7 +216,10 @@ class Tb:
             await RisingEdge(dut.clk)
             if not int(dut.rst_n.value):
                 busy = False
-                dut.lcache_evq_event_valid.value = 0
+                noise = self.memory.noise
+                dut.lcache_evq_event_valid.value = self.random.getrandbits(1) if noise else 0
+                if noise:
+                    dut.lcache_evq_event.value = self.random.getrandbits(128)
                 continue
             if busy and int(dut.evq_lcache_event_ready.value):
                 self.events.popleft()
@@ -220,9 +243,19 @@ class Tb:
         dut = self.dut
         while True:
             await RisingEdge(dut.clk)
-            if int(dut.rst_n.value) and int(dut.evq_ingress_release_valid.value):
+            self.cycle += 1
+            if not int(dut.rst_n.value):
+                continue
+            if int(dut.evq_ingress_release_valid.value):
                 value = int(dut.evq_ingress_release.value)
                 self.releases.append((value >> COUNT_BITS, value & ((1 << COUNT_BITS) - 1)))
+            if self.irq_watch:
+                level = int(dut.irq_event.value)
+                for index, owner in enumerate(self.owners):
+                    if (level >> index) & 1 and not owner.irq_allowed():
+                        self.irq_errors.append(
+                            f"irq_event[{index}] high at cycle {self.cycle} with "
+                            f"{owner.counted} events counted")
 
     async def consume(self, owner_index, index=None):
         """Writes CONS_INDEX and checks refusal and release against the model."""
@@ -251,6 +284,7 @@ class Tb:
         if not refused:
             owner.cons = index
             owner.consumed += amount_want
+            owner.clear_irq()
         return refused
 
     # ------------------------------------------------------------------------
@@ -281,12 +315,16 @@ class Tb:
         value = (w["data"] >> (8 * lane)) & 0xFFFFFFFF
         assert value >> (owner.log2 + 1) == 0, f"producer index {value:#x} has high bits set"
         owner.check_prod(value)
+        owner.prod_pending.append(value)
         self.prod_writes.append((matches[0], value))
         return matches[0]
 
     def on_response(self, ident, resp, owner_index, aw):
+        owner = self.owners[owner_index]
         if ident == WID_EVENT:
-            self.owners[owner_index].responded += 1
+            owner.responded += 1
+        elif resp == OKAY:
+            owner.count_writeback(owner.prod_pending.popleft())
         if resp != OKAY:
             self.failures.append(owner_index)
 
@@ -502,18 +540,18 @@ async def test_write_errors(dut):
 
 @cocotb.test()
 async def test_ring_change(dut):
-    """New ring registers restart the owner's indices at zero."""
+    """The restart pulse zeroes the owner's indices and interrupt count, for
+    new ring registers and for a rewrite of the same values."""
     tb = await new_tb(dut, 7)
     for _ in range(5):
         tb.send(0)
     await tb.settle()
     tb.check_quiet()
-    await tb.consume(0, 3)
+    await tb.consume(0)
     old = tb.owners[0]
     new = Owner(0x4000000, 5, 0x4100000)
     tb.owners[0] = new
-    tb.configure(tb.owners)
-    await ClockCycles(dut.clk, 3)
+    await tb.restart_rings(tb.owners, [0])
     assert tb.ring_state(0) == dict(prod=0, cons=0, failed=0), "indices not reset"
     for _ in range(3):
         tb.send(0)
@@ -521,6 +559,61 @@ async def test_ring_change(dut):
     tb.check_quiet()
     assert tb.memory.read(new.base, 16) == new.sent[0]
     assert old.written == 5
+
+    # same values again, with the interrupt raised and its events consumed
+    assert tb.irq(0), "no interrupt for the new ring"
+    await tb.consume(0)
+    tb.send(0)
+    await tb.settle()
+    assert tb.irq(0)
+    await tb.consume(0)
+    again = Owner(new.base, new.log2, new.prod_addr)
+    tb.owners[0] = again
+    if OWNERS > 1:
+        tb.send(1)
+        await tb.settle()
+        assert tb.irq(1)
+    before = tb.ring_state(1) if OWNERS > 1 else None
+    await tb.restart_rings(tb.owners, [0])
+    assert tb.ring_state(0) == dict(prod=0, cons=0, failed=0), "rewrite did not reset"
+    if OWNERS > 1:
+        assert tb.ring_state(1) == before, "restart of owner 0 touched owner 1"
+        assert tb.irq(1), "restart of owner 0 cleared the interrupt of owner 1"
+    for _ in range(2):
+        tb.send(0)
+    await tb.settle()
+    tb.check_quiet()
+    assert tb.memory.read(again.base, 32) == b"".join(again.sent), "rewrite did not restart at slot 0"
+
+
+@cocotb.test()
+async def test_ring_change_clears_count(dut):
+    """Events consumed before their writeback is answered are counted after
+    the consumer-index write, and the restart pulse must clear that count."""
+    tb = Tb(dut, 9)
+    owners = tb.ring_layout(log2_choices=(5,), mod_count=3)
+    tb.configure(owners)
+    await tb.start()
+    tb.irq_watch = True
+    tb.memory.latency = {WID_EVENT: (1, 4), WID_PROD: (150, 200)}
+    for _ in range(2):
+        tb.send(0)
+    for _ in range(400):
+        await RisingEdge(dut.clk)
+        if tb.ring_state(0)["prod"] == 2 and tb.memory.pending[WID_PROD]:
+            break
+    assert tb.memory.pending[WID_PROD], "no writeback in flight at the consumer-index write"
+    await tb.consume(0, 2)
+    await tb.settle()
+    assert tb.owners[0].counted == 2, "test did not count events after the clear"
+    assert not tb.irq(0)
+    tb.owners[0] = Owner(0x4000000, 5, 0x4100000, mod_count=3)
+    await tb.restart_rings(tb.owners, [0])
+    tb.send(0)
+    await tb.settle()
+    assert not tb.irq(0), "count of the old ring carried over the restart"
+    assert not tb.irq_errors, tb.irq_errors[0] if tb.irq_errors else ""
+    tb.check_quiet()
 
 
 @cocotb.test()
@@ -550,4 +643,82 @@ async def test_reset_in_traffic(dut):
     for step in range(2 * D):
         tb.send(step % OWNERS)
     await tb.settle()
+    tb.check_quiet()
+
+
+@cocotb.test()
+async def test_reset_with_interrupts(dut):
+    """Reset in mid-traffic with interrupts raised, counts and ages running and
+    writebacks in flight, and random inputs while in reset. No interrupt rises
+    before an event of its owner is counted after the reset."""
+    tb = Tb(dut, 10)
+    owners = tb.ring_layout(log2_choices=(6,))
+    for index, owner in enumerate(owners):
+        owner.mod_count = (0, 1, 4, 200)[index % 4]
+        owner.mod_ticks = (0, 0, 3, 40)[index % 4]
+    tb.configure(owners)
+    await tb.start()
+    tb.tick_period = 4
+    tb.memory.ready_chance = 0.6
+    tb.memory.latency = {WID_EVENT: (5, 40), WID_PROD: (20, 80)}
+    tb.event_gap = 0.8
+    for step in range(6 * OWNERS + 4 * D):
+        tb.send(step % OWNERS)
+    for _ in range(5000):
+        await RisingEdge(dut.clk)
+        if int(dut.irq_event.value) and tb.memory.pending[WID_PROD] and tb.events:
+            break
+    assert tb.events, "every event was taken before the reset"
+    assert int(dut.irq_event.value), "no interrupt raised before the reset"
+    assert tb.memory.pending[WID_PROD], "no writeback in flight at the reset"
+
+    # reset with random inputs, which load every data flop that has no reset
+    await Timer(3, unit="ns")
+    tb.memory.noise = True
+    dut.rst_n.value = 0
+    tb.events.clear()
+    for _ in range(6):
+        dut.owner_cfg.value = tb.random.getrandbits(CFG_BITS * OWNERS)
+        dut.csr_evq_ring_reset.value = tb.random.getrandbits(OWNERS)
+        dut.csr_evq_cons_valid.value = tb.random.getrandbits(1)
+        dut.csr_evq_cons.value = tb.random.getrandbits(OWNER_BITS + RING_IDX_BITS)
+        await RisingEdge(dut.clk)
+        assert int(dut.irq_event.value) == 0, "interrupt high in reset"
+    tb.memory.noise = False
+    dut.csr_evq_ring_reset.value = 0
+    dut.csr_evq_cons_valid.value = 0
+    await RisingEdge(dut.clk)
+
+    # register reset values, then the rings are programmed with restart pulses
+    tb.memory.mem.clear()
+    tb.prod_writes.clear()
+    tb.configure([Owner(0, 4, 0) for _ in range(OWNERS)])
+    await Timer(3, unit="ns")
+    dut.rst_n.value = 1
+    tb.irq_watch = True
+    await ClockCycles(dut.clk, 200)
+    assert not tb.irq_errors, tb.irq_errors[0]
+    assert int(dut.irq_event.value) == 0, "interrupt raised after reset with no event"
+    owners = tb.ring_layout(log2_choices=(5,))
+    for index, owner in enumerate(owners):
+        owner.mod_count = (0, 1, 4, 3)[index % 4]
+        owner.mod_ticks = (0, 0, 0, 30)[index % 4]
+    await tb.restart_rings(owners, range(OWNERS))
+    await ClockCycles(dut.clk, 100)
+    assert not tb.irq_errors, tb.irq_errors[0]
+
+    # one event for the first half of the owners
+    tb.memory.ready_chance = 1.0
+    tb.memory.latency = {WID_EVENT: (1, 20), WID_PROD: (1, 20)}
+    tb.event_gap = 0.0
+    active = range((OWNERS + 1) // 2)
+    for index in active:
+        tb.send(index)
+    await tb.settle()
+    assert not tb.irq_errors, tb.irq_errors[0]
+    for index, owner in enumerate(tb.owners):
+        if owner.irq_due():
+            assert tb.irq(index), f"owner {index} interrupt low with {owner.counted} counted"
+        elif owner.mod_ticks == 0:
+            assert not tb.irq(index), f"owner {index} interrupt high with {owner.counted} counted"
     tb.check_quiet()
