@@ -121,6 +121,15 @@
 #define UTM_RING_STATUS_FAILED           0x00000001u
 
 /* --------------------------------------------------------------------------
+ * Reset values other than zero
+ * -------------------------------------------------------------------------- */
+
+#define UTM_PRESCALE_RESET               0x00000001u
+#define UTM_WRR_WEIGHT_RESET             0x11111111u
+#define UTM_OWNER_CTRL_RESET             0x0000FF00u
+#define UTM_RING_SIZE_RESET              0x00000004u
+
+/* --------------------------------------------------------------------------
  * Commands and responses
  * -------------------------------------------------------------------------- */
 
