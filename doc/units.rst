@@ -127,6 +127,11 @@ RES_PARKED  missed; held by an open MSHR of the block until a fill notice
 RES_RETRY   not executed and nothing held; the window issues it again
 =========== =================================================================
 
+Sixteen MSHRs serve misses. A command or HARVEST opens one only while fewer
+than 14 are open for commands and harvests, and an EXPIRE or a prefetch may
+take any free one. With 14 command misses and two EXPIRE or prefetch misses
+open, a further miss of any kind is answered RES_RETRY.
+
 An operation is answered RES_RETRY in three cases: it misses and no MSHR may
 be opened for it, it reaches a line that still waits for parked replays and
 is not itself a replay, or it reaches the first stage within four cycles of a
