@@ -15,7 +15,8 @@ from pyuvm import uvm_env
 
 from lcache_ref import (ARMED, FREE, GEN_MASK, OP_EXPIRE, OP_HARVEST, OP_NAMES, OP_RESTART,
                         OP_START, OP_STOP, RES_DONE, RES_PARKED, RES_RETRY, RESERVED,
-                        UNWRITTEN, CacheGeometry, LeafRef, entry_fields, entry_word)
+                        UNWRITTEN, CacheGeometry, LeafRef, entry_agrees, entry_fields,
+                        entry_word)
 
 LEAF_BASE = 0x12_3400_0000
 NOW = 0x8000_0100
@@ -118,9 +119,18 @@ class LcacheBench:
         self.room = 1
         self.buffer = 0
         self.dirty = {}
+        self.lines = {}
+        self.evictions = []
+        self.installs = []
+        self.notices = []
+        self.read_log = []
+        self.held = set()
+        self.prefetch_offer = None
+        self.prefetched = []
         self.last_progress = self.cycle
         self.trace = deque(maxlen=40)
         self.gate_id = 0
+        self.sequence = 0
 
     # ------------------------------------------------------------------------
     # Memory
@@ -221,7 +231,11 @@ class LcacheBench:
             op["gate_id"] = self.gate_id
             self.gate_id = (self.gate_id + 1) % 64
         op["state"] = "waiting"
+        op["results"] = []
+        op["sequence"] = self.sequence
+        self.sequence += 1
         self.queues.setdefault(block, []).append(op)
+        return op
 
     def random_op(self, block=None):
         rng = self.rng
@@ -234,41 +248,40 @@ class LcacheBench:
         if roll < 0.12:
             armed = [entry_fields(self.ref.word(s))[3] for s in range(block * g.d, (block + 1) * g.d)
                      if entry_fields(self.ref.word(s))[0] == ARMED]
-            self.add(OP_EXPIRE, block, deadline=rng.choice(armed) if armed and rng.random() < 0.8
-                     else NOW + 7)
-        elif roll < 0.22:
-            self.add(OP_HARVEST, block)
-        elif roll < 0.35 and state == RESERVED and slot not in self.claimed:
+            return self.add(OP_EXPIRE, block,
+                            deadline=rng.choice(armed) if armed and rng.random() < 0.8
+                            else NOW + 7)
+        if roll < 0.22:
+            return self.add(OP_HARVEST, block)
+        if roll < 0.35 and state == RESERVED and slot not in self.claimed:
             self.claimed.add(slot)
-            self.add(OP_START, block, offset=offset, gen=(gen + 1) & GEN_MASK,
-                     owner=rng.randrange(4), deadline=(NOW + rng.choice([0, 3, 50, -2])) & 0xFFFFFFFF,
-                     tag=rng.randrange(4096))
-        else:
-            kind = OP_STOP if rng.random() < 0.45 else OP_RESTART
-            if rng.random() < 0.15:
-                gen = (gen + 1) & GEN_MASK
-            if rng.random() < 0.15:
-                owner = (owner + 1) % 64
-            self.add(kind, block, offset=offset, gen=gen, owner=owner,
-                     deadline=(NOW + rng.choice([-5, 0, 3, 40, 2000])) & 0xFFFFFFFF)
+            return self.add(OP_START, block, offset=offset, gen=(gen + 1) & GEN_MASK,
+                            owner=rng.randrange(4),
+                            deadline=(NOW + rng.choice([0, 3, 50, -2])) & 0xFFFFFFFF,
+                            tag=rng.randrange(4096))
+        kind = OP_STOP if rng.random() < 0.45 else OP_RESTART
+        if rng.random() < 0.15:
+            gen = (gen + 1) & GEN_MASK
+        if rng.random() < 0.15:
+            owner = (owner + 1) % 64
+        return self.add(kind, block, offset=offset, gen=gen, owner=owner,
+                        deadline=(NOW + rng.choice([-5, 0, 3, 40, 2000])) & 0xFFFFFFFF)
 
     def _eligible(self):
-        """Per block, the operation the window may issue next: a notified
-        parked one first, then a RETRY one, then the oldest waiting, and
-        nothing while an older one is parked or awaits its reissue."""
+        """The oldest operation of each block, while it is neither in the
+        leaf cache nor parked there. A later operation of a block is issued
+        only after the earlier one has completed."""
         choices = []
-        for block, queue in self.queues.items():
-            for op in queue:
-                if op["state"] == "inflight":
-                    continue
-                if op["state"] in ("waiting", "retry", "notified"):
-                    choices.append(op)
-                break
+        for queue in self.queues.values():
+            if queue and queue[0]["state"] in ("waiting", "retry", "notified"):
+                if "win" in queue[0] or self.win_free:
+                    choices.append(queue[0])
         return choices
 
     def _next_offer(self):
-        if self.offer is not None or not self.win_free or self.rng.random() > self.knobs["issue"]:
+        if self.offer is not None or self.rng.random() > self.knobs["issue"]:
             return
+        # blocks in any order, which the leaf cache must accept
         choices = self._eligible()
         if choices:
             op = self.rng.choice(choices)
@@ -319,7 +332,11 @@ class LcacheBench:
             op = self.offer
             self.offer = None
             if op["kind"] == OP_EXPIRE and not self.room:
-                raise AssertionError(f"EXPIRE taken while evq_lcache_room was low")
+                raise AssertionError("EXPIRE taken while evq_lcache_room was low")
+            queue = self.queues[op["block"]]
+            assert queue[0] is op and not any(
+                other["state"] in ("inflight", "parked") for other in queue[1:]), \
+                f"{self._text(op)} issued behind an older operation of its block"
             op["state"] = "inflight"
             self.inflight.append(op)
             self.note(f"issue {self._text(op)}")
@@ -336,11 +353,11 @@ class LcacheBench:
         if int(dut.lcache_alloc_count_valid.value):
             self.seen["count"].append((self.cycle, self._value("lcache_alloc_count", g.count)))
         if int(dut.lcache_alloc_line_valid.value):
-            value = self._value("lcache_alloc_line")
-            resident = (value >> (g.block_bits + g.d_bits + 1)) & 1
-            block = (value >> (g.d_bits + 1)) & (g.blocks - 1)
-            if not resident and not self.dirty.get(block):
-                sample_case("evict_clean")
+            self._line(self._value("lcache_alloc_line", g.line))
+        if self.prefetch_offer is not None and int(dut.lcache_root_prefetch_ready.value):
+            self.prefetched.append((self.cycle, self.prefetch_offer))
+            self.note(f"prefetch block {self.prefetch_offer} taken")
+            self.prefetch_offer = None
         if int(dut.lcache_alloc_harvest_valid.value):
             self.harvests.append(self._value("lcache_alloc_harvest", g.harvest))
         if int(dut.lcache_evq_event_valid.value) and self.event_ready:
@@ -358,6 +375,7 @@ class LcacheBench:
         assert result["win"] == op["win"], \
             f"result for window entry {result['win']}, oldest in flight is {self._text(op)}"
         kind = result["result"]
+        op["results"].append(kind)
         self.note(f"result {kind} status {result['status']:#x} for {self._text(op)}")
         sample_result(OP_NAMES[op["kind"]], kind, op["replay"])
         assert kind in (RES_DONE, RES_PARKED, RES_RETRY), f"result code {kind}"
@@ -383,11 +401,13 @@ class LcacheBench:
             assert result["status"] == status, \
                 f"{self._text(op)}: status {result['status']:#x}, expected {status:#x}"
             sample_case({0: "status_ok", 6: "status_stale", 7: "status_not_owner"}[status])
+        op["status"] = status
         self._expect(op, events, delta, update)
 
     def _expect(self, op, events, delta, update, dec=0):
+        # entries written: a failed STOP or RESTART writes nothing
         slots = set()
-        if op["kind"] in (OP_START, OP_STOP, OP_RESTART, OP_HARVEST):
+        if op["kind"] == OP_START or (op["kind"] in (OP_STOP, OP_RESTART) and op["status"] == 0):
             slots = {op["block"] * self.g.d + op["offset"]}
         for event in events:
             self.expect["event"].append(event)
@@ -400,10 +420,34 @@ class LcacheBench:
 
     def _fill(self, block):
         self.note(f"fill notice block {block}")
+        self.notices.append((self.cycle, block))
         parked = [op for op in self.queues.get(block, []) if op["state"] == "parked"]
-        assert parked, f"fill notice of block {block}, which parked nothing"
-        for op in parked:
-            op["state"] = "notified"
+        assert len(parked) == 1, f"fill notice of block {block} with {len(parked)} parked"
+        parked[0]["state"] = "notified"
+
+    def _line(self, notice):
+        """Residency from the line notices. A line that takes another block
+        evicts the one it held."""
+        line, block = notice["line"], notice["block"]
+        held = self.lines.get(line)
+        if held is not None and (held != block or not notice["resident"]):
+            self._evicted(held)
+        if notice["resident"]:
+            if held != block:
+                self.installs.append((self.cycle, line, block))
+                self.note(f"install block {block} line {line}")
+            self.lines[line] = block
+        else:
+            self.lines.pop(line, None)
+
+    def _evicted(self, block):
+        self.evictions.append((self.cycle, block))
+        self.note(f"evict block {block}")
+        if not self.dirty.get(block):
+            sample_case("evict_clean")
+
+    def resident(self):
+        return set(self.lines.values())
 
     def _match(self):
         """Pair observed outputs with the model's, in order."""
@@ -478,12 +522,14 @@ class LcacheBench:
             sample_case("fill_waits_writeback")
         low, high = self.knobs["read_latency"]
         self.reads.append((self.cycle + self.rng.randint(low, high), ar, block))
+        self.read_log.append((self.cycle, block))
         self.note(f"read block {block} id {ar['id']}")
 
     def _complete_write(self, aw, block, beats):
         g = self.g
         base = self.block_address(block)
         dirty = self.dirty.get(block, set())
+        assert dirty, f"writeback of block {block}, in which nothing was written"
         written = set()
         for index, beat in enumerate(beats):
             data = beat["data"].to_bytes(64, "little")
@@ -501,12 +547,12 @@ class LcacheBench:
                 chunk = data[8 * entry + lane_base:8 * entry + lane_base + 8]
                 self.memory.write(base + offset * 8, chunk)
                 written.add(slot)
-        if any(self._read_entry(slot) != self.ref.word(slot)
+        if any(not entry_agrees(self._read_entry(slot), self.ref.word(slot))
                for slot in range(block * g.d, (block + 1) * g.d)):
             self.dut._log.error(f"operations on block {block}:\n  " +
                                 "\n  ".join(self.history.get(block, [])[-12:]))
         for slot in range(block * g.d, (block + 1) * g.d):
-            assert self._read_entry(slot) == self.ref.word(slot), \
+            assert entry_agrees(self._read_entry(slot), self.ref.word(slot)), \
                 f"after the writeback of block {block}, slot {slot} holds " \
                 f"{self._read_entry(slot):#x}, expected {self.ref.word(slot):#x} " \
                 f"(strobed {slot in written}, written since the fill {slot in dirty})"
@@ -531,6 +577,9 @@ class LcacheBench:
         dut.order_lcache_op_valid.value = int(self.offer is not None)
         if self.offer is not None:
             dut.order_lcache_op.value = g.op.pack(**self.offer)
+        dut.root_lcache_prefetch_valid.value = int(self.prefetch_offer is not None)
+        if self.prefetch_offer is not None:
+            dut.root_lcache_prefetch_block.value = self.prefetch_offer
 
         # event queue: a buffer that drains at random
         if self.buffer and rng.random() < k["drain"]:
@@ -552,7 +601,8 @@ class LcacheBench:
         dut.axim_lcache_aw_ready.value = self.aw_ready
         dut.axim_lcache_w_ready.value = self.w_ready
         if not self.r_beats:
-            due = [read for read in self.reads if read[0] <= self.cycle]
+            due = [read for read in self.reads
+                   if read[0] <= self.cycle and read[2] not in self.held]
             if due:
                 read = rng.choice(due)
                 self.reads.remove(read)
@@ -585,6 +635,45 @@ class LcacheBench:
     async def run(self, cycles):
         for _ in range(cycles):
             await self.step()
+
+    async def wait_for(self, condition, limit, what):
+        for _ in range(limit):
+            if condition():
+                return
+            await self.step()
+        assert condition(), f"cycle {self.cycle}: {what} not seen within {limit} cycles"
+
+    async def settle(self, op, limit=2000):
+        """Wait for the first result of an operation."""
+        await self.wait_for(lambda: op["results"], limit, f"a result for {self._text(op)}")
+        return op["results"][0]
+
+    def hold(self, block):
+        self.held.add(block)
+
+    def release(self, block):
+        """Answer the held reads of a block as soon as the read channel is free."""
+        self.held.discard(block)
+        self.reads = [(min(due, self.cycle), ar, each) if each == block else (due, ar, each)
+                      for due, ar, each in self.reads]
+
+    def reads_of(self, block):
+        return [cycle for cycle, each in self.read_log if each == block]
+
+    def cold_blocks(self):
+        return [block for block in range(self.g.blocks) if block not in self.hot]
+
+    def plant_block(self, block, states, deadline=NOW, owner=1):
+        """Leaf contents of one block that no operation has touched yet."""
+        assert block not in self.ref.stored, f"block {block} already in use"
+        for offset, state in enumerate(states):
+            slot = block * self.g.d + offset
+            gen = self.rng.randrange(1, 4096)
+            word = entry_word(state, gen, owner, deadline if state == ARMED else 0,
+                              self.rng.randrange(4096) if state == ARMED else 0)
+            self.memory.write(LEAF_BASE + slot * 8, word.to_bytes(8, "little"))
+            self.ref.words[slot] = word
+            self.planted.append(slot)
 
     async def drain(self, limit=30000):
         waited = 0

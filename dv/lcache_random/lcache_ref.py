@@ -65,6 +65,8 @@ class CacheGeometry:
                               *[(f"offset{k}", d) for k in reversed(range(HARVEST_TAKE))],
                               *[(f"gen{k}", 12) for k in reversed(range(HARVEST_TAKE))])
         self.count = Struct(("block", b), ("dec", 1), ("amount", d + 1))
+        self.line = Struct(("line", self.line_bits), ("resident", 1), ("block", b),
+                           ("free_count", d + 1))
         self.event = Struct(("reserved", 4), ("tag", 12), ("owner", 8), ("status", 8),
                             ("fire_tick", 32), ("deadline", 32), ("handle", 32))
         self.addr = Struct(("id", 5), ("addr", 40), ("len", 8), ("size", 3))
@@ -88,6 +90,13 @@ def entry_word(state, gen, owner=0, deadline=0, tag=0):
 def entry_fields(word):
     return ((word >> 50) & 3, (word >> 32) & GEN_MASK, (word >> 44) & 0x3F,
             word & TIME_MASK, (word >> 52) & 0xFFF)
+
+
+def entry_agrees(got, want):
+    """Only state and generation of an entry without a timer have a meaning."""
+    if entry_fields(want)[0] == ARMED:
+        return got == want
+    return entry_fields(got)[:2] == entry_fields(want)[:2]
 
 
 class LeafRef:
