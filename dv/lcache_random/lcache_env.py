@@ -22,6 +22,7 @@ LEAF_BASE = 0x12_3400_0000
 NOW = 0x8000_0100
 MATCH_LIMIT = 400
 PROGRESS_LIMIT = 6000
+COMMAND_MSHRS = 14
 
 # ----------------------------------------------------------------------------
 # Coverage
@@ -117,6 +118,7 @@ class LcacheBench:
         self.ar_ready = self.aw_ready = self.w_ready = 0
         self.event_ready = 0
         self.room = 1
+        self.room_waits = 0
         self.buffer = 0
         self.dirty = {}
         self.lines = {}
@@ -125,6 +127,8 @@ class LcacheBench:
         self.notices = []
         self.read_log = []
         self.held = set()
+        self.held_writes = set()
+        self.fills_sent = []
         self.prefetch_offer = None
         self.prefetched = []
         self.last_progress = self.cycle
@@ -381,6 +385,7 @@ class LcacheBench:
         assert kind in (RES_DONE, RES_PARKED, RES_RETRY), f"result code {kind}"
         if op["replay"]:
             assert kind == RES_DONE, f"replay of {self._text(op)} answered {kind}"
+        self._sample_mshrs(op, kind)
         if kind == RES_PARKED:
             op["state"] = "parked"
             return
@@ -417,6 +422,17 @@ class LcacheBench:
         if update is not None:
             self.expect["update"].append(update)
         self.dirty.setdefault(op["block"], set()).update(slots)
+
+    def _sample_mshrs(self, op, kind):
+        # 14 parked commands hold every MSHR that commands may open
+        parked = sum(1 for queue in self.queues.values() for other in queue
+                     if other["state"] == "parked" and other["kind"] != OP_EXPIRE)
+        if parked < COMMAND_MSHRS:
+            return
+        if op["kind"] != OP_EXPIRE and kind == RES_RETRY:
+            sample_case("mshrs_full")
+        if op["kind"] == OP_EXPIRE and kind == RES_PARKED:
+            sample_case("expire_on_held_mshr")
 
     def _fill(self, block):
         self.note(f"fill notice block {block}")
@@ -586,7 +602,8 @@ class LcacheBench:
             self.buffer -= 1
         self.event_ready = int(self.buffer < k["buffer"] and rng.random() < k["event_ready"])
         self.room = int(k["buffer"] - self.buffer >= g.d + int(self.event_ready))
-        if not self.room:
+        if not self.room and self.offer is not None and self.offer["kind"] == OP_EXPIRE:
+            self.room_waits += 1
             sample_case("room_low")
         if not self.event_ready and int(dut.lcache_evq_event_valid.value):
             sample_case("event_stall")
@@ -612,14 +629,16 @@ class LcacheBench:
                 lane = 8 * (ar["addr"] % 64) if g.d == 4 else 0
                 for index in range(ar["len"] + 1):
                     chunk = data[64 * index:64 * index + 64]
-                    self.r_beats.append({"id": ar["id"],
+                    self.r_beats.append({"id": ar["id"], "block": block,
                                          "data": int.from_bytes(chunk, "little") << lane,
                                          "resp": 0, "last": int(index == ar["len"])})
         beat = self.r_beats.popleft() if self.r_beats else None
         if beat is not None:
             dut.axim_lcache_r.value = g.rbeat.pack(**beat)
+            if beat["last"]:
+                self.fills_sent.append((self.cycle + 1, beat["block"]))
         dut.axim_lcache_r_valid.value = int(beat is not None)
-        due = [b for b in self.b_pending if b[0] <= self.cycle]
+        due = [b for b in self.b_pending if b[0] <= self.cycle and b[2] not in self.held_writes]
         if due:
             response = rng.choice(due)
             self.b_pending.remove(response)
@@ -657,8 +676,38 @@ class LcacheBench:
         self.reads = [(min(due, self.cycle), ar, each) if each == block else (due, ar, each)
                       for due, ar, each in self.reads]
 
+    def release_writes(self, block):
+        self.held_writes.discard(block)
+        self.b_pending = [(min(due, self.cycle), wid, each) if each == block else (due, wid, each)
+                          for due, wid, each in self.b_pending]
+
     def reads_of(self, block):
         return [cycle for cycle, each in self.read_log if each == block]
+
+    def command(self, kind, block, offset=0, **fields):
+        """A command on an entry of a planted block that succeeds when it
+        runs in window order."""
+        slot = block * self.g.d + offset
+        _, gen, owner, _, _ = entry_fields(self.ref.word(slot))
+        if kind == OP_START:
+            return self.add(OP_START, block, offset=offset, gen=(gen + 1) & GEN_MASK,
+                            owner=2, deadline=NOW + 50, tag=self.rng.randrange(4096), **fields)
+        if kind in (OP_STOP, OP_RESTART):
+            fields.setdefault("deadline", (NOW + self.rng.randrange(1, 5000)) & 0xFFFFFFFF)
+            return self.add(kind, block, offset=offset, gen=gen, owner=owner, **fields)
+        if kind == OP_EXPIRE:
+            return self.add(OP_EXPIRE, block, deadline=NOW, **fields)
+        return self.add(kind, block, **fields)
+
+    def plant_for(self, kind, block):
+        """Contents that give a command of this kind something to do."""
+        d = self.g.d
+        if kind == OP_START:
+            self.plant_block(block, [RESERVED] + [FREE] * (d - 1))
+        elif kind == OP_HARVEST:
+            self.plant_block(block, [FREE] * d)
+        else:
+            self.plant_block(block, [ARMED] * d)
 
     def cold_blocks(self):
         return [block for block in range(self.g.blocks) if block not in self.hot]
@@ -669,7 +718,8 @@ class LcacheBench:
         for offset, state in enumerate(states):
             slot = block * self.g.d + offset
             gen = self.rng.randrange(1, 4096)
-            word = entry_word(state, gen, owner, deadline if state == ARMED else 0,
+            due = deadline[offset] if isinstance(deadline, list) else deadline
+            word = entry_word(state, gen, owner, due if state == ARMED else 0,
                               self.rng.randrange(4096) if state == ARMED else 0)
             self.memory.write(LEAF_BASE + slot * 8, word.to_bytes(8, "little"))
             self.ref.words[slot] = word
