@@ -210,12 +210,37 @@ module utm_order_props
       order_violation[i] = 1'b0;
       for (int j = 0; j < ENTRIES; j++) begin
         if (issue[i] && j != i && valid_q[j] && block_q[j] == block_q[i]
-            && (state_q[j] == WS_IDLE || state_q[j] == WS_PARKED)
+            && (state_q[j] == WS_IDLE || state_q[j] == WS_ISSUED || state_q[j] == WS_PARKED)
             && $signed(
                 seq_q[j] - seq_q[i]
             ) < 0) begin
           order_violation[i] = 1'b1;
         end
+      end
+    end
+  end
+
+  // An operation is open in the leaf cache from its handshake to its RES_DONE.
+  logic [ENTRIES-1:0] leaf_open_q;
+  logic               leaf_block_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      leaf_open_q <= '0;
+    end else begin
+      if (lcache_order_result_valid && lcache_order_result.result == RES_DONE) begin
+        leaf_open_q[lcache_order_result.win] <= 1'b0;
+      end
+      if (op_fire) leaf_open_q[order_lcache_op.win] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    leaf_block_busy = 1'b0;
+    for (int j = 0; j < ENTRIES; j++) begin
+      if (leaf_open_q[j] && WIN_BITS'(j) != order_lcache_op.win
+          && block_q[j] == order_lcache_op.block) begin
+        leaf_block_busy = 1'b1;
       end
     end
   end
@@ -254,6 +279,7 @@ module utm_order_props
       a_marker_once : assert (!result_gate || gate_open_q[issued_gate_q[lcache_order_result.win]]);
       a_take_valid : assert (!order_alloc_stash_take || alloc_order_stash_valid);
       a_one_issue : assert ((issue & (issue - 1'b1)) == '0);
+      a_one_per_block : assert (!op_fire || !leaf_block_busy);
       a_not_lost : assert (lost == '0);
       a_op_stable :
       assert (!($past(

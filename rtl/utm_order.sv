@@ -412,11 +412,14 @@ module utm_order
   index_t                 pick_index;
   leaf_op_t               op_d;
 
+  // Every entry that has not finished at the leaf holds back the younger
+  // entries of its block, so one block has at most one operation in the leaf
+  // cache. A younger operation held in the issue register can then never
+  // overtake an older one that the leaf cache retried or parked.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       issuable[i] = valid_q[i] && state_q[i] == WS_IDLE && !hold_s1[i];
-      blocker[i]  = valid_q[i] && (state_q[i] == WS_PARKED || hold_s1[i]
-                                   || (state_q[i] == WS_IDLE && (replay_q[i] || retried_q[i])));
+      blocker[i]  = valid_q[i] && state_q[i] != WS_WAIT && state_q[i] != WS_DONE;
     end
   end
 

@@ -149,19 +149,47 @@ module utm_order_checker
   assign result_gate   = lcache_order_result_valid && lcache_order_result.result == RES_DONE
                          && issued_has_gate_q[lcache_order_result.win];
 
-  // An entry may issue only when every older entry of its block that is
-  // still waiting at the window has been issued.
+  // An entry may issue only when every older entry of its block has
+  // finished at the leaf.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       order_violation[i] = 1'b0;
       for (int j = 0; j < ENTRIES; j++) begin
         if (issue[i] && j != i && valid_q[j] && block_q[j] == block_q[i]
-            && (state_q[j] == WS_IDLE || state_q[j] == WS_PARKED)
+            && (state_q[j] == WS_IDLE || state_q[j] == WS_ISSUED || state_q[j] == WS_PARKED)
             && $signed(
                 seq_q[j] - seq_q[i]
             ) < 0) begin
           order_violation[i] = 1'b1;
         end
+      end
+    end
+  end
+
+  // An operation is open in the leaf cache from its handshake to its
+  // RES_DONE, parked or not.
+  logic [ENTRIES-1:0] leaf_open_q;
+  logic               leaf_block_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leaf_open_q <= '0;
+    end else begin
+      if (lcache_order_result_valid && lcache_order_result.result == RES_DONE) begin
+        leaf_open_q[lcache_order_result.win] <= 1'b0;
+      end
+      if (op_fire) begin
+        leaf_open_q[order_lcache_op.win] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    leaf_block_busy = 1'b0;
+    for (int j = 0; j < ENTRIES; j++) begin
+      if (leaf_open_q[j] && j != 32'(order_lcache_op.win)
+          && block_q[j] == order_lcache_op.block) begin
+        leaf_block_busy = 1'b1;
       end
     end
   end
@@ -241,6 +269,15 @@ module utm_order_checker
   a_block_order :
   assert property (order_violation == '0)
   else $error("operation issued ahead of an older one of its block");
+
+  a_one_per_block :
+  assert property (op_fire |-> !leaf_block_busy)
+  else
+    $error(
+        "entry %0d sent to the leaf cache while another operation of block %0d is open",
+        order_lcache_op.win,
+        order_lcache_op.block
+    );
 
   a_harvest_max :
   assert property (32'(harvest_count_q) <= HARVEST_MAX)

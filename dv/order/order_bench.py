@@ -55,10 +55,19 @@ class Responder:
         self.position = None
         self.executed = []
         self.issued = []
+        self.open_blocks = {}
+        self.retries = 0
 
     def accept(self, cycle, op):
         block, win = op["block"], op["win"]
         self.issued.append(op)
+
+        # one operation of a block in the leaf cache, from issue to RES_DONE
+        holder = self.open_blocks.get(block)
+        if holder is not None and holder != win:
+            self.bench.errors.append(f"cycle {cycle}: entry {win} issued on block {block} "
+                                     f"while entry {holder} is open there")
+        self.open_blocks[block] = win
 
         # Retry shadow: an operation that the window picked before it saw a
         # RES_RETRY of an older operation of its block is retried too, unless
@@ -89,13 +98,15 @@ class Responder:
             self.parked[block] = 1
             self.parked_unsent[block] = self.parked_unsent.get(block, 0) + 1
             return self.respond(cycle, win, RES_PARKED, block=block)
-        return self.respond(cycle, win, RES_DONE, status=self.execute(op))
+        return self.respond(cycle, win, RES_DONE, status=self.execute(op), block=block)
 
     def execute(self, op):
         leaf = self.leaf
         slot = op["block"] * self.bench.geometry.d + op["offset"]
         self.executed.append(op)
         kind = op["kind"]
+        if kind in (OP_START, OP_EXPIRE, OP_HARVEST):
+            self.bench.leaf_owed -= 1
         if kind == OP_START:
             return leaf.start(slot, op["gen"], op["owner"], op["deadline"], op["tag"])
         if kind == OP_STOP:
@@ -111,6 +122,7 @@ class Responder:
         raise AssertionError(f"unknown operation kind {kind}")
 
     def retry(self, cycle, win, block):
+        self.retries += 1
         verdict = [None]
         waiting = self.retried[block]
         if self.position is None:
@@ -131,6 +143,8 @@ class Responder:
             _, win, result, status, block, verdict = self.results.popleft()
             if result == RES_PARKED:
                 self.parked_unsent[block] -= 1
+            if result == RES_DONE and self.open_blocks.get(block) == win:
+                del self.open_blocks[block]
             if verdict is not None:
                 verdict[0] = cycle
             return win, result, status
@@ -193,6 +207,7 @@ class OrderBench:
         self.gate_ops = {}
         self.gates_open = set()
         self.harvest_starts = {}
+        self.leaf_owed = 0
         self.op_shown = None
         self.ops_held = False
         self.stopped = False
@@ -344,6 +359,7 @@ class OrderBench:
         if self.expires and int(dut.order_root_expire_ready.value):
             block, deadline = self.expires.popleft()
             self.reference.expire(block, deadline)
+            self.leaf_owed += 1
 
         if current is not None and int(dut.order_ingress_cmd_ready.value):
             current.accept_cycle = cycle
@@ -384,6 +400,7 @@ class OrderBench:
                 start = self.waiting.popleft()
                 self.taken.append((slot, gen))
                 self.reference.start(slot, gen, start.owner, start.deadline, start.tag)
+                self.leaf_owed += 1
                 start.expected = (ST_OK, handle_of(gen, slot))
 
         # a harvest searches from a position that both leaf copies share
@@ -392,6 +409,7 @@ class OrderBench:
             start = self.random.randrange(self.geometry.d)
             self.harvest_starts.setdefault(block, deque()).append(start)
             self.reference.harvest(block, start)
+            self.leaf_owed += 1
 
 
         if int(dut.order_ingress_cpl_valid.value):
@@ -437,10 +455,12 @@ class OrderBench:
     # ------------------------------------------------------------------------
 
     async def drain(self, limit=20000):
+        """Wait until every command has completed and every START, EXPIRE and
+        HARVEST in the window has executed, since those send no completion."""
         for _ in range(limit):
             await RisingEdge(self.dut.clk)
             if (not self.commands and not self.expires and not self.harvests
-                    and not self.open and not self.responder.results
+                    and not self.open and not self.leaf_owed and not self.responder.results
                     and not self.responder.mshr and not self.responder.fills):
                 break
         for _ in range(10):
@@ -448,6 +468,11 @@ class OrderBench:
 
     def check(self):
         errors = list(self.errors)
+        if self.leaf_owed:
+            errors.append(f"{self.leaf_owed} START, EXPIRE or HARVEST operations never "
+                          "executed at the leaf")
+        if self.responder.open_blocks:
+            errors.append(f"operations left open in the leaf cache: {self.responder.open_blocks}")
         if self.open:
             errors.append(f"{len(self.open)} commands never completed; last issues "
                           f"{[(op['cycle'], op['win'], op['kind'], op['block'], op['replay']) for op in self.issue_log[-6:]]}, "

@@ -62,6 +62,72 @@ async def test_block_order_with_parks(dut):
     assert any(op["replay"] for op in bench.issue_log), "no replay was issued"
 
 
+@cocotb.test()
+async def test_retry_under_backpressure(dut):
+    """A retried operation is never overtaken by a younger one of its block that
+    waited in the issue register while the leaf cache held ready low."""
+    bench = OrderBench(dut, seed=27)
+    resp = bench.responder
+    block = 2 % bench.geometry.blocks
+    resp.resident.discard(block)
+    resp.mshrs = 0
+    resp.ready_rate = 0.3
+    await bench.start()
+
+    timers = []
+    for offset in range(min(4, bench.geometry.d)):
+        slot = slot_in(bench, block, offset)
+        bench.arm(slot, gen=2, owner=offset, deadline=700 + offset)
+        timers.append((slot, offset))
+    other = slot_in(bench, 1, 0)
+    bench.arm(other, gen=2, owner=0, deadline=800)
+    for step in range(40):
+        slot, owner = timers[step % len(timers)]
+        opcode = OPC_STOP if step % 5 == 4 else OPC_RESTART
+        bench.send(Command(opcode, slot=slot, gen=2, owner=owner, deadline=900 + step,
+                           port=step % bench.geometry.ports))
+        if step % 3 == 0:
+            bench.send(Command(OPC_RESTART, slot=other, gen=2, owner=0, deadline=950 + step,
+                               port=(step + 1) % bench.geometry.ports))
+    await cycles(bench, 150)
+    assert resp.retries >= 5, f"only {resp.retries} retries"
+    resp.mshrs = 2
+    await bench.drain()
+    bench.check()
+
+
+@cocotb.test()
+async def test_issue_rate(dut):
+    """Operations of different blocks issue in consecutive cycles, while those of
+    one block wait for the RES_DONE of the one before."""
+    bench = OrderBench(dut, seed=29)
+    bench.responder.latency = (3, 3)
+    await bench.start()
+    count = min(8, bench.geometry.blocks)
+    spread = [Command(OPC_STOP, slot=slot_in(bench, block, 0), gen=1, owner=0,
+                      port=block % bench.geometry.ports) for block in range(count)]
+    same = [Command(OPC_STOP, slot=slot_in(bench, 0, 1 + k % (bench.geometry.d - 1)), gen=1,
+                    owner=0, port=k % bench.geometry.ports) for k in range(4)]
+    for group in (spread, same):
+        bench.ops_held = True
+        first = len(bench.issue_log)
+        for command in group:
+            bench.send(command)
+        await wait_for(bench, lambda: group[-1].accept_cycle is not None)
+        await cycles(bench, 4)
+        bench.ops_held = False
+        await bench.drain()
+        bench.check()
+        issued = [op["cycle"] for op in bench.issue_log[first:]]
+        gaps = [later - earlier for earlier, later in zip(issued, issued[1:])]
+        assert len(issued) == len(group), issued
+        if group is spread:
+            assert all(gap == 1 for gap in gaps), f"different blocks issued at {issued}"
+        else:
+            latency = bench.responder.latency[1]
+            assert all(gap > latency for gap in gaps), f"one block issued at {issued}"
+
+
 # ----------------------------------------------------------------------------
 # Stop and restart against expiry
 # ----------------------------------------------------------------------------
