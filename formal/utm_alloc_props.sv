@@ -15,6 +15,7 @@ module utm_alloc_props
     input logic rst_n,
 
     // ports
+    input logic         enable,
     input logic         init_done,
     input logic         alloc_order_stash_valid,
     input stash_slot_t  alloc_order_stash,
@@ -190,10 +191,21 @@ module utm_alloc_props
     end
   end
 
+  // ENABLE seen high since reset
+  logic enable_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_seen_q <= 1'b0;
+    end else if (enable) begin
+      enable_seen_q <= 1'b1;
+    end
+  end
+
   // Consecutive cycles with free slots, an empty stash, no harvest asked for
   // or in flight, and no count change, which holds a descent back.
   always_ff @(posedge clk) begin
-    if (!rst_n || !init_done || root_count_q == '0 || alloc_order_stash_valid
+    if (!rst_n || !init_done || !enable_seen_q || root_count_q == '0 || alloc_order_stash_valid
         || alloc_order_harvest_valid || flight_valid_q != '0 || lcache_alloc_count_valid) begin
       idle_q <= '0;
     end else begin
@@ -210,6 +222,7 @@ module utm_alloc_props
       a_full : assert (!alloc_order_full || (root_ref == '0 && !alloc_order_stash_valid));
       a_stash_room : assert (32'(stash_count_q) <= STASH_DEPTH);
       a_progress : assert (idle_q <= PROGRESS);
+      a_quiet_before_enable : assert (!alloc_order_harvest_valid || enable_seen_q);
     end
   end
 
@@ -218,6 +231,7 @@ endmodule
 bind utm_alloc utm_alloc_props u_props (
     .clk                       (clk),
     .rst_n                     (rst_n),
+    .enable                    (enable),
     .init_done                 (init_done),
     .alloc_order_stash_valid   (alloc_order_stash_valid),
     .alloc_order_stash         (alloc_order_stash),

@@ -8,6 +8,7 @@ module utm_alloc
 (
     input  logic clk,
     input  logic rst_n,
+    input  logic enable,
     output logic init_done,
 
     // window
@@ -250,6 +251,22 @@ module utm_alloc
   end
 
   // --------------------------------------------------------------------------
+  // Enable
+  // --------------------------------------------------------------------------
+
+  // No harvest is asked for until ENABLE has been set once, because the leaf
+  // region has no base address and no contents before that.
+  logic enable_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_seen_q <= 1'b0;
+    end else if (enable) begin
+      enable_seen_q <= 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Harvest requests
   // --------------------------------------------------------------------------
 
@@ -272,9 +289,10 @@ module utm_alloc
                        + (INFLIGHT_BITS + 1)'(descent_busy_q);
   assign room = 32'(stash_count_q) + HARVEST_TAKE * (32'(outstanding) + 1) <= STASH_DEPTH;
 
-  assign line_load = init_done_q && !req_valid_q && !descent_busy_q && room && line_any;
-  assign descent_start = init_done_q && !req_valid_q && !descent_busy_q && room && !line_any
-                         && root_count_q != '0;
+  assign line_load = init_done_q && enable_seen_q && !req_valid_q && !descent_busy_q && room
+                     && line_any;
+  assign descent_start = init_done_q && enable_seen_q && !req_valid_q && !descent_busy_q && room
+                         && !line_any && root_count_q != '0;
   assign req_fire = req_valid_q && order_alloc_harvest_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -14,6 +14,7 @@ module utm_alloc_checker
     input logic rst_n,
 
     // ports
+    input logic         enable,
     input logic         init_done,
     input logic         alloc_order_stash_valid,
     input logic         order_alloc_stash_take,
@@ -125,8 +126,26 @@ module utm_alloc_checker
   end
 
   // --------------------------------------------------------------------------
+  // Enable
+  // --------------------------------------------------------------------------
+
+  logic enable_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_seen_q <= 1'b0;
+    end else if (enable) begin
+      enable_seen_q <= 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
+
+  a_quiet_before_enable :
+  assert property (alloc_order_harvest_valid |-> enable_seen_q)
+  else $error("harvest asked for before ENABLE was set");
 
   a_no_delta_in_init :
   assert property (!init_done |-> !lcache_alloc_count_valid && !lcache_alloc_harvest_valid)
@@ -194,6 +213,7 @@ endmodule
 bind utm_alloc utm_alloc_checker u_checker (
     .clk                       (clk),
     .rst_n                     (rst_n),
+    .enable                    (enable),
     .init_done                 (init_done),
     .alloc_order_stash_valid   (alloc_order_stash_valid),
     .order_alloc_stash_take    (order_alloc_stash_take),

@@ -303,6 +303,7 @@ module utm_top
   utm_alloc u_alloc (
     .clk                        (clk),
     .rst_n                      (rst_sync_n),
+    .enable                     (csr_all_cfg.enable),
     .init_done                  (alloc_init_done),
     .alloc_order_stash_valid    (alloc_order_stash_valid),
     .alloc_order_stash          (alloc_order_stash),

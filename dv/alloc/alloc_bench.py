@@ -29,6 +29,8 @@ class AllocBench:
         self.leaf = Leaf(self.geometry)
         self.cycle = 0
         self.stopped = False
+        self.enable = 1
+        self.harvest_asked = []
 
         # window side
         self.take_rate = 0.0
@@ -55,7 +57,7 @@ class AllocBench:
         for name in ("order_alloc_stash_take", "order_alloc_harvest_ready",
                      "lcache_alloc_harvest_valid", "lcache_alloc_count_valid",
                      "lcache_alloc_line_valid", "lcache_alloc_harvest", "lcache_alloc_count",
-                     "lcache_alloc_line"):
+                     "lcache_alloc_line", "enable"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
         for _ in range(3):
@@ -142,6 +144,8 @@ class AllocBench:
             self.cycle += 1
             cycle = self.cycle
 
+            dut.enable.value = self.enable
+
             harvest_ready = int(self.random.random() < self.harvest_ready_rate)
             dut.order_alloc_harvest_ready.value = harvest_ready
 
@@ -174,6 +178,8 @@ class AllocBench:
 
             await ReadOnly()
             self.full_seen.append((cycle, int(dut.alloc_order_full.value)))
+            if int(dut.alloc_order_harvest_valid.value):
+                self.harvest_asked.append(cycle)
             if int(dut.alloc_order_harvest_valid.value) and harvest_ready:
                 block = f.harvest.unpack(int(dut.alloc_order_harvest.value))["block"]
                 self.requests.append((cycle, block))

@@ -138,6 +138,26 @@ async def test_full_occupancy(dut):
 
 
 @cocotb.test()
+async def test_quiet_before_enable(dut):
+    """No harvest is asked for before ENABLE is first set, and one pulse of it is
+    enough to start harvesting."""
+    bench = AllocBench(dut, seed=7)
+    bench.enable = 0
+    await bench.start()
+    await bench.wait_init()
+    await cycles(bench, 200)
+    assert not bench.harvest_asked, f"harvest asked for at cycles {bench.harvest_asked[:4]}"
+    bench.enable = 1
+    await cycles(bench, 1)
+    pulse = bench.cycle
+    bench.enable = 0
+    bench.take_rate = 0.5
+    await wait_for(bench, lambda: bench.taken, limit=500)
+    assert bench.harvest_asked and bench.harvest_asked[0] > pulse
+    check(bench)
+
+
+@cocotb.test()
 async def test_back_pressure_and_reset(dut):
     """Harvests under window back-pressure, then a reset in mid-traffic."""
     bench = await started(dut, seed=5)

@@ -19,4 +19,4 @@ $(eval $(call alloc_test,alloc_d64_l2,UTM_D=64 UTM_LEVELS=2 UTM_CACHE_BLOCKS=16,
 
 # A million slots cannot be filled one by one, so the default geometry runs
 # the tests that do not walk every slot.
-$(eval $(call alloc_test,alloc_d32_l4,UTM_D=32 UTM_LEVELS=4 UTM_CACHE_BLOCKS=64,generation|resident|reset))
+$(eval $(call alloc_test,alloc_d32_l4,UTM_D=32 UTM_LEVELS=4 UTM_CACHE_BLOCKS=64,generation|resident|quiet|reset))
