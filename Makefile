@@ -21,6 +21,7 @@ TOP          := utm_top
 BUILDS       := default measure pnr d4l2 d64l3 p1o1
 MACRO_MODELS := dv/ram/macros/macros.f
 WAIVERS      := rtl/utm_waivers.vlt
+CHECKERS     := rtl/utm_checkers.f
 
 # run CMD, keep its log in LOG and print PASS or FAIL with the first errors
 #   $(1) check name   $(2) log   $(3) command
@@ -58,17 +59,17 @@ lint: $(LINT_CHECKS)
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	$(call checked,lint-$*-verilator,$(BUILD)/lint/$*-verilator.log,\
-	  verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) -F rtl/build_$*.f)
+	  verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) -F rtl/build_$*.f -F $(CHECKERS))
 	$(call checked,lint-$*-slang,$(BUILD)/lint/$*-slang.log,\
-	  slang -q -Werror --top $(TOP) -F rtl/build_$*.f)
+	  slang -q -Werror --top $(TOP) -F rtl/build_$*.f -F $(CHECKERS))
 
 lint-default-macros:
 	$(call checked,lint-default-macros-verilator,$(BUILD)/lint/default-macros-verilator.log,\
 	  verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) +define+UTM_ASAP7_MACROS \
-	    -F rtl/build_default.f -F $(MACRO_MODELS))
+	    -F rtl/build_default.f -F $(CHECKERS) -F $(MACRO_MODELS))
 	$(call checked,lint-default-macros-slang,$(BUILD)/lint/default-macros-slang.log,\
 	  slang -q -Werror --top $(TOP) +define+UTM_ASAP7_MACROS \
-	    -F rtl/build_default.f -F $(MACRO_MODELS))
+	    -F rtl/build_default.f -F $(CHECKERS) -F $(MACRO_MODELS))
 
 # ----------------------------------------------------------------------------
 # Elaboration for synthesis: no latch, loop, undriven or multiply driven net

@@ -4,4 +4,4 @@
 +define+UTM_PORTS=1
 +define+UTM_OWNERS=1
 +define+UTM_CACHE_BLOCKS=64
--F utm_sim.f
+-F utm.f

@@ -1,16 +1,3 @@
 // Design with every checker bound in
 -F utm.f
-
-// checkers
-utm_ram_1rw_checker.sv
-utm_ram_1r1w_checker.sv
-utm_reset_sync_checker.sv
-utm_ingress_checker.sv
-utm_order_checker.sv
-utm_alloc_checker.sv
-utm_lcache_checker.sv
-utm_level_checker.sv
-utm_root_checker.sv
-utm_csr_checker.sv
-utm_axim_checker.sv
-utm_evq_checker.sv
+-F utm_checkers.f

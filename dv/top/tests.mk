@@ -23,37 +23,37 @@ test-top-model:
 # Measurement build: D = 8, LEVELS = 4, CACHE_BLOCKS = 4
 # ----------------------------------------------------------------------------
 
-$(eval $(call cocotb_test,top-measure-directed,utm_top,dv/top,test_top,rtl/build_measure.f,,))
+$(eval $(call cocotb_test,top-measure-directed,utm_top,dv/top,test_top,dv/top/sim_measure.f,,))
 test-top-measure-directed: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-directed: export COCOTB_TEST_FILTER = RegisterMap|QuietBeforeEnable|Statuses|ExpiryOrder|LongDurations|RingToQuota|RingRegisters|Interrupts
 
-$(eval $(call cocotb_test,top-measure-races,utm_top,dv/top,test_top,rtl/build_measure.f,,))
+$(eval $(call cocotb_test,top-measure-races,utm_top,dv/top,test_top,dv/top/sim_measure.f,,))
 test-top-measure-races: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-races: export COCOTB_TEST_FILTER = StopAtExpiry|FailedInserts|RestartRaise|ResetInTraffic
 
-$(eval $(call cocotb_test,top-measure-random,utm_top,dv/top,test_top,rtl/build_measure.f,,))
+$(eval $(call cocotb_test,top-measure-random,utm_top,dv/top,test_top,dv/top/sim_measure.f,,))
 test-top-measure-random: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-random: export COCOTB_TEST_FILTER = RandomTraffic|RandomBackpressure
 
-$(eval $(call cocotb_test,top-measure-perf,utm_top,dv/top,test_perf,rtl/build_measure.f,,))
+$(eval $(call cocotb_test,top-measure-perf,utm_top,dv/top,test_perf,dv/top/sim_measure.f,,))
 test-top-measure-perf: export UTM_GEOMETRY = 8,4,8,64,4
 
 # ----------------------------------------------------------------------------
 # Other builds
 # ----------------------------------------------------------------------------
 
-$(eval $(call cocotb_test,top-default,utm_top,dv/top,test_top,rtl/build_default.f,,))
+$(eval $(call cocotb_test,top-default,utm_top,dv/top,test_top,dv/top/sim_default.f,,))
 test-top-default: export UTM_GEOMETRY = 32,4,8,64,64
 test-top-default: export COCOTB_TEST_FILTER = Smoke
 
-$(eval $(call cocotb_test,top-d4l2,utm_top,dv/top,test_top,rtl/build_d4l2.f,,))
+$(eval $(call cocotb_test,top-d4l2,utm_top,dv/top,test_top,dv/top/sim_d4l2.f,,))
 test-top-d4l2: export UTM_GEOMETRY = 4,2,8,64,64
 test-top-d4l2: export COCOTB_TEST_FILTER = Statuses|FullOccupancy|StaleAfterReuse|RandomTraffic|FailedInserts
 
-$(eval $(call cocotb_test,top-d64l3,utm_top,dv/top,test_top,rtl/build_d64l3.f,,))
+$(eval $(call cocotb_test,top-d64l3,utm_top,dv/top,test_top,dv/top/sim_d64l3.f,,))
 test-top-d64l3: export UTM_GEOMETRY = 64,3,8,64,64
 test-top-d64l3: export COCOTB_TEST_FILTER = Smoke|ExpiryOrder
 
-$(eval $(call cocotb_test,top-p1o1,utm_top,dv/top,test_top,rtl/build_p1o1.f,,))
+$(eval $(call cocotb_test,top-p1o1,utm_top,dv/top,test_top,dv/top/sim_p1o1.f,,))
 test-top-p1o1: export UTM_GEOMETRY = 32,4,1,1,64
 test-top-p1o1: export COCOTB_TEST_FILTER = Statuses|RingToQuota|RandomTraffic

@@ -1,0 +1,3 @@
+// Simulation list of the d64l3 build
+-F ../../rtl/build_d64l3.f
+-F ../../rtl/utm_checkers.f

@@ -1,0 +1,3 @@
+// Simulation list of the default build
+-F ../../rtl/build_default.f
+-F ../../rtl/utm_checkers.f

@@ -1,0 +1,3 @@
+// Simulation list of the measure build
+-F ../../rtl/build_measure.f
+-F ../../rtl/utm_checkers.f
