@@ -130,11 +130,9 @@ class LcacheBench:
         self.held_writes = set()
         self.fills_sent = []
         self.prefetch_offer = None
-        self.prefetched = []
         self.last_progress = self.cycle
         self.trace = deque(maxlen=40)
         self.gate_id = 0
-        self.sequence = 0
 
     # ------------------------------------------------------------------------
     # Memory
@@ -236,8 +234,6 @@ class LcacheBench:
             self.gate_id = (self.gate_id + 1) % 64
         op["state"] = "waiting"
         op["results"] = []
-        op["sequence"] = self.sequence
-        self.sequence += 1
         self.queues.setdefault(block, []).append(op)
         return op
 
@@ -359,7 +355,6 @@ class LcacheBench:
         if int(dut.lcache_alloc_line_valid.value):
             self._line(self._value("lcache_alloc_line", g.line))
         if self.prefetch_offer is not None and int(dut.lcache_root_prefetch_ready.value):
-            self.prefetched.append((self.cycle, self.prefetch_offer))
             self.note(f"prefetch block {self.prefetch_offer} taken")
             self.prefetch_offer = None
         if int(dut.lcache_alloc_harvest_valid.value):
