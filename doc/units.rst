@@ -127,6 +127,8 @@ RES_PARKED  missed; held by an open MSHR of the block until a fill notice
 RES_RETRY   not executed and nothing held; the window issues it again
 =========== =================================================================
 
+Block b is cached in set b mod CACHE_SETS, in any of its 4 ways.
+
 Sixteen MSHRs serve misses. A command or HARVEST opens one only while fewer
 than 14 are open for commands and harvests, and an EXPIRE or a prefetch may
 take any free one. With 14 command misses and two EXPIRE or prefetch misses
