@@ -122,11 +122,11 @@ choices, and both pass with them.
    a victim but the RAM or the tag stage is busy, the leaf cache holds
    ``lcache_order_op_ready`` low.
 5. A fill notice is sent for every fill, also for a prefetch with nothing
-   parked and for a fill that ends in a fence. The leaf cache sends a notice
-   only for a fill on which an operation parked (doc/units.rst section 4.1).
-   A notice for a block with nothing parked changes nothing in the window, so
-   the model's choice covers the leaf cache's. It leaves after every result of
-   an operation that reached the tag stage before the install.
+   parked and for a fill that ends in a fence. It leaves after every result of
+   an operation that reached the tag stage before the install. The leaf cache
+   sends a notice only for a fill on which an operation parked (doc/units.rst
+   section 4.1). A notice for a block with nothing parked changes nothing in
+   the window, so the model's choice covers the leaf cache's.
 6. A read error on a fill, or a write error on a writeback that a fill waits
    for, fences the block, releases the MSHR without an install and sends the
    fill notice. The replays then complete FENCED.
