@@ -521,7 +521,8 @@ CONS_INDEX     the index lies beyond the producer index (section 7.3)
 ============== =================================================================
 
 An accepted write of a ring register (RING_BASE, RING_SIZE, PROD_ADDR) sets
-PROD_INDEX and CONS_INDEX of the owner to 0 and clears its interrupt count. A
+PROD_INDEX and CONS_INDEX of the owner to 0 and clears its interrupt count and
+its interrupt. A
 producer-index writeback already issued completes at the old address. The
 port mask holds one bit per port, and bits of ports at or beyond PORTS have
 no effect. RING_STATUS and the four counters belong to section 12 and are not

@@ -275,7 +275,10 @@ beat and write response at once, and returns them on the valid-only nets
 ``utm_csr`` drives ``global_cfg_t`` and an ``owner_cfg_t`` per owner as plain
 registers. Consumer-index writes reach the event queue on ``csr_evq_cons``
 (handshake), which raises ``evq_csr_cons_refused`` with ready when the index
-lies beyond the producer index. The event queue shows each ring's indices on
+lies beyond the producer index. ``csr_evq_ring_reset`` pulses for one cycle,
+per owner and together with the new register values, on every accepted write
+of RING_BASE, RING_SIZE or PROD_ADDR, and the event queue then resets that
+owner's indices and interrupt. The event queue shows each ring's indices on
 ``evq_csr_ring`` and ingress shows each owner's quota count on
 ``ingress_csr_count``.
 
