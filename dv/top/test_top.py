@@ -6,6 +6,7 @@
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge, Timer as SimTimer
 
+from bench import LEAF_BASE
 from env import UtmTest
 from stimulus import Mix, Traffic, start_many
 from utm_model import formats as fmt
@@ -88,6 +89,16 @@ class RegisterMap(UtmTest):
         await bench.write_ok(fmt.REG_LEAF_BASE_HI, 0xFFFFFFFF)
         value = await bench.read_ok(fmt.REG_LEAF_BASE_HI)
         bench.check(value == 0xFF, f"LEAF_BASE_HI reads {value:#x}")
+
+        # The block may read the leaf region once ENABLE is set, so the
+        # region is placed and zeroed before the CTRL check below.
+        await bench.write_ok(fmt.REG_LEAF_BASE_LO, LEAF_BASE & 0xFFFFFFFF)
+        await bench.write_ok(fmt.REG_LEAF_BASE_HI, LEAF_BASE >> 32)
+        bench.memory.zero(LEAF_BASE, geo.leaf_bytes)
+        high = await bench.read_ok(fmt.REG_LEAF_BASE_HI)
+        low = await bench.read_ok(fmt.REG_LEAF_BASE_LO)
+        bench.check(high << 32 | low == LEAF_BASE, f"LEAF_BASE reads {high:#x}_{low:08x} after a rewrite")
+
         await bench.write_ok(fmt.REG_WRR_WEIGHT, 0xFFFFFFFF)
         value = await bench.read_ok(fmt.REG_WRR_WEIGHT)
         mask = (1 << (4 * geo.ports)) - 1
