@@ -61,6 +61,7 @@ class Bench:
         self.time = TimeBase(1)
         self.irq_clear_cycle = {}
         self.irq_level = 0
+        self.irq_since_reset = False
         self.prescale = 1
         self.limit = None
         self.answers = {}
@@ -118,12 +119,24 @@ class Bench:
             if self.limit is not None and self.cycle > self.limit:
                 self.limit = None
                 self.fail(f"watchdog: test still running at cycle {self.cycle}")
-            if self.model is None or not int(self.dut.rst_n.value):
+            if not int(self.dut.rst_n.value):
+                self.irq_level = 0
+                self.irq_clear_cycle.clear()
+                self.irq_since_reset = True
                 continue
+
             # judge the level seen at the previous edge, after every monitor
             # has taken the handshakes of that edge
             level = self.irq_level
             self.irq_level = int(self.dut.irq_event.value)
+            if self.model is None:
+                # A test drops its model in the edge where it asserts reset,
+                # so only a sample taken after that reset is judged here.
+                if level and self.irq_since_reset:
+                    self.fail(f"irq_event {level:#x} high at cycle {self.cycle}, after reset "
+                              f"and before any owner was set up")
+                continue
+            self.irq_since_reset = False
             if level:
                 owner = 0
                 bits = level
