@@ -123,6 +123,7 @@ class OrderBench:
         self.rob_free = [(port, rob) for rob in range(ROB_SLOTS) for port in range(g.ports)]
         self.commands = deque()
         self.cmd_offer = None
+        self.expire_request = None
         self.expire_offer = None
         self.harvest_offer = None
         self.leaf_fifo = deque()
@@ -138,13 +139,11 @@ class OrderBench:
         self.result_offer = None
         self.op_ready = 1
         self.full_driven = 0
-        self.full_recent = -100
         self.live = []
         self.ended = []
         self.last_progress = 0
         self.cmd_blocked = 0
         self.op_held = None
-        self.op_offer_start = 0
         self.all = []
         self.trace = deque(maxlen=64)
 
@@ -234,9 +233,7 @@ class OrderBench:
 
         if int(dut.order_lcache_op_valid.value):
             payload = self._value(dut.order_lcache_op, "leaf op")
-            if self.op_held is None:
-                self.op_offer_start = self.cycle
-            else:
+            if self.op_held is not None:
                 assert payload == self.op_held, \
                     f"cycle {self.cycle}: leaf op changed while valid waited for ready"
             self.op_held = None if self.op_ready else payload
@@ -250,13 +247,14 @@ class OrderBench:
         if self.fill_offer is not None:
             self._apply_fill(self.fill_offer)
 
+        # a START may be answered FULL for any cycle of its wait with full high
         if self.full_driven:
-            self.full_recent = self.cycle
+            for o in self.waiting_starts:
+                o.full_seen = True
         if int(dut.order_ingress_cpl_valid.value):
             self._completion(g.completion.unpack(self._value(dut.order_ingress_cpl, "completion")))
         if int(dut.order_root_retire_valid.value):
             self._retire(self._value(dut.order_root_retire, "retire"))
-
 
     def _value(self, signal, what):
         assert signal.value.is_resolvable, f"cycle {self.cycle}: {what} has X or Z"
@@ -323,10 +321,10 @@ class OrderBench:
                                  f"handed out (open takes {list(self.takes)})")
         self.waiting_starts.remove(o)
         o.slot, o.gen, o.block = slot, gen, slot >> self.g.d_bits
-        # placed late, it goes after any operation of its cycle already issued
-        late = any(x.stamp[:2] == (cycle, 1) and x.issued
-                   for x in self.ref.queues.get(o.block, []))
-        self.ref.admit(o, cycle, 1.25 if late else 1)
+        self.ref.admit(o, cycle, 1)
+        overtaken = self.ref.younger_issued(o)
+        assert not overtaken, f"{o} took its slot at cycle {cycle}, but the younger " \
+                              f"{overtaken[0]} of its block was issued first"
 
     # ------------------------------------------------------------------------
     # Issue and leaf results
@@ -342,7 +340,7 @@ class OrderBench:
             if starts:
                 self._place_start(starts[0], slot, op["gen"])
         self.note(f"issue {op_text(op)}")
-        group = self.ref.match_issue(op, self.op_offer_start)
+        group = self.ref.match_issue(op)
         head, last = group[0], group[-1]
         if len(group) == 1 and head.retired:
             raise AssertionError(f"{head} issued on its own after its gate entry was retired")
@@ -459,8 +457,7 @@ class OrderBench:
             if status == ST_FULL:
                 assert c["handle"] == 0, f"{o}: FULL with handle {c['handle']:#x}"
                 assert o in self.waiting_starts, f"{o}: FULL after it took a slot"
-                assert self.cycle - self.full_recent <= 2, \
-                    f"{o}: FULL while full was low or the stash held a slot"
+                assert o.full_seen, f"{o}: FULL, but full was low for all of its wait"
                 self.waiting_starts.remove(o)
                 o.outcome = "full"
                 o.state = "done"
@@ -565,9 +562,12 @@ class OrderBench:
         if self.harvest_offer is not None:
             dut.alloc_order_harvest.value = g.harvest.pack(block=self.harvest_offer)
 
-        # root
-        if self.expire_offer is None and self.expire_open is None and rng.random() < k["expire"]:
-            self.expire_offer = self._pick_expire()
+        # root, one EXPIRE outstanding at most
+        if self.expire_offer is None and self.expire_open is None:
+            if self.expire_request is not None:
+                self.expire_offer, self.expire_request = self.expire_request, None
+            elif rng.random() < k["expire"]:
+                self.expire_offer = self._pick_expire()
         dut.root_order_expire_valid.value = int(self.expire_offer is not None)
         if self.expire_offer is not None:
             block, deadline = self.expire_offer
@@ -674,16 +674,31 @@ class OrderBench:
         for _ in range(cycles):
             await self.step()
 
+    def request_expire(self, block, deadline):
+        """Have the root offer this EXPIRE once no other is outstanding."""
+        self.expire_request = (block, deadline)
+
+    async def expire_idle(self, limit=2000):
+        waited = 0
+        while self.expire_request or self.expire_offer or self.expire_open:
+            assert waited < limit, f"EXPIRE still outstanding after {limit} cycles"
+            await self.step()
+            waited += 1
+
     async def drain(self, limit=20000):
         """Run until every operation has ended, then check the books."""
         self.set_knobs(expire=0.0, harvest=self.knobs["harvest"], full=self.knobs["full"],
                        op_ready=0.9, evict=0.0)
         waited = 0
-        while (self.commands or self.cmd_offer or self.expire_offer or self.harvest_offer
-               or any(o.state not in ("done", "merged") for o in self.all)
-               or any(o.completions == 0 and o.is_command for o in self.all)):
-            await self.step()
-            waited += 1
+        while True:
+            # harvests stop once no START waits, so none is left in flight
+            if not (self.commands or self.cmd_offer or self.waiting_starts):
+                self.knobs["harvest"] = False
+            if not (self.commands or self.cmd_offer or self.expire_request or self.expire_offer
+                    or self.harvest_offer
+                    or any(o.state not in ("done", "merged") for o in self.all)
+                    or any(o.completions == 0 and o.is_command for o in self.all)):
+                break
             if waited >= limit:
                 self.dut._log.error("last events:\n  " + "\n  ".join(self.trace))
             assert waited < limit, \
@@ -691,6 +706,8 @@ class OrderBench:
                 f"{self.harvests_open} harvests open, stash {len(self.stash)}, " \
                 f"{len(self.commands)} commands queued, open: " + ", ".join(
                     f"{o} {o.state}" for o in self.all if o.state not in ("done", "merged"))[:400]
+            await self.step()
+            waited += 1
         for _ in range(20):
             await self.step()
         self.check_books()

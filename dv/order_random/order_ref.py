@@ -95,6 +95,8 @@ class Operation:
     gate_id: int = 0
     block: int = None
     stamp: tuple = None
+    fixed: bool = False
+    full_seen: bool = False
     state: str = "queued"
     issued: bool = False
     status: int = None
@@ -127,24 +129,25 @@ class Operation:
 
 
 class WindowRef:
-    """Per-block order of every admitted operation and the rules of issue.
+    """Per-block order of every admitted operation and the rule of issue.
 
-    Operations of one block are kept in window order. Entries admitted in
-    one cycle with equal rank have no defined order between them, and the
-    first of them that issues fixes it. An EXPIRE ranks before a command
-    of its cycle.
+    Operations of one block are kept in window order, and a START joins its
+    block when it takes its stash slot. Operations that join a block in one
+    cycle with equal rank have no defined order between them, and the design
+    fixes it by issuing one of them first or by merging a RESTART across the
+    others. An EXPIRE ranks before a command of its cycle.
     """
 
     def __init__(self, g):
         self.g = g
         self.queues = {}
         self.seq = 0
+        self.fixes = 0
 
     def admit(self, operation, cycle, rank):
         operation.stamp = (cycle, rank, operation.seq)
-        queue = self.queues.setdefault(operation.block, [])
-        queue.append(operation)
-        queue.sort(key=lambda o: o.stamp)
+        self.queues.setdefault(operation.block, []).append(operation)
+        self._sort(operation.block)
 
     def new(self, kind, cycle, **fields):
         self.seq += 1
@@ -155,80 +158,61 @@ class WindowRef:
 
     def older_open(self, o):
         queue = self.queues.get(o.block, [])
-        return [x for x in queue[:queue.index(o)] if x.state not in ("done", "merged")
-                and not self._unordered(o, x)]
+        return [x for x in queue[:queue.index(o)] if x.state not in ("done", "merged")]
+
+    def younger_issued(self, o):
+        queue = self.queues.get(o.block, [])
+        return [x for x in queue[queue.index(o) + 1:] if x.issued]
+
+    def _sort(self, block):
+        self.queues[block].sort(key=lambda o: o.stamp)
+
+    def _fix(self, o):
+        """Place o after the operations of its tie already placed and ahead
+        of those still tied with it."""
+        if o.fixed:
+            return
+        self.fixes += 1
+        o.stamp = (o.stamp[0], o.stamp[1], self.fixes - (1 << 62))
+        o.fixed = True
+        self._sort(o.block)
 
     @staticmethod
-    def _unordered(o, x):
-        """The place of a START's leaf write in its block lies anywhere from
-        its entry to its slot take, and only an EXPIRE can tell, so a START
-        is ordered against EXPIREs admitted before its entry alone."""
-        if o.kind == OP_START:
-            return not (x.kind == OP_EXPIRE and x.cycle < o.cycle)
-        return x.kind == OP_START
+    def _leading(ops):
+        """The operations of a block's order that may stand first."""
+        first = ops[0]
+        if first.fixed:
+            return [first]
+        return [o for o in ops if not o.fixed and o.stamp[:2] == first.stamp[:2]]
 
-    def match_issue(self, op, offer_start):
-        """The window operation that an issued leaf_op_t stands for, with
-        the older RESTARTs merged into it; raises on any rule broken.
-
-        An older operation that turned parked, RETRY or notified at the edge
-        before the offer began, or later, does not block it, because a
-        valid offer cannot be withdrawn. The leaf cache parks or retries
-        such an operation, and the execution order is checked at DONE."""
+    def match_issue(self, op):
+        """The window operation that an issued leaf_op_t stands for, with the
+        older RESTARTs merged into it. Only the oldest open operation of a
+        block may issue, and only while no operation of the block is in the
+        leaf cache."""
         block = op["block"]
         queue = self.pending(block)
-        waiting = [o for o in queue if o.state != "inflight"]
-        if op["kind"] == OP_START:
-            return self._match_start(op, waiting, offer_start)
-        waiting = [o for o in waiting if o.kind != OP_START]
-        assert waiting, f"issue of {op_text(op)}: no operation of block {block} waits"
+        assert queue, f"issue of {op_text(op)}: no operation of block {block} waits"
+        busy = [o for o in queue if o.state in ("inflight", "parked")]
+        assert not busy, (f"issued {op_text(op)} while {busy[0]} ({busy[0].state}) of its "
+                          f"block is in the leaf cache")
         group = None
-        index = 0
-        while index < len(waiting):
-            first = waiting[index]
-            tied = [o for o in waiting[index:] if o.stamp[:2] == first.stamp[:2]]
-            for candidate in tied:
-                group = self._merge_group(candidate, queue, op)
-                if group is not None:
-                    break
+        for candidate in self._leading(queue):
+            group = self._merge_group(candidate, queue, op)
             if group is not None:
                 break
-            blocker = first.state in ("parked", "retry", "notified") and \
-                first.state_cycle >= offer_start - 1
-            if not blocker:
-                raise AssertionError(
-                    f"issued {op_text(op)}, but the block's next operation is {first} "
-                    f"({first.state}); waiting: {[f'{o} {o.state} {o.stamp}' for o in waiting[:4]]}")
-            index += 1
         if group is None:
-            raise AssertionError(f"issued {op_text(op)}, which matches no waiting operation "
-                                 f"of block {block}")
+            raise AssertionError(
+                f"issued {op_text(op)}, but the oldest operation of block {block} is "
+                f"{queue[0]} ({queue[0].state}); open: "
+                f"{[f'{o} {o.state}' for o in queue[:4]]}")
+        for member in group:
+            self._fix(member)
         head = group[0]
-        first = waiting[index]
-        if head is not first:
-            # a tie broken by the design: the issued one is the older
-            head.stamp = (first.stamp[0], first.stamp[1] - 0.5, head.seq)
-            self.queues[block].sort(key=lambda o: o.stamp)
-        assert head.state != "parked", \
-            f"{head} reissued before the fill notice of block {block}"
         want_replay = int(head.state == "notified")
         assert op["replay"] == want_replay, \
             f"{head} issued with replay {op['replay']}, expected {want_replay}"
         return group
-
-    def _match_start(self, op, waiting, offer_start):
-        starts = [o for o in waiting if o.kind == OP_START
-                  and self._merge_group(o, waiting, op) is not None]
-        assert starts, f"issued {op_text(op)}, which matches no START of its block"
-        o = starts[0]
-        for x in waiting[:waiting.index(o)]:
-            if x.kind == OP_EXPIRE and x.cycle < o.cycle and not (
-                    x.state in ("parked", "retry", "notified") and x.state_cycle >= offer_start - 1):
-                raise AssertionError(f"issued {op_text(op)} before the older {x} ({x.state})")
-        assert o.state != "parked", f"{o} reissued before the fill notice of block {o.block}"
-        assert op["replay"] == int(o.state == "notified"), \
-            f"{o} issued with replay {op['replay']}"
-        return [o]
 
     def _merge_group(self, candidate, queue, op):
         # a reissue keeps its window entry, and a first issue takes an entry
@@ -247,13 +231,20 @@ class WindowRef:
             return [candidate]
         if candidate.issued:
             return None
+
+        # each merged RESTART must be able to stand next in the block's order
         group = [candidate]
-        for younger in queue[queue.index(candidate) + 1:]:
-            if (younger.kind != OP_RESTART or younger.issued or younger.state != "queued"
-                    or (younger.slot, younger.gen, younger.owner)
-                    != (candidate.slot, candidate.gen, candidate.owner)):
+        rest = [o for o in queue if o is not candidate]
+        key = (candidate.slot, candidate.gen, candidate.owner)
+        while rest:
+            choices = [o for o in self._leading(rest) if o.kind == OP_RESTART
+                       and not o.issued and o.state == "queued"
+                       and (o.slot, o.gen, o.owner) == key]
+            if not choices:
                 return None
+            younger = choices[0]
             group.append(younger)
+            rest.remove(younger)
             if op["gate_id"] == younger.gate_id and op["deadline"] == younger.deadline:
                 return group
         return None

@@ -72,6 +72,8 @@ class RestartMerging(OrderTest):
         bench.queue_random(8, mix=(1.0, 0.0, 0.0))
         await bench.run(300)
         for _ in range(30):
+            bench.set_knobs(expire=0.0)
+            await bench.expire_idle()
             bench.set_knobs(op_ready=0.0, expire=0.0)
             slot, gen, owner = bench.rng.choice(bench.live[-8:])
             handle = (gen << 20) | slot
@@ -80,7 +82,7 @@ class RestartMerging(OrderTest):
             await bench.run(12)
             bench.commands.append({"opcode": OPC_RESTART, "handle": handle, "owner": owner})
             await bench.run(6)
-            bench.expire_offer = (slot >> bench.g.d_bits, bench.rng.getrandbits(32))
+            bench.request_expire(slot >> bench.g.d_bits, bench.rng.getrandbits(32))
             await bench.run(4)
             bench.commands.append({"opcode": OPC_RESTART, "handle": handle, "owner": owner})
             await bench.run(10)
@@ -110,25 +112,30 @@ class WindowFullWithExpire(OrderTest):
         bench.seed_stash(16)
         bench.queue_random(16, mix=(1.0, 0.0, 0.0))
         await bench.run(400)
+        bench.set_knobs(expire=0.0)
+        await bench.expire_idle()
         bench.set_knobs(op_ready=0.0, expire=0.0, harvest=False)
         bench.queue_random(80, mix=(0.0, 0.5, 0.5))
         await bench.run(300)
         slot, gen, owner = bench.live[0]
         bench.commands.appendleft({"opcode": OPC_STOP, "handle": (gen << 20) | slot,
                                    "owner": owner})
-        bench.expire_offer = bench._pick_expire()
+        bench.request_expire(*bench._pick_expire())
         await bench.run(200)
-        assert bench.expire_offer is None, "EXPIRE not admitted into a full window"
+        assert bench.expire_request is None and bench.expire_offer is None, \
+            "EXPIRE not admitted into a full window"
         bench.set_knobs(op_ready=0.9, expire=0.0)
         await bench.run(2000)
         for _ in range(20):
             slot, gen, owner = bench.rng.choice(bench.live)
+            await bench.expire_idle()
             bench.set_knobs(op_ready=0.0, expire=0.0)
             await bench.run(2)
+
+            # command and EXPIRE offered together
             bench.commands.append({"opcode": OPC_RESTART, "handle": (gen << 20) | slot,
                                    "owner": owner})
-            bench._drive()
-            bench.expire_offer = (slot >> bench.g.d_bits, bench.rng.getrandbits(32))
+            bench.request_expire(slot >> bench.g.d_bits, bench.rng.getrandbits(32))
             await bench.run(30)
             bench.set_knobs(op_ready=0.9, expire=0.0)
             await bench.run(60)
