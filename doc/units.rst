@@ -93,11 +93,19 @@ asserts ``order_alloc_stash_take`` for one cycle to take the head for a START,
 only while the head is valid. ``alloc_order_full`` is high while the stash is
 empty and the free-count root is zero. A START that finds the stash empty
 waits in the window, unless ``alloc_order_full`` is high, when it completes
-FULL.
+FULL. A START joins its block's order when it takes its slot, not when it
+enters the window. An operation that joins the same block in the same cycle
+may be ordered on either side of it.
 
 ``alloc_order_harvest`` (``harvest_req_t``, handshake) asks for one HARVEST of
 a block. The allocator asks only while its stash has room for four more slots
 beyond every HARVEST in flight.
+
+The window holds four entries for HARVESTs, which commands never take, and
+admits at most four HARVESTs at a time. A HARVEST takes the lowest free held
+entry, and a shared entry only while every held entry is busy and at least two
+shared entries are free. STARTs that wait for a slot can therefore fill the
+shared entries without holding back the HARVESTs that refill the stash.
 
 4 Leaf operations
 =================
