@@ -56,6 +56,7 @@ module utm_lcache_checker
     input logic        [CACHE_BLOCKS-1:0]                 line_valid,
     input logic        [CACHE_BLOCKS-1:0][BLOCK_BITS-1:0] line_block,
     input logic        [       MSHRS-1:0][           2:0] mshr_state,
+    input logic        [       MSHRS-1:0][BLOCK_BITS-1:0] mshr_block,
     input logic        [       MSHRS-1:0][ BEAT_BITS-1:0] mshr_beats,
     input int unsigned                                    mshr_shared_count,
     input logic                                           beat_pending,
@@ -69,6 +70,7 @@ module utm_lcache_checker
 );
 
   localparam int unsigned RESULT_LATENCY = 5;
+  localparam logic [2:0] MS_FREE = 3'd0;
   localparam logic [2:0] MS_READ = 3'd3;
   localparam logic [2:0] WB_RESP = 3'd4;
 
@@ -178,6 +180,45 @@ module utm_lcache_checker
   assert property (s0_is_prefetch |-> tags_hit || mshr_match || mshr_free)
   else $error("an accepted prefetch found nothing to take it");
 
+  // A prefetch taken in cycle t is in s0 at t + 1, and its miss register is
+  // seen open at t + 2
+  logic                       prefetch_taken;
+  logic                       prefetch_resident;
+  logic                       prefetch_filling;
+  logic                       prefetch_opened;
+  logic [1:0][BLOCK_BITS-1:0] prefetch_block_q;
+
+  assign prefetch_taken = root_lcache_prefetch_valid && lcache_root_prefetch_ready;
+
+  always_ff @(posedge clk) begin
+    prefetch_block_q <= {prefetch_block_q[0], root_lcache_prefetch_block};
+  end
+
+  always_comb begin
+    prefetch_resident = 1'b0;
+    for (int line = 0; line < CACHE_BLOCKS; line++) begin
+      if (line_valid[line] && line_block[line] == root_lcache_prefetch_block) begin
+        prefetch_resident = 1'b1;
+      end
+    end
+    prefetch_filling = 1'b0;
+    prefetch_opened  = 1'b0;
+    for (int index = 0; index < MSHRS; index++) begin
+      if (mshr_state[index] != MS_FREE && mshr_block[index] == root_lcache_prefetch_block) begin
+        prefetch_filling = 1'b1;
+      end
+      if (mshr_state[index] != MS_FREE && mshr_block[index] == prefetch_block_q[1]) begin
+        prefetch_opened = 1'b1;
+      end
+    end
+  end
+
+  a_prefetch_opens :
+  assert property (
+    prefetch_taken && !prefetch_resident && !prefetch_filling |-> ##2 prefetch_opened
+  )
+  else $error("a prefetch of a block neither resident nor being filled opened no miss register");
+
   a_start_reserved :
   assert property (entry_check |-> entry.state == ENT_RESERVED)
   else $error("a START wrote a slot that was not RESERVED");
@@ -234,6 +275,8 @@ module utm_lcache_checker
   cover property (s0_is_install);
   c_prefetch :
   cover property (s0_is_prefetch);
+  c_prefetch_open :
+  cover property (prefetch_taken && !prefetch_resident && !prefetch_filling);
   c_event_stall :
   cover property (lcache_evq_event_valid && !evq_lcache_event_ready);
   c_read_error :
@@ -244,10 +287,8 @@ module utm_lcache_checker
   // Fields read only by other checks
   logic unused_ports;
 
-  assign unused_ports = ^{root_lcache_prefetch_valid, lcache_root_prefetch_ready,
-                          root_lcache_prefetch_block, lcache_evq_event, s0_op, line_valid,
-                          line_block, axim_lcache_r.data, lcache_axim_ar.addr, order_lcache_op,
-                          lcache_order_result, entry};
+  assign unused_ports = ^{lcache_evq_event, s0_op, axim_lcache_r.data, lcache_axim_ar.addr,
+                          order_lcache_op, lcache_order_result, entry};
 
 endmodule
 
@@ -297,6 +338,7 @@ bind utm_lcache utm_lcache_checker u_checker (
     .line_valid(u_tags.line_valid_q),
     .line_block(u_tags.line_block_q),
     .mshr_state(u_mshr.state_q),
+    .mshr_block(u_mshr.block_q),
     .mshr_beats(u_mshr.beats_q),
     .mshr_shared_count(u_mshr.shared_count),
     .beat_pending(u_mshr.beat_valid_q),

@@ -344,6 +344,33 @@ async def test_protect_release(dut):
     await env.drain()
 
 
+@cocotb.test()
+async def test_prefetch_after_hit(dut):
+    env = await started(dut, read_latency=15)
+    blocks = same_set(env, 1, 4)
+    for block in blocks:
+        env.load_block(block, mixed_block(env, 900))
+
+    # A RESTART moves the minimum of a prefetched line, which ends its
+    # protection. The next prefetch finds every miss register free and must be
+    # read and installed, whichever slot phase it is offered in.
+    for gap, (first, second) in zip((20, 21), (blocks[:2], blocks[2:])):
+        await prefetch(env, first)
+        moved = env.issue(OP_RESTART, first, offset=0, gen=GEN, owner=OWNER,
+                          deadline=env.now + 5000)
+        await env.wait_until(lambda: results_of(env, moved), 100)
+        assert results_of(env, moved) == [RES_DONE], "the RESTART missed its prefetched line"
+        for _ in range(gap):
+            await RisingEdge(dut.clk)
+        await prefetch(env, second)
+        for block in (first, second):
+            taken = [item for kind, _, item in env.log if kind == "prefetch"].count(block)
+            reads = [item for kind, _, item in env.log if kind == "ar"].count(block)
+            assert taken == 1 and reads == 1, f"block {block}: {taken} prefetches, {reads} reads"
+    assert not [item for kind, _, item in env.log if kind == "fill"], "a prefetch sent a notice"
+    await env.drain()
+
+
 # ----------------------------------------------------------------------------
 # Evictions, writebacks and strobes
 # ----------------------------------------------------------------------------
