@@ -354,7 +354,8 @@ class LcacheBench:
             self.seen["count"].append((self.cycle, self._value("lcache_alloc_count", g.count)))
         if int(dut.lcache_alloc_line_valid.value):
             self._line(self._value("lcache_alloc_line", g.line))
-        if self.prefetch_offer is not None and int(dut.lcache_root_prefetch_ready.value):
+        if (self.prefetch_offer is not None and int(dut.root_lcache_prefetch_valid.value)
+                and int(dut.lcache_root_prefetch_ready.value)):
             self.note(f"prefetch block {self.prefetch_offer} taken")
             self.prefetch_offer = None
         if int(dut.lcache_alloc_harvest_valid.value):
