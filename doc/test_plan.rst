@@ -46,7 +46,7 @@ Feature or corner case              Test                   Target               
 model checks can fail               model self-tests       test-top-model        passing
 register reset values, access,      RegisterMap            top-measure-directed  passing
 unmapped addresses, field masks
-no memory access before ENABLE      QuietBeforeEnable      top-measure-directed  failing
+no memory access before ENABLE      QuietBeforeEnable      top-measure-directed  passing
 QUOTA, RING_SIZE, ring register,    RegisterMap,           top-measure-directed  passing
 CONS_INDEX refusals                 RingRegisters
 every status and the ingress        Statuses               top-measure-directed, passing
@@ -72,7 +72,7 @@ stale handle after slot reuse       StaleAfterReuse        top-d4l2             
 stop from a non-owner               Statuses, random tests top-measure-*         passing
 restart raising a block minimum     RestartRaise           top-measure-races     passing
 during a sibling fill
-reset in mid-traffic, access in     ResetInTraffic         top-measure-races     failing
+reset in mid-traffic, access in     ResetInTraffic         top-measure-races     passing
 the first cycle after reset
 100% occupancy with quota           FullOccupancy          top-d4l2              passing
 exhausted, FULL
