@@ -285,6 +285,13 @@ from 2^32 - 1 to 0. With PRESCALE = N (N > 0) it advances by one every N
 cycles, and with PRESCALE = 0 it holds still. A change of the PRESCALE value
 restarts the count of cycles towards the next tick. NOW reads the time base.
 
+Software can set the time base by a write of NOW, for example to bring it
+close to the wrap. The write is accepted only while ENABLE is clear and the
+heap is idle (section 8.1). An accepted write sets ``now`` to the written
+value and restarts the count of cycles towards the next tick, so ``now``
+holds the written value for exactly N cycles before it advances, or for good
+with PRESCALE = 0. The new value is in place before the write response.
+
 5.2 Serial order
 ----------------
 
@@ -435,7 +442,7 @@ Offset  Name           Access Reset        Fields
 0x0008  CTRL           RW     0x00000000   [0] ENABLE
 0x000C  STATUS         RO     0x00000000   [0] INIT_DONE
 0x0010  PRESCALE       RW     0x00000001   cycles per tick, 0 holds time
-0x0014  NOW            RO     0x00000000   time base
+0x0014  NOW            RW     0x00000000   time base
 0x0018  ROOT_DL        RO     0x00000000   root deadline
 0x001C  ROOT_SLOT      RO     0x00000000   [19:0] root slot, [31] root valid
 0x0020  LEAF_BASE_LO   RW     0x00000000   [31:12] leaf region address bits
@@ -459,6 +466,13 @@ The following notes complete the table.
 
 * A write of CTRL sets ENABLE at any time. ENABLE only gates the command
   ports. Timers keep expiring and events keep being written while it is clear.
+* A write of NOW is refused while ENABLE is set or the heap is busy. The heap
+  is busy while the root register is valid, while a START or RESTART is
+  between its acceptance and the update of the root, and while an expiry is
+  outstanding. A refused write can be repeated until it is accepted.
+  Software must clear ENABLE and receive the response of every command before
+  it writes NOW, because a command that was accepted and not yet answered may
+  still enter the heap with a deadline taken from the old time base.
 * ROOT_DL and ROOT_SLOT show the root register. While nothing is in flight,
   the root is valid exactly when a live timer exists outside fenced blocks,
   ROOT_DL is the earliest deadline and ROOT_SLOT is the lowest slot among the

@@ -27,6 +27,25 @@ The geometry comes from the macros ``UTM_D``, ``UTM_LEVELS``, ``UTM_PORTS``,
 holds it still. ``now`` is a register, and ``tick`` is high in the first cycle
 that shows the new value. Every unit that needs time reads these two nets.
 
+The registers set the time base through the nets below.
+
+==================== ========= ============= ======================================
+Net                  Direction Type          Meaning
+==================== ========= ============= ======================================
+csr_root_now_valid   C to R    logic         valid only, one cycle per write
+csr_root_now         C to R    logic [31:0]  the value written to NOW
+root_csr_idle        R to C    logic         the heap is idle, registered
+==================== ========= ============= ======================================
+
+``root_csr_idle`` is high in a cycle when the root register is invalid in that
+cycle and in the cycle before, the pop gate holds no entry and no pop is
+outstanding. The root of the cycle before is included because a pop can still
+be decided from the snapshot of it. The root takes a write in the cycle of the
+pulse. ``now`` shows the value from the next cycle on, the count towards the
+next tick starts again from zero, and a tick that was due in the cycle of the
+pulse is dropped, so ``tick`` stays low. Only a tick step or a write changes
+``now``.
+
 The key of a deadline is ``deadline - now`` taken as a signed 32-bit number.
 Smaller keys are earlier. ``utm_pkg::key_before`` gives the compare.
 
@@ -286,9 +305,16 @@ registers. Consumer-index writes reach the event queue on ``csr_evq_cons``
 lies beyond the producer index. ``csr_evq_ring_reset`` pulses for one cycle,
 per owner and together with the new register values, on every accepted write
 of RING_BASE, RING_SIZE or PROD_ADDR, and the event queue then resets that
-owner's indices and interrupt. The event queue shows each ring's indices on
-``evq_csr_ring`` and ingress shows each owner's quota count on
-``ingress_csr_count``.
+owner's indices and interrupt. A write of NOW is accepted when ENABLE is clear
+and ``root_csr_idle`` is high in the cycle in which the write is decided, and
+``csr_root_now_valid`` follows one cycle later, together with the write
+response. No insert can enter the gate in between, because ENABLE keeps new
+commands out and software writes NOW only after every command has been
+answered. Ingress does not report commands still in its queues, so this rule
+rests with software. No pop can be decided in between either, because that
+needs a root that was valid in the cycle before. The event queue shows each
+ring's indices on ``evq_csr_ring`` and ingress shows each owner's quota count
+on ``ingress_csr_count``.
 
 7 Initialization
 ================

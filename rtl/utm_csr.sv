@@ -12,6 +12,11 @@ module utm_csr
     input min_t                 root_min,
     input logic                 init_done,
 
+    // time base writes
+    input  logic                 root_csr_idle,
+    output logic                 csr_root_now_valid,
+    output logic [TIME_BITS-1:0] csr_root_now,
+
     // configuration
     output global_cfg_t                              cfg,
     output owner_cfg_t  [OWNERS-1:0]                 owner_cfg,
@@ -249,9 +254,12 @@ module utm_csr
 
   always_comb begin
     case (write_target.name)
-      REG_UNMAPPED, REG_ID, REG_GEOMETRY, REG_STATUS, REG_NOW, REG_ROOT_DL, REG_ROOT_SLOT,
+      REG_UNMAPPED, REG_ID, REG_GEOMETRY, REG_STATUS, REG_ROOT_DL, REG_ROOT_SLOT,
       REG_LATER_RO, REG_PROD_INDEX, REG_COUNT, REG_RING_STATUS: begin
         write_refused = 1'b1;
+      end
+      REG_NOW: begin
+        write_refused = enable_q || !root_csr_idle;
       end
       REG_QUOTA: begin
         write_refused = DATA_BITS'(w_data_q[COUNT_BITS-1:0]) > write_ring_events;
@@ -419,6 +427,35 @@ module utm_csr
   end
 
   assign csr_evq_ring_reset = ring_reset_q;
+
+  // --------------------------------------------------------------------------
+  // Time base write pulse
+  // --------------------------------------------------------------------------
+
+  // The pulse leaves with the write response, so a read of NOW issued after
+  // the response already sees the new value.
+  logic                 write_now;
+  logic                 now_valid_q;
+  logic [TIME_BITS-1:0] now_value_q;
+
+  assign write_now = write_apply && write_target.name == REG_NOW;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_valid_q <= 1'b0;
+    end else if (write_now || now_valid_q) begin
+      now_valid_q <= write_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_now) begin
+      now_value_q <= w_data_q[TIME_BITS-1:0];
+    end
+  end
+
+  assign csr_root_now_valid = now_valid_q;
+  assign csr_root_now       = now_value_q;
 
   // --------------------------------------------------------------------------
   // Read channel

@@ -24,7 +24,10 @@ module utm_csr_checker
     input logic        [               1:0] s_axil_rresp,
     input logic                             s_axil_rvalid,
     input logic                             s_axil_rready,
-    input logic                             irq_error
+    input logic                             irq_error,
+    input logic                             enable,
+    input logic                             root_csr_idle,
+    input logic                             csr_root_now_valid
 );
 
   default clocking cb @(posedge clk);
@@ -66,6 +69,7 @@ module utm_csr_checker
         s_axil_arready,
         s_axil_rvalid,
         csr_evq_cons_valid,
+        csr_root_now_valid,
         irq_error
       }
   ))
@@ -106,6 +110,22 @@ module utm_csr_checker
   assert property (s_axil_rvalid |-> reads_q == 1)
   else $error("read response without a read");
 
+  // --------------------------------------------------------------------------
+  // Writes of the time base
+  // --------------------------------------------------------------------------
+
+  a_now_allowed :
+  assert property (csr_root_now_valid |-> $past(!enable && root_csr_idle))
+  else $error("write of now passed while enabled or not idle");
+
+  a_now_pulse :
+  assert property (csr_root_now_valid |=> !csr_root_now_valid)
+  else $error("write of now held for more than one cycle");
+
+  a_now_okay :
+  assert property (csr_root_now_valid |-> s_axil_bvalid && s_axil_bresp == RESP_OKAY)
+  else $error("write of now without its OKAY response");
+
   a_irq_low :
   assert property (!irq_error)
   else $error("error interrupt raised with no error source");
@@ -116,6 +136,8 @@ module utm_csr_checker
   cover property (s_axil_bvalid && s_axil_bresp == RESP_SLVERR);
   c_w_first :
   cover property (s_axil_wvalid && s_axil_wready && !s_axil_awvalid);
+  c_now_write :
+  cover property (csr_root_now_valid);
 
 endmodule
 
@@ -138,5 +160,8 @@ bind utm_csr utm_csr_checker u_checker (
     .s_axil_rresp      (s_axil_rresp),
     .s_axil_rvalid     (s_axil_rvalid),
     .s_axil_rready     (s_axil_rready),
-    .irq_error         (irq_error)
+    .irq_error         (irq_error),
+    .enable            (cfg.enable),
+    .root_csr_idle     (root_csr_idle),
+    .csr_root_now_valid(csr_root_now_valid)
 );

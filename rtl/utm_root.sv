@@ -15,6 +15,11 @@ module utm_root
   output logic                 tick,
   output min_t                 root_min,
 
+  // time base writes from the registers
+  input  logic                 csr_root_now_valid,
+  input  logic [TIME_BITS-1:0] csr_root_now,
+  output logic                 root_csr_idle,
+
   // updates from level 1
   input logic    level_root_upd_valid,
   input update_t level_root_upd,
@@ -56,7 +61,8 @@ module utm_root
   logic [TIME_BITS-1:0] now_q;
   logic                 tick_q;
 
-  // A new prescaler value restarts the count towards the next tick
+  // A new prescaler value or a write of now restarts the count towards the
+  // next tick. A write wins over a tick in the same cycle and hides it.
   assign prescale_running    = cfg.prescaler != '0;
   assign prescale_changed    = cfg.prescaler != prescale_seen_q;
   assign prescale_count_next = prescale_count_q + 1'b1;
@@ -74,7 +80,7 @@ module utm_root
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prescale_count_q <= '0;
-    end else if (prescale_changed || prescale_wrap) begin
+    end else if (prescale_changed || prescale_wrap || csr_root_now_valid) begin
       prescale_count_q <= '0;
     end else if (prescale_running) begin
       prescale_count_q <= prescale_count_next;
@@ -84,6 +90,8 @@ module utm_root
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_q <= '0;
+    end else if (csr_root_now_valid) begin
+      now_q <= csr_root_now;
     end else if (prescale_wrap) begin
       now_q <= now_q + 1'b1;
     end
@@ -93,7 +101,7 @@ module utm_root
     if (!rst_n) begin
       tick_q <= 1'b0;
     end else begin
-      tick_q <= prescale_wrap;
+      tick_q <= prescale_wrap && !csr_root_now_valid;
     end
   end
 
@@ -107,7 +115,13 @@ module utm_root
   min_t root_q;
   logic root_load;
 
+  // the idle flag reads only the valid bit of the next root
+  /* verilator lint_off UNUSEDSIGNAL */
+  min_t root_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign root_load = level_root_upd_valid && level_root_upd.upd;
+  assign root_next = root_load ? level_root_upd.min : root_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,6 +138,7 @@ module utm_root
   // --------------------------------------------------------------------------
 
   logic [GATE_ENTRIES-1:0]                gate_valid_q;
+  logic [GATE_ENTRIES-1:0]                gate_valid_next;
   logic [GATE_ENTRIES-1:0][TIME_BITS-1:0] gate_deadline_q;
   logic [GATE_ENTRIES-1:0]                gate_insert;
   logic [GATE_ENTRIES-1:0]                gate_retire;
@@ -156,11 +171,13 @@ module utm_root
     end
   end
 
+  assign gate_valid_next = (gate_valid_q & ~gate_retire) | gate_insert;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gate_valid_q <= '0;
     end else begin
-      gate_valid_q <= (gate_valid_q & ~gate_retire) | gate_insert;
+      gate_valid_q <= gate_valid_next;
     end
   end
 
@@ -258,6 +275,10 @@ module utm_root
   end
 
   // pending from the decision until the marker of its EXPIRE returns
+  logic pop_pending_next;
+
+  assign pop_pending_next = pop_decide || (pop_pending_q && !pop_marker);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pop_pending_q <= 1'b0;
@@ -268,8 +289,28 @@ module utm_root
     end
   end
 
-  assign root_order_expire_valid    = expire_valid_q;
-  assign root_order_expire          = expire_q;
+  assign root_order_expire_valid = expire_valid_q;
+  assign root_order_expire       = expire_q;
+
+  // --------------------------------------------------------------------------
+  // Idle flag for time base writes
+  // --------------------------------------------------------------------------
+
+  // The flag is formed from the next state, so it describes the registered
+  // root, gate and pop state of the cycle in which it is high. The root of
+  // the cycle before must be invalid as well, because a pop can still be
+  // decided from the snapshot taken of it.
+  logic idle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= !root_next.valid && !root_q.valid && !(|gate_valid_next) && !pop_pending_next;
+    end
+  end
+
+  assign root_csr_idle              = idle_q;
 
   // --------------------------------------------------------------------------
   // Prefetch

@@ -10,6 +10,10 @@ module utm_root_checker
   input logic                            rst_n,
   input logic         [   TIME_BITS-1:0] now,
   input logic                            tick,
+  input min_t                            root_min,
+  input logic                            csr_root_now_valid,
+  input logic         [   TIME_BITS-1:0] csr_root_now,
+  input logic                            root_csr_idle,
   input logic                            level_root_upd_valid,
   input update_t                         level_root_upd,
   input logic                            ingress_root_gate_valid,
@@ -43,6 +47,26 @@ module utm_root_checker
 
   a_tick_step : assert property (tick |-> now == $past(now) + 1'b1)
     else $error("tick without a step of now");
+
+  a_now_source : assert property (
+    now != $past(now) |-> tick || $past(csr_root_now_valid) && now == $past(csr_root_now)
+  ) else $error("now changed without a tick or a write");
+
+  a_now_write : assert property (csr_root_now_valid |=> now == $past(csr_root_now) && !tick)
+    else $error("write of now not taken, or taken with a tick");
+
+  // --------------------------------------------------------------------------
+  // Idle flag and writes of now
+  // --------------------------------------------------------------------------
+
+  a_idle_flag : assert property (
+    root_csr_idle == (!root_min.valid && !$past(root_min.valid) && gate_valid_q == '0 &&
+                      !pop_pending_q)
+  ) else $error("idle flag %0b disagrees with root, gate and pop state", root_csr_idle);
+
+  a_now_write_idle : assert property (
+    csr_root_now_valid |-> !root_min.valid && gate_valid_q == '0 && !pop_pending_q
+  ) else $error("write of now while the root, the gate or a pop is busy");
 
   // --------------------------------------------------------------------------
   // Pop gate
@@ -98,6 +122,7 @@ module utm_root_checker
   c_expire_waits : cover property (root_order_expire_valid && !order_root_expire_ready);
   c_two_retires : cover property (marker_gate && order_root_retire_valid);
   c_gate_full : cover property (!root_ingress_gate_ready);
+  c_now_write : cover property (csr_root_now_valid);
 
   // verilog_format: on
 
@@ -108,6 +133,10 @@ bind utm_root utm_root_checker u_checker (
   .rst_n                     (rst_n),
   .now                       (now),
   .tick                      (tick),
+  .root_min                  (root_min),
+  .csr_root_now_valid        (csr_root_now_valid),
+  .csr_root_now              (csr_root_now),
+  .root_csr_idle             (root_csr_idle),
   .level_root_upd_valid      (level_root_upd_valid),
   .level_root_upd            (level_root_upd),
   .ingress_root_gate_valid   (ingress_root_gate_valid),

@@ -139,6 +139,9 @@ module utm_top
   logic [OWNERS-1:0][COUNT_BITS-1:0] ingress_csr_count;
   logic                         all_csr_init_done;
   min_t                         root_csr_min;
+  logic                         root_csr_idle;
+  logic                         csr_root_now_valid;
+  logic [TIME_BITS-1:0]         csr_root_now;
 
   // initialization
   logic [LEVELS-2:0]            level_init_done;
@@ -401,6 +404,9 @@ module utm_top
     .now                        (root_all_now),
     .tick                       (root_all_tick),
     .root_min                   (root_csr_min),
+    .csr_root_now_valid         (csr_root_now_valid),
+    .csr_root_now               (csr_root_now),
+    .root_csr_idle              (root_csr_idle),
     .level_root_upd_valid       (upd_valid[0]),
     .level_root_upd             (upd[0]),
     .ingress_root_gate_valid    (ingress_root_gate_valid),
@@ -525,6 +531,9 @@ module utm_top
     .now                  (root_all_now),
     .root_min             (root_csr_min),
     .init_done            (all_csr_init_done),
+    .root_csr_idle        (root_csr_idle),
+    .csr_root_now_valid   (csr_root_now_valid),
+    .csr_root_now         (csr_root_now),
     .cfg                  (csr_all_cfg),
     .owner_cfg            (csr_all_owner_cfg),
     .owner_count          (ingress_csr_count),

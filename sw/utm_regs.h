@@ -17,7 +17,7 @@
 #define UTM_CTRL                0x0008u
 #define UTM_STATUS              0x000Cu
 #define UTM_PRESCALE            0x0010u
-#define UTM_NOW                 0x0014u
+#define UTM_NOW                 0x0014u  /* writable only while disabled and idle */
 #define UTM_ROOT_DL             0x0018u
 #define UTM_ROOT_SLOT           0x001Cu
 #define UTM_LEAF_BASE_LO        0x0020u

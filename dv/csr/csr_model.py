@@ -34,7 +34,7 @@ GLOBAL_REGS = [
     ("CTRL", 0x08, "RW", 0, 0x1),
     ("STATUS", 0x0C, "RO", 0, 0),
     ("PRESCALE", 0x10, "RW", 1, 0xFFFFFFFF),
-    ("NOW", 0x14, "RO", 0, 0),
+    ("NOW", 0x14, "NOW", 0, 0xFFFFFFFF),
     ("ROOT_DL", 0x18, "RO", 0, 0),
     ("ROOT_SLOT", 0x1C, "RO", 0, 0),
     ("LEAF_BASE_LO", 0x20, "RW", 0, 0xFFFFF000),
@@ -98,6 +98,7 @@ class CsrModel:
         self.rings = [Ring() for _ in range(geometry.owners)]
         self.now = 0
         self.root = (0, 0, 0)
+        self.root_idle = 1
         self.init_done = 0
         self.reset()
 
@@ -169,6 +170,11 @@ class CsrModel:
         if access in ("RO", "LATER_RO"):
             return SLVERR, None
         if access == "LATER":
+            return OKAY, None
+        if name == "NOW":
+            if self.values[global_address("CTRL")] & 1 or not self.root_idle:
+                return SLVERR, None
+            self.now = data
             return OKAY, None
         if name == "CONS_INDEX":
             ring_log2 = self.owner_value(owner, "RING_SIZE")

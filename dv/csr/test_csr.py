@@ -24,6 +24,7 @@ class CsrTb:
         self.random = random.Random(seed)
         self.forwarded = []
         self.ring_resets = []
+        self.now_writes = []
         self.cons_delay = (0, 3)
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
                                   reset_active_level=False)
@@ -40,6 +41,7 @@ class CsrTb:
         dut.rst_n.value = 1
         cocotb.start_soon(self.event_queue())
         cocotb.start_soon(self.ring_reset_monitor())
+        cocotb.start_soon(self.root_monitor())
 
     def drive_inputs(self):
         dut = self.dut
@@ -49,6 +51,7 @@ class CsrTb:
         dut.root_min.value = (valid << (32 + self.geometry.slot_bits)) | \
             (deadline << self.geometry.slot_bits) | slot
         dut.init_done.value = model.init_done
+        dut.root_csr_idle.value = model.root_idle
         dut.owner_count.value = sum(c << (COUNT_BITS * o) for o, c in enumerate(model.count))
         rings = 0
         for owner, ring in enumerate(model.rings):
@@ -90,6 +93,20 @@ class CsrTb:
             if mask:
                 self.ring_resets.append((mask, int(dut.owner_cfg.value)))
 
+    async def root_monitor(self):
+        """Records each write of now and takes it into the time base, as the
+        root would."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not int(dut.rst_n.value) or not int(dut.csr_root_now_valid.value):
+                continue
+            value = int(dut.csr_root_now.value)
+            self.now_writes.append(value)
+            dut.now.value = value
+            await RisingEdge(dut.clk)
+            assert not int(dut.csr_root_now_valid.value), "write of now held for two cycles"
+
     def owner_fields(self, owner_cfg, owner):
         width = 139
         item = (owner_cfg >> (width * owner)) & ((1 << width) - 1)
@@ -126,9 +143,13 @@ class CsrTb:
         want, forward = self.model.write(address, data)
         before = len(self.forwarded)
         self.ring_resets.clear()
+        self.now_writes.clear()
         result = await self.axil.write(address, data.to_bytes(4, "little"))
         await RisingEdge(self.dut.clk)
         entry = self.model.entry(address)
+        now_written = [data] if want == OKAY and entry is not None and entry[0] == "NOW" else []
+        assert self.now_writes == now_written, \
+            f"write {address:#06x} -> {want}: writes of now {self.now_writes}, expected {now_written}"
         if want == OKAY and entry is not None and entry[0] in RING_REGS:
             owner = entry[3]
             assert [mask for mask, _ in self.ring_resets] == [1 << owner], \
@@ -251,7 +272,7 @@ async def test_read_write(dut):
     rnd = tb.random
     for _ in range(3):
         for name, offset, access, _, _ in GLOBAL_REGS:
-            if access in ("RW", "LATER"):
+            if access in ("RW", "LATER", "NOW"):
                 await tb.check_write(offset, rnd.getrandbits(32))
                 await tb.check_read(offset)
         for owner in tb.owners_under_test():
@@ -318,6 +339,46 @@ async def test_refusals(dut):
     for name in ("PROD_INDEX", "COUNT", "RING_STATUS", "START_COUNT", "ERROR_COUNT"):
         assert await tb.check_write(owner_address(0, name), 1) == SLVERR
     tb.check_outputs()
+
+
+@cocotb.test()
+async def test_now_write(dut):
+    """NOW takes a write only while ENABLE is clear and the root is idle, and
+    passes the value to the root once."""
+    tb = CsrTb(dut, seed=9)
+    await tb.start()
+    now = global_address("NOW")
+    ctrl = global_address("CTRL")
+    assert await tb.check_write(now, 0xFFFFFF00) == OKAY
+    await tb.check_read(now)
+    assert await tb.check_write(now, 0x00000005) == OKAY
+    await tb.check_read(now)
+
+    # root busy, enabled, or both
+    for enable, idle in ((0, 0), (1, 1), (1, 0)):
+        assert await tb.check_write(ctrl, enable) == OKAY
+        tb.model.root_idle = idle
+        tb.drive_inputs()
+        assert await tb.check_write(now, 0xFFFFFFF0) == SLVERR
+        await tb.check_read(now)
+        tb.check_outputs()
+
+    # disabled and idle again
+    assert await tb.check_write(ctrl, 0) == OKAY
+    tb.model.root_idle = 1
+    tb.drive_inputs()
+    assert await tb.check_write(now, 0x80000000) == OKAY
+    await tb.check_read(now)
+    tb.check_outputs()
+
+    # the root turns busy while the write waits for its data
+    tb.model.root_idle = 0
+    tb.now_writes.clear()
+    write = cocotb.start_soon(tb.axil.write(now, (0x1234).to_bytes(4, "little")))
+    await cycles(dut, 1)
+    tb.drive_inputs()
+    result = await write
+    assert int(result.resp) == SLVERR and not tb.now_writes
 
 
 @cocotb.test()

@@ -34,6 +34,11 @@ class RootModel:
         self.gate = {}
         self.pending = False
 
+    def idle(self, root_before):
+        """Time base writes are allowed: root invalid in this cycle and the
+        one before, gate empty and no pop outstanding."""
+        return not self.root[0] and not root_before and not self.gate and not self.pending
+
     def allowed(self, now):
         valid, deadline, _ = self.root
         if not valid or self.pending or key(deadline, now) > 0:
@@ -60,6 +65,8 @@ class RootBench:
         self.valid = 0
         self.taken = False
         self.in_reset = False
+        self.root_before = 0
+        self.write_allowed = True
 
     # ------------------------------------------------------------------------
     # Start and reset
@@ -90,6 +97,8 @@ class RootBench:
         dut.lcache_root_prefetch_ready.value = 0
         dut.level_root_rd_valid.value = 0
         dut.level_root_rd_data.value = 0
+        dut.csr_root_now_valid.value = 0
+        dut.csr_root_now.value = 0
 
     async def reset(self, cycles=2):
         self.dut.rst_n.value = 0
@@ -102,6 +111,8 @@ class RootBench:
         self.history.clear()
         self.last_valid = 0
         self.taken = False
+        self.root_before = 0
+        self.write_allowed = True
         self.dut.rst_n.value = 1
         self.in_reset = False
         assert int(self.dut.now.value) == 0, "now not cleared by reset"
@@ -111,13 +122,14 @@ class RootBench:
     # One cycle
     # ------------------------------------------------------------------------
 
-    async def step(self, upd=None, insert=None, retire=None, ready=None):
-        """One cycle. upd is a dict of message fields, insert a deadline and
-        retire a gate entry. Returns the gate entry that an insert took."""
+    async def step(self, upd=None, insert=None, retire=None, ready=None, now_write=None):
+        """One cycle. upd is a dict of message fields, insert a deadline,
+        retire a gate entry and now_write a value for the time base. Returns
+        the gate entry that an insert took."""
         await FallingEdge(self.dut.clk)
         now = int(self.dut.now.value)
         self._check(now)
-        taken = self._drive(now, upd, insert, retire, ready)
+        taken = self._drive(now, upd, insert, retire, ready, now_write)
         self.cycle += 1
         return taken
 
@@ -154,6 +166,13 @@ class RootBench:
             assert not stuck, f"cycle {self.cycle}: EXPIRE of {model.root} allowed but not raised"
         self.valid = valid
 
+        # idle flag, after the request above has marked a pop outstanding
+        idle = int(dut.root_csr_idle.value)
+        self.write_allowed = model.idle(self.root_before)
+        assert idle == self.write_allowed, \
+            f"cycle {self.cycle}: idle flag {idle}, expected {int(self.write_allowed)}"
+        self.root_before = model.root[0]
+
     def _unpack_min(self, value):
         slot = value & ((1 << self.slot_bits) - 1)
         deadline = (value >> self.slot_bits) & TIME_MASK
@@ -170,10 +189,16 @@ class RootBench:
         v = (v << 1) | gate
         return (v << GATE_BITS) | gate_id
 
-    def _drive(self, now, upd, insert, retire, ready):
+    def _drive(self, now, upd, insert, retire, ready, now_write):
         dut = self.dut
         model = self.model
         taken = None
+        if now_write is not None:
+            assert self.write_allowed, "test wrote now while the root was busy"
+            dut.csr_root_now_valid.value = 1
+            dut.csr_root_now.value = now_write & TIME_MASK
+        else:
+            dut.csr_root_now_valid.value = 0
         if ready is not None:
             self.expire_ready = ready
         dut.order_root_expire_ready.value = self.expire_ready

@@ -39,12 +39,20 @@ def check_ticks(seen, period):
 
 
 async def set_now(bench, value):
-    """Place the time base at a value, with the prescaler at 0."""
+    """Write the time base while the root is idle, with the prescaler at 0."""
     bench.set_prescaler(0)
     await bench.step()
-    bench.dut.now_q.value = value
+    await bench.step(now_write=value)
     await bench.step()
     assert int(bench.dut.now.value) == value
+
+
+async def wait_tick(bench, limit=100):
+    for _ in range(limit):
+        await bench.step()
+        if int(bench.dut.tick.value):
+            return
+    raise AssertionError("no tick")
 
 
 # ----------------------------------------------------------------------------
@@ -89,6 +97,57 @@ async def test_time_wrap(dut):
     assert any(n == 0 for n, _ in seen) and seen[-1][0] < 0x20
 
 
+@cocotb.test()
+async def test_now_write(dut):
+    """A write sets now at once, hides a tick of the same cycle and restarts
+    the count: the value shows for N cycles, then a tick every N."""
+    bench = await bench_for(dut, prescaler=5)
+    values = (0x12345678, 0xFFFFFFFF, 0, 0x80000000, 0x7FFFFFFF)
+    for phase, value in enumerate(values):
+        await wait_tick(bench)
+        await bench.idle(phase)
+        await bench.step(now_write=value)
+        seen = await trace_time(bench, 17)
+        want = [((value + i // 5) & TIME_MASK, int(i > 0 and i % 5 == 0)) for i in range(17)]
+        assert seen == want, f"write {value:#x} at phase {phase}: {seen}"
+
+    # with the prescaler at 0 the written value holds
+    bench.set_prescaler(0)
+    await bench.idle(3)
+    await bench.step(now_write=0xFFFFFF00)
+    seen = await trace_time(bench, 20)
+    assert seen == [(0xFFFFFF00, 0)] * 20, f"held time base {seen}"
+
+    # back to back writes, the last one wins
+    bench.set_prescaler(1)
+    await bench.step(now_write=0x100)
+    await bench.step(now_write=0x200)
+    seen = await trace_time(bench, 4)
+    assert seen == [(0x200, 0), (0x201, 1), (0x202, 1), (0x203, 1)], f"{seen}"
+
+
+@cocotb.test()
+async def test_idle_flag(dut):
+    """The idle flag drops for a valid root, a gate entry or a pop in flight."""
+    bench = await bench_for(dut, prescaler=1)
+    await bench.idle(2)
+    assert int(dut.root_csr_idle.value)
+    entry = await bench.step(insert=int(dut.now.value) + 50)
+    await bench.idle(4)
+    assert not int(dut.root_csr_idle.value)
+    await bench.step(retire=entry)
+    await bench.idle(2)
+    assert int(dut.root_csr_idle.value)
+
+    # a root that fires, then a marker that empties the heap
+    await bench.step(upd=bench.root_update(int(dut.now.value) + 4, block=7))
+    await bench.idle(12)
+    assert bench.requests and not int(dut.root_csr_idle.value)
+    await bench.pop_marker(**bench.root_update(0, block=0, valid=0))
+    await bench.idle(3)
+    assert int(dut.root_csr_idle.value)
+
+
 # ----------------------------------------------------------------------------
 # Due compare and pop protocol
 # ----------------------------------------------------------------------------
@@ -115,6 +174,47 @@ async def test_due_across_wrap(dut):
     await bench.pop_marker(**bench.root_update(0xFFFFFFFE, block=5))
     await bench.idle(8)
     assert len(bench.requests) == 2 and bench.requests[1][1] == (bench.block(5), 0xFFFFFFFE)
+
+
+@cocotb.test()
+async def test_wrap_after_write(dut):
+    """After a write of 0xFFFFFF00, a root past the wrap waits for its
+    deadline, and gate entries on either side of the wrap hold it."""
+    bench = await bench_for(dut, prescaler=1)
+    await bench.idle(3)
+    await bench.step(now_write=0xFFFFFF00)
+    await bench.step(upd=bench.root_update(0x00000010, block=3, offset=2))
+    fired = None
+    for _ in range(400):
+        await bench.step()
+        if bench.requests:
+            fired = int(dut.now.value)
+            break
+    assert len(bench.requests) == 1 and bench.requests[0][1] == (bench.block(3), 0x10)
+    assert 0x10 <= fired <= 0x14, f"EXPIRE at now {fired:#x}"
+    await bench.pop_marker(**bench.root_update(0, block=0, valid=0))
+    await bench.idle(3)
+
+    # the same again, with inserts before the wrap, after it and after the root
+    await bench.step(now_write=0xFFFFFF00)
+    await bench.step(upd=bench.root_update(0x00000010, block=4))
+    before = await bench.step(insert=0xFFFFFFF0)
+    after = await bench.step(insert=0x00000008)
+    late = await bench.step(insert=0x00000020)
+    for _ in range(400):
+        await bench.step()
+        if int(dut.now.value) == 0x18:
+            break
+    assert int(dut.now.value) == 0x18, "time base did not reach 0x18"
+    assert len(bench.requests) == 1, "pop across the wrap while the gate held earlier inserts"
+    await bench.step(upd=dict(gate=1, gate_id=after))
+    await bench.idle(10)
+    assert len(bench.requests) == 1, "pop while an insert before the wrap was held"
+    await bench.step(retire=before)
+    await bench.idle(8)
+    assert len(bench.requests) == 2 and bench.requests[1][1] == (bench.block(4), 0x10)
+    await bench.pop_marker(gate=1, gate_id=late)
+    assert not bench.model.gate
 
 
 @cocotb.test()
@@ -258,20 +358,30 @@ async def test_reset_mid_operation(dut):
 
 @cocotb.test()
 async def test_random_traffic(dut):
-    """Random root changes, inserts, retirements and markers against the
-    model."""
+    """Random root changes, inserts, retirements, markers and writes of now
+    against the model."""
     bench = await bench_for(dut, prescaler=1)
     blocks = 1 << bench.block_bits
     marker_at = None
+    writes = 0
+    quiet = False
     for _ in range(4000):
         now = int(dut.now.value)
         kwargs = {}
         roll = random.random()
         if bench.taken and marker_at is None:
             marker_at = bench.cycle + random.randrange(2, 30)
+        # idle after a cycle that drove nothing stays idle
+        if quiet and bench.write_allowed and random.random() < 0.3:
+            value = random.choice([random.getrandbits(32), 0xFFFFFF00 + random.randrange(256)])
+            await bench.step(now_write=value)
+            writes += 1
+            continue
         if marker_at is not None and bench.cycle >= marker_at:
             fields = dict(pop=1)
-            if random.random() < 0.7:
+            if random.random() < 0.3:
+                fields.update(bench.root_update(0, block=0, valid=0))
+            elif random.random() < 0.7:
                 fields.update(bench.root_update(now + random.randrange(-5, 60),
                                                 block=random.randrange(blocks)))
             kwargs["upd"] = fields
@@ -289,7 +399,8 @@ async def test_random_traffic(dut):
                 kwargs["upd"] = dict(gate=1, gate_id=entry)
             else:
                 kwargs["upd"].update(gate=1, gate_id=entry)
+        quiet = not kwargs
         kwargs["ready"] = int(random.random() < 0.7)
         await bench.step(**kwargs)
-    dut._log.info("%d EXPIREs", len(bench.requests))
-    assert len(bench.requests) > 20
+    dut._log.info("%d EXPIREs, %d writes of now", len(bench.requests), writes)
+    assert len(bench.requests) > 20 and writes > 10
