@@ -120,12 +120,6 @@ may be ordered on either side of it.
 a block. The allocator asks only while its stash has room for four more slots
 beyond every HARVEST in flight.
 
-The window holds four entries for HARVESTs, which commands never take, and
-admits at most four HARVESTs at a time. A HARVEST takes the lowest free held
-entry, and a shared entry only while every held entry is busy and at least two
-shared entries are free. STARTs that wait for a slot can therefore fill the
-shared entries without holding back the HARVESTs that refill the stash.
-
 4 Leaf operations
 =================
 
