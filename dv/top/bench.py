@@ -65,6 +65,8 @@ class Bench:
         self.prescale = 1
         self.limit = None
         self.answers = {}
+        self.response_listeners = []
+        self.event_listeners = []
 
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         dut.rst_n.value = 0
@@ -336,6 +338,8 @@ class Bench:
         if entry is not None and rsp is not None:
             coverage.sample_response(entry.cmd.opcode, rsp.status, port)
             self.answers[(port, rsp.cookie)] = (rsp, entry.cycle, cycle)
+            for listener in self.response_listeners:
+                listener(port, entry.cmd, rsp, entry.cycle, cycle)
 
     async def call(self, port, opcode, owner=0, handle=0, duration=0, tag=0, limit=50_000, **fields):
         """Send one command and wait for its response."""
@@ -438,6 +442,8 @@ class Bench:
             payload = (data >> (8 * lane)).to_bytes(64, "little")[:16]
             burst.kind = ("event", owner)
             self.model.event_write(owner, burst.addr, payload, cycle)
+            for listener in self.event_listeners:
+                listener(owner, fmt.Event.decode(payload), cycle)
             coverage.sample_event(owner, self.model.lateness[-1] if self.model.lateness else 0)
             return
         owner = self._prod_owner(burst.addr)

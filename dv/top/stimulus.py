@@ -142,3 +142,235 @@ async def start_many(bench, count, owner=0, duration=100_000, ports=None, tag=No
                 sent += 1
         await ClockCycles(bench.dut.clk, 1)
     await bench.drain()
+
+
+# ----------------------------------------------------------------------------
+# Measured traffic
+# ----------------------------------------------------------------------------
+
+class HotBlocks:
+    """Leaf blocks of the latest STARTs, as many as the cache holds."""
+
+    def __init__(self, bench, count):
+        self.bench = bench
+        self.count = count
+        self.blocks = []
+        latest = sorted(bench.model.live.values(), key=lambda timer: timer.created_cycle)
+        for timer in latest[-4 * bench.geo.d:]:
+            self.landed(timer.handle)
+
+    def landed(self, handle):
+        block = fmt.handle_slot(handle) // self.bench.geo.d
+        if block in self.blocks:
+            self.blocks.remove(block)
+        self.blocks.insert(0, block)
+        del self.blocks[self.count:]
+
+    def timers(self):
+        model = self.bench.model
+        d = self.bench.geo.d
+        for block in self.blocks:
+            for slot in range(block * d, block * d + d):
+                timer = model.timers.get(model.slot_handle.get(slot))
+                if timer is not None and timer.state == "live":
+                    yield timer
+
+
+@dataclass
+class Window:
+    """What was answered between two response counts."""
+
+    first: int
+    last: int
+    start_cycle: int = None
+    end_cycle: int = None
+    start_reads: int = 0
+    end_reads: int = 0
+    statuses: dict = None
+    starved: int = 0
+
+    @property
+    def commands(self):
+        return self.last - self.first
+
+    @property
+    def cycles(self):
+        return self.end_cycle - self.start_cycle
+
+    @property
+    def per_command(self):
+        return self.cycles / self.commands
+
+    @property
+    def fills(self):
+        return (self.end_reads - self.start_reads) / self.commands
+
+    def status_mix(self):
+        parts = []
+        for opcode in (fmt.RESTART, fmt.START, fmt.STOP):
+            seen = sorted((status, count) for (op, status), count in self.statuses.items()
+                          if op == opcode)
+            text = " ".join(f"{fmt.STATUS_NAMES.get(status, status)} {count}"
+                            for status, count in seen)
+            parts.append(f"{fmt.OPCODE_NAMES[opcode]} {text or 'none'}")
+        return ", ".join(parts)
+
+
+class LiveTraffic:
+    """RESTART, START and STOP in exact shares, every STOP and RESTART aimed
+    at a live timer that has no STOP in flight.
+
+    Shares are dealt from a shuffled deck of ten. A card whose target cannot
+    be sent on any port with room is held, and the cycles spent holding are
+    counted. A hot card held for HOLD_LIMIT cycles is aimed at any live timer
+    instead, so that an emptied hot set cannot stop the STARTs that refill
+    it. Commands on one handle stay on one port while any is in flight, so
+    that they take effect in port order.
+    """
+
+    HOLD_LIMIT = 64
+
+    def __init__(self, bench, durations, shares=(4, 3, 3), hot=None, hot_shares=(0.0, 0.0),
+                 depth=4, guard_ticks=0):
+        self.bench = bench
+        self.random = bench.random
+        self.durations = durations
+        self.shares = shares
+        self.hot = hot
+        self.hot_shares = dict(zip((fmt.RESTART, fmt.STOP), hot_shares))
+        self.depth = depth
+        self.guard_ticks = guard_ticks
+        self.deck = []
+        self.card = None
+        self.flight = {}
+        self.sent = {}
+        self.answered = 0
+        self.held = 0
+        self.waited = 0
+        self.reaimed = 0
+        self.window = None
+        bench.response_listeners.append(self._answered)
+
+    # ------------------------------------------------------------------------
+    # Cards and targets
+    # ------------------------------------------------------------------------
+
+    def _deal(self):
+        if not self.deck:
+            restart, start, stop = self.shares
+            self.deck = [fmt.RESTART] * restart + [fmt.START] * start + [fmt.STOP] * stop
+            self.random.shuffle(self.deck)
+        opcode = self.deck.pop()
+        hot = self.random.random() < self.hot_shares.get(opcode, 0.0)
+        return opcode, hot
+
+    def _eligible(self, timer, port):
+        state = self.flight.get(timer.handle)
+        if state is not None and (state[2] or state[0] != port):
+            return False
+        if self.guard_ticks:
+            _, now_hi = self.bench.time.now_range(self.bench.cycle)
+            if fmt.serial_diff(timer.dl_lo, now_hi) <= self.guard_ticks:
+                return False
+        return True
+
+    def _target(self, hot, port):
+        if hot:
+            timers = [timer for timer in self.hot.timers() if self._eligible(timer, port)]
+            return self.random.choice(timers) if timers else None
+        live = self.bench.model.live
+        for _ in range(32):
+            if not live:
+                return None
+            timer = live.peekitem(self.random.randrange(len(live)))[1]
+            if self._eligible(timer, port):
+                return timer
+        return None
+
+    def _send(self, port, card):
+        bench = self.bench
+        opcode, hot = card
+        duration = self.random.randint(*self.durations)
+        if opcode == fmt.START:
+            owner = self.random.randrange(bench.geo.owners)
+            cmd = bench.send(port, fmt.START, owner, 0, duration, self.random.getrandbits(12))
+            self.sent[(port, cmd.cookie)] = None
+            return True
+        timer = self._target(hot, port)
+        if timer is None:
+            return False
+        cmd = bench.send(port, opcode, timer.owner, timer.handle, duration)
+        state = self.flight.setdefault(timer.handle, [port, 0, False])
+        state[1] += 1
+        state[2] = state[2] or opcode == fmt.STOP
+        self.sent[(port, cmd.cookie)] = timer.handle
+        return True
+
+    # ------------------------------------------------------------------------
+    # Responses and the measured window
+    # ------------------------------------------------------------------------
+
+    def _answered(self, port, cmd, rsp, accepted, cycle):
+        if (port, cmd.cookie) not in self.sent:
+            return
+        handle = self.sent.pop((port, cmd.cookie))
+        if handle is not None:
+            state = self.flight[handle]
+            state[1] -= 1
+            if not state[1]:
+                del self.flight[handle]
+        elif rsp.status == fmt.OK and self.hot is not None:
+            self.hot.landed(rsp.handle)
+        self.answered += 1
+        window = self.window
+        if window is None:
+            return
+        if self.answered == window.first:
+            window.start_cycle = cycle
+            window.start_reads = self.bench.memory.counts["reads"]
+        elif window.first < self.answered <= window.last:
+            key = (cmd.opcode, rsp.status)
+            window.statuses[key] = window.statuses.get(key, 0) + 1
+            if self.answered == window.last:
+                window.end_cycle = cycle
+                window.end_reads = self.bench.memory.counts["reads"]
+
+    async def run(self, warmup, measured, rate=None):
+        """Offer traffic until measured commands after warmup are answered.
+
+        With rate, at most one command per rate cycles is offered.
+        """
+        bench = self.bench
+        self.window = Window(first=self.answered + warmup,
+                             last=self.answered + warmup + measured, statuses={})
+        edge = RisingEdge(bench.dut.clk)
+        ports = list(range(bench.geo.ports))
+        budget = 0.0
+        window = self.window
+        while window.end_cycle is None:
+            await edge
+            if window.start_cycle is not None and not bench.streams.queued():
+                if int(bench.dut.s_cmd_tready.value):
+                    window.starved += 1
+            if rate:
+                budget = min(budget + 1.0 / rate, 1.0)
+            room = [port for port in ports if bench.streams.queued(port) < self.depth]
+            self.random.shuffle(room)
+            for port in room:
+                if rate and budget < 1.0:
+                    break
+                if self.card is None:
+                    self.card = self._deal()
+                if self._send(port, self.card):
+                    self.card = None
+                    self.waited = 0
+                    budget -= 1.0
+            if self.card is not None and room:
+                self.held += 1
+                self.waited += 1
+                if self.card[1] and self.waited >= self.HOLD_LIMIT:
+                    self.card = (self.card[0], False)
+                    self.reaimed += 1
+        await bench.drain()
+        bench.response_listeners.remove(self._answered)
+        return self.window
