@@ -9,23 +9,25 @@ import unittest
 from utm_model import formats as fmt
 from utm_model import Geometry, Command, Event, LeafEntry, TimeBase, UtmModel, ModelError
 
-GEOMETRY = Geometry(d=4, levels=2, ports=2, owners=2, cache_blocks=4)
+GEOMETRY  = Geometry(d=4, levels=2, ports=2, owners=2, cache_blocks=4)
 RING_BASE = 0x10000
+WRAP      = 1 << 32
 
 
 class SerialDesign:
     """A design that does everything at once, for feeding the model."""
 
-    def __init__(self, geometry, seed=1):
+    def __init__(self, geometry, seed=1, origin=0):
         self.geo = geometry
         self.random = random.Random(seed)
+        self.origin = origin
         self.entries = {}
         self.gens = {}
         self.counts = {}
         self.issued = {}
 
     def now(self, cycle):
-        return cycle
+        return (self.origin + cycle) & fmt.MASK32
 
     def execute(self, port, cmd, cycle, model):
         owner = model.owners[cmd.owner] if cmd.owner < self.geo.owners else None
@@ -45,7 +47,7 @@ class SerialDesign:
             gen = (self.gens.get(slot, 0) + 1) % fmt.GEN_MOD
             self.gens[slot] = gen
             handle = fmt.handle_of(slot, gen)
-            self.entries[slot] = [handle, cmd.owner, cmd.tag, self.now(cycle) + cmd.duration]
+            self.entries[slot] = [handle, cmd.owner, cmd.tag, (self.now(cycle) + cmd.duration) & fmt.MASK32]
             return fmt.Response(fmt.OK, cmd.cookie, handle)
         slot = fmt.handle_slot(cmd.handle)
         if slot >> self.geo.slot_bits:
@@ -60,22 +62,28 @@ class SerialDesign:
         if cmd.opcode == fmt.STOP:
             del self.entries[slot]
         else:
-            entry[3] = self.now(cycle) + cmd.duration
+            entry[3] = (self.now(cycle) + cmd.duration) & fmt.MASK32
         return fmt.Response(fmt.OK, cmd.cookie, cmd.handle)
 
     def expire(self, cycle):
-        due = sorted((entry[3], slot) for slot, entry in self.entries.items()
-                     if entry[3] <= self.now(cycle))
+        now = self.now(cycle)
+        due = sorted((fmt.serial_diff(entry[3], now), slot) for slot, entry in self.entries.items()
+                     if fmt.serial_diff(entry[3], now) <= 0)
         events = []
-        for deadline, slot in due:
-            handle, owner, tag, _ = self.entries.pop(slot)
-            events.append(Event(handle, deadline, self.now(cycle), fmt.EXPIRED, owner, tag))
+        for _, slot in due:
+            handle, owner, tag, deadline = self.entries.pop(slot)
+            events.append(Event(handle, deadline, now, fmt.EXPIRED, owner, tag))
         return events
 
+    def root(self, cycle):
+        now = self.now(cycle)
+        _, slot = min((fmt.serial_diff(entry[3], now), slot) for slot, entry in self.entries.items())
+        return self.entries[slot][3], slot
 
-def make_model():
+
+def make_model(origin=0):
     timebase = TimeBase(1)
-    timebase.calibrate([(0, 0, 0), (10, 10, 10)])
+    timebase.calibrate([(0, 0, origin), (10, 10, (origin + 10) & fmt.MASK32)])
     model = UtmModel(GEOMETRY, timebase, read_latency=20, write_latency=20)
     for owner in range(GEOMETRY.owners):
         model.owner_write(owner, fmt.OWN_RING_BASE_LO, RING_BASE + owner * 0x1000)
@@ -85,7 +93,29 @@ def make_model():
     return model
 
 
-def run(model, design, steps, seed=1, mutate=None):
+def deliver(model, event, cycle):
+    owner = model.owners[event.owner]
+    address = owner.ring_slot_address(owner.issued)
+    model.event_write(event.owner, address, event.encode(), cycle)
+    model.event_done(event.owner, cycle + 1)
+    model.prod_write(event.owner, owner.issued % owner.modulus, True, cycle + 2)
+    model.prod_done(event.owner, cycle + 3)
+
+
+def ticks_to(model, deadline, cycle):
+    return (deadline - model.time.now_range(cycle)[0]) & fmt.MASK32
+
+
+def start(model, slot, deadline, cycle):
+    """A START on slot's first handle, answered at once."""
+    duration = ticks_to(model, deadline, cycle)
+    model.accept(0, Command(fmt.START, 0, slot, 0, duration, slot).encode(), cycle)
+    handle = fmt.handle_of(slot, 1)
+    model.response(0, fmt.Response(fmt.OK, slot, handle).encode(), cycle)
+    return handle
+
+
+def run(model, design, steps, seed=1, mutate=None, check_root=False):
     """Drive random commands through the serial design and feed the model."""
     rng = random.Random(seed)
     handles = []
@@ -114,25 +144,19 @@ def run(model, design, steps, seed=1, mutate=None):
         for event in design.expire(cycle):
             if mutate:
                 event = mutate("event", event) or event
-            owner_state = model.owners[event.owner]
-            address = owner_state.ring_slot_address(owner_state.issued)
-            model.event_write(event.owner, address, event.encode(), cycle)
-            model.event_done(event.owner, cycle + 1)
-            model.prod_write(event.owner, owner_state.issued % owner_state.modulus, True, cycle + 2)
-            model.prod_done(event.owner, cycle + 3)
+            deliver(model, event, cycle)
             cycle += 4
+        if check_root and design.entries:
+            problem = model.root_check(True, *design.root(cycle))
+            if problem:
+                model.fail(f"cycle {cycle}: {problem}")
         for owner in range(GEOMETRY.owners):
             state = model.owners[owner]
             if state.unconsumed and rng.random() < 0.5:
                 assert model.owner_write(owner, fmt.OWN_CONS_INDEX, len(state.completed) % state.modulus)
     cycle += 200
     for event in design.expire(cycle):
-        owner_state = model.owners[event.owner]
-        address = owner_state.ring_slot_address(owner_state.issued)
-        model.event_write(event.owner, address, event.encode(), cycle)
-        model.event_done(event.owner, cycle + 1)
-        model.prod_write(event.owner, owner_state.issued % owner_state.modulus, True, cycle + 2)
-        model.prod_done(event.owner, cycle + 3)
+        deliver(model, event, cycle)
     return cycle + 10
 
 
@@ -148,6 +172,15 @@ class ModelSelfTest(unittest.TestCase):
             seen = {status for _, status in model.status_seen}
             for status in (fmt.OK, fmt.STALE, fmt.NOT_OWNER, fmt.BAD_OWNER, fmt.BAD_OPCODE):
                 self.assertIn(status, seen)
+
+    def test_serial_design_across_wrap(self):
+        for seed in range(5):
+            origin = (-1500 - 300 * seed) & fmt.MASK32
+            model = make_model(origin)
+            design = SerialDesign(GEOMETRY, seed, origin)
+            cycle = run(model, design, 400, seed, check_root=True)
+            model.check_quiescent(cycle)
+            self.assertFalse(model.errors)
 
     def test_leaf_image(self):
         model = make_model()
@@ -268,6 +301,57 @@ class ModelSelfTest(unittest.TestCase):
         model.accept(0, Command(fmt.START, 0, 2, 0, 1000, 0).encode(), 33)
         with self.assertRaises(ModelError):
             model.response(0, fmt.Response(fmt.OK, 2, fmt.handle_of(1, 2)).encode(), 35)
+
+    # ------------------------------------------------------------------------
+    # Serial order across the wrap of now
+    # ------------------------------------------------------------------------
+
+    def test_root_across_wrap(self):
+        model = make_model(WRAP - 0x100)
+        late = start(model, 1, 0x10, 30)
+        start(model, 2, 0xFFFFFFF0, 30)
+        early = start(model, 3, 0xFFFFFF80, 30)
+        self.assertIsNone(model.root_check(True, 0xFFFFFF80, 3))
+        self.assertIsNotNone(model.root_check(True, 0x10, 1))
+        self.assertEqual(model.earliest().handle, early)
+
+        # move the earliest timer past the wrap, behind the others
+        model.accept(0, Command(fmt.RESTART, 0, 9, early, ticks_to(model, 0x40, 40)).encode(), 40)
+        model.response(0, fmt.Response(fmt.OK, 9, early).encode(), 42)
+        self.assertIsNone(model.root_check(True, 0xFFFFFFF0, 2))
+        self.assertIsNotNone(model.root_check(True, 0x10, 1))
+        order = [timer.dl_lo for timer in model.live.values()]
+        self.assertEqual(order, [0xFFFFFFF0, 0x10, 0x40])
+        self.assertEqual(model.live.peekitem(1)[1].handle, late)
+
+    def test_due_across_wrap(self):
+        model = make_model(WRAP - 0x100)
+        before = start(model, 1, 0xFFFFFFF0, 30)
+        after = start(model, 2, 0x05, 30)
+        start(model, 3, 0x50, 30)
+        due = [timer.handle for timer in model.due_timers(0x120)]
+        self.assertEqual(due, [before, after])
+
+    def test_overdue_across_wrap(self):
+        model = make_model(WRAP - 0x100)
+        start(model, 1, 0xFFFFFFF0, 30)
+        start(model, 2, 0x10000, 30)
+        model.check_overdue(0x200)
+        self.assertFalse(model.errors)
+        with self.assertRaises(ModelError):
+            model.check_overdue(0x2100)
+
+    def test_order_after_long_run(self):
+        model = make_model(0x50000000)
+        longest = fmt.HORIZON_LIMIT - 1
+        first = start(model, 1, 0x50000000 + 30 + longest, 30)
+        second = start(model, 2, 0x1FFFFFFF, 0x50000000)
+        self.assertEqual(ticks_to(model, 0x1FFFFFFF, 0x50000000), longest)
+        self.assertEqual(model.earliest().handle, first)
+        self.assertIsNone(model.root_check(True, model.timers[first].dl_lo, 1))
+        due = [timer.handle for timer in model.due_timers(30 + longest + 0x100)]
+        self.assertEqual(due, [first])
+        self.assertEqual([timer.handle for timer in model.live.values()], [first, second])
 
     def test_register_refusals(self):
         model = make_model()

@@ -13,6 +13,10 @@ from . import formats as fmt
 from .formats import serial_diff, MASK32
 
 
+BASE_LAG   = 1 << 30
+REBASE_LAG = 3 << 29
+
+
 class ModelError(AssertionError):
     pass
 
@@ -132,6 +136,7 @@ class UtmModel:
         self.slot_handle = {}
         self.slot_gen = {}
         self.live = SortedDict()
+        self.base = (-BASE_LAG) & MASK32
         self.pending = [deque() for _ in range(self.geo.ports)]
         self.unclaimed = {}
         self.last_event = None
@@ -160,8 +165,26 @@ class UtmModel:
     # Sorted map of live timers
     # ------------------------------------------------------------------------
 
+    # Keys are distances past a base tick that trails now, so the map order
+    # is the serial order at now for any timer less than BASE_LAG overdue.
+    # The base moves up and every key is rebuilt once now runs REBASE_LAG
+    # past it, before a deadline near the horizon can pass 2^32 from the base.
+
+    def _distance(self, deadline):
+        return (deadline - self.base) & MASK32
+
+    def _follow(self, cycle):
+        now_lo, _ = self.time.now_range(cycle)
+        if self.live and (now_lo - self.base) & MASK32 <= REBASE_LAG:
+            return
+        self.base = (now_lo - BASE_LAG) & MASK32
+        timers = list(self.live.values())
+        self.live.clear()
+        for timer in timers:
+            self._insert(timer)
+
     def _insert(self, timer):
-        timer.key = (timer.dl_lo, timer.slot, timer.handle)
+        timer.key = (self._distance(timer.dl_lo), timer.slot, timer.handle)
         self.live[timer.key] = timer
 
     def _remove(self, timer):
@@ -173,8 +196,9 @@ class UtmModel:
         return len(self.live)
 
     def due_timers(self, cycle):
+        self._follow(cycle)
         _, now_hi = self.time.now_range(cycle)
-        for key, timer in self.live.items():
+        for timer in self.live.values():
             if serial_diff(timer.dl_lo, now_hi) > 0:
                 break
             yield timer
@@ -419,6 +443,7 @@ class UtmModel:
         self.timers[handle] = timer
         self.slot_handle[slot] = handle
         self.slot_gen[slot] = gen
+        self._follow(cycle)
         self._insert(timer)
         owner.live += 1
         self.stats["started"] += 1
@@ -479,6 +504,7 @@ class UtmModel:
         timer.dl_lo = (entry.now_lo + cmd.duration) & MASK32
         timer.dl_hi = (entry.now_hi + cmd.duration) & MASK32
         timer.set_cycle = entry.cycle
+        self._follow(cycle)
         self._insert(timer)
         self.stats["restarted"] += 1
         self._claim(timer)
@@ -752,12 +778,12 @@ class UtmModel:
             return None if not valid else f"root valid ({slot:#x}) with no live timer"
         if not valid:
             return "root invalid with live timers"
-        first_hi = min(timer.dl_hi for timer in self.live.values())
+        first_hi = min(self._distance(timer.dl_hi) for timer in self.live.values())
         candidates = [timer for timer in self.live.values()
-                      if serial_diff(timer.dl_lo, first_hi) <= 0]
+                      if self._distance(timer.dl_lo) <= first_hi]
         exact = all(timer.dl_lo == timer.dl_hi for timer in candidates)
         if exact:
-            best = min(candidates, key=lambda timer: (timer.dl_lo, timer.slot))
+            best = min(candidates, key=lambda timer: (self._distance(timer.dl_lo), timer.slot))
             if deadline != best.dl_lo or slot != best.slot:
                 return (f"root {deadline}/{slot:#x}, expected {best.dl_lo}/{best.slot:#x}")
             return None
