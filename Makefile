@@ -4,7 +4,7 @@
 # ============================================================================
 
 include tools/sim.mk
-include tools/verilator.mk
+include dv/verilator.mk
 include tools/synth.mk
 
 # every testbench folder adds its own targets

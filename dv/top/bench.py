@@ -177,7 +177,7 @@ class Bench:
             self.log.info("trace %d: reset released, irq_event %#x", self.cycle, int(self.dut.irq_event.value))
 
     async def bring_up(self, prescale=16, owners=None, quota=64, ring_log2=8,
-                       moderation=0, port_mask=0xFF, zero=True):
+                       moderation=0, port_mask=0xFF, zero=True, enable=True):
         """Reset, check identity, wait for init, program owners and enable."""
         await self.reset()
         geometry = await self.read_ok(fmt.REG_GEOMETRY)
@@ -204,7 +204,8 @@ class Bench:
             await self.setup_owner(owner, quota=quota, ring_log2=ring_log2,
                                    moderation=moderation, port_mask=port_mask)
         await self.set_prescale(prescale)
-        await self.write_ok(fmt.REG_CTRL, 1)
+        if enable:
+            await self.write_ok(fmt.REG_CTRL, 1)
 
     async def wait_init(self, limit=400_000):
         start = self.cycle

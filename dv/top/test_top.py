@@ -6,7 +6,7 @@
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge, Timer as SimTimer
 
-from bench import LEAF_BASE
+from bench import LEAF_BASE, SLVERR
 from env import UtmTest
 from stimulus import Mix, Traffic, start_many
 from utm_model import formats as fmt
@@ -70,17 +70,21 @@ class RegisterMap(UtmTest):
             bench.check(resp == 2, f"write of unmapped {address:#06x} answered {resp}")
 
         # read-only registers refuse writes and keep their values
-        for address in (fmt.REG_ID, fmt.REG_GEOMETRY, fmt.REG_STATUS, fmt.REG_NOW,
+        for address in (fmt.REG_ID, fmt.REG_GEOMETRY, fmt.REG_STATUS,
                         fmt.REG_ROOT_DL, fmt.REG_ROOT_SLOT):
             before = await bench.read_ok(address)
             resp = await bench.write(address, 0xFFFFFFFF)
             bench.check(resp == 2, f"write of read-only {address:#06x} answered {resp}")
             after = await bench.read_ok(address)
-            if address != fmt.REG_NOW:
-                bench.check(after == before, f"read-only {address:#06x} changed to {after:#x}")
+            bench.check(after == before, f"read-only {address:#06x} changed to {after:#x}")
         for offset in (fmt.OWN_PROD_INDEX, fmt.OWN_COUNT, fmt.OWN_RING_STATUS):
             resp = await bench.write(fmt.owner_reg(0, offset), 5)
             bench.check(resp == 2, f"write of read-only owner register {offset:#x} answered {resp}")
+
+        # NOW takes a write while disabled and idle, and runs on from it
+        await bench.write_ok(fmt.REG_NOW, 0x89ABCDEF)
+        value = await bench.read_ok(fmt.REG_NOW)
+        bench.check((value - 0x89ABCDEF) & fmt.MASK32 < 64, f"NOW reads {value:#x} after a write of 0x89abcdef")
 
         # field masks
         await bench.write_ok(fmt.REG_LEAF_BASE_LO, 0xFFFFFFFF)
@@ -471,6 +475,145 @@ class LongDurations(UtmTest):
         for handle in bench.live_handles():
             await bench.expect(0, fmt.RESTART, fmt.OK, 0, handle, 100)
         await bench.quiesce()
+
+
+WRAP_START = 0xFFFFFF00
+
+# long enough that a command with a miss takes a few ticks at most
+WRAP_PRESCALE = 64
+
+
+async def wait_now(bench, value, limit=200_000):
+    """Wait until now has surely reached value, in serial order."""
+    start = bench.cycle
+    while fmt.serial_diff(bench.time.now_range(bench.cycle)[0], value) < 0:
+        bench.check(bench.cycle - start < limit, f"now never reached {value:#x}")
+        await bench.cycles(4)
+
+
+async def hold_time(bench, limit=200_000):
+    """Hold now, then wait until every due timer has fired and nothing moves."""
+    await bench.set_prescale(0)
+    now = bench.time.value
+    start = bench.cycle
+    while True:
+        await bench.cycles(16)
+        due = [timer for timer in bench.model.live.values()
+               if fmt.serial_diff(timer.dl_hi, now) <= 0]
+        if not due and not bench.busy():
+            return now
+        bench.check(bench.cycle - start < limit,
+                    f"{len(due)} due timers still live at now {now:#x}")
+
+
+async def check_root_serial(bench, now):
+    """The root is the earliest live timer in serial order from now."""
+    live = list(bench.model.live.values())
+    slot_word = await bench.read_ok(fmt.REG_ROOT_SLOT)
+    deadline = await bench.read_ok(fmt.REG_ROOT_DL)
+    bench.check(slot_word >> 31 == bool(live), f"ROOT_SLOT {slot_word:#x} with {len(live)} live timers")
+    if not live:
+        return
+    first = min(fmt.serial_diff(timer.dl_hi, now) for timer in live)
+    candidates = [timer for timer in live if fmt.serial_diff(timer.dl_lo, now) <= first]
+    if all(timer.dl_lo == timer.dl_hi for timer in candidates):
+        best = min(candidates, key=lambda timer: (fmt.serial_diff(timer.dl_lo, now), timer.slot))
+        bench.check(deadline == best.dl_lo and slot_word & 0xFFFFF == best.slot,
+                    f"root {deadline:#x}/{slot_word & 0xFFFFF:#x} at now {now:#x}, "
+                    f"expected {best.dl_lo:#x}/{best.slot:#x}")
+        return
+    bench.check(any(timer.slot == slot_word & 0xFFFFF
+                    and fmt.serial_diff(deadline, timer.dl_lo) >= 0
+                    and fmt.serial_diff(timer.dl_hi, deadline) >= 0 for timer in candidates),
+                f"root {deadline:#x}/{slot_word & 0xFFFFF:#x} at now {now:#x} is none of the earliest timers")
+
+
+@pyuvm.test()
+class TickWrap(UtmTest):
+    """Timers before, at and after the wrap of now, with restarts and stops."""
+
+    async def body(self, bench):
+        await bench.bring_up(prescale=0, owners=[0, 1], quota=32, ring_log2=6, enable=False)
+        geo = bench.geo
+        other = 1 if geo.owners > 1 else 0
+
+        # NOW refused while enabled and while a timer is live
+        before = await bench.read_ok(fmt.REG_NOW)
+        await bench.write_ok(fmt.REG_CTRL, 1)
+        resp = await bench.write(fmt.REG_NOW, WRAP_START)
+        bench.check(resp == SLVERR, f"NOW write while enabled answered {resp}")
+        timer = (await bench.expect(0, fmt.START, fmt.OK, 0, 0, LONG)).handle
+        await bench.write_ok(fmt.REG_CTRL, 0)
+        resp = await bench.write(fmt.REG_NOW, WRAP_START)
+        bench.check(resp == SLVERR, f"NOW write with a live timer answered {resp}")
+        value = await bench.read_ok(fmt.REG_NOW)
+        bench.check(value == before, f"NOW reads {value:#x} after refused writes, held at {before:#x}")
+        await bench.write_ok(fmt.REG_CTRL, 1)
+        await bench.expect(0, fmt.STOP, fmt.OK, 0, timer)
+        await bench.write_ok(fmt.REG_CTRL, 0)
+        await bench.quiesce()
+
+        # NOW accepted while disabled and idle
+        await bench.write_ok(fmt.REG_NOW, WRAP_START)
+        await bench.set_prescale(0)
+        bench.check(bench.time.value == WRAP_START, f"NOW reads {bench.time.value:#x} after its write")
+        await bench.write_ok(fmt.REG_CTRL, 1)
+
+        # deadlines on both sides of the wrap, placed while time is held
+        targets = [0xFFFFFF40, 0xFFFFFF80, 0xFFFFFFC0, 0xFFFFFFF0, 0xFFFFFFFF, 0xFFFFFFFF,
+                   0, 0, 1, 0x20, 0x80, 0x200, 0x200]
+        timers = {}
+        for index, deadline in enumerate(targets):
+            owner = other if index % 2 else 0
+            rsp = await bench.expect(index % geo.ports, fmt.START, fmt.OK, owner, 0,
+                                     (deadline - WRAP_START) & fmt.MASK32, index)
+            timers.setdefault(deadline, []).append(rsp.handle)
+        now = await hold_time(bench)
+        await check_root_serial(bench, now)
+
+        # restarts across the wrap in both directions, and a stop
+        await bench.set_prescale(WRAP_PRESCALE)
+        owner_of = {handle: bench.model.timers[handle].owner
+                    for handles in timers.values() for handle in handles}
+        for handle, duration in ((timers[0xFFFFFFF0][0], 0x140), (timers[0x200][0], 0x60)):
+            await bench.expect(1 % geo.ports, fmt.RESTART, fmt.OK, owner_of[handle], handle, duration)
+        handle = timers[0xFFFFFFC0][0]
+        await bench.expect(0, fmt.STOP, fmt.OK, owner_of[handle], handle)
+
+        # root with live timers on both sides
+        await wait_now(bench, 0xFFFFFF90)
+        now = await hold_time(bench)
+        await check_root_serial(bench, now)
+        await bench.set_prescale(WRAP_PRESCALE)
+
+        # commands in the last ticks before the wrap
+        await wait_now(bench, 0xFFFFFFF8)
+        handle = timers[0x80][0]
+        await bench.expect(0, fmt.RESTART, fmt.OK, owner_of[handle], handle, 6)
+        await bench.expect(2 % geo.ports, fmt.START, fmt.OK, 0, 0, 0x10, 0x100)
+        await bench.expect(3 % geo.ports, fmt.START, fmt.OK, other, 0, 0, 0x101)
+
+        # commands after the wrap
+        await wait_now(bench, 4)
+        handle = timers[0x200][1]
+        await bench.expect(0, fmt.STOP, fmt.OK, owner_of[handle], handle)
+        handle = timers[0x20][0]
+        await bench.expect(1 % geo.ports, fmt.RESTART, fmt.OK, owner_of[handle], handle, 0x30)
+        await bench.expect(0, fmt.START, fmt.OK, other, 0, 0x20, 0x102)
+
+        await bench.expire_all()
+        await bench.quiesce()
+
+        # every timer ended, with events on both sides of the wrap
+        ends = {}
+        for timer in bench.model.timers.values():
+            ends.setdefault(timer.state, []).append(timer.dl_lo)
+        bench.check(set(ends) == {"fired", "stopped"} and len(ends["stopped"]) == 3,
+                    f"timer ends { {state: len(values) for state, values in ends.items()} }")
+        for deadline in (0xFFFFFF40, 0xFFFFFFFF, 0, 1):
+            bench.check(deadline in ends["fired"], f"no event with deadline {deadline:#x}")
+        bench.check(any(0x20 <= deadline < 0x100 for deadline in ends["fired"]),
+                    "no event after the first ticks past the wrap")
 
 
 # ----------------------------------------------------------------------------

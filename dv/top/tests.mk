@@ -25,7 +25,7 @@ test-top-model:
 
 $(eval $(call cocotb_test,top-measure-directed,utm_top,dv/top,test_top,dv/top/sim_measure.f,,))
 test-top-measure-directed: export UTM_GEOMETRY = 8,4,8,64,4
-test-top-measure-directed: export COCOTB_TEST_FILTER = RegisterMap|QuietBeforeEnable|Statuses|ExpiryOrder|LongDurations|RingToQuota|RingRegisters|Interrupts
+test-top-measure-directed: export COCOTB_TEST_FILTER = RegisterMap|QuietBeforeEnable|Statuses|ExpiryOrder|LongDurations|TickWrap|RingToQuota|RingRegisters|Interrupts
 
 $(eval $(call cocotb_test,top-measure-races,utm_top,dv/top,test_top,dv/top/sim_measure.f,,))
 test-top-measure-races: export UTM_GEOMETRY = 8,4,8,64,4
@@ -48,7 +48,7 @@ test-top-default: export COCOTB_TEST_FILTER = Smoke
 
 $(eval $(call cocotb_test,top-d4l2,utm_top,dv/top,test_top,dv/top/sim_d4l2.f,,))
 test-top-d4l2: export UTM_GEOMETRY = 4,2,8,64,64
-test-top-d4l2: export COCOTB_TEST_FILTER = Statuses|FullOccupancy|StaleAfterReuse|RandomTraffic|FailedInserts
+test-top-d4l2: export COCOTB_TEST_FILTER = Statuses|FullOccupancy|StaleAfterReuse|RandomTraffic|FailedInserts|TickWrap
 
 $(eval $(call cocotb_test,top-d64l3,utm_top,dv/top,test_top,dv/top/sim_d64l3.f,,))
 test-top-d64l3: export UTM_GEOMETRY = 64,3,8,64,64
@@ -62,11 +62,6 @@ test-top-p1o1: export COCOTB_TEST_FILTER = Statuses|RingToQuota|RandomTraffic
 # Verilator
 # ----------------------------------------------------------------------------
 
-# Verilator can see a clock edge at time 0, before the reset has reached the
-# flops, because a port and its internal copy start with different random
-# values. Checkers then fire on the random state, so the seed is one at
-# which none does.
 $(eval $(call cocotb_test_verilator,top-d4l2-verilator,utm_top,dv/top,test_top,dv/top/sim_d4l2.f,,))
 test-top-d4l2-verilator: export UTM_GEOMETRY = 4,2,8,64,64
 test-top-d4l2-verilator: export COCOTB_TEST_FILTER = Statuses|StaleAfterReuse|FailedInserts|RandomTraffic
-test-top-d4l2-verilator: VERILATOR_SEED = 3

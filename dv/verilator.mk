@@ -3,9 +3,8 @@
 # Verilator rules for cocotb testbenches
 # ============================================================================
 
-# Verilator is an open tool and names none of the proprietary ones. These
-# rules stay beside sim.mk because they share its cocotb settings, file list
-# handling and result check.
+# Verilator runs the same cocotb testbenches as the simulator rules of
+# tools/sim.mk and shares their result check.
 
 VERILATOR      ?= verilator
 VERILATOR_JOBS ?= $(shell nproc)
