@@ -68,9 +68,21 @@ module utm_axim_checker
   // Nothing moves in reset
   // --------------------------------------------------------------------------
 
+  // A simulator with a random start state can show a clock edge before the
+  // first reset reaches the flops, so the assertions wait for a reset.
+  logic reset_seen_q;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */
   a_reset_quiet :
-  assert property (disable iff (1'b0) !rst_n && $past(
+  assert property (disable iff (!reset_seen_q) !rst_n && $past(
       !rst_n
   ) |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_rready && !m_axi_bready &&
       !axim_lcache_aw_ready && !axim_lcache_w_ready && !axim_lcache_ar_ready && !axim_evq_aw_ready
@@ -78,7 +90,7 @@ module utm_axim_checker
   else $error("AXI transfer while in reset");
 
   // the remaining checks pause while the reset is asserted
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen_q);
   /* verilator lint_on SYNCASYNCNET */
 
   // --------------------------------------------------------------------------

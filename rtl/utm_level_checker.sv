@@ -38,7 +38,19 @@ module utm_level_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // A simulator with a random start state can show a clock edge before the
+  // first reset reaches the flops, so the assertions wait for a reset.
+  logic reset_seen_q;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  default disable iff (!rst_n || !reset_seen_q);
 
   // verilog_format: off
 
