@@ -102,17 +102,93 @@ both outcomes are checked.
 3 Performance
 =============
 
-The measurements run at the measurement build in ``test-top-measure-perf``
-and print ``PERF`` lines, which the run also keeps in ``perf.txt``. A missed
-target is reported as MISSED and does not fail the test. The burst is 1,024
-deadlines in CI and 4,096 with ``UTM_BURST=4096``.
+The measurements run at the measurement build in ``test-top-measure-perf``,
+with memory at 200-cycle reads and write responses and 16 reads in flight.
+Each figure is printed as a ``PERF`` line, also kept in ``perf.txt``, followed
+by the conditions that it was measured under. A missed target is reported as
+MISSED and does not fail the test. The model checks every response and event
+of these runs as in any other test, and a disagreement fails it.
 
-=================================== ====================== =========
-Measure                             Test                   State
-=================================== ====================== =========
-command throughput, 90% hits        ThroughputHits         missed
-command throughput, random handles  ThroughputMisses       met
-start latency at 10% and 95% fill   StartLatency           met
-burst of deadlines on one tick      ExpiryBurst            met
-timeliness at half load             Timeliness             missed
-=================================== ====================== =========
+3.1 Command traffic
+-------------------
+
+One generator offers the command traffic of the throughput and timeliness
+measurements. It deals
+RESTART, START and STOP from a shuffled deck of ten cards (four, three and
+three). A STOP or RESTART is aimed only at a live timer with no STOP in
+flight, and while a handle has a command in flight, its next one goes to the
+same port. Every STOP and RESTART therefore finds its timer live, and the
+status mix printed with each figure is all OK. The block chooses the slot of
+every START. A card aimed at the hot blocks that finds no target there for
+64 cycles is aimed at any live timer instead, and these cards are counted.
+
+Throughput is measured over a window of answered commands that follows a
+warm-up. The window opens and closes at the handshakes of two responses, and
+every port is offered four commands deep until it closes. The block reads
+per command are the memory reads in that window, and the hit rate is one
+minus that figure, because every command makes one leaf access. The window
+also counts the cycles in which a port was ready and no port was offered a
+command, which shows whether the generator kept up.
+
+3.2 Conditions
+--------------
+
+The conditions of each measurement are listed below.
+
+=================================== ============== ================================================
+Measure                             Test           Conditions
+=================================== ============== ================================================
+command throughput, 90% hits        ThroughputHits 512 timers. Every STOP and 98% of RESTARTs
+                                                   aimed at the 4 blocks where the latest STARTs
+                                                   landed, the other RESTARTs at any live timer.
+                                                   300 warm-up and 1,500 measured commands.
+command throughput, random handles  RandomHandles  1,024 timers. Targets drawn uniformly from the
+                                                   live timers. 150 warm-up and 600 measured
+                                                   commands.
+start latency at 10% and 95% fill   FillAndBurst   Time held. 128 STARTs on port 0, one at a time,
+                                                   each followed by a STOP of a random live timer on
+                                                   another port, so the fill holds. Latency runs from
+                                                   the command handshake to the response handshake.
+burst of 4,096 deadlines on a tick  FillAndBurst   Every slot filled with one deadline while time is
+                                                   held, then PRESCALE 1. The drain runs from the
+                                                   cycle the deadline is due to the last event write.
+expiry timeliness at half load      RandomHandles  After the throughput window, at PRESCALE 384, one
+                                                   command per 32 cycles, STARTs and RESTARTs of 1 to
+                                                   8 ticks, no target due within 2 ticks. Events whose
+                                                   deadline falls in the window of 1,500 commands.
+                                                   Lateness runs from the cycle in which now reaches
+                                                   the deadline to the address handshake of the
+                                                   event write.
+=================================== ============== ================================================
+
+3.3 Results
+-----------
+
+The figures of one run at seed 1 are listed below. In that run every STOP
+and RESTART of the throughput windows was answered OK, the generator never
+left the ports idle while one was ready, and the memory answered every read
+in 200 or 201 cycles.
+
+=================================== ======================== ====================== =========
+Measure                             Result                   Target                 State
+=================================== ======================== ====================== =========
+command throughput, 90% hits        4.09 cycles (94.0 M/s)   4 cycles (96 M/s)      missed
+command throughput, random handles  15.37 cycles (25.0 M/s)  16 cycles (24 M/s)     met
+start latency at 10% fill           9.02 cycles              reference
+start latency at 95% fill           9.00 cycles              11.3 cycles (1.25x)    met
+burst of 4,096 deadlines on a tick  31.00 cycles (12.4 M/s)  32 cycles (12 M/s)     met
+expiry timeliness at half load      0.0% within 2 ticks      99.9% within 2 ticks   missed
+=================================== ======================== ====================== =========
+
+The hit window ran at 0.101 block reads per command (89.9% hits) and the
+random-handle window at 0.880. The start latency samples saw 409 to 418 and
+3,891 to 3,899 live timers. The first event of the burst was written 233
+cycles after its deadline and the last 126,975 cycles after it.
+
+The timeliness window had 989 events due in 125 ticks (about 7.9 per tick,
+one per 48 cycles) at 0.906 block reads per command. Their median lateness
+was 239 ticks and the largest 465 ticks. Events were written at about one per
+229 cycles, so the backlog grew for as long as the traffic ran.
+
+The whole target took 815 seconds of wall time on a loaded machine, most of
+it in FillAndBurst, whose burst alone drains for about 127,000 cycles.
