@@ -37,6 +37,11 @@ test-top-measure-random: export COCOTB_TEST_FILTER = RandomTraffic|RandomBackpre
 
 $(eval $(call cocotb_test,top-measure-perf,utm_top,dv/top,test_perf,dv/top/sim_measure.f,,))
 test-top-measure-perf: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-perf: export COCOTB_TEST_FILTER = ThroughputHits|RandomHandles
+
+$(eval $(call cocotb_test,top-measure-burst,utm_top,dv/top,test_perf,dv/top/sim_measure.f,,))
+test-top-measure-burst: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-burst: export COCOTB_TEST_FILTER = FillAndBurst
 
 # ----------------------------------------------------------------------------
 # Other builds
