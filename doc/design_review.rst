@@ -61,7 +61,7 @@ clock miss or minor.
      - target miss
      - A START completes from the stash with no leaf access, and harvests of
        resident blocks refill the stash.
-     - test-top-measure-perf (StartLatency)
+     - test-top-measure-burst (FillAndBurst)
    * - R5
      - A RESTART merges into an older RESTART that waits behind a parked STOP
        while an EXPIRE of the block sits between them, so the timer is
@@ -106,7 +106,7 @@ clock miss or minor.
      - target miss
      - Blocks due within one tick plus 256 cycles are prefetched and protected
        until their EXPIRE, at most two ways per set.
-     - test-lcache_* (test_protect_limit, test_protect_release). The prefetch walk is not implemented in this release, so test-top-measure-perf (Timeliness) measures without it
+     - test-lcache_* (test_protect_limit, test_protect_release). The prefetch walk is not implemented in this release, so test-top-measure-perf (RandomHandles) measures without it
    * - R11
      - The first tree stage holds forward mux, merge mux, subtract of now, a
        compare and the winner mux, about 2.8 ns against 2.60 ns.
@@ -120,7 +120,7 @@ clock miss or minor.
        misses.
      - target miss
      - 16 writeback entries.
-     - test-top-measure-perf (ThroughputMisses), test-lcache_* (test_miss_throughput)
+     - test-top-measure-perf (RandomHandles), test-lcache_* (test_miss_throughput)
    * - R13
      - With quota equal to the ring size and indices modulo the ring size, a
        full ring looks empty and consumer-index writes release nothing.
