@@ -55,7 +55,7 @@ module utm_order_checker
   localparam logic [2:0] WS_ISSUED = 3'd2;
   localparam logic [2:0] WS_PARKED = 3'd3;
   localparam int unsigned SEQ_BITS = 32;
-  localparam int unsigned CPL_SLOTS = PORTS * RSP_DEPTH;
+  localparam int unsigned CPL_SLOTS = (1 << PORT_BITS) * RSP_DEPTH;
   localparam int unsigned CPL_BOUND = 2 * ENTRIES + 2;
 
   default clocking cb @(posedge clk);
