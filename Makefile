@@ -105,5 +105,10 @@ endif
 
 .PHONY: mutants
 
+# The wall-clock limit only guards against a hung simulator. A fault counts
+# as caught when its test fails or its own cycle watchdog fires, and under a
+# full CI load a stuck mutant can take many minutes to reach that watchdog.
+MUTANT_WALL ?= 1800
+
 mutants:
-	$(PYTHON) dv/mutants/mutate.py run
+	$(PYTHON) dv/mutants/mutate.py run --wall-seconds $(MUTANT_WALL)
