@@ -1,10 +1,16 @@
 # Uglich-TMU
 
-Uglich-TMU is a hardware timer manager in SystemVerilog. It holds up to a
-million timers with exact 32-bit deadlines in a D-ary heap of minima whose
-leaf level lives in DRAM, serves 8 command ports and 64 owners with quotas,
-and delivers expiry events to per-owner rings in memory. One clock and one
-active-low asynchronous reset serve the whole block.
+Uglich-TMU is a hardware timer manager in SystemVerilog for the transport
+offload of a DPU. It holds up to 1,048,576 timers with exact 32-bit deadlines
+in a D-ary heap of minima whose leaf level lives in DRAM, serves up to 8
+command ports and 64 owners with quotas, and writes expiry events to
+per-owner rings in memory. One clock (384 MHz in ASAP7) and one active-low
+asynchronous reset serve the whole block.
+
+The interface is specified in `doc/interface.rst`, the protocols between the
+units in `doc/units.rst`, the protocol models in `doc/protocol_models.rst`,
+the review of the plan in `doc/design_review.rst` and the top-level tests in
+`doc/test_plan.rst`.
 
 ## Block diagram
 
@@ -19,11 +25,11 @@ active-low asynchronous reset serve the whole block.
    v            |                       |       |
  +----------------+ <---- EXPIRE ------ |       |
  |  order window  |                     +-------+
- +----------------+ <-- stash, harvest       ^  | prefetch
-   | leaf ops   ^ results    +-------+       |  |
-   v            |            | alloc |       |  |
- +----------------+ -------> +-------+       |  |
- |  leaf cache    | <-----------------------------+
+ +----------------+ <-- stash, harvest       ^
+   | leaf ops   ^ results    +-------+       |
+   v            |            | alloc |       |
+ +----------------+ -------> +-------+       |
+ |  leaf cache    |                          |
  |   (lcache)     | ---- block minima ---> level LEVELS-1 -> ... -> level 1
  +----------------+
    | fills,     | events
@@ -37,60 +43,147 @@ active-low asynchronous reset serve the whole block.
  +----------------------+
 ```
 
-Commands enter through ingress, which checks them, reserves quota and
-computes deadlines, and pass through the ordering window to the leaf cache.
-Every change of a leaf block's minimum travels up the on-chip levels to the
-root. When the root's deadline is due, the root issues an EXPIRE down the
-same command path, and the events leave through the event queue to the
-owners' rings.
+Commands enter through ingress, which checks them, takes quota and computes
+deadlines, and pass through the ordering window to the leaf cache. Every
+change of a leaf block's minimum travels up the on-chip levels to the root.
+When the root's deadline is due, the root issues an EXPIRE down the same
+command path, and the events leave through the event queue to the owners'
+rings.
 
 ## Features
 
 - Up to D^LEVELS timers (D from 4 to 64, LEVELS from 2 to 4), 1,048,576 at
   the default D = 32 and LEVELS = 4
 - Exact deadlines compared in serial arithmetic against a 32-bit time base
-- START, STOP and RESTART on 1 to 8 AXI4-Stream command ports, with responses
-  in port order
+- START, STOP and RESTART on 1 to 8 AXI4-Stream command ports with weighted
+  round-robin, and responses in port order
 - 32-bit handles with a 12-bit generation, so a stale handle is refused
 - 1 to 64 owners with quotas, per-owner event rings and interrupt moderation
 - 4-way write-back leaf cache with 16 MSHRs, two of them held for expiry and
-  prefetch
+  prefetch, and a 16-entry writeback buffer
 - 64-entry ordering window with per-block order and restart coalescing
+- Slot stash filled by harvests of resident blocks first, over a free-count
+  tree
 - Events in nondecreasing deadline order, and each START ends in exactly one
   event or one successful STOP
-- Memory errors fence the affected block or ring and never hang the block
 - AXI4 memory master (512-bit data, 40-bit address) and AXI4-Lite registers
+
+The features below are specified in `doc/interface.rst` and not implemented
+in this release: fencing of blocks on memory errors with LOST events and
+fence clear, error handling of event rings, the error log and the per-owner
+counters, owner flush and rebuild (sweep), and the prefetch walk of the root.
 
 ## Running the tests
 
 The command below runs lint, every test, the elaboration check and the
-mutant runs. The CI script `.ci/run` runs the same command.
+mutant runs. The CI script `.ci/run` installs the Python packages and runs the
+same command.
 
 ```
 make ci
 ```
 
 Other targets are `make lint`, `make test`, `make elab`, `make mutants`,
-`make model` (protocol models), `make synth` (the default build with memory
-macros) and `make pnr` (place and route of the layout build). The tools that
-run each step and their versions are listed in `tools/README.rst`.
+`make model` (protocol models), `make formal` (bounded proofs of the window
+and the allocator), `make synth` (the default build with memory macros) and
+`make pnr` (place and route of the D = 8, LEVELS = 3 build). The tools that
+run each step and their versions are listed in `tools/README.rst`. Failing
+test cases that are kept in the suite are listed in
+`dv/known_failures.txt`, which the result check reads, and below.
+
+The shipped builds are listed in `rtl/build_*.f`.
+
+| Build     | D  | LEVELS | PORTS | OWNERS | CACHE_BLOCKS | Use                  |
+|-----------|----|--------|-------|--------|--------------|----------------------|
+| default   | 32 | 4      | 8     | 64     | 64           | product, `make synth`|
+| measure   | 8  | 4      | 8     | 64     | 4            | performance targets  |
+| pnr       | 8  | 3      | 8     | 64     | 64           | `make pnr`           |
+| d4l2      | 4  | 2      | 8     | 64     | 64           | smallest heap        |
+| d64l3     | 64 | 3      | 8     | 64     | 64           | widest block         |
+| p1o1      | 32 | 4      | 1     | 1      | 64           | one port, one owner  |
 
 ## Measured results
 
-The table below gives each figure with the make target that measures it.
+The table below gives each figure with the make target that measured it. The
+performance figures are taken at the measurement build.
 
-| Figure                                         | Target      | Result            |
-|------------------------------------------------|-------------|-------------------|
-| Command throughput, 90% hits                   | `make test` | not measured yet  |
-| Command throughput, random handles             | `make test` | not measured yet  |
-| Start latency at 95% fill over 10% fill        | `make test` | not measured yet  |
-| Events within 2 ticks at half load             | `make test` | not measured yet  |
-| Drain rate of 4,096 deadlines on one tick      | `make test` | not measured yet  |
-| Clock and area, default build with macros      | `make synth`| not measured yet  |
-| Slack, routing and DRC of the layout build     | `make pnr`  | not measured yet  |
-| Mutants caught                                 | `make mutants` | not measured yet |
+| Figure                                   | Target                      | Result                                   | Make target                    |
+|------------------------------------------|-----------------------------|------------------------------------------|--------------------------------|
+| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 4.89 cycles (78 M/s) at 90.9% hits, missed | `make test-top-measure-perf`   |
+| Command throughput, random handles       | 16 cycles per command (24 M/s) | 14.21 cycles (27 M/s), met             | `make test-top-measure-perf`   |
+| Start latency at 95% fill over 10% fill  | at most 1.25                | 9.01 over 9.01 cycles, met               | `make test-top-measure-burst`  |
+| Burst of 4,096 deadlines on one tick     | 12 M events per second      | 31.00 cycles per event (12.4 M/s), met   | `make test-top-measure-burst`  |
+| Events within 2 ticks at half load       | 99.9%                       | 0.0% (median 235 ticks late), missed     | `make test-top-measure-perf`   |
+| Cells and area, default build with macros | none                       | 464,805 cells (104,449 registers), 160,171 µm² | `make synth`             |
+| Clock, default build with macros         | 384 MHz (2,604 ps)          | met by the synthesis layout estimate with 45 ps to spare; -530 ps worst path before repair | `make synth` |
+| Mutants caught                           | 30 of 30                    | 30 of 30                                 | `make mutants`                 |
+| Protocol models                          | pass                        | pass: 8,459,781 and 144,245 states       | `make model`                   |
+| Bounded proofs of window and allocator   | pass                        | pass at depths 10 and 16                 | `make formal`                  |
+| Layout of the D = 8, LEVELS = 3 build    | routed, no DRC, no negative slack | not run                            | `make pnr`                     |
+
+The performance figures were measured at seed 1 with 200-cycle reads and
+write responses and 16 reads in flight. `make synth` and `make pnr` run
+outside CI, and so do `make model` and `make formal`.
 
 ## Known issues
 
-- The lint and elaboration checks fail until every unit's RTL is present.
-- The mutant lines have not been drawn yet, so `make mutants` runs no mutant.
+Features not implemented in this release, all specified in
+`doc/interface.rst`:
+
+- Fencing of a block on a fill or writeback error, FENCED statuses, LOST
+  events and fence clear. Memory error responses are recorded by the leaf
+  cache and the event queue and otherwise ignored.
+- Error handling of event rings (disable, discard, ERROR_COUNT, quota
+  return), the error log, IRQ_STATUS and `irq_error`, and the per-owner
+  START, STOP, EXPIRE and ERROR counters, which read as zero.
+- Owner flush and rebuild (SWEEP_CTRL, SWEEP_STATUS). The rules for a flush
+  that drains the owner's buffered events first, and for fence clear turning
+  RESERVED entries FREE, are in the specification only.
+- The prefetch walk of the root. The leaf cache takes prefetch requests and
+  protects prefetched lines, but nothing issues them.
+
+Targets missed:
+
+- Command throughput at 90% hits is 4.89 cycles per command against 4. Two
+  attempts were made. The window holds one entry for HARVEST, and once the
+  slot stash runs dry, STARTs waiting for slots fill the shared entries and
+  harvests arrive too slowly. Four held harvest entries reached 4.6 cycles
+  but made expiry later than the specification allows in the random tests,
+  so that change is not in.
+- Events within 2 ticks at half the random-handle load: 0.0%. Without the
+  prefetch walk nearly every EXPIRE misses the 4-block cache, so the pop loop
+  takes about 230 cycles per event and the backlog grows.
+- The leaf cache alone takes 16.9 cycles per miss end to end on all-miss
+  traffic in its own test (15.8 between the first and last completion), close
+  to the 16-cycle budget.
+
+Weaknesses found and not fixed:
+
+- A START or RESTART waiting at ingress for a pop-gate entry holds back every
+  port behind it, STOPs included.
+- NOW may be written while ENABLE is clear and the heap is idle, but commands
+  still queued inside ingress are not part of the idle condition. Software
+  must clear ENABLE and wait for every response before writing NOW.
+- A protected line whose protection is renewed by a prefetch hit just after
+  an operation changed its minimum can lose the renewal to the late release.
+  Only the prefetch hint is affected.
+- The window and allocator proofs are bounded (depths 10 and 16) and run at
+  two shared window entries. Coverage and the proofs are not yet part of CI.
+- The timeliness bound of the specification (section 5.3) is checked by the
+  top-level model, and no test checks the producer-index writeback bound of
+  section 7.2.
+- In the top-level random tests every command on one handle goes through one
+  port, so commands on one handle from different ports are not covered. The
+  quiescence check of memory lets up to CACHE_BLOCKS blocks differ, because
+  they may still be cached.
+- Verilator runs only four top-level tests at D = 4, LEVELS = 2.
+- Synthesis reports a -530 ps path before repair, from a 54-fanout beat index
+  in the leaf cache's MSHR table to its state, which the layout estimate
+  closes by buffering. It has not been restructured in the RTL.
+- The leaf-cache tests skip three memory-error cases (a fill error during a
+  retry, a fill error with operations in flight, a writeback error) until
+  fencing is built.
+- The layout (`make pnr`), the equivalence check and the gate-level
+  simulation were not run.
+
+No test case is listed in `dv/known_failures.txt` at this time.
