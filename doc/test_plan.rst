@@ -54,14 +54,14 @@ check order                                                top-d4l2, top-p1o1
 ignored fields (START handle,       Statuses               top-measure-directed  passing
 RESTART tag, reserved bits)
 duration 0, disabled owner events   Statuses               top-measure-directed  passing
-deadline order, ties in slot order  ExpiryOrder            top-measure-directed, failing
+deadline order, ties in slot order  ExpiryOrder            top-measure-directed, passing
                                                            top-d64l3
 keys near 2^31, horizon             LongDurations          top-measure-directed  passing
 ring filled to its quota, index     RingToQuota            top-measure-directed, passing
 wrap modulo twice the size                                 top-p1o1
 interrupt moderation by count and   Interrupts             top-measure-directed  passing
 ticks, clear by CONS_INDEX
-every port at once, faults, stale   RandomTraffic          top-measure-random,   failing
+every port at once, faults, stale   RandomTraffic          top-measure-random,   passing
 and foreign handles                                        top-d4l2, top-p1o1
 back-pressure on responses,         RandomBackpressure     top-measure-random    passing
 commands and memory
@@ -78,26 +78,31 @@ the first cycle after reset
 exhausted, FULL
 default geometry bring-up           Smoke                  top-default,          passing
                                                            top-d64l3
-timers across the 32-bit tick wrap  none                   none                  not built
+timers before, at and after the     TickWrap               top-measure-directed, passing
+32-bit tick wrap, restarts and                             top-d4l2
+stops across it, NOW write refusals
 fill errors, fencing, fence clear,  none                   none                  not built
 LOST events, ring write errors
 owner flush and rebuild             none                   none                  not built
-reserved window entries, fenced     none                   none                  not built
-free counts and stash, merged gate
-hand-over, flush drain
+fenced free counts and stash,       none                   none                  not built
+flush drain
 =================================== ====================== ===================== =========
 
-ExpiryOrder passes at the measurement build and fails at D = 64, LEVELS = 3.
-RandomTraffic passes at D = 4, LEVELS = 2 and with one port and one owner,
-and fails at the measurement build. Every target with eight ports also ends
-with the simulator's exit code 1, because the root checker's assertion that a
-gate insert has an entry offered fails.
+The window entry held for HARVEST and the merged RESTART's hand-over of its
+deadline and gate entry are covered by the window's own tests
+(test-order_* and test-order_random_*), because neither can be forced from
+the ports. test-top-d4l2-verilator runs Statuses, StaleAfterReuse,
+FailedInserts and RandomTraffic of the d4l2 build on Verilator.
 
-The tick wrap cannot be reached at the top level, because NOW is read-only
-and starts at 0, so about 2^32 cycles would have to pass. LongDurations covers
-keys near 2^31 instead. A merged RESTART is not forced: FailedInserts sends
-adjacent RESTARTs of one handle, which the window may or may not merge, and
-both outcomes are checked.
+TickWrap writes NOW to 0xFFFFFF00 while the block is disabled and idle, so
+the wrap comes 256 ticks later. With time held, it reads the root registers
+while live deadlines lie on both sides of the wrap and compares them with the
+earliest live timer in serial order. The test quiesces only when no live
+deadline lies across the wrap, although the model now orders deadlines in
+serial arithmetic and could check the root there too. LongDurations covers
+keys near 2^31. A merged
+RESTART is not forced: FailedInserts sends adjacent RESTARTs of one handle,
+which the window may or may not merge, and both outcomes are checked.
 
 3 Performance
 =============
