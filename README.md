@@ -144,12 +144,15 @@ Features not implemented in this release, all specified in
 
 Targets missed:
 
-- Command throughput at 90% hits is 4.89 cycles per command against 4. Two
-  attempts were made. The window holds one entry for HARVEST, and once the
-  slot stash runs dry, STARTs waiting for slots fill the shared entries and
-  harvests arrive too slowly. Four held harvest entries reached 4.6 cycles
-  but made expiry later than the specification allows in the random tests,
-  so that change is not in.
+- Command throughput at 90% hits is 4.89 cycles per command against 4. The
+  window holds one entry for HARVEST, and once the slot stash runs dry,
+  STARTs waiting for slots fill the shared entries and harvests arrive too
+  slowly. Two attempts were made. Four held harvest entries with a limit on
+  harvests of blocks found by the free-count tree reached 4.6 cycles. Adding
+  an issue pick that sends a ready EXPIRE ahead of older operations reached
+  3.71, 3.93 and 4.25 cycles at seeds 1 to 3, but at seed 1 one event of
+  test-top-measure-random was written 5,411 cycles after its deadline
+  against the specification's bound of 5,280, so neither change is in.
 - Events within 2 ticks at half the random-handle load: 0.0%. Without the
   prefetch walk nearly every EXPIRE misses the 4-block cache, so the pop loop
   takes about 230 cycles per event and the backlog grows.
