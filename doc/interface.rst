@@ -726,7 +726,8 @@ the block.
 The operation window holds one entry for a slot HARVEST and one for a
 FENCE_CLEAR, which neither commands nor sweeps can take. A START that waits
 for a slot can therefore never lock out the HARVEST it waits for, and a fence
-clear always finds an entry.
+clear always finds an entry. The entry held for HARVEST is implemented in
+this release, and the one for FENCE_CLEAR comes with fence clear.
 
 13 Owner flush and rebuild
 ==========================
