@@ -37,3 +37,12 @@ export PLACE_DENSITY    = 0.55
 # Reset recovery and removal are timed from the first repair after placement
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(UTM_SYN_DIR)/time_resets.tcl
 export PRE_CTS_TCL                      = $(UTM_SYN_DIR)/time_resets.tcl
+
+# ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
+
+# Clock skew after the tree is about 150 ps, and hold repair to zero slack
+# left 125 endpoints 7 ps short at the fast corner after routing, so hold is
+# repaired with a margin.
+export HOLD_SLACK_MARGIN = 30

@@ -119,11 +119,13 @@ performance figures are taken at the measurement build.
 | Mutants caught                           | 30 of 30                    | 30 of 30                                 | `make mutants`                 |
 | Protocol models                          | pass                        | pass: 8,459,781 and 144,245 states       | `make model`                   |
 | Bounded proofs of window and allocator   | pass                        | pass at depths 10 and 16                 | `make formal`                  |
-| Layout of the D = 8, LEVELS = 3 build    | routed, no DRC, no negative slack | not run                            | `make pnr`                     |
+| Layout of the D = 8, LEVELS = 3 build    | routed, no DRC, no negative slack | 302,098 cells routed, 0 router DRC errors, setup +315 ps, hold -4.9 ps at 16 endpoints, missed | `make pnr` |
 
 The performance figures were measured at seed 1 with 200-cycle reads and
 write responses and 16 reads in flight. `make synth` and `make pnr` run
-outside CI, and so do `make model` and `make formal`.
+outside CI, and so do `make model` and `make formal`. `make pnr` lays out
+the whole design at the reduced D = 8, LEVELS = 3 geometry with the slow and
+fast corners, from one configuration and SDC in `syn/`.
 
 ## Known issues
 
@@ -156,6 +158,11 @@ Targets missed:
 - Events within 2 ticks at half the random-handle load: 0.0%. Without the
   prefetch walk nearly every EXPIRE misses the 4-block cache, so the pop loop
   takes about 230 cycles per event and the backlog grows.
+- The layout build misses hold by 4.9 ps at 16 endpoints after routing, with
+  setup met by 315 ps and no router DRC error. Two attempts were made: hold
+  repair to zero slack left 125 endpoints 7.0 ps short, and a 30 ps hold
+  margin left 16 endpoints 4.9 ps short. The clock skew after the tree is
+  about 150 ps.
 - The leaf cache alone takes 16.9 cycles per miss end to end on all-miss
   traffic in its own test (15.8 between the first and last completion), close
   to the 16-cycle budget.
@@ -186,7 +193,7 @@ Weaknesses found and not fixed:
 - The leaf-cache tests skip three memory-error cases (a fill error during a
   retry, a fill error with operations in flight, a writeback error) until
   fencing is built.
-- The layout (`make pnr`), the equivalence check and the gate-level
-  simulation were not run.
+- The equivalence check of the routed netlist and the gate-level simulation
+  were not run.
 
 No test case is listed in `dv/known_failures.txt` at this time.
