@@ -1,4 +1,5 @@
 // Checkers bound into the design, simulation only
+utm_reset_seen.sv
 utm_ram_1rw_checker.sv
 utm_ram_1r1w_checker.sv
 utm_reset_sync_checker.sv

@@ -1,2 +1,3 @@
 -F utm_csr.f
+utm_reset_seen.sv
 utm_csr_checker.sv

@@ -38,17 +38,14 @@ module utm_level_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  // A simulator with a random start state can show a clock edge before the
-  // first reset reaches the flops, so the assertions wait for a reset.
+  // assertions wait for a first reset
   logic reset_seen_q;
 
-  initial reset_seen_q = 1'b0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
+  utm_reset_seen u_reset_seen (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .seen (reset_seen_q)
+  );
 
   default disable iff (!rst_n || !reset_seen_q);
 
