@@ -467,12 +467,12 @@ The following notes complete the table.
 * A write of CTRL sets ENABLE at any time. ENABLE only gates the command
   ports. Timers keep expiring and events keep being written while it is clear.
 * A write of NOW is refused while ENABLE is set or the heap is busy. The heap
-  is busy while the root register is valid, while a START or RESTART is
-  between its acceptance and the update of the root, and while an expiry is
-  outstanding. A refused write can be repeated until it is accepted.
-  Software must clear ENABLE and receive the response of every command before
-  it writes NOW, because a command that was accepted and not yet answered may
-  still enter the heap with a deadline taken from the old time base.
+  is busy while the root register is valid, while a command is between its
+  acceptance and its response, while a START or RESTART is between its
+  acceptance and the update of the root, and while an expiry is outstanding.
+  A refused write can be repeated until it is accepted. Because every command
+  accepted before the write is part of the busy condition, no command can
+  take its deadline from one time base and enter the heap under the other.
 * ROOT_DL and ROOT_SLOT show the root register. While nothing is in flight,
   the root is valid exactly when a live timer exists outside fenced blocks,
   ROOT_DL is the earliest deadline and ROOT_SLOT is the lowest slot among the
@@ -482,12 +482,30 @@ The following notes complete the table.
 * In WRR_WEIGHT, a weight of 0 acts as 1. Fields of ports at or beyond PORTS
   read as zero.
 * GEOMETRY holds D itself in [7:0] (not its logarithm).
-* FENCE_CLEAR, SWEEP_CTRL, SWEEP_STATUS, IRQ_STATUS, IRQ_ENABLE and the error
-  log belong to the features of sections 12 and 13, which are not
-  implemented in this release. ``irq_error`` is IRQ_STATUS[0] AND
-  IRQ_ENABLE[0]. The error kinds are 1 fill read, 2 writeback, 3 event write
-  and 4 producer-index write. The error log holds the first error since
-  IRQ_STATUS[0] was last cleared.
+* FENCE_CLEAR and SWEEP_CTRL are described in sections 12.2 and 13. A write
+  of FENCE_CLEAR is answered once the fence clear has entered the operation
+  window, so the write response can be delayed while an earlier fence clear
+  is still under way. Block bits at or above BLOCK_BITS are ignored.
+  SWEEP_CTRL reads the value of its last accepted write.
+* ``irq_error`` is IRQ_STATUS[0] AND IRQ_ENABLE[0]. Every memory error
+  response (SLVERR or DECERR) sets IRQ_STATUS[0] and adds one to ERR_COUNT,
+  which saturates at 2^32 - 1. The error log (ERR_INFO, ERR_ADDR_LO,
+  ERR_ADDR_HI) holds the first error since reset or since IRQ_STATUS[0] was
+  last cleared, and a clear of IRQ_STATUS[0] also clears ERR_INFO.valid.
+  An error that arrives in the cycle of the clear is logged as the first
+  error after the clear.
+* The error kinds and what the log records for each are listed below. A leaf
+  block error has no owner, because a block holds timers of many owners.
+
+  ==== ===================== =================================== ===========
+  Kind Access                ERR_ADDR                            Owner
+  ==== ===================== =================================== ===========
+  1    leaf block read       address of the block                not known
+  2    leaf block write      address of the block                not known
+  3    event write           address of the event                the ring's
+  4    producer writeback    PROD_ADDR of the owner              the ring's
+  ==== ===================== =================================== ===========
+
 * Addresses 0x002C, 0x003C, 0x0048, 0x004C and 0x0060 to 0x0FFF are unmapped.
 
 8.2 Owner registers
@@ -535,12 +553,17 @@ CONS_INDEX     the index lies beyond the producer index (section 7.3)
 ============== =================================================================
 
 An accepted write of a ring register (RING_BASE, RING_SIZE, PROD_ADDR) sets
-PROD_INDEX and CONS_INDEX of the owner to 0 and clears its interrupt count and
-its interrupt. A
-producer-index writeback already issued completes at the old address. The
-port mask holds one bit per port, and bits of ports at or beyond PORTS have
-no effect. RING_STATUS and the four counters belong to section 12 and are not
-implemented in this release.
+PROD_INDEX and CONS_INDEX of the owner to 0, clears its interrupt count, its
+interrupt and RING_STATUS.failed. A producer-index writeback already issued
+completes at the old address. The port mask holds one bit per port, and bits
+of ports at or beyond PORTS have no effect.
+
+The four counters count from reset, wrap modulo 2^32 and are changed by
+nothing else. START_COUNT counts STARTs answered OK and STOP_COUNT STOPs
+answered OK, each before the response leaves its port. EXPIRE_COUNT counts
+EXPIRED events of the owner whose event write received an OKAY response.
+ERROR_COUNT counts the owner's events that a failed ring discarded
+(section 12.3), EXPIRED and LOST alike.
 
 9 Leaf region
 =============
@@ -596,7 +619,7 @@ a few cycles of reset synchronization) and is then answered normally.
 ==============
 
 This section gives the outcome, or states that the order is free, wherever
-requests can meet on one timer, block or resource. Rules C1 to C11 are
+requests can meet on one timer, block or resource. Rules C1 to C13 are
 covered by the tests.
 
 11.1 Timers and blocks
@@ -648,6 +671,17 @@ C9. A slot is handed to one START at a time. A slot held by the allocator is
 RESERVED in its block and is held nowhere else, and free counts change only
 from results at the leaf, so no slot is handed out twice or lost.
 
+C12. A fence takes effect at the fill error. Operations of the block that
+completed before it keep their outcome, and every later STOP or RESTART of
+the block answers FENCED until the fence is cleared. A fence clear is
+ordered with the other operations of its block by C1, so a STOP ordered
+after it finds its slot FREE and answers STALE, and its LOST event has been
+delivered.
+
+C13. A flush and an expiry of one of the owner's timers meet by C1. Either
+the EXPIRED event is written and its quota is released at the end of the
+flush, or the timer is freed by the walk and no event is written for it.
+
 11.2 Quota and rings
 --------------------
 
@@ -675,9 +709,6 @@ their write responses.
 12 Memory errors and fencing
 ============================
 
-The features of this section are not implemented in this release. In this
-release a memory error response has no defined outcome.
-
 12.1 Fill errors
 ----------------
 
@@ -685,38 +716,46 @@ A read error (SLVERR or DECERR) on the fill of a leaf block fences the block.
 Its waiting and later STOP and RESTART commands answer FENCED. Its on-chip
 entry is invalidated, so expiry never waits on it, and the allocator takes no
 slot from it. Its timers are frozen and stay charged to their owners. The
-error is logged, sets IRQ_STATUS[0], and counts in ERROR_COUNT where an owner
-is known.
+error is logged and sets IRQ_STATUS[0] (section 8.1). A prefetch of a fenced
+block is dropped, and a fill error of a prefetch fences the block as well.
 
 When a block is fenced, its FREE count is removed from the free-count tree,
 so that a START answers FULL rather than waiting for a slot of a fenced
-block, and its reserved slots leave the allocator. A START whose leaf write
-meets a fenced block is delivered as a LOST event, because its response has
-already been sent.
+block, and its reserved slots leave the allocator. A START that has already
+taken a slot of the block and whose leaf write meets the fence is delivered
+as a LOST event with the START's deadline, owner, tag and handle, because its
+response has already been sent.
+
+Fences are kept for every block, so a block stays fenced until a fence clear
+or a reset, whether or not it is held in the cache.
 
 12.2 Fence clear
 ----------------
 
 A write of the block number to FENCE_CLEAR reads the block again and
-delivers each ARMED entry as a LOST event. The fire tick of a LOST event is
-``now`` at delivery. The quota unit of each such timer moves to its event. It
-then turns every ARMED and RESERVED entry of the block to FREE, recounts the
-block's FREE entries into the free-count tree and unfences the block. Fenced
-timers never return to the heap, so LOST events stay outside the deadline
-order and never disturb the serial order of keys. A FENCE_CLEAR of a block
-that is not fenced changes nothing. A FENCE_CLEAR whose read fails again
-keeps the block fenced.
+delivers each ARMED entry as a LOST event, in slot order. The fire tick of a
+LOST event is ``now`` at delivery. The quota unit of each such timer moves to
+its event. It then turns every ARMED and RESERVED entry of the block to
+FREE, keeping each generation, recounts the block's FREE entries into the
+free-count tree and unfences the block. Fenced timers never return to the
+heap, so LOST events stay outside the deadline order and never disturb the
+serial order of keys. A FENCE_CLEAR of a block that is not fenced changes
+nothing. A FENCE_CLEAR whose read fails again keeps the block fenced, and
+that error is logged like any other.
 
 12.3 Write errors
 -----------------
 
 A write error on the writeback of a leaf block fences the block. Its ARMED
-timers, still held in the writeback buffer, are delivered as LOST events.
+timers, still held in the writeback buffer, are delivered as LOST events,
+and their slots count as FREE in no tree until the fence is cleared.
 Software must zero the block in memory before it clears the fence.
 
 A write error on an event or producer-index write sets RING_STATUS.failed and
-clears the owner's enable. The owner's undelivered and later events are
-counted in ERROR_COUNT and discarded, and their quota units are returned. No
+clears the owner's enable. The owner's undelivered events, meaning those not
+covered by a producer-index writeback that received OKAY, and all its later
+events are counted in ERROR_COUNT and discarded, and their quota units are
+returned. PROD_INDEX keeps the value of the last successful writeback. No
 error waits for anything but room in the event buffer, so no error can hang
 the block.
 
@@ -726,28 +765,36 @@ the block.
 The operation window holds one entry for a slot HARVEST and one for a
 FENCE_CLEAR, which neither commands nor sweeps can take. A START that waits
 for a slot can therefore never lock out the HARVEST it waits for, and a fence
-clear always finds an entry. The entry held for HARVEST is implemented in
-this release, and the one for FENCE_CLEAR comes with fence clear.
+clear always finds an entry. A sweep holds at most four entries at a time.
 
 13 Owner flush and rebuild
 ==========================
 
-The features of this section are not implemented in this release.
-
 A flush (SWEEP_CTRL.flush with the owner number) is allowed only while the
 owner is disabled, and is refused otherwise. The block first waits until no
-command of the owner is in flight. It then walks every leaf block that holds
-a timer, through the operation queue, frees every ARMED entry of the owner
-without an event and re-emits each block's minimum. The owner's buffered
-events are written or discarded, and the flush waits for the responses of
-every event and producer-index write of the owner. Only then does it set the
-ring indices to 0 and release the quota of the unconsumed events. After the
+command of the owner is between its acceptance and its response. It then
+walks every leaf block that holds a timer or a reserved slot, or is fenced,
+through the operation queue, frees every ARMED entry of the owner without an
+event, returns its quota unit and re-emits each block's minimum. Blocks that
+the free counts show empty are skipped. The owner's buffered events are
+written or discarded, and the flush waits for the responses of every event
+and producer-index write of the owner. Only then does it set the ring
+indices to 0 and release the quota of the unconsumed events. After the
 flush, COUNT holds only the owner's timers in fenced blocks, and
-SWEEP_STATUS[31:8] reports that number. SWEEP_STATUS.busy is set while a walk
-runs, and a write of SWEEP_CTRL while it is set is refused.
+SWEEP_STATUS[31:8] reports that number. Timers of the owner that expire
+while the walk runs are written to the ring as usual, and their events are
+released with the others at the end.
 
-A rebuild (SWEEP_CTRL.rebuild) re-emits the minimum of every block without
-changing any entry. Both walks run concurrently with traffic and obey C1.
+A rebuild (SWEEP_CTRL.rebuild) walks the same blocks and re-emits the
+minimum of each block without changing any entry. A fenced block is passed
+over by both walks and keeps its entries and its invalid on-chip entry.
+
+SWEEP_STATUS.busy is set from the write response of an accepted SWEEP_CTRL
+write until the walk has ended. A write of SWEEP_CTRL is refused when busy is
+set, when the owner is at or beyond OWNERS, when flush and rebuild are not
+exactly one, or for a flush of an enabled owner. Both walks run concurrently
+with traffic and obey C1. An owner's enable may be set again as soon as busy
+has cleared.
 
 14 Performance targets
 ======================

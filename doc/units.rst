@@ -316,3 +316,114 @@ on ``ingress_csr_count``.
 Each level and the allocator run their own walk after reset (rows cleared,
 free counts full) and raise ``init_done`` when it ends. The leaf cache keeps
 its tags in reset flops and raises ``init_done`` one cycle after reset. ``utm_top`` gives the AND of the three to ingress and the registers.
+
+8 Errors and fences
+===================
+
+A memory error reaches its client on the nets of section 5 with its response
+code, so the leaf cache sees fill and writeback errors and the event queue
+sees event and producer-index write errors. Each client reports every error
+response to the registers, and the leaf cache reports fences to the
+allocator. The nets below carry ``valid`` only.
+
+===================== ============== ============================================
+Net                   Type           Sent
+===================== ============== ============================================
+lcache_csr_err        err_report_t   once for every fill or writeback error
+                                     response (kinds 1 and 2)
+evq_csr_err           err_report_t   once for every event or producer-index
+                                     write error response (kinds 3 and 4)
+lcache_alloc_fence    fence_notice_t when a block is fenced (``fenced`` set), and
+                                     when a fence clear unfences it, with the
+                                     block's FREE count after the clear
+evq_csr_ring_fail     OWNERS bits    one cycle per owner whose ring has just
+                                     failed; the registers clear its enable
+===================== ============== ============================================
+
+The registers can take one report from each source in one cycle. The leaf
+cache keeps one fence bit per block, read in its tag stage, so an operation
+of a fenced block completes RES_DONE with ST_FENCED (STOP, RESTART) or no
+effect (HARVEST, SWEEP, REBUILD) without a fill, and a START is delivered as
+a LOST event. On ``lcache_alloc_fence`` with ``fenced`` set, the allocator
+sets the block's count to zero through the tree and drops every stash slot
+of the block. With ``fenced`` clear, it sets the count to ``free_count``.
+
+A write of FENCE_CLEAR reaches the window on ``csr_order_fence``
+(``fence_clear_t``, handshake ``csr_order_fence_valid`` and
+``order_csr_fence_ready``), and the write response follows the handshake. The
+window places it in its held FENCE_CLEAR entry and issues it as
+``OP_FENCE_CLEAR`` in the order of its block. The leaf cache fills the block
+even though it is fenced, delivers LOST events under the same event-buffer
+rule as an EXPIRE, writes the cleared block into its line and sends the
+unfence notice. A FENCE_CLEAR of a block without a fence completes at once.
+
+9 Counters
+==========
+
+Each counter source sends at most one report a cycle, on nets that carry
+``valid`` only.
+
+===================== ============== ============================================
+Net                   Type           Sent
+===================== ============== ============================================
+ingress_csr_stat      cmd_stat_t     on a completion of a START or STOP with
+                                     status OK
+evq_csr_stat          event_stat_t   on an OKAY response of an EXPIRED event
+                                     write, and when events are discarded by a
+                                     failed ring (their number in
+                                     ``discarded``)
+ingress_csr_idle      logic          level, registered: no command is between
+                                     its acceptance and its response
+===================== ============== ============================================
+
+The registers accept a write of NOW only while ``root_csr_idle`` and
+``ingress_csr_idle`` are both high.
+
+10 Sweep
+========
+
+``utm_sweep`` runs the flush and rebuild walks. Its nets are listed below.
+
+===================== ======================= ========= =====================================
+Net                   Type                    Kind      Meaning
+===================== ======================= ========= =====================================
+csr_sweep_start       sweep_ctrl_t            valid     an accepted SWEEP_CTRL write; the
+                                                        registers check every refusal rule
+                                                        with ``sweep_csr_status.busy``
+sweep_csr_status      sweep_status_t          level     SWEEP_STATUS
+ingress_sweep_busy    OWNERS bits             level     the owner has a command between its
+                                                        acceptance and its response
+sweep_alloc_rd_row    ROW_BITS_LEAF bits      handshake read of the FREE counts of D blocks
+                                                        (``sweep_alloc_rd_valid``,
+                                                        ``alloc_sweep_rd_ready``)
+alloc_sweep_rd_used   D bits                  valid     answer in order of the reads
+                                                        (``alloc_sweep_rd_valid``): bit i set
+                                                        when block row x D + i has fewer than
+                                                        D FREE entries
+sweep_order_op        sweep_op_t              handshake one OP_SWEEP or OP_REBUILD
+                                                        (``sweep_order_op_valid``,
+                                                        ``order_sweep_op_ready``)
+order_sweep_done      sweep_done_t            valid     one per sweep operation, in any order
+sweep_ingress_release quota_release_t         valid     quota of the ARMED entries freed
+sweep_evq_flush       OWNER_BITS bits         handshake drain of the owner's events
+                                                        (``sweep_evq_flush_valid``,
+                                                        ``evq_sweep_flush_ready``)
+evq_sweep_flush_done  logic                   valid     the drain has ended, the ring
+                                                        indices are 0 and the release of the
+                                                        unconsumed events has been sent
+===================== ======================= ========= =====================================
+
+The window holds at most WIN_SWEEP sweep operations and takes none into the
+held EXPIRE, HARVEST or FENCE_CLEAR entries. It completes a sweep operation
+with the leaf result's ``freed`` and ``fenced`` (status ST_FENCED), which the
+leaf cache sets for an OP_SWEEP that turned ARMED entries of the owner FREE.
+Such an operation also sends its FREE count change to the allocator and its
+minimum up the levels as any write does. An OP_REBUILD sends an update of the
+block's minimum with ``upd`` set even when it is unchanged.
+
+A flush waits until ``ingress_sweep_busy`` of its owner is low, walks the
+blocks whose ``alloc_sweep_rd_used`` bit is set, waits for the last
+``order_sweep_done``, asks the event queue to drain the owner, and after
+``evq_sweep_flush_done`` reads the owner's count from ``ingress_csr_count``
+two cycles later into ``sweep_csr_status.fenced``. Ingress takes quota
+releases from the event queue and from the sweep in the same cycle.

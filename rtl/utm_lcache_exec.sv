@@ -434,6 +434,7 @@ module utm_lcache_exec
       lcache_order_result.win    <= s3_q.op.win;
       lcache_order_result.result <= s3_q.result_code;
       lcache_order_result.status <= status_s3_q;
+      lcache_order_result.freed  <= '0;
       lcache_order_fill.block    <= s3_q.op.block;
       lcache_alloc_harvest.block <= s3_q.op.block;
       for (int take = 0; take < HARVEST_TAKE; take++) begin

@@ -276,11 +276,12 @@ package utm_pkg;
     logic [GATE_BITS-1:0]  gate_id;
   } leaf_op_t;
 
-  // lcache -> order
+  // lcache -> order; freed counts the ARMED entries a SWEEP turned FREE
   typedef struct packed {
     logic [WIN_BITS-1:0] win;
     op_result_e          result;
     status_e             status;
+    logic [D_BITS:0]     freed;
   } leaf_result_t;
 
   // lcache -> order, a fill was installed and its parked operations may replay
@@ -326,6 +327,87 @@ package utm_pkg;
     logic [BLOCK_BITS-1:0] block;
     logic [D_BITS:0]       free_count;
   } line_notice_t;
+
+  // lcache -> alloc, a block fenced (its FREE count leaves the tree and its
+  // stash slots are dropped) or unfenced by a fence clear with its recount
+  typedef struct packed {
+    logic [BLOCK_BITS-1:0] block;
+    logic                  fenced;
+    logic [D_BITS:0]       free_count;
+  } fence_notice_t;
+
+  // --------------------------------------------------------------------------
+  // Fence clear and sweep
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned WIN_SWEEP     = 4;
+  localparam int unsigned ROW_BITS_LEAF = (BLOCK_BITS > D_BITS) ? BLOCK_BITS - D_BITS : 1;
+  localparam int unsigned FENCED_BITS   = 24;
+
+  // csr -> order, a write of FENCE_CLEAR
+  typedef struct packed {
+    logic [BLOCK_BITS-1:0] block;
+  } fence_clear_t;
+
+  // csr -> sweep, an accepted write of SWEEP_CTRL
+  typedef struct packed {
+    logic [OWNER_BITS-1:0] owner;
+    logic                  flush;
+    logic                  rebuild;
+  } sweep_ctrl_t;
+
+  // sweep -> csr
+  typedef struct packed {
+    logic                   busy;
+    logic [FENCED_BITS-1:0] fenced;
+  } sweep_status_t;
+
+  // sweep -> order, one walk step on one block (OP_SWEEP or OP_REBUILD)
+  typedef struct packed {
+    op_e                   kind;
+    logic [BLOCK_BITS-1:0] block;
+    logic [OWNER_BITS-1:0] owner;
+  } sweep_op_t;
+
+  // order -> sweep, the result of one walk step
+  typedef struct packed {
+    logic            fenced;
+    logic [D_BITS:0] freed;
+  } sweep_done_t;
+
+  // --------------------------------------------------------------------------
+  // Errors and counters
+  // --------------------------------------------------------------------------
+
+  typedef enum logic [3:0] {
+    ERR_NONE      = 4'd0,
+    ERR_FILL      = 4'd1,
+    ERR_WRITEBACK = 4'd2,
+    ERR_EVENT     = 4'd3,
+    ERR_PROD      = 4'd4
+  } err_kind_e;
+
+  // lcache or evq -> csr, one memory error response
+  typedef struct packed {
+    err_kind_e             kind;
+    logic [ADDR_BITS-1:0]  addr;
+    logic                  owner_known;
+    logic [OWNER_BITS-1:0] owner;
+  } err_report_t;
+
+  // ingress -> csr, a successful START or STOP of one owner
+  typedef struct packed {
+    logic [OWNER_BITS-1:0] owner;
+    logic                  start;
+    logic                  stop;
+  } cmd_stat_t;
+
+  // evq -> csr, EXPIRED events written and events discarded for one owner
+  typedef struct packed {
+    logic [OWNER_BITS-1:0] owner;
+    logic                  expired;
+    logic [D_BITS:0]       discarded;
+  } event_stat_t;
 
   // --------------------------------------------------------------------------
   // Memory master

@@ -75,7 +75,7 @@ class Geometry:
         self.op = Layout([("kind", 4), ("win", WIN_BITS), ("replay", 1), ("block", self.block_bits),
                           ("offset", self.d_bits), ("gen", GEN_BITS), ("owner", OWNER_BITS),
                           ("deadline", 32), ("tag", TAG_BITS), ("gate", 1), ("gate_id", GATE_BITS)])
-        self.result = Layout([("win", WIN_BITS), ("result", 2), ("status", 8)])
+        self.result = Layout([("win", WIN_BITS), ("result", 2), ("status", 8), ("freed", self.d_bits + 1)])
         self.upd = Layout([("upd", 1), ("node", self.block_bits), ("valid", 1), ("deadline", 32),
                            ("slot", self.slot_bits), ("pop", 1), ("gate", 1), ("gate_id", GATE_BITS)])
         take = [(f"offset{k}", self.d_bits) for k in reversed(range(HARVEST_TAKE))]

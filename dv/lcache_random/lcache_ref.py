@@ -57,7 +57,7 @@ class CacheGeometry:
         self.op = Struct(("kind", 4), ("win", 6), ("replay", 1), ("block", b), ("offset", d),
                          ("gen", 12), ("owner", 6), ("deadline", 32), ("tag", 12), ("gate", 1),
                          ("gate_id", 6))
-        self.result = Struct(("win", 6), ("result", 2), ("status", 8))
+        self.result = Struct(("win", 6), ("result", 2), ("status", 8), ("freed", self.d_bits + 1))
         self.fill = Struct(("block", b))
         self.update = Struct(("upd", 1), ("node", b), ("valid", 1), ("deadline", 32),
                              ("slot", self.slot_bits), ("pop", 1), ("gate", 1), ("gate_id", 6))

@@ -65,7 +65,7 @@ class Formats:
         self.leaf_op = Struct(("kind", 4), ("win", 6), ("replay", 1), ("block", g.block_bits),
                               ("offset", g.d_bits), ("gen", 12), ("owner", 6),
                               ("deadline", 32), ("tag", 12), ("gate", 1), ("gate_id", 6))
-        self.result = Struct(("win", 6), ("result", 2), ("status", 8))
+        self.result = Struct(("win", 6), ("result", 2), ("status", 8), ("freed", g.d_bits + 1))
         self.fill = Struct(("block", g.block_bits))
         self.harvest_rsp = Struct(("block", g.block_bits), ("valid", HARVEST_TAKE),
                                   *[(f"offset{k}", g.d_bits) for k in reversed(range(HARVEST_TAKE))],

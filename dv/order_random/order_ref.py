@@ -62,7 +62,7 @@ class OrderGeometry:
                               ("block", self.block_bits), ("offset", self.d_bits), ("gen", 12),
                               ("owner", 6), ("deadline", 32), ("tag", 12), ("gate", 1),
                               ("gate_id", 6))
-        self.result = Struct(("win", 6), ("result", 2), ("status", 8))
+        self.result = Struct(("win", 6), ("result", 2), ("status", 8), ("freed", self.d_bits + 1))
         self.fill = Struct(("block", self.block_bits))
 
     def __str__(self):
