@@ -15,6 +15,14 @@ Commands:
       Example, once the RTL of every unit has landed:
           python3 dv/mutants/mutate.py draw --units ingress,order,alloc,lcache,axim,level,root,evq,csr --count 30
 
+      With --since REV only lines added or changed since git revision REV
+      are drawn, so that a later draw covers new logic.
+
+  relocate
+      Moves each row whose line was shifted by edits above it to the one
+      line that still holds its old text. A row whose text is found on no
+      line, or on several, is left as it is and fails its run.
+
   list
       Prints the table with each row's state (enabled or not).
 
@@ -96,11 +104,27 @@ def unit_files(unit):
     )
 
 
-def candidates(units):
+def added_lines(path, since):
+    """Numbers of the lines of path added or changed since git revision since."""
+    result = subprocess.run(
+        ["git", "diff", "-U0", since, "--", str(path.relative_to(ROOT))],
+        cwd=ROOT, capture_output=True, text=True, check=True,
+    )
+    numbers = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        first, length = int(hunk.group(1)), int(hunk.group(2) or 1)
+        numbers.update(range(first, first + length))
+    return numbers
+
+
+def candidates(units, since=None):
     control, other = [], []
     for unit in units:
         for path in unit_files(unit):
+            fresh = added_lines(path, since) if since else None
             for number, text in enumerate(path.read_text().splitlines(), 1):
+                if fresh is not None and number not in fresh:
+                    continue
                 if SKIP.match(text) or not OPERATOR_HINT.search(text):
                     continue
                 if not mutations(text):
@@ -279,7 +303,7 @@ def command_draw(args):
             sys.exit(f"mutate: no RTL files for unit {unit}")
     rows = read_csv(MUTANTS_CSV) if MUTANTS_CSV.exists() else []
     drawn = {(row["file"], row["line"]) for row in rows}
-    control, other = candidates(chosen)
+    control, other = candidates(chosen, args.since)
     control = [entry for entry in control if tuple(entry.split("\t")[1:]) not in drawn]
     other = [entry for entry in other if tuple(entry.split("\t")[1:]) not in drawn]
     with tempfile.TemporaryDirectory() as folder:
@@ -301,6 +325,23 @@ def command_draw(args):
             "test": units[unit]["test"],
         })
         print(f"M{number:02d} {file}:{line} {name}")
+    write_mutants(rows)
+
+
+def command_relocate(_args):
+    """Moves each row to its line where edits above it shifted the line."""
+    rows = read_csv(MUTANTS_CSV)
+    for row in rows:
+        lines = [text.strip() for text in (ROOT / row["file"]).read_text().splitlines()]
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1] == row["old"]:
+            continue
+        matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+        if len(matches) == 1:
+            print(f"{row['id']} {row['file']}: line {number} moved to {matches[0]}")
+            row["line"] = str(matches[0])
+        else:
+            print(f"{row['id']} {row['file']}:{number}: {len(matches)} lines match, left as it is")
     write_mutants(rows)
 
 
@@ -379,13 +420,16 @@ def main():
     draw = commands.add_parser("draw", help="append newly drawn mutants to the table")
     draw.add_argument("--units", required=True, help="comma-separated unit names")
     draw.add_argument("--count", type=int, required=True, help="number of lines to draw")
+    draw.add_argument("--since", help="draw only lines added since this git revision")
     commands.add_parser("list", help="print the table")
+    commands.add_parser("relocate", help="follow rows whose line moved")
     run = commands.add_parser("run", help="apply and run the mutants of enabled units")
     run.add_argument("--ids", help="comma-separated mutant ids")
     run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run.add_argument("--wall-seconds", type=int, default=600)
     args = parser.parse_args()
-    handler = {"draw": command_draw, "list": command_list, "run": command_run}[args.command]
+    handler = {"draw": command_draw, "list": command_list, "relocate": command_relocate,
+               "run": command_run}[args.command]
     return handler(args) or 0
 
 
