@@ -40,8 +40,17 @@ module utm_lcache
     output harvest_rsp_t lcache_alloc_harvest,
     output logic         lcache_alloc_count_valid,
     output count_delta_t lcache_alloc_count,
-    output logic         lcache_alloc_line_valid,
-    output line_notice_t lcache_alloc_line,
+    output logic          lcache_alloc_line_valid,
+    output line_notice_t  lcache_alloc_line,
+    output logic          lcache_alloc_fence_valid,
+    output fence_notice_t lcache_alloc_fence,
+
+    // --------------------------------------------------------------------------
+    // Error reports
+    // --------------------------------------------------------------------------
+
+    output logic        lcache_csr_err_valid,
+    output err_report_t lcache_csr_err,
 
     // --------------------------------------------------------------------------
     // Events
@@ -79,10 +88,12 @@ module utm_lcache
     input  axi_bresp_t axim_lcache_b
 );
 
-  typedef enum logic [1:0] {
-    S0_OP       = 2'd0,
-    S0_PREFETCH = 2'd1,
-    S0_INSTALL  = 2'd2
+  typedef enum logic [2:0] {
+    S0_OP       = 3'd0,
+    S0_PREFETCH = 3'd1,
+    S0_INSTALL  = 3'd2,
+    S0_DROP     = 3'd3,
+    S0_LOST     = 3'd4
   } s0_kind_e;
 
   // --------------------------------------------------------------------------
@@ -110,15 +121,28 @@ module utm_lcache
   logic         [BLOCK_BITS-1:0]                mshr_stage_block;
   logic         [  PIN_BITS-1:0]                mshr_stage_parked;
   logic                                         mshr_stage_prefetch;
+  logic                                         mshr_stage_error;
+  logic                                         mshr_stage_drop;
+  logic                                         mshr_stage_clear;
   logic         [  ROW_BITS-1:0]                mshr_fill_row;
 
   // writeback
   logic                                         wb_s0_match;
   logic         [   WB_BITS-1:0]                wb_s0_match_index;
+  logic                                         wb_s0_match_error;
   logic                                         wb_free_valid;
   logic         [   WB_BITS-1:0]                wb_free_index;
   logic                                         wb_release_valid;
   logic         [   WB_BITS-1:0]                wb_release_index;
+  logic                                         wb_release_error;
+  logic                                         wb_lost_valid;
+  logic         [   WB_BITS-1:0]                wb_lost_index;
+  logic         [BLOCK_BITS-1:0]                wb_lost_block;
+  logic         [  ROW_BITS-1:0]                wb_lost_row;
+
+  // fences
+  logic                                         fence_init_done;
+  logic                                         fence_s0_bit;
 
   // operation stages
   logic                                         exec_fill_read;
@@ -126,9 +150,15 @@ module utm_lcache
   logic                                         exec_wb_write;
   logic         [   WB_BITS-1:0]                exec_wb_write_index;
   logic         [  ROW_BITS-1:0]                exec_wb_write_row;
+  logic                                         exec_lost_read;
+  logic         [   WB_BITS-1:0]                exec_lost_index;
   logic         [           1:0]                exec_busy_valid;
   logic         [           1:0][LINE_BITS-1:0] exec_busy_line;
-  logic                                         exec_expire_done;
+  logic                                         exec_events_none;
+  logic                                         exec_start_leave;
+  logic                                         exec_single_push;
+  lost_start_t                                  exec_single;
+  logic                                         events_single_pop;
   logic                                         exec_dirty_valid;
   logic         [ LINE_BITS-1:0]                exec_dirty_line;
   logic         [         D-1:0]                exec_dirty_set;
@@ -140,7 +170,7 @@ module utm_lcache
   logic         [         D-1:0]                exec_event_mask;
   leaf_entry_t  [         D-1:0]                exec_event_row;
   logic         [BLOCK_BITS-1:0]                exec_event_block;
-  logic         [ TIME_BITS-1:0]                exec_event_deadline;
+  logic                                         exec_event_lost;
 
   // reduction and events
   logic                                         reduce_valid;
@@ -160,14 +190,8 @@ module utm_lcache
   // Initialization
   // --------------------------------------------------------------------------
 
-  // Every tag is invalid out of reset, so the cache is ready one cycle later
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_done <= 1'b0;
-    end else begin
-      init_done <= 1'b1;
-    end
-  end
+  // Tags are invalid out of reset, and the fence bits are cleared by a walk
+  assign init_done = fence_init_done;
 
   // --------------------------------------------------------------------------
   // Slot arbitration
@@ -177,14 +201,20 @@ module utm_lcache
   // of the item ahead of it in s3 then take alternate cycles on the one port.
   logic phase_q;
   logic slot;
+  logic stage_bad;
   logic install_go;
+  logic drop_go;
+  logic lost_go;
+  logic side_go;
   logic op_acceptable;
   logic op_go;
+  logic op_reserves;
   logic prefetch_can;
   logic prefetch_turn_q;
   logic prefetch_go;
-  logic expire_busy_q;
-  logic expire_ok;
+  logic events_busy_q;
+  logic events_ok;
+  logic start_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,17 +224,26 @@ module utm_lcache
     end
   end
 
-  assign slot = phase_q && init_done;
-  assign install_go    = slot && mshr_stage_valid && tags_victim_found
-                         && (!tags_victim_dirty || wb_free_valid);
-  assign expire_ok = evq_lcache_room && !expire_busy_q;
-  assign op_acceptable = order_lcache_op.kind != OP_EXPIRE || expire_ok;
-  assign prefetch_can = root_lcache_prefetch_valid && mshr_free_valid;
+  // A staged fill that failed, or whose block was fenced by a failed write,
+  // leaves without a victim
+  assign slot       = phase_q && init_done;
+  assign stage_bad  = mshr_stage_error || mshr_stage_drop;
+  assign install_go = slot && mshr_stage_valid && !stage_bad && tags_victim_found
+                      && (!tags_victim_dirty || wb_free_valid);
+  assign drop_go    = slot && mshr_stage_valid && stage_bad;
+  assign events_ok  = evq_lcache_room && !events_busy_q;
+  assign lost_go    = slot && !install_go && !drop_go && wb_lost_valid && events_ok;
+  assign side_go    = install_go || drop_go || lost_go;
 
-  assign lcache_order_op_ready      = slot && !install_go && op_acceptable
+  assign op_reserves   = order_lcache_op.kind inside {OP_EXPIRE, OP_FENCE_CLEAR};
+  assign op_acceptable = (!op_reserves || events_ok)
+                         && (order_lcache_op.kind != OP_START || start_room);
+  assign prefetch_can  = root_lcache_prefetch_valid && mshr_free_valid;
+
+  assign lcache_order_op_ready      = slot && !side_go && op_acceptable
                                       && !(prefetch_turn_q && prefetch_can);
   assign op_go = lcache_order_op_ready && order_lcache_op_valid;
-  assign lcache_root_prefetch_ready = slot && !install_go && mshr_free_valid && !op_go;
+  assign lcache_root_prefetch_ready = slot && !side_go && mshr_free_valid && !op_go;
   assign prefetch_go = lcache_root_prefetch_ready && root_lcache_prefetch_valid;
 
   // Commands and prefetches take turns when both wait
@@ -218,15 +257,36 @@ module utm_lcache
     end
   end
 
-  // One EXPIRE at a time, from acceptance until its last event has left, so
-  // the room that evq announced covers all of its events.
+  // The block emitter serves one EXPIRE, fence clear or failed writeback at a
+  // time, from acceptance until its last event has left, so the room that evq
+  // announced covers all of its events.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      expire_busy_q <= 1'b0;
-    end else if (op_go && order_lcache_op.kind == OP_EXPIRE) begin
-      expire_busy_q <= 1'b1;
-    end else if (exec_expire_done || events_done) begin
-      expire_busy_q <= 1'b0;
+      events_busy_q <= 1'b0;
+    end else if ((op_go && op_reserves) || lost_go) begin
+      events_busy_q <= 1'b1;
+    end else if (exec_events_none || events_done) begin
+      events_busy_q <= 1'b0;
+    end
+  end
+
+  // Every START in the pipeline holds a place in the lost-START queue, which
+  // it gives up when it leaves s3 without meeting a fence. A START that meets
+  // one therefore always finds room and is never retried.
+  localparam int unsigned CREDIT_BITS = $clog2(LOST_DEPTH + 1);
+
+  logic [CREDIT_BITS-1:0] start_credit_q;
+  logic                   start_take;
+
+  assign start_take = op_go && order_lcache_op.kind == OP_START;
+  assign start_room = start_credit_q < CREDIT_BITS'(LOST_DEPTH);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_credit_q <= '0;
+    end else begin
+      start_credit_q <= start_credit_q + CREDIT_BITS'(start_take)
+                        - CREDIT_BITS'(exec_start_leave) - CREDIT_BITS'(events_single_pop);
     end
   end
 
@@ -245,6 +305,7 @@ module utm_lcache
   // s0 register
   // --------------------------------------------------------------------------
 
+  logic                      s0_load;
   logic                      s0_valid_q;
   s0_kind_e                  s0_kind_q;
   leaf_op_t                  s0_op_q;
@@ -254,24 +315,43 @@ module utm_lcache
   logic     [BLOCK_BITS-1:0] s0_victim_block_q;
   logic                      s0_victim_dirty_q;
   logic                      s0_protect_room_q;
+  logic     [   WB_BITS-1:0] s0_lost_index_q;
   leaf_op_t                  side_op;
+  s0_kind_e                  side_kind;
+
+  assign s0_load = side_go || op_go || prefetch_go;
 
   always_comb begin
-    side_op       = '0;
-    side_op.block = install_go ? mshr_stage_block : root_lcache_prefetch_block;
+    side_op = '0;
+    if (install_go || drop_go) begin
+      side_op.block = mshr_stage_block;
+    end else if (lost_go) begin
+      side_op.block = wb_lost_block;
+    end else begin
+      side_op.block = root_lcache_prefetch_block;
+    end
+    if (install_go) begin
+      side_kind = S0_INSTALL;
+    end else if (drop_go) begin
+      side_kind = S0_DROP;
+    end else if (lost_go) begin
+      side_kind = S0_LOST;
+    end else begin
+      side_kind = S0_PREFETCH;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s0_valid_q <= 1'b0;
     end else begin
-      s0_valid_q <= install_go || op_go || prefetch_go;
+      s0_valid_q <= s0_load;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (install_go || op_go || prefetch_go) begin
-      s0_kind_q         <= install_go ? S0_INSTALL : op_go ? S0_OP : S0_PREFETCH;
+    if (s0_load) begin
+      s0_kind_q         <= op_go ? S0_OP : side_kind;
       s0_op_q           <= op_go ? order_lcache_op : side_op;
       s0_rotate_q       <= lfsr_q[D_BITS-1:0];
       s0_victim_line_q  <= tags_victim_line;
@@ -279,8 +359,28 @@ module utm_lcache
       s0_victim_block_q <= tags_victim_block;
       s0_victim_dirty_q <= tags_victim_dirty;
       s0_protect_room_q <= tags_victim_protect_room;
+      s0_lost_index_q   <= wb_lost_index;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Fence bits
+  // --------------------------------------------------------------------------
+
+  logic s0_fence_set;
+  logic s0_fence_clear;
+
+  utm_lcache_fence u_fence (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(fence_init_done),
+      .rd_en    (s0_load),
+      .rd_block (op_go ? order_lcache_op.block : side_op.block),
+      .s0_block (s0_op_q.block),
+      .s0_fenced(fence_s0_bit),
+      .s0_set   (s0_fence_set),
+      .s0_clear (s0_fence_clear)
+  );
 
   // --------------------------------------------------------------------------
   // s0 decision
@@ -289,7 +389,14 @@ module utm_lcache
   logic       s0_is_op;
   logic       s0_is_prefetch;
   logic       s0_is_install;
+  logic       s0_is_drop;
+  logic       s0_is_lost;
+  logic       s0_fenced;
+  logic       s0_is_clear;
   logic       s0_no_effect;
+  logic       s0_fenced_done;
+  logic       s0_clear_again;
+  logic       s0_clear_wait;
   logic       s0_blocked;
   logic       s0_exec;
   logic       s0_miss;
@@ -303,7 +410,21 @@ module utm_lcache
   assign s0_is_op       = s0_valid_q && s0_kind_q == S0_OP;
   assign s0_is_prefetch = s0_valid_q && s0_kind_q == S0_PREFETCH;
   assign s0_is_install  = s0_valid_q && s0_kind_q == S0_INSTALL;
-  assign s0_no_effect   = s0_op_q.kind inside {OP_SWEEP, OP_REBUILD, OP_FENCE_CLEAR};
+  assign s0_is_drop     = s0_valid_q && s0_kind_q == S0_DROP;
+  assign s0_is_lost     = s0_valid_q && s0_kind_q == S0_LOST;
+
+  // A block is fenced by its bit, or by a failed writeback whose LOST events
+  // have not yet been taken and which sets the bit when they are
+  assign s0_fenced   = fence_s0_bit || wb_s0_match_error;
+  assign s0_is_clear = s0_op_q.kind == OP_FENCE_CLEAR;
+
+  // An operation of a fenced block completes at once and touches no data. A
+  // fence clear refills its block regardless of the fence, except on a replay
+  // whose fill failed again.
+  assign s0_no_effect   = s0_is_clear && !s0_fenced;
+  assign s0_fenced_done = s0_is_op && s0_fenced && !s0_is_clear;
+  assign s0_clear_again = s0_is_op && s0_is_clear && s0_fenced && !tags_s0_hit && s0_op_q.replay;
+  assign s0_clear_wait  = s0_is_clear && wb_s0_match_error && !s0_op_q.replay;
 
   // An operation issued behind a retried one of the same block, before the
   // window saw that retry, is retried as well. The block then keeps its order
@@ -316,6 +437,7 @@ module utm_lcache
   logic [SHADOW-1:0]                 retry_valid_q;
   logic [SHADOW-1:0][BLOCK_BITS-1:0] retry_block_q;
   logic                              s0_shadow;
+  logic                              s0_row_op;
 
   always_comb begin
     s0_shadow = 1'b0;
@@ -326,29 +448,34 @@ module utm_lcache
     end
   end
 
+  // Operations that need the block's row
+  assign s0_row_op = s0_is_op && !s0_no_effect && !s0_fenced_done && !s0_clear_again
+                     && !s0_clear_wait;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retry_valid_q <= '0;
       retry_block_q <= '0;
     end else begin
       retry_valid_q <= {
-        retry_valid_q[SHADOW-2:0], s0_is_op && !s0_no_effect && s0_result == RES_RETRY && !s0_shadow
+        retry_valid_q[SHADOW-2:0], s0_row_op && s0_result == RES_RETRY && !s0_shadow
       };
       retry_block_q <= {retry_block_q[SHADOW-2:0], s0_op_q.block};
     end
   end
 
   assign s0_blocked = s0_shadow || (tags_s0_pinned && !s0_op_q.replay);
-  assign s0_exec = s0_is_op && !s0_no_effect && tags_s0_hit && !s0_blocked;
-  assign s0_miss = s0_is_op && !s0_no_effect && !tags_s0_hit && !s0_shadow;
+  assign s0_exec = s0_row_op && tags_s0_hit && !s0_blocked;
+  assign s0_miss = s0_row_op && !tags_s0_hit && !s0_shadow;
   assign s0_merge = s0_miss && mshr_s0_match;
   assign s0_open_op       = s0_miss && !mshr_s0_match && mshr_free_valid
                             && (s0_op_q.kind == OP_EXPIRE || !mshr_shared_full);
-  assign s0_open_prefetch = s0_is_prefetch && !tags_s0_hit && !mshr_s0_match && mshr_free_valid;
+  assign s0_open_prefetch = s0_is_prefetch && !s0_fenced && !tags_s0_hit && !mshr_s0_match
+                            && mshr_free_valid;
   assign s0_victim_read = s0_is_install && s0_victim_dirty_q;
 
   always_comb begin
-    if (s0_no_effect || s0_exec) begin
+    if (s0_no_effect || s0_fenced_done || s0_clear_again || s0_exec) begin
       s0_result = RES_DONE;
     end else if (s0_merge || s0_open_op) begin
       s0_result = RES_PARKED;
@@ -357,12 +484,23 @@ module utm_lcache
     end
   end
 
+  // A failed fill or writeback sets the fence, and a fence clear that found
+  // its row resets it
+  assign s0_fence_set   = (s0_is_drop && mshr_stage_error) || s0_is_lost;
+  assign s0_fence_clear = s0_exec && s0_is_clear;
+
   always_comb begin
     s0_item             = '0;
     s0_item.exec        = s0_exec;
     s0_item.install     = s0_is_install;
+    s0_item.drop        = s0_is_drop;
+    s0_item.lost        = s0_is_lost;
+    s0_item.fenced      = s0_fenced_done || s0_clear_again;
+    s0_item.fence       = s0_fence_set;
+    s0_item.clear_fill  = s0_is_install && mshr_stage_clear;
+    s0_item.reserve     = s0_is_lost || (s0_is_op && s0_op_q.kind inside {OP_EXPIRE, OP_FENCE_CLEAR});
     s0_item.victim_read = s0_victim_read;
-    s0_item.wb          = wb_free_index;
+    s0_item.wb          = s0_is_lost ? s0_lost_index_q : wb_free_index;
     s0_item.mshr        = mshr_stage_index;
     s0_item.evict       = s0_is_install && s0_victim_valid_q;
     s0_item.evict_block = s0_victim_block_q;
@@ -397,7 +535,7 @@ module utm_lcache
       .s0_update_line     (s0_item.line),
       .s0_touch           (s0_exec),
       .s0_pin_release     (s0_exec && s0_op_q.replay && tags_s0_pinned),
-      .s0_prefetch_hit    (s0_is_prefetch && tags_s0_hit),
+      .s0_prefetch_hit    (s0_is_prefetch && tags_s0_hit && !s0_fenced),
       .s0_protect_clear   (s0_exec && s0_op_q.kind == OP_EXPIRE),
       .s0_install         (s0_is_install),
       .s0_install_block   (s0_op_q.block),
@@ -428,18 +566,23 @@ module utm_lcache
       .s0_open_shared      (s0_open_op && s0_op_q.kind != OP_EXPIRE),
       .s0_open_parked      (s0_open_op),
       .s0_open_prefetch    (s0_open_prefetch),
+      .s0_open_clear       (s0_open_op && s0_is_clear),
       .s0_open_wait        (wb_s0_match),
       .s0_open_wb          (wb_s0_match_index),
       .s0_merge            (s0_merge),
-      .s0_prefetch_mark    (s0_is_prefetch && !tags_s0_hit && mshr_s0_match),
-      .s0_install          (s0_is_install),
+      .s0_prefetch_mark    (s0_is_prefetch && !s0_fenced && !tags_s0_hit && mshr_s0_match),
+      .s0_install          (s0_is_install || s0_is_drop),
       .wb_release_valid    (wb_release_valid),
       .wb_release_index    (wb_release_index),
+      .wb_release_error    (wb_release_error),
       .stage_valid         (mshr_stage_valid),
       .stage_index         (mshr_stage_index),
       .stage_block         (mshr_stage_block),
       .stage_parked        (mshr_stage_parked),
       .stage_prefetch      (mshr_stage_prefetch),
+      .stage_error         (mshr_stage_error),
+      .stage_drop          (mshr_stage_drop),
+      .stage_clear         (mshr_stage_clear),
       .s1_fill_read        (exec_fill_read),
       .s1_fill_index       (exec_fill_index),
       .s2_fill_row         (mshr_fill_row),
@@ -461,6 +604,7 @@ module utm_lcache
       .s0_block            (s0_op_q.block),
       .s0_match            (wb_s0_match),
       .s0_match_index      (wb_s0_match_index),
+      .s0_match_error      (wb_s0_match_error),
       .free_valid          (wb_free_valid),
       .free_index          (wb_free_index),
       .s0_alloc            (s0_victim_read),
@@ -471,6 +615,14 @@ module utm_lcache
       .s2_row              (exec_wb_write_row),
       .release_valid       (wb_release_valid),
       .release_index       (wb_release_index),
+      .release_error       (wb_release_error),
+      .lost_valid          (wb_lost_valid),
+      .lost_index          (wb_lost_index),
+      .lost_block          (wb_lost_block),
+      .lost_take           (lost_go),
+      .s1_lost_read        (exec_lost_read),
+      .s1_lost_index       (exec_lost_index),
+      .s2_lost_row         (wb_lost_row),
       .lcache_axim_aw_valid(lcache_axim_aw_valid),
       .axim_lcache_aw_ready(axim_lcache_aw_ready),
       .lcache_axim_aw      (lcache_axim_aw),
@@ -488,6 +640,7 @@ module utm_lcache
   utm_lcache_exec u_exec (
       .clk                       (clk),
       .rst_n                     (rst_n),
+      .leaf_base                 (cfg.leaf_base),
       .s0_valid                  (s0_valid_q && !s0_is_prefetch),
       .s0_item                   (s0_item),
       .s1_fill_read              (exec_fill_read),
@@ -496,9 +649,15 @@ module utm_lcache
       .wb_write                  (exec_wb_write),
       .wb_write_index            (exec_wb_write_index),
       .wb_write_row              (exec_wb_write_row),
+      .s1_lost_read              (exec_lost_read),
+      .s1_lost_index             (exec_lost_index),
+      .s2_lost_row               (wb_lost_row),
       .busy_valid                (exec_busy_valid),
       .busy_line                 (exec_busy_line),
-      .expire_done               (exec_expire_done),
+      .events_none               (exec_events_none),
+      .start_leave               (exec_start_leave),
+      .single_push               (exec_single_push),
+      .single                    (exec_single),
       .dirty_valid               (exec_dirty_valid),
       .dirty_line                (exec_dirty_line),
       .dirty_set                 (exec_dirty_set),
@@ -510,7 +669,7 @@ module utm_lcache
       .event_mask                (exec_event_mask),
       .event_row                 (exec_event_row),
       .event_block               (exec_event_block),
-      .event_deadline            (exec_event_deadline),
+      .event_lost                (exec_event_lost),
       .lcache_order_result_valid (lcache_order_result_valid),
       .lcache_order_result       (lcache_order_result),
       .lcache_order_fill_valid   (lcache_order_fill_valid),
@@ -520,7 +679,11 @@ module utm_lcache
       .lcache_alloc_count_valid  (lcache_alloc_count_valid),
       .lcache_alloc_count        (lcache_alloc_count),
       .lcache_alloc_line_valid   (lcache_alloc_line_valid),
-      .lcache_alloc_line         (lcache_alloc_line)
+      .lcache_alloc_line         (lcache_alloc_line),
+      .lcache_alloc_fence_valid  (lcache_alloc_fence_valid),
+      .lcache_alloc_fence        (lcache_alloc_fence),
+      .lcache_csr_err_valid      (lcache_csr_err_valid),
+      .lcache_csr_err            (lcache_csr_err)
   );
 
   // --------------------------------------------------------------------------
@@ -551,30 +714,43 @@ module utm_lcache
   reduce_side_t                    compare_side_q;
   logic                            min_changed;
 
+  // Items without a line (markers of fenced operations, the invalidation of
+  // a newly fenced block) pass the tree but leave the stored minima alone.
+  // Their minimum is sent as invalid, and only the invalidation sets upd.
+  min_t reduce_result;
+
+  assign reduce_result = reduce_side.clear_min ? '0 : reduce_min;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_min_q      <= '0;
       compare_valid_q <= 1'b0;
     end else begin
       compare_valid_q <= reduce_valid;
-      if (reduce_valid) begin
-        line_min_q[reduce_side.line] <= reduce_min;
+      if (reduce_valid && !reduce_side.marker) begin
+        line_min_q[reduce_side.line] <= reduce_result;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (reduce_valid) begin
-      compare_min_q    <= reduce_min;
+      compare_min_q    <= reduce_result;
       compare_stored_q <= line_min_q[reduce_side.line];
       compare_side_q   <= reduce_side;
     end
   end
 
-  assign min_changed = compare_min_q.valid != compare_stored_q.valid
-                       || (compare_min_q.valid
-                           && (compare_min_q.deadline != compare_stored_q.deadline
-                               || compare_min_q.slot != compare_stored_q.slot));
+  assign min_changed = !compare_side_q.marker
+                       && (compare_min_q.valid != compare_stored_q.valid
+                           || (compare_min_q.valid
+                               && (compare_min_q.deadline != compare_stored_q.deadline
+                                   || compare_min_q.slot != compare_stored_q.slot)));
+
+  // The minimum was cleared before the compare
+  logic unused_clear_min;
+
+  assign unused_clear_min = compare_side_q.clear_min;
 
   // A change of minimum by anything but an EXPIRE ends the line's protection
   assign protect_release = compare_valid_q && !compare_side_q.fill && !compare_side_q.pop
@@ -588,12 +764,13 @@ module utm_lcache
       lcache_level_upd       <= '0;
     end else begin
       lcache_level_upd_valid <= compare_valid_q && !compare_side_q.fill
-                                && (min_changed || compare_side_q.pop || compare_side_q.gate);
+                                && (min_changed || compare_side_q.force_upd || compare_side_q.pop
+                                    || compare_side_q.gate);
       // Packed in field order, because the formatter reads the field name
       // min as a keyword
       if (compare_valid_q) begin
         lcache_level_upd <= {
-          !compare_side_q.fill && min_changed,
+          !compare_side_q.fill && (min_changed || compare_side_q.force_upd),
           compare_side_q.block,
           compare_min_q,
           compare_side_q.pop,
@@ -616,8 +793,11 @@ module utm_lcache
       .load_mask             (exec_event_mask),
       .load_row              (exec_event_row),
       .load_block            (exec_event_block),
-      .load_deadline         (exec_event_deadline),
+      .load_lost             (exec_event_lost),
       .done                  (events_done),
+      .single_push           (exec_single_push),
+      .single                (exec_single),
+      .single_pop            (events_single_pop),
       .lcache_evq_event_valid(lcache_evq_event_valid),
       .evq_lcache_event_ready(evq_lcache_event_ready),
       .lcache_evq_event      (lcache_evq_event)

@@ -7,8 +7,9 @@ module utm_lcache_exec
   import utm_pkg::*;
   import utm_lcache_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [ADDR_BITS-1:0] leaf_base,
 
     // --------------------------------------------------------------------------
     // From s0
@@ -27,6 +28,9 @@ module utm_lcache_exec
     output logic                 wb_write,
     output logic [  WB_BITS-1:0] wb_write_index,
     output logic [ ROW_BITS-1:0] wb_write_row,
+    output logic                 s1_lost_read,
+    output logic [  WB_BITS-1:0] s1_lost_index,
+    input  logic [ ROW_BITS-1:0] s2_lost_row,
 
     // --------------------------------------------------------------------------
     // Pipeline state seen by s0
@@ -34,7 +38,10 @@ module utm_lcache_exec
 
     output logic [1:0]                busy_valid,
     output logic [1:0][LINE_BITS-1:0] busy_line,
-    output logic                      expire_done,
+    output logic                      events_none,
+    output logic                      start_leave,
+    output logic                      single_push,
+    output lost_start_t               single,
 
     // --------------------------------------------------------------------------
     // Line and reduction updates from s3
@@ -56,7 +63,7 @@ module utm_lcache_exec
     output logic        [         D-1:0] event_mask,
     output leaf_entry_t [         D-1:0] event_row,
     output logic        [BLOCK_BITS-1:0] event_block,
-    output logic        [ TIME_BITS-1:0] event_deadline,
+    output logic                         event_lost,
 
     // --------------------------------------------------------------------------
     // Results and notices
@@ -70,8 +77,12 @@ module utm_lcache_exec
     output harvest_rsp_t lcache_alloc_harvest,
     output logic         lcache_alloc_count_valid,
     output count_delta_t lcache_alloc_count,
-    output logic         lcache_alloc_line_valid,
-    output line_notice_t lcache_alloc_line
+    output logic          lcache_alloc_line_valid,
+    output line_notice_t  lcache_alloc_line,
+    output logic          lcache_alloc_fence_valid,
+    output fence_notice_t lcache_alloc_fence,
+    output logic          lcache_csr_err_valid,
+    output err_report_t   lcache_csr_err
 );
 
   localparam int unsigned COUNT_SAT = HARVEST_TAKE + 1;
@@ -117,7 +128,7 @@ module utm_lcache_exec
   logic unused_s3;
 
   assign unused_s3     = ^{s3_q.victim_read, s3_q.wb, s3_q.mshr, s3_q.evict, s3_q.evict_block,
-                          s3_q.op.replay};
+                          s3_q.op.replay, s3_q.op.win};
 
   assign s1_row = s1_valid_q && (s1_q.exec || s1_q.victim_read);
   assign s3_write = s3_valid_q && (s3_q.exec || s3_q.install);
@@ -177,10 +188,15 @@ module utm_lcache_exec
     end else begin
       status_s1 = ST_OK;
     end
+    // Entries an EXPIRE fires, a SWEEP frees or a fence clear delivers
     for (int index = 0; index < D; index++) begin
-      match_s1[index] = row_s1[index].state == ENT_ARMED
-                        && row_s1[index].deadline == s1_q.op.deadline;
-      free_s1[index] = is_free(row_s1[index].state);
+      unique case (s1_q.op.kind)
+        OP_SWEEP:       match_s1[index] = row_s1[index].owner == s1_q.op.owner;
+        OP_FENCE_CLEAR: match_s1[index] = 1'b1;
+        default:        match_s1[index] = row_s1[index].deadline == s1_q.op.deadline;
+      endcase
+      match_s1[index] = match_s1[index] && row_s1[index].state == ENT_ARMED;
+      free_s1[index]  = is_free(row_s1[index].state);
     end
     rotated_s1 = D'({free_s1, free_s1} >> s1_q.rotate);
   end
@@ -228,6 +244,8 @@ module utm_lcache_exec
 
   assign s1_fill_read  = s1_valid_q && s1_q.install;
   assign s1_fill_index = s1_q.mshr;
+  assign s1_lost_read  = s1_valid_q && s1_q.lost;
+  assign s1_lost_index = s1_q.wb;
 
   // --------------------------------------------------------------------------
   // s2: harvest picks and new row
@@ -293,6 +311,18 @@ module utm_lcache_exec
             change_s2[index]    = 1'b1;
           end
         end
+        OP_SWEEP: begin
+          if (match_s2_q[index]) begin
+            row_s2[index].state = ENT_FREE;
+            change_s2[index]    = 1'b1;
+          end
+        end
+        OP_FENCE_CLEAR: begin
+          if (row_s2_q[index].state inside {ENT_ARMED, ENT_RESERVED}) begin
+            row_s2[index].state = ENT_FREE;
+            change_s2[index]    = 1'b1;
+          end
+        end
         default: begin
         end
       endcase
@@ -306,16 +336,35 @@ module utm_lcache_exec
   logic    [HARVEST_TAKE-1:0][D-1:0] pick_onehot_s3_q;
   logic                              stop_ok_s3_q;
 
+  // The row of a failed writeback arrives from its buffer in s2
+  leaf_entry_t [D-1:0] lost_row_s2;
+  logic        [D-1:0] lost_armed_s2;
+
+  always_comb begin
+    lost_row_s2 = s2_lost_row;
+    for (int index = 0; index < D; index++) begin
+      lost_armed_s2[index] = lost_row_s2[index].state == ENT_ARMED;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (s2_valid_q && s2_q.install) begin
       row_s3_q <= s2_fill_row;
     end else if (s2_valid_q && s2_q.exec) begin
       row_s3_q <= row_s2;
+    end else if (s2_valid_q && s2_q.lost) begin
+      row_s3_q <= lost_row_s2;
     end
     if (s2_valid_q) begin
-      status_s3_q <= (s2_q.exec && s2_q.op.kind inside {OP_STOP, OP_RESTART}) ? status_s2_q : ST_OK;
+      if (s2_q.fenced) begin
+        status_s3_q <= ST_FENCED;
+      end else if (s2_q.exec && s2_q.op.kind inside {OP_STOP, OP_RESTART}) begin
+        status_s3_q <= status_s2_q;
+      end else begin
+        status_s3_q <= ST_OK;
+      end
       change_s3_q <= change_s2;
-      match_s3_q <= match_s2_q;
+      match_s3_q <= s2_q.lost ? lost_armed_s2 : match_s2_q;
       pick_s3_q <= pick_s2;
       pick_onehot_s3_q <= pick_onehot;
       stop_ok_s3_q <= stop_ok_s2;
@@ -333,6 +382,14 @@ module utm_lcache_exec
   logic                                s3_exec;
   logic                                s3_expire;
   logic                                s3_harvest;
+  logic                                s3_harvest_notice;
+  logic                                s3_sweep;
+  logic                                s3_rebuild;
+  logic                                s3_clear;
+  logic                                s3_fenced;
+  logic                                s3_fence;
+  logic                                s3_marker;
+  logic                                s3_start;
   logic [           D-1:0]             free_s3;
   logic [   FREE_BITS-1:0]             free_count_s3;
   logic [   FREE_BITS-1:0]             match_count_s3;
@@ -343,6 +400,19 @@ module utm_lcache_exec
   assign s3_exec    = s3_valid_q && s3_q.exec;
   assign s3_expire  = s3_exec && s3_q.op.kind == OP_EXPIRE;
   assign s3_harvest = s3_exec && s3_q.op.kind == OP_HARVEST;
+  assign s3_sweep   = s3_exec && s3_q.op.kind == OP_SWEEP;
+  assign s3_rebuild = s3_exec && s3_q.op.kind == OP_REBUILD;
+  assign s3_clear   = s3_exec && s3_q.op.kind == OP_FENCE_CLEAR;
+  assign s3_fenced  = s3_valid_q && s3_q.fenced;
+  assign s3_fence   = s3_valid_q && s3_q.fence;
+  assign s3_start   = s3_valid_q && s3_q.result && s3_q.op.kind == OP_START;
+
+  // A HARVEST of a fenced block reports that it reserved nothing
+  assign s3_harvest_notice = s3_harvest || (s3_fenced && s3_q.op.kind == OP_HARVEST);
+
+  // Markers of a fenced EXPIRE, START or RESTART travel alone
+  assign s3_marker = s3_fenced && (s3_q.op.kind == OP_EXPIRE
+                                   || (s3_q.op.gate && s3_q.op.kind inside {OP_START, OP_RESTART}));
 
   always_comb begin
     free_count_s3  = '0;
@@ -370,6 +440,7 @@ module utm_lcache_exec
     unique case (1'b1)
       s3_harvest:              delta_s3 = pick_count_s3 != '0;
       s3_expire:               delta_s3 = match_count_s3 != '0;
+      s3_sweep:                delta_s3 = match_count_s3 != '0;
       s3_exec && stop_ok_s3_q: delta_s3 = 1'b1;
       default:                 delta_s3 = 1'b0;
     endcase
@@ -379,8 +450,16 @@ module utm_lcache_exec
   assign dirty_line = s3_q.line;
   assign dirty_set = change_s3_q;
 
-  assign expire_done = s3_valid_q && !s3_q.install && s3_q.op.kind == OP_EXPIRE
-                       && !(s3_exec && match_s3_q != '0);
+  assign start_leave = s3_start && !s3_fenced;
+  assign single_push = s3_start && s3_fenced;
+
+  always_comb begin
+    single.slot     = SLOT_BITS'({s3_q.op.block, s3_q.op.offset});
+    single.gen      = s3_q.op.gen;
+    single.owner    = s3_q.op.owner;
+    single.deadline = s3_q.op.deadline;
+    single.tag      = s3_q.op.tag;
+  end
 
   // --------------------------------------------------------------------------
   // Reduction input
@@ -393,23 +472,30 @@ module utm_lcache_exec
     end
   end
 
-  assign reduce_valid = s3_write;
+  // A newly fenced block sends an invalid minimum with upd set, so expiry
+  // never waits on it. A REBUILD sends its minimum even when unchanged.
+  assign reduce_valid = s3_write || s3_marker || s3_fence;
   assign reduce_side.fill = s3_q.install;
+  assign reduce_side.marker = !s3_write;
+  assign reduce_side.force_upd = s3_fence || s3_rebuild;
+  assign reduce_side.clear_min = !s3_write || s3_q.clear_fill;
   assign reduce_side.line = s3_q.line;
   assign reduce_side.block = s3_q.op.block;
-  assign reduce_side.pop = s3_expire;
-  assign reduce_side.gate = s3_exec && s3_q.op.gate && s3_q.op.kind inside {OP_START, OP_RESTART};
+  assign reduce_side.pop = (s3_exec || s3_fenced) && s3_q.op.kind == OP_EXPIRE;
+  assign reduce_side.gate = (s3_exec || s3_fenced) && s3_q.op.gate
+                            && s3_q.op.kind inside {OP_START, OP_RESTART};
   assign reduce_side.gate_id = s3_q.op.gate_id;
 
   // --------------------------------------------------------------------------
   // Events
   // --------------------------------------------------------------------------
 
-  assign event_load = s3_expire && match_s3_q != '0;
-  assign event_mask = match_s3_q;
-  assign event_row = row_s3_q;
+  assign event_load  = (s3_expire || s3_clear || (s3_valid_q && s3_q.lost)) && match_s3_q != '0;
+  assign event_mask  = match_s3_q;
+  assign event_row   = row_s3_q;
   assign event_block = s3_q.op.block;
-  assign event_deadline = s3_q.op.deadline;
+  assign event_lost  = !s3_expire;
+  assign events_none = s3_valid_q && s3_q.reserve && !event_load;
 
   // --------------------------------------------------------------------------
   // Result and notices
@@ -421,11 +507,15 @@ module utm_lcache_exec
       lcache_order_fill_valid    <= 1'b0;
       lcache_alloc_harvest_valid <= 1'b0;
       lcache_alloc_count_valid   <= 1'b0;
+      lcache_alloc_fence_valid   <= 1'b0;
+      lcache_csr_err_valid       <= 1'b0;
     end else begin
       lcache_order_result_valid  <= s3_valid_q && s3_q.result;
-      lcache_order_fill_valid    <= s3_valid_q && s3_q.install && s3_q.notice;
-      lcache_alloc_harvest_valid <= s3_harvest;
+      lcache_order_fill_valid    <= s3_valid_q && (s3_q.install || s3_q.drop) && s3_q.notice;
+      lcache_alloc_harvest_valid <= s3_harvest_notice;
       lcache_alloc_count_valid   <= delta_s3;
+      lcache_alloc_fence_valid   <= s3_fence || s3_clear;
+      lcache_csr_err_valid       <= s3_fence;
     end
   end
 
@@ -434,18 +524,25 @@ module utm_lcache_exec
       lcache_order_result.win    <= s3_q.op.win;
       lcache_order_result.result <= s3_q.result_code;
       lcache_order_result.status <= status_s3_q;
-      lcache_order_result.freed  <= '0;
+      lcache_order_result.freed  <= s3_sweep ? match_count_s3 : '0;
       lcache_order_fill.block    <= s3_q.op.block;
       lcache_alloc_harvest.block <= s3_q.op.block;
       for (int take = 0; take < HARVEST_TAKE; take++) begin
-        lcache_alloc_harvest.valid[take]  <= pick_onehot_s3_q[take] != '0;
+        lcache_alloc_harvest.valid[take]  <= s3_harvest && pick_onehot_s3_q[take] != '0;
         lcache_alloc_harvest.offset[take] <= take_offset_s3[take];
         lcache_alloc_harvest.gen[take]    <= row_s3_q[take_offset_s3[take]].gen;
       end
       lcache_alloc_count.block <= s3_q.op.block;
       lcache_alloc_count.dec <= s3_harvest;
       lcache_alloc_count.amount <= s3_harvest ? pick_count_s3
-                                 : s3_expire ? match_count_s3 : FREE_BITS'(1);
+                                 : (s3_expire || s3_sweep) ? match_count_s3 : FREE_BITS'(1);
+      lcache_alloc_fence.block <= s3_q.op.block;
+      lcache_alloc_fence.fenced <= !s3_clear;
+      lcache_alloc_fence.free_count <= s3_clear ? free_count_s3 : '0;
+      lcache_csr_err.kind <= s3_q.lost ? ERR_WRITEBACK : ERR_FILL;
+      lcache_csr_err.addr <= block_addr(leaf_base, s3_q.op.block);
+      lcache_csr_err.owner_known <= 1'b0;
+      lcache_csr_err.owner <= '0;
     end
   end
 
@@ -457,7 +554,7 @@ module utm_lcache_exec
       lcache_alloc_line       <= '0;
     end else begin
       lcache_alloc_line_valid <= (s0_valid && s0_item.evict)
-                                 || (s3_valid_q && (s3_q.install || delta_s3));
+                                 || (s3_valid_q && (s3_q.install || delta_s3 || s3_clear));
       if (s0_valid && s0_item.evict) begin
         lcache_alloc_line.line       <= s0_item.line;
         lcache_alloc_line.resident   <= 1'b0;
@@ -467,7 +564,7 @@ module utm_lcache_exec
         lcache_alloc_line.line       <= s3_q.line;
         lcache_alloc_line.resident   <= 1'b1;
         lcache_alloc_line.block      <= s3_q.op.block;
-        lcache_alloc_line.free_count <= free_count_s3;
+        lcache_alloc_line.free_count <= s3_q.clear_fill ? '0 : free_count_s3;
       end
     end
   end

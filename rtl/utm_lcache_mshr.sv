@@ -24,6 +24,7 @@ module utm_lcache_mshr
     input logic               s0_open_shared,
     input logic               s0_open_parked,
     input logic               s0_open_prefetch,
+    input logic               s0_open_clear,
     input logic               s0_open_wait,
     input logic [WB_BITS-1:0] s0_open_wb,
     input logic               s0_merge,
@@ -36,6 +37,7 @@ module utm_lcache_mshr
 
     input logic               wb_release_valid,
     input logic [WB_BITS-1:0] wb_release_index,
+    input logic               wb_release_error,
 
     // --------------------------------------------------------------------------
     // Next fill to install, and its row read in s1
@@ -46,6 +48,9 @@ module utm_lcache_mshr
     output logic [BLOCK_BITS-1:0] stage_block,
     output logic [  PIN_BITS-1:0] stage_parked,
     output logic                  stage_prefetch,
+    output logic                  stage_error,
+    output logic                  stage_drop,
+    output logic                  stage_clear,
     input  logic                  s1_fill_read,
     input  logic [ MSHR_BITS-1:0] s1_fill_index,
     output logic [  ROW_BITS-1:0] s2_fill_row,
@@ -81,10 +86,9 @@ module utm_lcache_mshr
   logic        [    MSHRS-1:0][  PIN_BITS-1:0] parked_q;
   logic        [    MSHRS-1:0][   WB_BITS-1:0] wb_q;
   logic        [    MSHRS-1:0][ BEAT_BITS-1:0] beats_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // Read response codes are recorded for the fence logic, which reads them
-  axi_resp_e   [    MSHRS-1:0]                 resp_q;
-  // verilator lint_on UNUSEDSIGNAL
+  logic        [    MSHRS-1:0]                 error_q;
+  logic        [    MSHRS-1:0]                 drop_q;
+  logic        [    MSHRS-1:0]                 clear_q;
 
   logic        [    MSHRS-1:0]                 busy;
   logic        [MSHR_BITS-1:0]                 s0_match_index;
@@ -237,6 +241,9 @@ module utm_lcache_mshr
   assign stage_block    = stage_block_q;
   assign stage_parked   = parked_q[stage_index_q];
   assign stage_prefetch = prefetch_q[stage_index_q];
+  assign stage_error    = error_q[stage_index_q];
+  assign stage_drop     = drop_q[stage_index_q];
+  assign stage_clear    = clear_q[stage_index_q];
 
   // --------------------------------------------------------------------------
   // Fill buffers
@@ -266,8 +273,9 @@ module utm_lcache_mshr
   // State
   // --------------------------------------------------------------------------
 
-  // SLVERR and DECERR are kept with the fill, whose data is then installed
-  // like OKAY data. The fence of a block will branch off at its install.
+  // SLVERR or DECERR on any beat fences the block when the fill is staged. A
+  // miss that waits on a writeback whose write failed is dropped without a
+  // read, because that write fenced its block.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q    <= '{default: MS_FREE};
@@ -277,7 +285,9 @@ module utm_lcache_mshr
       parked_q   <= '0;
       wb_q       <= '0;
       beats_q    <= '0;
-      resp_q     <= '{default: RESP_OKAY};
+      error_q    <= '0;
+      drop_q     <= '0;
+      clear_q    <= '0;
     end else begin
       if (s0_open) begin
         state_q[free_index]    <= s0_open_wait ? MS_WAIT : MS_ISSUE;
@@ -287,7 +297,9 @@ module utm_lcache_mshr
         parked_q[free_index]   <= PIN_BITS'(s0_open_parked);
         wb_q[free_index]       <= s0_open_wb;
         beats_q[free_index]    <= '0;
-        resp_q[free_index]     <= RESP_OKAY;
+        error_q[free_index]    <= 1'b0;
+        drop_q[free_index]     <= 1'b0;
+        clear_q[free_index]    <= s0_open_clear;
       end
       if (s0_merge) begin
         parked_q[s0_match_index] <= parked_q[s0_match_index] + 1'b1;
@@ -306,8 +318,8 @@ module utm_lcache_mshr
       end
       if (beat_valid_q) begin
         beats_q[beat_index_q] <= beats_q[beat_index_q] + 1'b1;
-        if (beat_resp_q != RESP_OKAY && resp_q[beat_index_q] == RESP_OKAY) begin
-          resp_q[beat_index_q] <= beat_resp_q;
+        if (beat_resp_q inside {RESP_SLVERR, RESP_DECERR}) begin
+          error_q[beat_index_q] <= 1'b1;
         end
         if (beat_last) begin
           state_q[beat_index_q] <= MS_FILLED;
@@ -316,7 +328,8 @@ module utm_lcache_mshr
       if (wb_release_valid) begin
         for (int index = 0; index < MSHRS; index++) begin
           if (state_q[index] == MS_WAIT && wb_q[index] == wb_release_index) begin
-            state_q[index] <= MS_ISSUE;
+            state_q[index] <= wb_release_error ? MS_FILLED : MS_ISSUE;
+            drop_q[index]  <= wb_release_error;
           end
         end
       end

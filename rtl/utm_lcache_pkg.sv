@@ -25,6 +25,7 @@ package utm_lcache_pkg;
   localparam int unsigned BLOCK_SHIFT = D_BITS + 3;
   localparam logic [2:0] BURST_SIZE = (BLOCK_BYTES < BEAT_BYTES) ? 3'd5 : 3'd6;
   localparam logic [7:0] BURST_LEN = 8'(BLOCK_BEATS - 1);
+  localparam int unsigned LOST_DEPTH = 4;
 
   // Narrow blocks (D = 4) sit in one half of the data bus, chosen by address
   // bit 5, which is bit 0 of the block number.
@@ -37,6 +38,12 @@ package utm_lcache_pkg;
   typedef struct packed {
     logic                  exec;
     logic                  install;
+    logic                  drop;
+    logic                  lost;
+    logic                  fenced;
+    logic                  fence;
+    logic                  clear_fill;
+    logic                  reserve;
     logic                  victim_read;
     logic [WB_BITS-1:0]    wb;
     logic [MSHR_BITS-1:0]  mshr;
@@ -53,12 +60,24 @@ package utm_lcache_pkg;
   // Side information that rides along the minimum reduction
   typedef struct packed {
     logic                  fill;
+    logic                  marker;
+    logic                  force_upd;
+    logic                  clear_min;
     logic [LINE_BITS-1:0]  line;
     logic [BLOCK_BITS-1:0] block;
     logic                  pop;
     logic                  gate;
     logic [GATE_BITS-1:0]  gate_id;
   } reduce_side_t;
+
+  // A START whose leaf write met a fence, waiting to leave as a LOST event
+  typedef struct packed {
+    logic [SLOT_BITS-1:0]  slot;
+    logic [GEN_BITS-1:0]   gen;
+    logic [OWNER_BITS-1:0] owner;
+    logic [TIME_BITS-1:0]  deadline;
+    logic [TAG_BITS-1:0]   tag;
+  } lost_start_t;
 
   // --------------------------------------------------------------------------
   // Helpers

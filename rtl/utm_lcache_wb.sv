@@ -18,6 +18,7 @@ module utm_lcache_wb
     input  logic [BLOCK_BITS-1:0] s0_block,
     output logic                  s0_match,
     output logic [   WB_BITS-1:0] s0_match_index,
+    output logic                  s0_match_error,
     output logic                  free_valid,
     output logic [   WB_BITS-1:0] free_index,
 
@@ -39,6 +40,19 @@ module utm_lcache_wb
 
     output logic               release_valid,
     output logic [WB_BITS-1:0] release_index,
+    output logic               release_error,
+
+    // --------------------------------------------------------------------------
+    // Entries whose write failed, delivered as LOST events
+    // --------------------------------------------------------------------------
+
+    output logic                  lost_valid,
+    output logic [   WB_BITS-1:0] lost_index,
+    output logic [BLOCK_BITS-1:0] lost_block,
+    input  logic                  lost_take,
+    input  logic                  s1_lost_read,
+    input  logic [   WB_BITS-1:0] s1_lost_index,
+    output logic [  ROW_BITS-1:0] s2_lost_row,
 
     // --------------------------------------------------------------------------
     // Memory writes
@@ -59,7 +73,9 @@ module utm_lcache_wb
     WB_LOAD  = 3'd1,
     WB_READY = 3'd2,
     WB_SEND  = 3'd3,
-    WB_RESP  = 3'd4
+    WB_RESP  = 3'd4,
+    WB_ERROR = 3'd5,
+    WB_LOST  = 3'd6
   } wb_state_e;
 
   localparam int unsigned STRB_BITS = FILL_BITS / 8;
@@ -71,23 +87,24 @@ module utm_lcache_wb
   wb_state_e [WB_ENTRIES-1:0]                 state_q;
   logic      [WB_ENTRIES-1:0][BLOCK_BITS-1:0] block_q;
   logic      [WB_ENTRIES-1:0][         D-1:0] dirty_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // Write response codes are recorded for the fence logic, which reads them
-  axi_resp_e [WB_ENTRIES-1:0]                 resp_q;
-  // verilator lint_on UNUSEDSIGNAL
-
   logic      [WB_ENTRIES-1:0]                 busy;
   logic      [WB_ENTRIES-1:0]                 match;
+  logic      [WB_ENTRIES-1:0]                 failed;
   logic      [WB_ENTRIES-1:0]                 ready;
+  logic      [WB_ENTRIES-1:0]                 waiting_lost;
 
   // An entry released in this cycle no longer matches, because a miss that
-  // waited on it would never see its release.
+  // waited on it would never see its release. A failed entry matches until
+  // its LOST events have been taken, and its block counts as fenced.
   always_comb begin
     for (int index = 0; index < WB_ENTRIES; index++) begin
       busy[index] = state_q[index] != WB_FREE;
+      failed[index] = state_q[index] inside {WB_ERROR, WB_LOST}
+                      || (release_valid && release_error && release_index == WB_BITS'(index));
       match[index] = busy[index] && block_q[index] == s0_block
-                     && !(release_valid && release_index == WB_BITS'(index));
+                     && !(release_valid && !release_error && release_index == WB_BITS'(index));
       ready[index] = state_q[index] == WB_READY;
+      waiting_lost[index] = state_q[index] == WB_ERROR;
     end
   end
 
@@ -104,11 +121,17 @@ module utm_lcache_wb
 
   assign s0_match       = |match;
   assign s0_match_index = first_set(match);
+  assign s0_match_error = |(match & failed);
   assign free_valid     = !(&busy);
   assign free_index     = first_set(~busy);
 
   assign release_valid  = axim_lcache_b_valid;
   assign release_index  = WB_BITS'(axim_lcache_b.id);
+  assign release_error  = axim_lcache_b.resp inside {RESP_SLVERR, RESP_DECERR};
+
+  assign lost_valid     = |waiting_lost;
+  assign lost_index     = first_set(waiting_lost);
+  assign lost_block     = block_q[lost_index];
 
   // --------------------------------------------------------------------------
   // Sender
@@ -134,7 +157,7 @@ module utm_lcache_wb
   axi_wbeat_t                   queue_in;
 
   assign send_start = !send_active_q && (|ready);
-  assign read_issue = send_active_q && !read_all_q && !s2_write
+  assign read_issue = send_active_q && !read_all_q && !s2_write && !s1_lost_read
                       && (32'(queue_count_q) + 32'(read_valid_q) < QUEUE_DEPTH);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -261,9 +284,9 @@ module utm_lcache_wb
       .DEPTH(WB_ENTRIES)
   ) u_wb_ram (
       .clk  (clk),
-      .en   (s2_write || read_issue),
+      .en   (s2_write || read_issue || s1_lost_read),
       .we   (s2_write),
-      .addr (s2_write ? s2_index : send_index_q),
+      .addr (s2_write ? s2_index : s1_lost_read ? s1_lost_index : send_index_q),
       .wdata(s2_row),
       .rdata(wb_rdata)
   );
@@ -272,14 +295,15 @@ module utm_lcache_wb
   // State
   // --------------------------------------------------------------------------
 
-  // Write responses are recorded and the entry completes normally. A fence
-  // of the block on SLVERR or DECERR will act at this release.
+  assign s2_lost_row = wb_rdata;
+
+  // A failed write keeps its entry until the row has been read for its LOST
+  // events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= '{default: WB_FREE};
       block_q <= '0;
       dirty_q <= '0;
-      resp_q  <= '{default: RESP_OKAY};
     end else begin
       if (s0_alloc) begin
         state_q[free_index] <= WB_LOAD;
@@ -296,8 +320,13 @@ module utm_lcache_wb
         state_q[send_index_q] <= WB_RESP;
       end
       if (release_valid) begin
-        state_q[release_index] <= WB_FREE;
-        resp_q[release_index]  <= axim_lcache_b.resp;
+        state_q[release_index] <= release_error ? WB_ERROR : WB_FREE;
+      end
+      if (lost_take) begin
+        state_q[lost_index] <= WB_LOST;
+      end
+      if (s1_lost_read) begin
+        state_q[s1_lost_index] <= WB_FREE;
       end
     end
   end
