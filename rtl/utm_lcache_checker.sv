@@ -43,6 +43,7 @@ module utm_lcache_checker
     input logic                                           s0_valid,
     input logic                                           s0_is_install,
     input logic                                           s0_is_prefetch,
+    input logic                                           s0_fenced,
     input logic                                           s0_exec,
     input leaf_op_t                                       s0_op,
     input logic        [   LINE_BITS-1:0]                 s0_victim_line,
@@ -222,10 +223,19 @@ module utm_lcache_checker
     end
   end
 
+  // A prefetch of a fenced block is dropped in s0
+  logic prefetch_expected_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefetch_expected_q <= 1'b0;
+    end else begin
+      prefetch_expected_q <= prefetch_taken && !prefetch_resident && !prefetch_filling;
+    end
+  end
+
   a_prefetch_opens :
-  assert property (
-    prefetch_taken && !prefetch_resident && !prefetch_filling |-> ##2 prefetch_opened
-  )
+  assert property (prefetch_expected_q && !(s0_is_prefetch && s0_fenced) |=> prefetch_opened)
   else $error("a prefetch of a block neither resident nor being filled opened no miss register");
 
   a_start_reserved :
@@ -334,6 +344,7 @@ bind utm_lcache utm_lcache_checker u_checker (
     .s0_valid(s0_valid_q),
     .s0_is_install(s0_is_install),
     .s0_is_prefetch(s0_is_prefetch),
+    .s0_fenced(s0_fenced),
     .s0_exec(s0_exec),
     .s0_op(s0_op_q),
     .s0_victim_line(s0_victim_line_q),

@@ -11,9 +11,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.axi import AxiBus, AxiRam
 
-from lcache_model import (Entry, Geometry, LeafModel, OP_EXPIRE, OP_FENCE_CLEAR, OP_HARVEST,
-                          OP_REBUILD, OP_RESTART, OP_STOP, OP_SWEEP, RES_DONE, RES_PARKED,
-                          RES_RETRY, ST_OK)
+from lcache_model import (ERR_FILL, ERR_WRITEBACK, EV_LOST, Entry, Geometry, LeafModel, OP_EXPIRE,
+                          OP_FENCE_CLEAR, OP_HARVEST, Outcome, RES_DONE, RES_PARKED, RES_RETRY,
+                          ST_FENCED)
 
 LEAF_BASE = 0x10000
 MSHRS = 16
@@ -69,6 +69,11 @@ class Env:
         self.b_queue = deque()
         self.read_block = {}
         self.write_block = {}
+        self.wb_rows = {}
+        self.evicted_rows = {}
+        self.outcomes = {}
+        self.fences = []
+        self.errors_seen = []
         self.log = []
         self.results = []
         self.harvested = deque()
@@ -334,6 +339,10 @@ class Env:
             self.log.append(("fill", self.cycle, block))
         if int(dut.line_valid.value) == 1:
             self.on_line(geo.line.unpack(int(dut.line.value)), outcome)
+        if int(dut.fence_valid.value) == 1:
+            self.on_fence(geo.fence.unpack(int(dut.fence.value)), outcome)
+        else:
+            assert int(dut.err_valid.value) == 0, "error report without a fence"
         if int(dut.upd_valid.value) == 1:
             actual = geo.upd.unpack(int(dut.upd.value))
             assert self.expect_updates, f"unexpected update {actual}"
@@ -344,10 +353,15 @@ class Env:
             self.updates_seen += 1
         if fire("event_valid", "event_ready"):
             actual = geo.event.unpack(int(dut.event_data.value))
-            assert self.expect_events, f"unexpected event {actual}"
-            expect = self.expect_events.popleft()
+            # LOST events lie outside the deadline order and may pass others
+            same = [e for e in self.expect_events if e["status"] == actual["status"]]
+            assert same, f"unexpected event {actual}"
+            expect = same[0]
+            self.expect_events.remove(expect)
             assert actual == expect, f"event {actual}, expected {expect}"
             self.events_seen += 1
+            if actual["status"] == EV_LOST:
+                self.log.append(("lost", self.cycle, actual["slot"]))
 
     def check_addr(self, addr):
         geo = self.geo
@@ -405,12 +419,14 @@ class Env:
             self.pending.sort(key=lambda op: op["seq"])
             return None
         assert result["result"] == RES_DONE, f"result code {result['result']}"
-        if op["kind"] in (OP_SWEEP, OP_REBUILD, OP_FENCE_CLEAR):
-            assert result["status"] == ST_OK
-            return None
 
         harvest = None
-        if op["kind"] == OP_HARVEST:
+        fenced = op["block"] in self.model.fenced
+        if op["kind"] == OP_HARVEST and fenced:
+            assert int(dut.harvest_valid.value) == 1, "HARVEST without its notice"
+            notice = geo.harvest.unpack(int(dut.harvest.value))
+            assert notice["valid"] == 0, "HARVEST of a fenced block reserved slots"
+        elif op["kind"] == OP_HARVEST:
             assert int(dut.harvest_valid.value) == 1, "HARVEST without its notice"
             notice = geo.harvest.unpack(int(dut.harvest.value))
             assert notice["block"] == op["block"]
@@ -424,8 +440,13 @@ class Env:
         else:
             assert int(dut.harvest_valid.value) == 0, "harvest notice for another kind"
 
-        outcome = self.model.apply(op, self.now, harvest)
-        expect_status = outcome.status if op["kind"] in (OP_STOP, OP_RESTART) else ST_OK
+        if op["kind"] == OP_FENCE_CLEAR and fenced and op["block"] in self.fill_errors:
+            outcome = Outcome(status=ST_FENCED)
+        else:
+            outcome = self.model.apply(op, self.now, harvest)
+        expect_status = outcome.status
+        assert result["freed"] == outcome.freed, \
+            f"freed {result['freed']}, expected {outcome.freed} for {op}"
         assert result["status"] == expect_status, \
             f"status {result['status']:#x}, expected {expect_status:#x} for {op}"
         self.expect_events.extend(outcome.events)
@@ -440,7 +461,42 @@ class Env:
             assert (count["block"], count["dec"], count["amount"]) == \
                 (op["block"],) + outcome.count, f"count notice {count}, expected {outcome.count}"
             assert int(dut.line_valid.value) == 1, "missing line notice"
+        if outcome.fence is None:
+            assert int(dut.fence_valid.value) == 0 or \
+                self.geo.fence.unpack(int(dut.fence.value))["fenced"] == 1, \
+                "unfence notice without a fence clear"
+        self.outcomes[id(op)] = outcome
         return (op, outcome)
+
+    def on_fence(self, notice, outcome):
+        """A fence of a failed fill or writeback, or the unfence of a clear."""
+        dut = self.dut
+        block = notice["block"]
+        if notice["fenced"] == 0:
+            assert outcome is not None and outcome[0]["block"] == block \
+                and outcome[1].fence is not None, f"unfence notice of block {block}"
+            assert (0, notice["free_count"]) == outcome[1].fence, \
+                f"unfence notice {notice}, expected {outcome[1].fence}"
+            assert int(dut.err_valid.value) == 0, "error report with an unfence"
+            self.fences.append(("clear", self.cycle, block))
+            return
+        assert notice["free_count"] == 0, "fence notice with a free count"
+        assert int(dut.err_valid.value) == 1, "fence without its error report"
+        err = self.geo.err.unpack(int(dut.err.value))
+        assert err["addr"] == self.block_address(block), f"error address {err['addr']:#x}"
+        assert err["owner_known"] == 0, "error report names an owner"
+        self.errors_seen.append((err["kind"], block))
+        row = None
+        if err["kind"] == ERR_FILL:
+            assert block in self.fill_errors, f"fill error reported for block {block}"
+        else:
+            assert err["kind"] == ERR_WRITEBACK, f"error kind {err['kind']}"
+            assert block in self.wb_errors, f"writeback error reported for block {block}"
+            row = self.wb_rows.pop(block)
+        update, events = self.model.fence(block, self.now, row)
+        self.expect_updates.append(update)
+        self.expect_events.extend(events)
+        self.fences.append(("fence", self.cycle, block))
 
     def on_line(self, notice, outcome):
         line, block = notice["line"], notice["block"]
@@ -454,6 +510,8 @@ class Env:
             if written:
                 entries = [entry.copy() for entry in self.model.entries(block)]
                 self.wb_expect[block] = (written, entries)
+                self.wb_rows[block] = entries
+                self.evicted_rows[block] = entries
             return
         if outcome is not None and outcome[0]["block"] == block:
             assert self.resident.get(line) == block, "change notice for a line not resident"
@@ -462,7 +520,8 @@ class Env:
         assert line not in self.resident, f"install on occupied line {line}"
         assert block not in self.resident.values(), f"block {block} resident twice"
         self.resident[line] = block
-        assert notice["free_count"] == self.model.free_count(block), "free count at install"
+        expect = 0 if block in self.model.fenced else self.model.free_count(block)
+        assert notice["free_count"] == expect, "free count at install"
         self.dirty[block] = set()
         self.log.append(("install", self.cycle, block))
 
@@ -503,7 +562,7 @@ class Env:
         """Blocks that are not resident must hold the model's contents."""
         resident = set(self.resident.values())
         for block in blocks:
-            if block in resident:
+            if block in resident or block in self.model.fenced:
                 continue
             actual = self.memory_entries(block)
             expect = self.model.entries(block)

@@ -11,10 +11,11 @@ from dataclasses import dataclass, field
 
 OP_START, OP_STOP, OP_RESTART, OP_EXPIRE, OP_HARVEST, OP_SWEEP, OP_REBUILD, OP_FENCE_CLEAR = range(8)
 RES_DONE, RES_PARKED, RES_RETRY = range(3)
-ST_OK, ST_STALE, ST_NOT_OWNER = 0x00, 0x06, 0x07
+ST_OK, ST_STALE, ST_NOT_OWNER, ST_FENCED = 0x00, 0x06, 0x07, 0x09
 ENT_FREE, ENT_ARMED, ENT_RESERVED, ENT_UNWRITTEN = range(4)
-EV_EXPIRED = 0x01
-RESP_OKAY, RESP_SLVERR = 0, 2
+EV_EXPIRED, EV_LOST = 0x01, 0x02
+RESP_OKAY, RESP_SLVERR, RESP_DECERR = 0, 2, 3
+ERR_FILL, ERR_WRITEBACK = 1, 2
 
 HARVEST_TAKE = 4
 WIN_BITS = 6
@@ -90,6 +91,9 @@ class Geometry:
         self.wbeat = Layout([("data", 512), ("strb", 64), ("last", 1)])
         self.rbeat = Layout([("id", 5), ("data", 512), ("resp", 2), ("last", 1)])
         self.bresp = Layout([("id", 5), ("resp", 2)])
+        self.fence = Layout([("block", self.block_bits), ("fenced", 1),
+                             ("free_count", self.d_bits + 1)])
+        self.err = Layout([("kind", 4), ("addr", 40), ("owner_known", 1), ("owner", OWNER_BITS)])
 
 
 # ----------------------------------------------------------------------------
@@ -142,6 +146,8 @@ class Outcome:
     count: tuple = None
     update: dict = None
     free_count: int = 0
+    freed: int = 0
+    fence: tuple = None
     written: set = field(default_factory=set)
 
 
@@ -152,6 +158,7 @@ class LeafModel:
         self.geo = geo
         self.blocks = {}
         self.minimum = {}
+        self.fenced = set()
 
     def load(self, block, entries, now):
         self.blocks[block] = [entry.copy() for entry in entries]
@@ -175,12 +182,54 @@ class LeafModel:
             return (0, 0, 0)
         return (1, best[1], (block << self.geo.d_bits) | best[0])
 
+    def event(self, block, offset, entry, status, now):
+        return dict(tag=entry.tag, owner=entry.owner, status=status, fire_tick=now,
+                    deadline=entry.deadline, gen=entry.gen,
+                    slot=(block << self.geo.d_bits) | offset, reserved=0)
+
+    def fence(self, block, now, row=None):
+        """A failed fill or writeback fences the block. Its last-level entry
+        is invalidated, and a failed writeback delivers the ARMED entries of
+        the row it held as LOST events."""
+        self.entries(block)
+        self.fenced.add(block)
+        self.minimum[block] = (0, 0, 0)
+        events = []
+        for offset, entry in enumerate(row or []):
+            if entry.state == ENT_ARMED:
+                events.append(self.event(block, offset, entry, EV_LOST, now))
+        update = dict(upd=1, node=block, valid=0, deadline=0, slot=0, pop=0, gate=0, gate_id=None)
+        return update, events
+
+    def apply_fenced(self, op, now):
+        """An operation of a fenced block touches nothing. A START is
+        delivered as a LOST event, and markers are still returned."""
+        outcome = Outcome(status=ST_FENCED)
+        kind = op["kind"]
+        if kind == OP_START:
+            outcome.events.append(dict(tag=op["tag"], owner=op["owner"], status=EV_LOST,
+                                       fire_tick=now, deadline=op["deadline"], gen=op["gen"],
+                                       slot=(op["block"] << self.geo.d_bits) | op["offset"],
+                                       reserved=0))
+        pop = kind == OP_EXPIRE
+        gate = kind in (OP_START, OP_RESTART) and op["gate"] == 1
+        if pop or gate:
+            outcome.update = dict(upd=0, node=op["block"], valid=0, deadline=0, slot=0,
+                                  pop=int(pop), gate=int(gate),
+                                  gate_id=op["gate_id"] if gate else None)
+        return outcome
+
     def apply(self, op, now, harvest=None):
         """Executes one operation. harvest holds the offsets that the unit
         reserved, checked here against the rule."""
-        entries = self.entries(op["block"])
-        outcome = Outcome()
+        block = op["block"]
+        entries = self.entries(block)
         kind = op["kind"]
+        if kind == OP_FENCE_CLEAR and block not in self.fenced:
+            return Outcome()
+        if block in self.fenced and kind != OP_FENCE_CLEAR:
+            return self.apply_fenced(op, now)
+        outcome = Outcome()
         entry = entries[op["offset"]]
 
         if kind in (OP_STOP, OP_RESTART):
@@ -224,10 +273,27 @@ class LeafModel:
                     entries[offset].state = ENT_RESERVED
                     outcome.written.add(offset)
                 outcome.count = (1, len(harvest))
+        elif kind == OP_SWEEP:
+            for offset, item in enumerate(entries):
+                if item.state == ENT_ARMED and item.owner == op["owner"]:
+                    item.state = ENT_FREE
+                    outcome.written.add(offset)
+                    outcome.freed += 1
+            if outcome.freed:
+                outcome.count = (0, outcome.freed)
+        elif kind == OP_FENCE_CLEAR:
+            for offset, item in enumerate(entries):
+                if item.state == ENT_ARMED:
+                    outcome.events.append(self.event(block, offset, item, EV_LOST, now))
+                if item.state in (ENT_ARMED, ENT_RESERVED):
+                    item.state = ENT_FREE
+                    outcome.written.add(offset)
+            self.fenced.discard(block)
+            outcome.fence = (0, self.free_count(block))
 
         outcome.free_count = self.free_count(op["block"])
         new_min = self.block_min(op["block"], now)
-        upd = new_min != self.minimum[op["block"]]
+        upd = new_min != self.minimum[op["block"]] or kind == OP_REBUILD
         self.minimum[op["block"]] = new_min
         pop = kind == OP_EXPIRE
         gate = kind in (OP_START, OP_RESTART) and op["gate"] == 1

@@ -7,9 +7,10 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from lcache_env import CheckError, Env
-from lcache_model import (ENT_ARMED, ENT_FREE, ENT_RESERVED, ENT_UNWRITTEN, Entry, OP_EXPIRE, OP_HARVEST,
+from lcache_model import (ENT_ARMED, ENT_FREE, ENT_RESERVED, ENT_UNWRITTEN, ERR_FILL, ERR_WRITEBACK,
+                          EV_LOST, Entry, OP_EXPIRE, OP_FENCE_CLEAR, OP_HARVEST, OP_REBUILD,
                           OP_RESTART, OP_START, OP_STOP, OP_SWEEP, RES_DONE, RES_PARKED,
-                          RES_RETRY, ST_OK)
+                          RES_RETRY, ST_FENCED, ST_OK, ST_STALE)
 
 OWNER = 3
 GEN = 5
@@ -53,6 +54,14 @@ def results_of(env, op):
 
 def result_cycles(env, op):
     return [cycle for item, _, _, cycle in env.results if item is op]
+
+
+def statuses_of(env, op):
+    return [status for item, _, status, _ in env.results if item is op]
+
+
+def reads_of(env, block):
+    return [item[1] for item in env.events("ar") if item[2] == block]
 
 
 async def started(dut, **options):
@@ -455,6 +464,18 @@ async def writeback_outstanding(dut, error):
     await env.drain(4000)
     assert results_of(env, back) == [RES_PARKED, RES_DONE]
     response = [item[1] for item in env.events("b") if item[2] == victim][0]
+    if error:
+        # the failed write fences the block: its timers leave as LOST events,
+        # the waiting miss is dropped without a read and its replay is FENCED
+        assert statuses_of(env, back)[-1] == ST_FENCED
+        assert len(reads_of(env, victim)) == 1, "fenced block read again"
+        assert (ERR_WRITEBACK, victim) in env.errors_seen
+        assert (ERR_FILL, others[0]) in env.errors_seen
+        armed = sum(1 for entry in env.evicted_rows[victim] if entry.state == ENT_ARMED)
+        lost = [item for item in env.log if item[0] == "lost" and item[2] // env.geo.d == victim]
+        assert len(lost) == armed and armed > 0, f"{len(lost)} LOST events, {armed} ARMED"
+        env.check_memory(others[1:])
+        return
     assert result_cycles(env, back)[0] < response, "the miss came after the write response"
     reads = [item[1] for item in env.events("ar") if item[2] == victim]
     assert len(reads) == 2 and reads[1] > response, \
@@ -594,3 +615,168 @@ async def test_miss_throughput(dut):
     # the budget holds at the measurement geometry
     if env.geo.d == 8 and env.geo.cache_blocks == 4:
         assert per_miss <= 16, f"{per_miss:.2f} cycles per miss"
+
+
+# ----------------------------------------------------------------------------
+# Fences, fence clear, sweep and rebuild
+# ----------------------------------------------------------------------------
+
+
+async def fenced_block(env, block, entries):
+    """A block fenced by a failed fill under a parked STOP."""
+    env.load_block(block, entries)
+    env.fill_errors.add(block)
+    stop = env.issue(OP_STOP, block, offset=0, gen=GEN, owner=OWNER)
+    await env.drain()
+    assert results_of(env, stop) == [RES_PARKED, RES_DONE]
+    assert statuses_of(env, stop)[-1] == ST_FENCED
+    assert (ERR_FILL, block) in env.errors_seen
+    assert block in env.model.fenced
+
+
+@cocotb.test()
+async def test_fill_error_fence(dut):
+    env = await started(dut, read_latency=30)
+    block = 6
+    await fenced_block(env, block, mixed_block(env, 40))
+    reads = len(reads_of(env, block))
+    fences = len(env.fences)
+
+    # every later operation completes at once and touches nothing; a START
+    # leaves as a LOST event and the markers still return
+    restart = env.issue(OP_RESTART, block, offset=2, gen=GEN, owner=OWNER, deadline=env.now + 9,
+                        gate=1, gate_id=12)
+    expire = env.issue(OP_EXPIRE, block, deadline=env.now + 42)
+    harvest = env.issue(OP_HARVEST, block)
+    start = env.issue(OP_START, block, offset=1, gen=77, owner=OWNER, deadline=env.now + 300,
+                      tag=0x321, gate=1, gate_id=13)
+    sweep = env.issue(OP_SWEEP, block, owner=OWNER)
+    rebuild = env.issue(OP_REBUILD, block)
+    env.prefetches.append(block)
+    await env.drain()
+    for op in (restart, expire, harvest, start, sweep, rebuild):
+        assert results_of(env, op) == [RES_DONE], f"{op['kind']} answered {results_of(env, op)}"
+        assert statuses_of(env, op) == [ST_FENCED]
+    assert len(reads_of(env, block)) == reads, "a fenced block was read"
+    assert len(env.fences) == fences, "fenced again without an error"
+    lost = [item for item in env.log if item[0] == "lost"]
+    assert lost == [lost[0]] and lost[0][2] == block * env.geo.d + 1, "START was not lost"
+
+    # a failed prefetch fences its block too
+    other = 9
+    env.load_block(other, mixed_block(env, 60))
+    env.fill_errors.add(other)
+    env.prefetches.append(other)
+    await env.wait_until(lambda: (ERR_FILL, other) in env.errors_seen, 500)
+    await env.drain()
+    stop = env.issue(OP_STOP, other, offset=0, gen=GEN, owner=OWNER)
+    await env.drain()
+    assert results_of(env, stop) == [RES_DONE] and statuses_of(env, stop) == [ST_FENCED]
+
+
+@cocotb.test()
+async def test_fence_clear(dut):
+    env = await started(dut, read_latency=30)
+
+    # not fenced: no effect, no read
+    plain = 7
+    env.load_block(plain, mixed_block(env, 50))
+    clear = env.issue(OP_FENCE_CLEAR, plain)
+    await env.drain()
+    assert results_of(env, clear) == [RES_DONE] and statuses_of(env, clear) == [ST_OK]
+    assert not reads_of(env, plain)
+
+    # fenced, and the refill fails again: still fenced, reported again
+    block = 3
+    await fenced_block(env, block, mixed_block(env, 40))
+    again = env.issue(OP_FENCE_CLEAR, block)
+    await env.drain()
+    assert results_of(env, again) == [RES_PARKED, RES_DONE]
+    assert statuses_of(env, again)[-1] == ST_FENCED
+    assert env.errors_seen.count((ERR_FILL, block)) == 2
+    assert block in env.model.fenced
+
+    # fenced, and memory answers: every ARMED entry leaves as LOST, ARMED and
+    # RESERVED entries turn FREE with their generations, and the block is
+    # unfenced with its recount
+    entries = mixed_block(env, 40)
+    entries[1] = Entry(state=ENT_RESERVED, gen=31)
+    env.model.blocks[block][1] = entries[1].copy()
+    env.ram.write(env.block_address(block), env.model.row_bytes(block))
+    env.fill_errors.discard(block)
+    clear = env.issue(OP_FENCE_CLEAR, block)
+    await env.drain()
+    stop = env.issue(OP_STOP, block, offset=0, gen=GEN, owner=OWNER)
+    await env.drain()
+    assert results_of(env, clear) == [RES_PARKED, RES_DONE] and statuses_of(env, clear) == [
+        ST_OK, ST_OK]
+    assert statuses_of(env, stop)[-1] == ST_STALE, \
+        f"a cleared timer was stopped: {results_of(env, stop)} {statuses_of(env, stop)}"
+    armed = sum(1 for entry in entries if entry.state == ENT_ARMED)
+    lost = [item for item in env.log if item[0] == "lost" and item[2] // env.geo.d == block]
+    assert len(lost) == armed
+    assert ("clear", block) in [(kind, item) for kind, _, item in env.fences]
+    assert block not in env.model.fenced
+    assert all(entry.state in (ENT_FREE, ENT_UNWRITTEN) for entry in env.model.entries(block))
+
+    # the cleared line is written back dirty when evicted
+    for other in same_set(env, block % (env.geo.cache_blocks // 4), 4):
+        env.load_block(other, mixed_block(env, 70))
+        stale_stop(env, other)
+    await env.drain()
+    env.check_memory([block])
+
+
+@cocotb.test()
+async def test_sweep_rebuild(dut):
+    env = await started(dut, read_latency=30)
+    block = 4
+    entries = [armed(env.now + 20 + offset, owner=OWNER + offset % 2, tag=offset)
+               for offset in range(env.geo.d)]
+    env.load_block(block, entries)
+
+    # SWEEP that misses parks and frees the owner's timers on its replay
+    sweep = env.issue(OP_SWEEP, block, owner=OWNER)
+    await env.drain()
+    assert results_of(env, sweep) == [RES_PARKED, RES_DONE]
+    outcome = env.outcomes[id(sweep)]
+    assert outcome.freed == (env.geo.d + 1) // 2 and outcome.update["upd"] == 1
+
+    # SWEEP of an owner with no timers changes nothing
+    empty = env.issue(OP_SWEEP, block, owner=OWNER + 7)
+    await env.drain()
+    assert env.outcomes[id(empty)].freed == 0 and env.outcomes[id(empty)].update is None
+
+    # REBUILD sends the minimum even though it did not change
+    before = env.updates_seen
+    rebuild = env.issue(OP_REBUILD, block)
+    await env.drain()
+    assert results_of(env, rebuild) == [RES_DONE]
+    assert env.updates_seen == before + 1
+    update = env.outcomes[id(rebuild)].update
+    assert update["upd"] == 1 and update["valid"] == 1 and update["slot"] == block * env.geo.d + 1
+
+    # REBUILD of an empty block sends an invalid minimum
+    for offset in range(1, env.geo.d, 2):
+        env.issue(OP_STOP, block, offset=offset, gen=GEN, owner=OWNER + 1)
+    rebuild = env.issue(OP_REBUILD, block)
+    await env.drain()
+    assert env.outcomes[id(rebuild)].update["valid"] == 0
+
+
+@cocotb.test()
+async def test_lost_start_backpressure(dut):
+    """STARTs into a fenced block while the event queue stalls: each leaves
+    as one LOST event and none is retried."""
+    env = await started(dut, read_latency=30)
+    block = 10
+    await fenced_block(env, block, mixed_block(env, 40))
+    env.event_ready_chance = 0.05
+    starts = [env.issue(OP_START, block, offset=offset, gen=100 + offset, owner=OWNER,
+                        deadline=env.now + 500 + offset, tag=offset, gate=1, gate_id=offset)
+              for offset in range(env.geo.d)]
+    await env.drain(20000)
+    for op in starts:
+        assert results_of(env, op) == [RES_DONE]
+    lost = [item for item in env.log if item[0] == "lost"]
+    assert len(lost) == env.geo.d
