@@ -13,10 +13,10 @@ from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 from cocotbext.axi.sparse_memory import SparseMemory
 from pyuvm import uvm_env
 
-from lcache_ref import (ARMED, FREE, GEN_MASK, OP_EXPIRE, OP_HARVEST, OP_NAMES, OP_RESTART,
-                        OP_START, OP_STOP, RES_DONE, RES_PARKED, RES_RETRY, RESERVED,
-                        UNWRITTEN, CacheGeometry, LeafRef, entry_agrees, entry_fields,
-                        entry_word)
+from lcache_ref import (ARMED, ERR_FILL, ERR_WRITEBACK, EV_LOST, FREE, GEN_MASK, OP_EXPIRE,
+                        OP_HARVEST, OP_NAMES, OP_RESTART, OP_START, OP_STOP, RES_DONE,
+                        RES_PARKED, RES_RETRY, RESERVED, ST_FENCED, UNWRITTEN, CacheGeometry,
+                        LeafRef, entry_agrees, entry_fields, entry_word)
 
 LEAF_BASE = 0x12_3400_0000
 NOW = 0x8000_0100
@@ -41,7 +41,8 @@ def sample_result(kind, result, replay):
 @CoverPoint("lcache.cases", xf=lambda name: name,
             bins=["writeback_dirty", "evict_clean", "fill_waits_writeback", "mshrs_full",
                   "expire_on_held_mshr", "room_low", "event_stall", "status_stale",
-                  "status_not_owner", "status_ok", "reset"])
+                  "status_not_owner", "status_ok", "reset", "fence_fill", "fence_writeback",
+                  "status_fenced", "lost_event"])
 def sample_case(name):
     pass
 
@@ -129,6 +130,10 @@ class LcacheBench:
         self.held = set()
         self.held_writes = set()
         self.fills_sent = []
+        self.read_errors = set()
+        self.write_errors = set()
+        self.evicted_rows = {}
+        self.fences = []
         self.prefetch_offer = None
         self.last_progress = self.cycle
         self.trace = deque(maxlen=40)
@@ -211,7 +216,8 @@ class LcacheBench:
         dut.rst_n.value = 1
         if busy:
             sample_case("reset")
-        for _ in range(40):
+        # the fence bits are cleared by a walk of 64 blocks a cycle
+        for _ in range(self.g.blocks // 64 + 40):
             await RisingEdge(dut.clk)
             self.cycle += 1
             if int(dut.init_done.value):
@@ -360,8 +366,14 @@ class LcacheBench:
             self.prefetch_offer = None
         if int(dut.lcache_alloc_harvest_valid.value):
             self.harvests.append(self._value("lcache_alloc_harvest", g.harvest))
+        if int(dut.lcache_alloc_fence_valid.value):
+            self._fence(self._value("lcache_alloc_fence", g.fence))
+        else:
+            assert not int(dut.lcache_csr_err_valid.value), "error report without a fence"
         if int(dut.lcache_evq_event_valid.value) and self.event_ready:
             event = self._value("lcache_evq_event", g.event)
+            if event["status"] == EV_LOST:
+                sample_case("lost_event")
             self.seen["event"].append((self.cycle, event))
             self.buffer += 1
             assert self.buffer <= self.knobs["buffer"], "event buffer overrun"
@@ -390,6 +402,9 @@ class LcacheBench:
             return
         self.queues[op["block"]].remove(op)
         self.win_free.append(op["win"])
+        if op["block"] in self.ref.fenced:
+            assert result["status"] == ST_FENCED, \
+                f"{self._text(op)} of a fenced block: status {result['status']:#x}"
         if op["kind"] == OP_HARVEST:
             op["status"] = result["status"]
             self.pending_harvest.append(op)
@@ -398,10 +413,11 @@ class LcacheBench:
         self.history.setdefault(op["block"], []).append(
             f"{self.cycle}: {self._text(op)} gen {op['gen']} deadline {op['deadline']:#x} "
             f"-> {status:#x}, {len(events)} events")
-        if op["kind"] in (OP_STOP, OP_RESTART):
+        if op["kind"] in (OP_STOP, OP_RESTART) or status == ST_FENCED:
             assert result["status"] == status, \
                 f"{self._text(op)}: status {result['status']:#x}, expected {status:#x}"
-            sample_case({0: "status_ok", 6: "status_stale", 7: "status_not_owner"}[status])
+            sample_case({0: "status_ok", 6: "status_stale", 7: "status_not_owner",
+                         9: "status_fenced"}[status])
         op["status"] = status
         self._expect(op, events, delta, update)
 
@@ -418,6 +434,30 @@ class LcacheBench:
         if update is not None:
             self.expect["update"].append(update)
         self.dirty.setdefault(op["block"], set()).update(slots)
+
+    def _fence(self, notice):
+        """A failed fill or writeback fenced a block."""
+        dut = self.dut
+        block = notice["block"]
+        assert notice["fenced"] and notice["free_count"] == 0, f"fence notice {notice}"
+        assert int(dut.lcache_csr_err_valid.value), "fence without its error report"
+        err = self._value("lcache_csr_err", self.g.err)
+        assert err["addr"] == self.block_address(block) and not err["owner_known"], \
+            f"error report {err} for block {block}"
+        row = None
+        if err["kind"] == ERR_FILL:
+            assert block in self.read_errors, f"fill error reported for block {block}"
+            sample_case("fence_fill")
+        else:
+            assert err["kind"] == ERR_WRITEBACK and block in self.write_errors, \
+                f"error report {err} for block {block}"
+            row = self.evicted_rows[block]
+            sample_case("fence_writeback")
+        update, events = self.ref.fence(block, row)
+        self.expect["update"].append(update)
+        self.expect["event"].extend(events)
+        self.fences.append((self.cycle, err["kind"], block))
+        self.note(f"fence block {block} kind {err['kind']}, {len(events)} LOST")
 
     def _sample_mshrs(self, op, kind):
         # 14 parked commands hold every MSHR that commands may open
@@ -454,6 +494,8 @@ class LcacheBench:
 
     def _evicted(self, block):
         self.evictions.append((self.cycle, block))
+        self.evicted_rows[block] = [self.ref.word(slot) for slot in
+                                    range(block * self.g.d, (block + 1) * self.g.d)]
         self.note(f"evict block {block}")
         if not self.dirty.get(block):
             sample_case("evict_clean")
@@ -477,8 +519,18 @@ class LcacheBench:
         for kind in ("update", "event", "count"):
             seen, expect = self.seen[kind], self.expect[kind]
             while seen and expect:
-                cycle, got = seen.popleft()
-                want = expect.popleft()
+                cycle, got = seen[0]
+                if kind == "event":
+                    # LOST events lie outside the deadline order and may pass
+                    # EXPIRED ones
+                    same = [item for item in expect if item["status"] == got["status"]]
+                    if not same:
+                        break
+                    want = same[0]
+                    expect.remove(want)
+                else:
+                    want = expect.popleft()
+                seen.popleft()
                 for name, value in want.items():
                     if kind == "update" and name in ("deadline", "slot") and not want["valid"]:
                         continue
@@ -627,7 +679,8 @@ class LcacheBench:
                     chunk = data[64 * index:64 * index + 64]
                     self.r_beats.append({"id": ar["id"], "block": block,
                                          "data": int.from_bytes(chunk, "little") << lane,
-                                         "resp": 0, "last": int(index == ar["len"])})
+                                         "resp": 2 if block in self.read_errors else 0,
+                                         "last": int(index == ar["len"])})
         beat = self.r_beats.popleft() if self.r_beats else None
         if beat is not None:
             dut.axim_lcache_r.value = g.rbeat.pack(**beat)
@@ -640,7 +693,8 @@ class LcacheBench:
             self.b_pending.remove(response)
             _, wid, block = response
             self.writing[block] -= 1
-            dut.axim_lcache_b.value = g.bresp.pack(id=wid, resp=0)
+            resp = 2 if block in self.write_errors else 0
+            dut.axim_lcache_b.value = g.bresp.pack(id=wid, resp=resp)
         dut.axim_lcache_b_valid.value = int(bool(due))
 
     # ------------------------------------------------------------------------

@@ -6,9 +6,10 @@
 OP_START, OP_STOP, OP_RESTART, OP_EXPIRE, OP_HARVEST = 0, 1, 2, 3, 4
 OP_NAMES = ["START", "STOP", "RESTART", "EXPIRE", "HARVEST"]
 RES_DONE, RES_PARKED, RES_RETRY = 0, 1, 2
-ST_OK, ST_STALE, ST_NOT_OWNER = 0x00, 0x06, 0x07
+ST_OK, ST_STALE, ST_NOT_OWNER, ST_FENCED = 0x00, 0x06, 0x07, 0x09
 FREE, ARMED, RESERVED, UNWRITTEN = 0, 1, 2, 3
-EV_EXPIRED = 0x01
+EV_EXPIRED, EV_LOST = 0x01, 0x02
+ERR_FILL, ERR_WRITEBACK = 1, 2
 TIME_MASK = (1 << 32) - 1
 GEN_MASK = 0xFFF
 HARVEST_TAKE = 4
@@ -73,6 +74,8 @@ class CacheGeometry:
         self.wbeat = Struct(("data", 512), ("strb", 64), ("last", 1))
         self.rbeat = Struct(("id", 5), ("data", 512), ("resp", 2), ("last", 1))
         self.bresp = Struct(("id", 5), ("resp", 2))
+        self.fence = Struct(("block", b), ("fenced", 1), ("free_count", d + 1))
+        self.err = Struct(("kind", 4), ("addr", 40), ("owner_known", 1), ("owner", 6))
 
     def __str__(self):
         return f"D={self.d} blocks={self.blocks} CACHE_BLOCKS={self.cache_blocks}"
@@ -109,6 +112,7 @@ class LeafRef:
         self.now = now
         self.words = {}
         self.stored = {}
+        self.fenced = set()
 
     def word(self, slot):
         return self.words.get(slot, 0)
@@ -126,12 +130,50 @@ class LeafRef:
     def touch(self, block):
         self.stored.setdefault(block, self.minimum(block))
 
+    def fence(self, block, row=None):
+        """A failed fill or writeback fences the block and invalidates its
+        last-level entry. A failed writeback delivers the ARMED entries of the
+        row that its buffer held as LOST events, in slot order. Returns the
+        update and the events."""
+        self.touch(block)
+        self.fenced.add(block)
+        self.stored[block] = INVALID
+        events = []
+        for offset, word in enumerate(row or []):
+            state, gen, owner, deadline, tag = entry_fields(word)
+            if state == ARMED:
+                events.append({"handle": (gen << 20) | (block * self.g.d + offset),
+                               "deadline": deadline, "fire_tick": self.now, "owner": owner,
+                               "tag": tag, "status": EV_LOST})
+        update = {"upd": 1, "node": block, "valid": 0, "deadline": 0, "slot": 0, "pop": 0,
+                  "gate": 0, "gate_id": 0}
+        return update, events
+
+    def _fenced(self, op):
+        """An operation of a fenced block changes nothing. A START leaves as
+        a LOST event, and markers still return."""
+        kind = op["kind"]
+        events = []
+        if kind == OP_START:
+            events.append({"handle": (op["gen"] << 20) | (op["block"] * self.g.d + op["offset"]),
+                           "deadline": op["deadline"], "fire_tick": self.now,
+                           "owner": op["owner"], "tag": op["tag"], "status": EV_LOST})
+        pop = int(kind == OP_EXPIRE)
+        gate = int(kind in (OP_START, OP_RESTART))
+        update = None
+        if pop or gate:
+            update = {"upd": 0, "node": op["block"], "valid": 0, "deadline": 0, "slot": 0,
+                      "pop": pop, "gate": gate, "gate_id": op["gate_id"] if gate else 0}
+        return ST_FENCED, events, 0, update
+
     def execute(self, op):
         """Apply one executed operation. Returns (status, events, count
         delta, update or None); a HARVEST is applied by harvest()."""
         g = self.g
         block = op["block"]
         self.touch(block)
+        if block in self.fenced:
+            return self._fenced(op)
         slot = block * g.d + op["offset"]
         state, gen, owner, deadline, tag = entry_fields(self.word(slot))
         kind = op["kind"]
@@ -165,6 +207,9 @@ class LeafRef:
         g = self.g
         block = op["block"]
         self.touch(block)
+        if block in self.fenced:
+            assert not reported, f"HARVEST of fenced block {block} reserved {reported}"
+            return 0, None
         free = [s for s in range(block * g.d, (block + 1) * g.d)
                 if entry_fields(self.word(s))[0] in (FREE, UNWRITTEN)]
         offsets = [offset for offset, _ in reported]

@@ -8,10 +8,9 @@ import pyuvm
 from pyuvm import uvm_test
 
 from lcache_env import COMMAND_MSHRS, NOW, LcacheEnv, coverage_holes
-from lcache_ref import (ARMED, FREE, OP_EXPIRE, OP_HARVEST, OP_RESTART, OP_START, OP_STOP,
-                        RES_DONE, RES_PARKED, RES_RETRY, ST_OK, ST_STALE)
-
-FENCING = "fencing not implemented in this release"
+from lcache_ref import (ARMED, ERR_FILL, ERR_WRITEBACK, FREE, OP_EXPIRE, OP_HARVEST, RESERVED,
+                        OP_RESTART, OP_START, OP_STOP, RES_DONE, RES_PARKED, RES_RETRY,
+                        ST_FENCED, ST_OK, ST_STALE, entry_fields)
 
 # A fill that waits this long behind retried operations is starved. The bound
 # is several times the depth of the pipeline and far below a memory latency.
@@ -252,11 +251,38 @@ class RetryThenFreedMshr(LcacheTest):
             bench.release(block)
 
 
-@cocotb.skipif(True, reason=FENCING)
-@cocotb.test()
-async def RetryThenFailedFill(dut):
-    """PM-2, SLVERR case: the held fill that frees an MSHR is answered with
-    SLVERR. The outcome of a memory error is not defined in this release."""
+@pyuvm.test()
+class RetryThenFailedFill(LcacheTest):
+    """PM-2, SLVERR case. As above, but the held fill that frees the MSHR
+    is answered SLVERR. Its block is fenced, its parked command completes
+    FENCED after the fill notice, and the freed MSHR then takes A, so that B
+    sees A's effect."""
+
+    async def scenario(self, bench):
+        bench.set_knobs(issue=1.0, ar_ready=1.0, read_latency=(20, 60))
+        cold = bench.cold_blocks()
+        parked = await fill_command_mshrs(bench, cold[:COMMAND_MSHRS])
+
+        block = cold[COMMAND_MSHRS]
+        bench.plant_for(OP_START, block)
+        first = bench.command(OP_START, block)
+        second = bench.add(OP_STOP, block, gen=first["gen"], owner=first["owner"])
+        assert await bench.settle(first) == RES_RETRY, \
+            "START with the command MSHRs full was not retried"
+        bench.read_errors.add(cold[0])
+        bench.release(cold[0])
+        await done(bench, second)
+
+        assert parked[0]["results"] == [RES_PARKED, RES_DONE] \
+            and parked[0]["status"] == ST_FENCED, \
+            f"command of the failed fill: {parked[0]['results']}"
+        assert [(kind, b) for _, kind, b in bench.fences] == [(ERR_FILL, cold[0])]
+        assert cold[0] not in bench.resident(), "a failed fill was installed"
+        assert RES_PARKED in first["results"], "START never parked on the freed MSHR"
+        assert second["results"] == [RES_DONE] and second["status"] == ST_OK, \
+            f"STOP behind the replayed START answered {second['results']}"
+        for block in cold[1:COMMAND_MSHRS]:
+            bench.release(block)
 
 
 @pyuvm.test()
@@ -341,12 +367,41 @@ class FillAmongRetries(LcacheTest):
             await done(bench, op, limit=5000)
 
 
-@cocotb.skipif(True, reason=FENCING)
-@cocotb.test()
-async def FillErrorInFlight(dut):
-    """PM-6: a fill answered SLVERR with one parked operation and a younger
-    one of the block in flight. The outcome of a memory error is not defined
-    in this release."""
+@pyuvm.test()
+class FillErrorInFlight(LcacheTest):
+    """PM-6. A fill answered SLVERR with one parked operation and younger
+    ones of the block waiting behind it. The fill notice is sent, the replay
+    and every younger operation complete FENCED, a START is delivered as a
+    LOST event, the markers return, and the block is read once and never
+    installed."""
+
+    async def scenario(self, bench):
+        bench.set_knobs(issue=1.0, ar_ready=1.0, read_latency=(20, 60))
+        block = bench.cold_blocks()[0]
+        states = [ARMED] * bench.g.d
+        states[1] = RESERVED
+        bench.plant_block(block, states, deadline=NOW + 77)
+        bench.hold(block)
+        bench.read_errors.add(block)
+
+        parked = bench.command(OP_RESTART, block)
+        assert await bench.settle(parked) == RES_PARKED
+        younger = [bench.command(OP_STOP, block, offset=2),
+                   bench.command(OP_EXPIRE, block),
+                   bench.command(OP_START, block, offset=1),
+                   bench.command(OP_HARVEST, block)]
+        await bench.run(30)
+        bench.release(block)
+        for op in younger:
+            await done(bench, op)
+
+        assert parked["results"] == [RES_PARKED, RES_DONE] and parked["status"] == ST_FENCED
+        for op in younger:
+            assert op["results"] == [RES_DONE] and op["status"] == ST_FENCED, \
+                f"{bench._text(op)} answered {op['results']}"
+        assert [b for _, b in bench.notices] == [block], "fill notice of the failed fill"
+        assert len(bench.reads_of(block)) == 1 and block not in bench.resident()
+        assert [(kind, b) for _, kind, b in bench.fences] == [(ERR_FILL, block)]
 
 
 @pyuvm.test()
@@ -383,12 +438,46 @@ class FillAfterWriteback(LcacheTest):
             bench.release_writes(block)
 
 
-@cocotb.skipif(True, reason=FENCING)
-@cocotb.test()
-async def WritebackError(dut):
-    """PM-7, SLVERR case: the held writeback is answered SLVERR, the block is
-    fenced and its armed entry leaves as a LOST event. The outcome of a
-    memory error is not defined in this release."""
+@pyuvm.test()
+class WritebackError(LcacheTest):
+    """PM-7, SLVERR case. A dirty block is evicted with its write response
+    held and then missed again, and the write is answered SLVERR. The block
+    is fenced, every ARMED entry of the evicted row leaves as a LOST event,
+    the waiting miss is dropped without a read and its command completes
+    FENCED."""
+
+    async def scenario(self, bench):
+        bench.set_knobs(issue=1.0, ar_ready=1.0, aw_ready=1.0, w_ready=1.0,
+                        read_latency=(5, 20), event_ready=0.4)
+        blocks = one_set(bench, 5)
+        for block in blocks:
+            bench.plant_for(OP_RESTART, block)
+            bench.held_writes.add(block)
+        for block in blocks:
+            await done(bench, bench.command(OP_RESTART, block))
+        await bench.wait_for(lambda: bench.evictions, 200, "an eviction")
+        victim = bench.evictions[0][1]
+        await bench.wait_for(lambda: bench.writing.get(victim), 500,
+                             f"writeback of block {victim}")
+
+        reads = len(bench.reads_of(victim))
+        again = bench.command(OP_RESTART, victim, offset=1)
+        assert await bench.settle(again) == RES_PARKED
+        bench.write_errors.add(victim)
+        bench.release_writes(victim)
+        await done(bench, again)
+        await bench.run(200)
+
+        assert again["results"] == [RES_PARKED, RES_DONE] and again["status"] == ST_FENCED
+        assert len(bench.reads_of(victim)) == reads, "a fenced block was read again"
+        assert [(kind, b) for _, kind, b in bench.fences] == [(ERR_WRITEBACK, victim)]
+        armed = sum(1 for word in bench.evicted_rows[victim] if entry_fields(word)[0] == ARMED)
+        assert armed > 0, "the evicted row held no timer; test is void"
+        later = bench.command(OP_STOP, victim, offset=3)
+        await done(bench, later)
+        assert later["status"] == ST_FENCED
+        for block in blocks:
+            bench.release_writes(block)
 
 
 @pyuvm.test()
