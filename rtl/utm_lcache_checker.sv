@@ -38,6 +38,10 @@ module utm_lcache_checker
     input axi_wbeat_t                    lcache_axim_w,
     input logic                          axim_lcache_b_valid,
     input axi_bresp_t                    axim_lcache_b,
+    input logic                          lcache_alloc_fence_valid,
+    input fence_notice_t                 lcache_alloc_fence,
+    input logic                          lcache_csr_err_valid,
+    input err_report_t                   lcache_csr_err,
 
     // internals
     input logic                                           s0_valid,
@@ -67,13 +71,24 @@ module utm_lcache_checker
     input leaf_entry_t                                    entry,
     input logic                                           fill_read,
     input logic        [   MSHR_BITS-1:0]                 fill_index,
-    input logic                                           reduce_valid
+    input logic                                           reduce_valid,
+    input logic                                           fence_bit,
+    input logic                                           stage_clear,
+    input logic                                           lost_take,
+    input logic        [   WB_BITS-1:0]                   lost_index,
+    input logic        [             3:0]                 start_credit,
+    input logic        [             3:0]                 lost_queue_count,
+    input logic                                           lost_push,
+    input logic                                           lost_pop,
+    input logic                                           events_load,
+    input logic        [           D-1:0]                 events_pending
 );
 
   localparam int unsigned RESULT_LATENCY = 5;
   localparam logic [2:0] MS_FREE = 3'd0;
   localparam logic [2:0] MS_READ = 3'd3;
   localparam logic [2:0] WB_RESP = 3'd4;
+  localparam logic [2:0] WB_ERROR = 3'd5;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -285,8 +300,72 @@ module utm_lcache_checker
   else $error("write response for an entry that sent nothing");
 
   // --------------------------------------------------------------------------
+  // Fences and lost timers
+  // --------------------------------------------------------------------------
+
+  a_fence_reported :
+  assert property (
+    lcache_alloc_fence_valid && lcache_alloc_fence.fenced |-> lcache_csr_err_valid
+  )
+  else $error("a block was fenced without an error report");
+
+  a_error_fences :
+  assert property (
+    lcache_csr_err_valid |-> lcache_alloc_fence_valid && lcache_alloc_fence.fenced
+        && lcache_alloc_fence.free_count == '0
+  )
+  else $error("an error report without its fence notice");
+
+  a_error_kind :
+  assert property (
+    lcache_csr_err_valid |-> lcache_csr_err.kind inside {ERR_FILL, ERR_WRITEBACK}
+        && !lcache_csr_err.owner_known
+  )
+  else $error("leaf cache error report of a wrong kind or with an owner");
+
+  a_fenced_done :
+  assert property (
+    lcache_order_result_valid && lcache_order_result.status == ST_FENCED
+    |-> lcache_order_result.result == RES_DONE && lcache_order_result.freed == '0
+  )
+  else $error("a FENCED result that is not a completion, or that freed entries");
+
+  a_fenced_untouched :
+  assert property (s0_exec && fence_bit |-> s0_op.kind == OP_FENCE_CLEAR)
+  else $error("an operation other than a fence clear executed on a fenced block");
+
+  a_fenced_not_installed :
+  assert property (s0_is_install && fence_bit |-> stage_clear)
+  else $error("a fenced block was installed for anything but its fence clear");
+
+  a_lost_take :
+  assert property (lost_take |-> wb_state[lost_index] == WB_ERROR)
+  else $error("LOST events taken from a writeback entry that did not fail");
+
+  a_start_credit :
+  assert property (start_credit <= 4'(LOST_DEPTH) && lost_queue_count <= 4'(LOST_DEPTH))
+  else $error("lost START queue overrun");
+
+  a_lost_queue_room :
+  assert property (lost_push && !lost_pop |-> lost_queue_count < 4'(LOST_DEPTH))
+  else $error("a lost START was pushed into a full queue");
+
+  a_events_idle :
+  assert property (events_load |-> events_pending == '0)
+  else $error("a block of events was loaded over another");
+
+  // --------------------------------------------------------------------------
   // Coverage
   // --------------------------------------------------------------------------
+
+  c_fence :
+  cover property (lcache_alloc_fence_valid && lcache_alloc_fence.fenced);
+  c_unfence :
+  cover property (lcache_alloc_fence_valid && !lcache_alloc_fence.fenced);
+  c_fence_writeback :
+  cover property (lcache_csr_err_valid && lcache_csr_err.kind == ERR_WRITEBACK);
+  c_lost_start :
+  cover property (lost_push);
 
   c_exec :
   cover property (s0_exec);
@@ -307,7 +386,7 @@ module utm_lcache_checker
   logic unused_ports;
 
   assign unused_ports = ^{lcache_evq_event, s0_op, axim_lcache_r.data, lcache_axim_ar.addr,
-                          order_lcache_op, lcache_order_result, entry};
+                          order_lcache_op, lcache_order_result, entry, lcache_csr_err.addr};
 
 endmodule
 
@@ -341,6 +420,10 @@ bind utm_lcache utm_lcache_checker u_checker (
     .lcache_axim_w(lcache_axim_w),
     .axim_lcache_b_valid(axim_lcache_b_valid),
     .axim_lcache_b(axim_lcache_b),
+    .lcache_alloc_fence_valid(lcache_alloc_fence_valid),
+    .lcache_alloc_fence(lcache_alloc_fence),
+    .lcache_csr_err_valid(lcache_csr_err_valid),
+    .lcache_csr_err(lcache_csr_err),
     .s0_valid(s0_valid_q),
     .s0_is_install(s0_is_install),
     .s0_is_prefetch(s0_is_prefetch),
@@ -368,5 +451,15 @@ bind utm_lcache utm_lcache_checker u_checker (
     .entry(u_exec.entry_s1),
     .fill_read(exec_fill_read),
     .fill_index(exec_fill_index),
-    .reduce_valid(reduce_valid)
+    .reduce_valid(reduce_valid),
+    .fence_bit(fence_s0_bit),
+    .stage_clear(mshr_stage_clear),
+    .lost_take(lost_go),
+    .lost_index(wb_lost_index),
+    .start_credit(4'(start_credit_q)),
+    .lost_queue_count(4'(u_events.queue_count_q)),
+    .lost_push(exec_single_push),
+    .lost_pop(events_single_pop),
+    .events_load(exec_event_load),
+    .events_pending(u_events.pending_q)
 );
