@@ -169,12 +169,17 @@ module utm_lcache_mshr
   // Read data
   // --------------------------------------------------------------------------
 
+  // The beat's ID is decoded before its register, so each miss register
+  // updates from its own select bit. A binary index would fan out to every
+  // entry's state and beat count behind a mux of the counts.
   logic                          beat_valid_q;
   logic      [    MSHR_BITS-1:0] beat_index_q;
+  logic      [        MSHRS-1:0] beat_select_q;
   logic      [AXI_DATA_BITS-1:0] beat_data_q;
-  axi_resp_e                     beat_resp_q;
+  logic                          beat_error_q;
+  logic                          beat_upper_q;
   logic      [    FILL_BITS-1:0] beat_data;
-  logic                          beat_last;
+  logic      [        MSHRS-1:0] beat_final;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,23 +191,31 @@ module utm_lcache_mshr
 
   always_ff @(posedge clk) begin
     if (axim_lcache_r_valid) begin
-      beat_data_q  <= axim_lcache_r.data;
-      beat_resp_q  <= axim_lcache_r.resp;
-      beat_index_q <= MSHR_BITS'(axim_lcache_r.id);
+      beat_data_q   <= axim_lcache_r.data;
+      beat_error_q  <= axim_lcache_r.resp inside {RESP_SLVERR, RESP_DECERR};
+      beat_index_q  <= MSHR_BITS'(axim_lcache_r.id);
+      beat_select_q <= MSHRS'(1) << MSHR_BITS'(axim_lcache_r.id);
+      beat_upper_q  <= block_q[MSHR_BITS'(axim_lcache_r.id)][0];
     end
   end
 
   if (NARROW) begin : g_narrow_beat
-    assign beat_data = block_q[beat_index_q][0] ? FILL_BITS'(beat_data_q >> FILL_BITS)
-                                                : FILL_BITS'(beat_data_q);
+    assign beat_data = beat_upper_q ? FILL_BITS'(beat_data_q >> FILL_BITS) : FILL_BITS'(beat_data_q);
   end else begin : g_full_beat
-    assign beat_data = beat_data_q;
+    logic unused_upper;
+    assign beat_data    = beat_data_q;
+    assign unused_upper = beat_upper_q;
   end
 
   // The beat count ends the burst, and the checker compares it with last
   logic unused_last;
 
-  assign beat_last   = beats_q[beat_index_q] == BEAT_BITS'(BLOCK_BEATS - 1);
+  always_comb begin
+    for (int index = 0; index < MSHRS; index++) begin
+      beat_final[index] = beats_q[index] == BEAT_BITS'(BLOCK_BEATS - 1);
+    end
+  end
+
   assign unused_last = axim_lcache_r.last;
 
   // --------------------------------------------------------------------------
@@ -254,6 +267,15 @@ module utm_lcache_mshr
   // ports, so read data is never held back and an install reads its row in
   // one cycle. The row is read in the cycle after the install frees its miss
   // register, before any beat of a new miss can arrive.
+  logic [BEAT_BITS-1:0] beat_number;
+
+  always_comb begin
+    beat_number = '0;
+    for (int index = 0; index < MSHRS; index++) begin
+      beat_number = beat_number | (beat_select_q[index] ? beats_q[index] : '0);
+    end
+  end
+
   for (genvar beat = 0; beat < BLOCK_BEATS; beat++) begin : g_fill_ram
     utm_ram_1r1w #(
         .WIDTH(FILL_BITS),
@@ -263,7 +285,7 @@ module utm_lcache_mshr
         .rd_en  (s1_fill_read),
         .rd_addr(s1_fill_index),
         .rd_data(s2_fill_row[beat*FILL_BITS+:FILL_BITS]),
-        .wr_en  (beat_valid_q && beats_q[beat_index_q] == BEAT_BITS'(beat)),
+        .wr_en  (beat_valid_q && beat_number == BEAT_BITS'(beat)),
         .wr_addr(beat_index_q),
         .wr_data(beat_data)
     );
@@ -316,13 +338,15 @@ module utm_lcache_mshr
       if (ar_load) begin
         state_q[ar_index] <= MS_READ;
       end
-      if (beat_valid_q) begin
-        beats_q[beat_index_q] <= beats_q[beat_index_q] + 1'b1;
-        if (beat_resp_q inside {RESP_SLVERR, RESP_DECERR}) begin
-          error_q[beat_index_q] <= 1'b1;
-        end
-        if (beat_last) begin
-          state_q[beat_index_q] <= MS_FILLED;
+      for (int index = 0; index < MSHRS; index++) begin
+        if (beat_valid_q && beat_select_q[index]) begin
+          beats_q[index] <= beats_q[index] + 1'b1;
+          if (beat_error_q) begin
+            error_q[index] <= 1'b1;
+          end
+          if (beat_final[index]) begin
+            state_q[index] <= MS_FILLED;
+          end
         end
       end
       if (wb_release_valid) begin

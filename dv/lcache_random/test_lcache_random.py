@@ -127,6 +127,29 @@ class ExpireTies(LcacheTest):
 
 
 @pyuvm.test()
+class ErrorsUnderLoad(LcacheTest):
+    """Random operations while two hot blocks fail every fill and two others
+    every writeback. Each failure fences its block once, and every later
+    operation of a fenced block completes FENCED."""
+
+    async def scenario(self, bench):
+        picks = bench.rng.sample(bench.hot, 4)
+        bench.read_errors.update(picks[:2])
+        bench.write_errors.update(picks[2:])
+        for _ in range(5):
+            for block in picks:
+                bench.random_op(block)
+            for _ in range(60):
+                bench.random_op()
+            await bench.run(600)
+        await bench.drain()
+        fenced = [block for _, _, block in bench.fences]
+        assert len(fenced) == len(set(fenced)), f"a block was fenced twice: {fenced}"
+        assert set(fenced) <= set(picks) and set(picks[:2]) <= set(fenced), \
+            f"fenced {fenced}, failing {picks}"
+
+
+@pyuvm.test()
 class ResetInTraffic(LcacheTest):
     """Reset with fills, writebacks and events in flight."""
 
