@@ -142,6 +142,7 @@ module utm_lcache
 
   // fences
   logic                                         fence_init_done;
+  logic                                         fence_op_read;
   logic                                         fence_s0_bit;
 
   // operation stages
@@ -225,25 +226,29 @@ module utm_lcache
   end
 
   // A staged fill that failed, or whose block was fenced by a failed write,
-  // leaves without a victim
+  // leaves without a victim. A failed writeback and a prefetch wait while a
+  // fill is staged, so the fence bits are read from a block chosen without
+  // the victim search.
   assign slot       = phase_q && init_done;
   assign stage_bad  = mshr_stage_error || mshr_stage_drop;
   assign install_go = slot && mshr_stage_valid && !stage_bad && tags_victim_found
                       && (!tags_victim_dirty || wb_free_valid);
   assign drop_go    = slot && mshr_stage_valid && stage_bad;
   assign events_ok  = evq_lcache_room && !events_busy_q;
-  assign lost_go    = slot && !install_go && !drop_go && wb_lost_valid && events_ok;
+  assign lost_go    = slot && !mshr_stage_valid && wb_lost_valid && events_ok;
   assign side_go    = install_go || drop_go || lost_go;
 
+  // An operation is taken only in the slot after its fence bits were read
   assign op_reserves   = order_lcache_op.kind inside {OP_EXPIRE, OP_FENCE_CLEAR};
-  assign op_acceptable = (!op_reserves || events_ok)
+  assign op_acceptable = fence_op_read && (!op_reserves || events_ok)
                          && (order_lcache_op.kind != OP_START || start_room);
-  assign prefetch_can  = root_lcache_prefetch_valid && mshr_free_valid;
+  assign prefetch_can  = root_lcache_prefetch_valid && mshr_free_valid && !mshr_stage_valid;
 
   assign lcache_order_op_ready      = slot && !side_go && op_acceptable
                                       && !(prefetch_turn_q && prefetch_can);
   assign op_go = lcache_order_op_ready && order_lcache_op_valid;
-  assign lcache_root_prefetch_ready = slot && !side_go && mshr_free_valid && !op_go;
+  assign lcache_root_prefetch_ready = slot && !side_go && mshr_free_valid && !mshr_stage_valid
+                                      && !op_go;
   assign prefetch_go = lcache_root_prefetch_ready && root_lcache_prefetch_valid;
 
   // Commands and prefetches take turns when both wait
@@ -323,21 +328,15 @@ module utm_lcache
 
   always_comb begin
     side_op = '0;
-    if (install_go || drop_go) begin
+    if (mshr_stage_valid) begin
       side_op.block = mshr_stage_block;
+      side_kind     = stage_bad ? S0_DROP : S0_INSTALL;
     end else if (lost_go) begin
       side_op.block = wb_lost_block;
+      side_kind     = S0_LOST;
     end else begin
       side_op.block = root_lcache_prefetch_block;
-    end
-    if (install_go) begin
-      side_kind = S0_INSTALL;
-    end else if (drop_go) begin
-      side_kind = S0_DROP;
-    end else if (lost_go) begin
-      side_kind = S0_LOST;
-    end else begin
-      side_kind = S0_PREFETCH;
+      side_kind     = S0_PREFETCH;
     end
   end
 
@@ -371,15 +370,20 @@ module utm_lcache
   logic s0_fence_clear;
 
   utm_lcache_fence u_fence (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .init_done(fence_init_done),
-      .rd_en    (s0_load),
-      .rd_block (op_go ? order_lcache_op.block : side_op.block),
-      .s0_block (s0_op_q.block),
-      .s0_fenced(fence_s0_bit),
-      .s0_set   (s0_fence_set),
-      .s0_clear (s0_fence_clear)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_done (fence_init_done),
+      .slot      (phase_q),
+      .op_valid  (order_lcache_op_valid),
+      .op_block  (order_lcache_op.block),
+      .op_read   (fence_op_read),
+      .side_read (mshr_stage_valid || wb_lost_valid || root_lcache_prefetch_valid),
+      .side_block(side_op.block),
+      .s0_is_op  (s0_kind_q == S0_OP),
+      .s0_block  (s0_op_q.block),
+      .s0_fenced (fence_s0_bit),
+      .s0_set    (s0_fence_set),
+      .s0_clear  (s0_fence_clear)
   );
 
   // --------------------------------------------------------------------------
