@@ -14,9 +14,13 @@ from cocotbext.axi.sparse_memory import SparseMemory
 from pyuvm import uvm_env
 
 from lcache_ref import (ARMED, ERR_FILL, ERR_WRITEBACK, EV_LOST, FREE, GEN_MASK, OP_EXPIRE,
-                        OP_HARVEST, OP_NAMES, OP_RESTART, OP_START, OP_STOP, RES_DONE,
-                        RES_PARKED, RES_RETRY, RESERVED, ST_FENCED, UNWRITTEN, CacheGeometry,
-                        LeafRef, entry_agrees, entry_fields, entry_word)
+                        OP_FENCE_CLEAR, OP_HARVEST, OP_NAMES, OP_REBUILD, OP_RESTART, OP_START,
+                        OP_STOP, OP_SWEEP, RES_DONE, RES_PARKED, RES_RETRY, RESERVED, ST_FENCED,
+                        ST_OK, UNWRITTEN, CacheGeometry, LeafRef, entry_agrees, entry_fields,
+                        entry_word)
+
+# Kinds with result coverage; sweeps and fence clears have cases of their own
+COVERED_KINDS = OP_NAMES[:5]
 
 LEAF_BASE = 0x12_3400_0000
 NOW = 0x8000_0100
@@ -29,7 +33,7 @@ COMMAND_MSHRS = 14
 # ----------------------------------------------------------------------------
 
 
-@CoverPoint("lcache.kind", xf=lambda kind, result, replay: kind, bins=OP_NAMES)
+@CoverPoint("lcache.kind", xf=lambda kind, result, replay: kind, bins=COVERED_KINDS)
 @CoverPoint("lcache.result", xf=lambda kind, result, replay: result, bins=[0, 1, 2])
 @CoverCross("lcache.kind_x_result", items=["lcache.kind", "lcache.result"])
 @CoverPoint("lcache.replay", xf=lambda kind, result, replay: (replay, result),
@@ -42,7 +46,7 @@ def sample_result(kind, result, replay):
             bins=["writeback_dirty", "evict_clean", "fill_waits_writeback", "mshrs_full",
                   "expire_on_held_mshr", "room_low", "event_stall", "status_stale",
                   "status_not_owner", "status_ok", "reset", "fence_fill", "fence_writeback",
-                  "status_fenced", "lost_event"])
+                  "status_fenced", "lost_event", "unfence", "sweep_freed"])
 def sample_case(name):
     pass
 
@@ -134,6 +138,7 @@ class LcacheBench:
         self.write_errors = set()
         self.evicted_rows = {}
         self.fences = []
+        self.unfence = deque()
         self.prefetch_offer = None
         self.last_progress = self.cycle
         self.trace = deque(maxlen=40)
@@ -243,13 +248,26 @@ class LcacheBench:
         self.queues.setdefault(block, []).append(op)
         return op
 
-    def random_op(self, block=None):
+    def random_op(self, block=None, extended=False):
+        """One operation of a random kind. With extended, sweeps, rebuilds
+        and fence clears are drawn too."""
         rng = self.rng
         g = self.g
         block = rng.choice(self.hot) if block is None else block
         offset = rng.randrange(g.d)
         slot = block * g.d + offset
         state, gen, owner, deadline, _ = entry_fields(self.ref.word(slot))
+        if extended:
+            roll = rng.random()
+            if roll < 0.06:
+                return self.add(OP_SWEEP, block, owner=rng.randrange(4))
+            if roll < 0.10:
+                return self.add(OP_REBUILD, block)
+            if roll < 0.14:
+                return self.add(OP_FENCE_CLEAR, block)
+        # a START takes a slot that the allocator would have dropped at a fence
+        clearing = any(op["kind"] == OP_FENCE_CLEAR for op in self.queues.get(block, []))
+        unsafe = block in self.ref.fenced or block in self.read_errors or clearing
         roll = rng.random()
         if roll < 0.12:
             armed = [entry_fields(self.ref.word(s))[3] for s in range(block * g.d, (block + 1) * g.d)
@@ -259,7 +277,7 @@ class LcacheBench:
                             else NOW + 7)
         if roll < 0.22:
             return self.add(OP_HARVEST, block)
-        if roll < 0.35 and state == RESERVED and slot not in self.claimed:
+        if roll < 0.35 and state == RESERVED and slot not in self.claimed and not unsafe:
             self.claimed.add(slot)
             return self.add(OP_START, block, offset=offset, gen=(gen + 1) & GEN_MASK,
                             owner=rng.randrange(4),
@@ -389,7 +407,8 @@ class LcacheBench:
         kind = result["result"]
         op["results"].append(kind)
         self.note(f"result {kind} status {result['status']:#x} for {self._text(op)}")
-        sample_result(OP_NAMES[op["kind"]], kind, op["replay"])
+        if op["kind"] < len(COVERED_KINDS):
+            sample_result(OP_NAMES[op["kind"]], kind, op["replay"])
         assert kind in (RES_DONE, RES_PARKED, RES_RETRY), f"result code {kind}"
         if op["replay"]:
             assert kind == RES_DONE, f"replay of {self._text(op)} answered {kind}"
@@ -402,7 +421,13 @@ class LcacheBench:
             return
         self.queues[op["block"]].remove(op)
         self.win_free.append(op["win"])
-        if op["block"] in self.ref.fenced:
+        if op["kind"] == OP_FENCE_CLEAR and op["block"] in self.ref.fenced \
+                and op["block"] in self.read_errors:
+            # the refill failed again and fenced the block once more
+            assert result["status"] == ST_FENCED, f"{self._text(op)}: {result['status']:#x}"
+            op["status"] = ST_FENCED
+            return
+        if op["block"] in self.ref.fenced and op["kind"] != OP_FENCE_CLEAR:
             assert result["status"] == ST_FENCED, \
                 f"{self._text(op)} of a fenced block: status {result['status']:#x}"
         if op["kind"] == OP_HARVEST:
@@ -413,9 +438,18 @@ class LcacheBench:
         self.history.setdefault(op["block"], []).append(
             f"{self.cycle}: {self._text(op)} gen {op['gen']} deadline {op['deadline']:#x} "
             f"-> {status:#x}, {len(events)} events")
+        if op["kind"] == OP_SWEEP:
+            assert result["freed"] == self.ref.freed, \
+                f"{self._text(op)}: freed {result['freed']}, expected {self.ref.freed}"
+            if result["freed"]:
+                sample_case("sweep_freed")
+        else:
+            assert result["freed"] == 0, f"{self._text(op)}: freed {result['freed']}"
+        if self.ref.unfenced is not None:
+            self.unfence.append(self.ref.unfenced)
+        assert result["status"] == status, \
+            f"{self._text(op)}: status {result['status']:#x}, expected {status:#x}"
         if op["kind"] in (OP_STOP, OP_RESTART) or status == ST_FENCED:
-            assert result["status"] == status, \
-                f"{self._text(op)}: status {result['status']:#x}, expected {status:#x}"
             sample_case({0: "status_ok", 6: "status_stale", 7: "status_not_owner",
                          9: "status_fenced"}[status])
         op["status"] = status
@@ -423,9 +457,7 @@ class LcacheBench:
 
     def _expect(self, op, events, delta, update, dec=0):
         # entries written: a failed STOP or RESTART writes nothing
-        slots = set()
-        if op["kind"] == OP_START or (op["kind"] in (OP_STOP, OP_RESTART) and op["status"] == 0):
-            slots = {op["block"] * self.g.d + op["offset"]}
+        slots = set(self.ref.written) if op["kind"] != OP_HARVEST else set()
         for event in events:
             self.expect["event"].append(event)
             slots.add(event["handle"] & 0xFFFFF)
@@ -439,7 +471,15 @@ class LcacheBench:
         """A failed fill or writeback fenced a block."""
         dut = self.dut
         block = notice["block"]
-        assert notice["fenced"] and notice["free_count"] == 0, f"fence notice {notice}"
+        if not notice["fenced"]:
+            assert self.unfence and self.unfence[0] == (block, notice["free_count"]), \
+                f"unfence notice {notice}, expected {list(self.unfence)[:1]}"
+            self.unfence.popleft()
+            self.fences.append((self.cycle, 0, block))
+            sample_case("unfence")
+            assert not int(dut.lcache_csr_err_valid.value), "error report with an unfence"
+            return
+        assert notice["free_count"] == 0, f"fence notice {notice}"
         assert int(dut.lcache_csr_err_valid.value), "fence without its error report"
         err = self._value("lcache_csr_err", self.g.err)
         assert err["addr"] == self.block_address(block) and not err["owner_known"], \

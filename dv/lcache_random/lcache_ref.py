@@ -4,7 +4,8 @@
 # ============================================================================
 
 OP_START, OP_STOP, OP_RESTART, OP_EXPIRE, OP_HARVEST = 0, 1, 2, 3, 4
-OP_NAMES = ["START", "STOP", "RESTART", "EXPIRE", "HARVEST"]
+OP_SWEEP, OP_REBUILD, OP_FENCE_CLEAR = 5, 6, 7
+OP_NAMES = ["START", "STOP", "RESTART", "EXPIRE", "HARVEST", "SWEEP", "REBUILD", "FENCE_CLEAR"]
 RES_DONE, RES_PARKED, RES_RETRY = 0, 1, 2
 ST_OK, ST_STALE, ST_NOT_OWNER, ST_FENCED = 0x00, 0x06, 0x07, 0x09
 FREE, ARMED, RESERVED, UNWRITTEN = 0, 1, 2, 3
@@ -113,6 +114,9 @@ class LeafRef:
         self.words = {}
         self.stored = {}
         self.fenced = set()
+        self.written = set()
+        self.freed = 0
+        self.unfenced = None
 
     def word(self, slot):
         return self.words.get(slot, 0)
@@ -172,6 +176,11 @@ class LeafRef:
         g = self.g
         block = op["block"]
         self.touch(block)
+        self.written = set()
+        self.freed = 0
+        self.unfenced = None
+        if op["kind"] == OP_FENCE_CLEAR:
+            return self._clear(op)
         if block in self.fenced:
             return self._fenced(op)
         slot = block * g.d + op["offset"]
@@ -186,9 +195,11 @@ class LeafRef:
             elif owner != op["owner"]:
                 status = ST_NOT_OWNER
             elif kind == OP_STOP:
+                self.written.add(slot)
                 self.words[slot] = entry_word(FREE, gen)
                 delta = 1
             else:
+                self.written.add(slot)
                 self.words[slot] = entry_word(ARMED, gen, owner, op["deadline"], tag)
         elif kind == OP_EXPIRE:
             for each in range(block * g.d, (block + 1) * g.d):
@@ -198,8 +209,44 @@ class LeafRef:
                                    "fire_tick": self.now, "owner": owner, "tag": tag,
                                    "status": EV_EXPIRED})
                     self.words[each] = entry_word(FREE, gen)
+                    self.written.add(each)
                     delta += 1
+        elif kind == OP_SWEEP:
+            for each in range(block * g.d, (block + 1) * g.d):
+                state, gen, owner = entry_fields(self.word(each))[:3]
+                if state == ARMED and owner == op["owner"]:
+                    self.words[each] = entry_word(FREE, gen)
+                    self.written.add(each)
+                    delta += 1
+            self.freed = delta
+        if kind == OP_START:
+            self.written.add(slot)
         return status, events, delta, self._update(op)
+
+    def _clear(self, op):
+        """A fence clear that read its block: every ARMED entry leaves as a
+        LOST event in slot order, ARMED and RESERVED entries turn FREE with
+        their generations, and the block is unfenced. A fence clear of a
+        block without a fence changes nothing."""
+        g = self.g
+        block = op["block"]
+        if block not in self.fenced:
+            return ST_OK, [], 0, None
+        events = []
+        for each in range(block * g.d, (block + 1) * g.d):
+            state, gen, owner, deadline, tag = entry_fields(self.word(each))
+            if state == ARMED:
+                events.append({"handle": (gen << 20) | each, "deadline": deadline,
+                               "fire_tick": self.now, "owner": owner, "tag": tag,
+                               "status": EV_LOST})
+            if state in (ARMED, RESERVED):
+                self.words[each] = entry_word(FREE, gen)
+                self.written.add(each)
+        self.fenced.discard(block)
+        free = sum(1 for each in range(block * g.d, (block + 1) * g.d)
+                   if entry_fields(self.word(each))[0] in (FREE, UNWRITTEN))
+        self.unfenced = (block, free)
+        return ST_OK, events, 0, self._update(op)
 
     def harvest(self, op, reported):
         """Check and apply the slots a HARVEST reported; return the expected
@@ -227,7 +274,7 @@ class LeafRef:
     def _update(self, op):
         block = op["block"]
         minimum = self.minimum(block)
-        changed = minimum != self.stored[block]
+        changed = minimum != self.stored[block] or op["kind"] == OP_REBUILD
         self.stored[block] = minimum
         pop = int(op["kind"] == OP_EXPIRE)
         gate = int(op["kind"] in (OP_START, OP_RESTART))

@@ -8,9 +8,9 @@ import pyuvm
 from pyuvm import uvm_test
 
 from lcache_env import COMMAND_MSHRS, NOW, LcacheEnv, coverage_holes
-from lcache_ref import (ARMED, ERR_FILL, ERR_WRITEBACK, FREE, OP_EXPIRE, OP_HARVEST, RESERVED,
-                        OP_RESTART, OP_START, OP_STOP, RES_DONE, RES_PARKED, RES_RETRY,
-                        ST_FENCED, ST_OK, ST_STALE, entry_fields)
+from lcache_ref import (ARMED, ERR_FILL, ERR_WRITEBACK, FREE, OP_EXPIRE, OP_FENCE_CLEAR,
+                        OP_HARVEST, OP_RESTART, OP_START, OP_STOP, RES_DONE, RES_PARKED,
+                        RES_RETRY, RESERVED, ST_FENCED, ST_OK, ST_STALE, entry_fields)
 
 # A fill that waits this long behind retried operations is starved. The bound
 # is several times the depth of the pipeline and far below a memory latency.
@@ -147,6 +147,33 @@ class ErrorsUnderLoad(LcacheTest):
         assert len(fenced) == len(set(fenced)), f"a block was fenced twice: {fenced}"
         assert set(fenced) <= set(picks) and set(picks[:2]) <= set(fenced), \
             f"fenced {fenced}, failing {picks}"
+
+
+@pyuvm.test()
+class SweepAndFenceClear(LcacheTest):
+    """Random operations with sweeps, rebuilds and fence clears, while two
+    hot blocks fail their fills. Fence clears of those blocks fail again
+    until memory recovers, and then deliver their timers as LOST events and
+    unfence them."""
+
+    async def scenario(self, bench):
+        picks = bench.rng.sample(bench.hot, 2)
+        bench.read_errors.update(picks)
+        for round_ in range(6):
+            if round_ == 3:
+                bench.read_errors.clear()
+            for block in picks:
+                bench.random_op(block)
+                bench.add(OP_FENCE_CLEAR, block)
+            for _ in range(60):
+                bench.random_op(extended=True)
+            await bench.run(600)
+        await bench.drain()
+        fenced = [block for _, kind, block in bench.fences if kind == ERR_FILL]
+        assert set(picks) <= set(fenced), f"fenced {fenced}, failing {picks}"
+        assert not set(picks) & bench.ref.fenced, "a fence clear did not unfence its block"
+        unfenced = {block for _, kind, block in bench.fences if kind == 0}
+        assert set(picks) <= unfenced, f"unfenced {unfenced}, cleared {picks}"
 
 
 @pyuvm.test()
