@@ -81,6 +81,8 @@ module utm_lcache_checker
     input logic                                           lost_push,
     input logic                                           lost_pop,
     input logic                                           events_load,
+    input logic                                           wb_row_write,
+    input logic                                           wb_lost_read,
     input logic        [           D-1:0]                 events_pending
 );
 
@@ -350,6 +352,10 @@ module utm_lcache_checker
   assert property (lost_push && !lost_pop |-> lost_queue_count < 4'(LOST_DEPTH))
   else $error("a lost START was pushed into a full queue");
 
+  a_wb_port :
+  assert property (!(wb_row_write && wb_lost_read))
+  else $error("a victim row and a failed writeback's row share the buffer port");
+
   a_events_idle :
   assert property (events_load |-> events_pending == '0)
   else $error("a block of events was loaded over another");
@@ -461,5 +467,7 @@ bind utm_lcache utm_lcache_checker u_checker (
     .lost_push(exec_single_push),
     .lost_pop(events_single_pop),
     .events_load(exec_event_load),
+    .wb_row_write(exec_wb_write),
+    .wb_lost_read(exec_lost_read),
     .events_pending(u_events.pending_q)
 );

@@ -780,3 +780,19 @@ async def test_lost_start_backpressure(dut):
         assert results_of(env, op) == [RES_DONE]
     lost = [item for item in env.log if item[0] == "lost"]
     assert len(lost) == env.geo.d
+
+
+@cocotb.test()
+async def test_reset_clears_fences(dut):
+    """A reset clears every fence. An operation offered in the first cycle
+    after reset waits for the walk and then reads its block."""
+    env = await started(dut, read_latency=30)
+    block = 12
+    await fenced_block(env, block, mixed_block(env, 40))
+    env.fill_errors.clear()
+    await env.reset()
+    env.model.load(block, env.memory_entries(block), env.now)
+    stop = env.issue(OP_STOP, block, offset=0, gen=GEN, owner=OWNER)
+    await env.drain()
+    assert results_of(env, stop) == [RES_PARKED, RES_DONE]
+    assert statuses_of(env, stop) == [ST_OK, ST_OK], "a fence outlived the reset"
