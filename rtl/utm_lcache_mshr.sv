@@ -24,6 +24,7 @@ module utm_lcache_mshr
     input logic               s0_open_shared,
     input logic               s0_open_parked,
     input logic               s0_open_prefetch,
+    input logic               s0_open_clear,
     input logic               s0_open_wait,
     input logic [WB_BITS-1:0] s0_open_wb,
     input logic               s0_merge,
@@ -36,6 +37,7 @@ module utm_lcache_mshr
 
     input logic               wb_release_valid,
     input logic [WB_BITS-1:0] wb_release_index,
+    input logic               wb_release_error,
 
     // --------------------------------------------------------------------------
     // Next fill to install, and its row read in s1
@@ -46,6 +48,9 @@ module utm_lcache_mshr
     output logic [BLOCK_BITS-1:0] stage_block,
     output logic [  PIN_BITS-1:0] stage_parked,
     output logic                  stage_prefetch,
+    output logic                  stage_error,
+    output logic                  stage_drop,
+    output logic                  stage_clear,
     input  logic                  s1_fill_read,
     input  logic [ MSHR_BITS-1:0] s1_fill_index,
     output logic [  ROW_BITS-1:0] s2_fill_row,
@@ -81,10 +86,9 @@ module utm_lcache_mshr
   logic        [    MSHRS-1:0][  PIN_BITS-1:0] parked_q;
   logic        [    MSHRS-1:0][   WB_BITS-1:0] wb_q;
   logic        [    MSHRS-1:0][ BEAT_BITS-1:0] beats_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // Read response codes are recorded for the fence logic, which reads them
-  axi_resp_e   [    MSHRS-1:0]                 resp_q;
-  // verilator lint_on UNUSEDSIGNAL
+  logic        [    MSHRS-1:0]                 error_q;
+  logic        [    MSHRS-1:0]                 drop_q;
+  logic        [    MSHRS-1:0]                 clear_q;
 
   logic        [    MSHRS-1:0]                 busy;
   logic        [MSHR_BITS-1:0]                 s0_match_index;
@@ -165,12 +169,17 @@ module utm_lcache_mshr
   // Read data
   // --------------------------------------------------------------------------
 
+  // The beat's ID is decoded before its register, so each miss register
+  // updates from its own select bit. A binary index would fan out to every
+  // entry's state and beat count behind a mux of the counts.
   logic                          beat_valid_q;
   logic      [    MSHR_BITS-1:0] beat_index_q;
+  logic      [        MSHRS-1:0] beat_select_q;
   logic      [AXI_DATA_BITS-1:0] beat_data_q;
-  axi_resp_e                     beat_resp_q;
+  logic                          beat_error_q;
+  logic                          beat_upper_q;
   logic      [    FILL_BITS-1:0] beat_data;
-  logic                          beat_last;
+  logic      [        MSHRS-1:0] beat_final;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,23 +191,31 @@ module utm_lcache_mshr
 
   always_ff @(posedge clk) begin
     if (axim_lcache_r_valid) begin
-      beat_data_q  <= axim_lcache_r.data;
-      beat_resp_q  <= axim_lcache_r.resp;
-      beat_index_q <= MSHR_BITS'(axim_lcache_r.id);
+      beat_data_q   <= axim_lcache_r.data;
+      beat_error_q  <= axim_lcache_r.resp inside {RESP_SLVERR, RESP_DECERR};
+      beat_index_q  <= MSHR_BITS'(axim_lcache_r.id);
+      beat_select_q <= MSHRS'(1) << MSHR_BITS'(axim_lcache_r.id);
+      beat_upper_q  <= block_q[MSHR_BITS'(axim_lcache_r.id)][0];
     end
   end
 
   if (NARROW) begin : g_narrow_beat
-    assign beat_data = block_q[beat_index_q][0] ? FILL_BITS'(beat_data_q >> FILL_BITS)
-                                                : FILL_BITS'(beat_data_q);
+    assign beat_data = beat_upper_q ? FILL_BITS'(beat_data_q >> FILL_BITS) : FILL_BITS'(beat_data_q);
   end else begin : g_full_beat
-    assign beat_data = beat_data_q;
+    logic unused_upper;
+    assign beat_data    = beat_data_q;
+    assign unused_upper = beat_upper_q;
   end
 
   // The beat count ends the burst, and the checker compares it with last
   logic unused_last;
 
-  assign beat_last   = beats_q[beat_index_q] == BEAT_BITS'(BLOCK_BEATS - 1);
+  always_comb begin
+    for (int index = 0; index < MSHRS; index++) begin
+      beat_final[index] = beats_q[index] == BEAT_BITS'(BLOCK_BEATS - 1);
+    end
+  end
+
   assign unused_last = axim_lcache_r.last;
 
   // --------------------------------------------------------------------------
@@ -237,6 +254,9 @@ module utm_lcache_mshr
   assign stage_block    = stage_block_q;
   assign stage_parked   = parked_q[stage_index_q];
   assign stage_prefetch = prefetch_q[stage_index_q];
+  assign stage_error    = error_q[stage_index_q];
+  assign stage_drop     = drop_q[stage_index_q];
+  assign stage_clear    = clear_q[stage_index_q];
 
   // --------------------------------------------------------------------------
   // Fill buffers
@@ -247,6 +267,15 @@ module utm_lcache_mshr
   // ports, so read data is never held back and an install reads its row in
   // one cycle. The row is read in the cycle after the install frees its miss
   // register, before any beat of a new miss can arrive.
+  logic [BEAT_BITS-1:0] beat_number;
+
+  always_comb begin
+    beat_number = '0;
+    for (int index = 0; index < MSHRS; index++) begin
+      beat_number = beat_number | (beat_select_q[index] ? beats_q[index] : '0);
+    end
+  end
+
   for (genvar beat = 0; beat < BLOCK_BEATS; beat++) begin : g_fill_ram
     utm_ram_1r1w #(
         .WIDTH(FILL_BITS),
@@ -256,7 +285,7 @@ module utm_lcache_mshr
         .rd_en  (s1_fill_read),
         .rd_addr(s1_fill_index),
         .rd_data(s2_fill_row[beat*FILL_BITS+:FILL_BITS]),
-        .wr_en  (beat_valid_q && beats_q[beat_index_q] == BEAT_BITS'(beat)),
+        .wr_en  (beat_valid_q && beat_number == BEAT_BITS'(beat)),
         .wr_addr(beat_index_q),
         .wr_data(beat_data)
     );
@@ -266,8 +295,9 @@ module utm_lcache_mshr
   // State
   // --------------------------------------------------------------------------
 
-  // SLVERR and DECERR are kept with the fill, whose data is then installed
-  // like OKAY data. The fence of a block will branch off at its install.
+  // SLVERR or DECERR on any beat fences the block when the fill is staged. A
+  // miss that waits on a writeback whose write failed is dropped without a
+  // read, because that write fenced its block.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q    <= '{default: MS_FREE};
@@ -277,7 +307,9 @@ module utm_lcache_mshr
       parked_q   <= '0;
       wb_q       <= '0;
       beats_q    <= '0;
-      resp_q     <= '{default: RESP_OKAY};
+      error_q    <= '0;
+      drop_q     <= '0;
+      clear_q    <= '0;
     end else begin
       if (s0_open) begin
         state_q[free_index]    <= s0_open_wait ? MS_WAIT : MS_ISSUE;
@@ -287,7 +319,9 @@ module utm_lcache_mshr
         parked_q[free_index]   <= PIN_BITS'(s0_open_parked);
         wb_q[free_index]       <= s0_open_wb;
         beats_q[free_index]    <= '0;
-        resp_q[free_index]     <= RESP_OKAY;
+        error_q[free_index]    <= 1'b0;
+        drop_q[free_index]     <= 1'b0;
+        clear_q[free_index]    <= s0_open_clear;
       end
       if (s0_merge) begin
         parked_q[s0_match_index] <= parked_q[s0_match_index] + 1'b1;
@@ -304,19 +338,22 @@ module utm_lcache_mshr
       if (ar_load) begin
         state_q[ar_index] <= MS_READ;
       end
-      if (beat_valid_q) begin
-        beats_q[beat_index_q] <= beats_q[beat_index_q] + 1'b1;
-        if (beat_resp_q != RESP_OKAY && resp_q[beat_index_q] == RESP_OKAY) begin
-          resp_q[beat_index_q] <= beat_resp_q;
-        end
-        if (beat_last) begin
-          state_q[beat_index_q] <= MS_FILLED;
+      for (int index = 0; index < MSHRS; index++) begin
+        if (beat_valid_q && beat_select_q[index]) begin
+          beats_q[index] <= beats_q[index] + 1'b1;
+          if (beat_error_q) begin
+            error_q[index] <= 1'b1;
+          end
+          if (beat_final[index]) begin
+            state_q[index] <= MS_FILLED;
+          end
         end
       end
       if (wb_release_valid) begin
         for (int index = 0; index < MSHRS; index++) begin
           if (state_q[index] == MS_WAIT && wb_q[index] == wb_release_index) begin
-            state_q[index] <= MS_ISSUE;
+            state_q[index] <= wb_release_error ? MS_FILLED : MS_ISSUE;
+            drop_q[index]  <= wb_release_error;
           end
         end
       end

@@ -4,11 +4,13 @@
 # ============================================================================
 
 OP_START, OP_STOP, OP_RESTART, OP_EXPIRE, OP_HARVEST = 0, 1, 2, 3, 4
-OP_NAMES = ["START", "STOP", "RESTART", "EXPIRE", "HARVEST"]
+OP_SWEEP, OP_REBUILD, OP_FENCE_CLEAR = 5, 6, 7
+OP_NAMES = ["START", "STOP", "RESTART", "EXPIRE", "HARVEST", "SWEEP", "REBUILD", "FENCE_CLEAR"]
 RES_DONE, RES_PARKED, RES_RETRY = 0, 1, 2
-ST_OK, ST_STALE, ST_NOT_OWNER = 0x00, 0x06, 0x07
+ST_OK, ST_STALE, ST_NOT_OWNER, ST_FENCED = 0x00, 0x06, 0x07, 0x09
 FREE, ARMED, RESERVED, UNWRITTEN = 0, 1, 2, 3
-EV_EXPIRED = 0x01
+EV_EXPIRED, EV_LOST = 0x01, 0x02
+ERR_FILL, ERR_WRITEBACK = 1, 2
 TIME_MASK = (1 << 32) - 1
 GEN_MASK = 0xFFF
 HARVEST_TAKE = 4
@@ -73,6 +75,8 @@ class CacheGeometry:
         self.wbeat = Struct(("data", 512), ("strb", 64), ("last", 1))
         self.rbeat = Struct(("id", 5), ("data", 512), ("resp", 2), ("last", 1))
         self.bresp = Struct(("id", 5), ("resp", 2))
+        self.fence = Struct(("block", b), ("fenced", 1), ("free_count", d + 1))
+        self.err = Struct(("kind", 4), ("addr", 40), ("owner_known", 1), ("owner", 6))
 
     def __str__(self):
         return f"D={self.d} blocks={self.blocks} CACHE_BLOCKS={self.cache_blocks}"
@@ -109,6 +113,10 @@ class LeafRef:
         self.now = now
         self.words = {}
         self.stored = {}
+        self.fenced = set()
+        self.written = set()
+        self.freed = 0
+        self.unfenced = None
 
     def word(self, slot):
         return self.words.get(slot, 0)
@@ -126,12 +134,55 @@ class LeafRef:
     def touch(self, block):
         self.stored.setdefault(block, self.minimum(block))
 
+    def fence(self, block, row=None):
+        """A failed fill or writeback fences the block and invalidates its
+        last-level entry. A failed writeback delivers the ARMED entries of the
+        row that its buffer held as LOST events, in slot order. Returns the
+        update and the events."""
+        self.touch(block)
+        self.fenced.add(block)
+        self.stored[block] = INVALID
+        events = []
+        for offset, word in enumerate(row or []):
+            state, gen, owner, deadline, tag = entry_fields(word)
+            if state == ARMED:
+                events.append({"handle": (gen << 20) | (block * self.g.d + offset),
+                               "deadline": deadline, "fire_tick": self.now, "owner": owner,
+                               "tag": tag, "status": EV_LOST})
+        update = {"upd": 1, "node": block, "valid": 0, "deadline": 0, "slot": 0, "pop": 0,
+                  "gate": 0, "gate_id": 0}
+        return update, events
+
+    def _fenced(self, op):
+        """An operation of a fenced block changes nothing. A START leaves as
+        a LOST event, and markers still return."""
+        kind = op["kind"]
+        events = []
+        if kind == OP_START:
+            events.append({"handle": (op["gen"] << 20) | (op["block"] * self.g.d + op["offset"]),
+                           "deadline": op["deadline"], "fire_tick": self.now,
+                           "owner": op["owner"], "tag": op["tag"], "status": EV_LOST})
+        pop = int(kind == OP_EXPIRE)
+        gate = int(kind in (OP_START, OP_RESTART))
+        update = None
+        if pop or gate:
+            update = {"upd": 0, "node": op["block"], "valid": 0, "deadline": 0, "slot": 0,
+                      "pop": pop, "gate": gate, "gate_id": op["gate_id"] if gate else 0}
+        return ST_FENCED, events, 0, update
+
     def execute(self, op):
         """Apply one executed operation. Returns (status, events, count
         delta, update or None); a HARVEST is applied by harvest()."""
         g = self.g
         block = op["block"]
         self.touch(block)
+        self.written = set()
+        self.freed = 0
+        self.unfenced = None
+        if op["kind"] == OP_FENCE_CLEAR:
+            return self._clear(op)
+        if block in self.fenced:
+            return self._fenced(op)
         slot = block * g.d + op["offset"]
         state, gen, owner, deadline, tag = entry_fields(self.word(slot))
         kind = op["kind"]
@@ -144,9 +195,11 @@ class LeafRef:
             elif owner != op["owner"]:
                 status = ST_NOT_OWNER
             elif kind == OP_STOP:
+                self.written.add(slot)
                 self.words[slot] = entry_word(FREE, gen)
                 delta = 1
             else:
+                self.written.add(slot)
                 self.words[slot] = entry_word(ARMED, gen, owner, op["deadline"], tag)
         elif kind == OP_EXPIRE:
             for each in range(block * g.d, (block + 1) * g.d):
@@ -156,8 +209,44 @@ class LeafRef:
                                    "fire_tick": self.now, "owner": owner, "tag": tag,
                                    "status": EV_EXPIRED})
                     self.words[each] = entry_word(FREE, gen)
+                    self.written.add(each)
                     delta += 1
+        elif kind == OP_SWEEP:
+            for each in range(block * g.d, (block + 1) * g.d):
+                state, gen, owner = entry_fields(self.word(each))[:3]
+                if state == ARMED and owner == op["owner"]:
+                    self.words[each] = entry_word(FREE, gen)
+                    self.written.add(each)
+                    delta += 1
+            self.freed = delta
+        if kind == OP_START:
+            self.written.add(slot)
         return status, events, delta, self._update(op)
+
+    def _clear(self, op):
+        """A fence clear that read its block: every ARMED entry leaves as a
+        LOST event in slot order, ARMED and RESERVED entries turn FREE with
+        their generations, and the block is unfenced. A fence clear of a
+        block without a fence changes nothing."""
+        g = self.g
+        block = op["block"]
+        if block not in self.fenced:
+            return ST_OK, [], 0, None
+        events = []
+        for each in range(block * g.d, (block + 1) * g.d):
+            state, gen, owner, deadline, tag = entry_fields(self.word(each))
+            if state == ARMED:
+                events.append({"handle": (gen << 20) | each, "deadline": deadline,
+                               "fire_tick": self.now, "owner": owner, "tag": tag,
+                               "status": EV_LOST})
+            if state in (ARMED, RESERVED):
+                self.words[each] = entry_word(FREE, gen)
+                self.written.add(each)
+        self.fenced.discard(block)
+        free = sum(1 for each in range(block * g.d, (block + 1) * g.d)
+                   if entry_fields(self.word(each))[0] in (FREE, UNWRITTEN))
+        self.unfenced = (block, free)
+        return ST_OK, events, 0, self._update(op)
 
     def harvest(self, op, reported):
         """Check and apply the slots a HARVEST reported; return the expected
@@ -165,6 +254,9 @@ class LeafRef:
         g = self.g
         block = op["block"]
         self.touch(block)
+        if block in self.fenced:
+            assert not reported, f"HARVEST of fenced block {block} reserved {reported}"
+            return 0, None
         free = [s for s in range(block * g.d, (block + 1) * g.d)
                 if entry_fields(self.word(s))[0] in (FREE, UNWRITTEN)]
         offsets = [offset for offset, _ in reported]
@@ -182,7 +274,7 @@ class LeafRef:
     def _update(self, op):
         block = op["block"]
         minimum = self.minimum(block)
-        changed = minimum != self.stored[block]
+        changed = minimum != self.stored[block] or op["kind"] == OP_REBUILD
         self.stored[block] = minimum
         pop = int(op["kind"] == OP_EXPIRE)
         gate = int(op["kind"] in (OP_START, OP_RESTART))
