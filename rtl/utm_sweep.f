@@ -1,0 +1,3 @@
+// Owner flush and rebuild walks
+utm_pkg.sv
+utm_sweep.sv
