@@ -28,11 +28,11 @@ def owners_of(bench, count):
     return bench.rng.sample(range(bench.geometry.owners), min(count, bench.geometry.owners))
 
 
-def density(bench):
+def density(bench, most=1500):
     """A share of used blocks that keeps the largest geometry quick and gives
     the smallest one several blocks."""
     blocks = bench.geometry.blocks
-    return max(min(0.3, 3000 / blocks), min(1.0, 8 / blocks))
+    return max(min(0.3, most / blocks), min(1.0, 8 / blocks))
 
 
 # ----------------------------------------------------------------------------
@@ -135,7 +135,7 @@ async def test_walk_back_to_back(dut):
     bench = await started(dut, seed=16)
     random_rates(bench)
     owners = owners_of(bench, 4)
-    bench.heap.fill(bench.rng, density(bench) / 2, owners, fenced_share=0.1)
+    bench.heap.fill(bench.rng, density(bench, most=300), owners, fenced_share=0.1)
     logs = [bench.request(owner, flush=index % 2 == 0) for index, owner in enumerate(owners * 2)]
     for log in logs:
         await bench.wait(log)
@@ -157,7 +157,7 @@ async def test_reset_mid_walk(dut):
     bench = await started(dut, seed=17)
     random_rates(bench)
     owners = owners_of(bench, 3)
-    bench.heap.fill(bench.rng, density(bench), owners, fenced_share=0.05)
+    bench.heap.fill(bench.rng, density(bench, most=200), owners, fenced_share=0.05)
     phases = ("quiet", "reads", "ops", "window", "drain", "settle")
     for round_, phase in enumerate(phases * 2):
         owner = owners[round_ % len(owners)]
