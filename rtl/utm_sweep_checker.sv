@@ -6,29 +6,29 @@
 module utm_sweep_checker
   import utm_pkg::*;
 (
-  input logic                                 clk,
-  input logic                                 rst_n,
-  input logic                                 csr_sweep_start_valid,
-  input sweep_ctrl_t                          csr_sweep_start,
-  input sweep_status_t                        sweep_csr_status,
-  input logic          [OWNERS-1:0]           ingress_sweep_busy,
-  input logic          [OWNERS-1:0][COUNT_BITS-1:0] ingress_csr_count,
-  input logic                                 sweep_alloc_rd_valid,
-  input logic                                 alloc_sweep_rd_ready,
-  input logic          [ROW_BITS_LEAF-1:0]    sweep_alloc_rd_row,
-  input logic                                 alloc_sweep_rd_valid,
-  input logic                                 sweep_order_op_valid,
-  input logic                                 order_sweep_op_ready,
-  input sweep_op_t                            sweep_order_op,
-  input logic                                 order_sweep_done_valid,
-  input sweep_done_t                          order_sweep_done,
-  input logic                                 sweep_ingress_release_valid,
-  input quota_release_t                       sweep_ingress_release,
-  input logic                                 sweep_evq_flush_valid,
-  input logic                                 evq_sweep_flush_ready,
-  input logic          [OWNER_BITS-1:0]       sweep_evq_flush,
-  input logic                                 evq_sweep_flush_done,
-  input logic          [2:0]                  queue_count_q
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               csr_sweep_start_valid,
+    input sweep_ctrl_t                                        csr_sweep_start,
+    input sweep_status_t                                      sweep_csr_status,
+    input logic           [       OWNERS-1:0]                 ingress_sweep_busy,
+    input logic           [       OWNERS-1:0][COUNT_BITS-1:0] ingress_csr_count,
+    input logic                                               sweep_alloc_rd_valid,
+    input logic                                               alloc_sweep_rd_ready,
+    input logic           [ROW_BITS_LEAF-1:0]                 sweep_alloc_rd_row,
+    input logic                                               alloc_sweep_rd_valid,
+    input logic                                               sweep_order_op_valid,
+    input logic                                               order_sweep_op_ready,
+    input sweep_op_t                                          sweep_order_op,
+    input logic                                               order_sweep_done_valid,
+    input sweep_done_t                                        order_sweep_done,
+    input logic                                               sweep_ingress_release_valid,
+    input quota_release_t                                     sweep_ingress_release,
+    input logic                                               sweep_evq_flush_valid,
+    input logic                                               evq_sweep_flush_ready,
+    input logic           [   OWNER_BITS-1:0]                 sweep_evq_flush,
+    input logic                                               evq_sweep_flush_done,
+    input logic           [              2:0]                 queue_count_q
 );
 
   localparam int unsigned FLIGHT_BITS = $clog2(WIN_SWEEP + 1) + 1;
@@ -42,9 +42,9 @@ module utm_sweep_checker
   logic reset_seen_q;
 
   utm_reset_seen u_reset_seen (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .seen (reset_seen_q)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen_q)
   );
 
   default disable iff (!rst_n || !reset_seen_q);
@@ -60,14 +60,14 @@ module utm_sweep_checker
   logic                   op_fire;
   logic                   drain_fire;
   logic                   walk_flush_q;
-  logic [OWNER_BITS-1:0]  walk_owner_q;
+  logic [ OWNER_BITS-1:0] walk_owner_q;
   logic [FLIGHT_BITS-1:0] flight_q;
-  logic [3:0]             reads_q;
+  logic [            3:0] reads_q;
   logic                   quiet_seen_q;
   logic                   drain_taken_q;
   logic                   drain_done_q;
   logic                   owner_busy;
-  logic [COUNT_BITS-1:0]  owner_count;
+  logic [ COUNT_BITS-1:0] owner_count;
   logic [FENCED_BITS-1:0] owner_fenced;
 
   assign busy       = sweep_csr_status.busy;
@@ -267,27 +267,27 @@ module utm_sweep_checker
 endmodule
 
 bind utm_sweep utm_sweep_checker u_checker (
-  .clk                        (clk),
-  .rst_n                      (rst_n),
-  .csr_sweep_start_valid      (csr_sweep_start_valid),
-  .csr_sweep_start            (csr_sweep_start),
-  .sweep_csr_status           (sweep_csr_status),
-  .ingress_sweep_busy         (ingress_sweep_busy),
-  .ingress_csr_count          (ingress_csr_count),
-  .sweep_alloc_rd_valid       (sweep_alloc_rd_valid),
-  .alloc_sweep_rd_ready       (alloc_sweep_rd_ready),
-  .sweep_alloc_rd_row         (sweep_alloc_rd_row),
-  .alloc_sweep_rd_valid       (alloc_sweep_rd_valid),
-  .sweep_order_op_valid       (sweep_order_op_valid),
-  .order_sweep_op_ready       (order_sweep_op_ready),
-  .sweep_order_op             (sweep_order_op),
-  .order_sweep_done_valid     (order_sweep_done_valid),
-  .order_sweep_done           (order_sweep_done),
-  .sweep_ingress_release_valid(sweep_ingress_release_valid),
-  .sweep_ingress_release      (sweep_ingress_release),
-  .sweep_evq_flush_valid      (sweep_evq_flush_valid),
-  .evq_sweep_flush_ready      (evq_sweep_flush_ready),
-  .sweep_evq_flush            (sweep_evq_flush),
-  .evq_sweep_flush_done       (evq_sweep_flush_done),
-  .queue_count_q              (queue_count_q)
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .csr_sweep_start_valid      (csr_sweep_start_valid),
+    .csr_sweep_start            (csr_sweep_start),
+    .sweep_csr_status           (sweep_csr_status),
+    .ingress_sweep_busy         (ingress_sweep_busy),
+    .ingress_csr_count          (ingress_csr_count),
+    .sweep_alloc_rd_valid       (sweep_alloc_rd_valid),
+    .alloc_sweep_rd_ready       (alloc_sweep_rd_ready),
+    .sweep_alloc_rd_row         (sweep_alloc_rd_row),
+    .alloc_sweep_rd_valid       (alloc_sweep_rd_valid),
+    .sweep_order_op_valid       (sweep_order_op_valid),
+    .order_sweep_op_ready       (order_sweep_op_ready),
+    .sweep_order_op             (sweep_order_op),
+    .order_sweep_done_valid     (order_sweep_done_valid),
+    .order_sweep_done           (order_sweep_done),
+    .sweep_ingress_release_valid(sweep_ingress_release_valid),
+    .sweep_ingress_release      (sweep_ingress_release),
+    .sweep_evq_flush_valid      (sweep_evq_flush_valid),
+    .evq_sweep_flush_ready      (evq_sweep_flush_ready),
+    .sweep_evq_flush            (sweep_evq_flush),
+    .evq_sweep_flush_done       (evq_sweep_flush_done),
+    .queue_count_q              (queue_count_q)
 );
