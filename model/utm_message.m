@@ -11,27 +11,39 @@ const
   WB_ENTRIES   : 1;
   WINDOW       : 3;
   OPS          : 4;
+  CLEARS       : 1;
   PREFETCHES   : 1;
   MEM_ERRORS   : 1;
+  CLEAR_ERRORS : 1;
   CHANNEL      : 6;
 
+  -- only the oldest operation of a block in the window is issued
+  ISSUE_OLDEST : true;
   -- RES_RETRY answers every younger issued operation of the block
-  RETRY_SHADOW : true;
+  RETRY_SHADOW : false;
+  -- a fence clear acts only on a block that was fenced when it entered
+  CLEAR_FENCE_AT_ENTRY : true;
+  -- a failed fill or a failed writeback that a fill waits for sends a notice
+  ERROR_NOTICE : true;
+  -- a write error cancels the fill that waits for it
+  WB_ERROR_CANCELS_FILL : true;
 
 type
-  block_t   : 0..BLOCKS-1;
+  block_t   : scalarset(BLOCKS);
   way_t     : 0..WAYS-1;
   mshr_t    : 0..MSHRS-1;
   wb_t      : 0..WB_ENTRIES-1;
-  win_t     : 0..WINDOW-1;
+  win_t     : 0..WINDOW;
   seq_t     : 0..OPS;
-  count_t   : 0..WINDOW;
+  count_t   : 0..WINDOW+1;
   fill_t    : 0..CHANNEL;
   deadline_t: 0..1;
+  -- live timers less endings, negative only after an ending too many
+  balance_t : -2..OPS;
   tally_t   : 0..OPS;
 
   state_e   : enum { FREE, RESERVED, ARMED };
-  kind_e    : enum { HARVEST, START, STOP, RESTART, EXPIRE };
+  kind_e    : enum { HARVEST, START, STOP, RESTART, EXPIRE, FENCE_CLEAR };
   slot_e    : enum { WAITING, ISSUED, PARKED, RETRIED, REPLAY };
   result_e  : enum { RES_DONE, RES_PARKED, RES_RETRY, FILL_NOTICE };
   mshr_e    : enum { M_IDLE, M_WAIT_WB, M_READ, M_FILLED };
@@ -41,12 +53,14 @@ type
     deadline : deadline_t;
   end;
 
-  -- entries are kept in window order, oldest first
+  -- entries are kept in window order, oldest first; the last entry is held
+  -- for a fence clear
   window_entry_t : record
     kind     : kind_e;
     block    : block_t;
     state    : slot_e;
     executed : boolean;
+    fenced   : boolean;   -- FENCE_CLEAR only: the block was fenced at entry
   end;
 
   op_msg_t : record
@@ -89,7 +103,7 @@ var
   window       : array [win_t] of window_entry_t;
   window_count : count_t;
   entered      : seq_t;
-  reference    : array [block_t] of entry_t;
+  clears       : 0..CLEARS;
 
   op_queue     : array [0..CHANNEL-1] of op_msg_t;
   op_count     : fill_t;
@@ -102,16 +116,19 @@ var
   fenced       : array [block_t] of boolean;
   shadow       : array [block_t] of count_t;
 
+  -- allocator view, changed only by leaf results and fence notices
+  free_count   : array [block_t] of 0..1;
+  stash        : array [block_t] of boolean;
+
   memory       : array [block_t] of entry_t;
+  unzeroed     : array [block_t] of boolean;
   prefetches   : 0..PREFETCHES;
   mem_errors   : 0..MEM_ERRORS;
+  clear_errors : 0..CLEAR_ERRORS;
 
-  -- endings of every START, for O8
+  -- value of every slot in execution order, and STARTs less their endings
   truth        : array [block_t] of entry_t;
-  starts       : tally_t;
-  stops        : tally_t;
-  expired      : tally_t;
-  lost         : tally_t;
+  open_starts  : balance_t;
 
 -- ============================================================================
 -- Helpers
@@ -136,6 +153,8 @@ begin
     if value.state = ARMED & value.deadline = 0 then
       result.state := FREE; result.deadline := 0;
     end;
+  case FENCE_CLEAR:
+    result.state := FREE; result.deadline := 0;
   end;
   return result;
 end;
@@ -182,13 +201,51 @@ begin
   return value = truth[block];
 end;
 
-function armed_count(): tally_t;
-var count: tally_t; value: entry_t;
+-- live timers: armed slots and STARTs answered but not yet written
+function live_count(): tally_t;
+var count: tally_t;
 begin
   count := 0;
   for block: block_t do
-    value := owner_copy(block);
-    if value.state = ARMED then count := count + 1; end;
+    if truth[block].state = ARMED then count := count + 1; end;
+  end;
+  for win: win_t do
+    if win < window_count then
+      if window[win].kind = START & !window[win].executed then count := count + 1; end;
+    end;
+  end;
+  return count;
+end;
+
+function clear_holds(block: block_t): boolean;
+begin
+  return exists win: win_t do
+    win < window_count & window[win].kind = FENCE_CLEAR & window[win].block = block
+  endexists;
+end;
+
+function notice_pending(block: block_t): boolean;
+begin
+  return exists index: 0..CHANNEL-1 do
+    index < result_count & result_queue[index].result = FILL_NOTICE
+    & result_queue[index].block = block
+  endexists;
+end;
+
+function window_holds(kind: kind_e; block: block_t): boolean;
+begin
+  return exists win: win_t do
+    win < window_count & window[win].kind = kind
+    & (kind = EXPIRE | kind = FENCE_CLEAR | window[win].block = block)
+  endexists;
+end;
+
+function command_entries(): count_t;
+var count: count_t;
+begin
+  count := 0;
+  for win: win_t do
+    if win < window_count & window[win].kind != FENCE_CLEAR then count := count + 1; end;
   end;
   return count;
 end;
@@ -202,8 +259,12 @@ begin
   else
     result_queue[result_count].win := win;
   end;
-  result_queue[result_count].block  := block;
-  result_queue[result_count].parked := parked;
+  result_queue[result_count].block := block;
+  if result = FILL_NOTICE then
+    result_queue[result_count].parked := parked;
+  else
+    undefine result_queue[result_count].parked;
+  end;
   result_count := result_count + 1;
 end;
 
@@ -213,11 +274,12 @@ begin
   op_queue[op_count].marker := marker;
   if marker then
     undefine op_queue[op_count].win;
+    undefine op_queue[op_count].replay;
   else
-    op_queue[op_count].win := win;
+    op_queue[op_count].win    := win;
+    op_queue[op_count].replay := replay;
   end;
-  op_queue[op_count].replay := replay;
-  op_queue[op_count].block  := block;
+  op_queue[op_count].block := block;
   op_count := op_count + 1;
 end;
 
@@ -295,10 +357,20 @@ begin
   return MSHRS;
 end;
 
+-- the allocator drops the block's free count and its stash slots
+procedure fence(block: block_t);
+begin
+  fenced[block]     := true;
+  free_count[block] := 0;
+  stash[block]      := false;
+end;
+
 -- fill error or failed writeback: the block is fenced and its waiters replay
 procedure fail_fill(index: mshr_t);
 begin
-  push_result(FILL_NOTICE, 0, mshr[index].block, mshr[index].parked);
+  if ERROR_NOTICE then
+    push_result(FILL_NOTICE, 0, mshr[index].block, mshr[index].parked);
+  end;
   free_mshr(index);
 end;
 
@@ -308,24 +380,45 @@ begin
   push_result(RES_RETRY, win, block, 0);
 end;
 
--- O1 and data checks, then the write
+procedure check_order(win: win_t);
+begin
+  for other: win_t do
+    if other < win & window[other].block = window[win].block then
+      assert window[other].executed "O1: operation executed ahead of an older one";
+    end;
+  end;
+end;
+
+-- a LOST event ends the live timer held in value
+procedure deliver_lost(block: block_t; value: entry_t);
+begin
+  assert truth[block].state = ARMED "O8: LOST event for a timer that has already ended";
+  assert value = truth[block] "data: LOST event from a copy other than the timer's own";
+  open_starts := open_starts - 1;
+  truth[block].state    := FREE;
+  truth[block].deadline := 0;
+end;
+
+-- O1 and data checks, then the write and the allocator's notices
 procedure execute(win: win_t; way: way_t);
 var before: entry_t; after: entry_t;
 begin
   alias entry: window[win] do
-    for other: win_t do
-      if other < win & window[other].block = entry.block then
-        assert window[other].executed "O1: operation executed ahead of an older one";
-      end;
-    end;
+    check_order(win);
+    assert !fenced[entry.block] "fence: operation touched the data of a fenced block";
     before := line[way].data;
     assert before = truth[entry.block] "data: operation saw a value other than in window order";
-    after := apply(entry.kind, before);
-    if entry.kind = START & after.state = ARMED then starts := starts + 1; end;
-    if entry.kind = STOP & before.state = ARMED then stops := stops + 1; end;
-    if entry.kind = EXPIRE & before.state = ARMED & after.state = FREE then
-      expired := expired + 1;
+    if entry.kind = START then
+      assert before.state = RESERVED "O8: START write met a slot that is not RESERVED";
     end;
+    after := apply(entry.kind, before);
+    if entry.kind = STOP & before.state = ARMED then open_starts := open_starts - 1; end;
+    if entry.kind = EXPIRE & before.state = ARMED & after.state = FREE then
+      open_starts := open_starts - 1;
+    end;
+    if entry.kind = HARVEST & after.state = RESERVED then stash[entry.block] := true; end;
+    if after.state = FREE then free_count[entry.block] := 1; end;
+    if after.state != FREE then free_count[entry.block] := 0; end;
     if after != before then
       line[way].data  := after;
       line[way].dirty := true;
@@ -335,13 +428,37 @@ begin
   end;
 end;
 
--- A fenced operation reads and writes nothing, so it may complete ahead of
--- an older operation of its block that is still parked.
+-- an operation of a fenced block reads and writes nothing
 procedure execute_fenced(win: win_t);
 begin
   alias entry: window[win] do
+    if ISSUE_OLDEST then check_order(win); end;
     -- the response of a START was sent at window entry, so its timer ends as LOST
-    if entry.kind = START then starts := starts + 1; lost := lost + 1; end;
+    if entry.kind = START then open_starts := open_starts - 1; end;
+    entry.executed := true;
+  end;
+end;
+
+-- every ARMED entry leaves as LOST, then the block is FREE and unfenced
+procedure execute_clear(win: win_t; way: way_t);
+var before: entry_t; after: entry_t;
+begin
+  alias entry: window[win] do
+    check_order(win);
+    before := line[way].data;
+    if before.state = ARMED then
+      deliver_lost(entry.block, before);
+    else
+      assert truth[entry.block].state != ARMED "O8: fence clear missed a frozen timer";
+    end;
+    after := apply(FENCE_CLEAR, before);
+    if after != before then
+      line[way].data  := after;
+      line[way].dirty := true;
+    end;
+    truth[entry.block] := after;
+    fenced[entry.block]     := false;
+    free_count[entry.block] := 1;
     entry.executed := true;
   end;
 end;
@@ -355,12 +472,15 @@ begin
   undefine window;
   window_count := 0;
   entered := 0;
+  clears  := 0;
   for block: block_t do
-    reference[block].state := FREE;  reference[block].deadline := 0;
-    memory[block].state    := FREE;  memory[block].deadline    := 0;
-    truth[block].state     := FREE;  truth[block].deadline     := 0;
-    fenced[block] := false;
-    shadow[block] := 0;
+    memory[block].state := FREE;  memory[block].deadline := 0;
+    truth[block].state  := FREE;  truth[block].deadline  := 0;
+    fenced[block]     := false;
+    unzeroed[block]   := false;
+    shadow[block]     := 0;
+    free_count[block] := 1;
+    stash[block]      := false;
   end;
   undefine op_queue;
   op_count := 0;
@@ -387,35 +507,69 @@ begin
   end;
   prefetches := 0;
   mem_errors := 0;
-  starts := 0; stops := 0; expired := 0; lost := 0;
+  clear_errors := 0;
+  open_starts := 0;
 end;
 
 -- ============================================================================
--- Commands and root
+-- Commands, allocator, root and software
 -- ============================================================================
 
--- STARTs come from the stash, so only a RESERVED slot gets one. At most one
+-- A START takes its slot from the stash and is answered at entry. A HARVEST
+-- goes to a block with a free count and no harvest under way. At most one
 -- EXPIRE is outstanding.
 ruleset kind: kind_e; block: block_t do
   rule "enter"
-    entered < OPS & window_count < WINDOW
-    & (kind != START | reference[block].state = RESERVED)
-    & (kind != HARVEST | reference[block].state = FREE)
-    & (kind != EXPIRE
-       | !(exists win: win_t do win < window_count & window[win].kind = EXPIRE endexists))
+    kind != FENCE_CLEAR
+    & entered < OPS & command_entries() < WINDOW
+    & (kind != START | stash[block])
+    & (kind != HARVEST | (free_count[block] = 1 & !window_holds(HARVEST, block)))
+    & (kind != EXPIRE | !window_holds(EXPIRE, block))
   ==>
   begin
     window[window_count].kind     := kind;
     window[window_count].block    := block;
     window[window_count].state    := WAITING;
     window[window_count].executed := false;
+    undefine window[window_count].fenced;
     window_count := window_count + 1;
-    reference[block] := apply(kind, reference[block]);
+    if kind = START then
+      stash[block] := false;
+      open_starts := open_starts + 1;
+    end;
     entered := entered + 1;
   end;
 end;
 
+-- Software zeroes a block fenced by a write error before it writes the clear
+-- for it. A clear of a block that was not fenced at entry completes at once
+-- and touches nothing, so it is written only without that rule.
 ruleset block: block_t do
+  rule "fence clear write"
+    clears < CLEARS & !window_holds(FENCE_CLEAR, block) & !unzeroed[block]
+    & (fenced[block] | !CLEAR_FENCE_AT_ENTRY)
+  ==>
+  begin
+    window[window_count].kind     := FENCE_CLEAR;
+    window[window_count].block    := block;
+    window[window_count].state    := WAITING;
+    window[window_count].executed := false;
+    window[window_count].fenced   := fenced[block];
+    window_count := window_count + 1;
+    clears := clears + 1;
+  end;
+
+  rule "software zeroes a block"
+    unzeroed[block]
+  ==>
+  begin
+    assert truth[block].state != ARMED "O8: software zeroed a live timer";
+    memory[block].state    := FREE;
+    memory[block].deadline := 0;
+    truth[block] := memory[block];
+    unzeroed[block] := false;
+  end;
+
   rule "prefetch"
     prefetches < PREFETCHES & !fenced[block]
     & line_of(block) = WAYS & mshr_of(block) = MSHRS
@@ -432,7 +586,7 @@ end;
 -- ============================================================================
 
 -- oldest operation that may issue: parked operations of a block replay first
-function issue_candidate(): 0..WINDOW;
+function issue_candidate(): 0..WINDOW+1;
 var eligible: boolean;
 begin
   for win: win_t do
@@ -442,6 +596,7 @@ begin
           eligible := true;
           for other: win_t do
             if other < window_count & other != win & window[other].block = entry.block then
+              if ISSUE_OLDEST & other < win then eligible := false; end;
               if entry.state != REPLAY & window[other].state = REPLAY then eligible := false; end;
               if other < win
                  & (window[other].state = PARKED | window[other].state = RETRIED
@@ -455,11 +610,11 @@ begin
       end;
     end;
   end;
-  return WINDOW;
+  return WINDOW + 1;
 end;
 
 rule "window issue"
-  issue_candidate() != WINDOW & op_count < CHANNEL
+  issue_candidate() != WINDOW + 1 & op_count < CHANNEL
 ==>
 var win: win_t;
 begin
@@ -478,6 +633,7 @@ begin
   switch message.result
   case RES_DONE:
     assert window[message.win].state = ISSUED "RES_DONE for an operation not issued";
+    assert window[message.win].executed "RES_DONE for an operation that did not run";
     remove_entry(message.win);
   case RES_PARKED:
     assert window[message.win].state = ISSUED "RES_PARKED for an operation not issued";
@@ -502,24 +658,75 @@ end;
 -- Leaf cache
 -- ============================================================================
 
+-- a miss opens an MSHR or parks on the open one; a fence clear takes a
+-- command MSHR
+procedure miss(win: win_t; block: block_t);
+var index: 0..MSHRS;
+begin
+  index := mshr_of(block);
+  if index != MSHRS then
+    mshr[index].parked := mshr[index].parked + 1;
+    push_result(RES_PARKED, win, block, 0);
+  else
+    index := free_mshr_for(window[win].kind = EXPIRE);
+    if index != MSHRS then
+      open_mshr(index, block, window[win].kind = EXPIRE, 1);
+      push_result(RES_PARKED, win, block, 0);
+    else
+      retry(win, block);
+    end;
+  end;
+end;
+
+procedure clear_operation(win: win_t; block: block_t; replay: boolean);
+var way: 0..WAYS;
+begin
+  way := line_of(block);
+  if !replay then
+    if !fenced[block] | (CLEAR_FENCE_AT_ENTRY & !window[win].fenced) then
+      -- nothing to clear
+      if ISSUE_OLDEST then check_order(win); end;
+      window[win].executed := true;
+      push_result(RES_DONE, win, block, 0);
+    else
+      assert way = WAYS "fence: a fenced block is resident";
+      miss(win, block);
+    end;
+  elsif way = WAYS then
+    -- the refill failed and the block stays fenced
+    assert fenced[block] "fence clear replay missed a block that is not fenced";
+    check_order(win);
+    window[win].executed := true;
+    push_result(RES_DONE, win, block, 0);
+  else
+    assert line[way].pin > 0 "replay reached a line without pins";
+    execute_clear(win, way);
+    line[way].pin := line[way].pin - 1;
+    push_result(RES_DONE, win, block, 0);
+  end;
+end;
+
 rule "lcache operation"
   op_count > 0
 ==>
-var way: 0..WAYS; index: 0..MSHRS; block: block_t; win: win_t; replay: boolean;
+var way: 0..WAYS; block: block_t; win: win_t; replay: boolean;
 begin
-  block  := op_queue[0].block;
-  replay := op_queue[0].replay;
+  block := op_queue[0].block;
 
   if op_queue[0].marker then
     shadow[block] := shadow[block] - 1;
   else
-    win := op_queue[0].win;
-    if fenced[block] then
+    win    := op_queue[0].win;
+    replay := op_queue[0].replay;
+    if RETRY_SHADOW & shadow[block] > 0 & !replay then
+      retry(win, block);
+
+    elsif window[win].kind = FENCE_CLEAR then
+      clear_operation(win, block, replay);
+
+    elsif fenced[block] & line_of(block) = WAYS then
       execute_fenced(win);
       push_result(RES_DONE, win, block, 0);
-
-    elsif RETRY_SHADOW & shadow[block] > 0 & !replay then
-      retry(win, block);
 
     else
       way := line_of(block);
@@ -534,19 +741,7 @@ begin
         end;
       else
         assert !replay "replay missed";
-        index := mshr_of(block);
-        if index != MSHRS then
-          mshr[index].parked := mshr[index].parked + 1;
-          push_result(RES_PARKED, win, block, 0);
-        else
-          index := free_mshr_for(window[win].kind = EXPIRE);
-          if index != MSHRS then
-            open_mshr(index, block, window[win].kind = EXPIRE, 1);
-            push_result(RES_PARKED, win, block, 0);
-          else
-            retry(win, block);
-          end;
-        end;
+        miss(win, block);
       end;
     end;
   end;
@@ -586,17 +781,25 @@ end;
 -- Memory, answering reads and writes in any order
 -- ============================================================================
 
+-- A fence clear has an error budget of its own, so that its refill can fail
+-- after the error that fenced the block.
 ruleset index: mshr_t; okay: boolean do
   rule "memory read response"
-    mshr[index].state = M_READ & (okay | mem_errors < MEM_ERRORS)
+    mshr[index].state = M_READ
+    & (okay | mem_errors < MEM_ERRORS
+       | (fenced[mshr[index].block] & clear_errors < CLEAR_ERRORS))
   ==>
   begin
     if okay then
       mshr[index].data  := memory[mshr[index].block];
       mshr[index].state := M_FILLED;
     else
-      mem_errors := mem_errors + 1;
-      fenced[mshr[index].block] := true;
+      if fenced[mshr[index].block] & clear_errors < CLEAR_ERRORS then
+        clear_errors := clear_errors + 1;
+      else
+        mem_errors := mem_errors + 1;
+      end;
+      fence(mshr[index].block);
       fail_fill(index);
     end;
   end;
@@ -612,13 +815,12 @@ ruleset entry: wb_t; okay: boolean do
     if okay then
       memory[block] := wb[entry].data;
     else
-      -- the timers in the entry are delivered as LOST and software zeroes the block
+      -- the timer in the entry leaves as LOST, and memory keeps its old value
+      -- until software zeroes the block
       mem_errors := mem_errors + 1;
-      fenced[block] := true;
-      if wb[entry].data.state = ARMED then lost := lost + 1; end;
-      memory[block].state    := FREE;
-      memory[block].deadline := 0;
-      truth[block] := memory[block];
+      fence(block);
+      unzeroed[block] := true;
+      if wb[entry].data.state = ARMED then deliver_lost(block, wb[entry].data); end;
     end;
     wb[entry].valid := false;
     undefine wb[entry].block;
@@ -627,7 +829,7 @@ ruleset entry: wb_t; okay: boolean do
     index := mshr_of(block);
     if index != MSHRS then
       assert mshr[index].state = M_WAIT_WB "O4: fill of a block issued during its writeback";
-      if okay then
+      if okay | !WB_ERROR_CANCELS_FILL then
         mshr[index].state := M_READ;
       else
         fail_fill(index);
@@ -669,7 +871,33 @@ invariant "O4: no read of a block while its writeback is outstanding"
   endforall;
 
 invariant "O8: every START ends once"
-  starts = stops + expired + lost + armed_count();
+  open_starts = live_count();
+
+invariant "fence: a frozen timer stays intact in memory"
+  forall block: block_t do
+    (fenced[block] & truth[block].state = ARMED) -> memory[block] = truth[block]
+  endforall;
+
+invariant "fence: no writeback of a fenced block"
+  forall block: block_t do
+    fenced[block] -> wb_of(block) = WB_ENTRIES
+  endforall;
+
+invariant "fence: only a fence clear fills or holds a fenced block"
+  forall block: block_t do
+    (fenced[block] & (line_of(block) != WAYS | mshr_of(block) != MSHRS)) -> clear_holds(block)
+  endforall;
+
+invariant "O10: a stash slot is RESERVED in its block"
+  forall block: block_t do
+    stash[block] -> (!fenced[block] & truth[block].state = RESERVED)
+  endforall;
+
+invariant "progress: a parked operation has a fill or a notice on its way"
+  forall win: win_t do
+    (win < window_count & window[win].state = PARKED)
+      -> (mshr_of(window[win].block) != MSHRS | notice_pending(window[win].block))
+  endforall;
 
 liveness "every operation completes"
   op_count = 0 & result_count = 0 & window_count = 0;
