@@ -18,13 +18,14 @@ const
   CHANNEL      : 6;
 
   -- only the oldest operation of a block in the window is issued
-  ISSUE_OLDEST : true;
-  -- RES_RETRY answers every younger issued operation of the block
-  RETRY_SHADOW : false;
+  ISSUE_OLDEST          : true;
+  -- RES_RETRY answers every younger issued operation of the block. With
+  -- ISSUE_OLDEST no such operation exists, so the shadow is left out.
+  RETRY_SHADOW          : false;
   -- a fence clear acts only on a block that was fenced when it entered
-  CLEAR_FENCE_AT_ENTRY : true;
-  -- a failed fill or a failed writeback that a fill waits for sends a notice
-  ERROR_NOTICE : true;
+  CLEAR_FENCE_AT_ENTRY  : true;
+  -- a failed fill, or a failed writeback that a fill waits for, sends a notice
+  ERROR_NOTICE          : true;
   -- a write error cancels the fill that waits for it
   WB_ERROR_CANCELS_FILL : true;
 
@@ -60,7 +61,7 @@ type
     block    : block_t;
     state    : slot_e;
     executed : boolean;
-    fenced   : boolean;   -- FENCE_CLEAR only: the block was fenced at entry
+    fenced   : boolean;   -- fence state at entry, FENCE_CLEAR only
   end;
 
   op_msg_t : record
@@ -542,8 +543,9 @@ ruleset kind: kind_e; block: block_t do
 end;
 
 -- Software zeroes a block fenced by a write error before it writes the clear
--- for it. A clear of a block that was not fenced at entry completes at once
--- and touches nothing, so it is written only without that rule.
+-- for it. Under CLEAR_FENCE_AT_ENTRY a clear of a block that is not fenced
+-- completes at once and touches nothing, so software writes one only when
+-- that rule is off and the clear can meet a later fence.
 ruleset block: block_t do
   rule "fence clear write"
     clears < CLEARS & !window_holds(FENCE_CLEAR, block) & !unzeroed[block]
