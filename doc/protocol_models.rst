@@ -133,8 +133,8 @@ utm_message, two memory errors    2,750,540 7,887,211   285      pass
 ================================= ========= =========== ======== ======
 
 The last row changes ``MEM_ERRORS`` to 2 and is run by hand, because it comes
-too close to the time limit. The cases of section 6 were run with the safety
-properties only, each with one switch of the model changed.
+too close to the time limit. Cases 6.5 to 6.8 of section 6 were found by runs
+of the safety properties alone, each with one switch of the model changed.
 
 5 Decisions
 ===========
