@@ -42,7 +42,15 @@ module utm_ingress
     // quota
     input  logic                                        evq_ingress_release_valid,
     input  quota_release_t                              evq_ingress_release,
-    output logic           [OWNERS-1:0][COUNT_BITS-1:0] ingress_csr_count
+    input  logic                                        sweep_ingress_release_valid,
+    input  quota_release_t                              sweep_ingress_release,
+    output logic           [OWNERS-1:0][COUNT_BITS-1:0] ingress_csr_count,
+
+    // commands in flight and counters
+    output logic                  ingress_csr_idle,
+    output logic     [OWNERS-1:0] ingress_sweep_busy,
+    output logic                  ingress_csr_stat_valid,
+    output cmd_stat_t             ingress_csr_stat
 );
 
   // --------------------------------------------------------------------------
@@ -240,6 +248,7 @@ module utm_ingress
       commit_q.is_start  <= decode_is_start;
       commit_q.is_stop   <= decode_is_stop;
       commit_q.is_insert <= decode_is_start || decode_is_restart;
+      commit_q.counted   <= 32'(decode_entry.owner) < OWNERS;
       commit_q.owner     <= decode_entry.owner[OWNER_BITS-1:0];
       commit_q.handle    <= decode_entry.handle;
       commit_q.cookie    <= decode_entry.cookie;
@@ -397,12 +406,41 @@ module utm_ingress
     end
   end
 
+  // successful STARTs and STOPs for the owner counters
+  logic      stat_valid;
+  logic      stat_valid_q;
+  cmd_stat_t stat_q;
+
+  assign stat_valid = cpl_valid_q && cpl_q.status == ST_OK && (cpl_is_start || cpl_is_stop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_valid_q <= 1'b0;
+    end else begin
+      stat_valid_q <= stat_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stat_valid) begin
+      stat_q.owner <= cpl_owner;
+      stat_q.start <= cpl_is_start;
+      stat_q.stop  <= cpl_is_stop;
+    end
+  end
+
+  assign ingress_csr_stat_valid = stat_valid_q;
+  assign ingress_csr_stat       = stat_q;
+
   // --------------------------------------------------------------------------
   // Reorder buffers
   // --------------------------------------------------------------------------
 
-  rob_meta_t commit_meta;
+  rob_meta_t                             commit_meta;
+  logic      [PORTS-1:0]                 rsp_counted;
+  logic      [PORTS-1:0][OWNER_BITS-1:0] rsp_owner;
 
+  assign commit_meta.counted  = commit_q.counted;
   assign commit_meta.is_start = commit_q.is_start;
   assign commit_meta.is_stop  = commit_q.is_stop;
   assign commit_meta.owner    = commit_q.owner;
@@ -428,7 +466,9 @@ module utm_ingress
         .cpl_meta     (rob_cpl_meta[p]),
         .m_rsp_tvalid (m_rsp_tvalid[p]),
         .m_rsp_tready (m_rsp_tready[p]),
-        .m_rsp_tdata  (m_rsp_tdata[p])
+        .m_rsp_tdata  (m_rsp_tdata[p]),
+        .rsp_counted  (rsp_counted[p]),
+        .rsp_owner    (rsp_owner[p])
     );
   end
 
@@ -440,17 +480,29 @@ module utm_ingress
   logic [OWNER_BITS-1:0]                 release_evq_owner_q;
   logic [COUNT_BITS-1:0]                 release_evq_amount_q;
   logic [COUNT_BITS-1:0]                 release_evq_amount_plus_q;
+  logic                                  release_sweep_valid_q;
+  logic [OWNER_BITS-1:0]                 release_sweep_owner_q;
+  logic [COUNT_BITS-1:0]                 release_sweep_amount_q;
+  logic [COUNT_BITS-1:0]                 release_sweep_amount_plus_q;
+  logic                                  release_same_q;
+  logic [COUNT_BITS-1:0]                 release_both_amount_q;
+  logic [COUNT_BITS-1:0]                 release_both_amount_plus_q;
+  logic [COUNT_BITS-1:0]                 release_both_sum;
   logic [    OWNERS-1:0]                 count_take;
   logic [    OWNERS-1:0][COUNT_BITS-1:0] count_release;
   logic [    OWNERS-1:0]                 count_update;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_evq_valid_q <= 1'b0;
+      release_evq_valid_q   <= 1'b0;
+      release_sweep_valid_q <= 1'b0;
     end else begin
-      release_evq_valid_q <= evq_ingress_release_valid;
+      release_evq_valid_q   <= evq_ingress_release_valid;
+      release_sweep_valid_q <= sweep_ingress_release_valid;
     end
   end
+
+  assign release_both_sum = evq_ingress_release.amount + sweep_ingress_release.amount;
 
   always_ff @(posedge clk) begin
     if (evq_ingress_release_valid) begin
@@ -458,20 +510,37 @@ module utm_ingress
       release_evq_amount_q      <= evq_ingress_release.amount;
       release_evq_amount_plus_q <= evq_ingress_release.amount + 1'b1;
     end
+    if (sweep_ingress_release_valid) begin
+      release_sweep_owner_q       <= sweep_ingress_release.owner;
+      release_sweep_amount_q      <= sweep_ingress_release.amount;
+      release_sweep_amount_plus_q <= sweep_ingress_release.amount + 1'b1;
+    end
+    release_same_q             <= evq_ingress_release.owner == sweep_ingress_release.owner;
+    release_both_amount_q      <= release_both_sum;
+    release_both_amount_plus_q <= release_both_sum + 1'b1;
   end
 
-  // Each owner sees at most one take and two releases per cycle. The sum of
-  // both releases is prepared at the input.
+  // Each owner sees at most one take and three releases per cycle. Every sum
+  // of the releases is prepared at the input.
   always_comb begin
     for (int o = 0; o < OWNERS; o++) begin
       logic evq_hit;
+      logic sweep_hit;
       logic cpl_hit;
-      evq_hit = release_evq_valid_q && release_evq_owner_q == OWNER_BITS'(o);
-      cpl_hit = release_cpl_valid_q && release_cpl_owner_q == OWNER_BITS'(o);
+      evq_hit   = release_evq_valid_q && release_evq_owner_q == OWNER_BITS'(o);
+      sweep_hit = release_sweep_valid_q && release_sweep_owner_q == OWNER_BITS'(o);
+      cpl_hit   = release_cpl_valid_q && release_cpl_owner_q == OWNER_BITS'(o);
       count_take[o] = commit_take && commit_q.owner == OWNER_BITS'(o);
-      count_release[o] = evq_hit ? (cpl_hit ? release_evq_amount_plus_q : release_evq_amount_q)
-                                 : COUNT_BITS'(cpl_hit);
-      count_update[o] = evq_hit || cpl_hit || count_take[o];
+      if (evq_hit && sweep_hit && release_same_q) begin
+        count_release[o] = cpl_hit ? release_both_amount_plus_q : release_both_amount_q;
+      end else if (evq_hit) begin
+        count_release[o] = cpl_hit ? release_evq_amount_plus_q : release_evq_amount_q;
+      end else if (sweep_hit) begin
+        count_release[o] = cpl_hit ? release_sweep_amount_plus_q : release_sweep_amount_q;
+      end else begin
+        count_release[o] = COUNT_BITS'(cpl_hit);
+      end
+      count_update[o] = evq_hit || sweep_hit || cpl_hit || count_take[o];
     end
   end
 
@@ -498,5 +567,104 @@ module utm_ingress
   end
 
   assign ingress_csr_count = count_q;
+
+  // --------------------------------------------------------------------------
+  // Commands between acceptance and response
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned FLIGHT_BITS = $clog2(PORTS * (RSP_DEPTH + 8)) + 1;
+
+  typedef logic [FLIGHT_BITS-1:0] flight_t;
+
+  logic    [ PORTS-1:0]                 accept;
+  logic    [ PORTS-1:0]                 accept_counted;
+  logic    [ PORTS-1:0][OWNER_BITS-1:0] accept_owner;
+  logic    [ PORTS-1:0]                 response;
+  logic    [OWNERS-1:0]                 accept_hit;
+  logic    [ PORTS-1:0]                 accept_q;
+  logic    [ PORTS-1:0]                 accept_counted_q;
+  logic    [ PORTS-1:0][OWNER_BITS-1:0] accept_owner_q;
+  logic    [ PORTS-1:0]                 response_q;
+  logic    [ PORTS-1:0]                 response_counted_q;
+  logic    [ PORTS-1:0][OWNER_BITS-1:0] response_owner_q;
+  flight_t                              flight_q;
+  flight_t                              flight_next;
+  flight_t [OWNERS-1:0]                 owner_flight_q;
+  flight_t [OWNERS-1:0]                 owner_flight_next;
+  logic                                 idle_q;
+  logic    [OWNERS-1:0]                 owner_busy_q;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_flight_port
+    assign accept[p]         = s_cmd_tvalid[p] && s_cmd_tready[p];
+    assign accept_counted[p] = 32'(s_cmd_tdata[p][15:8]) < OWNERS;
+    assign accept_owner[p]   = s_cmd_tdata[p][8+:OWNER_BITS];
+    assign response[p]       = m_rsp_tvalid[p] && m_rsp_tready[p];
+  end
+
+  always_comb begin
+    accept_hit = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      for (int o = 0; o < OWNERS; o++) begin
+        if (accept[p] && accept_counted[p] && accept_owner[p] == OWNER_BITS'(o)) begin
+          accept_hit[o] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // The handshakes are registered, and the counts follow one cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q   <= '0;
+      response_q <= '0;
+    end else begin
+      accept_q   <= accept;
+      response_q <= response;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    accept_counted_q   <= accept_counted;
+    accept_owner_q     <= accept_owner;
+    response_counted_q <= rsp_counted;
+    response_owner_q   <= rsp_owner;
+  end
+
+  always_comb begin
+    flight_next = flight_q;
+    for (int p = 0; p < PORTS; p++) begin
+      flight_next = flight_next + flight_t'(accept_q[p]) - flight_t'(response_q[p]);
+    end
+    for (int o = 0; o < OWNERS; o++) begin
+      owner_flight_next[o] = owner_flight_q[o];
+      for (int p = 0; p < PORTS; p++) begin
+        if (accept_q[p] && accept_counted_q[p] && accept_owner_q[p] == OWNER_BITS'(o)) begin
+          owner_flight_next[o] = owner_flight_next[o] + 1'b1;
+        end
+        if (response_q[p] && response_counted_q[p] && response_owner_q[p] == OWNER_BITS'(o)) begin
+          owner_flight_next[o] = owner_flight_next[o] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q       <= '0;
+      owner_flight_q <= '0;
+      idle_q         <= 1'b1;
+      owner_busy_q   <= '0;
+    end else begin
+      flight_q <= flight_next;
+      idle_q   <= flight_next == '0 && accept == '0;
+      for (int o = 0; o < OWNERS; o++) begin
+        owner_flight_q[o] <= owner_flight_next[o];
+        owner_busy_q[o]   <= owner_flight_next[o] != '0 || accept_hit[o];
+      end
+    end
+  end
+
+  assign ingress_csr_idle   = idle_q;
+  assign ingress_sweep_busy = owner_busy_q;
 
 endmodule

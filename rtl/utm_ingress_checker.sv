@@ -31,7 +31,14 @@ module utm_ingress_checker
     input logic     [   OWNERS-1:0]                 count_take,
     input logic     [   OWNERS-1:0][COUNT_BITS-1:0] count_release,
     input logic                                     release_evq_valid_q,
-    input logic                                     release_cpl_valid_q
+    input logic                                     release_cpl_valid_q,
+    input logic                                     release_sweep_valid_q,
+    input logic                                     sweep_ingress_release_valid,
+    input quota_release_t                           sweep_ingress_release,
+    input logic                                     ingress_csr_idle,
+    input logic     [   OWNERS-1:0]                 ingress_sweep_busy,
+    input logic                                     ingress_csr_stat_valid,
+    input cmd_stat_t                                ingress_csr_stat
 );
 
   default clocking cb @(posedge clk);
@@ -148,6 +155,33 @@ module utm_ingress_checker
     else $error("quota count of owner %0d underflows", o);
   end
 
+  a_sweep_release_owner :
+  assert property (sweep_ingress_release_valid |-> 32'(sweep_ingress_release.owner) < OWNERS)
+  else $error("sweep release for owner %0d beyond OWNERS", sweep_ingress_release.owner);
+
+  // --------------------------------------------------------------------------
+  // Commands in flight and counter reports
+  // --------------------------------------------------------------------------
+
+  a_idle_no_response :
+  assert property (ingress_csr_idle |-> m_rsp_tvalid == '0)
+  else $error("idle while a response waits at a port");
+
+  a_idle_no_busy :
+  assert property (ingress_csr_idle |-> ingress_sweep_busy == '0)
+  else $error("idle while an owner is busy");
+
+  a_stat_kind :
+  assert property (ingress_csr_stat_valid |-> ingress_csr_stat.start != ingress_csr_stat.stop)
+  else $error("counter report is neither one START nor one STOP");
+
+  a_stat_owner :
+  assert property (ingress_csr_stat_valid |-> 32'(ingress_csr_stat.owner) < OWNERS)
+  else $error("counter report for owner %0d beyond OWNERS", ingress_csr_stat.owner);
+
+  c_release_three :
+  cover property (release_evq_valid_q && release_sweep_valid_q && release_cpl_valid_q);
+
   c_gate_wait :
   cover property (gate_taken_q);
   c_release_both :
@@ -183,5 +217,12 @@ bind utm_ingress utm_ingress_checker u_checker (
     .count_take                (count_take),
     .count_release             (count_release),
     .release_evq_valid_q       (release_evq_valid_q),
-    .release_cpl_valid_q       (release_cpl_valid_q)
+    .release_cpl_valid_q       (release_cpl_valid_q),
+    .release_sweep_valid_q     (release_sweep_valid_q),
+    .sweep_ingress_release_valid(sweep_ingress_release_valid),
+    .sweep_ingress_release     (sweep_ingress_release),
+    .ingress_csr_idle          (ingress_csr_idle),
+    .ingress_sweep_busy        (ingress_sweep_busy),
+    .ingress_csr_stat_valid    (ingress_csr_stat_valid),
+    .ingress_csr_stat          (ingress_csr_stat)
 );

@@ -43,6 +43,7 @@ package utm_ingress_pkg;
     logic                   is_start;
     logic                   is_stop;
     logic                   is_insert;
+    logic                   counted;
     logic [OWNER_BITS-1:0]  owner;
     handle_t                handle;
     logic [COOKIE_BITS-1:0] cookie;
@@ -56,8 +57,10 @@ package utm_ingress_pkg;
   // Reorder buffer
   // --------------------------------------------------------------------------
 
-  // written when a slot's command commits
+  // written when a slot's command commits; counted is clear for an owner
+  // number at or beyond OWNERS
   typedef struct packed {
+    logic                   counted;
     logic                   is_start;
     logic                   is_stop;
     logic [OWNER_BITS-1:0]  owner;

@@ -32,7 +32,11 @@ module utm_ingress_rob
     // response stream
     output logic        m_rsp_tvalid,
     input  logic        m_rsp_tready,
-    output logic [63:0] m_rsp_tdata
+    output logic [63:0] m_rsp_tdata,
+
+    // owner of the response on the stream
+    output logic                  rsp_counted,
+    output logic [OWNER_BITS-1:0] rsp_owner
 );
 
   // --------------------------------------------------------------------------
@@ -47,6 +51,8 @@ module utm_ingress_rob
   logic      [   ROB_BITS:0] used_q;
   logic                      out_valid_q;
   rsp_beat_t                 out_q;
+  logic                      out_counted_q;
+  logic      [OWNER_BITS-1:0] out_owner_q;
   logic                      load;
   logic                      cpl_new_handle;
 
@@ -125,10 +131,14 @@ module utm_ingress_rob
       out_q.cookie   <= meta_q[head_q].cookie;
       out_q.reserved <= '0;
       out_q.status   <= status_q[head_q];
+      out_counted_q  <= meta_q[head_q].counted;
+      out_owner_q    <= meta_q[head_q].owner;
     end
   end
 
   assign m_rsp_tvalid = out_valid_q;
   assign m_rsp_tdata  = out_q;
+  assign rsp_counted  = out_counted_q;
+  assign rsp_owner    = out_owner_q;
 
 endmodule

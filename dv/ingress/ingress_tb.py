@@ -55,6 +55,7 @@ class IngressTb:
         self.init_done = 1
         self.weights = [1] * ports
         self.release_queue = deque()
+        self.sweep_release_queue = deque()
 
         # driven in the current cycle
         self.cmd_ready = 0
@@ -83,6 +84,15 @@ class IngressTb:
         self.scheduled = deque()
         self.forced_cpl = None
         self.gating = (0, 0)
+
+        # commands between acceptance and response, and counter reports
+        self.flight_owners = [deque() for _ in range(ports)]
+        self.flight = [0] * (self.geometry.owners + 1)
+        self.quiet = [0] * (self.geometry.owners + 1)
+        self.idle_low_seen = False
+        self.busy_seen = set()
+        self.stats_expected = []
+        self.stats_seen = []
 
     # ------------------------------------------------------------------------
     # Set-up
@@ -126,6 +136,8 @@ class IngressTb:
         dut.root_ingress_gate_id.value = 0
         dut.evq_ingress_release_valid.value = 0
         dut.evq_ingress_release.value = 0
+        dut.sweep_ingress_release_valid.value = 0
+        dut.sweep_ingress_release.value = 0
         self.apply_config()
         for _ in range(3):
             await RisingEdge(dut.clk)
@@ -146,6 +158,8 @@ class IngressTb:
             self.cycle += 1
             if not self.in_reset:
                 self.sample()
+            else:
+                self.quiet = [0] * (self.geometry.owners + 1)
             self.drive()
 
     def sample(self):
@@ -155,6 +169,9 @@ class IngressTb:
         rsp_data = int(dut.m_rsp_tdata.value)
         cmd_valid = int(dut.ingress_order_cmd_valid.value)
         gate_valid = int(dut.ingress_root_gate_valid.value)
+
+        # the levels of the cycle just ended show the handshakes before it
+        self.check_flight()
 
         if tready and not all(self.gating):
             self.error(f"ready {tready:#x} with init_done, enable {self.gating}")
@@ -171,6 +188,10 @@ class IngressTb:
                     self.to_window[port].append(record)
                 self.accepted[port] += 1
                 self.tvalid[port] = 0
+                self.flight_owners[port].append(command.owner)
+                self.flight[-1] += 1
+                if command.owner < self.geometry.owners:
+                    self.flight[command.owner] += 1
 
         # gate entries
         if gate_valid and self.gate_ready:
@@ -186,6 +207,39 @@ class IngressTb:
             if (rsp_valid >> port) & 1 and self.rsp_ready[port]:
                 beat = (rsp_data >> (64 * port)) & ((1 << 64) - 1)
                 self.check_response(port, response_fields(beat))
+                owner = self.flight_owners[port].popleft()
+                self.flight[-1] -= 1
+                if owner < self.geometry.owners:
+                    self.flight[owner] -= 1
+
+        # counter reports
+        if int(dut.ingress_csr_stat_valid.value):
+            value = int(dut.ingress_csr_stat.value)
+            self.stats_seen.append((value >> 2, (value >> 1) & 1, value & 1))
+
+    def check_flight(self):
+        '''Idle and per-owner busy are low while a command is between its
+        acceptance and its response, and rise within three cycles after the
+        last response.'''
+        dut = self.dut
+        owners = self.geometry.owners
+        levels = [int(dut.ingress_sweep_busy.value) >> o & 1 for o in range(owners)]
+        levels.append(int(not int(dut.ingress_csr_idle.value)))
+        for index, busy in enumerate(levels):
+            name = "idle" if index == owners else f"busy[{index}]"
+            if self.flight[index]:
+                self.quiet[index] = 0
+                if not busy:
+                    self.error(f"{name} shows no command with {self.flight[index]} in flight")
+            else:
+                self.quiet[index] += 1
+                if self.quiet[index] > 3 and busy:
+                    self.error(f"{name} shows a command {self.quiet[index]} cycles after the last")
+            if busy and self.flight[index]:
+                if index == owners:
+                    self.idle_low_seen = True
+                else:
+                    self.busy_seen.add(index)
 
     def check_window(self, fields):
         port = fields["port"]
@@ -291,6 +345,10 @@ class IngressTb:
                 self.live[record.command.owner] += 1
             if status == ST_OK and record.command.opcode == OPC_STOP:
                 self.live[record.command.owner] -= 1
+            if status == ST_OK and record.command.opcode in (OPC_START, OPC_STOP):
+                self.stats_expected.append((record.command.owner,
+                                            int(record.command.opcode == OPC_START),
+                                            int(record.command.opcode == OPC_STOP)))
             dut.order_ingress_cpl.value = pack_completion(self.geometry, record.port,
                                                           record.rob, status, handle)
             self.cpl_valid = 1
@@ -307,6 +365,15 @@ class IngressTb:
                 dut.evq_ingress_release_valid.value = 0
         else:
             dut.evq_ingress_release_valid.value = 0
+
+        # quota release from the sweep, which may meet one from the event queue
+        dut.sweep_ingress_release_valid.value = 0
+        if self.sweep_release_queue:
+            owner, amount = self.sweep_release_queue.popleft()
+            if owner is not None:
+                self.model.release(owner, amount)
+                dut.sweep_ingress_release.value = pack_release(owner, amount)
+                dut.sweep_ingress_release_valid.value = 1
 
     # ------------------------------------------------------------------------
     # Helpers for tests
@@ -349,6 +416,8 @@ class IngressTb:
 
     def finish(self):
         assert not self.errors, "\n".join(self.errors[:20])
+        assert self.stats_seen == self.stats_expected, \
+            f"counter reports {self.stats_seen[:8]}, expected {self.stats_expected[:8]}"
 
     # ------------------------------------------------------------------------
     # Reset in mid-traffic
@@ -366,6 +435,11 @@ class IngressTb:
         self.window = []
         self.gates = deque()
         self.release_queue = deque()
+        self.sweep_release_queue = deque()
+        self.flight_owners = [deque() for _ in range(self.ports)]
+        self.flight = [0] * (self.geometry.owners + 1)
+        self.stats_expected = []
+        self.stats_seen = []
         self.model.count = [0] * self.geometry.owners
         self.live = [0] * self.geometry.owners
         self.current = [None] * self.ports

@@ -403,3 +403,115 @@ async def test_reset_in_traffic(dut):
     tb.check_counts()
     tb.finish()
     assert tb.status_tally.get(ST_OK, 0) >= 1
+
+
+# ----------------------------------------------------------------------------
+# Commands in flight, counter reports and sweep releases
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_flight_levels(dut):
+    """Idle and per-owner busy follow every command from acceptance to its
+    response, including one held by a stalled response stream."""
+    tb = IngressTb(dut, seed=81)
+    await tb.start()
+    owners = tb.geometry.owners
+    other = owners - 1
+    tb.set_owner(0, quota=8)
+    tb.set_owner(other, quota=8)
+    await cycles(tb, 5)
+    assert int(dut.ingress_csr_idle.value) == 1, "idle low with no command"
+
+    # a STOP waits in the window, and its response is held at the port
+    tb.cpl_rate = 0.0
+    tb.rsp_ready_rate = [0.0] * tb.ports
+    tb.send[0].append(Command(OPC_STOP, 0, cookie=1, handle=handle_of(tb, 1, 3)))
+    await cycles(tb, 20)
+    assert tb.window, "STOP did not reach the window"
+    assert int(dut.ingress_csr_idle.value) == 0, "idle high with a command in the window"
+    assert int(dut.ingress_sweep_busy.value) & 1, "owner 0 not busy"
+    if other != 0:
+        assert not (int(dut.ingress_sweep_busy.value) >> other) & 1, "idle owner shown busy"
+    tb.cpl_rate = 1.0
+    await cycles(tb, 20)
+    assert not tb.window and tb.responses[0] == 0
+    assert int(dut.ingress_csr_idle.value) == 0, "idle high with a response held at the port"
+
+    # a rejected command of an owner beyond OWNERS counts in idle alone
+    tb.send[tb.ports - 1].append(Command(OPC_START, 255, cookie=2, duration=5))
+    tb.rsp_ready_rate = [1.0] * tb.ports
+    await tb.drain()
+    await cycles(tb, 4)
+    assert int(dut.ingress_csr_idle.value) == 1, "idle low after every response left"
+    assert int(dut.ingress_sweep_busy.value) == 0
+
+    # random traffic with every check running each cycle
+    open_owners(tb)
+    tb.rsp_ready_rate = [0.6] * tb.ports
+    tb.cpl_rate = 0.5
+    await random_traffic(tb, 80)
+    await tb.drain()
+    await cycles(tb, 4)
+    assert int(dut.ingress_csr_idle.value) == 1
+    tb.finish()
+    assert tb.idle_low_seen and 0 in tb.busy_seen
+
+
+@cocotb.test()
+async def test_counter_reports(dut):
+    """One report for each START or STOP that completes OK, none for others."""
+    tb = IngressTb(dut, seed=82)
+    await tb.start()
+    open_owners(tb)
+    await random_traffic(tb, 150)
+    await tb.drain()
+    tb.finish()
+    starts = sum(1 for _, start, _ in tb.stats_expected if start)
+    stops = sum(1 for _, _, stop in tb.stats_expected if stop)
+    assert starts and stops, f"{starts} STARTs and {stops} STOPs reported"
+
+
+@cocotb.test()
+async def test_sweep_release(dut):
+    """Releases from the sweep meet those of the event queue and of
+    completions in one cycle, for one owner and for two."""
+    tb = IngressTb(dut, seed=83)
+    await tb.start()
+    owners = tb.geometry.owners
+    second = 1 if owners > 1 else 0
+    tb.set_owner(0, quota=40)
+    tb.set_owner(second, quota=40)
+    tb.cpl_rate = 0.0
+    # every START commits, because the reorder buffer holds them all
+    for index in range(7 if second else 14):
+        tb.send[0].append(Command(OPC_START, 0, cookie=index, duration=index))
+        if second:
+            tb.send[0].append(Command(OPC_START, second, cookie=0x40 + index, duration=index))
+    await cycles(tb, 100)
+    starts = sorted(tb.window, key=lambda record: record.command.cookie)
+    taken = [tb.counts()[0], tb.counts()[second]]
+    assert taken[0] >= 7 and taken[1] >= 7, f"counts {taken}"
+
+    def step(evq=None, sweep=None, record=None, status=ST_FULL):
+        def action(bench):
+            if evq:
+                bench.release_queue.append(evq)
+            if sweep:
+                bench.sweep_release_queue.append(sweep)
+            if record is not None:
+                bench.forced_cpl = (record, status, bench.new_handle())
+        return action
+
+    own = [r for r in starts if r.command.owner == 0]
+    tb.at_next_cycles(step(sweep=(0, 1)),
+                      step(evq=(0, 1), sweep=(0, 1), record=own[0]),
+                      step(evq=(0, 1), sweep=(second, 1), record=own[1]),
+                      step(sweep=(second, 1)),
+                      step(evq=(second, 1), sweep=(0, 1)))
+    await tb.settle()
+    await cycles(tb, 6)
+    tb.check_counts()
+    tb.cpl_rate = 1.0
+    await tb.drain()
+    tb.check_counts()
+    tb.finish()
