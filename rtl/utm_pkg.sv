@@ -402,11 +402,12 @@ package utm_pkg;
     logic                  stop;
   } cmd_stat_t;
 
-  // evq -> csr, EXPIRED events written and events discarded for one owner
+  // evq -> csr, EXPIRED events written and events discarded for one owner.
+  // A failing ring discards up to a whole ring of events in one report.
   typedef struct packed {
     logic [OWNER_BITS-1:0] owner;
     logic                  expired;
-    logic [D_BITS:0]       discarded;
+    logic [COUNT_BITS-1:0] discarded;
   } event_stat_t;
 
   // --------------------------------------------------------------------------
