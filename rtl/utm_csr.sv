@@ -14,6 +14,7 @@ module utm_csr
 
     // time base writes
     input  logic                 root_csr_idle,
+    input  logic                 ingress_csr_idle,
     output logic                 csr_root_now_valid,
     output logic [TIME_BITS-1:0] csr_root_now,
 
@@ -29,7 +30,28 @@ module utm_csr
     input  logic                     evq_csr_cons_refused,
     input  ring_state_t [OWNERS-1:0] evq_csr_ring,
     output logic        [OWNERS-1:0] csr_evq_ring_reset,
-    output logic                     irq_error,
+    input  logic        [OWNERS-1:0] evq_csr_ring_fail,
+
+    // memory errors
+    input  logic        lcache_csr_err_valid,
+    input  err_report_t lcache_csr_err,
+    input  logic        evq_csr_err_valid,
+    input  err_report_t evq_csr_err,
+    output logic        irq_error,
+
+    // owner counters
+    input logic        ingress_csr_stat_valid,
+    input cmd_stat_t   ingress_csr_stat,
+    input logic        evq_csr_stat_valid,
+    input event_stat_t evq_csr_stat,
+
+    // fence clear and sweep
+    output logic          csr_order_fence_valid,
+    input  logic          order_csr_fence_ready,
+    output fence_clear_t  csr_order_fence,
+    output logic          csr_sweep_start_valid,
+    output sweep_ctrl_t   csr_sweep_start,
+    input  sweep_status_t sweep_csr_status,
 
     // AXI4-Lite slave, address bits [1:0] ignored
     /* verilator lint_off UNUSEDSIGNAL */
@@ -65,7 +87,7 @@ module utm_csr
   localparam logic [31:0] ID_VALUE = 32'h544D_5531;
   localparam int unsigned DATA_BITS = AXIL_DATA_BITS;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     REG_UNMAPPED,
     REG_ID,
     REG_GEOMETRY,
@@ -78,8 +100,15 @@ module utm_csr
     REG_LEAF_BASE_LO,
     REG_LEAF_BASE_HI,
     REG_WRR_WEIGHT,
-    REG_LATER_RW,
-    REG_LATER_RO,
+    REG_FENCE_CLEAR,
+    REG_SWEEP_CTRL,
+    REG_SWEEP_STATUS,
+    REG_IRQ_STATUS,
+    REG_IRQ_ENABLE,
+    REG_ERR_INFO,
+    REG_ERR_ADDR_LO,
+    REG_ERR_ADDR_HI,
+    REG_ERR_COUNT,
     REG_OWNER_CTRL,
     REG_QUOTA,
     REG_RING_BASE_LO,
@@ -91,7 +120,11 @@ module utm_csr
     REG_PROD_INDEX,
     REG_CONS_INDEX,
     REG_COUNT,
-    REG_RING_STATUS
+    REG_RING_STATUS,
+    REG_START_COUNT,
+    REG_STOP_COUNT,
+    REG_EXPIRE_COUNT,
+    REG_ERROR_COUNT
   } reg_e;
 
   typedef struct packed {
@@ -99,8 +132,6 @@ module utm_csr
     logic [OWNER_BITS-1:0] owner;
   } target_t;
 
-  // Sweep, fence clear, interrupt and error log registers answer as
-  // REG_LATER_RW or REG_LATER_RO until their features exist.
   function automatic target_t decode(logic [AXIL_ADDR_BITS-1:2] addr);
     target_t target;
     target.name  = REG_UNMAPPED;
@@ -118,15 +149,15 @@ module utm_csr
         10'h008: target.name = REG_LEAF_BASE_LO;
         10'h009: target.name = REG_LEAF_BASE_HI;
         10'h00A: target.name = REG_WRR_WEIGHT;
-        10'h00C: target.name = REG_LATER_RW;  // FENCE_CLEAR
-        10'h00D: target.name = REG_LATER_RW;  // SWEEP_CTRL
-        10'h00E: target.name = REG_LATER_RO;  // SWEEP_STATUS
-        10'h010: target.name = REG_LATER_RW;  // IRQ_STATUS
-        10'h011: target.name = REG_LATER_RW;  // IRQ_ENABLE
-        10'h014: target.name = REG_LATER_RO;  // ERR_INFO
-        10'h015: target.name = REG_LATER_RO;  // ERR_ADDR_LO
-        10'h016: target.name = REG_LATER_RO;  // ERR_ADDR_HI
-        10'h017: target.name = REG_LATER_RO;  // ERR_COUNT
+        10'h00C: target.name = REG_FENCE_CLEAR;
+        10'h00D: target.name = REG_SWEEP_CTRL;
+        10'h00E: target.name = REG_SWEEP_STATUS;
+        10'h010: target.name = REG_IRQ_STATUS;
+        10'h011: target.name = REG_IRQ_ENABLE;
+        10'h014: target.name = REG_ERR_INFO;
+        10'h015: target.name = REG_ERR_ADDR_LO;
+        10'h016: target.name = REG_ERR_ADDR_HI;
+        10'h017: target.name = REG_ERR_COUNT;
         default: target.name = REG_UNMAPPED;
       endcase
     end else if (addr[15:12] == 4'h1 && 32'(addr[11:6]) < OWNERS) begin
@@ -143,7 +174,10 @@ module utm_csr
         4'h9:    target.name = REG_CONS_INDEX;
         4'hA:    target.name = REG_COUNT;
         4'hB:    target.name = REG_RING_STATUS;
-        default: target.name = REG_LATER_RO;  // per-owner counters
+        4'hC:    target.name = REG_START_COUNT;
+        4'hD:    target.name = REG_STOP_COUNT;
+        4'hE:    target.name = REG_EXPIRE_COUNT;
+        default: target.name = REG_ERROR_COUNT;
       endcase
     end
     return target;
@@ -184,8 +218,6 @@ module utm_csr
     end
   end
 
-  assign irq_error = 1'b0;
-
   // --------------------------------------------------------------------------
   // Write channel
   // --------------------------------------------------------------------------
@@ -199,6 +231,8 @@ module utm_csr
   logic        [               1:0] b_resp_q;
   logic                             cons_valid_q;
   cons_write_t                      cons_q;
+  logic                             fence_valid_q;
+  fence_clear_t                     fence_q;
 
   // the ports accept from the cycle after the unit's reset ends
   always_ff @(posedge clk or negedge rst_n) begin
@@ -229,11 +263,15 @@ module utm_csr
   logic    [ DATA_BITS-1:0] write_index_limit;
   logic                     write_refused;
   logic                     write_forward;
+  logic                     write_fence;
   logic                     write_apply;
+  logic                     sweep_owner_enabled;
+  logic                     sweep_refused;
+  logic                     sweep_start_q;
 
   assign write_target = decode(aw_addr_q);
   assign write_owner  = write_target.owner;
-  assign write_go     = aw_full_q && w_full_q && !b_valid_q && !cons_valid_q;
+  assign write_go     = aw_full_q && w_full_q && !b_valid_q && !cons_valid_q && !fence_valid_q;
 
   always_comb begin
     write_owner_idle = 1'b0;
@@ -248,6 +286,22 @@ module utm_csr
     end
   end
 
+  // SWEEP_CTRL names its owner in the data
+  always_comb begin
+    sweep_owner_enabled = 1'b0;
+    for (int o = 0; o < OWNERS; o++) begin
+      if (w_data_q[OWNER_BITS-1:0] == OWNER_BITS'(o)) begin
+        sweep_owner_enabled = owner_enable_q[o];
+      end
+    end
+  end
+
+  // A start still on its way to the sweep counts as busy.
+  assign sweep_refused = sweep_csr_status.busy || sweep_start_q ||
+                         32'(w_data_q[OWNER_BITS-1:0]) >= OWNERS ||
+                         w_data_q[8] == w_data_q[9] ||
+                         (w_data_q[8] && sweep_owner_enabled);
+
   assign write_ring_events = DATA_BITS'(1) << write_ring_log2;
   assign write_size_events = DATA_BITS'(1) << w_data_q[4:0];
   assign write_index_limit = DATA_BITS'(2) << write_ring_log2;
@@ -255,11 +309,16 @@ module utm_csr
   always_comb begin
     case (write_target.name)
       REG_UNMAPPED, REG_ID, REG_GEOMETRY, REG_STATUS, REG_ROOT_DL, REG_ROOT_SLOT,
-      REG_LATER_RO, REG_PROD_INDEX, REG_COUNT, REG_RING_STATUS: begin
+      REG_SWEEP_STATUS, REG_ERR_INFO, REG_ERR_ADDR_LO, REG_ERR_ADDR_HI, REG_ERR_COUNT,
+      REG_PROD_INDEX, REG_COUNT, REG_RING_STATUS, REG_START_COUNT, REG_STOP_COUNT,
+      REG_EXPIRE_COUNT, REG_ERROR_COUNT: begin
         write_refused = 1'b1;
       end
       REG_NOW: begin
-        write_refused = enable_q || !root_csr_idle;
+        write_refused = enable_q || !root_csr_idle || !ingress_csr_idle;
+      end
+      REG_SWEEP_CTRL: begin
+        write_refused = sweep_refused;
       end
       REG_QUOTA: begin
         write_refused = DATA_BITS'(w_data_q[COUNT_BITS-1:0]) > write_ring_events;
@@ -282,17 +341,21 @@ module utm_csr
   end
 
   assign write_forward = write_go && !write_refused && write_target.name == REG_CONS_INDEX;
-  assign write_apply   = write_go && !write_refused && write_target.name != REG_CONS_INDEX;
+  assign write_fence   = write_go && write_target.name == REG_FENCE_CLEAR;
+  assign write_apply   = write_go && !write_refused &&
+                         write_target.name != REG_CONS_INDEX && write_target.name != REG_FENCE_CLEAR;
 
   // --------------------------------------------------------------------------
   // Write handshakes and consumer-index forwarding
   // --------------------------------------------------------------------------
 
   logic cons_fire;
+  logic fence_fire;
   logic write_done;
 
   assign cons_fire  = cons_valid_q && evq_csr_cons_ready;
-  assign write_done = cons_fire || (write_go && !write_forward);
+  assign fence_fire = fence_valid_q && order_csr_fence_ready;
+  assign write_done = cons_fire || fence_fire || (write_go && !write_forward && !write_fence);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,6 +364,7 @@ module utm_csr
       b_valid_q    <= 1'b0;
       b_resp_q     <= RESP_OKAY;
       cons_valid_q <= 1'b0;
+      fence_valid_q <= 1'b0;
     end else begin
       if (s_axil_awvalid && s_axil_awready) begin
         aw_full_q <= 1'b1;
@@ -320,9 +384,16 @@ module utm_csr
         cons_valid_q <= 1'b0;
       end
 
+      if (write_fence) begin
+        fence_valid_q <= 1'b1;
+      end else if (fence_fire) begin
+        fence_valid_q <= 1'b0;
+      end
+
       if (write_done) begin
         b_valid_q <= 1'b1;
-        b_resp_q  <= (cons_fire ? evq_csr_cons_refused : write_refused) ? RESP_SLVERR : RESP_OKAY;
+        b_resp_q  <= (cons_fire ? evq_csr_cons_refused : !fence_fire && write_refused) ? RESP_SLVERR
+                                                                                        : RESP_OKAY;
       end else if (s_axil_bready) begin
         b_valid_q <= 1'b0;
       end
@@ -340,10 +411,15 @@ module utm_csr
       cons_q.owner <= write_owner;
       cons_q.index <= w_data_q[RING_IDX_BITS-1:0];
     end
+    if (write_fence) begin
+      fence_q.block <= w_data_q[BLOCK_BITS-1:0];
+    end
   end
 
-  assign csr_evq_cons_valid = cons_valid_q;
-  assign csr_evq_cons       = cons_q;
+  assign csr_evq_cons_valid    = cons_valid_q;
+  assign csr_evq_cons          = cons_q;
+  assign csr_order_fence_valid = fence_valid_q;
+  assign csr_order_fence       = fence_q;
 
   // --------------------------------------------------------------------------
   // Register writes
@@ -377,9 +453,9 @@ module utm_csr
       prod_addr_q    <= '0;
       mod_count_q    <= '0;
       mod_ticks_q    <= '0;
-    end else if (write_apply) begin
+    end else begin
       for (int o = 0; o < OWNERS; o++) begin
-        if (write_owner == OWNER_BITS'(o)) begin
+        if (write_apply && write_owner == OWNER_BITS'(o)) begin
           case (write_target.name)
             REG_OWNER_CTRL: begin
               owner_enable_q[o] <= w_data_q[0];
@@ -397,6 +473,11 @@ module utm_csr
             end
             default:          ;
           endcase
+        end
+
+        // a failed ring wins over an enable written in the same cycle
+        if (evq_csr_ring_fail[o]) begin
+          owner_enable_q[o] <= 1'b0;
         end
       end
     end
@@ -427,6 +508,152 @@ module utm_csr
   end
 
   assign csr_evq_ring_reset = ring_reset_q;
+
+  // --------------------------------------------------------------------------
+  // Sweep control
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned SWEEP_CTRL_BITS = 10;
+
+  logic                       write_sweep;
+  logic [SWEEP_CTRL_BITS-1:0] sweep_ctrl_q;
+  sweep_ctrl_t                sweep_start_data_q;
+
+  assign write_sweep = write_apply && write_target.name == REG_SWEEP_CTRL;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_ctrl_q  <= '0;
+      sweep_start_q <= 1'b0;
+    end else begin
+      if (write_sweep) begin
+        sweep_ctrl_q <= {w_data_q[9:8], 2'b00, w_data_q[5:0]};
+      end
+      if (write_sweep || sweep_start_q) begin
+        sweep_start_q <= write_sweep;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_sweep) begin
+      sweep_start_data_q.owner   <= w_data_q[OWNER_BITS-1:0];
+      sweep_start_data_q.flush   <= w_data_q[8];
+      sweep_start_data_q.rebuild <= w_data_q[9];
+    end
+  end
+
+  assign csr_sweep_start_valid = sweep_start_q;
+  assign csr_sweep_start       = sweep_start_data_q;
+
+  // --------------------------------------------------------------------------
+  // Error interrupt and error log
+  // --------------------------------------------------------------------------
+
+  logic                 irq_status_q;
+  logic                 irq_enable_q;
+  logic                 irq_clear;
+  logic                 error_any;
+  err_report_t          error_first;
+  logic [DATA_BITS:0]   error_sum;
+  logic [DATA_BITS-1:0] error_count_q;
+  err_report_t          error_log_q;
+
+  assign irq_clear   = write_apply && write_target.name == REG_IRQ_STATUS && w_data_q[0];
+  assign error_any   = lcache_csr_err_valid || evq_csr_err_valid;
+  assign error_first = lcache_csr_err_valid ? lcache_csr_err : evq_csr_err;
+  assign error_sum   = {1'b0, error_count_q} + (DATA_BITS + 1)'(lcache_csr_err_valid)
+                                             + (DATA_BITS + 1)'(evq_csr_err_valid);
+
+  // IRQ_STATUS[0] doubles as ERR_INFO.valid. An error in the cycle of a
+  // clear is the first error after it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q  <= 1'b0;
+      irq_enable_q  <= 1'b0;
+      error_count_q <= '0;
+      error_log_q   <= '0;
+    end else begin
+      if (error_any || irq_clear) begin
+        irq_status_q <= error_any;
+      end
+      if (write_apply && write_target.name == REG_IRQ_ENABLE) begin
+        irq_enable_q <= w_data_q[0];
+      end
+      if (error_any) begin
+        error_count_q <= error_sum[DATA_BITS] ? '1 : error_sum[DATA_BITS-1:0];
+      end
+      if (error_any && (!irq_status_q || irq_clear)) begin
+        error_log_q <= error_first;
+      end
+    end
+  end
+
+  assign irq_error = irq_status_q && irq_enable_q;
+
+  // --------------------------------------------------------------------------
+  // Owner counters
+  // --------------------------------------------------------------------------
+
+  // One report per source and cycle, so each counter array needs one adder
+  // behind a select of the owner's value.
+  logic [OWNERS-1:0][DATA_BITS-1:0] start_count_q;
+  logic [OWNERS-1:0][DATA_BITS-1:0] stop_count_q;
+  logic [OWNERS-1:0][DATA_BITS-1:0] expire_count_q;
+  logic [OWNERS-1:0][DATA_BITS-1:0] error_events_q;
+  logic [DATA_BITS-1:0]             start_next;
+  logic [DATA_BITS-1:0]             stop_next;
+  logic [DATA_BITS-1:0]             expire_next;
+  logic [DATA_BITS-1:0]             error_events_next;
+
+  always_comb begin
+    start_next        = '0;
+    stop_next         = '0;
+    expire_next       = '0;
+    error_events_next = '0;
+    for (int o = 0; o < OWNERS; o++) begin
+      if (ingress_csr_stat.owner == OWNER_BITS'(o)) begin
+        start_next = start_count_q[o];
+        stop_next  = stop_count_q[o];
+      end
+      if (evq_csr_stat.owner == OWNER_BITS'(o)) begin
+        expire_next       = expire_count_q[o];
+        error_events_next = error_events_q[o];
+      end
+    end
+    start_next        = start_next + 1'b1;
+    stop_next         = stop_next + 1'b1;
+    expire_next       = expire_next + 1'b1;
+    error_events_next = error_events_next + DATA_BITS'(evq_csr_stat.discarded);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_count_q  <= '0;
+      stop_count_q   <= '0;
+      expire_count_q <= '0;
+      error_events_q <= '0;
+    end else begin
+      for (int o = 0; o < OWNERS; o++) begin
+        if (ingress_csr_stat_valid && ingress_csr_stat.owner == OWNER_BITS'(o)) begin
+          if (ingress_csr_stat.start) begin
+            start_count_q[o] <= start_next;
+          end
+          if (ingress_csr_stat.stop) begin
+            stop_count_q[o] <= stop_next;
+          end
+        end
+        if (evq_csr_stat_valid && evq_csr_stat.owner == OWNER_BITS'(o)) begin
+          if (evq_csr_stat.expired) begin
+            expire_count_q[o] <= expire_next;
+          end
+          if (evq_csr_stat.discarded != '0) begin
+            error_events_q[o] <= error_events_next;
+          end
+        end
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Time base write pulse
@@ -478,16 +705,28 @@ module utm_csr
   owner_cfg_t                   read_cfg;
   ring_state_t                  read_ring;
   logic        [COUNT_BITS-1:0] read_count;
+  logic        [ DATA_BITS-1:0] read_starts;
+  logic        [ DATA_BITS-1:0] read_stops;
+  logic        [ DATA_BITS-1:0] read_expires;
+  logic        [ DATA_BITS-1:0] read_errors;
 
   always_comb begin
-    read_cfg   = '0;
-    read_ring  = '0;
-    read_count = '0;
+    read_cfg     = '0;
+    read_ring    = '0;
+    read_count   = '0;
+    read_starts  = '0;
+    read_stops   = '0;
+    read_expires = '0;
+    read_errors  = '0;
     for (int o = 0; o < OWNERS; o++) begin
       if (read_target.owner == OWNER_BITS'(o)) begin
-        read_cfg   = owner_cfg[o];
-        read_ring  = evq_csr_ring[o];
-        read_count = owner_count[o];
+        read_cfg     = owner_cfg[o];
+        read_ring    = evq_csr_ring[o];
+        read_count   = owner_count[o];
+        read_starts  = start_count_q[o];
+        read_stops   = stop_count_q[o];
+        read_expires = expire_count_q[o];
+        read_errors  = error_events_q[o];
       end
     end
   end
@@ -509,6 +748,17 @@ module utm_csr
       REG_LEAF_BASE_LO: read_data = {leaf_base_q[31:12], 12'h000};
       REG_LEAF_BASE_HI: read_data = DATA_BITS'(leaf_base_q[ADDR_BITS-1:32]);
       REG_WRR_WEIGHT:   read_data = DATA_BITS'(wrr_weight_q);
+      REG_SWEEP_CTRL:   read_data = DATA_BITS'(sweep_ctrl_q);
+      REG_SWEEP_STATUS: read_data = {sweep_csr_status.fenced, 7'h00, sweep_csr_status.busy};
+      REG_IRQ_STATUS:   read_data = DATA_BITS'(irq_status_q);
+      REG_IRQ_ENABLE:   read_data = DATA_BITS'(irq_enable_q);
+      REG_ERR_INFO: begin
+        read_data = {irq_status_q, 14'h0000, error_log_q.owner_known, 2'b00,
+                     error_log_q.owner, 4'h0, error_log_q.kind};
+      end
+      REG_ERR_ADDR_LO:  read_data = error_log_q.addr[31:0];
+      REG_ERR_ADDR_HI:  read_data = DATA_BITS'(error_log_q.addr[ADDR_BITS-1:32]);
+      REG_ERR_COUNT:    read_data = error_count_q;
       REG_OWNER_CTRL:   read_data = {16'h0000, read_cfg.port_mask, 7'h00, read_cfg.enable};
       REG_QUOTA:        read_data = DATA_BITS'(read_cfg.quota);
       REG_RING_BASE_LO: read_data = read_cfg.ring_base[31:0];
@@ -521,6 +771,10 @@ module utm_csr
       REG_CONS_INDEX:   read_data = DATA_BITS'(read_ring.cons);
       REG_COUNT:        read_data = DATA_BITS'(read_count);
       REG_RING_STATUS:  read_data = DATA_BITS'(read_ring.failed);
+      REG_START_COUNT:  read_data = read_starts;
+      REG_STOP_COUNT:   read_data = read_stops;
+      REG_EXPIRE_COUNT: read_data = read_expires;
+      REG_ERROR_COUNT:  read_data = read_errors;
       default:          read_data = '0;
     endcase
   end

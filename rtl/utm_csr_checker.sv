@@ -27,7 +27,22 @@ module utm_csr_checker
     input logic                             irq_error,
     input logic                             enable,
     input logic                             root_csr_idle,
-    input logic                             csr_root_now_valid
+    input logic                             ingress_csr_idle,
+    input logic                             csr_root_now_valid,
+    input logic                             irq_status,
+    input logic                             irq_enable,
+    input logic                             csr_order_fence_valid,
+    input logic                             order_csr_fence_ready,
+    input fence_clear_t                     csr_order_fence,
+    input logic                             csr_sweep_start_valid,
+    input sweep_ctrl_t                      csr_sweep_start,
+    input sweep_status_t                    sweep_csr_status,
+    input logic                             lcache_csr_err_valid,
+    input err_report_t                      lcache_csr_err,
+    input logic                             evq_csr_err_valid,
+    input err_report_t                      evq_csr_err,
+    input logic        [        OWNERS-1:0] evq_csr_ring_fail,
+    input logic        [        OWNERS-1:0] owner_enable
 );
 
   default clocking cb @(posedge clk);
@@ -79,7 +94,9 @@ module utm_csr_checker
         s_axil_rvalid,
         csr_evq_cons_valid,
         csr_root_now_valid,
-        irq_error
+        irq_error,
+        csr_order_fence_valid,
+        csr_sweep_start_valid
       }
   ))
   else $error("control output unknown");
@@ -124,7 +141,7 @@ module utm_csr_checker
   // --------------------------------------------------------------------------
 
   a_now_allowed :
-  assert property (csr_root_now_valid |-> $past(!enable && root_csr_idle))
+  assert property (csr_root_now_valid |-> $past(!enable && root_csr_idle && ingress_csr_idle))
   else $error("write of now passed while enabled or not idle");
 
   a_now_pulse :
@@ -135,9 +152,56 @@ module utm_csr_checker
   assert property (csr_root_now_valid |-> s_axil_bvalid && s_axil_bresp == RESP_OKAY)
   else $error("write of now without its OKAY response");
 
-  a_irq_low :
-  assert property (!irq_error)
-  else $error("error interrupt raised with no error source");
+  // --------------------------------------------------------------------------
+  // Fence clear, sweep and errors
+  // --------------------------------------------------------------------------
+
+  a_fence_hold :
+  assert property (csr_order_fence_valid && !order_csr_fence_ready |=> csr_order_fence_valid
+                   && $stable(
+      csr_order_fence
+  ))
+  else $error("fence clear changed while stalled");
+
+  a_fence_one :
+  assert property (csr_order_fence_valid |-> !csr_evq_cons_valid)
+  else $error("fence clear and consumer index forwarded at once");
+
+  a_sweep_pulse :
+  assert property (csr_sweep_start_valid |=> !csr_sweep_start_valid)
+  else $error("sweep start held for more than one cycle");
+
+  a_sweep_idle :
+  assert property (csr_sweep_start_valid |-> $past(!sweep_csr_status.busy))
+  else $error("sweep started while busy");
+
+  a_sweep_kind :
+  assert property (csr_sweep_start_valid |-> csr_sweep_start.flush != csr_sweep_start.rebuild
+                   && 32'(csr_sweep_start.owner) < OWNERS)
+  else $error("sweep start with a bad kind or owner");
+
+  a_sweep_okay :
+  assert property (csr_sweep_start_valid |-> s_axil_bvalid && s_axil_bresp == RESP_OKAY)
+  else $error("sweep start without its OKAY response");
+
+  a_irq_level :
+  assert property (irq_error == (irq_status && irq_enable))
+  else $error("error interrupt differs from status and enable");
+
+  a_irq_set :
+  assert property (lcache_csr_err_valid || evq_csr_err_valid |=> irq_status)
+  else $error("memory error did not set IRQ_STATUS");
+
+  a_err_kinds :
+  assert property ((!lcache_csr_err_valid || lcache_csr_err.kind inside {ERR_FILL, ERR_WRITEBACK})
+                   && (!evq_csr_err_valid || evq_csr_err.kind inside {ERR_EVENT, ERR_PROD}))
+  else $error("error report of a kind its source cannot send");
+
+  for (genvar o = 0; o < OWNERS; o++) begin : g_fail
+    a_fail_disables :
+    assert property (evq_csr_ring_fail[o] |=> !owner_enable[o])
+    else $error("owner %0d still enabled after its ring failed", o);
+  end
 
   c_cons_stall :
   cover property (csr_evq_cons_valid && !evq_csr_cons_ready);
@@ -147,6 +211,10 @@ module utm_csr_checker
   cover property (s_axil_wvalid && s_axil_wready && !s_axil_awvalid);
   c_now_write :
   cover property (csr_root_now_valid);
+  c_fence_stall :
+  cover property (csr_order_fence_valid && !order_csr_fence_ready);
+  c_two_errors :
+  cover property (lcache_csr_err_valid && evq_csr_err_valid);
 
 endmodule
 
@@ -172,5 +240,20 @@ bind utm_csr utm_csr_checker u_checker (
     .irq_error         (irq_error),
     .enable            (cfg.enable),
     .root_csr_idle     (root_csr_idle),
-    .csr_root_now_valid(csr_root_now_valid)
+    .ingress_csr_idle  (ingress_csr_idle),
+    .csr_root_now_valid(csr_root_now_valid),
+    .irq_status        (irq_status_q),
+    .irq_enable        (irq_enable_q),
+    .csr_order_fence_valid(csr_order_fence_valid),
+    .order_csr_fence_ready(order_csr_fence_ready),
+    .csr_order_fence   (csr_order_fence),
+    .csr_sweep_start_valid(csr_sweep_start_valid),
+    .csr_sweep_start   (csr_sweep_start),
+    .sweep_csr_status  (sweep_csr_status),
+    .lcache_csr_err_valid(lcache_csr_err_valid),
+    .lcache_csr_err    (lcache_csr_err),
+    .evq_csr_err_valid (evq_csr_err_valid),
+    .evq_csr_err       (evq_csr_err),
+    .evq_csr_ring_fail (evq_csr_ring_fail),
+    .owner_enable      (owner_enable_q)
 );

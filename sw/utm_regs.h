@@ -17,21 +17,21 @@
 #define UTM_CTRL                0x0008u
 #define UTM_STATUS              0x000Cu
 #define UTM_PRESCALE            0x0010u
-#define UTM_NOW                 0x0014u  /* writable only while disabled and idle */
+#define UTM_NOW                 0x0014u  /* writable only while disabled, idle and no command in flight */
 #define UTM_ROOT_DL             0x0018u
 #define UTM_ROOT_SLOT           0x001Cu
 #define UTM_LEAF_BASE_LO        0x0020u
 #define UTM_LEAF_BASE_HI        0x0024u
 #define UTM_WRR_WEIGHT          0x0028u
-#define UTM_FENCE_CLEAR         0x0030u
+#define UTM_FENCE_CLEAR         0x0030u  /* write-only, block number */
 #define UTM_SWEEP_CTRL          0x0034u
 #define UTM_SWEEP_STATUS        0x0038u
-#define UTM_IRQ_STATUS          0x0040u
+#define UTM_IRQ_STATUS          0x0040u  /* write 1 to clear */
 #define UTM_IRQ_ENABLE          0x0044u
 #define UTM_ERR_INFO            0x0050u
 #define UTM_ERR_ADDR_LO         0x0054u
 #define UTM_ERR_ADDR_HI         0x0058u
-#define UTM_ERR_COUNT           0x005Cu
+#define UTM_ERR_COUNT           0x005Cu  /* saturates at 0xFFFFFFFF */
 
 #define UTM_ID_VALUE            0x544D5531u
 
@@ -119,6 +119,7 @@
 #define UTM_MODERATION_TICKS_SHIFT       16
 #define UTM_MODERATION_TICKS_MASK        0xFFFF0000u
 #define UTM_RING_STATUS_FAILED           0x00000001u
+#define UTM_SWEEP_CTRL_MASK              0x0000033Fu
 
 /* --------------------------------------------------------------------------
  * Reset values other than zero

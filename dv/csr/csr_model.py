@@ -22,6 +22,7 @@ class Geometry:
         self.owners = int(defines.get("UTM_OWNERS", 64))
         self.cache_blocks = int(defines.get("UTM_CACHE_BLOCKS", 64))
         self.slot_bits = self.levels * (self.d.bit_length() - 1)
+        self.block_bits = self.slot_bits - (self.d.bit_length() - 1)
 
 
 # ----------------------------------------------------------------------------
@@ -40,15 +41,15 @@ GLOBAL_REGS = [
     ("LEAF_BASE_LO", 0x20, "RW", 0, 0xFFFFF000),
     ("LEAF_BASE_HI", 0x24, "RW", 0, 0xFF),
     ("WRR_WEIGHT", 0x28, "RW", None, None),
-    ("FENCE_CLEAR", 0x30, "LATER", 0, 0),
-    ("SWEEP_CTRL", 0x34, "LATER", 0, 0),
-    ("SWEEP_STATUS", 0x38, "LATER_RO", 0, 0),
-    ("IRQ_STATUS", 0x40, "LATER", 0, 0),
-    ("IRQ_ENABLE", 0x44, "LATER", 0, 0),
-    ("ERR_INFO", 0x50, "LATER_RO", 0, 0),
-    ("ERR_ADDR_LO", 0x54, "LATER_RO", 0, 0),
-    ("ERR_ADDR_HI", 0x58, "LATER_RO", 0, 0),
-    ("ERR_COUNT", 0x5C, "LATER_RO", 0, 0),
+    ("FENCE_CLEAR", 0x30, "FENCE", 0, 0),
+    ("SWEEP_CTRL", 0x34, "SWEEP", 0, 0x33F),
+    ("SWEEP_STATUS", 0x38, "RO", 0, 0),
+    ("IRQ_STATUS", 0x40, "W1C", 0, 0x1),
+    ("IRQ_ENABLE", 0x44, "RW", 0, 0x1),
+    ("ERR_INFO", 0x50, "RO", 0, 0),
+    ("ERR_ADDR_LO", 0x54, "RO", 0, 0),
+    ("ERR_ADDR_HI", 0x58, "RO", 0, 0),
+    ("ERR_COUNT", 0x5C, "RO", 0, 0),
 ]
 
 OWNER_REGS = [
@@ -64,13 +65,19 @@ OWNER_REGS = [
     ("CONS_INDEX", 0x24, "CONS", 0, 0),
     ("COUNT", 0x28, "RO", 0, 0),
     ("RING_STATUS", 0x2C, "RO", 0, 0),
-    ("START_COUNT", 0x30, "LATER_RO", 0, 0),
-    ("STOP_COUNT", 0x34, "LATER_RO", 0, 0),
-    ("EXPIRE_COUNT", 0x38, "LATER_RO", 0, 0),
-    ("ERROR_COUNT", 0x3C, "LATER_RO", 0, 0),
+    ("START_COUNT", 0x30, "RO", 0, 0),
+    ("STOP_COUNT", 0x34, "RO", 0, 0),
+    ("EXPIRE_COUNT", 0x38, "RO", 0, 0),
+    ("ERROR_COUNT", 0x3C, "RO", 0, 0),
 ]
 
 UNMAPPED = [0x2C, 0x3C, 0x48, 0x4C, 0x60, 0x100, 0xFFC]
+COUNTER_REGS = ("START_COUNT", "STOP_COUNT", "EXPIRE_COUNT", "ERROR_COUNT")
+MASK32 = 0xFFFFFFFF
+
+# error kinds of the log
+ERR_FILL, ERR_WRITEBACK, ERR_EVENT, ERR_PROD = 1, 2, 3, 4
+
 RING_REGS = ("RING_BASE_LO", "RING_BASE_HI", "RING_SIZE", "PROD_ADDR_LO", "PROD_ADDR_HI")
 
 
@@ -99,11 +106,18 @@ class CsrModel:
         self.now = 0
         self.root = (0, 0, 0)
         self.root_idle = 1
+        self.ingress_idle = 1
         self.init_done = 0
+        self.sweep_busy = 0
+        self.sweep_fenced = 0
         self.reset()
 
     def reset(self):
         g = self.geometry
+        self.irq_status = 0
+        self.err_log = (0, 0, 0, 0)          # kind, address, owner known, owner
+        self.err_count = 0
+        self.counters = [dict.fromkeys(COUNTER_REGS, 0) for _ in range(g.owners)]
         self.values = {}
         for name, offset, access, value, _ in GLOBAL_REGS:
             self.values[offset] = value
@@ -141,18 +155,23 @@ class CsrModel:
         if entry is None:
             return SLVERR, 0
         name, access, mask, owner = entry
+        kind, err_address, known, err_owner = self.err_log
         live = {"STATUS": self.init_done, "NOW": self.now, "ROOT_DL": self.root[1],
-                "ROOT_SLOT": self.root[0] << 31 | self.root[2]}
+                "ROOT_SLOT": self.root[0] << 31 | self.root[2],
+                "SWEEP_STATUS": self.sweep_fenced << 8 | self.sweep_busy,
+                "IRQ_STATUS": self.irq_status,
+                "ERR_INFO": self.irq_status << 31 | known << 16 | err_owner << 8 | kind,
+                "ERR_ADDR_LO": err_address & MASK32, "ERR_ADDR_HI": err_address >> 32,
+                "ERR_COUNT": self.err_count, "FENCE_CLEAR": 0}
         if name in live:
             return OKAY, live[name]
         if owner is not None:
             ring = self.rings[owner]
             live = {"PROD_INDEX": ring.prod, "CONS_INDEX": ring.cons,
                     "COUNT": self.count[owner], "RING_STATUS": ring.failed}
+            live.update(self.counters[owner])
             if name in live:
                 return OKAY, live[name]
-        if access in ("LATER", "LATER_RO"):
-            return OKAY, 0
         return OKAY, self.values[address & 0xFFFC]
 
     # ------------------------------------------------------------------------
@@ -167,15 +186,23 @@ class CsrModel:
         if entry is None:
             return SLVERR, None
         name, access, mask, owner = entry
-        if access in ("RO", "LATER_RO"):
+        if access == "RO":
             return SLVERR, None
-        if access == "LATER":
-            return OKAY, None
         if name == "NOW":
-            if self.values[global_address("CTRL")] & 1 or not self.root_idle:
+            if self.values[global_address("CTRL")] & 1 or not self.root_idle \
+                    or not self.ingress_idle:
                 return SLVERR, None
             self.now = data
             return OKAY, None
+        if name == "FENCE_CLEAR":
+            return OKAY, None
+        if name == "IRQ_STATUS":
+            if data & 1:
+                self.irq_status = 0
+            return OKAY, None
+        if name == "SWEEP_CTRL":
+            if self.sweep_refused(data):
+                return SLVERR, None
         if name == "CONS_INDEX":
             ring_log2 = self.owner_value(owner, "RING_SIZE")
             if data >> (ring_log2 + 1):
@@ -193,6 +220,48 @@ class CsrModel:
                     return SLVERR, None
         self.values[address & 0xFFFC] = data & mask
         return OKAY, None
+
+    def sweep_refused(self, data):
+        owner, flush, rebuild = data & 0x3F, (data >> 8) & 1, (data >> 9) & 1
+        if self.sweep_busy or owner >= self.geometry.owners or flush == rebuild:
+            return True
+        return bool(flush and self.owner_value(owner, "OWNER_CTRL") & 1)
+
+    def fence_block(self, data):
+        return data & ((1 << self.geometry.block_bits) - 1)
+
+    # ------------------------------------------------------------------------
+    # Reports from the units, all of one cycle
+    # ------------------------------------------------------------------------
+
+    def errors(self, reports, cleared=False):
+        '''Memory error reports of one cycle, the leaf cache's first. A clear
+        of IRQ_STATUS in the same cycle comes before them.'''
+        if cleared:
+            self.irq_status = 0
+        for report in reports:
+            if not self.irq_status:
+                self.err_log = report
+            self.irq_status = 1
+            self.err_count = min(self.err_count + 1, MASK32)
+
+    def command_stat(self, owner, start, stop):
+        counters = self.counters[owner]
+        if start:
+            counters["START_COUNT"] = (counters["START_COUNT"] + 1) & MASK32
+        if stop:
+            counters["STOP_COUNT"] = (counters["STOP_COUNT"] + 1) & MASK32
+
+    def event_stat(self, owner, expired, discarded):
+        counters = self.counters[owner]
+        if expired:
+            counters["EXPIRE_COUNT"] = (counters["EXPIRE_COUNT"] + 1) & MASK32
+        counters["ERROR_COUNT"] = (counters["ERROR_COUNT"] + discarded) & MASK32
+
+    def ring_fail(self, owner):
+        address = owner_address(owner, "OWNER_CTRL")
+        self.values[address] &= ~1
+        self.rings[owner].failed = 1
 
     def consume(self, owner, index):
         """Event-queue decision on a forwarded index: refused when beyond the producer."""

@@ -10,10 +10,18 @@ from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge, Timer
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
-from csr_model import (COUNT_BITS, GLOBAL_REGS, OKAY, OWNER_REGS, RING_IDX_BITS, RING_REGS,
-                       SLVERR, UNMAPPED, CsrModel, Geometry, global_address, owner_address)
+from csr_model import (COUNT_BITS, COUNTER_REGS, ERR_EVENT, ERR_FILL, ERR_PROD, ERR_WRITEBACK,
+                       GLOBAL_REGS, OKAY, OWNER_REGS, RING_IDX_BITS, RING_REGS, SLVERR, UNMAPPED,
+                       CsrModel, Geometry, global_address, owner_address)
 
 RING_STATE_BITS = 2 * RING_IDX_BITS + 1
+OWNER_BITS = 6
+FENCED_BITS = 24
+
+
+def pack_error(kind, address, known, owner):
+    '''err_report_t: kind, address, owner known, owner.'''
+    return ((kind << 40 | address) << 1 | known) << OWNER_BITS | owner
 
 
 class CsrTb:
@@ -26,6 +34,14 @@ class CsrTb:
         self.ring_resets = []
         self.now_writes = []
         self.cons_delay = (0, 3)
+        self.fence_delay = (0, 3)
+        self.fences = []
+        self.sweep_starts = []
+        self.error_rate = 0.0
+        self.stat_rate = 0.0
+        self.clear_pending = False
+        self.clears_seen = 0
+        self.clear_with_error = 0
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
                                   reset_active_level=False)
 
@@ -35,6 +51,11 @@ class CsrTb:
         dut.rst_n.value = 0
         dut.evq_csr_cons_ready.value = 0
         dut.evq_csr_cons_refused.value = 0
+        dut.order_csr_fence_ready.value = 0
+        dut.evq_csr_ring_fail.value = 0
+        for name in ("lcache_csr_err", "evq_csr_err", "ingress_csr_stat", "evq_csr_stat"):
+            getattr(dut, name + "_valid").value = 0
+            getattr(dut, name).value = 0
         self.drive_inputs()
         for _ in range(3):
             await RisingEdge(dut.clk)
@@ -42,6 +63,9 @@ class CsrTb:
         cocotb.start_soon(self.event_queue())
         cocotb.start_soon(self.ring_reset_monitor())
         cocotb.start_soon(self.root_monitor())
+        cocotb.start_soon(self.window())
+        cocotb.start_soon(self.sweep_monitor())
+        cocotb.start_soon(self.reports())
 
     def drive_inputs(self):
         dut = self.dut
@@ -52,6 +76,8 @@ class CsrTb:
             (deadline << self.geometry.slot_bits) | slot
         dut.init_done.value = model.init_done
         dut.root_csr_idle.value = model.root_idle
+        dut.ingress_csr_idle.value = model.ingress_idle
+        dut.sweep_csr_status.value = model.sweep_busy << FENCED_BITS | model.sweep_fenced
         dut.owner_count.value = sum(c << (COUNT_BITS * o) for o, c in enumerate(model.count))
         rings = 0
         for owner, ring in enumerate(model.rings):
@@ -80,6 +106,104 @@ class CsrTb:
             await RisingEdge(dut.clk)
             dut.evq_csr_cons_ready.value = 0
             self.drive_inputs()
+
+    async def window(self):
+        '''Takes fence clears after a random delay, as the window would.'''
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            dut.order_csr_fence_ready.value = 0
+            if not int(dut.rst_n.value) or not int(dut.csr_order_fence_valid.value):
+                continue
+            value = int(dut.csr_order_fence.value)
+            for _ in range(self.random.randint(*self.fence_delay)):
+                await RisingEdge(dut.clk)
+                if int(dut.csr_order_fence.value) != value or \
+                        not int(dut.csr_order_fence_valid.value):
+                    raise AssertionError("fence clear changed while waiting")
+                if int(dut.s_axil_bvalid.value):
+                    raise AssertionError("fence clear answered before the window took it")
+            self.fences.append(value)
+            dut.order_csr_fence_ready.value = 1
+            await RisingEdge(dut.clk)
+            dut.order_csr_fence_ready.value = 0
+
+    async def sweep_monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.rst_n.value) and int(dut.csr_sweep_start_valid.value):
+                value = int(dut.csr_sweep_start.value)
+                self.sweep_starts.append((value >> 2, (value >> 1) & 1, value & 1))
+
+    def random_error(self, kinds):
+        rnd = self.random
+        kind = rnd.choice(kinds)
+        known = int(kind in (ERR_EVENT, ERR_PROD))
+        owner = rnd.randrange(self.geometry.owners) if known else 0
+        return (kind, rnd.getrandbits(40), known, owner)
+
+    async def reports(self):
+        '''Drives error and counter reports at random. A cycle's errors reach
+        the model one cycle late, once the write response shows whether an
+        IRQ_STATUS clear took effect in that cycle.'''
+        dut = self.dut
+        rnd = self.random
+        held = []
+        older = []
+        bvalid_before = 0
+        while True:
+            await RisingEdge(dut.clk)
+            # held are the reports of the cycle just ended, older those of
+            # the cycle before, whose clear shows as a response rising now
+            bvalid = int(dut.s_axil_bvalid.value)
+            rose = bvalid and not bvalid_before
+            bvalid_before = bvalid
+            cleared = bool(rose and self.clear_pending)
+            if cleared:
+                self.clear_pending = False
+                self.clears_seen += 1
+                self.clear_with_error += int(bool(older))
+            if older or cleared:
+                self.model.errors(older, cleared)
+            older = held
+            held = []
+            if not int(dut.rst_n.value):
+                older = []
+                continue
+
+            # errors of this cycle
+            lcache = evq = None
+            if rnd.random() < self.error_rate:
+                lcache = self.random_error((ERR_FILL, ERR_WRITEBACK))
+            if rnd.random() < self.error_rate:
+                evq = self.random_error((ERR_EVENT, ERR_PROD))
+            dut.lcache_csr_err_valid.value = int(lcache is not None)
+            dut.evq_csr_err_valid.value = int(evq is not None)
+            if lcache:
+                dut.lcache_csr_err.value = pack_error(*lcache)
+                held.append(lcache)
+            if evq:
+                dut.evq_csr_err.value = pack_error(*evq)
+                held.append(evq)
+
+            # counter reports of this cycle
+            dut.ingress_csr_stat_valid.value = 0
+            dut.evq_csr_stat_valid.value = 0
+            owners = self.geometry.owners
+            if rnd.random() < self.stat_rate:
+                owner, start = rnd.randrange(owners), rnd.getrandbits(1)
+                dut.ingress_csr_stat.value = owner << 2 | start << 1 | (1 - start)
+                dut.ingress_csr_stat_valid.value = 1
+                self.model.command_stat(owner, start, 1 - start)
+            if rnd.random() < self.stat_rate:
+                owner, expired = rnd.randrange(owners), rnd.getrandbits(1)
+                discarded = rnd.choice([0, 0, 1, rnd.getrandbits(COUNT_BITS)])
+                if not expired and not discarded:
+                    discarded = 1
+                dut.evq_csr_stat.value = (owner << 1 | expired) << COUNT_BITS | discarded
+                dut.evq_csr_stat_valid.value = 1
+                self.model.event_stat(owner, expired, discarded)
 
     async def ring_reset_monitor(self):
         """Records each ring restart pulse with the owner configuration seen
@@ -144,6 +268,8 @@ class CsrTb:
         before = len(self.forwarded)
         self.ring_resets.clear()
         self.now_writes.clear()
+        self.fences.clear()
+        self.sweep_starts.clear()
         result = await self.axil.write(address, data.to_bytes(4, "little"))
         await RisingEdge(self.dut.clk)
         entry = self.model.entry(address)
@@ -170,6 +296,13 @@ class CsrTb:
             assert len(self.forwarded) == before, f"write {address:#06x} forwarded"
         assert int(result.resp) == want, \
             f"write {address:#06x} <- {data:#010x}: {int(result.resp)}, expected {want}"
+        name = entry[0] if entry is not None else None
+        fences = [self.model.fence_block(data)] if name == "FENCE_CLEAR" else []
+        assert self.fences == fences, f"fence clears {self.fences}, expected {fences}"
+        starts = []
+        if name == "SWEEP_CTRL" and want == OKAY:
+            starts = [(data & 0x3F, (data >> 8) & 1, (data >> 9) & 1)]
+        assert self.sweep_starts == starts, f"sweep starts {self.sweep_starts}, expected {starts}"
         return want
 
     def owners_under_test(self):
@@ -272,7 +405,7 @@ async def test_read_write(dut):
     rnd = tb.random
     for _ in range(3):
         for name, offset, access, _, _ in GLOBAL_REGS:
-            if access in ("RW", "LATER", "NOW"):
+            if access in ("RW", "NOW", "FENCE", "SWEEP", "W1C"):
                 await tb.check_write(offset, rnd.getrandbits(32))
                 await tb.check_read(offset)
         for owner in tb.owners_under_test():
@@ -333,7 +466,7 @@ async def test_refusals(dut):
             await tb.check_read(owner_address(owner, name))
     # read-only registers
     for name, offset, access, _, _ in GLOBAL_REGS:
-        if access in ("RO", "LATER_RO"):
+        if access == "RO":
             assert await tb.check_write(offset, 0xFFFFFFFF) == SLVERR
             await tb.check_read(offset)
     for name in ("PROD_INDEX", "COUNT", "RING_STATUS", "START_COUNT", "ERROR_COUNT"):
@@ -489,3 +622,226 @@ async def test_first_cycle(dut):
     tb.model.write(global_address("CTRL"), 1)
     await tb.check_read(global_address("CTRL"))
     tb.check_outputs()
+
+
+# ----------------------------------------------------------------------------
+# Errors, counters, fence clear and sweep
+# ----------------------------------------------------------------------------
+
+async def check_error_log(tb):
+    for name in ("IRQ_STATUS", "ERR_INFO", "ERR_ADDR_LO", "ERR_ADDR_HI", "ERR_COUNT"):
+        await tb.check_read(global_address(name))
+    want = tb.model.irq_status & (tb.model.values[global_address("IRQ_ENABLE")] & 1)
+    assert int(tb.dut.irq_error.value) == want, f"irq_error {int(tb.dut.irq_error.value)}"
+
+
+@cocotb.test()
+async def test_error_log(dut):
+    """Errors of both sources, also in one cycle and in the cycle of a clear:
+    the log holds the first since the last clear, the count every one."""
+    tb = CsrTb(dut, seed=21)
+    await tb.start()
+    await check_error_log(tb)
+    assert await tb.check_write(global_address("IRQ_ENABLE"), 0xFFFFFFFF) == OKAY
+    await check_error_log(tb)
+
+    # one error of each kind, then both sources in every cycle
+    tb.error_rate = 1.0
+    await cycles(dut, 1)
+    tb.error_rate = 0.0
+    await cycles(dut, 3)
+    assert int(dut.irq_error.value) == 1, "no interrupt after an error"
+    await check_error_log(tb)
+    assert tb.model.err_count == 2
+
+    # clears in a stream of errors
+    tb.error_rate = 0.4
+    for _ in range(12):
+        tb.clear_pending = True
+        assert await tb.check_write(global_address("IRQ_STATUS"), 1) == OKAY
+        await cycles(dut, tb.random.randint(0, 4))
+    tb.error_rate = 0.0
+    await cycles(dut, 3)
+    await check_error_log(tb)
+    assert tb.clears_seen == 12
+    assert tb.clear_with_error > 0, "no error arrived in the cycle of a clear"
+
+    # a clear with no error pending, a write of 0, and the enable off
+    assert await tb.check_write(global_address("IRQ_STATUS"), 0) == OKAY
+    await check_error_log(tb)
+    tb.clear_pending = True
+    assert await tb.check_write(global_address("IRQ_STATUS"), 1) == OKAY
+    await cycles(dut, 2)
+    await check_error_log(tb)
+    assert tb.model.irq_status == 0
+    tb.error_rate = 0.5
+    await cycles(dut, 5)
+    tb.error_rate = 0.0
+    assert await tb.check_write(global_address("IRQ_ENABLE"), 0) == OKAY
+    await cycles(dut, 2)
+    await check_error_log(tb)
+    assert int(dut.irq_error.value) == 0
+
+
+@cocotb.test()
+async def test_error_count_saturates(dut):
+    """ERR_COUNT stops at 2^32 - 1."""
+    tb = CsrTb(dut, seed=22)
+    await tb.start()
+    dut.error_count_q.value = 0xFFFFFFFD
+    tb.model.err_count = 0xFFFFFFFD
+    await cycles(dut, 1)
+    tb.error_rate = 1.0
+    await cycles(dut, 3)
+    tb.error_rate = 0.0
+    await cycles(dut, 3)
+    await check_error_log(tb)
+    assert tb.model.err_count == 0xFFFFFFFF
+
+
+@cocotb.test()
+async def test_owner_counters(dut):
+    """Reports of STARTs, STOPs, EXPIRED events and discarded events reach
+    the owner's four counters, with reports from both sources in one cycle."""
+    tb = CsrTb(dut, seed=23)
+    await tb.start()
+    tb.stat_rate = 0.7
+    for _ in range(3):
+        await cycles(dut, 200)
+        tb.stat_rate = 0.0
+        await cycles(dut, 2)
+        for owner in range(tb.geometry.owners):
+            for name in COUNTER_REGS:
+                await tb.check_read(owner_address(owner, name))
+        tb.stat_rate = 0.7
+    tb.stat_rate = 0.0
+    for name in COUNTER_REGS:
+        assert await tb.check_write(owner_address(0, name), 5) == SLVERR
+    assert any(tb.model.counters[0].values())
+
+
+@cocotb.test()
+async def test_fence_clear(dut):
+    """A FENCE_CLEAR write goes to the window, answered only after the
+    handshake, with block bits at and above BLOCK_BITS dropped."""
+    tb = CsrTb(dut, seed=24)
+    await tb.start()
+    address = global_address("FENCE_CLEAR")
+    for delay in ((0, 0), (1, 3), (8, 15)):
+        tb.fence_delay = delay
+        for value in (0, 1, tb.random.getrandbits(32), 0xFFFFFFFF):
+            assert await tb.check_write(address, value) == OKAY
+    await tb.check_read(address)
+    # fence clears between consumer-index writes
+    tb.model.rings[0].prod = 6
+    tb.drive_inputs()
+    for index in range(4):
+        assert await tb.check_write(owner_address(0, "CONS_INDEX"), index) == OKAY
+        assert await tb.check_write(address, index) == OKAY
+
+
+@cocotb.test()
+async def test_sweep_ctrl(dut):
+    """SWEEP_CTRL refusals, the start pulse and SWEEP_STATUS."""
+    tb = CsrTb(dut, seed=25)
+    await tb.start()
+    owners = tb.geometry.owners
+    address = global_address("SWEEP_CTRL")
+    last = owners - 1
+    flush, rebuild = 1 << 8, 1 << 9
+
+    assert await tb.check_write(address, flush | last) == OKAY
+    await tb.check_read(address)
+    assert await tb.check_write(address, rebuild | 0xFC00) == OKAY
+    await tb.check_read(address)
+    for value in (0, flush | rebuild, last | 0x1000):
+        assert await tb.check_write(address, value) == SLVERR
+    if owners < 64:
+        assert await tb.check_write(address, flush | owners) == SLVERR
+        assert await tb.check_write(address, rebuild | 63) == SLVERR
+
+    # flush of an enabled owner, rebuild allowed
+    assert await tb.check_write(owner_address(last, "OWNER_CTRL"), 0xFF01) == OKAY
+    assert await tb.check_write(address, flush | last) == SLVERR
+    assert await tb.check_write(address, rebuild | last) == OKAY
+    assert await tb.check_write(owner_address(last, "OWNER_CTRL"), 0xFF00) == OKAY
+
+    # busy refuses everything
+    tb.model.sweep_busy = 1
+    tb.model.sweep_fenced = 0xABCDEF
+    tb.drive_inputs()
+    await tb.check_read(global_address("SWEEP_STATUS"))
+    assert await tb.check_write(address, flush) == SLVERR
+    assert await tb.check_write(address, rebuild) == SLVERR
+    await tb.check_read(address)
+    tb.model.sweep_busy = 0
+    tb.drive_inputs()
+    await tb.check_read(global_address("SWEEP_STATUS"))
+    assert await tb.check_write(address, flush) == OKAY
+    await tb.check_read(address)
+
+
+@cocotb.test()
+async def test_sweep_back_to_back(dut):
+    """A second SWEEP_CTRL write right after the first response is refused
+    while the sweep shows busy from the cycle after the start pulse."""
+    tb = CsrTb(dut, seed=26)
+    await tb.start()
+    address = global_address("SWEEP_CTRL")
+
+    async def sweep():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.csr_sweep_start_valid.value):
+                tb.model.sweep_busy = 1
+                tb.drive_inputs()
+    cocotb.start_soon(sweep())
+    first = cocotb.start_soon(tb.axil.write(address, (1 << 9).to_bytes(4, "little")))
+    second = cocotb.start_soon(tb.axil.write(address, (1 << 9 | 1).to_bytes(4, "little")))
+    assert int((await first).resp) == OKAY
+    assert int((await second).resp) == SLVERR
+
+
+@cocotb.test()
+async def test_ring_fail(dut):
+    """A failed ring clears its owner's enable and shows in RING_STATUS."""
+    tb = CsrTb(dut, seed=27)
+    await tb.start()
+    for owner in tb.owners_under_test():
+        assert await tb.check_write(owner_address(owner, "OWNER_CTRL"), 0x3301) == OKAY
+    victim = tb.owners_under_test()[-1]
+    await RisingEdge(dut.clk)
+    dut.evq_csr_ring_fail.value = 1 << victim
+    tb.model.ring_fail(victim)
+    await RisingEdge(dut.clk)
+    dut.evq_csr_ring_fail.value = 0
+    tb.drive_inputs()
+    await cycles(dut, 2)
+    tb.check_outputs()
+    for owner in tb.owners_under_test():
+        await tb.check_read(owner_address(owner, "OWNER_CTRL"))
+        await tb.check_read(owner_address(owner, "RING_STATUS"))
+    # the owner can be enabled again
+    assert await tb.check_write(owner_address(victim, "OWNER_CTRL"), 0x3301) == OKAY
+    tb.check_outputs()
+
+
+@cocotb.test()
+async def test_now_ingress_busy(dut):
+    """A NOW write is refused while a command is inside ingress and accepted
+    once every response has left."""
+    tb = CsrTb(dut, seed=28)
+    await tb.start()
+    now = global_address("NOW")
+    tb.model.ingress_idle = 0
+    tb.drive_inputs()
+    assert await tb.check_write(now, 0x1000) == SLVERR
+    await tb.check_read(now)
+    tb.model.root_idle = 0
+    tb.drive_inputs()
+    assert await tb.check_write(now, 0x1000) == SLVERR
+    tb.model.root_idle = 1
+    tb.model.ingress_idle = 1
+    tb.drive_inputs()
+    assert await tb.check_write(now, 0x2000) == OKAY
+    await tb.check_read(now)
