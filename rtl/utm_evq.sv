@@ -41,7 +41,20 @@ module utm_evq
     input  logic       axim_evq_b_valid,
     input  axi_bresp_t axim_evq_b,
 
-    output logic [OWNERS-1:0] irq_event
+    output logic [OWNERS-1:0] irq_event,
+
+    // ring failures and counters
+    output logic                     evq_csr_err_valid,
+    output err_report_t              evq_csr_err,
+    output logic        [OWNERS-1:0] evq_csr_ring_fail,
+    output logic                     evq_csr_stat_valid,
+    output event_stat_t              evq_csr_stat,
+
+    // owner flush
+    input  logic                  sweep_evq_flush_valid,
+    output logic                  evq_sweep_flush_ready,
+    input  logic [OWNER_BITS-1:0] sweep_evq_flush,
+    output logic                  evq_sweep_flush_done
 );
 
   localparam int unsigned OWNER_IDX_BITS = (OWNERS > 1) ? $clog2(OWNERS) : 1;
@@ -58,9 +71,17 @@ module utm_evq
   typedef logic [RING_IDX_BITS-1:0] ring_idx_t;
 
   typedef struct packed {
-    owner_idx_t owner;
-    logic [7:0] count;
+    owner_idx_t               owner;
+    logic [7:0]               count;
+    ring_idx_t                value;
+    logic [ADDR_BITS-1:2]     addr;
   } prod_write_t;
+
+  typedef struct packed {
+    owner_idx_t           owner;
+    logic                 expired;
+    logic [ADDR_BITS-1:0] addr;
+  } event_write_t;
 
   // indices count modulo twice the ring size
   function automatic ring_idx_t index_mask(logic [4:0] log2);
@@ -75,6 +96,19 @@ module utm_evq
   ring_idx_t [OWNERS-1:0] done_q;
   ring_idx_t [OWNERS-1:0] cons_q;
   ring_idx_t [OWNERS-1:0] sent_q;
+  ring_idx_t [OWNERS-1:0] written_q;
+  ring_idx_t [OWNERS-1:0] acked_q;
+  ring_idx_t [OWNERS-1:0] prod_shown;
+  logic      [OWNERS-1:0] fail_pending_q;
+  logic      [OWNERS-1:0] flush_reset;
+  logic      [OWNERS-1:0] ring_fail_q;
+
+  // failed rings and flushes, decided after the write responses
+  logic                  fail_take;
+  owner_idx_t            fail_owner_s1_q;
+  logic                  drain_release_valid_q;
+  owner_idx_t            drain_release_owner_q;
+  logic [COUNT_BITS-1:0] drain_release_amount_q;
   logic      [OWNERS-1:0] dirty_q;
   logic      [OWNERS-1:0] busy_q;
   logic      [OWNERS-1:0] stale_q;
@@ -113,6 +147,12 @@ module utm_evq
   // --------------------------------------------------------------------------
 
   owner_idx_t                     slot_owner_s2;
+  logic                           slot_failed_s2;
+  logic                           head_discard;
+  logic                           head_to_s3;
+  logic                           discard_room;
+  logic                           event_leave;
+  logic                           event_drop;
   ring_idx_t                      slot_issue_s2;
   logic       [    BASE_BITS-1:0] slot_base_s2;
   logic       [              4:0] slot_log2_s2;
@@ -125,14 +165,20 @@ module utm_evq
   logic       [SLOT_MAX_BITS-1:0] event_slot_s3_q;
 
   assign slot_owner_s2 = owner_idx_t'(head_event.owner);
-  assign head_take     = head_valid && (!event_s3_valid_q || event_go);
+
+  // Events of a failed ring take no ring index and are counted as they go.
+  assign head_discard  = head_valid && slot_failed_s2;
+  assign head_take     = head_discard ? discard_room : head_valid && (!event_s3_valid_q || event_leave);
+  assign head_to_s3    = head_take && !head_discard;
 
   always_comb begin
-    slot_issue_s2 = '0;
-    slot_base_s2  = '0;
-    slot_log2_s2  = '0;
+    slot_issue_s2  = '0;
+    slot_base_s2   = '0;
+    slot_log2_s2   = '0;
+    slot_failed_s2 = 1'b0;
     for (int o = 0; o < OWNERS; o++) begin
       if (slot_owner_s2 == owner_idx_t'(o)) begin
+        slot_failed_s2 = failed_q[o];
         slot_issue_s2 = issue_q[o];
         slot_base_s2  = owner_cfg[o].ring_base[ADDR_BITS-1:4];
         slot_log2_s2  = owner_cfg[o].ring_log2;
@@ -145,13 +191,13 @@ module utm_evq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_s3_valid_q <= 1'b0;
-    end else if (!event_s3_valid_q || event_go) begin
-      event_s3_valid_q <= head_valid;
+    end else if (!event_s3_valid_q || event_leave) begin
+      event_s3_valid_q <= head_to_s3;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (head_take) begin
+    if (head_to_s3) begin
       event_s3_q          <= head_event;
       event_s3_q.reserved <= '0;
       event_owner_s3_q    <= slot_owner_s2;
@@ -191,7 +237,7 @@ module utm_evq
   logic       [ADDR_BITS-1:2] prod_addr_s1;
 
   // One writeback per owner in flight, each carrying the latest index
-  assign prod_candidates = dirty_q & ~busy_q;
+  assign prod_candidates = dirty_q & ~busy_q & ~failed_q;
   assign prod_pick_valid = prod_candidates != '0;
 
   always_comb begin
@@ -280,10 +326,20 @@ module utm_evq
   // The address and the data of a write leave together, and the next write
   // waits until both were taken.
   assign out_free      = (!aw_valid_q || axim_evq_aw_ready) && (!w_valid_q || axim_evq_w_ready);
-  assign event_ok      = event_s3_valid_q && event_room;
+  assign event_ok      = event_s3_valid_q && event_room && !event_drop;
+  assign event_leave   = event_go || event_drop;
   assign event_go      = out_free && event_ok && (!prod_s3_valid_q || !prod_turn_q);
   assign prod_go       = out_free && prod_s3_valid_q && (!event_ok || prod_turn_q);
   assign event_addr_s3 = {event_base_s3_q + BASE_BITS'(event_slot_s3_q), 4'h0};
+
+  always_comb begin
+    event_drop = 1'b0;
+    for (int o = 0; o < OWNERS; o++) begin
+      if (event_owner_s3_q == owner_idx_t'(o)) begin
+        event_drop = event_s3_valid_q && failed_q[o];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -338,7 +394,8 @@ module utm_evq
 
   // Responses of one ID return in issue order, so each queue head names the
   // owner of the next response.
-  owner_idx_t                      event_wr_q       [EVENT_WRITES];
+  event_write_t                    event_wr_q       [EVENT_WRITES];
+  event_write_t                    event_wr_in;
   logic        [EVENT_WR_BITS-1:0] event_wr_write_q;
   logic        [EVENT_WR_BITS-1:0] event_wr_read_q;
   logic        [  EVENT_WR_BITS:0] event_wr_count_q;
@@ -356,6 +413,12 @@ module utm_evq
 
   assign prod_wr_in.owner = prod_owner_s3_q;
   assign prod_wr_in.count = prod_count_s3_q;
+  assign prod_wr_in.value = prod_value_s3_q;
+  assign prod_wr_in.addr  = prod_addr_s3_q;
+
+  assign event_wr_in.owner   = event_owner_s3_q;
+  assign event_wr_in.expired = event_s3_q.status == EV_EXPIRED;
+  assign event_wr_in.addr    = event_addr_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -392,7 +455,7 @@ module utm_evq
 
   always_ff @(posedge clk) begin
     if (event_go) begin
-      event_wr_q[event_wr_write_q] <= event_owner_s3_q;
+      event_wr_q[event_wr_write_q] <= event_wr_in;
     end
     for (int i = 0; i < PROD_WRITES; i++) begin
       if (prod_go && prod_wr_write_q == PROD_WR_BITS'(i)) begin
@@ -405,12 +468,18 @@ module utm_evq
   // Write responses
   // --------------------------------------------------------------------------
 
-  logic              b_event_s1_q;
-  logic              b_prod_s1_q;
-  logic              b_error_s1_q;
-  owner_idx_t        b_owner_s1_q;
-  logic        [7:0] b_count_s1_q;
-  prod_write_t       prod_wr_head;
+  logic                       b_event_s1_q;
+  logic                       b_prod_s1_q;
+  logic                       b_error_s1_q;
+  owner_idx_t                 b_owner_s1_q;
+  logic       [          7:0] b_count_s1_q;
+  logic                       b_expired_s1_q;
+  ring_idx_t                  b_value_s1_q;
+  logic       [ADDR_BITS-1:0] b_addr_s1_q;
+  prod_write_t                prod_wr_head;
+  event_write_t               event_wr_head;
+
+  assign event_wr_head = event_wr_q[event_wr_read_q];
 
   always_comb begin
     prod_wr_head = '0;
@@ -434,8 +503,11 @@ module utm_evq
   always_ff @(posedge clk) begin
     if (b_event || b_prod) begin
       b_error_s1_q <= axim_evq_b.resp == RESP_SLVERR || axim_evq_b.resp == RESP_DECERR;
-      b_owner_s1_q <= b_event ? event_wr_q[event_wr_read_q] : prod_wr_head.owner;
+      b_owner_s1_q <= b_event ? event_wr_head.owner : prod_wr_head.owner;
       b_count_s1_q <= prod_wr_head.count;
+      b_expired_s1_q <= event_wr_head.expired;
+      b_value_s1_q <= prod_wr_head.value;
+      b_addr_s1_q  <= b_event ? event_wr_head.addr : {prod_wr_head.addr, 2'b00};
     end
   end
 
@@ -494,7 +566,7 @@ module utm_evq
     for (int o = 0; o < OWNERS; o++) begin
       if (cons_owner_s0 == owner_idx_t'(o)) begin
         cons_old_s0  = cons_q[o];
-        cons_done_s0 = done_q[o];
+        cons_done_s0 = prod_shown[o];
         cons_log2_s0 = owner_cfg[o].ring_log2;
       end
     end
@@ -551,9 +623,16 @@ module utm_evq
   assign evq_csr_cons_ready         = cons_s2_valid_q;
   assign evq_csr_cons_refused       = cons_refused_s2_q;
 
-  assign evq_ingress_release_valid  = cons_s2_valid_q && cons_amount_s2_q != '0;
-  assign evq_ingress_release.owner  = OWNER_BITS'(cons_owner_s2_q);
-  assign evq_ingress_release.amount = COUNT_BITS'(cons_amount_s2_q);
+  logic cons_release;
+
+  // Drain releases never meet a consumer-index release, because they are
+  // decided only while no write is in the consumer-index check.
+  assign cons_release               = cons_s2_valid_q && cons_amount_s2_q != '0;
+  assign evq_ingress_release_valid  = cons_release || drain_release_valid_q;
+  assign evq_ingress_release.owner  = cons_release ? OWNER_BITS'(cons_owner_s2_q)
+                                                   : OWNER_BITS'(drain_release_owner_q);
+  assign evq_ingress_release.amount = cons_release ? COUNT_BITS'(cons_amount_s2_q)
+                                                   : drain_release_amount_q;
 
   // --------------------------------------------------------------------------
   // Index updates
@@ -567,43 +646,60 @@ module utm_evq
 
   for (genvar o = 0; o < OWNERS; o++) begin : g_index
     logic issue_hit;
+    logic write_hit;
     logic done_hit;
     logic pick_hit;
     logic sent_hit;
     logic cons_hit;
     logic prod_ack;
+    logic fail_now;
 
-    assign issue_hit = head_take && slot_owner_s2 == owner_idx_t'(o);
+    assign issue_hit = head_to_s3 && slot_owner_s2 == owner_idx_t'(o);
+    assign write_hit = event_go && event_owner_s3_q == owner_idx_t'(o);
     assign done_hit  = b_event_s1_q && b_owner_s1_q == owner_idx_t'(o);
     assign pick_hit  = prod_pick && prod_pick_owner == owner_idx_t'(o);
     assign sent_hit  = prod_s1_take && prod_owner_s1_q == owner_idx_t'(o);
     assign cons_hit  = cons_apply && cons_owner_s1_q == owner_idx_t'(o);
     assign prod_ack  = b_prod_s1_q && b_owner_s1_q == owner_idx_t'(o);
 
+    // A writeback issued before a ring change cannot fail the new ring.
+    assign fail_now  = b_error_s1_q && !failed_q[o] && (done_hit || (prod_ack && !stale_q[o]));
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        issue_q[o]  <= '0;
-        done_q[o]   <= '0;
-        cons_q[o]   <= '0;
-        sent_q[o]   <= '0;
-        dirty_q[o]  <= 1'b0;
-        busy_q[o]   <= 1'b0;
-        stale_q[o]  <= 1'b0;
-        failed_q[o] <= 1'b0;
-      end else if (ring_reset[o]) begin
+        issue_q[o]        <= '0;
+        written_q[o]      <= '0;
+        done_q[o]         <= '0;
+        acked_q[o]        <= '0;
+        cons_q[o]         <= '0;
+        sent_q[o]         <= '0;
+        dirty_q[o]        <= 1'b0;
+        busy_q[o]         <= 1'b0;
+        stale_q[o]        <= 1'b0;
+        failed_q[o]       <= 1'b0;
+        fail_pending_q[o] <= 1'b0;
+      end else if (ring_reset[o] || flush_reset[o]) begin
         // A writeback already picked still completes, and its response must
         // not count towards the interrupt of the new ring.
-        issue_q[o]  <= '0;
-        done_q[o]   <= '0;
-        cons_q[o]   <= '0;
-        sent_q[o]   <= '0;
-        dirty_q[o]  <= 1'b0;
-        busy_q[o]   <= (busy_q[o] || pick_hit) && !prod_ack;
-        stale_q[o]  <= (busy_q[o] || pick_hit) && !prod_ack;
-        failed_q[o] <= 1'b0;
+        issue_q[o]        <= '0;
+        written_q[o]      <= '0;
+        done_q[o]         <= '0;
+        acked_q[o]        <= '0;
+        cons_q[o]         <= '0;
+        sent_q[o]         <= '0;
+        dirty_q[o]        <= 1'b0;
+        busy_q[o]         <= (busy_q[o] || pick_hit) && !prod_ack;
+        stale_q[o]        <= (busy_q[o] || pick_hit) && !prod_ack;
+        if (ring_reset[o]) begin
+          failed_q[o]       <= 1'b0;
+          fail_pending_q[o] <= 1'b0;
+        end
       end else begin
         if (issue_hit) begin
           issue_q[o] <= slot_next_s2;
+        end
+        if (write_hit) begin
+          written_q[o] <= (written_q[o] + 1'b1) & index_mask(owner_cfg[o].ring_log2);
         end
         if (done_hit) begin
           done_q[o] <= done_next_s1;
@@ -613,6 +709,9 @@ module utm_evq
         end
         if (sent_hit) begin
           sent_q[o] <= prod_value_s1;
+        end
+        if (prod_ack && !b_error_s1_q && !stale_q[o]) begin
+          acked_q[o] <= b_value_s1_q;
         end
 
         if (done_hit) begin
@@ -631,16 +730,281 @@ module utm_evq
           stale_q[o] <= 1'b0;
         end
 
-        if ((done_hit || prod_ack) && b_error_s1_q) begin
-          failed_q[o] <= 1'b1;
+        if (fail_now) begin
+          failed_q[o]       <= 1'b1;
+          fail_pending_q[o] <= 1'b1;
+        end else if (fail_take && fail_owner_s1_q == owner_idx_t'(o)) begin
+          fail_pending_q[o] <= 1'b0;
         end
       end
     end
 
-    assign evq_csr_ring[o].prod   = done_q[o];
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ring_fail_q[o] <= 1'b0;
+      end else begin
+        ring_fail_q[o] <= fail_now && !ring_reset[o];
+      end
+    end
+
+    // A failed ring shows the index of its last successful writeback.
+    assign prod_shown[o]          = failed_q[o] ? acked_q[o] : done_q[o];
+    assign evq_csr_ring[o].prod   = prod_shown[o];
     assign evq_csr_ring[o].cons   = cons_q[o];
     assign evq_csr_ring[o].failed = failed_q[o];
   end
+
+  assign evq_csr_ring_fail = ring_fail_q;
+
+  // --------------------------------------------------------------------------
+  // Error reports
+  // --------------------------------------------------------------------------
+
+  logic        error_valid_q;
+  err_report_t error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_valid_q <= 1'b0;
+    end else begin
+      error_valid_q <= (b_event_s1_q || b_prod_s1_q) && b_error_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((b_event_s1_q || b_prod_s1_q) && b_error_s1_q) begin
+      error_q.kind        <= b_event_s1_q ? ERR_EVENT : ERR_PROD;
+      error_q.addr        <= b_addr_s1_q;
+      error_q.owner_known <= 1'b1;
+      error_q.owner       <= OWNER_BITS'(b_owner_s1_q);
+    end
+  end
+
+  assign evq_csr_err_valid = error_valid_q;
+  assign evq_csr_err       = error_q;
+
+  // --------------------------------------------------------------------------
+  // Failed rings: discard of undelivered events
+  // --------------------------------------------------------------------------
+
+  // A failed ring is discarded once none of its writes is outstanding, so
+  // the last successful writeback is known. Every event from there to the
+  // issue index is discarded with its quota.
+  logic      [OWNERS-1:0] fail_ready;
+  logic      [OWNERS-1:0] owner_in_s3;
+  logic                   fail_pick_valid;
+  owner_idx_t             fail_pick_owner;
+  logic                   fail_s1_valid_q;
+  logic                   fail_pending_s1;
+  ring_idx_t              fail_amount_s1;
+  logic                   fail_go;
+
+  for (genvar o = 0; o < OWNERS; o++) begin : g_fail_ready
+    assign owner_in_s3[o] = event_s3_valid_q && event_owner_s3_q == owner_idx_t'(o);
+    assign fail_ready[o]  = fail_pending_q[o] && !busy_q[o] && !owner_in_s3[o]
+                            && written_q[o] == done_q[o];
+  end
+
+  always_comb begin
+    fail_pick_valid = fail_ready != '0;
+    fail_pick_owner = '0;
+    for (int o = OWNERS - 1; o >= 0; o--) begin
+      if (fail_ready[o]) begin
+        fail_pick_owner = owner_idx_t'(o);
+      end
+    end
+  end
+
+  always_comb begin
+    fail_pending_s1 = 1'b0;
+    fail_amount_s1  = '0;
+    for (int o = 0; o < OWNERS; o++) begin
+      if (fail_owner_s1_q == owner_idx_t'(o)) begin
+        fail_pending_s1 = fail_pending_q[o];
+        fail_amount_s1  = (issue_q[o] - acked_q[o]) & index_mask(owner_cfg[o].ring_log2);
+      end
+    end
+  end
+
+  assign fail_take = fail_s1_valid_q && fail_pending_s1 && fail_go;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_s1_valid_q <= 1'b0;
+    end else if (!fail_s1_valid_q || !fail_pending_s1 || fail_go) begin
+      fail_s1_valid_q <= fail_pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!fail_s1_valid_q || !fail_pending_s1 || fail_go) begin
+      fail_owner_s1_q <= fail_pick_owner;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Failed rings: events arriving after the failure
+  // --------------------------------------------------------------------------
+
+  logic                  late_valid_q;
+  owner_idx_t            late_owner_q;
+  logic [COUNT_BITS-1:0] late_count_q;
+  logic                  late_go;
+
+  assign discard_room = !late_valid_q || late_owner_q == slot_owner_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_valid_q <= 1'b0;
+    end else if (late_go) begin
+      late_valid_q <= head_discard && head_take;
+    end else if (head_discard && head_take) begin
+      late_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_discard && head_take) begin
+      late_owner_q <= slot_owner_s2;
+      late_count_q <= late_valid_q && !late_go ? late_count_q + 1'b1 : COUNT_BITS'(1);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Owner flush
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned BUFFERED_BITS = $clog2(2 * D + 8) + 1;
+
+  logic                     push_fire;
+  logic [BUFFERED_BITS-1:0] buffered_q;
+  logic [BUFFERED_BITS-1:0] buffered_next;
+  logic                     flush_active_q;
+  owner_idx_t               flush_owner_q;
+  logic [BUFFERED_BITS-1:0] flush_wait_q;
+  logic                     flush_accept;
+  logic                     flush_ready;
+  ring_idx_t                flush_amount;
+  logic                     flush_go;
+  logic                     cons_quiet;
+
+  assign push_fire     = lcache_evq_event_valid && evq_lcache_event_ready;
+  assign buffered_next = buffered_q + BUFFERED_BITS'(push_fire) - BUFFERED_BITS'(head_take);
+  assign flush_accept  = sweep_evq_flush_valid && !flush_active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffered_q     <= '0;
+      flush_active_q <= 1'b0;
+      flush_wait_q   <= '0;
+    end else begin
+      buffered_q <= buffered_next;
+      if (flush_accept) begin
+        flush_active_q <= 1'b1;
+      end else if (flush_go) begin
+        flush_active_q <= 1'b0;
+      end
+      // every event buffered before the request must pass the slot stage
+      if (flush_accept) begin
+        flush_wait_q <= buffered_next;
+      end else if (head_take && flush_wait_q != '0) begin
+        flush_wait_q <= flush_wait_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_accept) begin
+      flush_owner_q <= owner_idx_t'(sweep_evq_flush);
+    end
+  end
+
+  // Every event and writeback of the owner has its response, and a failed
+  // ring has had its discard.
+  always_comb begin
+    flush_ready  = 1'b0;
+    flush_amount = '0;
+    for (int o = 0; o < OWNERS; o++) begin
+      if (flush_owner_q == owner_idx_t'(o)) begin
+        flush_ready  = !owner_in_s3[o] && written_q[o] == done_q[o] && !busy_q[o]
+                       && (!dirty_q[o] || failed_q[o]) && !fail_pending_q[o]
+                       && !(late_valid_q && late_owner_q == owner_idx_t'(o));
+        flush_amount = (prod_shown[o] - cons_q[o]) & index_mask(owner_cfg[o].ring_log2);
+      end
+    end
+  end
+
+  // The indices are cleared only while no consumer-index write is checked.
+  assign cons_quiet = !cons_busy_q && !csr_evq_cons_valid;
+  assign flush_go   = flush_active_q && flush_wait_q == '0 && flush_ready && cons_quiet;
+
+  for (genvar o = 0; o < OWNERS; o++) begin : g_flush_reset
+    assign flush_reset[o] = flush_go && flush_owner_q == owner_idx_t'(o);
+  end
+
+  assign evq_sweep_flush_ready = !flush_active_q;
+
+  // --------------------------------------------------------------------------
+  // Drain releases and counter reports
+  // --------------------------------------------------------------------------
+
+  // One release and one report a cycle: a flush first, then a failed ring,
+  // then late events. A discard shares the report with an EXPIRED response
+  // only of the same owner.
+  logic                  expired_now;
+  logic                  release_free;
+  logic                  flush_done_q;
+  logic                  stat_valid_q;
+  event_stat_t           stat_q;
+
+  assign expired_now  = b_event_s1_q && !b_error_s1_q && b_expired_s1_q;
+  assign release_free = !cons_s1_valid_q;
+  assign fail_go      = fail_s1_valid_q && fail_pending_s1 && release_free && !flush_go
+                        && (!expired_now || b_owner_s1_q == fail_owner_s1_q);
+  assign late_go      = late_valid_q && release_free && !flush_go && !fail_take
+                        && (!expired_now || b_owner_s1_q == late_owner_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_release_valid_q <= 1'b0;
+      flush_done_q          <= 1'b0;
+      stat_valid_q          <= 1'b0;
+    end else begin
+      drain_release_valid_q <= (flush_go && flush_amount != '0) || (fail_take && fail_amount_s1 != '0)
+                               || late_go;
+      flush_done_q          <= flush_go;
+      stat_valid_q          <= expired_now || (fail_take && fail_amount_s1 != '0) || late_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_go) begin
+      drain_release_owner_q  <= flush_owner_q;
+      drain_release_amount_q <= COUNT_BITS'(flush_amount);
+    end else if (fail_take) begin
+      drain_release_owner_q  <= fail_owner_s1_q;
+      drain_release_amount_q <= COUNT_BITS'(fail_amount_s1);
+    end else if (late_go) begin
+      drain_release_owner_q  <= late_owner_q;
+      drain_release_amount_q <= late_count_q;
+    end
+
+    stat_q.expired <= expired_now;
+    if (fail_take) begin
+      stat_q.owner     <= OWNER_BITS'(fail_owner_s1_q);
+      stat_q.discarded <= COUNT_BITS'(fail_amount_s1);
+    end else if (late_go) begin
+      stat_q.owner     <= OWNER_BITS'(late_owner_q);
+      stat_q.discarded <= late_count_q;
+    end else begin
+      stat_q.owner     <= OWNER_BITS'(b_owner_s1_q);
+      stat_q.discarded <= '0;
+    end
+  end
+
+  assign evq_csr_stat_valid   = stat_valid_q;
+  assign evq_csr_stat         = stat_q;
+  assign evq_sweep_flush_done = flush_done_q;
 
   // --------------------------------------------------------------------------
   // Interrupt moderation
@@ -654,7 +1018,7 @@ module utm_evq
   for (genvar o = 0; o < OWNERS; o++) begin : g_moderation
     assign mod_count[o] = owner_cfg[o].mod_count;
     assign mod_ticks[o] = owner_cfg[o].mod_ticks;
-    assign mod_clear[o] = ring_reset[o]
+    assign mod_clear[o] = ring_reset[o] || flush_reset[o]
                           || (cons_s2_valid_q && !cons_refused_s2_q
                               && cons_owner_s2_q == owner_idx_t'(o));
   end

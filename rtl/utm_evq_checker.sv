@@ -37,7 +37,21 @@ module utm_evq_checker
     input logic           [      OWNERS-1:0]                    csr_evq_ring_reset,
     input logic           [      OWNERS-1:0]                    busy_q,
     input logic           [      OWNERS-1:0]                    irq_event,
-    input logic           [      OWNERS-1:0][              7:0] irq_counted
+    input logic           [      OWNERS-1:0][              7:0] irq_counted,
+    input logic           [      OWNERS-1:0]                    failed_q,
+    input logic           [      OWNERS-1:0]                    fail_pending_q,
+    input logic           [      OWNERS-1:0][RING_IDX_BITS-1:0] written_q,
+    input logic                                                 evq_csr_err_valid,
+    input err_report_t                                          evq_csr_err,
+    input logic           [      OWNERS-1:0]                    evq_csr_ring_fail,
+    input logic                                                 evq_csr_stat_valid,
+    input event_stat_t                                          evq_csr_stat,
+    input logic                                                 sweep_evq_flush_valid,
+    input logic                                                 evq_sweep_flush_ready,
+    input logic           [  OWNER_BITS-1:0]                    sweep_evq_flush,
+    input logic                                                 evq_sweep_flush_done,
+    input logic                                                 flush_active_q,
+    input logic                                                 cons_release
 );
 
   localparam int unsigned EVENT_WRITES = 32;
@@ -87,10 +101,13 @@ module utm_evq_checker
   assert property (evq_csr_cons_ready |-> csr_evq_cons_valid)
   else $error("consumer-index answer without a write");
 
-  a_release_with_answer :
-  assert property (evq_ingress_release_valid |-> evq_csr_cons_ready
-                   && evq_ingress_release.amount != '0)
-  else $error("quota release outside a consumer-index answer");
+  a_release_amount :
+  assert property (evq_ingress_release_valid |-> evq_ingress_release.amount != '0)
+  else $error("quota release of nothing");
+
+  a_cons_release_answer :
+  assert property (cons_release |-> evq_csr_cons_ready)
+  else $error("consumer-index release outside its answer");
 
   a_release_owner :
   assert property (evq_ingress_release_valid |-> 32'(evq_ingress_release.owner) < OWNERS)
@@ -180,13 +197,72 @@ module utm_evq_checker
     // The registers refuse a ring change while the owner holds quota, and
     // every written event holds quota until it is consumed.
     a_ring_reset_drained :
-    assert property (csr_evq_ring_reset[o] |-> issue_q[o] == cons_q[o] && done_q[o] == cons_q[o])
+    assert property (csr_evq_ring_reset[o] && !failed_q[o] |-> issue_q[o] == cons_q[o]
+                     && done_q[o] == cons_q[o])
     else $error("owner %0d ring restarted with unconsumed events", o);
+
+    // a failed ring issues no more writes
+    a_failed_no_write :
+    assert property (failed_q[o] && !fail_pending_q[o] |-> written_q[o] == done_q[o])
+    else $error("owner %0d wrote events after its discard", o);
+
+    a_fail_pulse :
+    assert property (evq_csr_ring_fail[o] |-> failed_q[o] && $past(!failed_q[o]))
+    else $error("owner %0d ring fail pulse without a new failure", o);
+
+    a_fail_reported :
+    assert property (evq_csr_ring_fail[o] |-> evq_csr_err_valid && 32'(evq_csr_err.owner) == o)
+    else $error("owner %0d ring failed with no error report", o);
 
     a_ring_reset_irq :
     assert property (csr_evq_ring_reset[o] |=> !irq_event[o])
     else $error("owner %0d interrupt survived a ring restart", o);
   end
+
+  // --------------------------------------------------------------------------
+  // Errors, reports and flush
+  // --------------------------------------------------------------------------
+
+  a_err_report :
+  assert property (evq_csr_err_valid |-> evq_csr_err.owner_known
+                   && evq_csr_err.kind inside {ERR_EVENT, ERR_PROD}
+                   && 32'(evq_csr_err.owner) < OWNERS)
+  else $error("error report with a bad kind or owner");
+
+  a_err_from_response :
+  assert property (evq_csr_err_valid |-> $past(
+      axim_evq_b_valid && axim_evq_b.resp inside {RESP_SLVERR, RESP_DECERR}, 2
+  ))
+  else $error("error report without an error response");
+
+  a_stat_report :
+  assert property (evq_csr_stat_valid |-> (evq_csr_stat.expired || evq_csr_stat.discarded != '0)
+                   && 32'(evq_csr_stat.owner) < OWNERS)
+  else $error("counter report of nothing");
+
+  a_flush_hold :
+  assert property (sweep_evq_flush_valid && !evq_sweep_flush_ready |=> sweep_evq_flush_valid
+                   && $stable(
+      sweep_evq_flush
+  ))
+  else $error("flush request changed while stalled");
+
+  a_flush_owner :
+  assert property (sweep_evq_flush_valid |-> 32'(sweep_evq_flush) < OWNERS)
+  else $error("flush of owner %0d beyond OWNERS", sweep_evq_flush);
+
+  a_flush_done :
+  assert property (evq_sweep_flush_done |-> $past(flush_active_q) && !flush_active_q)
+  else $error("flush done without a flush");
+
+  a_flush_done_pulse :
+  assert property (evq_sweep_flush_done |=> !evq_sweep_flush_done)
+  else $error("flush done held for two cycles");
+
+  c_flush_wait :
+  cover property (flush_active_q && !evq_sweep_flush_done ##1 flush_active_q);
+  c_fail_pending :
+  cover property (|fail_pending_q);
 
   // --------------------------------------------------------------------------
   // Interrupts
@@ -227,5 +303,19 @@ bind utm_evq utm_evq_checker u_checker (
     .csr_evq_ring_reset       (csr_evq_ring_reset),
     .busy_q                   (busy_q),
     .irq_event                (irq_event),
-    .irq_counted              (u_moderate.count_q)
+    .irq_counted              (u_moderate.count_q),
+    .failed_q                 (failed_q),
+    .fail_pending_q           (fail_pending_q),
+    .written_q                (written_q),
+    .evq_csr_err_valid        (evq_csr_err_valid),
+    .evq_csr_err              (evq_csr_err),
+    .evq_csr_ring_fail        (evq_csr_ring_fail),
+    .evq_csr_stat_valid       (evq_csr_stat_valid),
+    .evq_csr_stat             (evq_csr_stat),
+    .sweep_evq_flush_valid    (sweep_evq_flush_valid),
+    .evq_sweep_flush_ready    (evq_sweep_flush_ready),
+    .sweep_evq_flush          (sweep_evq_flush),
+    .evq_sweep_flush_done     (evq_sweep_flush_done),
+    .flush_active_q           (flush_active_q),
+    .cons_release             (cons_release)
 );

@@ -56,6 +56,10 @@ class Owner:
         self.prod_pending = deque()  # writeback values awaiting responses
         self.prod_acked = 0     # index of the last answered writeback
         self.counted = 0        # events counted towards the interrupt
+        self.prod_unbounded = deque()  # the same writebacks as unbounded indices
+        self.covered = 0        # unbounded index of the last OKAY writeback
+        self.statuses = deque() # statuses of written events awaiting responses
+        self.failed = False
 
     @property
     def size(self):
@@ -67,6 +71,14 @@ class Owner:
 
     def unconsumed(self):
         return len(self.sent) - self.consumed
+
+    def discarded(self):
+        '''A failed ring discards every event not covered by an OKAY writeback.'''
+        return len(self.sent) - self.covered if self.failed else 0
+
+    def shown_prod(self):
+        '''PROD_INDEX: responses returned, or the last OKAY writeback once failed.'''
+        return (self.covered if self.failed else self.responded) & self.mask
 
     def prod_index(self):
         return self.responded & self.mask
@@ -84,6 +96,7 @@ class Owner:
         assert unbounded >= self.prod_seen, \
             f"producer index {value} went back from {self.prod_seen & self.mask}"
         self.prod_seen = unbounded
+        self.prod_unbounded.append(unbounded)
 
     # ------------------------------------------------------------------------
     # Interrupt

@@ -153,7 +153,18 @@ class Tb:
         dut.tick.value = 0
         dut.now.value = 0
         dut.csr_evq_ring_reset.value = 0
+        dut.sweep_evq_flush_valid.value = 0
+        dut.sweep_evq_flush.value = 0
         self.irq_watch = False
+        self.errors_expected = []
+        self.errors_seen = []
+        self.ring_fails = []
+        self.stats = []
+        self.flush_done = 0
+        self.drain_releases = []
+        self.expired_ok = [0] * OWNERS
+        self.discard_carry = [0] * OWNERS
+        self.flushed = [0] * OWNERS
 
     async def start(self):
         self.dut.rst_n.value = 1
@@ -248,7 +259,23 @@ class Tb:
                 continue
             if int(dut.evq_ingress_release_valid.value):
                 value = int(dut.evq_ingress_release.value)
-                self.releases.append((value >> COUNT_BITS, value & ((1 << COUNT_BITS) - 1)))
+                release = (value >> COUNT_BITS, value & ((1 << COUNT_BITS) - 1))
+                if int(dut.evq_csr_cons_ready.value):
+                    self.releases.append(release)
+                else:
+                    self.drain_releases.append(release)
+            if int(dut.evq_csr_err_valid.value):
+                value = int(dut.evq_csr_err.value)
+                self.errors_seen.append((value >> 47, (value >> 7) & ((1 << 40) - 1),
+                                         (value >> 6) & 1, value & 0x3F))
+            if int(dut.evq_csr_ring_fail.value):
+                self.ring_fails.append(int(dut.evq_csr_ring_fail.value))
+            if int(dut.evq_csr_stat_valid.value):
+                value = int(dut.evq_csr_stat.value)
+                self.stats.append((value >> (COUNT_BITS + 1), (value >> COUNT_BITS) & 1,
+                                   value & ((1 << COUNT_BITS) - 1)))
+            if int(dut.evq_sweep_flush_done.value):
+                self.flush_done += 1
             if self.irq_watch:
                 level = int(dut.irq_event.value)
                 for index, owner in enumerate(self.owners):
@@ -305,6 +332,7 @@ class Tb:
                 f"owner {owner_index} event {owner.written} at {aw['addr']:#x}, want {address:#x}"
             assert image == want, f"owner {owner_index} event {owner.written} data differs"
             owner.written += 1
+            owner.statuses.append(image[12])
             return owner_index
         assert aw["id"] == WID_PROD, f"write with ID {aw['id']}"
         assert aw["size"] == 2 and aw["addr"] % 4 == 0, f"producer write shape {aw}"
@@ -323,10 +351,21 @@ class Tb:
         owner = self.owners[owner_index]
         if ident == WID_EVENT:
             owner.responded += 1
-        elif resp == OKAY:
-            owner.count_writeback(owner.prod_pending.popleft())
+            status = owner.statuses.popleft()
+            if resp == OKAY and status == EXPIRED:
+                self.expired_ok[owner_index] += 1
+        else:
+            value = owner.prod_pending.popleft()
+            unbounded = owner.prod_unbounded.popleft()
+            if resp == OKAY:
+                owner.count_writeback(value)
+                if not owner.failed:
+                    owner.covered = unbounded
         if resp != OKAY:
             self.failures.append(owner_index)
+            kind = 3 if ident == WID_EVENT else 4
+            self.errors_expected.append((kind, aw["addr"], 1, owner_index))
+            owner.failed = True
 
     # ------------------------------------------------------------------------
     # Quiescence and ring state
@@ -349,24 +388,56 @@ class Tb:
         return dict(prod=(value >> (RING_IDX_BITS + 1)) & mask, cons=(value >> 1) & mask,
                     failed=value & 1)
 
+    def check_reports(self):
+        '''Error reports, ring failures, counter reports and drain releases
+        against the model.'''
+        assert self.errors_seen == self.errors_expected, \
+            f"error reports {self.errors_seen[:4]}, expected {self.errors_expected[:4]}"
+        fails = [i for mask in self.ring_fails for i in range(OWNERS) if (mask >> i) & 1]
+        want = sorted({i for i, owner in enumerate(self.owners) if owner.failed})
+        assert sorted(fails) == want, f"ring failures {fails}, expected {want}"
+        for index, owner in enumerate(self.owners):
+            expired = sum(e for o, e, _ in self.stats if o == index)
+            discarded = sum(d for o, _, d in self.stats if o == index)
+            released = sum(a for o, a in self.drain_releases if o == index)
+            want = owner.discarded() + self.discard_carry[index]
+            assert expired == self.expired_ok[index], \
+                f"owner {index}: {expired} EXPIRED reported, want {self.expired_ok[index]}"
+            assert discarded == want, f"owner {index}: {discarded} discarded, want {want}"
+            assert released == want + self.flushed[index], \
+                f"owner {index}: {released} released, want {want + self.flushed[index]}"
+
     def check_quiet(self, failed=()):
         """After settling: every event written, answered and covered by a
         producer writeback, and the ring registers agree with the model."""
         for index, owner in enumerate(self.owners):
-            assert owner.written == len(owner.sent), \
-                f"owner {index}: {owner.written} of {len(owner.sent)} events written"
+            if owner.failed:
+                assert owner.written <= len(owner.sent)
+            else:
+                assert owner.written == len(owner.sent), \
+                    f"owner {index}: {owner.written} of {len(owner.sent)} events written"
             assert owner.responded == owner.written
             state = self.ring_state(index)
-            assert state["prod"] == owner.prod_index(), \
-                f"owner {index} PROD_INDEX {state['prod']}, want {owner.prod_index()}"
+            assert state["prod"] == owner.shown_prod(), \
+                f"owner {index} PROD_INDEX {state['prod']}, want {owner.shown_prod()}"
             assert state["cons"] == owner.cons, f"owner {index} CONS_INDEX {state['cons']}"
             assert state["failed"] == int(index in failed), f"owner {index} failed bit"
-            if owner.sent:
+            assert owner.failed == (index in failed), f"owner {index} failed in the model"
+            if owner.sent and not owner.failed:
                 assert owner.prod_seen == owner.responded, \
                     f"owner {index} last writeback {owner.prod_seen}, want {owner.responded}"
                 value = int.from_bytes(self.memory.read(owner.prod_addr, 4), "little")
-                if index not in failed:
-                    assert value == owner.prod_index(), f"owner {index} index in memory {value}"
+                assert value == owner.prod_index(), f"owner {index} index in memory {value}"
+        self.check_reports()
+
+    def forget_reports(self):
+        '''A reset discards every report in flight.'''
+        for item in (self.errors_expected, self.errors_seen, self.ring_fails, self.stats,
+                     self.drain_releases):
+            item.clear()
+        self.expired_ok = [0] * OWNERS
+        self.discard_carry = [0] * OWNERS
+        self.flushed = [0] * OWNERS
 
     def irq(self, owner_index):
         return (int(self.dut.irq_event.value) >> owner_index) & 1
@@ -525,7 +596,8 @@ async def test_moderation_timeout(dut):
 
 @cocotb.test()
 async def test_write_errors(dut):
-    """An error on an event write marks the ring failed and traffic goes on."""
+    """An error on an event write marks the ring failed, discards its
+    events and traffic of the other owners goes on."""
     tb = await new_tb(dut, 6)
     bad = tb.owners[OWNERS - 1]
     tb.memory.error_for = lambda ident, address: (
@@ -535,7 +607,9 @@ async def test_write_errors(dut):
             tb.send(index)
     await tb.settle()
     tb.check_quiet(failed=(OWNERS - 1,))
-    assert tb.ring_state(OWNERS - 1)["prod"] == 3
+    # no writeback of the failed ring was ever answered OKAY
+    assert tb.ring_state(OWNERS - 1)["prod"] == 0
+    assert bad.discarded() == 3
 
 
 @cocotb.test()
@@ -628,6 +702,7 @@ async def test_reset_in_traffic(dut):
     await Timer(3, unit="ns")
     dut.rst_n.value = 0
     tb.events.clear()
+    tb.forget_reports()
     await Timer(1, unit="ns")
     for name in ("evq_axim_aw_valid", "evq_axim_w_valid", "evq_lcache_event_ready",
                  "evq_csr_cons_ready", "evq_ingress_release_valid", "irq_event"):
@@ -677,6 +752,7 @@ async def test_reset_with_interrupts(dut):
     tb.memory.noise = True
     dut.rst_n.value = 0
     tb.events.clear()
+    tb.forget_reports()
     for _ in range(6):
         dut.owner_cfg.value = tb.random.getrandbits(CFG_BITS * OWNERS)
         dut.csr_evq_ring_reset.value = tb.random.getrandbits(OWNERS)
