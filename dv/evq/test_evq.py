@@ -162,6 +162,7 @@ class Tb:
         self.stats = []
         self.flush_done = 0
         self.drain_releases = []
+        self.fails_expected = []
         self.expired_ok = [0] * OWNERS
         self.discard_carry = [0] * OWNERS
         self.flushed = [0] * OWNERS
@@ -289,8 +290,8 @@ class Tb:
         dut = self.dut
         owner = self.owners[owner_index]
         if index is None:
-            index = owner.prod_index()
-        refused_want, amount_want = cons_write(owner.cons, index, owner.prod_index(), owner.log2)
+            index = owner.shown_prod()
+        refused_want, amount_want = cons_write(owner.cons, index, owner.shown_prod(), owner.log2)
         await RisingEdge(dut.clk)
         dut.csr_evq_cons.value = (owner_index << RING_IDX_BITS) | (index & ((1 << RING_IDX_BITS) - 1))
         dut.csr_evq_cons_valid.value = 1
@@ -358,13 +359,15 @@ class Tb:
             value = owner.prod_pending.popleft()
             unbounded = owner.prod_unbounded.popleft()
             if resp == OKAY:
+                # a writeback answered OKAY after the failure still covers its events
                 owner.count_writeback(value)
-                if not owner.failed:
-                    owner.covered = unbounded
+                owner.covered = unbounded
         if resp != OKAY:
             self.failures.append(owner_index)
             kind = 3 if ident == WID_EVENT else 4
             self.errors_expected.append((kind, aw["addr"], 1, owner_index))
+            if not owner.failed:
+                self.fails_expected.append(owner_index)
             owner.failed = True
 
     # ------------------------------------------------------------------------
@@ -394,7 +397,7 @@ class Tb:
         assert self.errors_seen == self.errors_expected, \
             f"error reports {self.errors_seen[:4]}, expected {self.errors_expected[:4]}"
         fails = [i for mask in self.ring_fails for i in range(OWNERS) if (mask >> i) & 1]
-        want = sorted({i for i, owner in enumerate(self.owners) if owner.failed})
+        want = sorted(self.fails_expected)
         assert sorted(fails) == want, f"ring failures {fails}, expected {want}"
         for index, owner in enumerate(self.owners):
             expired = sum(e for o, e, _ in self.stats if o == index)
@@ -433,7 +436,7 @@ class Tb:
     def forget_reports(self):
         '''A reset discards every report in flight.'''
         for item in (self.errors_expected, self.errors_seen, self.ring_fails, self.stats,
-                     self.drain_releases):
+                     self.drain_releases, self.fails_expected):
             item.clear()
         self.expired_ok = [0] * OWNERS
         self.discard_carry = [0] * OWNERS
@@ -798,3 +801,261 @@ async def test_reset_with_interrupts(dut):
         elif owner.mod_ticks == 0:
             assert not tb.irq(index), f"owner {index} interrupt high with {owner.counted} counted"
     tb.check_quiet()
+
+
+# ----------------------------------------------------------------------------
+# Failed rings and owner flush
+# ----------------------------------------------------------------------------
+
+def error_at(addresses, ident=WID_EVENT):
+    """Memory answer: SLVERR and DECERR on the listed addresses of one ID."""
+    def answer(kind, address):
+        if kind == ident and address in addresses:
+            return addresses[address]
+        return OKAY
+    return answer
+
+
+async def flush(tb, owner_index, limit=20000):
+    """Requests a flush of one owner and waits for its end; returns the
+    cycles from the handshake to the done pulse."""
+    dut = tb.dut
+    done = tb.flush_done
+    await RisingEdge(dut.clk)
+    dut.sweep_evq_flush.value = owner_index
+    dut.sweep_evq_flush_valid.value = 1
+    while True:
+        await RisingEdge(dut.clk)
+        if int(dut.evq_sweep_flush_ready.value):
+            break
+    dut.sweep_evq_flush_valid.value = 0
+    for cycle in range(limit):
+        await RisingEdge(dut.clk)
+        if tb.flush_done > done:
+            return cycle
+    raise AssertionError(f"flush of owner {owner_index} never ended")
+
+
+def flushed_owner(tb, index):
+    """The model after a flush: indices 0 on the same ring, the unconsumed
+    events released and any discard carried over."""
+    old = tb.owners[index]
+    if old.failed:
+        unconsumed = old.covered - old.consumed
+    else:
+        unconsumed = len(old.sent) - old.consumed
+    tb.flushed[index] += unconsumed
+    tb.discard_carry[index] += old.discarded()
+    new = Owner(old.base, old.log2, old.prod_addr, old.mod_count, old.mod_ticks)
+    new.failed = old.failed
+    tb.owners[index] = new
+    return unconsumed
+
+
+@cocotb.test()
+async def test_fail_after_writeback(dut):
+    """An event write fails after an OKAY writeback: PROD_INDEX stays at that
+    writeback, every later event is discarded with its quota, and a ring
+    rewrite brings the owner back."""
+    tb = await new_tb(dut, 11)
+    owner = tb.owners[0]
+    for _ in range(5):
+        tb.send(0)
+    await tb.settle()
+    assert owner.covered == 5
+    bad = owner.base + 7 * 16
+    tb.memory.error_for = error_at({bad: DECERR})
+    tb.memory.latency = {WID_EVENT: (10, 30), WID_PROD: (1, 4)}
+    for step in range(12):
+        tb.send(0, LOST if step % 3 == 0 else EXPIRED)
+        if OWNERS > 1:
+            tb.send(1 + step % (OWNERS - 1))
+        if step == 4:
+            # the rest arrive after the failure
+            for _ in range(400):
+                await RisingEdge(dut.clk)
+                if tb.errors_seen:
+                    break
+    await tb.settle()
+    tb.check_quiet(failed=(0,))
+    assert tb.errors_seen == [(3, bad, 1, 0)], f"error reports {tb.errors_seen}"
+    assert len(tb.ring_fails) == 1
+    assert owner.covered >= 5 and owner.discarded() == 17 - owner.covered
+    assert owner.written < 17, "the failed ring kept writing"
+
+    # software consumes what the writeback covered, and no more
+    assert await tb.consume(0, owner.covered + 1), "index past PROD_INDEX accepted"
+    assert not await tb.consume(0, owner.covered)
+
+    # a ring rewrite clears the failure
+    tb.discard_carry[0] += owner.discarded()
+    tb.owners[0] = Owner(0x4000000, 5, 0x4100000)
+    tb.memory.error_for = lambda ident, address: OKAY
+    await tb.restart_rings(tb.owners, [0])
+    assert tb.ring_state(0) == dict(prod=0, cons=0, failed=0)
+    for _ in range(4):
+        tb.send(0)
+    await tb.settle()
+    tb.check_quiet()
+
+
+@cocotb.test()
+async def test_fail_on_writeback(dut):
+    """A producer-index write fails: kind 4 with PROD_ADDR, and every event
+    of the owner is discarded, written or not."""
+    tb = await new_tb(dut, 12)
+    index = OWNERS // 2
+    owner = tb.owners[index]
+    tb.memory.error_for = error_at({owner.prod_addr: SLVERR}, WID_PROD)
+    tb.memory.latency = {WID_EVENT: (1, 10), WID_PROD: (30, 60)}
+    for _ in range(6):
+        tb.send(index)
+    await tb.settle()
+    for _ in range(3):
+        tb.send(index)
+    await tb.settle()
+    tb.check_quiet(failed=(index,))
+    assert tb.errors_seen[0] == (4, owner.prod_addr, 1, index), f"{tb.errors_seen}"
+    assert owner.covered == 0 and owner.discarded() == 9
+    assert tb.ring_state(index)["prod"] == 0
+
+
+@cocotb.test()
+async def test_fail_while_others_flow(dut):
+    """A failed ring waits for a slow response before its discard, and the
+    events of other owners, LOST ones too, are written meanwhile."""
+    tb = await new_tb(dut, 13)
+    other = 1 if OWNERS > 1 else 0
+    bad = tb.owners[0]
+    tb.memory.error_for = error_at({bad.base: SLVERR})
+    tb.memory.latency = {WID_EVENT: (300, 300), WID_PROD: (1, 4)}
+    tb.send(0)
+    for _ in range(40):
+        await RisingEdge(dut.clk)
+        if bad.written:
+            break
+    tb.memory.latency = {WID_EVENT: (1, 4), WID_PROD: (1, 4)}
+    for step in range(10):
+        tb.send(other, LOST)
+        tb.send(0)
+    for _ in range(150):
+        await RisingEdge(dut.clk)
+    assert not tb.errors_seen, "the slow error came back early"
+    assert not tb.events, "events waited at the buffer"
+    assert tb.owners[other].written >= 10, "other events waited for the failed ring"
+    await tb.settle()
+    tb.check_quiet(failed=(0,))
+    assert bad.discarded() == 21 if other == 0 else 11
+
+
+@cocotb.test()
+async def test_flush(dut):
+    """A flush drains the owner's events, waits for every response, zeroes
+    the indices and releases the unconsumed events once."""
+    tb = await new_tb(dut, 14)
+    index = OWNERS - 1
+    owner = tb.owners[index]
+    for _ in range(6):
+        tb.send(index)
+    await tb.settle()
+    await tb.consume(index, 2)
+
+    # events still buffered and in flight when the flush is asked
+    tb.memory.latency = {WID_EVENT: (60, 120), WID_PROD: (60, 120)}
+    tb.memory.ready_chance = 0.5
+    for step in range(5):
+        tb.send(index, LOST if step == 2 else EXPIRED)
+        if OWNERS > 1:
+            tb.send(0)
+    await ClockCycles(dut.clk, 3)
+    cycles = await flush(tb, index)
+    assert owner.written == 11 and owner.responded == 11, "flush ended before the responses"
+    assert not tb.memory.pending[WID_PROD] or all(
+        p[3] != index for p in tb.memory.pending[WID_PROD]), "writeback still in flight"
+    assert cycles > 60
+    released = flushed_owner(tb, index)
+    assert released == 9
+    assert tb.ring_state(index) == dict(prod=0, cons=0, failed=0)
+    tb.memory.latency = {WID_EVENT: (1, 20), WID_PROD: (1, 20)}
+    tb.memory.ready_chance = 1.0
+    await tb.settle()
+
+    # the ring starts again at its base
+    tb.send(index)
+    await tb.settle()
+    tb.check_quiet()
+    new = tb.owners[index]
+    assert tb.memory.read(new.base, 16) == new.sent[0]
+
+    # a flush with nothing to drain ends at once
+    await tb.consume(index)
+    cycles = await flush(tb, index)
+    assert cycles < 10, f"empty flush took {cycles} cycles"
+    assert flushed_owner(tb, index) == 0
+    tb.check_quiet()
+
+
+@cocotb.test()
+async def test_flush_failed(dut):
+    """A flush of a failed ring releases the events below PROD_INDEX, and the
+    discard comes first."""
+    tb = await new_tb(dut, 15)
+    owner = tb.owners[0]
+    for _ in range(4):
+        tb.send(0)
+    await tb.settle()
+    tb.memory.error_for = error_at({owner.base + 5 * 16: SLVERR})
+    tb.memory.latency = {WID_EVENT: (40, 80), WID_PROD: (1, 4)}
+    for _ in range(4):
+        tb.send(0)
+    await ClockCycles(dut.clk, 20)
+    await flush(tb, 0)
+    assert owner.failed and owner.responded == owner.written
+    covered = owner.covered
+    discarded = owner.discarded()
+    assert flushed_owner(tb, 0) == covered
+    await tb.settle()
+    tb.check_quiet(failed=(0,))
+    assert tb.ring_state(0) == dict(prod=0, cons=0, failed=1)
+    assert discarded == 8 - covered
+
+
+@cocotb.test()
+async def test_random_failures(dut):
+    """Random event and writeback errors on some owners under traffic of all,
+    then a flush of every owner."""
+    tb = await new_tb(dut, 16)
+    rnd = tb.random
+    tb.memory.ready_chance = 0.7
+    tb.memory.latency = {WID_EVENT: (1, 60), WID_PROD: (1, 60)}
+    tb.event_gap = 0.5
+    victims = sorted(rnd.sample(range(OWNERS), max(1, OWNERS // 3)))
+
+    def answer(ident, address):
+        for index in victims:
+            owner = tb.owners[index]
+            inside = owner.base <= address < owner.base + 16 * owner.size
+            if (inside or address == owner.prod_addr) and rnd.random() < 0.15:
+                return rnd.choice((SLVERR, DECERR))
+        return OKAY
+    tb.memory.error_for = answer
+    for step in range(8 * OWNERS + 40):
+        index = rnd.randrange(OWNERS)
+        owner = tb.owners[index]
+        if owner.unconsumed() >= owner.size:
+            continue
+        tb.send(index, rnd.choice((EXPIRED, EXPIRED, LOST)))
+        if step % 16 == 15:
+            await ClockCycles(dut.clk, rnd.randint(0, 80))
+    await tb.settle()
+    failed = tuple(i for i, owner in enumerate(tb.owners) if owner.failed)
+    assert failed, "no ring failed"
+    tb.check_quiet(failed=failed)
+    tb.memory.error_for = lambda ident, address: OKAY
+    for index in range(OWNERS):
+        await flush(tb, index)
+        flushed_owner(tb, index)
+    await tb.settle()
+    tb.check_quiet(failed=failed)
+    for index in range(OWNERS):
+        assert tb.ring_state(index)["prod"] == 0 and tb.ring_state(index)["cons"] == 0
