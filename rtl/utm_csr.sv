@@ -562,8 +562,8 @@ module utm_csr
   assign irq_clear   = write_apply && write_target.name == REG_IRQ_STATUS && w_data_q[0];
   assign error_any   = lcache_csr_err_valid || evq_csr_err_valid;
   assign error_first = lcache_csr_err_valid ? lcache_csr_err : evq_csr_err;
-  assign error_sum   = {1'b0, error_count_q} + (DATA_BITS + 1)'(lcache_csr_err_valid)
-                                             + (DATA_BITS + 1)'(evq_csr_err_valid);
+  assign error_sum   = {1'b0, error_count_q} + (DATA_BITS + 1)'({1'b0, lcache_csr_err_valid}
+                                                                 + {1'b0, evq_csr_err_valid});
 
   // IRQ_STATUS[0] doubles as ERR_INFO.valid. An error in the cycle of a
   // clear is the first error after it.

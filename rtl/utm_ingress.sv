@@ -630,21 +630,27 @@ module utm_ingress
     response_owner_q   <= rsp_owner;
   end
 
+  // Each count moves by the number of its accepts minus its responses, so
+  // every owner sees one add and one subtract of small popcounts.
+  logic [OWNERS-1:0][PORTS-1:0] owner_accepts;
+  logic [OWNERS-1:0][PORTS-1:0] owner_responses;
+
   always_comb begin
-    flight_next = flight_q;
-    for (int p = 0; p < PORTS; p++) begin
-      flight_next = flight_next + flight_t'(accept_q[p]) - flight_t'(response_q[p]);
-    end
     for (int o = 0; o < OWNERS; o++) begin
-      owner_flight_next[o] = owner_flight_q[o];
       for (int p = 0; p < PORTS; p++) begin
-        if (accept_q[p] && accept_counted_q[p] && accept_owner_q[p] == OWNER_BITS'(o)) begin
-          owner_flight_next[o] = owner_flight_next[o] + 1'b1;
-        end
-        if (response_q[p] && response_counted_q[p] && response_owner_q[p] == OWNER_BITS'(o)) begin
-          owner_flight_next[o] = owner_flight_next[o] - 1'b1;
-        end
+        owner_accepts[o][p]   = accept_q[p] && accept_counted_q[p]
+                                && accept_owner_q[p] == OWNER_BITS'(o);
+        owner_responses[o][p] = response_q[p] && response_counted_q[p]
+                                && response_owner_q[p] == OWNER_BITS'(o);
       end
+    end
+  end
+
+  always_comb begin
+    flight_next = flight_q + flight_t'($countones(accept_q)) - flight_t'($countones(response_q));
+    for (int o = 0; o < OWNERS; o++) begin
+      owner_flight_next[o] = owner_flight_q[o] + flight_t'($countones(owner_accepts[o]))
+                             - flight_t'($countones(owner_responses[o]));
     end
   end
 

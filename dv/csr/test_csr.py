@@ -145,7 +145,7 @@ class CsrTb:
 
     async def reports(self):
         '''Drives error and counter reports at random. A cycle's errors reach
-        the model one cycle late, once the write response shows whether an
+        the model two edges late, once the write response shows whether an
         IRQ_STATUS clear took effect in that cycle.'''
         dut = self.dut
         rnd = self.random
