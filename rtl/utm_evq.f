@@ -5,4 +5,5 @@ utm_ram_1r1w_tiles.sv
 utm_ram_1r1w.sv
 utm_evq_buffer.sv
 utm_evq_moderate.sv
+utm_evq_drain.sv
 utm_evq.sv

@@ -105,10 +105,10 @@ module utm_evq
 
   // failed rings and flushes, decided after the write responses
   logic                  fail_take;
-  owner_idx_t            fail_owner_s1_q;
-  logic                  drain_release_valid_q;
-  owner_idx_t            drain_release_owner_q;
-  logic [COUNT_BITS-1:0] drain_release_amount_q;
+  owner_idx_t            fail_owner;
+  logic                  drain_release_valid;
+  owner_idx_t            drain_release_owner;
+  logic [COUNT_BITS-1:0] drain_release_amount;
   logic      [OWNERS-1:0] dirty_q;
   logic      [OWNERS-1:0] busy_q;
   logic      [OWNERS-1:0] stale_q;
@@ -628,11 +628,11 @@ module utm_evq
   // Drain releases never meet a consumer-index release, because they are
   // decided only while no write is in the consumer-index check.
   assign cons_release               = cons_s2_valid_q && cons_amount_s2_q != '0;
-  assign evq_ingress_release_valid  = cons_release || drain_release_valid_q;
+  assign evq_ingress_release_valid  = cons_release || drain_release_valid;
   assign evq_ingress_release.owner  = cons_release ? OWNER_BITS'(cons_owner_s2_q)
-                                                   : OWNER_BITS'(drain_release_owner_q);
+                                                   : OWNER_BITS'(drain_release_owner);
   assign evq_ingress_release.amount = cons_release ? COUNT_BITS'(cons_amount_s2_q)
-                                                   : drain_release_amount_q;
+                                                   : drain_release_amount;
 
   // --------------------------------------------------------------------------
   // Index updates
@@ -733,7 +733,7 @@ module utm_evq
         if (fail_now) begin
           failed_q[o]       <= 1'b1;
           fail_pending_q[o] <= 1'b1;
-        end else if (fail_take && fail_owner_s1_q == owner_idx_t'(o)) begin
+        end else if (fail_take && fail_owner == owner_idx_t'(o)) begin
           fail_pending_q[o] <= 1'b0;
         end
       end
@@ -784,227 +784,56 @@ module utm_evq
   assign evq_csr_err       = error_q;
 
   // --------------------------------------------------------------------------
-  // Failed rings: discard of undelivered events
+  // Failed rings and owner flush
   // --------------------------------------------------------------------------
 
-  // A failed ring is discarded once none of its writes is outstanding, so
-  // the last successful writeback is known. Every event from there to the
-  // issue index is discarded with its quota.
-  logic      [OWNERS-1:0] fail_ready;
-  logic      [OWNERS-1:0] owner_in_s3;
-  logic                   fail_pick_valid;
-  owner_idx_t             fail_pick_owner;
-  logic                   fail_s1_valid_q;
-  logic                   fail_pending_s1;
-  ring_idx_t              fail_amount_s1;
-  logic                   fail_go;
+  logic [OWNERS-1:0][4:0] ring_log2;
 
-  for (genvar o = 0; o < OWNERS; o++) begin : g_fail_ready
-    assign owner_in_s3[o] = event_s3_valid_q && event_owner_s3_q == owner_idx_t'(o);
-    assign fail_ready[o]  = fail_pending_q[o] && !busy_q[o] && !owner_in_s3[o]
-                            && written_q[o] == done_q[o];
+  for (genvar o = 0; o < OWNERS; o++) begin : g_ring_log2
+    assign ring_log2[o] = owner_cfg[o].ring_log2;
   end
 
-  always_comb begin
-    fail_pick_valid = fail_ready != '0;
-    fail_pick_owner = '0;
-    for (int o = OWNERS - 1; o >= 0; o--) begin
-      if (fail_ready[o]) begin
-        fail_pick_owner = owner_idx_t'(o);
-      end
-    end
-  end
-
-  always_comb begin
-    fail_pending_s1 = 1'b0;
-    fail_amount_s1  = '0;
-    for (int o = 0; o < OWNERS; o++) begin
-      if (fail_owner_s1_q == owner_idx_t'(o)) begin
-        fail_pending_s1 = fail_pending_q[o];
-        fail_amount_s1  = (issue_q[o] - acked_q[o]) & index_mask(owner_cfg[o].ring_log2);
-      end
-    end
-  end
-
-  assign fail_take = fail_s1_valid_q && fail_pending_s1 && fail_go;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fail_s1_valid_q <= 1'b0;
-    end else if (!fail_s1_valid_q || !fail_pending_s1 || fail_go) begin
-      fail_s1_valid_q <= fail_pick_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!fail_s1_valid_q || !fail_pending_s1 || fail_go) begin
-      fail_owner_s1_q <= fail_pick_owner;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Failed rings: events arriving after the failure
-  // --------------------------------------------------------------------------
-
-  logic                  late_valid_q;
-  owner_idx_t            late_owner_q;
-  logic [COUNT_BITS-1:0] late_count_q;
-  logic                  late_go;
-
-  assign discard_room = !late_valid_q || late_owner_q == slot_owner_s2;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      late_valid_q <= 1'b0;
-    end else if (late_go) begin
-      late_valid_q <= head_discard && head_take;
-    end else if (head_discard && head_take) begin
-      late_valid_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_discard && head_take) begin
-      late_owner_q <= slot_owner_s2;
-      late_count_q <= late_valid_q && !late_go ? late_count_q + 1'b1 : COUNT_BITS'(1);
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Owner flush
-  // --------------------------------------------------------------------------
-
-  localparam int unsigned BUFFERED_BITS = $clog2(2 * D + 8) + 1;
-
-  logic                     push_fire;
-  logic [BUFFERED_BITS-1:0] buffered_q;
-  logic [BUFFERED_BITS-1:0] buffered_next;
-  logic                     flush_active_q;
-  owner_idx_t               flush_owner_q;
-  logic [BUFFERED_BITS-1:0] flush_wait_q;
-  logic                     flush_accept;
-  logic                     flush_ready;
-  ring_idx_t                flush_amount;
-  logic                     flush_go;
-  logic                     cons_quiet;
-
-  assign push_fire     = lcache_evq_event_valid && evq_lcache_event_ready;
-  assign buffered_next = buffered_q + BUFFERED_BITS'(push_fire) - BUFFERED_BITS'(head_take);
-  assign flush_accept  = sweep_evq_flush_valid && !flush_active_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buffered_q     <= '0;
-      flush_active_q <= 1'b0;
-      flush_wait_q   <= '0;
-    end else begin
-      buffered_q <= buffered_next;
-      if (flush_accept) begin
-        flush_active_q <= 1'b1;
-      end else if (flush_go) begin
-        flush_active_q <= 1'b0;
-      end
-      // every event buffered before the request must pass the slot stage
-      if (flush_accept) begin
-        flush_wait_q <= buffered_next;
-      end else if (head_take && flush_wait_q != '0) begin
-        flush_wait_q <= flush_wait_q - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (flush_accept) begin
-      flush_owner_q <= owner_idx_t'(sweep_evq_flush);
-    end
-  end
-
-  // Every event and writeback of the owner has its response, and a failed
-  // ring has had its discard.
-  always_comb begin
-    flush_ready  = 1'b0;
-    flush_amount = '0;
-    for (int o = 0; o < OWNERS; o++) begin
-      if (flush_owner_q == owner_idx_t'(o)) begin
-        flush_ready  = !owner_in_s3[o] && written_q[o] == done_q[o] && !busy_q[o]
-                       && (!dirty_q[o] || failed_q[o]) && !fail_pending_q[o]
-                       && !(late_valid_q && late_owner_q == owner_idx_t'(o));
-        flush_amount = (prod_shown[o] - cons_q[o]) & index_mask(owner_cfg[o].ring_log2);
-      end
-    end
-  end
-
-  // The indices are cleared only while no consumer-index write is checked.
-  assign cons_quiet = !cons_busy_q && !csr_evq_cons_valid;
-  assign flush_go   = flush_active_q && flush_wait_q == '0 && flush_ready && cons_quiet;
-
-  for (genvar o = 0; o < OWNERS; o++) begin : g_flush_reset
-    assign flush_reset[o] = flush_go && flush_owner_q == owner_idx_t'(o);
-  end
-
-  assign evq_sweep_flush_ready = !flush_active_q;
-
-  // --------------------------------------------------------------------------
-  // Drain releases and counter reports
-  // --------------------------------------------------------------------------
-
-  // One release and one report a cycle: a flush first, then a failed ring,
-  // then late events. A discard shares the report with an EXPIRED response
-  // only of the same owner.
-  logic                  expired_now;
-  logic                  release_free;
-  logic                  flush_done_q;
-  logic                  stat_valid_q;
-  event_stat_t           stat_q;
-
-  assign expired_now  = b_event_s1_q && !b_error_s1_q && b_expired_s1_q;
-  assign release_free = !cons_s1_valid_q;
-  assign fail_go      = fail_s1_valid_q && fail_pending_s1 && release_free && !flush_go
-                        && (!expired_now || b_owner_s1_q == fail_owner_s1_q);
-  assign late_go      = late_valid_q && release_free && !flush_go && !fail_take
-                        && (!expired_now || b_owner_s1_q == late_owner_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drain_release_valid_q <= 1'b0;
-      flush_done_q          <= 1'b0;
-      stat_valid_q          <= 1'b0;
-    end else begin
-      drain_release_valid_q <= (flush_go && flush_amount != '0) || (fail_take && fail_amount_s1 != '0)
-                               || late_go;
-      flush_done_q          <= flush_go;
-      stat_valid_q          <= expired_now || (fail_take && fail_amount_s1 != '0) || late_go;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (flush_go) begin
-      drain_release_owner_q  <= flush_owner_q;
-      drain_release_amount_q <= COUNT_BITS'(flush_amount);
-    end else if (fail_take) begin
-      drain_release_owner_q  <= fail_owner_s1_q;
-      drain_release_amount_q <= COUNT_BITS'(fail_amount_s1);
-    end else if (late_go) begin
-      drain_release_owner_q  <= late_owner_q;
-      drain_release_amount_q <= late_count_q;
-    end
-
-    stat_q.expired <= expired_now;
-    if (fail_take) begin
-      stat_q.owner     <= OWNER_BITS'(fail_owner_s1_q);
-      stat_q.discarded <= COUNT_BITS'(fail_amount_s1);
-    end else if (late_go) begin
-      stat_q.owner     <= OWNER_BITS'(late_owner_q);
-      stat_q.discarded <= late_count_q;
-    end else begin
-      stat_q.owner     <= OWNER_BITS'(b_owner_s1_q);
-      stat_q.discarded <= '0;
-    end
-  end
-
-  assign evq_csr_stat_valid   = stat_valid_q;
-  assign evq_csr_stat         = stat_q;
-  assign evq_sweep_flush_done = flush_done_q;
+  utm_evq_drain u_drain (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ring_log2      (ring_log2),
+      .issue          (issue_q),
+      .written        (written_q),
+      .done           (done_q),
+      .acked          (acked_q),
+      .cons           (cons_q),
+      .prod_shown     (prod_shown),
+      .busy           (busy_q),
+      .dirty          (dirty_q),
+      .failed         (failed_q),
+      .fail_pending   (fail_pending_q),
+      .push           (lcache_evq_event_valid && evq_lcache_event_ready),
+      .head_take      (head_take),
+      .head_discard   (head_discard),
+      .head_owner     (slot_owner_s2),
+      .discard_room   (discard_room),
+      .s3_valid       (event_s3_valid_q),
+      .s3_owner       (event_owner_s3_q),
+      .b_event        (b_event_s1_q),
+      .b_error        (b_error_s1_q),
+      .b_expired      (b_expired_s1_q),
+      .b_owner        (b_owner_s1_q),
+      .cons_valid     (csr_evq_cons_valid),
+      .cons_busy      (cons_busy_q),
+      .cons_check     (cons_s1_valid_q),
+      .fail_take      (fail_take),
+      .fail_owner     (fail_owner),
+      .flush_valid    (sweep_evq_flush_valid),
+      .flush_ready_out(evq_sweep_flush_ready),
+      .flush_owner    (sweep_evq_flush),
+      .flush_reset    (flush_reset),
+      .flush_done     (evq_sweep_flush_done),
+      .release_valid  (drain_release_valid),
+      .release_owner  (drain_release_owner),
+      .release_amount (drain_release_amount),
+      .stat_valid     (evq_csr_stat_valid),
+      .stat           (evq_csr_stat)
+  );
 
   // --------------------------------------------------------------------------
   // Interrupt moderation

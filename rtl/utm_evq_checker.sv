@@ -316,6 +316,6 @@ bind utm_evq utm_evq_checker u_checker (
     .evq_sweep_flush_ready    (evq_sweep_flush_ready),
     .sweep_evq_flush          (sweep_evq_flush),
     .evq_sweep_flush_done     (evq_sweep_flush_done),
-    .flush_active_q           (flush_active_q),
+    .flush_active_q           (u_drain.flush_active_q),
     .cons_release             (cons_release)
 );
