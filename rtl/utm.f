@@ -36,6 +36,7 @@ utm_axim_slice.sv
 utm_axim.sv
 utm_evq_buffer.sv
 utm_evq_moderate.sv
+utm_evq_drain.sv
 utm_evq.sv
 utm_csr.sv
 
