@@ -188,7 +188,7 @@ module utm_evq_drain
 
   assign push_fire     = push;
   assign buffered_next = buffered_q + BUFFERED_BITS'(push_fire) - BUFFERED_BITS'(head_take);
-  assign flush_accept  = flush_valid && !flush_active_q;
+  assign flush_accept  = flush_valid && flush_ready_out;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -250,7 +250,18 @@ module utm_evq_drain
     assign flush_reset[o] = flush_go && flush_owner_q == owner_idx_t'(o);
   end
 
-  assign flush_ready_out = !flush_active_q;
+  // no flush is taken while the unit is in reset
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign flush_ready_out = live_q && !flush_active_q;
 
   // --------------------------------------------------------------------------
   // Drain releases and counter reports

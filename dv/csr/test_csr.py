@@ -601,7 +601,8 @@ async def test_first_cycle(dut):
     dut.rst_n.value = 0
     await Timer(1, unit="ns")
     for name in ("s_axil_awready", "s_axil_wready", "s_axil_arready", "s_axil_bvalid",
-                 "s_axil_rvalid", "csr_evq_cons_valid"):
+                 "s_axil_rvalid", "csr_evq_cons_valid", "csr_order_fence_valid",
+                 "csr_sweep_start_valid", "irq_error"):
         assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
     await cycles(dut, 3)
     for name in ("s_axil_awready", "s_axil_wready", "s_axil_arready"):

@@ -1059,3 +1059,55 @@ async def test_random_failures(dut):
     tb.check_quiet(failed=failed)
     for index in range(OWNERS):
         assert tb.ring_state(index)["prod"] == 0 and tb.ring_state(index)["cons"] == 0
+
+
+@cocotb.test()
+async def test_reset_in_flush(dut):
+    """Reset while a flush waits for slow responses and a failed ring waits
+    for its discard; a flush asked in the first cycle after reset is taken."""
+    tb = await new_tb(dut, 17)
+    index = OWNERS - 1
+    tb.memory.latency = {WID_EVENT: (200, 300), WID_PROD: (200, 300)}
+    tb.memory.error_for = error_at({tb.owners[0].base: SLVERR})
+    tb.send(0)
+    for _ in range(8):
+        tb.send(index)
+    await ClockCycles(dut.clk, 30)
+    dut.sweep_evq_flush.value = index
+    dut.sweep_evq_flush_valid.value = 1
+    await RisingEdge(dut.clk)
+    dut.sweep_evq_flush_valid.value = 0
+    await ClockCycles(dut.clk, 20)
+    assert tb.flush_done == 0
+
+    await Timer(3, unit="ns")
+    dut.rst_n.value = 0
+    tb.events.clear()
+    tb.forget_reports()
+    dut.sweep_evq_flush_valid.value = 1
+    await Timer(1, unit="ns")
+    for name in ("evq_sweep_flush_ready", "evq_sweep_flush_done", "evq_csr_err_valid",
+                 "evq_csr_stat_valid", "evq_csr_ring_fail", "evq_ingress_release_valid"):
+        assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.evq_sweep_flush_ready.value) == 0, "flush taken in reset"
+    tb.memory.mem.clear()
+    tb.prod_writes.clear()
+    tb.memory.error_for = lambda ident, address: OKAY
+    tb.memory.latency = {WID_EVENT: (1, 20), WID_PROD: (1, 20)}
+    tb.configure(tb.ring_layout())
+    done = tb.flush_done
+    dut.rst_n.value = 1
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+        if int(dut.evq_sweep_flush_ready.value):
+            break
+    dut.sweep_evq_flush_valid.value = 0
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    assert tb.flush_done == done + 1, "flush after reset did not end"
+    assert tb.drain_releases == [], "a flush of an empty ring released quota"
+    for step in range(2 * D):
+        tb.send(step % OWNERS)
+    await tb.settle()
+    tb.check_quiet()

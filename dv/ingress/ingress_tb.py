@@ -449,7 +449,9 @@ class IngressTb:
         outputs = {"s_cmd_tready": dut.s_cmd_tready, "m_rsp_tvalid": dut.m_rsp_tvalid,
                    "ingress_order_cmd_valid": dut.ingress_order_cmd_valid,
                    "ingress_root_gate_valid": dut.ingress_root_gate_valid,
-                   "ingress_csr_count": dut.ingress_csr_count}
+                   "ingress_csr_count": dut.ingress_csr_count,
+                   "ingress_csr_stat_valid": dut.ingress_csr_stat_valid,
+                   "ingress_sweep_busy": dut.ingress_sweep_busy}
         for name, handle in outputs.items():
             if not handle.value.is_resolvable or int(handle.value) != 0:
                 self.error(f"{name} is {handle.value} in reset")
