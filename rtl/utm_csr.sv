@@ -749,7 +749,9 @@ module utm_csr
       REG_LEAF_BASE_HI: read_data = DATA_BITS'(leaf_base_q[ADDR_BITS-1:32]);
       REG_WRR_WEIGHT:   read_data = DATA_BITS'(wrr_weight_q);
       REG_SWEEP_CTRL:   read_data = DATA_BITS'(sweep_ctrl_q);
-      REG_SWEEP_STATUS: read_data = {sweep_csr_status.fenced, 7'h00, sweep_csr_status.busy};
+      REG_SWEEP_STATUS: begin
+        read_data = {sweep_csr_status.fenced, 7'h00, sweep_csr_status.busy || sweep_start_q};
+      end
       REG_IRQ_STATUS:   read_data = DATA_BITS'(irq_status_q);
       REG_IRQ_ENABLE:   read_data = DATA_BITS'(irq_enable_q);
       REG_ERR_INFO: begin

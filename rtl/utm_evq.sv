@@ -808,6 +808,7 @@ module utm_evq
       .failed         (failed_q),
       .fail_pending   (fail_pending_q),
       .push           (lcache_evq_event_valid && evq_lcache_event_ready),
+      .head_valid     (head_valid),
       .head_take      (head_take),
       .head_discard   (head_discard),
       .head_owner     (slot_owner_s2),

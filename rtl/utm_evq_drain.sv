@@ -26,6 +26,7 @@ module utm_evq_drain
 
     // event pipeline
     input  logic                      push,
+    input  logic                      head_valid,
     input  logic                      head_take,
     input  logic                      head_discard,
     input  logic [OWNER_IDX_BITS-1:0] head_owner,
@@ -242,9 +243,11 @@ module utm_evq_drain
 
   assign flush_amount = (flush_prod - flush_cons) & index_mask(flush_log2);
 
-  // The indices are cleared only while no consumer-index write is checked.
+  // The indices are cleared only while no consumer-index write is checked
+  // and no event of the owner is about to take an index.
   assign cons_quiet = !cons_busy && !cons_valid;
-  assign flush_go   = flush_active_q && flush_wait_q == '0 && flush_ready && cons_quiet;
+  assign flush_go   = flush_active_q && flush_wait_q == '0 && flush_ready && cons_quiet
+                      && !(head_valid && head_owner == flush_owner_q);
 
   for (genvar o = 0; o < OWNERS; o++) begin : g_flush_reset
     assign flush_reset[o] = flush_go && flush_owner_q == owner_idx_t'(o);
