@@ -1111,3 +1111,64 @@ async def test_reset_in_flush(dut):
         tb.send(step % OWNERS)
     await tb.settle()
     tb.check_quiet()
+
+
+@cocotb.test()
+async def test_late_discards(dut):
+    """Events that reach a failed ring while its discard reports are held
+    back by a consumer-index write and by EXPIRED responses of another owner
+    are counted together and all released."""
+    tb = await new_tb(dut, 18)
+    other = OWNERS - 1 if OWNERS > 1 else None
+    tb.memory.error_for = error_at({tb.owners[0].base: DECERR})
+    tb.send(0)
+    await tb.settle()
+    assert tb.owners[0].failed
+    if other is not None:
+        for _ in range(4):
+            tb.send(other)
+        await tb.settle()
+    tb.memory.latency = {WID_EVENT: (1, 2), WID_PROD: (1, 2)}
+    for round_ in range(6):
+        for step in range(12):
+            tb.send(0, LOST if step % 4 == 0 else EXPIRED)
+            if other is not None:
+                tb.send(other)
+        # consumer-index writes of the failed ring hold its reports back
+        for _ in range(4):
+            assert not await tb.consume(0, 0)
+        await tb.settle()
+        if other is not None:
+            await tb.consume(other)
+    await tb.settle()
+    tb.check_quiet(failed=(0,))
+    assert tb.owners[0].discarded() == 73
+    grouped = [d for o, _, d in tb.stats if o == 0 and d > 1]
+    assert grouped, "late events were never counted together"
+
+
+@cocotb.test()
+async def test_flush_behind_stall(dut):
+    """Events of the owner still buffered behind another owner's stalled
+    write are drained before the flush ends."""
+    tb = await new_tb(dut, 19)
+    index = OWNERS - 1
+    other = 0
+    tb.memory.ready_chance = 0.0
+    for _ in range(4):
+        tb.send(other)
+    for _ in range(3):
+        tb.send(index)
+    total = len(tb.owners[index].sent)
+    await ClockCycles(dut.clk, 30)
+    assert not tb.events
+    task = cocotb.start_soon(flush(tb, index))
+    await ClockCycles(dut.clk, 40)
+    assert tb.flush_done == 0, "flush ended with events still buffered"
+    tb.memory.ready_chance = 1.0
+    await task
+    owner = tb.owners[index]
+    assert owner.written == total and owner.responded == total
+    assert flushed_owner(tb, index) == total
+    await tb.settle()
+    tb.check_quiet()
