@@ -556,14 +556,14 @@ module utm_csr
   logic                 error_any;
   err_report_t          error_first;
   logic [DATA_BITS:0]   error_sum;
+  logic [1:0]           error_new_q;
   logic [DATA_BITS-1:0] error_count_q;
   err_report_t          error_log_q;
 
   assign irq_clear   = write_apply && write_target.name == REG_IRQ_STATUS && w_data_q[0];
   assign error_any   = lcache_csr_err_valid || evq_csr_err_valid;
   assign error_first = lcache_csr_err_valid ? lcache_csr_err : evq_csr_err;
-  assign error_sum   = {1'b0, error_count_q} + (DATA_BITS + 1)'({1'b0, lcache_csr_err_valid}
-                                                                 + {1'b0, evq_csr_err_valid});
+  assign error_sum   = {1'b0, error_count_q} + (DATA_BITS + 1)'(error_new_q);
 
   // IRQ_STATUS[0] doubles as ERR_INFO.valid. An error in the cycle of a
   // clear is the first error after it.
@@ -571,6 +571,7 @@ module utm_csr
     if (!rst_n) begin
       irq_status_q  <= 1'b0;
       irq_enable_q  <= 1'b0;
+      error_new_q   <= '0;
       error_count_q <= '0;
       error_log_q   <= '0;
     end else begin
@@ -580,7 +581,9 @@ module utm_csr
       if (write_apply && write_target.name == REG_IRQ_ENABLE) begin
         irq_enable_q <= w_data_q[0];
       end
-      if (error_any) begin
+      // the count follows the reports one cycle later
+      error_new_q <= 2'({1'b0, lcache_csr_err_valid} + {1'b0, evq_csr_err_valid});
+      if (error_new_q != '0) begin
         error_count_q <= error_sum[DATA_BITS] ? '1 : error_sum[DATA_BITS-1:0];
       end
       if (error_any && (!irq_status_q || irq_clear)) begin
@@ -596,7 +599,16 @@ module utm_csr
   // --------------------------------------------------------------------------
 
   // One report per source and cycle, so each counter array needs one adder
-  // behind a select of the owner's value.
+  // behind a select of the owner's value. The reports are registered first,
+  // because the select and the add fill a cycle.
+  logic                             command_stat_valid_q;
+  logic                             command_start_q;
+  logic                             command_stop_q;
+  logic [OWNERS-1:0]                command_owner_q;
+  logic                             event_stat_valid_q;
+  logic                             event_expired_q;
+  logic [COUNT_BITS-1:0]            event_discarded_q;
+  logic [OWNERS-1:0]                event_owner_q;
   logic [OWNERS-1:0][DATA_BITS-1:0] start_count_q;
   logic [OWNERS-1:0][DATA_BITS-1:0] stop_count_q;
   logic [OWNERS-1:0][DATA_BITS-1:0] expire_count_q;
@@ -606,25 +618,49 @@ module utm_csr
   logic [DATA_BITS-1:0]             expire_next;
   logic [DATA_BITS-1:0]             error_events_next;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_stat_valid_q <= 1'b0;
+      event_stat_valid_q   <= 1'b0;
+    end else begin
+      command_stat_valid_q <= ingress_csr_stat_valid;
+      event_stat_valid_q   <= evq_csr_stat_valid;
+    end
+  end
+
+  // the owner is decoded before the register, so the select is an AND-OR
+  always_ff @(posedge clk) begin
+    if (ingress_csr_stat_valid) begin
+      command_start_q <= ingress_csr_stat.start;
+      command_stop_q  <= ingress_csr_stat.stop;
+      for (int o = 0; o < OWNERS; o++) begin
+        command_owner_q[o] <= ingress_csr_stat.owner == OWNER_BITS'(o);
+      end
+    end
+    if (evq_csr_stat_valid) begin
+      event_expired_q   <= evq_csr_stat.expired;
+      event_discarded_q <= evq_csr_stat.discarded;
+      for (int o = 0; o < OWNERS; o++) begin
+        event_owner_q[o] <= evq_csr_stat.owner == OWNER_BITS'(o);
+      end
+    end
+  end
+
   always_comb begin
     start_next        = '0;
     stop_next         = '0;
     expire_next       = '0;
     error_events_next = '0;
     for (int o = 0; o < OWNERS; o++) begin
-      if (ingress_csr_stat.owner == OWNER_BITS'(o)) begin
-        start_next = start_count_q[o];
-        stop_next  = stop_count_q[o];
-      end
-      if (evq_csr_stat.owner == OWNER_BITS'(o)) begin
-        expire_next       = expire_count_q[o];
-        error_events_next = error_events_q[o];
-      end
+      start_next        |= command_owner_q[o] ? start_count_q[o] : '0;
+      stop_next         |= command_owner_q[o] ? stop_count_q[o] : '0;
+      expire_next       |= event_owner_q[o] ? expire_count_q[o] : '0;
+      error_events_next |= event_owner_q[o] ? error_events_q[o] : '0;
     end
     start_next        = start_next + 1'b1;
     stop_next         = stop_next + 1'b1;
     expire_next       = expire_next + 1'b1;
-    error_events_next = error_events_next + DATA_BITS'(evq_csr_stat.discarded);
+    error_events_next = error_events_next + DATA_BITS'(event_discarded_q);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -635,19 +671,19 @@ module utm_csr
       error_events_q <= '0;
     end else begin
       for (int o = 0; o < OWNERS; o++) begin
-        if (ingress_csr_stat_valid && ingress_csr_stat.owner == OWNER_BITS'(o)) begin
-          if (ingress_csr_stat.start) begin
+        if (command_stat_valid_q && command_owner_q[o]) begin
+          if (command_start_q) begin
             start_count_q[o] <= start_next;
           end
-          if (ingress_csr_stat.stop) begin
+          if (command_stop_q) begin
             stop_count_q[o] <= stop_next;
           end
         end
-        if (evq_csr_stat_valid && evq_csr_stat.owner == OWNER_BITS'(o)) begin
-          if (evq_csr_stat.expired) begin
+        if (event_stat_valid_q && event_owner_q[o]) begin
+          if (event_expired_q) begin
             expire_count_q[o] <= expire_next;
           end
-          if (evq_csr_stat.discarded != '0) begin
+          if (event_discarded_q != '0) begin
             error_events_q[o] <= error_events_next;
           end
         end

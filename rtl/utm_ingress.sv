@@ -476,71 +476,95 @@ module utm_ingress
   // Quota counts
   // --------------------------------------------------------------------------
 
-  logic                                  release_evq_valid_q;
-  logic [OWNER_BITS-1:0]                 release_evq_owner_q;
-  logic [COUNT_BITS-1:0]                 release_evq_amount_q;
-  logic [COUNT_BITS-1:0]                 release_evq_amount_plus_q;
-  logic                                  release_sweep_valid_q;
-  logic [OWNER_BITS-1:0]                 release_sweep_owner_q;
-  logic [COUNT_BITS-1:0]                 release_sweep_amount_q;
-  logic [COUNT_BITS-1:0]                 release_sweep_amount_plus_q;
-  logic                                  release_same_q;
-  logic [COUNT_BITS-1:0]                 release_both_amount_q;
-  logic [COUNT_BITS-1:0]                 release_both_amount_plus_q;
-  logic [COUNT_BITS-1:0]                 release_both_sum;
+  // The releases of the event queue and the sweep form two slots of
+  // different owners, so each owner sees one of them. Slot A holds the sum
+  // of both when they name one owner. The sums are formed from the inputs,
+  // which come from registers in both units.
+  logic                                  release_a_valid_q;
+  logic [OWNER_BITS-1:0]                 release_a_owner_q;
+  logic [COUNT_BITS-1:0]                 release_a_amount_q;
+  logic [COUNT_BITS-1:0]                 release_a_amount_plus_q;
+  logic                                  release_b_valid_q;
+  logic [OWNER_BITS-1:0]                 release_b_owner_q;
+  logic [COUNT_BITS-1:0]                 release_b_amount_q;
+  logic [COUNT_BITS-1:0]                 release_b_amount_plus_q;
+  logic                                  release_same;
+  logic                                  release_merge;
+  logic [COUNT_BITS-1:0]                 release_sum;
+  logic [COUNT_BITS-1:0]                 release_sum_plus;
+  logic [COUNT_BITS-1:0]                 release_evq_plus;
+  logic [COUNT_BITS-1:0]                 release_sweep_plus;
+  logic [COUNT_BITS-1:0]                 release_a_amount;
+  logic [COUNT_BITS-1:0]                 release_a_amount_plus;
   logic [    OWNERS-1:0]                 count_take;
   logic [    OWNERS-1:0][COUNT_BITS-1:0] count_release;
   logic [    OWNERS-1:0]                 count_update;
 
+  assign release_same       = evq_ingress_release.owner == sweep_ingress_release.owner;
+  assign release_merge      = evq_ingress_release_valid && sweep_ingress_release_valid
+                              && release_same;
+  assign release_sum        = evq_ingress_release.amount + sweep_ingress_release.amount;
+  assign release_sum_plus   = evq_ingress_release.amount + sweep_ingress_release.amount + 1'b1;
+  assign release_evq_plus   = evq_ingress_release.amount + 1'b1;
+  assign release_sweep_plus = sweep_ingress_release.amount + 1'b1;
+
+  always_comb begin
+    if (release_merge) begin
+      release_a_amount      = release_sum;
+      release_a_amount_plus = release_sum_plus;
+    end else if (evq_ingress_release_valid) begin
+      release_a_amount      = evq_ingress_release.amount;
+      release_a_amount_plus = release_evq_plus;
+    end else begin
+      release_a_amount      = sweep_ingress_release.amount;
+      release_a_amount_plus = release_sweep_plus;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_evq_valid_q   <= 1'b0;
-      release_sweep_valid_q <= 1'b0;
+      release_a_valid_q <= 1'b0;
+      release_b_valid_q <= 1'b0;
     end else begin
-      release_evq_valid_q   <= evq_ingress_release_valid;
-      release_sweep_valid_q <= sweep_ingress_release_valid;
+      release_a_valid_q <= evq_ingress_release_valid || sweep_ingress_release_valid;
+      release_b_valid_q <= evq_ingress_release_valid && sweep_ingress_release_valid
+                           && !release_same;
     end
   end
-
-  assign release_both_sum = evq_ingress_release.amount + sweep_ingress_release.amount;
 
   always_ff @(posedge clk) begin
-    if (evq_ingress_release_valid) begin
-      release_evq_owner_q       <= evq_ingress_release.owner;
-      release_evq_amount_q      <= evq_ingress_release.amount;
-      release_evq_amount_plus_q <= evq_ingress_release.amount + 1'b1;
+    if (evq_ingress_release_valid || sweep_ingress_release_valid) begin
+      release_a_owner_q       <= evq_ingress_release_valid ? evq_ingress_release.owner
+                                                           : sweep_ingress_release.owner;
+      release_a_amount_q      <= release_a_amount;
+      release_a_amount_plus_q <= release_a_amount_plus;
     end
     if (sweep_ingress_release_valid) begin
-      release_sweep_owner_q       <= sweep_ingress_release.owner;
-      release_sweep_amount_q      <= sweep_ingress_release.amount;
-      release_sweep_amount_plus_q <= sweep_ingress_release.amount + 1'b1;
+      release_b_owner_q       <= sweep_ingress_release.owner;
+      release_b_amount_q      <= sweep_ingress_release.amount;
+      release_b_amount_plus_q <= release_sweep_plus;
     end
-    release_same_q             <= evq_ingress_release.owner == sweep_ingress_release.owner;
-    release_both_amount_q      <= release_both_sum;
-    release_both_amount_plus_q <= release_both_sum + 1'b1;
   end
 
-  // Each owner sees at most one take and three releases per cycle. Every sum
-  // of the releases is prepared at the input.
+  // Each owner sees at most one take, one slot and one completion release
+  // per cycle.
   always_comb begin
     for (int o = 0; o < OWNERS; o++) begin
-      logic evq_hit;
-      logic sweep_hit;
+      logic a_hit;
+      logic b_hit;
       logic cpl_hit;
-      evq_hit   = release_evq_valid_q && release_evq_owner_q == OWNER_BITS'(o);
-      sweep_hit = release_sweep_valid_q && release_sweep_owner_q == OWNER_BITS'(o);
-      cpl_hit   = release_cpl_valid_q && release_cpl_owner_q == OWNER_BITS'(o);
+      a_hit   = release_a_valid_q && release_a_owner_q == OWNER_BITS'(o);
+      b_hit   = release_b_valid_q && release_b_owner_q == OWNER_BITS'(o);
+      cpl_hit = release_cpl_valid_q && release_cpl_owner_q == OWNER_BITS'(o);
       count_take[o] = commit_take && commit_q.owner == OWNER_BITS'(o);
-      if (evq_hit && sweep_hit && release_same_q) begin
-        count_release[o] = cpl_hit ? release_both_amount_plus_q : release_both_amount_q;
-      end else if (evq_hit) begin
-        count_release[o] = cpl_hit ? release_evq_amount_plus_q : release_evq_amount_q;
-      end else if (sweep_hit) begin
-        count_release[o] = cpl_hit ? release_sweep_amount_plus_q : release_sweep_amount_q;
+      if (a_hit) begin
+        count_release[o] = cpl_hit ? release_a_amount_plus_q : release_a_amount_q;
+      end else if (b_hit) begin
+        count_release[o] = cpl_hit ? release_b_amount_plus_q : release_b_amount_q;
       end else begin
         count_release[o] = COUNT_BITS'(cpl_hit);
       end
-      count_update[o] = evq_hit || sweep_hit || cpl_hit || count_take[o];
+      count_update[o] = a_hit || b_hit || cpl_hit || count_take[o];
     end
   end
 

@@ -30,9 +30,10 @@ module utm_ingress_checker
     input logic     [   OWNERS-1:0][COUNT_BITS-1:0] count_q,
     input logic     [   OWNERS-1:0]                 count_take,
     input logic     [   OWNERS-1:0][COUNT_BITS-1:0] count_release,
-    input logic                                     release_evq_valid_q,
+    input logic                                     release_a_valid_q,
     input logic                                     release_cpl_valid_q,
-    input logic                                     release_sweep_valid_q,
+    input logic                                     release_b_valid_q,
+    input logic                                     release_slots_differ,
     input logic                                     sweep_ingress_release_valid,
     input quota_release_t                           sweep_ingress_release,
     input logic                                     ingress_csr_idle,
@@ -179,13 +180,17 @@ module utm_ingress_checker
   assert property (ingress_csr_stat_valid |-> 32'(ingress_csr_stat.owner) < OWNERS)
   else $error("counter report for owner %0d beyond OWNERS", ingress_csr_stat.owner);
 
+  a_slots_apart :
+  assert property (release_a_valid_q && release_b_valid_q |-> release_slots_differ)
+  else $error("both release slots name one owner");
+
   c_release_three :
-  cover property (release_evq_valid_q && release_sweep_valid_q && release_cpl_valid_q);
+  cover property (release_a_valid_q && release_b_valid_q && release_cpl_valid_q);
 
   c_gate_wait :
   cover property (gate_taken_q);
   c_release_both :
-  cover property (release_evq_valid_q && release_cpl_valid_q);
+  cover property (release_a_valid_q && release_cpl_valid_q);
   c_take_release :
   cover property (|count_take && release_cpl_valid_q);
 
@@ -216,9 +221,10 @@ bind utm_ingress utm_ingress_checker u_checker (
     .count_q                   (count_q),
     .count_take                (count_take),
     .count_release             (count_release),
-    .release_evq_valid_q       (release_evq_valid_q),
+    .release_a_valid_q         (release_a_valid_q),
     .release_cpl_valid_q       (release_cpl_valid_q),
-    .release_sweep_valid_q     (release_sweep_valid_q),
+    .release_b_valid_q         (release_b_valid_q),
+    .release_slots_differ      (release_a_owner_q != release_b_owner_q),
     .sweep_ingress_release_valid(sweep_ingress_release_valid),
     .sweep_ingress_release     (sweep_ingress_release),
     .ingress_csr_idle          (ingress_csr_idle),
