@@ -52,7 +52,10 @@ module utm_evq_drain
     // owner flush
     input  logic                  flush_valid,
     output logic                  flush_ready_out,
+    // only the bits of the owner index are used
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [OWNER_BITS-1:0] flush_owner,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [    OWNERS-1:0] flush_reset,
     output logic                  flush_done,
 
