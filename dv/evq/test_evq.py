@@ -153,7 +153,19 @@ class Tb:
         dut.tick.value = 0
         dut.now.value = 0
         dut.csr_evq_ring_reset.value = 0
+        dut.sweep_evq_flush_valid.value = 0
+        dut.sweep_evq_flush.value = 0
         self.irq_watch = False
+        self.errors_expected = []
+        self.errors_seen = []
+        self.ring_fails = []
+        self.stats = []
+        self.flush_done = 0
+        self.drain_releases = []
+        self.fails_expected = []
+        self.expired_ok = [0] * OWNERS
+        self.discard_carry = [0] * OWNERS
+        self.flushed = [0] * OWNERS
 
     async def start(self):
         self.dut.rst_n.value = 1
@@ -248,7 +260,23 @@ class Tb:
                 continue
             if int(dut.evq_ingress_release_valid.value):
                 value = int(dut.evq_ingress_release.value)
-                self.releases.append((value >> COUNT_BITS, value & ((1 << COUNT_BITS) - 1)))
+                release = (value >> COUNT_BITS, value & ((1 << COUNT_BITS) - 1))
+                if int(dut.evq_csr_cons_ready.value):
+                    self.releases.append(release)
+                else:
+                    self.drain_releases.append(release)
+            if int(dut.evq_csr_err_valid.value):
+                value = int(dut.evq_csr_err.value)
+                self.errors_seen.append((value >> 47, (value >> 7) & ((1 << 40) - 1),
+                                         (value >> 6) & 1, value & 0x3F))
+            if int(dut.evq_csr_ring_fail.value):
+                self.ring_fails.append(int(dut.evq_csr_ring_fail.value))
+            if int(dut.evq_csr_stat_valid.value):
+                value = int(dut.evq_csr_stat.value)
+                self.stats.append((value >> (COUNT_BITS + 1), (value >> COUNT_BITS) & 1,
+                                   value & ((1 << COUNT_BITS) - 1)))
+            if int(dut.evq_sweep_flush_done.value):
+                self.flush_done += 1
             if self.irq_watch:
                 level = int(dut.irq_event.value)
                 for index, owner in enumerate(self.owners):
@@ -262,8 +290,8 @@ class Tb:
         dut = self.dut
         owner = self.owners[owner_index]
         if index is None:
-            index = owner.prod_index()
-        refused_want, amount_want = cons_write(owner.cons, index, owner.prod_index(), owner.log2)
+            index = owner.shown_prod()
+        refused_want, amount_want = cons_write(owner.cons, index, owner.shown_prod(), owner.log2)
         await RisingEdge(dut.clk)
         dut.csr_evq_cons.value = (owner_index << RING_IDX_BITS) | (index & ((1 << RING_IDX_BITS) - 1))
         dut.csr_evq_cons_valid.value = 1
@@ -305,6 +333,7 @@ class Tb:
                 f"owner {owner_index} event {owner.written} at {aw['addr']:#x}, want {address:#x}"
             assert image == want, f"owner {owner_index} event {owner.written} data differs"
             owner.written += 1
+            owner.statuses.append(image[12])
             return owner_index
         assert aw["id"] == WID_PROD, f"write with ID {aw['id']}"
         assert aw["size"] == 2 and aw["addr"] % 4 == 0, f"producer write shape {aw}"
@@ -323,10 +352,23 @@ class Tb:
         owner = self.owners[owner_index]
         if ident == WID_EVENT:
             owner.responded += 1
-        elif resp == OKAY:
-            owner.count_writeback(owner.prod_pending.popleft())
+            status = owner.statuses.popleft()
+            if resp == OKAY and status == EXPIRED:
+                self.expired_ok[owner_index] += 1
+        else:
+            value = owner.prod_pending.popleft()
+            unbounded = owner.prod_unbounded.popleft()
+            if resp == OKAY:
+                # a writeback answered OKAY after the failure still covers its events
+                owner.count_writeback(value)
+                owner.covered = unbounded
         if resp != OKAY:
             self.failures.append(owner_index)
+            kind = 3 if ident == WID_EVENT else 4
+            self.errors_expected.append((kind, aw["addr"], 1, owner_index))
+            if not owner.failed:
+                self.fails_expected.append(owner_index)
+            owner.failed = True
 
     # ------------------------------------------------------------------------
     # Quiescence and ring state
@@ -349,24 +391,56 @@ class Tb:
         return dict(prod=(value >> (RING_IDX_BITS + 1)) & mask, cons=(value >> 1) & mask,
                     failed=value & 1)
 
+    def check_reports(self):
+        '''Error reports, ring failures, counter reports and drain releases
+        against the model.'''
+        assert self.errors_seen == self.errors_expected, \
+            f"error reports {self.errors_seen[:4]}, expected {self.errors_expected[:4]}"
+        fails = [i for mask in self.ring_fails for i in range(OWNERS) if (mask >> i) & 1]
+        want = sorted(self.fails_expected)
+        assert sorted(fails) == want, f"ring failures {fails}, expected {want}"
+        for index, owner in enumerate(self.owners):
+            expired = sum(e for o, e, _ in self.stats if o == index)
+            discarded = sum(d for o, _, d in self.stats if o == index)
+            released = sum(a for o, a in self.drain_releases if o == index)
+            want = owner.discarded() + self.discard_carry[index]
+            assert expired == self.expired_ok[index], \
+                f"owner {index}: {expired} EXPIRED reported, want {self.expired_ok[index]}"
+            assert discarded == want, f"owner {index}: {discarded} discarded, want {want}"
+            assert released == want + self.flushed[index], \
+                f"owner {index}: {released} released, want {want + self.flushed[index]}"
+
     def check_quiet(self, failed=()):
         """After settling: every event written, answered and covered by a
         producer writeback, and the ring registers agree with the model."""
         for index, owner in enumerate(self.owners):
-            assert owner.written == len(owner.sent), \
-                f"owner {index}: {owner.written} of {len(owner.sent)} events written"
+            if owner.failed:
+                assert owner.written <= len(owner.sent)
+            else:
+                assert owner.written == len(owner.sent), \
+                    f"owner {index}: {owner.written} of {len(owner.sent)} events written"
             assert owner.responded == owner.written
             state = self.ring_state(index)
-            assert state["prod"] == owner.prod_index(), \
-                f"owner {index} PROD_INDEX {state['prod']}, want {owner.prod_index()}"
+            assert state["prod"] == owner.shown_prod(), \
+                f"owner {index} PROD_INDEX {state['prod']}, want {owner.shown_prod()}"
             assert state["cons"] == owner.cons, f"owner {index} CONS_INDEX {state['cons']}"
             assert state["failed"] == int(index in failed), f"owner {index} failed bit"
-            if owner.sent:
+            assert owner.failed == (index in failed), f"owner {index} failed in the model"
+            if owner.sent and not owner.failed:
                 assert owner.prod_seen == owner.responded, \
                     f"owner {index} last writeback {owner.prod_seen}, want {owner.responded}"
                 value = int.from_bytes(self.memory.read(owner.prod_addr, 4), "little")
-                if index not in failed:
-                    assert value == owner.prod_index(), f"owner {index} index in memory {value}"
+                assert value == owner.prod_index(), f"owner {index} index in memory {value}"
+        self.check_reports()
+
+    def forget_reports(self):
+        '''A reset discards every report in flight.'''
+        for item in (self.errors_expected, self.errors_seen, self.ring_fails, self.stats,
+                     self.drain_releases, self.fails_expected):
+            item.clear()
+        self.expired_ok = [0] * OWNERS
+        self.discard_carry = [0] * OWNERS
+        self.flushed = [0] * OWNERS
 
     def irq(self, owner_index):
         return (int(self.dut.irq_event.value) >> owner_index) & 1
@@ -525,7 +599,8 @@ async def test_moderation_timeout(dut):
 
 @cocotb.test()
 async def test_write_errors(dut):
-    """An error on an event write marks the ring failed and traffic goes on."""
+    """An error on an event write marks the ring failed, discards its
+    events and traffic of the other owners goes on."""
     tb = await new_tb(dut, 6)
     bad = tb.owners[OWNERS - 1]
     tb.memory.error_for = lambda ident, address: (
@@ -535,7 +610,9 @@ async def test_write_errors(dut):
             tb.send(index)
     await tb.settle()
     tb.check_quiet(failed=(OWNERS - 1,))
-    assert tb.ring_state(OWNERS - 1)["prod"] == 3
+    # no writeback of the failed ring was ever answered OKAY
+    assert tb.ring_state(OWNERS - 1)["prod"] == 0
+    assert bad.discarded() == 3
 
 
 @cocotb.test()
@@ -628,6 +705,7 @@ async def test_reset_in_traffic(dut):
     await Timer(3, unit="ns")
     dut.rst_n.value = 0
     tb.events.clear()
+    tb.forget_reports()
     await Timer(1, unit="ns")
     for name in ("evq_axim_aw_valid", "evq_axim_w_valid", "evq_lcache_event_ready",
                  "evq_csr_cons_ready", "evq_ingress_release_valid", "irq_event"):
@@ -677,6 +755,7 @@ async def test_reset_with_interrupts(dut):
     tb.memory.noise = True
     dut.rst_n.value = 0
     tb.events.clear()
+    tb.forget_reports()
     for _ in range(6):
         dut.owner_cfg.value = tb.random.getrandbits(CFG_BITS * OWNERS)
         dut.csr_evq_ring_reset.value = tb.random.getrandbits(OWNERS)
@@ -721,4 +800,375 @@ async def test_reset_with_interrupts(dut):
             assert tb.irq(index), f"owner {index} interrupt low with {owner.counted} counted"
         elif owner.mod_ticks == 0:
             assert not tb.irq(index), f"owner {index} interrupt high with {owner.counted} counted"
+    tb.check_quiet()
+
+
+# ----------------------------------------------------------------------------
+# Failed rings and owner flush
+# ----------------------------------------------------------------------------
+
+def error_at(addresses, ident=WID_EVENT):
+    """Memory answer: SLVERR and DECERR on the listed addresses of one ID."""
+    def answer(kind, address):
+        if kind == ident and address in addresses:
+            return addresses[address]
+        return OKAY
+    return answer
+
+
+async def flush(tb, owner_index, limit=20000):
+    """Requests a flush of one owner and waits for its end; returns the
+    cycles from the handshake to the done pulse."""
+    dut = tb.dut
+    done = tb.flush_done
+    await RisingEdge(dut.clk)
+    dut.sweep_evq_flush.value = owner_index
+    dut.sweep_evq_flush_valid.value = 1
+    while True:
+        await RisingEdge(dut.clk)
+        if int(dut.evq_sweep_flush_ready.value):
+            break
+    dut.sweep_evq_flush_valid.value = 0
+    for cycle in range(limit):
+        await RisingEdge(dut.clk)
+        if tb.flush_done > done:
+            return cycle
+    raise AssertionError(f"flush of owner {owner_index} never ended")
+
+
+def flushed_owner(tb, index):
+    """The model after a flush: indices 0 on the same ring, the unconsumed
+    events released and any discard carried over."""
+    old = tb.owners[index]
+    if old.failed:
+        unconsumed = old.covered - old.consumed
+    else:
+        unconsumed = len(old.sent) - old.consumed
+    tb.flushed[index] += unconsumed
+    tb.discard_carry[index] += old.discarded()
+    new = Owner(old.base, old.log2, old.prod_addr, old.mod_count, old.mod_ticks)
+    new.failed = old.failed
+    tb.owners[index] = new
+    return unconsumed
+
+
+@cocotb.test()
+async def test_fail_after_writeback(dut):
+    """An event write fails after an OKAY writeback: PROD_INDEX stays at that
+    writeback, every later event is discarded with its quota, and a ring
+    rewrite brings the owner back."""
+    tb = await new_tb(dut, 11)
+    owner = tb.owners[0]
+    for _ in range(5):
+        tb.send(0)
+    await tb.settle()
+    assert owner.covered == 5
+    bad = owner.base + 7 * 16
+    tb.memory.error_for = error_at({bad: DECERR})
+    tb.memory.latency = {WID_EVENT: (10, 30), WID_PROD: (1, 4)}
+    for step in range(12):
+        tb.send(0, LOST if step % 3 == 0 else EXPIRED)
+        if OWNERS > 1:
+            tb.send(1 + step % (OWNERS - 1))
+        if step == 4:
+            # the rest arrive after the failure
+            for _ in range(400):
+                await RisingEdge(dut.clk)
+                if tb.errors_seen:
+                    break
+    await tb.settle()
+    tb.check_quiet(failed=(0,))
+    assert tb.errors_seen == [(3, bad, 1, 0)], f"error reports {tb.errors_seen}"
+    assert len(tb.ring_fails) == 1
+    assert owner.covered >= 5 and owner.discarded() == 17 - owner.covered
+    assert owner.written < 17, "the failed ring kept writing"
+
+    # software consumes what the writeback covered, and no more
+    assert await tb.consume(0, owner.covered + 1), "index past PROD_INDEX accepted"
+    assert not await tb.consume(0, owner.covered)
+
+    # a ring rewrite clears the failure
+    tb.discard_carry[0] += owner.discarded()
+    tb.owners[0] = Owner(0x4000000, 5, 0x4100000)
+    tb.memory.error_for = lambda ident, address: OKAY
+    await tb.restart_rings(tb.owners, [0])
+    assert tb.ring_state(0) == dict(prod=0, cons=0, failed=0)
+    for _ in range(4):
+        tb.send(0)
+    await tb.settle()
+    tb.check_quiet()
+
+
+@cocotb.test()
+async def test_fail_on_writeback(dut):
+    """A producer-index write fails: kind 4 with PROD_ADDR, and every event
+    of the owner is discarded, written or not."""
+    tb = await new_tb(dut, 12)
+    index = OWNERS // 2
+    owner = tb.owners[index]
+    tb.memory.error_for = error_at({owner.prod_addr: SLVERR}, WID_PROD)
+    tb.memory.latency = {WID_EVENT: (1, 10), WID_PROD: (30, 60)}
+    for _ in range(6):
+        tb.send(index)
+    await tb.settle()
+    for _ in range(3):
+        tb.send(index)
+    await tb.settle()
+    tb.check_quiet(failed=(index,))
+    assert tb.errors_seen[0] == (4, owner.prod_addr, 1, index), f"{tb.errors_seen}"
+    assert owner.covered == 0 and owner.discarded() == 9
+    assert tb.ring_state(index)["prod"] == 0
+
+
+@cocotb.test()
+async def test_fail_while_others_flow(dut):
+    """A failed ring waits for a slow response before its discard, and the
+    events of other owners, LOST ones too, are written meanwhile."""
+    tb = await new_tb(dut, 13)
+    other = 1 if OWNERS > 1 else 0
+    bad = tb.owners[0]
+    tb.memory.error_for = error_at({bad.base: SLVERR})
+    tb.memory.latency = {WID_EVENT: (300, 300), WID_PROD: (1, 4)}
+    tb.send(0)
+    for _ in range(40):
+        await RisingEdge(dut.clk)
+        if bad.written:
+            break
+    tb.memory.latency = {WID_EVENT: (1, 4), WID_PROD: (1, 4)}
+    for step in range(10):
+        tb.send(other, LOST)
+        tb.send(0)
+    for _ in range(150):
+        await RisingEdge(dut.clk)
+    assert not tb.errors_seen, "the slow error came back early"
+    assert not tb.events, "events waited at the buffer"
+    assert tb.owners[other].written >= 10, "other events waited for the failed ring"
+    await tb.settle()
+    tb.check_quiet(failed=(0,))
+    assert bad.discarded() == 21 if other == 0 else 11
+
+
+@cocotb.test()
+async def test_flush(dut):
+    """A flush drains the owner's events, waits for every response, zeroes
+    the indices and releases the unconsumed events once."""
+    tb = await new_tb(dut, 14)
+    index = OWNERS - 1
+    owner = tb.owners[index]
+    for _ in range(6):
+        tb.send(index)
+    await tb.settle()
+    await tb.consume(index, 2)
+
+    # events still buffered and in flight when the flush is asked
+    tb.memory.latency = {WID_EVENT: (60, 120), WID_PROD: (60, 120)}
+    tb.memory.ready_chance = 0.5
+    for step in range(5):
+        tb.send(index, LOST if step == 2 else EXPIRED)
+        if OWNERS > 1:
+            tb.send(0)
+    await ClockCycles(dut.clk, 3)
+    cycles = await flush(tb, index)
+    assert owner.written == 11 and owner.responded == 11, "flush ended before the responses"
+    assert not tb.memory.pending[WID_PROD] or all(
+        p[3] != index for p in tb.memory.pending[WID_PROD]), "writeback still in flight"
+    assert cycles > 60
+    released = flushed_owner(tb, index)
+    assert released == 9
+    assert tb.ring_state(index) == dict(prod=0, cons=0, failed=0)
+    tb.memory.latency = {WID_EVENT: (1, 20), WID_PROD: (1, 20)}
+    tb.memory.ready_chance = 1.0
+    await tb.settle()
+
+    # the ring starts again at its base
+    tb.send(index)
+    await tb.settle()
+    tb.check_quiet()
+    new = tb.owners[index]
+    assert tb.memory.read(new.base, 16) == new.sent[0]
+
+    # a flush with nothing to drain ends at once
+    await tb.consume(index)
+    cycles = await flush(tb, index)
+    assert cycles < 10, f"empty flush took {cycles} cycles"
+    assert flushed_owner(tb, index) == 0
+    tb.check_quiet()
+
+
+@cocotb.test()
+async def test_flush_failed(dut):
+    """A flush of a failed ring releases the events below PROD_INDEX, and the
+    discard comes first."""
+    tb = await new_tb(dut, 15)
+    owner = tb.owners[0]
+    for _ in range(4):
+        tb.send(0)
+    await tb.settle()
+    tb.memory.error_for = error_at({owner.base + 5 * 16: SLVERR})
+    tb.memory.latency = {WID_EVENT: (40, 80), WID_PROD: (1, 4)}
+    for _ in range(4):
+        tb.send(0)
+    await ClockCycles(dut.clk, 20)
+    await flush(tb, 0)
+    assert owner.failed and owner.responded == owner.written
+    covered = owner.covered
+    discarded = owner.discarded()
+    assert flushed_owner(tb, 0) == covered
+    await tb.settle()
+    tb.check_quiet(failed=(0,))
+    assert tb.ring_state(0) == dict(prod=0, cons=0, failed=1)
+    assert discarded == 8 - covered
+
+
+@cocotb.test()
+async def test_random_failures(dut):
+    """Random event and writeback errors on some owners under traffic of all,
+    then a flush of every owner."""
+    tb = await new_tb(dut, 16)
+    rnd = tb.random
+    tb.memory.ready_chance = 0.7
+    tb.memory.latency = {WID_EVENT: (1, 60), WID_PROD: (1, 60)}
+    tb.event_gap = 0.5
+    victims = sorted(rnd.sample(range(OWNERS), max(1, OWNERS // 3)))
+
+    def answer(ident, address):
+        for index in victims:
+            owner = tb.owners[index]
+            inside = owner.base <= address < owner.base + 16 * owner.size
+            if (inside or address == owner.prod_addr) and rnd.random() < 0.15:
+                return rnd.choice((SLVERR, DECERR))
+        return OKAY
+    tb.memory.error_for = answer
+    for step in range(8 * OWNERS + 40):
+        index = rnd.randrange(OWNERS)
+        owner = tb.owners[index]
+        if owner.unconsumed() >= owner.size:
+            continue
+        tb.send(index, rnd.choice((EXPIRED, EXPIRED, LOST)))
+        if step % 16 == 15:
+            await ClockCycles(dut.clk, rnd.randint(0, 80))
+    await tb.settle()
+    failed = tuple(i for i, owner in enumerate(tb.owners) if owner.failed)
+    assert failed, "no ring failed"
+    tb.check_quiet(failed=failed)
+    tb.memory.error_for = lambda ident, address: OKAY
+    for index in range(OWNERS):
+        await flush(tb, index)
+        flushed_owner(tb, index)
+    await tb.settle()
+    tb.check_quiet(failed=failed)
+    for index in range(OWNERS):
+        assert tb.ring_state(index)["prod"] == 0 and tb.ring_state(index)["cons"] == 0
+
+
+@cocotb.test()
+async def test_reset_in_flush(dut):
+    """Reset while a flush waits for slow responses and a failed ring waits
+    for its discard; a flush asked in the first cycle after reset is taken."""
+    tb = await new_tb(dut, 17)
+    index = OWNERS - 1
+    tb.memory.latency = {WID_EVENT: (200, 300), WID_PROD: (200, 300)}
+    tb.memory.error_for = error_at({tb.owners[0].base: SLVERR})
+    tb.send(0)
+    for _ in range(8):
+        tb.send(index)
+    await ClockCycles(dut.clk, 30)
+    dut.sweep_evq_flush.value = index
+    dut.sweep_evq_flush_valid.value = 1
+    await RisingEdge(dut.clk)
+    dut.sweep_evq_flush_valid.value = 0
+    await ClockCycles(dut.clk, 20)
+    assert tb.flush_done == 0
+
+    await Timer(3, unit="ns")
+    dut.rst_n.value = 0
+    tb.events.clear()
+    tb.forget_reports()
+    dut.sweep_evq_flush_valid.value = 1
+    await Timer(1, unit="ns")
+    for name in ("evq_sweep_flush_ready", "evq_sweep_flush_done", "evq_csr_err_valid",
+                 "evq_csr_stat_valid", "evq_csr_ring_fail", "evq_ingress_release_valid"):
+        assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.evq_sweep_flush_ready.value) == 0, "flush taken in reset"
+    tb.memory.mem.clear()
+    tb.prod_writes.clear()
+    tb.memory.error_for = lambda ident, address: OKAY
+    tb.memory.latency = {WID_EVENT: (1, 20), WID_PROD: (1, 20)}
+    tb.configure(tb.ring_layout())
+    done = tb.flush_done
+    dut.rst_n.value = 1
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+        if int(dut.evq_sweep_flush_ready.value):
+            break
+    dut.sweep_evq_flush_valid.value = 0
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    assert tb.flush_done == done + 1, "flush after reset did not end"
+    assert tb.drain_releases == [], "a flush of an empty ring released quota"
+    for step in range(2 * D):
+        tb.send(step % OWNERS)
+    await tb.settle()
+    tb.check_quiet()
+
+
+@cocotb.test()
+async def test_late_discards(dut):
+    """Events that reach a failed ring while its discard reports are held
+    back by a consumer-index write and by EXPIRED responses of another owner
+    are counted together and all released."""
+    tb = await new_tb(dut, 18)
+    other = OWNERS - 1 if OWNERS > 1 else None
+    tb.memory.error_for = error_at({tb.owners[0].base: DECERR})
+    tb.send(0)
+    await tb.settle()
+    assert tb.owners[0].failed
+    if other is not None:
+        for _ in range(4):
+            tb.send(other)
+        await tb.settle()
+    tb.memory.latency = {WID_EVENT: (1, 2), WID_PROD: (1, 2)}
+    for round_ in range(6):
+        for step in range(12):
+            tb.send(0, LOST if step % 4 == 0 else EXPIRED)
+            if other is not None:
+                tb.send(other)
+        # consumer-index writes of the failed ring hold its reports back
+        for _ in range(4):
+            assert not await tb.consume(0, 0)
+        await tb.settle()
+        if other is not None:
+            await tb.consume(other)
+    await tb.settle()
+    tb.check_quiet(failed=(0,))
+    assert tb.owners[0].discarded() == 73
+    grouped = [d for o, _, d in tb.stats if o == 0 and d > 1]
+    assert grouped, "late events were never counted together"
+
+
+@cocotb.test()
+async def test_flush_behind_stall(dut):
+    """Events of the owner still buffered behind another owner's stalled
+    write are drained before the flush ends."""
+    tb = await new_tb(dut, 19)
+    index = OWNERS - 1
+    other = 0
+    tb.memory.ready_chance = 0.0
+    for _ in range(4):
+        tb.send(other)
+    for _ in range(3):
+        tb.send(index)
+    total = len(tb.owners[index].sent)
+    await ClockCycles(dut.clk, 30)
+    assert not tb.events
+    task = cocotb.start_soon(flush(tb, index))
+    await ClockCycles(dut.clk, 40)
+    assert tb.flush_done == 0, "flush ended with events still buffered"
+    tb.memory.ready_chance = 1.0
+    await task
+    owner = tb.owners[index]
+    assert owner.written == total and owner.responded == total
+    assert flushed_owner(tb, index) == total
+    await tb.settle()
     tb.check_quiet()
