@@ -13,8 +13,22 @@ from . import formats as fmt
 from .formats import serial_diff, MASK32
 
 
-BASE_LAG   = 1 << 30
-REBASE_LAG = 3 << 29
+BASE_LAG    = 1 << 30
+REBASE_LAG  = 3 << 29
+
+# cycles after a fence in which a START may still be handed a slot of the
+# block, because it took the slot from the allocator before the fence
+FENCE_SLACK = 32
+
+# cycles of quiet after the last response or event before a NOW write must
+# be accepted
+NOW_QUIET   = 512
+
+# error log kinds
+ERR_LEAF_READ  = 1
+ERR_LEAF_WRITE = 2
+ERR_EVENT      = 3
+ERR_PROD       = 4
 
 
 class ModelError(AssertionError):
@@ -45,6 +59,21 @@ class Owner:
     irq_base: int = 0        # wb_acked at the last clear
     irq_first_cycle: int = None
     shadow: int = None       # count before a CONS_INDEX write still in flight
+    issue_cycles: list = field(default_factory=list)  # event write address cycles
+    start_ok: int = 0
+    stop_ok: int = 0
+    expire_ok: int = 0
+    failed_at: int = None    # cycle of the first ring write error
+    fail_acked: int = 0      # wb_acked at the failure
+    disable_seen: int = None  # a read showed the enable cleared by the failure
+    silent: int = 0          # events discarded without a write
+    error_base: tuple = (0, 0)   # ERROR_COUNT range carried over a flush
+    flushed_fenced: int = None
+    fail_disable_pending: bool = False
+
+    @property
+    def delivered(self):
+        return self.wb_acked if self.failed_at is not None else self.issued
 
     @property
     def size(self):
@@ -56,7 +85,7 @@ class Owner:
 
     @property
     def unconsumed(self):
-        return self.issued - self.consumed
+        return self.delivered - self.consumed
 
     @property
     def count(self):
@@ -80,6 +109,11 @@ class Timer:
     created_cycle: int = 0
     end_cycle: int = 0
     key: tuple = None
+    frozen: bool = False      # in a fenced block, out of the heap
+    lost_ok: bool = False     # a LOST event may come before any fence clear
+    lost_due: bool = False    # a LOST event must come
+    armed_seen: bool = False  # its leaf entry is known to be ARMED
+    group: list = field(default_factory=list)
 
     @property
     def slot(self):
@@ -104,6 +138,31 @@ class Pending:
     due_all: int = 0
     pending_ends: int = 0
     timer: Timer = None
+    maybe_bad_owner: bool = False
+
+
+@dataclass
+class Fence:
+    """One fenced period of a leaf block."""
+
+    start: int                # cycle of the error response
+    cause: str                # "fill" or "writeback"
+    issued: int = None        # FENCE_CLEAR write issued
+    entered: int = None       # FENCE_CLEAR write answered
+    end: int = None           # the clear's read returned OKAY
+    retries: int = 0
+
+
+@dataclass
+class MemoryError_:
+    cycle: int
+    kind: int
+    address: int
+    owner: int = None
+
+    def info(self):
+        known = self.owner is not None
+        return ((1 << 31) | (int(known) << 16) | ((self.owner or 0) << 8) | self.kind)
 
 
 # ----------------------------------------------------------------------------
@@ -145,6 +204,19 @@ class UtmModel:
                       "restarted": 0, "late_max": 0}
         self.status_seen = {}
         self.lateness = []
+        self.frozen = {}
+        self.fences = {}
+        self.wb_failed = set()
+        self.lost_order = {}
+        self.mem_errors = []
+        self.irq_clears = []
+        self.irq_enable = False
+        self.enable = False
+        self.sweep = None
+        self.sweep_idle_seen = True
+        self.last_activity = 0
+        self.linearize = False
+        self.prod_bound = False
 
     # ------------------------------------------------------------------------
     # Reporting
@@ -222,6 +294,7 @@ class UtmModel:
             return False
         if offset == fmt.OWN_CTRL:
             state.enable = bool(value & 1)
+            state.fail_disable_pending = False
             state.port_mask = (value >> 8) & 0xFF
         elif offset == fmt.OWN_QUOTA:
             quota = value & 0x1FFFFF
@@ -249,10 +322,7 @@ class UtmModel:
         else:
             return False
         if ring_register:
-            state.issued = state.consumed = state.written_back = state.wb_acked = 0
-            state.completed = []
-            state.irq_base = 0
-            state.irq_first_cycle = None
+            self._reset_ring(owner)
         return True
 
     def _consume(self, owner, value):
@@ -261,7 +331,7 @@ class UtmModel:
         if value >= modulus:
             return False
         ahead = (value - state.consumed) % modulus
-        available = len(state.completed) - state.consumed
+        available = self._consumable(state) - state.consumed
         if ahead > available:
             return False
         state.consumed += ahead
@@ -281,7 +351,10 @@ class UtmModel:
         if value >= state.modulus:
             return False
         ahead = (value - state.consumed) % state.modulus
-        return ahead <= len(state.completed) - state.consumed
+        return ahead <= self._consumable(state) - state.consumed
+
+    def _consumable(self, state):
+        return state.wb_acked if state.failed_at is not None else len(state.completed)
 
     # ------------------------------------------------------------------------
     # Commands
@@ -293,6 +366,12 @@ class UtmModel:
         now_lo, now_hi = self.time.now_range(cycle)
         entry = Pending(cmd=cmd, port=port, cycle=cycle, now_lo=now_lo, now_hi=now_hi)
         entry.ingress = self._ingress(port, cmd)
+        if entry.ingress is None:
+            # the enable that a ring failure clears is seen at some cycle
+            # after the error response, and only a read of it fixes that cycle
+            state = self.owners[cmd.owner]
+            if state.fail_disable_pending and cycle >= state.failed_at:
+                entry.maybe_bad_owner = True
         if entry.ingress is None and cmd.opcode == fmt.START:
             owner = self.owners[cmd.owner]
             entry.quota = owner.quota
@@ -368,6 +447,7 @@ class UtmModel:
             return None
         entry = self.pending[port].popleft()
         cmd = entry.cmd
+        self.last_activity = max(self.last_activity, cycle)
         name = fmt.OPCODE_NAMES.get(cmd.opcode, f"opcode {cmd.opcode:#x}")
         where = f"port {port} {name} cookie {cmd.cookie:#06x} (accepted cycle {entry.cycle}, answered {cycle})"
         key = (cmd.opcode if cmd.opcode in fmt.OPCODE_NAMES else 0, rsp.status)
@@ -384,6 +464,15 @@ class UtmModel:
             expected_handle = 0 if cmd.opcode == fmt.START else cmd.handle
             self.check(rsp.handle == expected_handle,
                        f"{where}: handle {rsp.handle:#010x}, expected {expected_handle:#010x}")
+            return rsp
+        if entry.maybe_bad_owner and rsp.status == fmt.BAD_OWNER:
+            if entry.timer is not None:
+                entry.timer.pending -= 1
+            expected_handle = 0 if cmd.opcode == fmt.START else cmd.handle
+            self.check(rsp.handle == expected_handle,
+                       f"{where}: handle {rsp.handle:#010x}, expected {expected_handle:#010x}")
+            if cmd.opcode == fmt.START:
+                self._quota_changed(cmd.owner)
             return rsp
         if cmd.opcode == fmt.START:
             self._start_response(entry, rsp, cycle, where)
@@ -407,7 +496,8 @@ class UtmModel:
                    f"{lo} at quota {entry.quota}")
         if status == fmt.FULL:
             self.check(rsp.handle == 0, f"{where}: FULL returned handle {rsp.handle:#x}")
-            possible = max(entry.live_all, entry.live_peak, self.live_count()) + self.pending_starts()
+            possible = (max(entry.live_all, entry.live_peak, self.live_count()) + self.pending_starts()
+                        + self.geo.d * self.fenced_blocks(entry.cycle, cycle, surely=False))
             self.check(possible >= self.geo.slots,
                        f"{where}: FULL with at most {possible} of {self.geo.slots} slots used")
             self._quota_changed(cmd.owner)
@@ -416,8 +506,10 @@ class UtmModel:
             self.fail(f"{where}: START answered {fmt.STATUS_NAMES.get(status, status)}")
             return
 
-        must_full = entry.live_all - entry.due_all - entry.pending_ends >= self.geo.slots
-        self.check(not must_full, f"{where}: OK while every slot holds a live timer")
+        fenced = self.geo.d * self.fenced_blocks(entry.cycle, cycle, surely=True)
+        must_full = entry.live_all - entry.due_all - entry.pending_ends + fenced >= self.geo.slots
+        self.check(not must_full, f"{where}: OK while every slot outside {fenced // self.geo.d} "
+                                  f"fenced blocks holds a live timer")
         handle = rsp.handle
         slot = fmt.handle_slot(handle)
         gen = fmt.handle_gen(handle)
@@ -431,7 +523,7 @@ class UtmModel:
         if previous is not None and previous.state == "live":
             _, now_hi = self.time.now_range(cycle)
             due = serial_diff(previous.dl_lo, now_hi) <= 0
-            if due or previous.pending:
+            if due or previous.pending or previous.lost_due:
                 previous.must_end = True
             else:
                 self.fail(f"{where}: slot {slot:#x} handed out while it holds live timer "
@@ -443,10 +535,24 @@ class UtmModel:
         self.timers[handle] = timer
         self.slot_handle[slot] = handle
         self.slot_gen[slot] = gen
-        self._follow(cycle)
-        self._insert(timer)
         owner.live += 1
+        owner.start_ok += 1
         self.stats["started"] += 1
+        block = slot // self.geo.d
+        fence = self.fence(block)
+        if fence is not None and fence.start <= cycle:
+            self.check(entry.cycle <= fence.start + FENCE_SLACK,
+                       f"{where}: slot {slot:#x} of block {block} handed out {entry.cycle - fence.start} "
+                       f"cycles after the block was fenced")
+            self._freeze(timer, fence)
+        elif any(episode.start <= cycle for episode in self.fences.get(block, [])
+                 if episode.end is not None and episode.end >= entry.cycle):
+            # fenced and cleared while the START was in flight
+            self._freeze(timer, None)
+            timer.lost_due = True
+        else:
+            self._follow(cycle)
+            self._insert(timer)
         live = self.live_count()
         for queue in self.pending:
             for item in queue:
@@ -463,9 +569,32 @@ class UtmModel:
         status = rsp.status
         self.check(rsp.handle == cmd.handle,
                    f"{where}: handle {rsp.handle:#010x}, expected {cmd.handle:#010x}")
-        timer = self.timers.get(cmd.handle)
         if entry.timer is not None:
             entry.timer.pending -= 1
+        name = fmt.STATUS_NAMES.get(status, str(status))
+        block = fmt.handle_slot(cmd.handle) // self.geo.d
+        may_fenced, may_open = self.fence_window(block, entry.cycle, cycle)
+        timer = self.timers.get(cmd.handle)
+        if status == fmt.FENCED:
+            self.check(may_fenced, f"{where}: FENCED, but block {block} was not fenced while "
+                                   f"the command was in flight")
+            self._group_ready(timer, cycle)
+            return
+        if not may_open:
+            self.fail(f"{where}: {name} for block {block}, fenced from before the command "
+                      f"was accepted until its response")
+            self._group_ready(timer, cycle)
+            return
+        if (self.linearize and timer is not None and timer is entry.timer
+                and timer.state == "live" and not timer.frozen):
+            timer.group.append((entry, rsp, cycle, where))
+            self._group_ready(timer, cycle)
+            return
+        self._leaf_apply(entry, rsp, cycle, where, timer)
+
+    def _leaf_apply(self, entry, rsp, cycle, where, timer):
+        cmd = entry.cmd
+        status = rsp.status
         _, now_hi = self.time.now_range(cycle)
         name = fmt.STATUS_NAMES.get(status, str(status))
 
@@ -482,11 +611,17 @@ class UtmModel:
 
         # a timer answered after this command was accepted may be created after it ran
         due = serial_diff(timer.dl_lo, now_hi) <= 0
+        if timer.frozen:
+            fence = self._last_fence(timer.slot // self.geo.d)
+            if fence is not None:
+                _, fence_hi = self.time.now_range(fence.start)
+                due = serial_diff(timer.dl_lo, fence_hi) <= 0
         if status == fmt.STALE:
-            self.check(due or timer.created_cycle > entry.cycle,
+            cleared = timer.frozen and self._cleared(timer.slot // self.geo.d, cycle)
+            self.check(due or cleared or timer.created_cycle > entry.cycle,
                        f"{where}: STALE for live timer {timer.handle:#010x} due at "
                        f"{timer.dl_lo}, now at most {now_hi}")
-            if due:
+            if due or cleared:
                 timer.must_end = True
             return
         if timer.owner != cmd.owner:
@@ -498,21 +633,124 @@ class UtmModel:
             return
         if cmd.opcode == fmt.STOP:
             self._end(timer, "stopped", cycle)
+            self.owners[timer.owner].stop_ok += 1
             self.stats["stopped"] += 1
             return
+        timer.armed_seen = True
         self._remove(timer)
         timer.dl_lo = (entry.now_lo + cmd.duration) & MASK32
         timer.dl_hi = (entry.now_hi + cmd.duration) & MASK32
         timer.set_cycle = entry.cycle
+        if not timer.frozen:
+            self._follow(cycle)
+            self._insert(timer)
+        self.stats["restarted"] += 1
+        self._claim(timer)
+
+    # ------------------------------------------------------------------------
+    # Commands on one handle from several ports
+    # ------------------------------------------------------------------------
+
+    # The commands of one handle that overlap in time are judged together
+    # once none is left in flight. Each takes effect at one point between
+    # its acceptance and its response, and commands of one port keep port
+    # order, so any serial order that respects both is allowed. The group
+    # passes when one such order gives every status that was seen.
+
+    def _group_ready(self, timer, cycle):
+        if timer is None or timer.pending or not timer.group:
+            return
+        group, timer.group = timer.group, []
+        if len(group) == 1 or timer.state != "live" or timer.frozen:
+            for entry, rsp, at, where in group:
+                self._leaf_apply(entry, rsp, at, where, self.timers.get(entry.cmd.handle))
+            return
+        self._resolve_group(timer, group, cycle)
+
+    def _resolve_group(self, timer, group, cycle):
+        count = len(group)
+        before = [set() for _ in range(count)]
+        for i, (first, _, answered, _) in enumerate(group):
+            for j, (second, _, _, _) in enumerate(group):
+                if i == j:
+                    continue
+                if answered < second.cycle or (first.port == second.port and first.cycle < second.cycle):
+                    before[j].add(i)
+        finals = set()
+        problems = []
+
+        def apply(index, alive, deadline):
+            entry, rsp, answered, _ = group[index]
+            cmd = entry.cmd
+            if alive:
+                _, now_hi = self.time.now_range(answered)
+                if serial_diff(deadline[1], now_hi) <= 0:
+                    problems.append(f"handle {timer.handle:#010x} may be due while its "
+                                    f"commands from several ports are in flight")
+                    return None
+            if not alive:
+                expected = fmt.STALE
+            elif cmd.owner != timer.owner:
+                expected = fmt.NOT_OWNER
+            else:
+                expected = fmt.OK
+            if rsp.status != expected:
+                return None
+            if expected == fmt.OK and cmd.opcode == fmt.STOP:
+                return False, deadline
+            if expected == fmt.OK:
+                return True, ((entry.now_lo + cmd.duration) & MASK32,
+                              (entry.now_hi + cmd.duration) & MASK32, entry.cycle)
+            return alive, deadline
+
+        def search(done, alive, deadline):
+            if len(done) == count:
+                finals.add((alive, deadline))
+                return
+            for index in range(count):
+                if index in done or not before[index] <= done:
+                    continue
+                result = apply(index, alive, deadline)
+                if result is not None:
+                    search(done | {index}, *result)
+
+        search(frozenset(), True, (timer.dl_lo, timer.dl_hi, timer.set_cycle))
+        where = "; ".join(f"{item[3]} {fmt.STATUS_NAMES.get(item[1].status, item[1].status)}"
+                          for item in group)
+        if problems:
+            self.fail(problems[0])
+            return
+        if not finals:
+            self.fail(f"no serial order of the commands on handle {timer.handle:#010x} gives "
+                      f"their statuses: {where}")
+            return
+        stops = sum(1 for entry, rsp, _, _ in group
+                    if entry.cmd.opcode == fmt.STOP and rsp.status == fmt.OK)
+        restarts = sum(1 for entry, rsp, _, _ in group
+                       if entry.cmd.opcode == fmt.RESTART and rsp.status == fmt.OK)
+        self.stats["restarted"] += restarts
+        alive = {item[0] for item in finals}
+        if alive != {True}:
+            self._end(timer, "stopped", cycle)
+            self.owners[timer.owner].stop_ok += stops
+            self.stats["stopped"] += stops
+            return
+        if restarts:
+            timer.armed_seen = True
+        self._remove(timer)
+        deadlines = [item[1] for item in finals]
+        timer.dl_lo = min(deadlines, key=lambda item: self._distance(item[0]))[0]
+        timer.dl_hi = max(deadlines, key=lambda item: self._distance(item[1]))[1]
+        timer.set_cycle = max(item[2] for item in deadlines)
         self._follow(cycle)
         self._insert(timer)
-        self.stats["restarted"] += 1
         self._claim(timer)
 
     def _end(self, timer, how, cycle):
         timer.state = how
         timer.end_cycle = cycle
         self._remove(timer)
+        self.frozen.pop(timer.handle, None)
         self.owners[timer.owner].live -= 1
         if how == "stopped":
             self._quota_changed(timer.owner)
@@ -527,17 +765,25 @@ class UtmModel:
         owner = self.owners[owner_index]
         where = f"event {event.handle:#010x} of owner {owner_index} at cycle {cycle}"
         self.stats["events"] += 1
-        self.check(address == owner.ring_slot_address(owner.issued),
-                   f"{where}: written at {address:#x}, expected ring position "
-                   f"{owner.issued % owner.modulus} at {owner.ring_slot_address(owner.issued):#x}")
-        self.check(owner.issued - owner.consumed < owner.size,
-                   f"{where}: ring overflow, {owner.issued - owner.consumed} unconsumed of {owner.size}")
+        self.last_activity = max(self.last_activity, cycle)
+        failed = owner.failed_at is not None and cycle >= owner.failed_at
+        if not failed:
+            self.check(address == owner.ring_slot_address(owner.issued),
+                       f"{where}: written at {address:#x}, expected ring position "
+                       f"{owner.issued % owner.modulus} at {owner.ring_slot_address(owner.issued):#x}")
+            self.check(owner.issued - owner.consumed < owner.size,
+                       f"{where}: ring overflow, {owner.issued - owner.consumed} unconsumed of {owner.size}")
         owner.issued += 1
+        owner.issue_cycles.append(cycle)
         self._quota_changed(owner_index)
-        self.check(event.status == fmt.EXPIRED,
-                   f"{where}: status {event.status:#x}, only EXPIRED is expected")
+        self.check(event.status in (fmt.EXPIRED, fmt.LOST),
+                   f"{where}: status {event.status:#x}, neither EXPIRED nor LOST")
         self.check(event.reserved == 0, f"{where}: reserved bits {event.reserved:#x}")
         self.check(event.owner == owner_index, f"{where}: owner field {event.owner}")
+        if event.status == fmt.LOST:
+            self.stats["lost"] = self.stats.get("lost", 0) + 1
+            self._lost_event(event, cycle, where)
+            return event
 
         now_lo, now_hi = self.time.now_range(cycle)
         self.check(serial_diff(now_hi, event.deadline) >= 0,
@@ -563,11 +809,55 @@ class UtmModel:
         timer = self.timers.get(event.handle)
         if timer is not None and timer.state != "live":
             self.fail(f"{where}: timer already ended ({timer.state})")
-            return
+            return event
+        if timer is not None and timer.frozen and not self._due_at_fence(timer):
+            self.fail(f"{where}: EXPIRED event of a timer in fenced block "
+                      f"{timer.slot // self.geo.d}, not due when the block was fenced")
+            return event
         if timer is not None and self._matches(timer, event):
             self._fire(timer, event, cycle)
-            return
+            return event
         self.unclaimed.setdefault(event.handle, []).append((event, cycle))
+        return event
+
+    def _lost_event(self, event, cycle, where):
+        """A LOST event: outside the deadline order, for a timer of a fenced block."""
+        slot = fmt.handle_slot(event.handle)
+        block = slot // self.geo.d
+        fence = self._last_fence(block)
+        _, now_hi = self.time.now_range(cycle)
+        self.check(serial_diff(now_hi, event.fire_tick) >= 0,
+                   f"{where}: LOST fire tick {event.fire_tick} ahead of now (at most {now_hi})")
+        if fence is None:
+            self.fail(f"{where}: LOST event for block {block}, which was never fenced")
+            return
+        fence_lo, _ = self.time.now_range(fence.start)
+        self.check(serial_diff(event.fire_tick, fence_lo) >= 0,
+                   f"{where}: LOST fire tick {event.fire_tick} before the fence at now {fence_lo}")
+        if fence.end is not None and fence.end <= cycle:
+            last = self.lost_order.get(block, -1)
+            if fence.cause == "fill":
+                self.check(slot > last, f"{where}: LOST events of fence clear of block {block} "
+                                        f"out of slot order (slot {slot:#x} after {last:#x})")
+            self.lost_order[block] = slot
+        timer = self.timers.get(event.handle)
+        if timer is not None and timer.state != "live":
+            self.fail(f"{where}: LOST event for a timer that already ended ({timer.state})")
+            return
+        if timer is None:
+            self.unclaimed.setdefault(event.handle, []).append((event, cycle))
+            return
+        self._lose(timer, event, cycle, where)
+
+    def _lose(self, timer, event, cycle, where):
+        self.check(timer.frozen and (timer.lost_due or timer.lost_ok),
+                   f"{where}: LOST event for a timer that is "
+                   f"{'not in a fenced block' if not timer.frozen else 'fenced and not cleared'}")
+        self.check(self._matches(timer, event),
+                   f"{where}: LOST deadline {event.deadline}, timer's {timer.dl_lo}..{timer.dl_hi}")
+        self.check(event.owner == timer.owner, f"{where}: owner {event.owner}, timer's {timer.owner}")
+        self.check(event.tag == timer.tag, f"{where}: tag {event.tag:#x}, timer's {timer.tag:#x}")
+        self._end(timer, "lost", cycle)
 
     def _matches(self, timer, event):
         return (serial_diff(event.deadline, timer.dl_lo) >= 0
@@ -582,7 +872,10 @@ class UtmModel:
                 del waiting[index]
                 if not waiting:
                     del self.unclaimed[timer.handle]
-                self._fire(timer, event, cycle)
+                if event.status == fmt.LOST:
+                    self._lose(timer, event, cycle, f"LOST event {event.handle:#010x} at cycle {cycle}")
+                else:
+                    self._fire(timer, event, cycle)
                 return
 
     def _fire(self, timer, event, cycle):
@@ -621,11 +914,17 @@ class UtmModel:
     # Ring write responses and producer index
     # ------------------------------------------------------------------------
 
-    def event_done(self, owner_index, cycle):
+    def event_done(self, owner_index, cycle, ok=True, expired=True):
         owner = self.owners[owner_index]
         self.check(len(owner.completed) < owner.issued,
                    f"owner {owner_index}: event write response with no event write")
         owner.completed.append(cycle)
+        if ok and expired:
+            owner.expire_ok += 1
+
+    def prod_bound_cycles(self):
+        latency = max(self.read_latency, self.write_latency, self.latency_seen())
+        return 1024 + 2 * latency
 
     def prod_write(self, owner_index, value, strobe_ok, cycle):
         owner = self.owners[owner_index]
@@ -638,6 +937,18 @@ class UtmModel:
         absolute = owner.written_back + ahead
         self.check(absolute <= done,
                    f"{where}: covers {absolute} events, only {done} write responses had returned")
+        if owner.failed_at is not None:
+            later = [index for index in range(owner.written_back, absolute)
+                     if owner.issue_cycles[index] > owner.failed_at]
+            self.check(not later, f"{where}: covers events written after the ring failed at "
+                                  f"cycle {owner.failed_at}")
+        elif self.prod_bound:
+            bound = self.prod_bound_cycles()
+            for index in range(owner.written_back, absolute):
+                waited = cycle - owner.completed[index]
+                self.check(waited <= bound,
+                           f"{where}: event {index} covered {waited} cycles after its write "
+                           f"response, bound {bound}")
         owner.written_back = absolute
         owner.wb_pending.append(absolute)
 
@@ -649,6 +960,341 @@ class UtmModel:
         owner.wb_acked = max(owner.wb_acked, owner.wb_pending.popleft())
         if owner.wb_acked > owner.irq_base and owner.irq_first_cycle is None:
             owner.irq_first_cycle = cycle
+
+    # ------------------------------------------------------------------------
+    # Fences
+    # ------------------------------------------------------------------------
+
+    def fence(self, block):
+        """The open fence of a block, or None."""
+        episodes = self.fences.get(block)
+        if episodes and episodes[-1].end is None:
+            return episodes[-1]
+        return None
+
+    def _last_fence(self, block):
+        episodes = self.fences.get(block)
+        return episodes[-1] if episodes else None
+
+    def _cleared(self, block, cycle):
+        fence = self._last_fence(block)
+        return fence is not None and fence.end is not None and fence.end <= cycle
+
+    def _due_at_fence(self, timer):
+        fence = self._last_fence(timer.slot // self.geo.d)
+        if fence is None:
+            return False
+        _, now_hi = self.time.now_range(fence.start)
+        return serial_diff(timer.dl_lo, now_hi) <= 0
+
+    def fenced_blocks(self, first, last, surely):
+        """Blocks fenced at some point of [first, last], or throughout it."""
+        count = 0
+        for episodes in self.fences.values():
+            for fence in episodes:
+                if surely:
+                    hit = fence.start <= first and fence.end is None and fence.issued is None
+                else:
+                    hit = fence.start <= last and (fence.end is None or fence.end >= first)
+                if hit:
+                    count += 1
+                    break
+        return count
+
+    def fence_window(self, block, first, last):
+        """Whether an operation in flight from first to last may find its
+        block fenced, and whether it may find it open.
+
+        A fence holds from its error response. An operation accepted after
+        the write response of a successful FENCE_CLEAR is ordered after the
+        clear, and one ordered after it completes after the clear's read.
+        """
+        episodes = self.fences.get(block)
+        if not episodes:
+            return False, True
+        may_fenced = False
+        may_open = first < episodes[0].start
+        for index, fence in enumerate(episodes):
+            until = fence.entered if fence.end is not None else None
+            if fence.start <= last and (until is None or first < until):
+                may_fenced = True
+            if fence.end is not None:
+                following = episodes[index + 1].start if index + 1 < len(episodes) else None
+                if fence.end <= last and (following is None or first < following):
+                    may_open = True
+        return may_fenced, may_open
+
+    def _block_timers(self, block):
+        d = self.geo.d
+        for slot in range(block * d, block * d + d):
+            timer = self.timers.get(self.slot_handle.get(slot))
+            if timer is not None and timer.state == "live":
+                yield timer
+
+    def _freeze(self, timer, fence):
+        self._remove(timer)
+        timer.frozen = True
+        self.frozen[timer.handle] = timer
+        if fence is not None:
+            if fence.cause == "writeback":
+                timer.lost_due = True
+            else:
+                timer.lost_ok = not timer.armed_seen
+
+    def _fence(self, block, cycle, cause):
+        fence = Fence(start=cycle, cause=cause)
+        self.fences.setdefault(block, []).append(fence)
+        for timer in list(self._block_timers(block)):
+            if not timer.frozen:
+                self._freeze(timer, fence)
+            elif cause == "writeback":
+                timer.lost_due = True
+        return fence
+
+    def block_read(self, block, cycle):
+        """A read of a leaf block was issued."""
+        fence = self.fence(block)
+        self.check(fence is None or fence.issued is not None,
+                   f"cycle {cycle}: read of leaf block {block}, fenced since cycle "
+                   f"{fence and fence.start}, with no fence clear")
+
+    def block_read_done(self, block, address, ok, cycle):
+        """The last beat of a leaf block read, with its response."""
+        fence = self.fence(block)
+        if not ok:
+            self._memory_error(cycle, ERR_LEAF_READ, address)
+            if fence is None:
+                self._fence(block, cycle, "fill")
+            elif fence.issued is not None:
+                fence.issued = fence.entered = None
+                fence.retries += 1
+            return
+        if fence is not None and fence.issued is not None:
+            fence.end = cycle
+            self.lost_order[block] = -1
+            for timer in self._block_timers(block):
+                if timer.frozen:
+                    timer.lost_due = True
+
+    def leaf_entry_written(self, slot, data):
+        """An entry of a leaf block write with its strobes set."""
+        entry = fmt.LeafEntry.decode(data)
+        if entry.armed:
+            timer = self.timers.get(fmt.handle_of(slot, entry.gen))
+            if timer is not None and timer.state == "live":
+                timer.armed_seen = True
+
+    def writeback_error(self, block, address, cycle):
+        self._memory_error(cycle, ERR_LEAF_WRITE, address)
+        self.wb_failed.add(block)
+        if self.fence(block) is None:
+            self._fence(block, cycle, "writeback")
+
+    def block_zeroed(self, block):
+        """Software zeroed a leaf block in memory, which sets every generation to 0."""
+        d = self.geo.d
+        for slot in range(block * d, block * d + d):
+            self.slot_gen.pop(slot, None)
+        self.wb_failed.discard(block)
+
+    def fence_clear_issued(self, block, cycle):
+        """A FENCE_CLEAR write was issued. Returns whether the block is fenced."""
+        fence = self.fence(block)
+        if fence is None:
+            return False
+        if fence.issued is None:
+            fence.issued = cycle
+        return True
+
+    def fence_clear_entered(self, block, cycle):
+        for fence in reversed(self.fences.get(block, [])):
+            if fence.issued is not None and fence.entered is None:
+                fence.entered = cycle
+                return
+
+    # ------------------------------------------------------------------------
+    # Memory errors, error log and interrupt
+    # ------------------------------------------------------------------------
+
+    def _memory_error(self, cycle, kind, address, owner=None):
+        self.mem_errors.append(MemoryError_(cycle, kind, address, owner))
+
+    def irq_error_cleared(self, first, last):
+        """A write of 1 to IRQ_STATUS[0], issued at first and answered at last."""
+        self.irq_clears.append((first, last))
+
+    def error_count(self):
+        return min(len(self.mem_errors), MASK32)
+
+    def error_log_options(self):
+        """Possible (ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI, IRQ_STATUS[0]).
+
+        An error between the issue and the response of a clear may fall on
+        either side of it.
+        """
+        options = set()
+        for late in (False, True):
+            marks = [(error.cycle, 1, error) for error in self.mem_errors]
+            for first, last in self.irq_clears:
+                marks.append((last if late else first, 0, None))
+            info = address = 0
+            valid = False
+            for _, kind, error in sorted(marks, key=lambda mark: (mark[0], mark[1])):
+                if kind == 0:
+                    valid = False
+                elif not valid:
+                    info, address, valid = error.info(), error.address, True
+            if not valid:
+                info &= ~(1 << 31)
+            options.add((info, address & MASK32, (address >> 32) & 0xFF, int(valid)))
+        return options
+
+    def irq_error_possible(self):
+        """Whether IRQ_STATUS[0] may be set now."""
+        return any(value[3] for value in self.error_log_options())
+
+    # ------------------------------------------------------------------------
+    # Ring write errors
+    # ------------------------------------------------------------------------
+
+    def ring_error(self, owner_index, kind, address, cycle):
+        """An event or producer-index write of the owner was answered with an error."""
+        self._memory_error(cycle, kind, address, owner_index)
+        owner = self.owners[owner_index]
+        if owner.failed_at is None:
+            owner.failed_at = cycle
+            owner.fail_acked = owner.wb_acked
+            owner.fail_disable_pending = True
+
+    def ring_disable_seen(self, owner_index, cycle):
+        """A read of OWNER_CTRL, issued at cycle, showed the enable cleared."""
+        owner = self.owners[owner_index]
+        if owner.failed_at is not None and getattr(owner, "fail_disable_pending", False):
+            owner.fail_disable_pending = False
+            owner.disable_seen = cycle
+            owner.enable = False
+
+    def _discard_failed(self, cycle):
+        """Timers of failed rings that surely expired, or lost, end unseen."""
+        now_lo, _ = self.time.now_range(cycle)
+        for timer in list(self.timers.values()):
+            if timer.state != "live":
+                continue
+            owner = self.owners[timer.owner]
+            if owner.failed_at is None:
+                continue
+            due = not timer.frozen and serial_diff(timer.dl_hi, now_lo) <= 0 and not timer.pending
+            if due or timer.lost_due:
+                self._end(timer, "discarded", cycle)
+                owner.silent += 1
+
+    def ring_options(self, owner_index):
+        """Possible (COUNT, PROD_INDEX, ERROR_COUNT low, ERROR_COUNT high)."""
+        owner = self.owners[owner_index]
+        low, high = owner.error_base
+        if owner.failed_at is None:
+            return {(owner.count, len(owner.completed) % owner.modulus, low, high)}
+        options = set()
+        for acked in {owner.fail_acked, owner.wb_acked}:
+            errors = owner.issued - acked + owner.silent
+            options.add((owner.live + acked - owner.consumed, acked % owner.modulus,
+                         low + errors, high + errors))
+        return options
+
+    def _reset_ring(self, owner_index):
+        owner = self.owners[owner_index]
+        options = self.ring_options(owner_index)
+        owner.error_base = (min(item[2] for item in options), max(item[3] for item in options))
+        owner.issued = owner.consumed = owner.written_back = owner.wb_acked = 0
+        owner.completed = []
+        owner.issue_cycles = []
+        owner.wb_pending.clear()
+        owner.irq_base = 0
+        owner.irq_first_cycle = None
+        owner.failed_at = None
+        owner.fail_acked = 0
+        owner.silent = 0
+        owner.disable_seen = None
+        owner.fail_disable_pending = False
+
+    # ------------------------------------------------------------------------
+    # Owner flush and rebuild
+    # ------------------------------------------------------------------------
+
+    def sweep_expected(self, value):
+        """'accept', 'refuse' or 'either' for a write of SWEEP_CTRL."""
+        owner = value & 0x3F
+        flush = (value >> 8) & 1
+        rebuild = (value >> 9) & 1
+        if owner >= self.geo.owners or flush + rebuild != 1:
+            return "refuse"
+        if flush and self.owners[owner].enable:
+            return "refuse"
+        if self.sweep is not None and not self.sweep_idle_seen:
+            return "either"
+        return "accept"
+
+    def sweep_started(self, value, cycle):
+        self.sweep = {"owner": value & 0x3F, "flush": bool((value >> 8) & 1), "start": cycle}
+        self.sweep_idle_seen = False
+
+    def sweep_idle(self, cycle):
+        """SWEEP_STATUS read with busy clear; returns the fenced timers a flush keeps."""
+        if self.sweep is None or self.sweep_idle_seen:
+            return None
+        self.sweep_idle_seen = True
+        if not self.sweep["flush"]:
+            return None
+        return self._finish_flush(self.sweep["owner"], cycle)
+
+    def _finish_flush(self, owner_index, cycle):
+        owner = self.owners[owner_index]
+        where = f"flush of owner {owner_index} ended by cycle {cycle}"
+        waiting = self._pending_of(owner_index, (fmt.START, fmt.STOP, fmt.RESTART))
+        self.check(not waiting, f"{where}: {waiting} commands of the owner still in flight")
+        self.check(len(owner.completed) == owner.issued,
+                   f"{where}: {owner.issued - len(owner.completed)} event writes unanswered")
+        self.check(not owner.wb_pending, f"{where}: a producer-index write unanswered")
+        _, now_hi = self.time.now_range(cycle)
+        maybe_expired = 0
+        for timer in list(self.timers.values()):
+            if timer.state == "live" and timer.owner == owner_index and not timer.frozen:
+                if serial_diff(timer.dl_lo, now_hi) <= 0:
+                    maybe_expired += 1
+                self._end(timer, "flushed", cycle)
+        failed = owner.failed_at is not None
+        self._reset_ring(owner_index)
+        if failed:
+            low, high = owner.error_base
+            owner.error_base = (low, high + maybe_expired)
+        kept = sum(1 for timer in self.frozen.values()
+                   if timer.owner == owner_index and timer.state == "live")
+        owner.flushed_fenced = kept
+        self._quota_changed(owner_index)
+        return kept
+
+    # ------------------------------------------------------------------------
+    # NOW writes
+    # ------------------------------------------------------------------------
+
+    def now_write_expected(self, first, last):
+        """'accept', 'refuse' or 'either' for a NOW write issued at first and
+        answered at last, judged at last."""
+        if self.enable:
+            return "refuse"
+        for queue in self.pending:
+            for entry in queue:
+                if entry.cycle < first:
+                    return "refuse"
+        _, now_hi = self.time.now_range(last)
+        if any(serial_diff(timer.dl_lo, now_hi) > 0 for timer in self.live.values()):
+            return "refuse"
+        if self.live or self.last_activity + NOW_QUIET > first:
+            return "either"
+        for owner in self.owners:
+            if len(owner.completed) != owner.issued:
+                return "either"
+        return "accept"
 
     # ------------------------------------------------------------------------
     # Interrupts
@@ -689,7 +1335,7 @@ class UtmModel:
         late = []
         done_before = len(self.expired_cycles)
         for timer in self.due_timers(cycle):
-            if timer.pending:
+            if timer.pending or self.owners[timer.owner].failed_at is not None:
                 continue
             due_cycle = self._due_cycle(timer)
             if due_cycle is None:
@@ -703,6 +1349,15 @@ class UtmModel:
         for timer in self.overdue(cycle):
             self.fail(f"timer {timer.handle:#010x} of owner {timer.owner} with deadline "
                       f"{timer.dl_lo} has no event at cycle {cycle}")
+        if self.prod_bound:
+            bound = self.prod_bound_cycles()
+            for index, owner in enumerate(self.owners):
+                if owner.failed_at is not None or owner.written_back >= len(owner.completed):
+                    continue
+                waited = cycle - owner.completed[owner.written_back]
+                self.check(waited <= bound,
+                           f"owner {index}: event {owner.written_back} not covered by a producer "
+                           f"index writeback {waited} cycles after its write response, bound {bound}")
 
     def check_quiescent(self, cycle):
         """Nothing in flight: every answer and event must be accounted for."""
@@ -712,21 +1367,26 @@ class UtmModel:
             for event, at in waiting:
                 self.fail(f"event {handle:#010x} deadline {event.deadline} at cycle {at} "
                           f"matches no timer")
+        self._discard_failed(cycle)
         for timer in self.timers.values():
             if timer.state == "live" and timer.must_end:
                 self.fail(f"timer {timer.handle:#010x} was found expired or lost its slot "
                           f"and never ended")
+            if timer.state == "live" and timer.lost_due:
+                self.fail(f"timer {timer.handle:#010x} of fenced block {timer.slot // self.geo.d} "
+                          f"never got its LOST event")
         self.check_overdue(cycle)
         for index, owner in enumerate(self.owners):
             self.check(len(owner.completed) == owner.issued,
                        f"owner {index}: {owner.issued - len(owner.completed)} event writes unanswered")
-            self.check(owner.written_back == owner.issued,
-                       f"owner {index}: producer index written back {owner.written_back}, "
-                       f"events {owner.issued}")
+            if owner.failed_at is None:
+                self.check(owner.written_back == owner.issued,
+                           f"owner {index}: producer index written back {owner.written_back}, "
+                           f"events {owner.issued}")
 
     def prod_index(self, owner_index):
         owner = self.owners[owner_index]
-        return len(owner.completed) % owner.modulus
+        return self._consumable(owner) % owner.modulus
 
     def quota_count(self, owner_index):
         return self.owners[owner_index].count
@@ -744,7 +1404,14 @@ class UtmModel:
             blocks = range(self.geo.blocks)
         else:
             blocks = sorted(set(blocks) | {slot // d for slot in live_by_slot})
+        # fenced blocks and blocks whose LOST events are still due hold
+        # what memory last accepted, which the model does not follow
+        skip = set(self.wb_failed)
+        skip.update(block for block in self.fences if self.fence(block) is not None)
+        skip.update(timer.slot // d for timer in self.frozen.values() if timer.state == "live")
         for block in blocks:
+            if block in skip:
+                continue
             data = read_block(block)
             problems = []
             for offset in range(d):
