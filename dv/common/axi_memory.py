@@ -37,6 +37,31 @@ class Burst:
         return (self.addr & ~((1 << self.size) - 1)) + (index << self.size)
 
 
+@dataclass
+class ErrorRule:
+    """Error responses for accesses of one kind that match an address test.
+
+    count limits how many accesses get the error (None for no limit), and
+    rate is the chance that a matching access gets it.
+    """
+
+    kind: str
+    resp: int = SLVERR
+    low: int = 0
+    high: int = 1 << 40
+    count: int = 1
+    rate: float = 1.0
+    match: object = None
+    hits: list = field(default_factory=list)
+
+    def applies(self, burst, kind):
+        if kind != self.kind or self.count == 0:
+            return False
+        if not self.low <= burst.addr < self.high:
+            return False
+        return self.match is None or self.match(burst)
+
+
 class LatencyMemory:
     """AXI4 subordinate on the cocotbext-axi sparse memory.
 
@@ -60,6 +85,8 @@ class LatencyMemory:
         self.ready_chance = 1.0
         self.jitter = 0
         self.error_for = None
+        self.rules = []
+        self.on_rresp = None
         self.on_aw = None
         self.on_write = None
         self.on_bresp = None
@@ -103,6 +130,30 @@ class LatencyMemory:
     def outstanding(self):
         return bool(self.aw_queue or self.w_queue or self.open_writes or self.b_queue
                     or self.read_queue or self.r_beats)
+
+    # ------------------------------------------------------------------------
+    # Error injection
+    # ------------------------------------------------------------------------
+
+    def inject(self, kind, resp=SLVERR, low=0, high=1 << 40, count=1, rate=1.0, match=None):
+        """Answer the next count matching reads or writes with resp."""
+        rule = ErrorRule(kind, resp, low, high, count, rate, match)
+        self.rules.append(rule)
+        return rule
+
+    def clear_errors(self):
+        self.rules = []
+
+    def _response_for(self, burst, kind):
+        if self.error_for:
+            return self.error_for(burst, kind)
+        for rule in self.rules:
+            if rule.applies(burst, kind) and (rule.rate >= 1.0 or self.random.random() < rule.rate):
+                if rule.count is not None:
+                    rule.count -= 1
+                rule.hits.append((burst.addr, self.cycle))
+                return rule.resp
+        return OKAY
 
     def violation(self, message):
         if self.on_violation:
@@ -175,6 +226,8 @@ class LatencyMemory:
                 self.reads_open -= 1
                 started = self.read_started.popleft()
                 self.max_read_latency = max(self.max_read_latency, cycle - started)
+                if self.on_rresp:
+                    self.on_rresp(beat[4], cycle)
         self._match_writes()
 
     def _check_held(self, channel, names):
@@ -211,7 +264,8 @@ class LatencyMemory:
                                f"awaits its response")
         if self.on_read:
             self.on_read(burst)
-        resp = self.error_for(burst, "read") if self.error_for else OKAY
+        resp = self._response_for(burst, "read")
+        burst.resp = resp
         due = self.cycle + self.read_latency + self.random.randint(0, self.jitter)
         if self.read_queue:
             due = max(due, self.read_queue[-1][0])
@@ -221,7 +275,7 @@ class LatencyMemory:
             lane = address % self.beat_bytes
             chunk = self.mem.read(address, 1 << burst.size)
             data = int.from_bytes(bytes(chunk), "little") << (8 * lane)
-            beats.append((burst.id, data, resp, index == burst.len))
+            beats.append((burst.id, data, resp, index == burst.len, burst))
         self.read_queue.append((due, beats))
 
     def _match_writes(self):
@@ -239,7 +293,9 @@ class LatencyMemory:
                 self.violation(f"write at {burst.addr:#x}: strobes {strobe:#x} outside lanes {lanes:#x}")
             base = address - lane
             payload = data.to_bytes(self.beat_bytes, "little")
-            resp = self.error_for(burst, "write") if self.error_for else OKAY
+            if index == 0:
+                burst.resp = self._response_for(burst, "write")
+            resp = burst.resp
             if resp == OKAY:
                 run_start = None
                 for byte in range(self.beat_bytes + 1):
@@ -249,7 +305,6 @@ class LatencyMemory:
                     elif not on and run_start is not None:
                         self.mem.write(base + run_start, payload[run_start:byte])
                         run_start = None
-            burst.resp = resp
             if index == burst.len:
                 self.aw_queue.popleft()
                 burst.data_cycle = self.cycle
@@ -278,7 +333,7 @@ class LatencyMemory:
             due, beats = self.read_queue.popleft()
             self.r_beats.extend(beats)
         if self.r_beats:
-            rid, data, resp, last = self.r_beats[0]
+            rid, data, resp, last, _ = self.r_beats[0]
             if not self.driven["rvalid"] or self.driven.get("rbeat") is not self.r_beats[0]:
                 sig["rid"].value = rid
                 sig["rdata"].value = data

@@ -371,6 +371,289 @@ class ModelSelfTest(unittest.TestCase):
         self.assertLessEqual(lo, hi)
         self.assertLessEqual(hi - lo, 1)
 
+    # ------------------------------------------------------------------------
+    # Fences, LOST events and fence clear
+    # ------------------------------------------------------------------------
+
+    def fenced_model(self):
+        """Timers in slots 4, 5 and 9; block 1 (slots 4 to 7) fenced at cycle 100."""
+        model = make_model()
+        handles = [start(model, slot, 5000 + slot, 30) for slot in (4, 5, 9)]
+        model.block_read(1, 90)
+        model.block_read_done(1, 0x1000, False, 100)
+        return model, handles
+
+    def lost(self, model, handle, cycle, deadline=None):
+        timer = model.timers[handle]
+        owner = model.owners[timer.owner]
+        event = Event(handle, timer.dl_lo if deadline is None else deadline,
+                      model.time.now_range(cycle)[0], fmt.LOST, timer.owner, timer.tag)
+        model.event_write(timer.owner, owner.ring_slot_address(owner.issued), event.encode(), cycle)
+        model.event_done(timer.owner, cycle + 1, True, False)
+        model.prod_write(timer.owner, owner.issued % owner.modulus, True, cycle + 2)
+        model.prod_done(timer.owner, cycle + 3)
+
+    def test_stop_after_fence_must_be_fenced(self):
+        model, handles = self.fenced_model()
+        model.accept(0, Command(fmt.STOP, 0, 1, handles[0]).encode(), 120)
+        with self.assertRaises(ModelError):
+            model.response(0, fmt.Response(fmt.OK, 1, handles[0]).encode(), 130)
+
+    def test_stop_across_fence_may_succeed(self):
+        model, handles = self.fenced_model()
+        model.accept(0, Command(fmt.STOP, 0, 1, handles[0]).encode(), 95)
+        model.response(0, fmt.Response(fmt.OK, 1, handles[0]).encode(), 130)
+        model.accept(0, Command(fmt.STOP, 0, 2, handles[1]).encode(), 95)
+        model.response(0, fmt.Response(fmt.FENCED, 2, handles[1]).encode(), 131)
+        self.assertFalse(model.errors)
+        self.assertEqual(model.timers[handles[0]].state, "stopped")
+
+    def test_fenced_without_fence(self):
+        model, handles = self.fenced_model()
+        model.accept(0, Command(fmt.STOP, 0, 1, handles[2]).encode(), 120)
+        with self.assertRaises(ModelError):
+            model.response(0, fmt.Response(fmt.FENCED, 1, handles[2]).encode(), 130)
+
+    def test_fenced_timer_leaves_root(self):
+        model, handles = self.fenced_model()
+        self.assertIsNone(model.root_check(True, 5009, 9))
+        self.assertIsNotNone(model.root_check(True, 5004, 4))
+
+    def test_lost_needs_fence(self):
+        model, handles = self.fenced_model()
+        with self.assertRaises(ModelError):
+            self.lost(model, handles[2], 150)
+
+    def test_lost_before_clear_needs_unwritten_start(self):
+        model, handles = self.fenced_model()
+        self.lost(model, handles[0], 150)
+        self.assertFalse(model.errors)
+        model = make_model()
+        handle = start(model, 4, 5000, 30)
+        model.leaf_entry_written(4, LeafEntry(5000, 1, 0, fmt.ENT_ARMED, 4).encode())
+        model.block_read_done(1, 0x1000, False, 100)
+        with self.assertRaises(ModelError):
+            self.lost(model, handle, 150)
+
+    def test_read_of_fenced_block(self):
+        model, handles = self.fenced_model()
+        with self.assertRaises(ModelError):
+            model.block_read(1, 200)
+
+    def test_fence_clear_delivers_lost(self):
+        model, handles = self.fenced_model()
+        model.fence_clear_issued(1, 200)
+        model.block_read(1, 202)
+        model.fence_clear_entered(1, 205)
+        model.block_read_done(1, 0x1000, True, 400)
+        model.accept(0, Command(fmt.STOP, 0, 1, handles[0]).encode(), 210)
+        model.response(0, fmt.Response(fmt.STALE, 1, handles[0]).encode(), 420)
+        for handle in handles[:2]:
+            self.lost(model, handle, 430)
+        model.check_quiescent(500)
+        self.assertFalse(model.errors)
+
+    def test_fence_clear_after_entry_not_fenced(self):
+        model, handles = self.fenced_model()
+        model.fence_clear_issued(1, 200)
+        model.fence_clear_entered(1, 205)
+        model.block_read_done(1, 0x1000, True, 400)
+        model.accept(0, Command(fmt.STOP, 0, 1, handles[0]).encode(), 210)
+        with self.assertRaises(ModelError):
+            model.response(0, fmt.Response(fmt.FENCED, 1, handles[0]).encode(), 420)
+
+    def test_fence_clear_lost_order_and_presence(self):
+        model, handles = self.fenced_model()
+        model.fence_clear_issued(1, 200)
+        model.fence_clear_entered(1, 205)
+        model.block_read_done(1, 0x1000, True, 400)
+        with self.assertRaises(ModelError):
+            model.check_quiescent(500)
+        model, handles = self.fenced_model()
+        model.fence_clear_issued(1, 200)
+        model.block_read_done(1, 0x1000, True, 400)
+        self.lost(model, handles[1], 430)
+        with self.assertRaises(ModelError):
+            self.lost(model, handles[0], 431)
+
+    def test_failed_clear_keeps_fence(self):
+        model, handles = self.fenced_model()
+        model.fence_clear_issued(1, 200)
+        model.fence_clear_entered(1, 205)
+        model.block_read_done(1, 0x1000, False, 400)
+        model.accept(0, Command(fmt.STOP, 0, 1, handles[0]).encode(), 210)
+        with self.assertRaises(ModelError):
+            model.response(0, fmt.Response(fmt.STALE, 1, handles[0]).encode(), 420)
+
+    def test_expired_event_of_fenced_timer(self):
+        model, handles = self.fenced_model()
+        timer = model.timers[handles[0]]
+        with self.assertRaises(ModelError):
+            model.event_write(0, RING_BASE, Event(handles[0], timer.dl_lo, timer.dl_lo, fmt.EXPIRED,
+                                                  0, timer.tag).encode(), 6000)
+
+    def test_full_with_fenced_block(self):
+        model = make_model()
+        model.block_read_done(3, 0x3000, False, 25)
+        for owner, slot in ((0, slot) for slot in range(12)):
+            start(model, slot, 90_000, 30)
+        model.accept(0, Command(fmt.START, 1, 50, 0, 100).encode(), 40)
+        model.response(0, fmt.Response(fmt.FULL, 50, 0).encode(), 45)
+        self.assertFalse(model.errors)
+        model.accept(0, Command(fmt.START, 1, 51, 0, 100).encode(), 50)
+        with self.assertRaises(ModelError):
+            model.response(0, fmt.Response(fmt.OK, 51, fmt.handle_of(13, 1)).encode(), 55)
+
+    def test_start_in_fenced_block(self):
+        model = make_model()
+        model.block_read_done(3, 0x3000, False, 25)
+        model.accept(0, Command(fmt.START, 1, 50, 0, 100).encode(), 200)
+        with self.assertRaises(ModelError):
+            model.response(0, fmt.Response(fmt.OK, 50, fmt.handle_of(13, 1)).encode(), 205)
+
+    def test_writeback_error_needs_lost(self):
+        model = make_model()
+        handle = start(model, 4, 5000, 30)
+        model.writeback_error(1, 0x1000, 100)
+        with self.assertRaises(ModelError):
+            model.check_quiescent(500)
+        model = make_model()
+        handle = start(model, 4, 5000, 30)
+        model.writeback_error(1, 0x1000, 100)
+        self.lost(model, handle, 150)
+        model.check_quiescent(500)
+        self.assertFalse(model.errors)
+
+    # ------------------------------------------------------------------------
+    # Ring errors, error log, counters
+    # ------------------------------------------------------------------------
+
+    def test_ring_failure_accounts(self):
+        model = make_model()
+        handles = [start(model, slot, 40 + slot, 30) for slot in (1, 2, 3)]
+        timer = model.timers[handles[0]]
+        deliver(model, Event(handles[0], timer.dl_lo, 45, fmt.EXPIRED, 0, timer.tag), 60)
+        owner = model.owners[0]
+        model.event_write(0, owner.ring_slot_address(1), Event(handles[1], 42, 70, fmt.EXPIRED, 0, 2).encode(), 70)
+        model.event_done(0, 80, False, True)
+        model.ring_error(0, 3, owner.ring_slot_address(1), 80)
+        model.check_quiescent(200)
+        options = model.ring_options(0)
+        self.assertEqual(options, {(1, 1, 2, 2)})
+        self.assertEqual(owner.expire_ok, 1)
+        self.assertEqual(model.error_count(), 1)
+
+    def test_bad_owner_after_ring_failure(self):
+        model = make_model()
+        model.ring_error(0, 4, 0x40, 100)
+        model.accept(0, Command(fmt.START, 0, 1, 0, 50).encode(), 110)
+        model.response(0, fmt.Response(fmt.BAD_OWNER, 1, 0).encode(), 112)
+        model.ring_disable_seen(0, 120)
+        model.accept(0, Command(fmt.START, 0, 2, 0, 50).encode(), 130)
+        with self.assertRaises(ModelError):
+            model.response(0, fmt.Response(fmt.OK, 2, fmt.handle_of(1, 1)).encode(), 132)
+
+    def test_error_log(self):
+        model = make_model()
+        self.assertEqual(model.error_log_options(), {(0, 0, 0, 0)})
+        model.block_read_done(2, 0x12_3456_7800, False, 100)
+        model.ring_error(1, 3, 0x2000, 120)
+        first = (1 << 31 | 1, 0x34567800, 0x12, 1)
+        self.assertEqual(model.error_log_options(), {first})
+        model.irq_error_cleared(130, 135)
+        self.assertEqual(model.error_log_options(), {(1, 0x34567800, 0x12, 0)})
+        model.ring_error(1, 4, 0x3000, 133)
+        self.assertEqual(len(model.error_log_options()), 2)
+        self.assertEqual(model.error_count(), 3)
+
+    # ------------------------------------------------------------------------
+    # Flush, NOW writes, producer bound, ports
+    # ------------------------------------------------------------------------
+
+    def test_sweep_refusals(self):
+        model = make_model()
+        self.assertEqual(model.sweep_expected(0x100), "refuse")
+        self.assertEqual(model.sweep_expected(0x300), "refuse")
+        self.assertEqual(model.sweep_expected(0x002), "refuse")
+        self.assertEqual(model.sweep_expected(0x200), "accept")
+        model.owner_write(1, fmt.OWN_CTRL, 0)
+        self.assertEqual(model.sweep_expected(0x101), "accept")
+        model.sweep_started(0x101, 50)
+        self.assertEqual(model.sweep_expected(0x200), "either")
+
+    def test_flush_ends_timers(self):
+        model = make_model()
+        handle = start(model, 2, 5000, 30)
+        model.accept(0, Command(fmt.START, 1, 9, 0, 5000, 7).encode(), 31)
+        model.response(0, fmt.Response(fmt.OK, 9, fmt.handle_of(6, 1)).encode(), 32)
+        model.owner_write(1, fmt.OWN_CTRL, 0)
+        model.sweep_started(0x101, 50)
+        self.assertEqual(model.sweep_idle(400), 0)
+        self.assertEqual(model.owners[1].count, 0)
+        self.assertEqual(model.timers[handle].state, "live")
+        with self.assertRaises(ModelError):
+            model.event_write(1, model.owners[1].ring_slot_address(0),
+                              Event(fmt.handle_of(6, 1), 5031, 5031, fmt.EXPIRED, 1, 7).encode(), 6000)
+
+    def test_flush_keeps_fenced(self):
+        model, handles = self.fenced_model()
+        model.owner_write(0, fmt.OWN_CTRL, 0)
+        model.sweep_started(0x100, 150)
+        self.assertEqual(model.sweep_idle(400), 2)
+        self.assertEqual(model.owners[0].count, 2)
+
+    def test_now_write(self):
+        model = make_model()
+        self.assertEqual(model.now_write_expected(1000, 1004), "accept")
+        model.accept(0, Command(fmt.STOP, 0, 1, fmt.handle_of(3, 4)).encode(), 1500)
+        self.assertEqual(model.now_write_expected(1503, 1507), "refuse")
+        model.response(0, fmt.Response(fmt.STALE, 1, fmt.handle_of(3, 4)).encode(), 1700)
+        self.assertEqual(model.now_write_expected(1710, 1714), "either")
+        self.assertEqual(model.now_write_expected(2300, 2304), "accept")
+        model.enable = True
+        self.assertEqual(model.now_write_expected(2400, 2404), "refuse")
+
+    def test_producer_bound(self):
+        model = make_model()
+        model.prod_bound = True
+        handle = start(model, 1, 40, 30)
+        owner = model.owners[0]
+        model.event_write(0, owner.ring_slot_address(0), Event(handle, 40, 41, fmt.EXPIRED, 0, 1).encode(), 80)
+        model.event_done(0, 100)
+        with self.assertRaises(ModelError):
+            model.prod_write(0, 1, True, 100 + model.prod_bound_cycles() + 1)
+
+    def cross_port(self, first, second):
+        model = make_model()
+        model.linearize = True
+        handle = start(model, 1, 10_000, 30)
+        model.accept(0, Command(fmt.STOP, 0, 1, handle).encode(), 40)
+        model.accept(1, Command(fmt.RESTART, 0, 2, handle, 20_000).encode(), 41)
+        model.response(1, fmt.Response(second, 2, handle).encode(), 60)
+        model.response(0, fmt.Response(first, 1, handle).encode(), 61)
+        return model, handle
+
+    def test_cross_port_orders(self):
+        model, handle = self.cross_port(fmt.OK, fmt.OK)
+        self.assertEqual(model.timers[handle].state, "stopped")
+        model, handle = self.cross_port(fmt.OK, fmt.STALE)
+        self.assertEqual(model.timers[handle].state, "stopped")
+        self.assertFalse(model.errors)
+        with self.assertRaises(ModelError):
+            self.cross_port(fmt.STALE, fmt.OK)
+
+    def test_cross_port_real_time(self):
+        model = make_model()
+        model.linearize = True
+        handle = start(model, 1, 10_000, 30)
+        model.accept(0, Command(fmt.STOP, 0, 1, handle).encode(), 40)
+        model.accept(1, Command(fmt.STOP, 0, 2, handle).encode(), 41)
+        model.accept(2 % GEOMETRY.ports, Command(fmt.RESTART, 0, 3, handle, 5).encode(), 42)
+        model.response(0, fmt.Response(fmt.OK, 1, handle).encode(), 50)
+        model.response(1, fmt.Response(fmt.STALE, 2, handle).encode(), 51)
+        with self.assertRaises(ModelError):
+            model.response(0, fmt.Response(fmt.OK, 3, handle).encode(), 52)
+
 
 if __name__ == "__main__":
     unittest.main()

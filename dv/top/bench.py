@@ -26,6 +26,7 @@ PROD_REGION = 0x03_0000_0000
 
 OKAY = 0
 SLVERR = 2
+DECERR = 3
 TRACE = bool(os.environ.get("UTM_TRACE"))
 
 
@@ -67,6 +68,9 @@ class Bench:
         self.answers = {}
         self.response_listeners = []
         self.event_listeners = []
+        self.check_counters = False
+        self.leaf_writes = {}
+        self.irq_enable_cycle = -100
 
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         dut.rst_n.value = 0
@@ -77,6 +81,7 @@ class Bench:
         self.memory.on_write = self._memory_write
         self.memory.on_bresp = self._memory_bresp
         self.memory.on_read = self._memory_read
+        self.memory.on_rresp = self._memory_rresp
         self.memory.on_violation = self.fail
         ports = len(dut.s_cmd_tvalid)
         self.streams = PortStreams(dut, dut.clk, dut.rst_n, ports, seed=seed)
@@ -139,6 +144,10 @@ class Bench:
                               f"and before any owner was set up")
                 continue
             self.irq_since_reset = False
+            if str(self.dut.irq_error.value) == "1" and self.cycle > self.irq_enable_cycle + 4:
+                if not (self.model.irq_enable and self.model.irq_error_possible()):
+                    self.fail(f"irq_error high at cycle {self.cycle} with IRQ_ENABLE "
+                              f"{int(self.model.irq_enable)} and no memory error logged")
             if level:
                 owner = 0
                 bits = level
@@ -275,7 +284,14 @@ class Bench:
 
     async def write(self, address, value):
         result = await self.axil.write(address, (value & 0xFFFFFFFF).to_bytes(4, "little"))
-        return int(result.resp)
+        resp = int(result.resp)
+        if self.model is not None and resp == OKAY:
+            if address == fmt.REG_CTRL:
+                self.model.enable = bool(value & 1)
+            elif address == fmt.REG_IRQ_ENABLE:
+                self.model.irq_enable = bool(value & 1)
+                self.irq_enable_cycle = self.cycle
+        return resp
 
     async def read_ok(self, address):
         value, resp = await self.read(address)
@@ -414,8 +430,16 @@ class Bench:
     def _memory_read(self, burst):
         if self.model is None:
             return
-        self.check(self._leaf_block(burst, "read") is not None,
-                   f"read outside the leaf region at {burst.addr:#x}")
+        block = self._leaf_block(burst, "read")
+        self.check(block is not None, f"read outside the leaf region at {burst.addr:#x}")
+        self.model.block_read(block, burst.cycle)
+
+    def _memory_rresp(self, burst, cycle):
+        if self.model is None:
+            return
+        block = self._leaf_block(burst, "read")
+        if block is not None:
+            self.model.block_read_done(block, burst.addr, burst.resp == OKAY, cycle)
 
     def _memory_write(self, burst):
         if self.model is None:
@@ -427,11 +451,17 @@ class Bench:
         lane = burst.addr % 64
         block = self._leaf_block(burst, "write")
         if block is not None:
-            for data, strobe in burst.beats:
+            for index, (data, strobe) in enumerate(burst.beats):
+                beat_address = burst.beat_address(index)
+                payload = data.to_bytes(64, "little")
                 for entry in range(8):
                     bits = (strobe >> (entry * 8)) & 0xFF
                     self.check(bits in (0, 0xFF),
                                f"leaf write at {burst.addr:#x}: strobes {strobe:#x} split an entry")
+                    if bits:
+                        address = (beat_address & ~63) + entry * 8
+                        slot = (address - LEAF_BASE) // 8
+                        self.model.leaf_entry_written(slot, payload[entry * 8:entry * 8 + 8])
             burst.kind = ("leaf", block)
             return
         owner = self._ring_owner(burst.addr)
@@ -441,8 +471,8 @@ class Bench:
                        f"event write at {burst.addr:#x}: len {burst.len} size {burst.size} "
                        f"strobes {strobe:#x}")
             payload = (data >> (8 * lane)).to_bytes(64, "little")[:16]
-            burst.kind = ("event", owner)
-            self.model.event_write(owner, burst.addr, payload, cycle)
+            event = self.model.event_write(owner, burst.addr, payload, cycle)
+            burst.kind = ("event", owner, event.status == fmt.EXPIRED)
             for listener in self.event_listeners:
                 listener(owner, fmt.Event.decode(payload), cycle)
             coverage.sample_event(owner, self.model.lateness[-1] if self.model.lateness else 0)
@@ -463,10 +493,19 @@ class Bench:
             self.log.info("trace %d: write response %s at %#x (issued %d)", cycle, kind, burst.addr, burst.cycle)
         if kind is None or self.model is None:
             return
+        ok = burst.resp == OKAY
         if kind[0] == "event":
-            self.model.event_done(kind[1], cycle)
+            self.model.event_done(kind[1], cycle, ok, kind[2])
+            if not ok:
+                self.model.ring_error(kind[1], 3, burst.addr, cycle)
         elif kind[0] == "prod":
-            self.model.prod_done(kind[1], cycle)
+            self.model.prod_done(kind[1], cycle, ok)
+            if not ok:
+                self.model.ring_error(kind[1], 4, burst.addr, cycle)
+        elif kind[0] == "leaf":
+            self.leaf_writes[kind[1]] = cycle
+            if not ok:
+                self.model.writeback_error(kind[1], burst.addr, cycle)
 
     def read_leaf_block(self, block):
         return self.memory.read(LEAF_BASE + block * self.geo.block_bytes, self.geo.block_bytes)
@@ -518,7 +557,8 @@ class Bench:
         for owner in self.model.owners:
             if owner.written_back != owner.issued or len(owner.completed) != owner.issued:
                 return True
-        return any(True for _ in self.model.due_timers(self.cycle))
+        return any(self.model.owners[timer.owner].failed_at is None
+                   for timer in self.model.due_timers(self.cycle))
 
     async def settle(self, limit, settle, consume):
         start = self.cycle
@@ -556,23 +596,157 @@ class Bench:
             if not state.issued and not state.live and not state.consumed:
                 continue
             count = await self.owner_read(owner, fmt.OWN_COUNT)
-            self.check(count == state.count,
-                       f"owner {owner}: COUNT {count}, model {state.count}")
             prod = await self.owner_read(owner, fmt.OWN_PROD_INDEX)
-            self.check(prod == model.prod_index(owner),
-                       f"owner {owner}: PROD_INDEX {prod}, model {model.prod_index(owner)}")
+            options = model.ring_options(owner)
+            self.check(any(count == option[0] and prod == option[1] for option in options),
+                       f"owner {owner}: COUNT {count} and PROD_INDEX {prod}, model "
+                       f"{sorted((option[0], option[1]) for option in options)}")
+            if self.check_counters:
+                await self.check_owner_counters(owner, options, count, prod)
             memory = int.from_bytes(self.written_back(owner), "little")
             self.check(memory == model.prod_index(owner),
                        f"owner {owner}: producer index in memory {memory}, model {model.prod_index(owner)}")
             irq = (int(self.dut.irq_event.value) >> owner) & 1
             if model.irq_required(owner, self.cycle):
                 self.check(irq, f"irq_event[{owner}] low with events counted")
+        if self.check_counters:
+            await self.check_error_log()
         slot = await self.read_ok(fmt.REG_ROOT_SLOT)
         deadline = await self.read_ok(fmt.REG_ROOT_DL)
         problem = model.root_check(slot >> 31, deadline, slot & 0xFFFFF)
         self.check(problem is None, f"ROOT_DL and ROOT_SLOT: {problem}")
         if leaf:
             self.check_leaf()
+
+    async def check_owner_counters(self, owner, options, count, prod):
+        state = self.model.owners[owner]
+        values = {}
+        for name, offset in (("START_COUNT", fmt.OWN_START_COUNT), ("STOP_COUNT", fmt.OWN_STOP_COUNT),
+                             ("EXPIRE_COUNT", fmt.OWN_EXPIRE_COUNT), ("ERROR_COUNT", fmt.OWN_ERROR_COUNT)):
+            values[name] = await self.owner_read(owner, offset)
+        expected = {"START_COUNT": state.start_ok, "STOP_COUNT": state.stop_ok,
+                    "EXPIRE_COUNT": state.expire_ok}
+        for name, value in expected.items():
+            self.check(values[name] == value & 0xFFFFFFFF,
+                       f"owner {owner}: {name} {values[name]}, model {value}")
+        errors = values["ERROR_COUNT"]
+        self.check(any(count == option[0] and prod == option[1] and option[2] <= errors <= option[3]
+                       for option in options),
+                   f"owner {owner}: ERROR_COUNT {errors} with COUNT {count}, model "
+                   f"{sorted(options)} (COUNT, PROD_INDEX, ERROR_COUNT range)")
+        status = await self.owner_read(owner, fmt.OWN_RING_STATUS)
+        if state.failed_at is not None:
+            self.check(status & 1, f"owner {owner}: RING_STATUS {status:#x} after a ring write error")
+        elif state.flushed_fenced is None:
+            self.check(status == 0, f"owner {owner}: RING_STATUS {status:#x} with no ring write error")
+
+    async def check_error_log(self):
+        """ERR_INFO, ERR_ADDR, ERR_COUNT, IRQ_STATUS and irq_error against the model."""
+        info = await self.read_ok(fmt.REG_ERR_INFO)
+        low = await self.read_ok(fmt.REG_ERR_ADDR_LO)
+        high = await self.read_ok(fmt.REG_ERR_ADDR_HI)
+        status = await self.read_ok(fmt.REG_IRQ_STATUS)
+        count = await self.read_ok(fmt.REG_ERR_COUNT)
+        self.check(count == self.model.error_count(),
+                   f"ERR_COUNT {count}, model {self.model.error_count()} memory errors")
+        seen = (info, low, high, status)
+        options = self.model.error_log_options()
+        masked = set()
+        for option in options:
+            # the owner field has no meaning where the owner is not known
+            info_mask = 0xFFFFFFFF if option[0] & (1 << 16) else ~(0x3F << 8) & 0xFFFFFFFF
+            masked.add((option[0] & info_mask, option[1], option[2], option[3], info_mask))
+        self.check(any((info & mask, low, high, status) == (a, b, c, d)
+                       for a, b, c, d, mask in masked),
+                   f"error log (ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI, IRQ_STATUS) "
+                   f"{tuple(hex(value) for value in seen)}, model "
+                   f"{[tuple(hex(value) for value in option) for option in sorted(options)]}")
+        pin = 1 if str(self.dut.irq_error.value) == "1" else 0
+        self.check(pin == (status & 1 & int(self.model.irq_enable)),
+                   f"irq_error {pin} with IRQ_STATUS {status:#x} and IRQ_ENABLE {int(self.model.irq_enable)}")
+
+    # ------------------------------------------------------------------------
+    # Fences, error log and sweeps
+    # ------------------------------------------------------------------------
+
+    def block_address(self, block):
+        return LEAF_BASE + block * self.geo.block_bytes
+
+    def inject_block(self, kind, block, resp=SLVERR, count=1):
+        address = self.block_address(block)
+        return self.memory.inject(kind, resp, address, address + self.geo.block_bytes, count)
+
+    async def fence_clear(self, block):
+        """Write FENCE_CLEAR; returns whether the model had the block fenced."""
+        fenced = self.model.fence_clear_issued(block, self.cycle)
+        resp = await self.write(fmt.REG_FENCE_CLEAR, block)
+        self.check(resp == OKAY, f"FENCE_CLEAR of block {block} answered {resp}")
+        self.model.fence_clear_entered(block, self.cycle)
+        return fenced
+
+    def zero_block(self, block):
+        self.memory.zero(self.block_address(block), self.geo.block_bytes)
+        self.model.block_zeroed(block)
+
+    async def clear_irq_error(self):
+        first = self.cycle
+        await self.write_ok(fmt.REG_IRQ_STATUS, 1)
+        self.model.irq_error_cleared(first, self.cycle)
+
+    async def confirm_disabled(self, owner):
+        """Read OWNER_CTRL of an owner whose ring failed; its enable must be clear."""
+        first = self.cycle
+        value = await self.owner_read(owner, fmt.OWN_CTRL)
+        self.check(not value & 1, f"owner {owner}: OWNER_CTRL {value:#x} still enabled after a "
+                                  f"ring write error")
+        self.model.ring_disable_seen(owner, first)
+
+    async def sweep(self, value):
+        """Write SWEEP_CTRL; the model says whether it is accepted."""
+        expected = self.model.sweep_expected(value)
+        resp = await self.write(fmt.REG_SWEEP_CTRL, value)
+        accepted = resp == OKAY
+        self.check(resp in (OKAY, SLVERR), f"SWEEP_CTRL write answered {resp}")
+        if expected != "either":
+            self.check(accepted == (expected == "accept"),
+                       f"SWEEP_CTRL write of {value:#x} {'accepted' if accepted else 'refused'}, "
+                       f"model {expected}")
+        if accepted:
+            self.model.sweep_started(value, self.cycle)
+        return accepted
+
+    async def wait_sweep(self, limit=300_000):
+        start = self.cycle
+        while True:
+            first = self.cycle
+            status = await self.read_ok(fmt.REG_SWEEP_STATUS)
+            if not status & 1:
+                break
+            self.check(self.cycle - start < limit, f"SWEEP_STATUS busy after {limit} cycles")
+            await self.cycles(32)
+        kept = self.model.sweep_idle(first)
+        if kept is not None:
+            self.check(status >> 8 == kept,
+                       f"SWEEP_STATUS {status:#x} after a flush, model keeps {kept} fenced timers")
+            owner = self.model.sweep["owner"]
+            self.memory.write(self.model.owners[owner].prod_addr, bytes(4))
+        return status
+
+    async def write_now(self, value):
+        """Write NOW; the model says whether it must be accepted."""
+        first = self.cycle
+        resp = await self.write(fmt.REG_NOW, value)
+        expected = self.model.now_write_expected(first, self.cycle)
+        accepted = resp == OKAY
+        self.check(resp in (OKAY, SLVERR), f"NOW write answered {resp}")
+        if expected != "either":
+            self.check(accepted == (expected == "accept"),
+                       f"NOW write at cycle {first} {'accepted' if accepted else 'refused'}, "
+                       f"model {expected}")
+        if accepted:
+            self.time.restart(self.prescale, first, self.cycle, value)
+            await self.calibrate()
+        return accepted
 
     def check_leaf(self):
         geo = self.geo

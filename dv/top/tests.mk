@@ -43,6 +43,18 @@ $(eval $(call cocotb_test,top-measure-burst,utm_top,dv/top,test_perf,dv/top/sim_
 test-top-measure-burst: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-burst: export COCOTB_TEST_FILTER = FillAndBurst
 
+$(eval $(call cocotb_test,top-measure-faults,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
+test-top-measure-faults: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-faults: export COCOTB_TEST_FILTER = FillErrorLoad|FillDecerr|FenceClearCases|FenceReserved|WritebackError|ResetInFenceClear|RingWriteErrors
+
+$(eval $(call cocotb_test,top-measure-sweep,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
+test-top-measure-sweep: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-sweep: export COCOTB_TEST_FILTER = FlushUnderTraffic|FlushExpiryRace|FlushReenable|RebuildUnderTraffic|SweepRefusals|ResetMidWalk|FlushFenced
+
+$(eval $(call cocotb_test,top-measure-order,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
+test-top-measure-order: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-order: export COCOTB_TEST_FILTER = CrossPortHandles|ProducerBound|NowWriteInFlight
+
 # ----------------------------------------------------------------------------
 # Other builds
 # ----------------------------------------------------------------------------
@@ -54,6 +66,10 @@ test-top-default: export COCOTB_TEST_FILTER = Smoke
 $(eval $(call cocotb_test,top-d4l2,utm_top,dv/top,test_top,dv/top/sim_d4l2.f,,))
 test-top-d4l2: export UTM_GEOMETRY = 4,2,8,64,64
 test-top-d4l2: export COCOTB_TEST_FILTER = Statuses|FullOccupancy|StaleAfterReuse|RandomTraffic|FailedInserts|TickWrap
+
+$(eval $(call cocotb_test,top-d4l2-faults,utm_top,dv/top,test_faults,dv/top/sim_d4l2.f,,))
+test-top-d4l2-faults: export UTM_GEOMETRY = 4,2,8,64,64
+test-top-d4l2-faults: export COCOTB_TEST_FILTER = FullFenced|NowWriteInFlight|FlushExpiryRace
 
 $(eval $(call cocotb_test,top-d64l3,utm_top,dv/top,test_top,dv/top/sim_d64l3.f,,))
 test-top-d64l3: export UTM_GEOMETRY = 64,3,8,64,64

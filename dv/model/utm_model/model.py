@@ -952,12 +952,15 @@ class UtmModel:
         owner.written_back = absolute
         owner.wb_pending.append(absolute)
 
-    def prod_done(self, owner_index, cycle):
+    def prod_done(self, owner_index, cycle, ok=True):
         owner = self.owners[owner_index]
         if not owner.wb_pending:
             self.fail(f"owner {owner_index}: producer write response with no write")
             return
-        owner.wb_acked = max(owner.wb_acked, owner.wb_pending.popleft())
+        covered = owner.wb_pending.popleft()
+        if not ok:
+            return
+        owner.wb_acked = max(owner.wb_acked, covered)
         if owner.wb_acked > owner.irq_base and owner.irq_first_cycle is None:
             owner.irq_first_cycle = cycle
 

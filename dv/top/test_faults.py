@@ -1,0 +1,619 @@
+# ============================================================================
+# test_faults.py
+# Memory errors, fences, flushes and ordering corners of utm_top
+# ============================================================================
+
+import os
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles, RisingEdge, Timer as SimTimer
+
+from bench import DECERR, LEAF_BASE, OKAY, PROD_REGION, RING_REGION, RING_SPAN, SLVERR
+from env import UtmTest
+from stimulus import Mix, Traffic, start_many
+from utm_model import formats as fmt
+
+LONG = 1_000_000
+
+# UTM_FULL=1 runs the long sizes
+FULL = bool(os.environ.get("UTM_FULL"))
+
+
+def size(ci, full):
+    return full if FULL else ci
+
+
+# ----------------------------------------------------------------------------
+# Helpers
+# ----------------------------------------------------------------------------
+
+def timers_by_block(bench):
+    blocks = {}
+    for timer in bench.model.live.values():
+        blocks.setdefault(timer.slot // bench.geo.d, []).append(timer)
+    return blocks
+
+
+def frozen_in(bench, block):
+    return [timer for timer in bench.model.frozen.values()
+            if timer.state == "live" and timer.slot // bench.geo.d == block]
+
+
+async def evict(bench, block, rounds=12):
+    """Write a timer of block, then touch other blocks until the block's
+    writeback has been answered, so that its next access must read it."""
+    timer = timers_by_block(bench)[block][0]
+    await bench.expect(0, fmt.RESTART, fmt.OK, timer.owner, timer.handle,
+                       LONG + bench.random.randrange(1000))
+    before = bench.cycle
+    for _ in range(rounds):
+        blocks = timers_by_block(bench)
+        others = [other for other in blocks if other != block]
+        bench.random.shuffle(others)
+        for index, other in enumerate(others[:3 * bench.geo.cache_blocks]):
+            timer = blocks[other][0]
+            bench.send(index % bench.geo.ports, fmt.RESTART, timer.owner, timer.handle,
+                       LONG + bench.random.randrange(1000))
+        await bench.drain()
+        await bench.cycles(2 * bench.write_latency + 64)
+        if bench.leaf_writes.get(block, 0) > before:
+            return
+    bench.fail(f"block {block} was never written back, so its next read cannot be forced")
+
+
+async def fence_block(bench, block, resp=SLVERR):
+    """Evict a block with live timers, fail its next read and fence it by a STOP."""
+    await evict(bench, block)
+    bench.inject_block("read", block, resp)
+    victim = timers_by_block(bench)[block][0]
+    rsp = await bench.call(0, fmt.STOP, victim.owner, victim.handle)
+    bench.check(rsp.status == fmt.FENCED,
+                f"STOP in block {block} after a failed fill answered "
+                f"{fmt.STATUS_NAMES.get(rsp.status, rsp.status)}, expected FENCED")
+    return victim
+
+
+async def settle_lost(bench, limit=100_000):
+    """Wait until every LOST event that the model expects has been written."""
+    start = bench.cycle
+    while any(timer.lost_due for timer in bench.model.frozen.values() if timer.state == "live"):
+        bench.check(bench.cycle - start < limit, "LOST events still missing")
+        await bench.cycles(64)
+        await bench.consume_all()
+
+
+async def errors_on(bench, owners=None, quota=128, ring_log2=7, prescale=16):
+    await bench.bring_up(prescale=prescale, owners=owners, quota=quota, ring_log2=ring_log2)
+    bench.check_counters = True
+    await bench.write_ok(fmt.REG_IRQ_ENABLE, 1)
+
+
+def frozen_chooser(share):
+    """Aim a share of STOPs and RESTARTs at timers of fenced blocks."""
+    def choose(traffic):
+        frozen = [timer for timer in traffic.bench.model.frozen.values() if timer.state == "live"]
+        if frozen and traffic.random.random() < share:
+            return traffic.random.choice(frozen)
+        return None
+    return choose
+
+
+# ----------------------------------------------------------------------------
+# Fill errors and fence clear
+# ----------------------------------------------------------------------------
+
+@pyuvm.test()
+class FillErrorLoad(UtmTest):
+    """SLVERR on random fills under traffic on every port, then fence clears."""
+
+    watchdog_cycles = 600_000
+
+    async def body(self, bench):
+        await errors_on(bench, quota=48, prescale=4)
+        rule = bench.memory.inject("read", SLVERR, LEAF_BASE, LEAF_BASE + bench.geo.leaf_bytes,
+                                   count=size(3, 12), rate=0.03)
+        traffic = Traffic(bench, Mix(start=0.35, stop=0.3, restart=0.35, faults=0.02, stale=0.1,
+                                     foreign=0.05, durations=(50, 3000), short=0.15))
+        traffic.chooser = frozen_chooser(0.1)
+        await traffic.run(size(700, 4000))
+        await bench.drain()
+        fenced = sorted(block for block in bench.model.fences if bench.model.fence(block) is not None)
+        bench.log.info("fill errors at %s, fenced blocks %s", rule.hits, fenced)
+        bench.check(rule.hits, "no fill error was injected")
+        await bench.quiesce()
+        for block in fenced:
+            bench.check(await bench.fence_clear(block), f"block {block} not fenced in the model")
+        await settle_lost(bench)
+        await bench.quiesce()
+        await bench.clear_irq_error()
+        await bench.quiesce()
+
+
+@pyuvm.test()
+class FillDecerr(UtmTest):
+    """DECERR on a fill: FENCED statuses, the root without the block, log and interrupt."""
+
+    async def body(self, bench):
+        await errors_on(bench, owners=[0, 1])
+        await start_many(bench, 60, 0, LONG, spread=50_000)
+        await start_many(bench, 20, 1, LONG, spread=50_000)
+        blocks = timers_by_block(bench)
+        block = max(blocks, key=lambda item: len(blocks[item]))
+        await fence_block(bench, block, DECERR)
+        for timer in frozen_in(bench, block)[:3]:
+            await bench.expect(1 % bench.geo.ports, fmt.RESTART, fmt.FENCED, timer.owner,
+                               timer.handle, 10)
+        # the earliest timer of the fenced block would be the root otherwise
+        timer = frozen_in(bench, block)[0]
+        await bench.quiesce()
+        await bench.expect(0, fmt.STOP, fmt.FENCED, timer.owner, timer.handle)
+        await bench.expect(0, fmt.STOP, fmt.FENCED, timer.owner ^ 1, timer.handle)
+        await bench.fence_clear(block)
+        await settle_lost(bench)
+        await bench.expect(0, fmt.STOP, fmt.STALE, timer.owner, timer.handle)
+        await bench.quiesce()
+
+
+@pyuvm.test()
+class FenceClearCases(UtmTest):
+    """FENCE_CLEAR of an open block, a clear whose read fails again, then a good clear."""
+
+    async def body(self, bench):
+        await errors_on(bench, owners=[0, 1])
+        await start_many(bench, 80, 0, LONG, spread=50_000)
+        blocks = timers_by_block(bench)
+        ordered = sorted(blocks, key=lambda item: -len(blocks[item]))
+        block, other = ordered[0], ordered[1]
+        await fence_block(bench, block)
+
+        # an open block: nothing changes, its timers stay live
+        bench.check(not await bench.fence_clear(other), f"block {other} fenced in the model")
+        await bench.cycles(600)
+        timer = blocks[other][0]
+        await bench.expect(0, fmt.RESTART, fmt.OK, timer.owner, timer.handle, LONG)
+
+        # the clear's read fails: still fenced, logged again
+        bench.inject_block("read", block)
+        await bench.fence_clear(block)
+        victim = frozen_in(bench, block)[0]
+        await bench.expect(0, fmt.STOP, fmt.FENCED, victim.owner, victim.handle)
+        await bench.quiesce()
+        bench.check(len(bench.model.mem_errors) == 2, "two fill errors logged in the model")
+        await bench.clear_irq_error()
+        await bench.quiesce()
+
+        # a good clear: LOST in slot order, slots FREE, the block usable again
+        lost = [timer.handle for timer in frozen_in(bench, block)]
+        await bench.fence_clear(block)
+        await bench.expect(0, fmt.STOP, fmt.STALE, victim.owner, victim.handle)
+        await settle_lost(bench)
+        bench.check(all(bench.model.timers[handle].state == "lost" for handle in lost),
+                    "every ARMED timer of the cleared block ended LOST")
+        await start_many(bench, 40, 1, LONG)
+        await bench.quiesce()
+
+
+@pyuvm.test()
+class FenceReserved(UtmTest):
+    """A block fenced while the allocator holds reserved slots of it, then cleared."""
+
+    async def body(self, bench):
+        await errors_on(bench, owners=[0, 1])
+        await start_many(bench, 70, 0, LONG, spread=50_000)
+        latest = max(bench.model.live.values(), key=lambda timer: timer.created_cycle)
+        block = latest.slot // bench.geo.d
+        free = bench.geo.d - len(timers_by_block(bench)[block])
+        bench.log.info("block %d of the latest START has %d slots not live", block, free)
+        await fence_block(bench, block)
+        await start_many(bench, 30, 1, LONG)
+        await bench.quiesce()
+        await bench.fence_clear(block)
+        await settle_lost(bench)
+        await start_many(bench, 60, 1, LONG)
+        reused = [timer for timer in bench.model.live.values() if timer.slot // bench.geo.d == block]
+        bench.log.info("%d new timers in the cleared block", len(reused))
+        await bench.quiesce()
+
+
+@pyuvm.test()
+class FullFenced(UtmTest):
+    """A fenced block holds the last free slots: STARTs answer FULL and never hang."""
+
+    watchdog_cycles = 300_000
+
+    async def body(self, bench):
+        await errors_on(bench, owners=[0], quota=64, ring_log2=6, prescale=1 << 12)
+        geo = bench.geo
+        block = geo.blocks - 1
+        bench.inject_block("read", block)
+        results = []
+        for index in range(geo.slots + 4):
+            rsp = await bench.call(index % geo.ports, fmt.START, 0, 0, LONG, index, limit=20_000)
+            results.append(rsp.status)
+        fenced = bench.model.fence(block) is not None
+        bench.log.info("statuses %s, block %d fenced %s", results, block, fenced)
+        bench.check(fmt.FULL in results, "no START answered FULL with a fenced block")
+        bench.check(results.count(fmt.OK) <= geo.slots - geo.d,
+                    f"{results.count(fmt.OK)} STARTs answered OK with a fenced block")
+        await bench.quiesce()
+        await bench.fence_clear(block)
+        await bench.cycles(2000)
+        for index in range(geo.d + 2):
+            await bench.call(0, fmt.START, 0, 0, LONG, index, limit=20_000)
+        bench.check(bench.model.live_count() == geo.slots, "every slot live after the clear")
+        await bench.quiesce()
+
+
+@pyuvm.test()
+class WritebackError(UtmTest):
+    """SLVERR on the writeback of a block: LOST events, FENCED, zero and clear."""
+
+    async def body(self, bench):
+        await errors_on(bench, owners=[0, 1])
+        await start_many(bench, 60, 0, LONG, spread=50_000)
+        await start_many(bench, 20, 1, LONG, spread=50_000)
+        blocks = timers_by_block(bench)
+        block = max(blocks, key=lambda item: len(blocks[item]))
+        handles = [timer.handle for timer in blocks[block]]
+        timer = blocks[block][0]
+        rule = bench.inject_block("write", block)
+        await evict(bench, block)
+        bench.check(rule.hits, f"the writeback of block {block} was not failed")
+        await settle_lost(bench)
+        bench.check(all(bench.model.timers[handle].state == "lost" for handle in handles),
+                    "every ARMED timer of the failed writeback ended LOST")
+        await bench.expect(0, fmt.STOP, fmt.FENCED, timer.owner, timer.handle)
+        await bench.quiesce()
+        bench.zero_block(block)
+        await bench.fence_clear(block)
+        await bench.cycles(1000)
+        await start_many(bench, 60, 1, LONG)
+        await bench.quiesce()
+
+
+@pyuvm.test()
+class ResetInFenceClear(UtmTest):
+    """Reset while a fence clear waits for its read, then a clean bring-up."""
+
+    async def body(self, bench):
+        await errors_on(bench, owners=[0])
+        await start_many(bench, 60, 0, LONG, spread=50_000)
+        blocks = timers_by_block(bench)
+        block = max(blocks, key=lambda item: len(blocks[item]))
+        await fence_block(bench, block)
+        bench.memory.read_latency = 1500
+        bench.model.fence_clear_issued(block, bench.cycle)
+        await bench.write(fmt.REG_FENCE_CLEAR, block)
+        await bench.cycles(400)
+        bench.dut.rst_n.value = 0
+        bench.streams.flush()
+        bench.model = None
+        await bench.cycles(5)
+        await SimTimer(3, unit="ns")
+        bench.memory.read_latency = bench.read_latency
+        await bench.bring_up(prescale=16, owners=[0], quota=128, ring_log2=7)
+        bench.check_counters = True
+        for address in (fmt.REG_ERR_INFO, fmt.REG_ERR_COUNT, fmt.REG_IRQ_STATUS, fmt.REG_SWEEP_STATUS):
+            value = await bench.read_ok(address)
+            bench.check(value == 0, f"register {address:#06x} reads {value:#x} after reset")
+        await start_many(bench, 80, 0, 400, spread=400)
+        await bench.expire_all()
+        await bench.quiesce()
+
+
+# ----------------------------------------------------------------------------
+# Ring write errors
+# ----------------------------------------------------------------------------
+
+@pyuvm.test()
+class RingWriteErrors(UtmTest):
+    """An event write error and a producer-index write error, then flush and reuse."""
+
+    async def body(self, bench):
+        await errors_on(bench, owners=[0, 1, 2], quota=16, ring_log2=5, prescale=8)
+        ring = RING_REGION + 1 * RING_SPAN
+        bench.memory.inject("write", SLVERR, ring, ring + RING_SPAN)
+        prod = PROD_REGION + 2 * 64
+        bench.memory.inject("write", DECERR, prod, prod + 64)
+        for owner in (0, 1, 2):
+            await start_many(bench, 8, owner, 20, spread=100)
+        await bench.drain()
+        await bench.cycles(8 * 200)
+        for owner in (1, 2):
+            await bench.confirm_disabled(owner)
+            await bench.expect(0, fmt.START, fmt.BAD_OWNER, owner, 0, 5)
+        await start_many(bench, 8, 0, 20, spread=100)
+        await bench.quiesce()
+        for owner in (1, 2):
+            status = await bench.owner_read(owner, fmt.OWN_RING_STATUS)
+            bench.check(status & 1, f"owner {owner}: RING_STATUS {status:#x}")
+
+        # a flush empties the failed owner, and a new ring can then be set
+        await bench.sweep(0x100 | 1)
+        await bench.wait_sweep()
+        await bench.consume_all()
+        await bench.setup_owner(1, quota=16, ring_log2=5)
+        await start_many(bench, 8, 1, 20, spread=50)
+        await bench.quiesce()
+
+
+# ----------------------------------------------------------------------------
+# Owner flush and rebuild
+# ----------------------------------------------------------------------------
+
+def flush_value(owner):
+    return 0x100 | owner
+
+
+async def disable(bench, owner):
+    mask = bench.model.owners[owner].port_mask
+    await bench.owner_write(owner, fmt.OWN_CTRL, mask << 8, expect=True)
+
+
+@pyuvm.test()
+class FlushUnderTraffic(UtmTest):
+    """Flush one owner while the others run traffic with expiries."""
+
+    watchdog_cycles = 600_000
+
+    async def body(self, bench):
+        owners = list(range(min(len(bench.dut.irq_event), 8)))
+        await errors_on(bench, owners=owners, quota=32, ring_log2=6, prescale=4)
+        victim = owners[len(owners) // 2]
+        mix = Mix(durations=(100, 3000), short=0.1, stale=0.05)
+        await Traffic(bench, mix, owners=owners).run(size(300, 1500))
+        await bench.drain()
+        others = [owner for owner in owners if owner != victim]
+        await disable(bench, victim)
+        background = cocotb.start_soon(Traffic(bench, mix, owners=others).run(size(500, 3000)))
+        await bench.cycles(100)
+        after = []
+        done = False
+        bench.event_listeners.append(
+            lambda owner, event, cycle: after.append(event) if owner == victim and done else None)
+        bench.check(await bench.sweep(flush_value(victim)), "flush refused")
+        await bench.wait_sweep()
+        done = True
+        await background
+        await bench.drain()
+        await bench.quiesce()
+        bench.check(not after, f"{len(after)} events of the flushed owner after the flush")
+        count = await bench.owner_read(victim, fmt.OWN_COUNT)
+        bench.check(count == 0, f"COUNT {count} after the flush")
+
+
+@pyuvm.test()
+class FlushExpiryRace(UtmTest):
+    """A flush meets the expiry of the owner's timers."""
+
+    async def body(self, bench):
+        await errors_on(bench, owners=[0, 1], quota=32, prescale=1)
+        await start_many(bench, 8, 0, 3000, spread=3000)
+        now = bench.time.now_range(bench.cycle)[1]
+        for offset in range(0, 24 * 40, 40):
+            bench.send(offset // 40 % bench.geo.ports, fmt.START, 1, 0, 600 + offset, offset & 0xFFF)
+        await bench.drain()
+        await disable(bench, 1)
+        start = bench.cycle
+        while bench.cycle < start + 400:
+            await RisingEdge(bench.dut.clk)
+        await bench.sweep(flush_value(1))
+        await bench.wait_sweep()
+        fired = sum(1 for timer in bench.model.timers.values()
+                    if timer.owner == 1 and timer.state == "fired")
+        flushed = sum(1 for timer in bench.model.timers.values()
+                      if timer.owner == 1 and timer.state == "flushed")
+        bench.log.info("owner 1 from now %d: %d fired, %d flushed", now, fired, flushed)
+        await bench.quiesce()
+
+
+@pyuvm.test()
+class FlushReenable(UtmTest):
+    """Flush, then a new ring and enable at once, then traffic on the owner."""
+
+    async def body(self, bench):
+        await errors_on(bench, owners=[0, 1], quota=32, prescale=4)
+        await start_many(bench, 30, 1, 400, spread=2000)
+        await bench.cycles(1000)
+        await disable(bench, 1)
+        await bench.sweep(flush_value(1))
+        await bench.wait_sweep()
+        ring = RING_REGION + 1 * RING_SPAN + 0x8000
+        await bench.owner_write(1, fmt.OWN_RING_BASE_LO, ring & 0xFFFFFFFF, expect=True)
+        await bench.owner_write(1, fmt.OWN_RING_SIZE, 6, expect=True)
+        await bench.owner_write(1, fmt.OWN_CTRL, 0xFF01, expect=True)
+        await start_many(bench, 20, 1, 100, spread=300)
+        await bench.expire_all()
+        await bench.quiesce()
+
+
+@pyuvm.test()
+class RebuildUnderTraffic(UtmTest):
+    """A rebuild walk under traffic, then a quiescence check."""
+
+    watchdog_cycles = 500_000
+
+    async def body(self, bench):
+        await errors_on(bench, owners=list(range(4)), quota=32, prescale=4)
+        mix = Mix(durations=(100, 3000), short=0.1)
+        await Traffic(bench, mix, owners=list(range(4))).run(size(200, 1000))
+        background = cocotb.start_soon(Traffic(bench, mix, owners=list(range(4))).run(size(400, 3000)))
+        await bench.cycles(50)
+        bench.check(await bench.sweep(0x200), "rebuild refused")
+        await bench.wait_sweep()
+        await background
+        await bench.drain()
+        await bench.quiesce()
+
+
+@pyuvm.test()
+class SweepRefusals(UtmTest):
+    """SWEEP_CTRL refusals: enabled owner, bad bits, busy; its readback."""
+
+    async def body(self, bench):
+        await errors_on(bench, owners=[0, 1], quota=64, prescale=1 << 10)
+        geo = bench.geo
+        for value in (flush_value(0), 0x300, 0x000, 0x001):
+            await bench.sweep(value)
+        if geo.owners < 64:
+            await bench.sweep(0x200 | geo.owners)
+        readback = await bench.read_ok(fmt.REG_SWEEP_CTRL)
+        bench.check(readback == 0, f"SWEEP_CTRL reads {readback:#x} with no accepted write")
+        await start_many(bench, 64, 1, LONG, spread=100_000)
+        await disable(bench, 1)
+        bench.check(await bench.sweep(flush_value(1)), "flush of a disabled owner refused")
+        second = await bench.write(fmt.REG_SWEEP_CTRL, 0x200)
+        status = await bench.read_ok(fmt.REG_SWEEP_STATUS)
+        if status & 1:
+            bench.check(second == SLVERR, f"second SWEEP_CTRL while busy answered {second}")
+        bench.log.info("second write answered %d, busy %d after it", second, status & 1)
+        await bench.wait_sweep()
+        if second == OKAY:
+            bench.model.sweep_started(0x200, bench.cycle)
+            await bench.wait_sweep()
+        readback = await bench.read_ok(fmt.REG_SWEEP_CTRL)
+        expected = 0x200 if second == OKAY else flush_value(1)
+        bench.check(readback == expected, f"SWEEP_CTRL reads {readback:#x}, expected {expected:#x}")
+        await bench.quiesce()
+
+
+@pyuvm.test()
+class ResetMidWalk(UtmTest):
+    """Reset in the middle of a flush walk, then a clean bring-up."""
+
+    async def body(self, bench):
+        await errors_on(bench, owners=[0, 1], quota=256, ring_log2=8, prescale=1 << 10)
+        await start_many(bench, 200, 1, LONG, spread=100_000)
+        await disable(bench, 1)
+        await bench.sweep(flush_value(1))
+        await bench.cycles(300)
+        status = await bench.read_ok(fmt.REG_SWEEP_STATUS)
+        bench.check(status & 1, f"SWEEP_STATUS {status:#x} 300 cycles into a long flush")
+        bench.dut.rst_n.value = 0
+        bench.streams.flush()
+        bench.model = None
+        await bench.cycles(5)
+        await SimTimer(3, unit="ns")
+        await bench.bring_up(prescale=8, owners=[0, 1], quota=32, ring_log2=6)
+        bench.check_counters = True
+        status = await bench.read_ok(fmt.REG_SWEEP_STATUS)
+        bench.check(status == 0, f"SWEEP_STATUS {status:#x} after reset")
+        await start_many(bench, 40, 1, 200, spread=400)
+        await bench.expire_all()
+        await bench.quiesce()
+
+
+@pyuvm.test()
+class FlushFenced(UtmTest):
+    """A flush passes over a fenced block and reports the owner's timers in it."""
+
+    async def body(self, bench):
+        await errors_on(bench, owners=[0, 2], quota=64, ring_log2=7)
+        await start_many(bench, 40, 0, LONG, spread=50_000)
+        await start_many(bench, 40, 2, LONG, spread=50_000)
+        blocks = timers_by_block(bench)
+        block = max(blocks, key=lambda item: sum(1 for timer in blocks[item] if timer.owner == 2))
+        await fence_block(bench, block)
+        kept = sum(1 for timer in frozen_in(bench, block) if timer.owner == 2)
+        bench.log.info("block %d fenced with %d timers of owner 2", block, kept)
+        await disable(bench, 2)
+        await bench.sweep(flush_value(2))
+        await bench.wait_sweep()
+        count = await bench.owner_read(2, fmt.OWN_COUNT)
+        bench.check(count == kept, f"COUNT {count} after the flush, {kept} timers in the fenced block")
+        await bench.quiesce()
+        await bench.fence_clear(block)
+        await settle_lost(bench)
+        await bench.quiesce()
+
+
+# ----------------------------------------------------------------------------
+# Ordering corners
+# ----------------------------------------------------------------------------
+
+@pyuvm.test()
+class CrossPortHandles(UtmTest):
+    """Commands on one handle from several ports, judged by any serial order."""
+
+    watchdog_cycles = 600_000
+
+    async def body(self, bench):
+        await bench.bring_up(prescale=4, owners=[0, 1], quota=128, ring_log2=7)
+        bench.check_counters = True
+        bench.model.linearize = True
+        geo = bench.geo
+        await start_many(bench, 64, 0, 20_000, spread=5000)
+        await start_many(bench, 32, 1, 20_000, spread=5000)
+        for _ in range(size(25, 150)):
+            now = bench.time.now_range(bench.cycle)[1]
+            targets = [timer for timer in bench.model.live.values()
+                       if fmt.serial_diff(timer.dl_lo, now) > 1000]
+            bench.random.shuffle(targets)
+            for timer in targets[:6]:
+                ports = bench.random.sample(range(geo.ports), min(geo.ports, bench.random.randint(2, 4)))
+                for port in ports:
+                    owner = timer.owner if bench.random.random() < 0.9 else timer.owner ^ 1
+                    if bench.random.random() < 0.25:
+                        bench.send(port, fmt.STOP, owner, timer.handle)
+                    else:
+                        bench.send(port, fmt.RESTART, owner, timer.handle,
+                                   2000 + bench.random.randrange(20_000))
+            for _ in range(bench.random.randrange(4)):
+                bench.send(bench.random.randrange(geo.ports), fmt.START, bench.random.randrange(2),
+                           0, 3000 + bench.random.randrange(20_000))
+            await bench.drain()
+        await bench.quiesce()
+
+
+@pyuvm.test()
+class ProducerBound(UtmTest):
+    """Every event is covered by a producer-index writeback within 1,024 + 2L cycles."""
+
+    watchdog_cycles = 500_000
+
+    async def body(self, bench):
+        await bench.bring_up(prescale=4, owners=list(range(8)), quota=48, ring_log2=6)
+        bench.check_counters = True
+        bench.model.prod_bound = True
+        for owner in range(0, 8, 2):
+            await bench.owner_write(owner, fmt.OWN_MODERATION, 16 | 2000 << 16, expect=True)
+        traffic = Traffic(bench, Mix(start=0.5, stop=0.15, restart=0.35, durations=(20, 600),
+                                     short=0.3), owners=list(range(8)))
+        await traffic.run(size(800, 4000))
+        await bench.drain()
+        await bench.expire_all()
+        await bench.quiesce()
+        bench.log.info("events %d, largest lateness %d", bench.model.stats["events"],
+                       bench.model.stats["late_max"])
+
+
+@pyuvm.test()
+class NowWriteInFlight(UtmTest):
+    """NOW refused while a command is inside the block, accepted after every response."""
+
+    async def body(self, bench):
+        await bench.bring_up(prescale=8, owners=[0], quota=64, ring_log2=6)
+        bench.check_counters = True
+        geo = bench.geo
+        for attempt in range(4):
+            # stale handles on blocks never read, so every command misses
+            base = (attempt * 97 + 11) % geo.blocks
+            for port in range(geo.ports):
+                for index in range(3):
+                    block = (base + port * 3 + index) % geo.blocks
+                    bench.send(port, fmt.STOP, 0, fmt.handle_of(block * geo.d, 5))
+            while bench.streams.queued():
+                await RisingEdge(bench.dut.clk)
+            await bench.cycles(attempt)
+            await bench.write_ok(fmt.REG_CTRL, 0)
+            accepted = await bench.write_now(0x1000 * (attempt + 1))
+            bench.check(not accepted or not bench.model.pending_count(),
+                        "NOW accepted with commands in flight")
+            await bench.drain()
+            await bench.cycles(600)
+            bench.check(await bench.write_now(0x7FFF0000 + attempt), "NOW refused while idle")
+            await bench.write_ok(fmt.REG_CTRL, 1)
+        await start_many(bench, 20, 0, 30, spread=40)
+        await bench.expire_all()
+        await bench.quiesce()
