@@ -70,6 +70,7 @@ class Bench:
         self.event_listeners = []
         self.check_counters = False
         self.leaf_writes = {}
+        self.leaf_reads = {}
         self.irq_enable_cycle = -100
 
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
@@ -432,6 +433,7 @@ class Bench:
             return
         block = self._leaf_block(burst, "read")
         self.check(block is not None, f"read outside the leaf region at {burst.addr:#x}")
+        self.leaf_reads[block] = burst.cycle
         self.model.block_read(block, burst.cycle)
 
     def _memory_rresp(self, burst, cycle):

@@ -64,7 +64,11 @@ async def evict(bench, block, rounds=12):
 
 async def fence_block(bench, block, resp=SLVERR):
     """Evict a block with live timers, fail its next read and fence it by a STOP."""
-    await evict(bench, block)
+    for _ in range(4):
+        await evict(bench, block)
+        # a harvest or prefetch may have brought the block back already
+        if bench.leaf_reads.get(block, 0) < bench.leaf_writes[block]:
+            break
     bench.inject_block("read", block, resp)
     victim = timers_by_block(bench)[block][0]
     rsp = await bench.call(0, fmt.STOP, victim.owner, victim.handle)
@@ -118,6 +122,7 @@ class FillErrorLoad(UtmTest):
         traffic.chooser = frozen_chooser(0.1)
         await traffic.run(size(700, 4000))
         await bench.drain()
+        bench.memory.clear_errors()
         fenced = sorted(block for block in bench.model.fences if bench.model.fence(block) is not None)
         bench.log.info("fill errors at %s, fenced blocks %s", rule.hits, fenced)
         bench.check(rule.hits, "no fill error was injected")
@@ -438,6 +443,7 @@ class RebuildUnderTraffic(UtmTest):
         await errors_on(bench, owners=list(range(4)), quota=32, prescale=4)
         mix = Mix(durations=(100, 3000), short=0.1)
         await Traffic(bench, mix, owners=list(range(4))).run(size(200, 1000))
+        await bench.drain()
         background = cocotb.start_soon(Traffic(bench, mix, owners=list(range(4))).run(size(400, 3000)))
         await bench.cycles(50)
         bench.check(await bench.sweep(0x200), "rebuild refused")

@@ -70,6 +70,8 @@ class Owner:
     error_base: tuple = (0, 0)   # ERROR_COUNT range carried over a flush
     flushed_fenced: int = None
     fail_disable_pending: bool = False
+    wb_answered: int = 0     # index of the last answered writeback, error or not
+    irq_hold: bool = False   # a flush may leave the event interrupt raised
 
     @property
     def delivered(self):
@@ -342,6 +344,7 @@ class UtmModel:
         """A CONS_INDEX write was answered; base is the acknowledged index
         when it was issued, because later writebacks may count again."""
         state = self.owners[owner]
+        state.irq_hold = False
         state.irq_base = max(state.irq_base, base)
         state.irq_first_cycle = None if state.wb_acked == state.irq_base else state.irq_first_cycle
 
@@ -545,12 +548,13 @@ class UtmModel:
                        f"{where}: slot {slot:#x} of block {block} handed out {entry.cycle - fence.start} "
                        f"cycles after the block was fenced")
             self._freeze(timer, fence)
-        elif any(episode.start <= cycle for episode in self.fences.get(block, [])
-                 if episode.end is not None and episode.end >= entry.cycle):
-            # fenced and cleared while the START was in flight
-            self._freeze(timer, None)
-            timer.lost_due = True
         else:
+            # A START that took its slot just before a fence that has since
+            # been cleared may have been delivered LOST, or armed and lost
+            # at the clear. One that took it after the clear is a timer.
+            timer.lost_ok = any(episode.start <= cycle and entry.cycle <= episode.start + FENCE_SLACK
+                                for episode in self.fences.get(block, [])
+                                if episode.end is not None and episode.end >= entry.cycle)
             self._follow(cycle)
             self._insert(timer)
         live = self.live_count()
@@ -637,6 +641,8 @@ class UtmModel:
             self.stats["stopped"] += 1
             return
         timer.armed_seen = True
+        if not timer.frozen:
+            timer.lost_ok = False
         self._remove(timer)
         timer.dl_lo = (entry.now_lo + cmd.duration) & MASK32
         timer.dl_hi = (entry.now_hi + cmd.duration) & MASK32
@@ -850,7 +856,7 @@ class UtmModel:
         self._lose(timer, event, cycle, where)
 
     def _lose(self, timer, event, cycle, where):
-        self.check(timer.frozen and (timer.lost_due or timer.lost_ok),
+        self.check(timer.lost_ok or (timer.frozen and timer.lost_due),
                    f"{where}: LOST event for a timer that is "
                    f"{'not in a fenced block' if not timer.frozen else 'fenced and not cleared'}")
         self.check(self._matches(timer, event),
@@ -958,6 +964,7 @@ class UtmModel:
             self.fail(f"owner {owner_index}: producer write response with no write")
             return
         covered = owner.wb_pending.popleft()
+        owner.wb_answered = max(owner.wb_answered, covered)
         if not ok:
             return
         owner.wb_acked = max(owner.wb_acked, covered)
@@ -1209,6 +1216,8 @@ class UtmModel:
         options = self.ring_options(owner_index)
         owner.error_base = (min(item[2] for item in options), max(item[3] for item in options))
         owner.issued = owner.consumed = owner.written_back = owner.wb_acked = 0
+        owner.wb_answered = 0
+        owner.irq_hold = False
         owner.completed = []
         owner.issue_cycles = []
         owner.wb_pending.clear()
@@ -1273,6 +1282,7 @@ class UtmModel:
         kept = sum(1 for timer in self.frozen.values()
                    if timer.owner == owner_index and timer.state == "live")
         owner.flushed_fenced = kept
+        owner.irq_hold = True
         self._quota_changed(owner_index)
         return kept
 
@@ -1304,8 +1314,11 @@ class UtmModel:
     # ------------------------------------------------------------------------
 
     def irq_allowed(self, owner_index, cycle):
+        # a writeback answered with an error may count its events or not
         owner = self.owners[owner_index]
-        counted = owner.wb_acked - owner.irq_base
+        if owner.irq_hold:
+            return True
+        counted = max(owner.wb_acked, owner.wb_answered) - owner.irq_base
         if counted <= 0:
             return False
         if counted >= max(1, owner.mod_count):
