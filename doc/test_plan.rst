@@ -31,7 +31,14 @@ executor's traffic and faulty variants of it.
 
 All commands on one handle are sent through one port in the random tests,
 so that port order is the order in which they take effect. Commands on one
-handle from different ports, whose order is free, are therefore not covered.
+handle from different ports are covered by CrossPortHandles alone, where the
+model judges them as described in section 3.3.
+
+The memory front end can answer chosen reads or writes with SLVERR or
+DECERR: the next N accesses of a kind within an address range, each with a
+given chance. The bench reports every error response to the model, which
+keeps the fences, the error log and the failed rings from them. The tests
+that check the counters and the error log read them at every quiescence.
 
 2 Tests
 =======
@@ -81,12 +88,71 @@ default geometry bring-up           Smoke                  top-default,         
 timers before, at and after the     TickWrap               top-measure-directed, passing
 32-bit tick wrap, restarts and                             top-d4l2
 stops across it, NOW write refusals
-fill errors, fencing, fence clear,  none                   none                  not built
-LOST events, ring write errors
-owner flush and rebuild             none                   none                  not built
-fenced free counts and stash,       none                   none                  not built
-flush drain
+fill SLVERR under random load on    FillErrorLoad          top-measure-faults    failing
+every port, fence clears after
+DECERR on a fill, FENCED, root      FillDecerr             top-measure-faults    failing
+without the fenced block, LOST at
+clear, STALE after it
+FENCE_CLEAR of an open block, a     FenceClearCases        top-measure-faults    failing
+clear whose read fails again
+fence with reserved slots of the    FenceReserved          top-measure-faults    failing
+block in the allocator
+fenced block holding the last free  FullFenced             top-d4l2-faults       failing
+slots, FULL and no hang
+writeback SLVERR, LOST from the     WritebackError         top-measure-faults    failing
+writeback buffer, zero and clear
+reset during a fence clear          ResetInFenceClear      top-measure-faults    failing
+event write and producer-index      RingWriteErrors        top-measure-faults    failing
+write errors, flush and new ring
+of a failed owner
+counters and error log against      every test of          top-measure-faults,   failing
+the model                           test_faults            -sweep, -order
+flush under traffic of the other    FlushUnderTraffic      top-measure-sweep     failing
+owners
+flush racing an expiry              FlushExpiryRace        top-measure-sweep,    failing
+                                                           top-d4l2-faults
+new ring and enable after a flush   FlushReenable          top-measure-sweep     failing
+rebuild under traffic               RebuildUnderTraffic    top-measure-sweep     failing
+SWEEP_CTRL refusals and readback    SweepRefusals          top-measure-sweep     failing
+reset in the middle of a walk       ResetMidWalk           top-measure-sweep     failing
+flush over a fenced block           FlushFenced            top-measure-sweep     failing
+commands on one handle from         CrossPortHandles       top-measure-order     failing
+several ports
+producer-index writeback bound      ProducerBound          top-measure-order     failing
+NOW refused with a command inside   NowWriteInFlight       top-measure-order,    failing
+the block, accepted when idle                              top-d4l2-faults
 =================================== ====================== ===================== =========
+
+The tests of test_faults were written before the RTL of fences, ring
+errors, counters, flush and the NOW rule, and every one of them fails on the
+committed RTL, where those features are missing. The first failure of each
+is listed below, and every one names a missing feature rather than a fault
+of the bench.
+
+=================== ===========================================================
+Test                First failure on the committed RTL
+=================== ===========================================================
+FillErrorLoad       a fenced block is read again without a fence clear
+FillDecerr,         a STOP parked on a failed fill answers OK, not FENCED
+FenceClearCases,
+FenceReserved,
+ResetInFenceClear,
+FlushFenced
+FullFenced          a START answers OK although every slot outside the fenced
+                    block is live
+WritebackError      no LOST event follows a failed writeback
+RingWriteErrors     irq_event rises for an owner whose only producer-index
+                    write failed, before the ring is marked failed
+FlushUnderTraffic,  the flush ends at once and the owner's events and
+FlushReenable       interrupt remain
+FlushExpiryRace,    START_COUNT reads 0
+CrossPortHandles,
+ProducerBound
+RebuildUnderTraffic START_COUNT reads 0
+SweepRefusals       a flush of an enabled owner is accepted
+ResetMidWalk        SWEEP_STATUS.busy is clear 300 cycles into a long flush
+NowWriteInFlight    NOW is accepted while commands are in flight
+=================== ===========================================================
 
 The window entry held for HARVEST and the merged RESTART's hand-over of its
 deadline and gate entry are covered by the window's own tests
@@ -104,7 +170,82 @@ keys near 2^31. A merged
 RESTART is not forced: FailedInserts sends adjacent RESTARTs of one handle,
 which the window may or may not merge, and both outcomes are checked.
 
-3 Performance
+3 Fault, sweep and ordering tests
+=================================
+
+These tests run in ``test_faults`` at small sizes in CI. Setting
+``UTM_FULL=1`` runs the long traffic of FillErrorLoad, FlushUnderTraffic,
+RebuildUnderTraffic, CrossPortHandles and ProducerBound.
+
+3.1 Forcing a fill
+------------------
+
+A block of the measurement build is read again only after it has left the
+four-line cache. The bench writes a timer of the block, then restarts
+timers in twelve other blocks until the block's writeback has been
+answered and no read of it has followed, and only then arms the read error
+and sends the STOP that misses. The d4l2 build never evicts, so FullFenced
+fails the first read of its last block, which is the read of a harvest.
+
+3.2 What the model accepts
+--------------------------
+
+Where the specification leaves the timing free, the model accepts every
+outcome that it allows, as listed below.
+
+=============================== ===============================================
+Case                            Accepted outcomes
+=============================== ===============================================
+STOP or RESTART in flight at    FENCED, or the outcome of the timer's state
+the fill error                  before the fence
+command accepted after the      FENCED until the clear's read returns OKAY;
+FENCE_CLEAR write response      STALE for a timer of the block after it
+START answered after a fence    a timer that may be delivered LOST, if it was
+with a slot of the block        accepted within 32 cycles of the fence; an
+                                error otherwise
+LOST before any fence clear     only for a timer whose leaf entry was never
+                                seen ARMED (START meeting the fence) or whose
+                                writeback failed
+EXPIRED event of a fenced       only if it was due at the fence
+timer
+FULL                            when the live timers outside fenced blocks,
+                                the STARTs in flight and every slot of a
+                                block fenced in the window fill the heap
+command of an owner whose ring  BAD_OWNER or its normal outcome, until a read
+failed                          of OWNER_CTRL shows the enable clear
+writeback in flight at a ring   counted as delivered or discarded, with
+failure                         COUNT, PROD_INDEX and ERROR_COUNT agreeing
+timers of a failed ring that    ended unseen; ERROR_COUNT counts them
+fall due
+owner's timer due during a      an EXPIRED event during the walk, or freed
+flush                           without an event
+event interrupt after a flush   may stay raised until the next CONS_INDEX or
+                                ring register write
+second SWEEP_CTRL write         refused if a SWEEP_STATUS read after it still
+                                shows busy; either outcome otherwise
+NOW write                       refused while ENABLE is set, a command
+                                accepted before it is unanswered or a live
+                                timer is not due; accepted when disabled with
+                                no timer and no response or event for 512
+                                cycles; either in between
+=============================== ===============================================
+
+3.3 Commands on one handle from several ports
+---------------------------------------------
+
+CrossPortHandles sends two to four STOPs and RESTARTs of one handle on
+different ports at once, to six handles at a time, with a tenth from the
+other owner. The model holds the responses of a handle until none of its
+commands is in flight. It then searches the serial orders that keep port
+order and put a command after every command answered before it was
+accepted, and the group passes when one order gives every status seen. The
+timer ends stopped if a STOP succeeded, and otherwise keeps the range of
+deadlines that the possible last RESTARTs give. Targets are at least 1,000
+ticks from their deadline and RESTARTs move them at least 2,000 ticks out,
+so no expiry falls inside a group, and the model fails the group if one
+could.
+
+4 Performance
 =============
 
 The measurements run at the measurement build in ``test-top-measure-perf``,
@@ -114,7 +255,7 @@ by the conditions that it was measured under. A missed target is reported as
 MISSED and does not fail the test. The model checks every response and event
 of these runs as in any other test, and a disagreement fails it.
 
-3.1 Command traffic
+4.1 Command traffic
 -------------------
 
 One generator offers the command traffic of the throughput and timeliness
@@ -135,7 +276,7 @@ minus that figure, because every command makes one leaf access. The window
 also counts the cycles in which a port was ready and no port was offered a
 command, which shows whether the generator kept up.
 
-3.2 Conditions
+4.2 Conditions
 --------------
 
 The conditions of each measurement are listed below.
@@ -166,7 +307,7 @@ expiry timeliness at half load      RandomHandles  After the throughput window, 
                                                    event write.
 =================================== ============== ================================================
 
-3.3 Results
+4.3 Results
 -----------
 
 The figures of one run at seed 1 are listed below. In that run every STOP

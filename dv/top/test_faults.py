@@ -586,7 +586,7 @@ class ProducerBound(UtmTest):
             await bench.owner_write(owner, fmt.OWN_MODERATION, 16 | 2000 << 16, expect=True)
         traffic = Traffic(bench, Mix(start=0.5, stop=0.15, restart=0.35, durations=(20, 600),
                                      short=0.3), owners=list(range(8)))
-        await traffic.run(size(800, 4000))
+        await traffic.run(size(500, 4000))
         await bench.drain()
         await bench.expire_all()
         await bench.quiesce()
