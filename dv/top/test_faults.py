@@ -7,7 +7,7 @@ import os
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, RisingEdge, Timer as SimTimer
+from cocotb.triggers import RisingEdge, Timer as SimTimer
 
 from bench import DECERR, LEAF_BASE, OKAY, PROD_REGION, RING_REGION, RING_SPAN, SLVERR
 from env import UtmTest
@@ -78,10 +78,17 @@ async def fence_block(bench, block, resp=SLVERR):
     return victim
 
 
+def clearing(bench):
+    return any(fence.issued is not None and fence.end is None
+               for episodes in bench.model.fences.values() for fence in episodes)
+
+
 async def settle_lost(bench, limit=100_000):
-    """Wait until every LOST event that the model expects has been written."""
+    """Wait until every fence clear has read its block and every LOST event
+    that the model expects has been written."""
     start = bench.cycle
-    while any(timer.lost_due for timer in bench.model.frozen.values() if timer.state == "live"):
+    while clearing(bench) or any(timer.lost_due for timer in bench.model.frozen.values()
+                                 if timer.state == "live"):
         bench.check(bench.cycle - start < limit, "LOST events still missing")
         await bench.cycles(64)
         await bench.consume_all()
@@ -324,7 +331,13 @@ class RingWriteErrors(UtmTest):
         for owner in (0, 1, 2):
             await start_many(bench, 8, owner, 20, spread=100)
         await bench.drain()
-        await bench.cycles(8 * 200)
+        start = bench.cycle
+        while any(bench.model.owners[owner].failed_at is None for owner in (1, 2)):
+            bench.check(bench.cycle - start < 20_000,
+                        f"owners {[owner for owner in (1, 2) if bench.model.owners[owner].failed_at is None]}"
+                        f" saw no ring write error")
+            await bench.cycles(64)
+        await bench.cycles(16)
         for owner in (1, 2):
             await bench.confirm_disabled(owner)
             await bench.expect(0, fmt.START, fmt.BAD_OWNER, owner, 0, 5)
@@ -570,6 +583,9 @@ class CrossPortHandles(UtmTest):
                            0, 3000 + bench.random.randrange(20_000))
             await bench.drain()
         await bench.quiesce()
+        groups = bench.model.stats.get("groups", 0)
+        bench.log.info("cross-port groups %d, reordered %d", groups, bench.model.stats.get("reordered", 0))
+        bench.check(groups >= 20, f"only {groups} handles had commands from several ports in flight")
 
 
 @pyuvm.test()

@@ -721,6 +721,13 @@ class UtmModel:
                     search(done | {index}, *result)
 
         search(frozenset(), True, (timer.dl_lo, timer.dl_hi, timer.set_cycle))
+        self.stats["groups"] = self.stats.get("groups", 0) + 1
+        by_response = sorted(range(count), key=lambda index: group[index][2])
+        state = (True, (timer.dl_lo, timer.dl_hi, timer.set_cycle))
+        for index in by_response:
+            state = apply(index, *state) if state is not None else None
+        if state is None:
+            self.stats["reordered"] = self.stats.get("reordered", 0) + 1
         where = "; ".join(f"{item[3]} {fmt.STATUS_NAMES.get(item[1].status, item[1].status)}"
                           for item in group)
         if problems:
