@@ -595,7 +595,8 @@ class Bench:
         model = self.model
         for owner in range(self.geo.owners):
             state = model.owners[owner]
-            if not state.issued and not state.live and not state.consumed:
+            if not (state.issued or state.live or state.consumed or state.start_ok
+                    or state.failed_at is not None or state.error_base != (0, 0)):
                 continue
             count = await self.owner_read(owner, fmt.OWN_COUNT)
             prod = await self.owner_read(owner, fmt.OWN_PROD_INDEX)

@@ -397,8 +397,10 @@ class FlushUnderTraffic(UtmTest):
         await bench.drain()
         await bench.quiesce()
         bench.check(not after, f"{len(after)} events of the flushed owner after the flush")
-        count = await bench.owner_read(victim, fmt.OWN_COUNT)
-        bench.check(count == 0, f"COUNT {count} after the flush")
+        for name, offset in (("COUNT", fmt.OWN_COUNT), ("PROD_INDEX", fmt.OWN_PROD_INDEX),
+                             ("CONS_INDEX", fmt.OWN_CONS_INDEX)):
+            value = await bench.owner_read(victim, offset)
+            bench.check(value == 0, f"{name} {value} after the flush")
 
 
 @pyuvm.test()
