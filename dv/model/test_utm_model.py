@@ -25,6 +25,8 @@ class SerialDesign:
         self.gens = {}
         self.counts = {}
         self.issued = {}
+        self.fenced = set()
+        self.ignore_fences = False
 
     def now(self, cycle):
         return (self.origin + cycle) & fmt.MASK32
@@ -40,7 +42,8 @@ class SerialDesign:
                 return fmt.Response(fmt.HORIZON, cmd.cookie, 0)
             if owner.count + self.counts.get(cmd.owner, 0) >= owner.quota:
                 return fmt.Response(fmt.QUOTA, cmd.cookie, 0)
-            free = [slot for slot in range(self.geo.slots) if slot not in self.entries]
+            free = [slot for slot in range(self.geo.slots) if slot not in self.entries
+                    and slot // self.geo.d not in self.fenced]
             if not free:
                 return fmt.Response(fmt.FULL, cmd.cookie, 0)
             slot = self.random.choice(free)
@@ -54,6 +57,8 @@ class SerialDesign:
             return fmt.Response(fmt.BAD_HANDLE, cmd.cookie, cmd.handle)
         if cmd.opcode == fmt.RESTART and cmd.duration >= 1 << 31:
             return fmt.Response(fmt.HORIZON, cmd.cookie, cmd.handle)
+        if slot // self.geo.d in self.fenced and not self.ignore_fences:
+            return fmt.Response(fmt.FENCED, cmd.cookie, cmd.handle)
         entry = self.entries.get(slot)
         if entry is None or entry[0] != cmd.handle:
             return fmt.Response(fmt.STALE, cmd.cookie, cmd.handle)
@@ -68,7 +73,7 @@ class SerialDesign:
     def expire(self, cycle):
         now = self.now(cycle)
         due = sorted((fmt.serial_diff(entry[3], now), slot) for slot, entry in self.entries.items()
-                     if fmt.serial_diff(entry[3], now) <= 0)
+                     if fmt.serial_diff(entry[3], now) <= 0 and slot // self.geo.d not in self.fenced)
         events = []
         for _, slot in due:
             handle, owner, tag, deadline = self.entries.pop(slot)
@@ -77,8 +82,31 @@ class SerialDesign:
 
     def root(self, cycle):
         now = self.now(cycle)
-        _, slot = min((fmt.serial_diff(entry[3], now), slot) for slot, entry in self.entries.items())
+        live = [(fmt.serial_diff(entry[3], now), slot) for slot, entry in self.entries.items()
+                if slot // self.geo.d not in self.fenced]
+        if not live:
+            return None
+        _, slot = min(live)
         return self.entries[slot][3], slot
+
+    def fence(self, block, cycle, model):
+        model.block_read(block, cycle)
+        model.block_read_done(block, 0x1000 + block * 8 * self.geo.d, False, cycle + 1)
+        self.fenced.add(block)
+
+    def clear(self, block, cycle, model, deliver_lost=True):
+        """A good fence clear; returns the LOST events in slot order."""
+        model.fence_clear_issued(block, cycle)
+        model.fence_clear_entered(block, cycle + 1)
+        model.block_read(block, cycle + 2)
+        model.block_read_done(block, 0x1000 + block * 8 * self.geo.d, True, cycle + 3)
+        self.fenced.discard(block)
+        events = []
+        for slot in range(block * self.geo.d, block * self.geo.d + self.geo.d):
+            if slot in self.entries:
+                handle, owner, tag, deadline = self.entries.pop(slot)
+                events.append(Event(handle, deadline, self.now(cycle + 3), fmt.LOST, owner, tag))
+        return events if deliver_lost else []
 
 
 def make_model(origin=0):
@@ -115,7 +143,7 @@ def start(model, slot, deadline, cycle):
     return handle
 
 
-def run(model, design, steps, seed=1, mutate=None, check_root=False):
+def run(model, design, steps, seed=1, mutate=None, check_root=False, fault_every=0):
     """Drive random commands through the serial design and feed the model."""
     rng = random.Random(seed)
     handles = []
@@ -146,7 +174,16 @@ def run(model, design, steps, seed=1, mutate=None, check_root=False):
                 event = mutate("event", event) or event
             deliver(model, event, cycle)
             cycle += 4
-        if check_root and design.entries:
+        if fault_every and step % fault_every == fault_every - 1:
+            block = rng.randrange(GEOMETRY.blocks)
+            if block in design.fenced:
+                for event in design.clear(block, cycle, model, deliver_lost=not mutate):
+                    deliver(model, event, cycle + 5)
+                    cycle += 4
+            else:
+                design.fence(block, cycle, model)
+            cycle += 8
+        if check_root and design.root(cycle):
             problem = model.root_check(True, *design.root(cycle))
             if problem:
                 model.fail(f"cycle {cycle}: {problem}")
@@ -157,6 +194,10 @@ def run(model, design, steps, seed=1, mutate=None, check_root=False):
     cycle += 200
     for event in design.expire(cycle):
         deliver(model, event, cycle)
+    for block in sorted(design.fenced):
+        for event in design.clear(block, cycle, model, deliver_lost=not mutate):
+            deliver(model, event, cycle + 5)
+            cycle += 4
     return cycle + 10
 
 
@@ -181,6 +222,32 @@ class ModelSelfTest(unittest.TestCase):
             cycle = run(model, design, 400, seed, check_root=True)
             model.check_quiescent(cycle)
             self.assertFalse(model.errors)
+
+    def test_serial_design_with_fences(self):
+        for seed in range(5):
+            model = make_model()
+            design = SerialDesign(GEOMETRY, seed)
+            cycle = run(model, design, 400, seed, check_root=True, fault_every=37)
+            model.check_quiescent(cycle)
+            self.assertFalse(model.errors)
+            self.assertTrue(model.stats.get("lost"))
+            seen = {status for _, status in model.status_seen}
+            self.assertIn(fmt.FENCED, seen)
+
+    def test_fences_ignored(self):
+        model = make_model()
+        design = SerialDesign(GEOMETRY, 2)
+        design.ignore_fences = True
+        with self.assertRaises(ModelError):
+            cycle = run(model, design, 400, 2, fault_every=37)
+            model.check_quiescent(cycle)
+
+    def test_fence_clear_without_lost(self):
+        model = make_model()
+        design = SerialDesign(GEOMETRY, 3)
+        with self.assertRaises(ModelError):
+            cycle = run(model, design, 400, 3, mutate=lambda kind, item: None, fault_every=37)
+            model.check_quiescent(cycle)
 
     def test_leaf_image(self):
         model = make_model()
