@@ -628,10 +628,12 @@ class ModelSelfTest(unittest.TestCase):
         first = (1 << 31 | 1, 0x34567800, 0x12, 1)
         self.assertEqual(model.error_log_options(), {first})
         model.irq_error_cleared(130, 135)
-        self.assertEqual(model.error_log_options(), {(1, 0x34567800, 0x12, 0)})
+        self.assertEqual(model.error_log_options(), {(1, 0x34567800, 0x12, 0), (0, 0, 0, 0)})
         model.ring_error(1, 4, 0x3000, 133)
-        self.assertEqual(len(model.error_log_options()), 2)
-        self.assertEqual(model.error_count(), 3)
+        self.assertIn((1 << 31 | 1 << 16 | 1 << 8 | 4, 0x3000, 0, 1), model.error_log_options())
+        model.ring_error(1, 3, 0x4000, 140)
+        self.assertNotIn((0, 0, 0, 0), model.error_log_options())
+        self.assertEqual(model.error_count(), 4)
 
     # ------------------------------------------------------------------------
     # Flush, NOW writes, producer bound, ports

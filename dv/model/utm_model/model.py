@@ -1162,6 +1162,8 @@ class UtmModel:
                 elif not valid:
                     info, address, valid = error.info(), error.address, True
             if not valid:
+                # a clear leaves the fields of the last logged error or zeroes them
+                options.add((0, 0, 0, 0))
                 info &= ~(1 << 31)
             options.add((info, address & MASK32, (address >> 32) & 0xFF, int(valid)))
         return options
