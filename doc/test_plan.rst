@@ -221,6 +221,9 @@ owner's timer due during a      an EXPIRED event during the walk, or freed
 flush                           without an event
 event interrupt after a flush   may stay raised until the next CONS_INDEX or
                                 ring register write
+error log after an IRQ_STATUS   the fields of the last logged error with valid
+clear with no new error         clear, or zero; an error between the clear's
+                                issue and response on either side of it
 second SWEEP_CTRL write         refused if a SWEEP_STATUS read after it still
                                 shows busy; either outcome otherwise
 NOW write                       refused while ENABLE is set, a command
