@@ -664,6 +664,20 @@ class ModelSelfTest(unittest.TestCase):
             model.event_write(1, model.owners[1].ring_slot_address(0),
                               Event(fmt.handle_of(6, 1), 5031, 5031, fmt.EXPIRED, 1, 7).encode(), 6000)
 
+    def test_flush_walk_frees_slots(self):
+        model = make_model()
+        model.accept(0, Command(fmt.START, 1, 9, 0, 5000, 7).encode(), 31)
+        model.response(0, fmt.Response(fmt.OK, 9, fmt.handle_of(6, 1)).encode(), 32)
+        model.owner_write(1, fmt.OWN_CTRL, 0)
+        model.sweep_started(0x101, 50)
+        model.accept(1, Command(fmt.STOP, 0, 10, fmt.handle_of(6, 1)).encode(), 60)
+        model.response(1, fmt.Response(fmt.STALE, 10, fmt.handle_of(6, 1)).encode(), 70)
+        model.accept(0, Command(fmt.START, 0, 11, 0, 5000, 7).encode(), 80)
+        model.response(0, fmt.Response(fmt.OK, 11, fmt.handle_of(6, 2)).encode(), 82)
+        model.sweep_idle(400)
+        model.check_quiescent(500)
+        self.assertFalse(model.errors)
+
     def test_flush_keeps_fenced(self):
         model, handles = self.fenced_model()
         model.owner_write(0, fmt.OWN_CTRL, 0)

@@ -526,7 +526,7 @@ class UtmModel:
         if previous is not None and previous.state == "live":
             _, now_hi = self.time.now_range(cycle)
             due = serial_diff(previous.dl_lo, now_hi) <= 0
-            if due or previous.pending or previous.lost_due:
+            if due or previous.pending or previous.lost_due or self._flushing(previous.owner):
                 previous.must_end = True
             else:
                 self.fail(f"{where}: slot {slot:#x} handed out while it holds live timer "
@@ -622,6 +622,7 @@ class UtmModel:
                 due = serial_diff(timer.dl_lo, fence_hi) <= 0
         if status == fmt.STALE:
             cleared = timer.frozen and self._cleared(timer.slot // self.geo.d, cycle)
+            cleared = cleared or (self._flushing(timer.owner) and not timer.frozen)
             self.check(due or cleared or timer.created_cycle > entry.cycle,
                        f"{where}: STALE for live timer {timer.handle:#010x} due at "
                        f"{timer.dl_lo}, now at most {now_hi}")
@@ -1255,6 +1256,12 @@ class UtmModel:
             return "either"
         return "accept"
 
+    def _flushing(self, owner_index):
+        """A flush of the owner may be walking, so its timers may be gone."""
+        sweep = self.sweep
+        return (sweep is not None and sweep["flush"] and sweep["owner"] == owner_index
+                and not self.sweep_idle_seen)
+
     def sweep_started(self, value, cycle):
         self.sweep = {"owner": value & 0x3F, "flush": bool((value >> 8) & 1), "start": cycle}
         self.sweep_idle_seen = False
@@ -1360,7 +1367,8 @@ class UtmModel:
         late = []
         done_before = len(self.expired_cycles)
         for timer in self.due_timers(cycle):
-            if timer.pending or self.owners[timer.owner].failed_at is not None:
+            if (timer.pending or self.owners[timer.owner].failed_at is not None
+                    or self._flushing(timer.owner)):
                 continue
             due_cycle = self._due_cycle(timer)
             if due_cycle is None:
