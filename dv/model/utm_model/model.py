@@ -1389,8 +1389,8 @@ class UtmModel:
                     continue
                 # the writeback is recorded when its data arrives, a few
                 # cycles after its address handshake
-                waited = cycle - owner.completed[owner.written_back] - 64
-                self.check(waited <= bound,
+                waited = cycle - owner.completed[owner.written_back]
+                self.check(waited <= bound + 64,
                            f"owner {index}: event {owner.written_back} not covered by a producer "
                            f"index writeback {waited} cycles after its write response, bound {bound}")
 
