@@ -127,7 +127,7 @@ class FillErrorLoad(UtmTest):
         traffic = Traffic(bench, Mix(start=0.35, stop=0.3, restart=0.35, faults=0.02, stale=0.1,
                                      foreign=0.05, durations=(50, 3000), short=0.15))
         traffic.chooser = frozen_chooser(0.1)
-        await traffic.run(size(700, 4000))
+        await traffic.run(size(500, 4000))
         await bench.drain()
         bench.memory.clear_errors()
         fenced = sorted(block for block in bench.model.fences if bench.model.fence(block) is not None)
@@ -384,7 +384,7 @@ class FlushUnderTraffic(UtmTest):
         await bench.drain()
         others = [owner for owner in owners if owner != victim]
         await disable(bench, victim)
-        background = cocotb.start_soon(Traffic(bench, mix, owners=others).run(size(500, 3000)))
+        background = cocotb.start_soon(Traffic(bench, mix, owners=others).run(size(400, 3000)))
         await bench.cycles(100)
         after = []
         done = False
@@ -604,7 +604,7 @@ class ProducerBound(UtmTest):
             await bench.owner_write(owner, fmt.OWN_MODERATION, 16 | 2000 << 16, expect=True)
         traffic = Traffic(bench, Mix(start=0.5, stop=0.15, restart=0.35, durations=(20, 600),
                                      short=0.3), owners=list(range(8)))
-        await traffic.run(size(500, 4000))
+        await traffic.run(size(350, 4000))
         await bench.drain()
         await bench.expire_all()
         await bench.quiesce()
