@@ -1228,6 +1228,7 @@ class UtmModel:
         owner.issued = owner.consumed = owner.written_back = owner.wb_acked = 0
         owner.wb_answered = 0
         owner.irq_hold = False
+        owner.flushed_fenced = None
         owner.completed = []
         owner.issue_cycles = []
         owner.wb_pending.clear()
