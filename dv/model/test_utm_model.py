@@ -89,6 +89,24 @@ class SerialDesign:
         _, slot = min(live)
         return self.entries[slot][3], slot
 
+    def flush(self, owner, cycle, model, keep_one=False):
+        """Disable, flush and enable an owner; returns the fenced timers kept."""
+        model.owner_write(owner, fmt.OWN_CTRL, 0xFF00)
+        model.sweep_started(0x100 | owner, cycle)
+        kept = 0
+        for slot, entry in list(self.entries.items()):
+            if entry[1] != owner:
+                continue
+            if slot // self.geo.d in self.fenced:
+                kept += 1
+            elif keep_one:
+                keep_one = False
+            else:
+                del self.entries[slot]
+        reported = model.sweep_idle(cycle + 50)
+        model.owner_write(owner, fmt.OWN_CTRL, 0xFF01)
+        return kept, reported
+
     def fence(self, block, cycle, model):
         model.block_read(block, cycle)
         model.block_read_done(block, 0x1000 + block * 8 * self.geo.d, False, cycle + 1)
@@ -143,7 +161,8 @@ def start(model, slot, deadline, cycle):
     return handle
 
 
-def run(model, design, steps, seed=1, mutate=None, check_root=False, fault_every=0):
+def run(model, design, steps, seed=1, mutate=None, check_root=False, fault_every=0,
+        flush_every=0):
     """Drive random commands through the serial design and feed the model."""
     rng = random.Random(seed)
     handles = []
@@ -183,6 +202,11 @@ def run(model, design, steps, seed=1, mutate=None, check_root=False, fault_every
             else:
                 design.fence(block, cycle, model)
             cycle += 8
+        if flush_every and step % flush_every == flush_every - 1:
+            kept, reported = design.flush(rng.randrange(GEOMETRY.owners), cycle, model,
+                                          keep_one=bool(mutate))
+            model.check(kept == reported, f"flush kept {kept} fenced timers, model {reported}")
+            cycle += 60
         if check_root and design.root(cycle):
             problem = model.root_check(True, *design.root(cycle))
             if problem:
@@ -233,6 +257,22 @@ class ModelSelfTest(unittest.TestCase):
             self.assertTrue(model.stats.get("lost"))
             seen = {status for _, status in model.status_seen}
             self.assertIn(fmt.FENCED, seen)
+
+    def test_serial_design_with_flushes(self):
+        for seed in range(5):
+            model = make_model()
+            design = SerialDesign(GEOMETRY, seed)
+            cycle = run(model, design, 400, seed, check_root=True, fault_every=29, flush_every=41)
+            model.check_quiescent(cycle)
+            self.assertFalse(model.errors)
+            self.assertTrue(any(timer.state == "flushed" for timer in model.timers.values()))
+
+    def test_flush_leaves_a_timer(self):
+        model = make_model()
+        design = SerialDesign(GEOMETRY, 4)
+        with self.assertRaises(ModelError):
+            cycle = run(model, design, 400, 4, mutate=lambda kind, item: None, flush_every=41)
+            model.check_quiescent(cycle)
 
     def test_fences_ignored(self):
         model = make_model()
