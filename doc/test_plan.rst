@@ -141,14 +141,14 @@ FlushFenced
 FullFenced          a START answers OK although every slot outside the fenced
                     block is live
 WritebackError      no LOST event follows a failed writeback
-RingWriteErrors     irq_event rises for an owner whose only producer-index
-                    write failed, before the ring is marked failed
-FlushUnderTraffic,  the flush ends at once and the owner's events and
-FlushReenable       interrupt remain
+RingWriteErrors     OWNER_CTRL keeps the enable after a ring write error
+FlushUnderTraffic   a command finds a timer that the flush has freed
+FlushReenable       a ring register write is refused after the flush, because
+                    COUNT is not zero
 FlushExpiryRace,    START_COUNT reads 0
 CrossPortHandles,
-ProducerBound
-RebuildUnderTraffic START_COUNT reads 0
+ProducerBound,
+RebuildUnderTraffic
 SweepRefusals       a flush of an enabled owner is accepted
 ResetMidWalk        SWEEP_STATUS.busy is clear 300 cycles into a long flush
 NowWriteInFlight    NOW is accepted while commands are in flight
