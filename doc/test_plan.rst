@@ -142,7 +142,7 @@ FullFenced          a START answers OK although every slot outside the fenced
                     block is live
 WritebackError      no LOST event follows a failed writeback
 RingWriteErrors     OWNER_CTRL keeps the enable after a ring write error
-FlushUnderTraffic   a command finds a timer that the flush has freed
+FlushUnderTraffic   a timer that the flush should have freed is still live
 FlushReenable       a ring register write is refused after the flush, because
                     COUNT is not zero
 FlushExpiryRace,    START_COUNT reads 0
