@@ -25,8 +25,17 @@ module utm_alloc
     input harvest_rsp_t lcache_alloc_harvest,
     input logic         lcache_alloc_count_valid,
     input count_delta_t lcache_alloc_count,
-    input logic         lcache_alloc_line_valid,
-    input line_notice_t lcache_alloc_line
+    input logic          lcache_alloc_line_valid,
+    input line_notice_t  lcache_alloc_line,
+    input logic          lcache_alloc_fence_valid,
+    input fence_notice_t lcache_alloc_fence,
+
+    // sweep reads of the leaf-block counts
+    input  logic                     sweep_alloc_rd_valid,
+    output logic                     alloc_sweep_rd_ready,
+    input  logic [ROW_BITS_LEAF-1:0] sweep_alloc_rd_row,
+    output logic                     alloc_sweep_rd_valid,
+    output logic [            D-1:0] alloc_sweep_rd_used
 );
 
   localparam int unsigned ROOT_BITS = SLOT_BITS + 1;
@@ -37,6 +46,20 @@ module utm_alloc
   localparam int unsigned INFLIGHT_BITS = $clog2(INFLIGHT + 1);
   localparam int unsigned LEVEL_BITS = $clog2(LEVELS);
   localparam int unsigned TAKE_BITS = $clog2(HARVEST_TAKE + 1);
+  localparam int unsigned DELTA_BITS = D_BITS + 2;
+  localparam int unsigned LAST = LEVELS - 1;
+  localparam int unsigned CHANGE_DEPTH = 16;
+  localparam int unsigned CHANGE_BITS = $clog2(CHANGE_DEPTH);
+
+  localparam logic [1:0] CHANGE_ADD = 2'd0;
+  localparam logic [1:0] CHANGE_FENCE = 2'd1;
+  localparam logic [1:0] CHANGE_UNFENCE = 2'd2;
+
+  typedef struct packed {
+    logic [BLOCK_BITS-1:0] block;
+    logic [1:0]            kind;
+    logic [DELTA_BITS-1:0] value;
+  } change_t;
 
   if (STASH_DEPTH != (1 << STASH_BITS)) begin : g_bad_stash
     $error("STASH_DEPTH must be a power of two");
@@ -68,17 +91,86 @@ module utm_alloc
   end
 
   // --------------------------------------------------------------------------
+  // Change queue
+  // --------------------------------------------------------------------------
+
+  // Count deltas and fence notices can arrive in one cycle, and the tree
+  // takes one change a cycle. Both wait in one queue, so changes of a block
+  // are applied in arrival order, the delta ahead of the notice.
+  change_t [CHANGE_DEPTH-1:0] change_q;
+  logic    [ CHANGE_BITS-1:0] change_head_q;
+  logic    [ CHANGE_BITS-1:0] change_tail_q;
+  logic    [   CHANGE_BITS:0] change_count_q;
+  logic                       delta_valid;
+  logic                       fence_valid;
+  logic                       fence_drop;
+  logic                       change_valid;
+  change_t                    change_head;
+  change_t                    delta_change;
+  change_t                    fence_change;
+  logic    [ CHANGE_BITS-1:0] fence_position;
+
+  assign delta_valid = lcache_alloc_count_valid && init_done_q;
+  assign fence_valid = lcache_alloc_fence_valid && init_done_q;
+  assign fence_drop  = fence_valid && lcache_alloc_fence.fenced;
+
+  assign delta_change.block = lcache_alloc_count.block;
+  assign delta_change.kind = CHANGE_ADD;
+  assign delta_change.value = lcache_alloc_count.dec ? -DELTA_BITS'(lcache_alloc_count.amount)
+                                                     : DELTA_BITS'(lcache_alloc_count.amount);
+  assign fence_change.block = lcache_alloc_fence.block;
+  assign fence_change.kind = lcache_alloc_fence.fenced ? CHANGE_FENCE : CHANGE_UNFENCE;
+  assign fence_change.value = DELTA_BITS'(lcache_alloc_fence.free_count);
+  assign fence_position = change_tail_q + CHANGE_BITS'(delta_valid);
+
+  assign change_valid = change_count_q != '0;
+  assign change_head  = change_q[change_head_q];
+
+  always_ff @(posedge clk) begin
+    if (delta_valid) begin
+      change_q[change_tail_q] <= delta_change;
+    end
+    if (fence_valid) begin
+      change_q[fence_position] <= fence_change;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      change_head_q  <= '0;
+      change_tail_q  <= '0;
+      change_count_q <= '0;
+    end else begin
+      change_tail_q  <= change_tail_q + CHANGE_BITS'(delta_valid) + CHANGE_BITS'(fence_valid);
+      change_head_q  <= change_head_q + CHANGE_BITS'(change_valid);
+      change_count_q <= change_count_q + (CHANGE_BITS + 1)'(delta_valid)
+                        + (CHANGE_BITS + 1)'(fence_valid) - (CHANGE_BITS + 1)'(change_valid);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Count levels and root
   // --------------------------------------------------------------------------
 
-  // Fenced blocks will leave the tree through a second delta source here.
-  logic                                  delta_valid;
+  // The last level applies each change first and passes on what it changed,
+  // which is what the levels above and the root add one cycle later.
   logic                                  descent_issue;
+  logic                                  sweep_fire;
   logic [LEVEL_BITS-1:0]                 descent_level_q;
   logic [BLOCK_BITS-1:0]                 descent_prefix_q;
-  logic [    LEVELS-2:0]                 level_descent_valid_s1;
-  logic [    LEVELS-2:0][         D-1:0] level_descent_nonzero_s1;
+  logic [    LEVELS-2:0][         D-1:0] level_probe_nonzero_s1;
+  logic [    LEVELS-2:0][         D-1:0] level_probe_used_s1;
+  logic [    LEVELS-2:0]                 level_busy;
   logic [ ROOT_BITS-1:0]                 root_count_q;
+  logic                                  applied_valid_s1;
+  logic [BLOCK_BITS-1:0]                 applied_block_s1;
+  logic [DELTA_BITS-1:0]                 applied_value_s1;
+  logic                                  applied_valid_q;
+  // the levels above the last read it, and at LEVELS = 2 there are none
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BLOCK_BITS-1:0]                 applied_block_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [DELTA_BITS-1:0]                 applied_value_q;
   // count changes as written, read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [    LEVELS-2:0]                 level_upd_valid_s1;
@@ -87,32 +179,68 @@ module utm_alloc
   logic [    LEVELS-2:0][ ROOT_BITS-1:0] level_upd_after_s1;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign delta_valid = lcache_alloc_count_valid && init_done_q;
-
   for (genvar l = 1; l < LEVELS; l++) begin : g_level
     localparam int unsigned ROW_BITS = (l > 1) ? (l - 1) * D_BITS : 1;
     localparam int unsigned NODE_BITS = (LEVELS - l) * D_BITS + 1;
 
-    logic [NODE_BITS-1:0] upd_before_s1;
-    logic [NODE_BITS-1:0] upd_after_s1;
+    logic                  level_change_valid;
+    logic [BLOCK_BITS-1:0] level_change_block;
+    logic [           1:0] level_change_kind;
+    logic [DELTA_BITS-1:0] level_change_value;
+    logic                  level_probe_valid;
+    logic [  ROW_BITS-1:0] level_probe_row;
+    logic [ NODE_BITS-1:0] upd_before_s1;
+    logic [ NODE_BITS-1:0] upd_after_s1;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                  level_applied_valid_s1;
+    logic [BLOCK_BITS-1:0] level_applied_block_s1;
+    logic [DELTA_BITS-1:0] level_applied_value_s1;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    if (l == LAST) begin : g_last
+      assign level_change_valid = change_valid;
+      assign level_change_block = change_head.block;
+      assign level_change_kind  = change_head.kind;
+      assign level_change_value = change_head.value;
+      assign level_probe_valid  = (descent_issue && descent_level_q == LEVEL_BITS'(l)) || sweep_fire;
+      assign level_probe_row    = sweep_fire ? ROW_BITS'(sweep_alloc_rd_row)
+                                             : ROW_BITS'(descent_prefix_q);
+      assign applied_valid_s1   = level_applied_valid_s1;
+      assign applied_block_s1   = level_applied_block_s1;
+      assign applied_value_s1   = level_applied_value_s1;
+    end else begin : g_upper
+      assign level_change_valid = applied_valid_q;
+      assign level_change_block = applied_block_q;
+      assign level_change_kind  = CHANGE_ADD;
+      assign level_change_value = applied_value_q;
+      assign level_probe_valid  = descent_issue && descent_level_q == LEVEL_BITS'(l);
+      assign level_probe_row    = ROW_BITS'(descent_prefix_q);
+    end
+
+    assign level_busy[l-1] = level_change_valid;
 
     utm_alloc_count #(
         .LEVEL(l)
     ) u_count (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .init_valid        (init_valid),
-        .init_row          (ROW_BITS'(init_row_q)),
-        .delta_valid       (delta_valid),
-        .delta             (lcache_alloc_count),
-        .descent_valid     (descent_issue && descent_level_q == LEVEL_BITS'(l)),
-        .descent_row       (ROW_BITS'(descent_prefix_q)),
-        .descent_valid_s1  (level_descent_valid_s1[l-1]),
-        .descent_nonzero_s1(level_descent_nonzero_s1[l-1]),
-        .upd_valid_s1      (level_upd_valid_s1[l-1]),
-        .upd_node_s1       (level_upd_node_s1[l-1]),
-        .upd_before_s1     (upd_before_s1),
-        .upd_after_s1      (upd_after_s1)
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .init_valid      (init_valid),
+        .init_row        (ROW_BITS'(init_row_q)),
+        .change_valid    (level_change_valid),
+        .change_block    (level_change_block),
+        .change_kind     (level_change_kind),
+        .change_value    (level_change_value),
+        .applied_valid_s1(level_applied_valid_s1),
+        .applied_block_s1(level_applied_block_s1),
+        .applied_value_s1(level_applied_value_s1),
+        .probe_valid     (level_probe_valid),
+        .probe_row       (level_probe_row),
+        .probe_nonzero_s1(level_probe_nonzero_s1[l-1]),
+        .probe_used_s1   (level_probe_used_s1[l-1]),
+        .upd_valid_s1    (level_upd_valid_s1[l-1]),
+        .upd_node_s1     (level_upd_node_s1[l-1]),
+        .upd_before_s1   (upd_before_s1),
+        .upd_after_s1    (upd_after_s1)
     );
 
     assign level_upd_before_s1[l-1] = ROOT_BITS'(upd_before_s1);
@@ -121,10 +249,24 @@ module utm_alloc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      applied_valid_q <= 1'b0;
+    end else begin
+      applied_valid_q <= applied_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (applied_valid_s1) begin
+      applied_block_q <= applied_block_s1;
+      applied_value_q <= applied_value_s1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       root_count_q <= ROOT_BITS'(1) << SLOT_BITS;
-    end else if (delta_valid) begin
-      root_count_q <= lcache_alloc_count.dec ? root_count_q - ROOT_BITS'(lcache_alloc_count.amount)
-                                             : root_count_q + ROOT_BITS'(lcache_alloc_count.amount);
+    end else if (applied_valid_q) begin
+      root_count_q <= root_count_q + ROOT_BITS'($signed(applied_value_q));
     end
   end
 
@@ -133,6 +275,9 @@ module utm_alloc
   // --------------------------------------------------------------------------
 
   stash_slot_t [ STASH_DEPTH-1:0] stash_q;
+  logic        [ STASH_DEPTH-1:0] stash_live_q;
+  logic        [ STASH_DEPTH-1:0] stash_fenced;
+  logic                           stash_skip;
   logic        [  STASH_BITS-1:0] stash_head_q;
   logic        [  STASH_BITS-1:0] stash_tail_q;
   logic        [    STASH_BITS:0] stash_count_q;
@@ -141,7 +286,18 @@ module utm_alloc
   logic                           stash_pop;
 
   assign push_valid = lcache_alloc_harvest_valid ? lcache_alloc_harvest.valid : '0;
-  assign stash_pop  = order_alloc_stash_take;
+
+  // A slot of a fenced block leaves the stash at once. Its entry stays in
+  // the queue as a dead one until it reaches the head and is skipped.
+  assign stash_skip = stash_count_q != '0 && !stash_live_q[stash_head_q];
+  assign stash_pop  = order_alloc_stash_take || stash_skip;
+
+  always_comb begin
+    for (int e = 0; e < STASH_DEPTH; e++) begin
+      stash_fenced[e] = fence_drop
+                        && stash_q[e].slot[SLOT_BITS-1:D_BITS] == lcache_alloc_fence.block;
+    end
+  end
 
   always_comb begin
     push_count = '0;
@@ -176,6 +332,20 @@ module utm_alloc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      stash_live_q <= '0;
+    end else begin
+      stash_live_q <= stash_live_q & ~stash_fenced;
+      for (int k = 0; k < HARVEST_TAKE; k++) begin
+        if (push_valid[k]) begin
+          stash_live_q[push_position[k]] <= !(fence_drop
+                                              && lcache_alloc_harvest.block == lcache_alloc_fence.block);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       stash_head_q  <= '0;
       stash_tail_q  <= '0;
       stash_count_q <= '0;
@@ -186,7 +356,7 @@ module utm_alloc
     end
   end
 
-  assign alloc_order_stash_valid = stash_count_q != '0;
+  assign alloc_order_stash_valid = stash_count_q != '0 && stash_live_q[stash_head_q];
   assign alloc_order_stash       = stash_q[stash_head_q];
 
   // --------------------------------------------------------------------------
@@ -205,6 +375,8 @@ module utm_alloc
   logic                                    line_load;
   logic                                    pending_clear;
   logic [   LINE_BITS-1:0]                 pending_clear_line;
+  logic                                    line_refused;
+  logic [   LINE_BITS-1:0]                 line_refused_line;
 
   function automatic logic [LINE_BITS-1:0] first_line(logic [CACHE_BLOCKS-1:0] vector);
     first_line = '0;
@@ -230,6 +402,12 @@ module utm_alloc
       line_pending_q  <= '0;
       line_pointer_q  <= '0;
     end else begin
+      // A line whose block the tree shows fenced or empty is passed over
+      // until its next notice.
+      if (line_refused) begin
+        line_free_q[line_refused_line]    <= 1'b0;
+        line_pending_q[line_refused_line] <= 1'b0;
+      end
       if (lcache_alloc_line_valid) begin
         line_resident_q[lcache_alloc_line.line] <= lcache_alloc_line.resident;
         line_free_q[lcache_alloc_line.line]     <= lcache_alloc_line.free_count != '0;
@@ -298,18 +476,10 @@ module utm_alloc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_q <= 1'b0;
-    end else if (line_load || descent_found) begin
+    end else if (descent_found) begin
       req_valid_q <= 1'b1;
     end else if (req_fire) begin
       req_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (line_load || descent_found) begin
-      req_block_q     <= line_load ? line_block_q[line_pick] : descent_block;
-      req_line_q      <= line_pick;
-      req_from_line_q <= line_load;
     end
   end
 
@@ -320,11 +490,20 @@ module utm_alloc
   // Descent
   // --------------------------------------------------------------------------
 
-  // One row read per level, each picking the next child with a nonzero count
-  // after that level's pointer.
+  // One row read per level, each picking the first child with a nonzero
+  // count from that level's pointer. The pointers count like an odometer, so
+  // successive descents walk every block before one is visited again. A
+  // resident line is checked by one read of its block's count, so that no
+  // harvest goes to a fenced block.
   logic                              descent_wait_q;
+  logic                              descent_read_q;
+  logic                              descent_line_mode_q;
+  logic [    D_BITS-1:0]             descent_column_q;
+  logic [ LINE_BITS-1:0]             descent_line_q;
   logic [    LEVELS-2:0][D_BITS-1:0] descent_pointer_q;
-  logic                              descent_read_s1;
+  logic [    LEVELS-2:0][D_BITS-1:0] descent_path_q;
+  logic [    LEVELS-2:0][D_BITS-1:0] descent_pointer_d;
+  logic                              descent_ready;
   logic [         D-1:0]             descent_nonzero;
   logic [         D-1:0]             descent_upper;
   logic [    D_BITS-1:0]             descent_child;
@@ -338,10 +517,19 @@ module utm_alloc
     end
   endfunction
 
-  assign descent_issue   = descent_busy_q && !descent_wait_q && !delta_valid;
-  assign descent_read_s1 = |level_descent_valid_s1;
-  assign descent_nonzero = level_descent_nonzero_s1[descent_level_q-1'b1];
-  assign descent_last    = descent_level_q == LEVEL_BITS'(LEVELS - 1);
+  logic descent_level_busy;
+
+  always_comb begin
+    descent_level_busy = 1'b0;
+    for (int l = 1; l < LEVELS; l++) begin
+      if (descent_level_q == LEVEL_BITS'(l)) descent_level_busy = level_busy[l-1];
+    end
+  end
+
+  assign descent_ready   = descent_busy_q && !descent_wait_q && !descent_level_busy;
+  assign descent_issue   = descent_ready && !(descent_last && sweep_fire);
+  assign descent_nonzero = level_probe_nonzero_s1[descent_level_q-1'b1];
+  assign descent_last    = descent_level_q == LEVEL_BITS'(LAST);
 
   always_comb begin
     for (int c = 0; c < D; c++) begin
@@ -349,29 +537,78 @@ module utm_alloc
     end
   end
 
-  assign descent_child = |descent_upper ? first_child(descent_upper) : first_child(descent_nonzero);
+  assign descent_child = descent_line_mode_q ? descent_column_q
+                       : |descent_upper ? first_child(descent_upper) : first_child(descent_nonzero);
   assign descent_prefix_d = BLOCK_BITS'({descent_prefix_q, descent_child});
-  assign descent_found = descent_read_s1 && |descent_nonzero && descent_last;
+  assign descent_found = descent_read_q && descent_last && descent_nonzero[descent_child];
+
+  // an upper level steps on when every level below it has wrapped
+  always_comb begin
+    logic carry;
+    descent_pointer_d = descent_pointer_q;
+    carry             = 1'b0;
+    for (int l = 1; l < LEVELS; l++) begin
+      if (descent_level_q == LEVEL_BITS'(l) && |descent_nonzero) begin
+        descent_pointer_d[l-1] = descent_child;
+      end
+    end
+    if (descent_last && |descent_nonzero) begin
+      descent_pointer_d[LAST-1] = descent_child + 1'b1;
+      carry = descent_child == D_BITS'(D - 1);
+      for (int l = LAST - 1; l >= 1; l--) begin
+        if (carry) begin
+          descent_pointer_d[l-1] = descent_path_q[l-1] + 1'b1;
+          carry = descent_path_q[l-1] == D_BITS'(D - 1);
+        end
+      end
+    end
+  end
   assign descent_block = descent_prefix_d;
+  assign line_refused = descent_read_q && descent_line_mode_q && !descent_nonzero[descent_child];
+  assign line_refused_line = descent_line_q;
+
+  always_ff @(posedge clk) begin
+    if (descent_found) begin
+      req_block_q     <= descent_block;
+      req_line_q      <= descent_line_q;
+      req_from_line_q <= descent_line_mode_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      descent_busy_q    <= 1'b0;
-      descent_wait_q    <= 1'b0;
-      descent_level_q   <= LEVEL_BITS'(1);
-      descent_prefix_q  <= '0;
-      descent_pointer_q <= '0;
+      descent_busy_q      <= 1'b0;
+      descent_wait_q      <= 1'b0;
+      descent_read_q      <= 1'b0;
+      descent_line_mode_q <= 1'b0;
+      descent_column_q    <= '0;
+      descent_line_q      <= '0;
+      descent_level_q     <= LEVEL_BITS'(1);
+      descent_prefix_q    <= '0;
+      descent_pointer_q   <= '0;
+      descent_path_q      <= '0;
     end else begin
+      descent_read_q <= descent_issue;
       if (descent_start) begin
-        descent_busy_q   <= 1'b1;
-        descent_wait_q   <= 1'b0;
-        descent_level_q  <= LEVEL_BITS'(1);
-        descent_prefix_q <= '0;
+        descent_busy_q      <= 1'b1;
+        descent_wait_q      <= 1'b0;
+        descent_line_mode_q <= 1'b0;
+        descent_level_q     <= LEVEL_BITS'(1);
+        descent_prefix_q    <= '0;
+      end
+      if (line_load) begin
+        descent_busy_q      <= 1'b1;
+        descent_wait_q      <= 1'b0;
+        descent_line_mode_q <= 1'b1;
+        descent_column_q    <= line_block_q[line_pick][D_BITS-1:0];
+        descent_line_q      <= line_pick;
+        descent_level_q     <= LEVEL_BITS'(LAST);
+        descent_prefix_q    <= BLOCK_BITS'({1'b0, line_block_q[line_pick]} >> D_BITS);
       end
       if (descent_issue) begin
         descent_wait_q <= 1'b1;
       end
-      if (descent_read_s1) begin
+      if (descent_read_q) begin
         descent_wait_q <= 1'b0;
         if (!(|descent_nonzero) || descent_last) begin
           descent_busy_q <= 1'b0;
@@ -379,10 +616,46 @@ module utm_alloc
           descent_level_q  <= descent_level_q + 1'b1;
           descent_prefix_q <= descent_prefix_d;
         end
-        if (|descent_nonzero) begin
-          descent_pointer_q[descent_level_q-1'b1] <= descent_child + 1'b1;
+        if (!descent_line_mode_q) begin
+          descent_pointer_q <= descent_pointer_d;
+          for (int l = 1; l < LEVELS; l++) begin
+            if (descent_level_q == LEVEL_BITS'(l)) descent_path_q[l-1] <= descent_child;
+          end
         end
       end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sweep reads
+  // --------------------------------------------------------------------------
+
+  // The sweep reads the last level in a cycle without a count change. It
+  // yields to a descent there at most once in a row, so neither starves.
+  logic sweep_turn_q;
+  logic sweep_read_q;
+
+  assign alloc_sweep_rd_ready = init_done_q && !level_busy[LAST-1]
+                                && !(descent_ready && descent_last && !sweep_turn_q);
+  assign sweep_fire = sweep_alloc_rd_valid && alloc_sweep_rd_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_turn_q         <= 1'b0;
+      sweep_read_q         <= 1'b0;
+      alloc_sweep_rd_valid <= 1'b0;
+    end else begin
+      if (sweep_alloc_rd_valid && descent_ready && descent_last && !level_busy[LAST-1]) begin
+        sweep_turn_q <= !sweep_fire;
+      end
+      sweep_read_q         <= sweep_fire;
+      alloc_sweep_rd_valid <= sweep_read_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sweep_read_q) begin
+      alloc_sweep_rd_used <= level_probe_used_s1[LAST-1];
     end
   end
 
@@ -452,7 +725,9 @@ module utm_alloc
   // --------------------------------------------------------------------------
 
   // A harvest in flight may still bring slots, so it keeps STARTs waiting.
+  // FULL also waits for the count changes under way, which can raise the root.
   assign alloc_order_full = stash_count_q == '0 && root_count_q == '0 && flight_valid_q == '0
-                            && !req_valid_q && !descent_busy_q;
+                            && !req_valid_q && !descent_busy_q && !change_valid
+                            && !level_upd_valid_s1[LAST-1] && !applied_valid_q;
 
 endmodule

@@ -1,33 +1,40 @@
 // ============================================================================
 // utm_alloc_checker.sv
-// Free-count and stash assertions of the allocator
+// Free-count, fence and stash assertions of the allocator
 // ============================================================================
 
 module utm_alloc_checker
   import utm_pkg::*;
 #(
-    localparam int unsigned ROOT_BITS  = SLOT_BITS + 1,
-    localparam int unsigned STASH_BITS = $clog2(STASH_DEPTH),
-    localparam int unsigned INFLIGHT   = STASH_DEPTH / HARVEST_TAKE
+    localparam int unsigned ROOT_BITS   = SLOT_BITS + 1,
+    localparam int unsigned STASH_BITS  = $clog2(STASH_DEPTH),
+    localparam int unsigned INFLIGHT    = STASH_DEPTH / HARVEST_TAKE,
+    localparam int unsigned DELTA_BITS  = D_BITS + 2,
+    localparam int unsigned CHANGE_BITS = 4
 ) (
     input logic clk,
     input logic rst_n,
 
     // ports
-    input logic         enable,
-    input logic         init_done,
-    input logic         alloc_order_stash_valid,
-    input logic         order_alloc_stash_take,
-    input logic         alloc_order_full,
-    input logic         alloc_order_harvest_valid,
-    input logic         order_alloc_harvest_ready,
-    input harvest_req_t alloc_order_harvest,
-    input logic         lcache_alloc_harvest_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input harvest_rsp_t lcache_alloc_harvest,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic         lcache_alloc_count_valid,
-    input count_delta_t lcache_alloc_count,
+    input logic                     enable,
+    input logic                     init_done,
+    input logic                     alloc_order_stash_valid,
+    input logic                     order_alloc_stash_take,
+    input logic                     alloc_order_full,
+    input logic                     alloc_order_harvest_valid,
+    input logic                     order_alloc_harvest_ready,
+    input harvest_req_t             alloc_order_harvest,
+    input logic                     lcache_alloc_harvest_valid,
+    input harvest_rsp_t             lcache_alloc_harvest,
+    input logic                     lcache_alloc_count_valid,
+    input count_delta_t             lcache_alloc_count,
+    input logic                     lcache_alloc_fence_valid,
+    input fence_notice_t            lcache_alloc_fence,
+    input logic                     sweep_alloc_rd_valid,
+    input logic                     alloc_sweep_rd_ready,
+    input logic [ROW_BITS_LEAF-1:0] sweep_alloc_rd_row,
+    input logic                     alloc_sweep_rd_valid,
+    input logic [            D-1:0] alloc_sweep_rd_used,
 
     // allocator state
     input logic        [     LEVELS-2:0]                 level_upd_valid_s1,
@@ -36,10 +43,29 @@ module utm_alloc_checker
     input logic        [     LEVELS-2:0][ ROOT_BITS-1:0] level_upd_after_s1,
     input logic        [  ROOT_BITS-1:0]                 root_count_q,
     input stash_slot_t [STASH_DEPTH-1:0]                 stash_q,
+    input logic        [STASH_DEPTH-1:0]                 stash_live_q,
     input logic        [ STASH_BITS-1:0]                 stash_head_q,
     input logic        [   STASH_BITS:0]                 stash_count_q,
-    input logic        [   INFLIGHT-1:0]                 flight_match
+    input logic        [   INFLIGHT-1:0]                 flight_match,
+    input logic        [   INFLIGHT-1:0]                 flight_valid_q,
+    input logic        [  CHANGE_BITS:0]                 change_count_q,
+    input logic                                          change_valid,
+    input logic        [ BLOCK_BITS-1:0]                 change_head_block,
+    input logic        [            1:0]                 change_head_kind,
+    input logic        [ DELTA_BITS-1:0]                 change_head_value,
+    input logic                                          applied_valid_q,
+    input logic        [ BLOCK_BITS-1:0]                 applied_block_q,
+    input logic        [ DELTA_BITS-1:0]                 applied_value_q,
+    input logic                                          descent_found,
+    input logic        [ BLOCK_BITS-1:0]                 descent_block,
+    input logic                                          req_valid_q,
+    input logic                                          descent_busy_q
 );
+
+  localparam int unsigned LAST = LEVELS - 1;
+  localparam logic [1:0] CHANGE_FENCE = 2'd1;
+  localparam logic [1:0] CHANGE_UNFENCE = 2'd2;
+  localparam logic [ROOT_BITS-1:0] FENCED = ROOT_BITS'({(D_BITS + 1) {1'b1}});
 
   default clocking cb @(posedge clk);
   endclocking
@@ -56,23 +82,78 @@ module utm_alloc_checker
   default disable iff (!rst_n || !reset_seen_q);
 
   // --------------------------------------------------------------------------
-  // Reference counts
+  // Notice reference
   // --------------------------------------------------------------------------
 
-  // Each level keeps its own count per node, changed at the same edge as the
-  // allocator takes the delta.
-  logic [  ROOT_BITS-1:0] root_ref_q;
-  logic [     LEVELS-2:0] level_mismatch;
-  logic [STASH_DEPTH-1:0] stash_live;
-  logic                   stash_duplicate;
-  logic [            3:0] push_count;
+  // Every notice is taken in arrival order, the delta ahead of a fence notice
+  // of the same cycle. The tree must agree whenever no change is under way.
+  logic [ROOT_BITS-1:0] root_raw_q;
+  logic [   BLOCKS-1:0] fenced_raw_q;
+  logic [     D_BITS:0] free_raw_q    [BLOCKS];
+  logic                 tree_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      root_raw_q   <= ROOT_BITS'(1) << SLOT_BITS;
+      fenced_raw_q <= '0;
+      for (int b = 0; b < BLOCKS; b++) begin
+        free_raw_q[b] <= (D_BITS + 1)'(D);
+      end
+    end else if (init_done) begin
+      logic [ROOT_BITS-1:0] root;
+      logic [   BLOCKS-1:0] fenced;
+      logic [     D_BITS:0] count;
+      root   = root_raw_q;
+      fenced = fenced_raw_q;
+      count  = '0;
+      if (lcache_alloc_count_valid && !fenced[lcache_alloc_count.block]) begin
+        count = free_raw_q[lcache_alloc_count.block];
+        count = lcache_alloc_count.dec ? count - lcache_alloc_count.amount
+                                       : count + lcache_alloc_count.amount;
+        root  = lcache_alloc_count.dec ? root - ROOT_BITS'(lcache_alloc_count.amount)
+                                       : root + ROOT_BITS'(lcache_alloc_count.amount);
+        free_raw_q[lcache_alloc_count.block] <= count;
+      end
+      if (lcache_alloc_fence_valid) begin
+        if (!(lcache_alloc_count_valid && lcache_alloc_count.block == lcache_alloc_fence.block)) begin
+          count = free_raw_q[lcache_alloc_fence.block];
+        end
+        if (!fenced[lcache_alloc_fence.block]) begin
+          root = root - ROOT_BITS'(count);
+        end
+        if (!lcache_alloc_fence.fenced) begin
+          root = root + ROOT_BITS'(lcache_alloc_fence.free_count);
+          free_raw_q[lcache_alloc_fence.block] <= lcache_alloc_fence.free_count;
+        end else if (!fenced[lcache_alloc_fence.block]) begin
+          free_raw_q[lcache_alloc_fence.block] <= count;
+        end
+        fenced[lcache_alloc_fence.block] = lcache_alloc_fence.fenced;
+      end
+      root_raw_q   <= root;
+      fenced_raw_q <= fenced;
+    end
+  end
+
+  assign tree_idle = change_count_q == '0 && !level_upd_valid_s1[LAST-1] && !applied_valid_q;
+
+  // --------------------------------------------------------------------------
+  // Tree reference
+  // --------------------------------------------------------------------------
+
+  // Each level's reference follows that level's own input, so that the read,
+  // forwarding and write of every level are checked. The last level's
+  // reference also gives the change it must pass up.
+  logic [ ROOT_BITS-1:0] root_ref_q;
+  logic [    LEVELS-2:0] level_mismatch;
+  logic [           1:0] expect_valid_q;
+  logic [DELTA_BITS-1:0] expect_value_q [2];
+  logic [BLOCK_BITS-1:0] expect_block_q [2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       root_ref_q <= ROOT_BITS'(1) << SLOT_BITS;
-    end else if (lcache_alloc_count_valid && init_done) begin
-      root_ref_q <= lcache_alloc_count.dec ? root_ref_q - ROOT_BITS'(lcache_alloc_count.amount)
-                                           : root_ref_q + ROOT_BITS'(lcache_alloc_count.amount);
+    end else if (applied_valid_q) begin
+      root_ref_q <= root_ref_q + ROOT_BITS'($signed(applied_value_q));
     end
   end
 
@@ -82,19 +163,63 @@ module utm_alloc_checker
     localparam int unsigned SHIFT = (LEVELS - 1 - l) * D_BITS;
     localparam logic [ROOT_BITS-1:0] FULL = ROOT_BITS'(1) << ((LEVELS - l) * D_BITS);
 
-    logic [ROOT_BITS-1:0] count_ref_q[NODES];
+    logic [ ROOT_BITS-1:0] count_ref_q [NODES];
+    logic                  input_valid;
+    logic [BLOCK_BITS-1:0] input_block;
+    logic [ NODE_BITS-1:0] input_node;
+
+    assign input_valid = (l == LAST) ? change_valid : applied_valid_q;
+    assign input_block = (l == LAST) ? change_head_block : applied_block_q;
+    assign input_node  = NODE_BITS'(input_block >> SHIFT);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         for (int n = 0; n < NODES; n++) begin
           count_ref_q[n] <= FULL;
         end
-      end else if (lcache_alloc_count_valid && init_done) begin
-        logic [NODE_BITS-1:0] node;
-        node = NODE_BITS'(lcache_alloc_count.block >> SHIFT);
-        count_ref_q[node] <= lcache_alloc_count.dec
-                           ? count_ref_q[node] - ROOT_BITS'(lcache_alloc_count.amount)
-                           : count_ref_q[node] + ROOT_BITS'(lcache_alloc_count.amount);
+      end else if (input_valid) begin
+        if (l != LAST) begin
+          count_ref_q[input_node] <= count_ref_q[input_node] + ROOT_BITS'($signed(applied_value_q));
+        end else if (change_head_kind == CHANGE_FENCE) begin
+          count_ref_q[input_node] <= FENCED;
+        end else if (change_head_kind == CHANGE_UNFENCE) begin
+          count_ref_q[input_node] <= ROOT_BITS'(change_head_value[D_BITS:0]);
+        end else if (count_ref_q[input_node] != FENCED) begin
+          count_ref_q[input_node] <= count_ref_q[input_node]
+                                     + ROOT_BITS'($signed(change_head_value));
+        end
+      end
+    end
+
+    if (l == LAST) begin : g_expect
+      logic [ ROOT_BITS-1:0] old;
+      logic [DELTA_BITS-1:0] value;
+
+      assign old = count_ref_q[input_node];
+
+      always_comb begin
+        if (change_head_kind == CHANGE_FENCE) begin
+          value = (old == FENCED) ? '0 : -DELTA_BITS'(old);
+        end else if (change_head_kind == CHANGE_UNFENCE) begin
+          value = change_head_value - ((old == FENCED) ? '0 : DELTA_BITS'(old));
+        end else begin
+          value = (old == FENCED) ? '0 : change_head_value;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          expect_valid_q <= '0;
+        end else begin
+          expect_valid_q <= {expect_valid_q[0], change_valid && value != '0};
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        expect_value_q[0] <= value;
+        expect_block_q[0] <= change_head_block;
+        expect_value_q[1] <= expect_value_q[0];
+        expect_block_q[1] <= expect_block_q[0];
       end
     end
 
@@ -102,13 +227,15 @@ module utm_alloc_checker
                                  && level_upd_after_s1[l-1] != count_ref_q[level_upd_node_s1[l-1][NODE_BITS-1:0]];
 
     a_count_range :
-    assert property (level_upd_valid_s1[l-1] |-> level_upd_after_s1[l-1] <= FULL)
+    assert property (level_upd_valid_s1[l-1] |-> level_upd_after_s1[l-1] <= FULL
+                     || (l == LAST && level_upd_after_s1[l-1] == FENCED))
     else $error("level %0d count %0d above %0d", l, level_upd_after_s1[l-1], FULL);
 
     a_count_no_wrap :
-    assert property (level_upd_valid_s1[l-1] && $past(
-        lcache_alloc_count.dec
-    ) |-> level_upd_after_s1[l-1] <= level_upd_before_s1[l-1])
+    assert property (level_upd_valid_s1[l-1] && level_upd_before_s1[l-1] != FENCED
+                     && level_upd_after_s1[l-1] != FENCED
+                     && level_upd_after_s1[l-1] > level_upd_before_s1[l-1]
+                     |-> level_upd_after_s1[l-1] - level_upd_before_s1[l-1] <= ROOT_BITS'(D))
     else $error("level %0d count went below zero", l);
   end
 
@@ -116,13 +243,20 @@ module utm_alloc_checker
   // Stash
   // --------------------------------------------------------------------------
 
+  logic [STASH_DEPTH-1:0] stash_live;
+  logic [STASH_DEPTH-1:0] stash_fenced;
+  logic                   stash_duplicate;
+  logic [            3:0] push_count;
+
   always_comb begin
     push_count = '0;
     for (int k = 0; k < HARVEST_TAKE; k++) begin
       push_count += 4'(lcache_alloc_harvest_valid && lcache_alloc_harvest.valid[k]);
     end
     for (int e = 0; e < STASH_DEPTH; e++) begin
-      stash_live[e] = 32'(STASH_BITS'(e - 32'(stash_head_q))) < 32'(stash_count_q);
+      stash_live[e]   = 32'(STASH_BITS'(e - 32'(stash_head_q))) < 32'(stash_count_q)
+                        && stash_live_q[e];
+      stash_fenced[e] = stash_live[e] && fenced_raw_q[stash_q[e].slot[SLOT_BITS-1:D_BITS]];
     end
     stash_duplicate = 1'b0;
     for (int a = 0; a < STASH_DEPTH; a++) begin
@@ -132,6 +266,44 @@ module utm_alloc_checker
         end
       end
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sweep reads
+  // --------------------------------------------------------------------------
+
+  // Each read is answered two cycles later. Its answer is checked against
+  // the notice reference when the tree was idle at the read.
+  logic [          1:0] sweep_read_q;
+  logic [          1:0] sweep_exact_q;
+  logic [        D-1:0] sweep_expect_q [2];
+  logic [        D-1:0] sweep_expect;
+  logic                 sweep_fire;
+
+  assign sweep_fire = sweep_alloc_rd_valid && alloc_sweep_rd_ready;
+
+  always_comb begin
+    for (int i = 0; i < D; i++) begin
+      logic [BLOCK_BITS-1:0] block;
+      block           = BLOCK_BITS'({sweep_alloc_rd_row, D_BITS'(i)});
+      sweep_expect[i] = fenced_raw_q[block] || free_raw_q[block] != (D_BITS + 1)'(D);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_read_q  <= '0;
+      sweep_exact_q <= '0;
+    end else begin
+      sweep_read_q  <= {sweep_read_q[0], sweep_fire};
+      sweep_exact_q <= {sweep_exact_q[0], tree_idle && !lcache_alloc_count_valid
+                                          && !lcache_alloc_fence_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sweep_expect_q[0] <= sweep_expect;
+    sweep_expect_q[1] <= sweep_expect_q[0];
   end
 
   // --------------------------------------------------------------------------
@@ -157,20 +329,36 @@ module utm_alloc_checker
   else $error("harvest asked for before ENABLE was set");
 
   a_no_delta_in_init :
-  assert property (!init_done |-> !lcache_alloc_count_valid && !lcache_alloc_harvest_valid)
+  assert property (!init_done |-> !lcache_alloc_count_valid && !lcache_alloc_harvest_valid
+                                  && !lcache_alloc_fence_valid)
   else $error("leaf result before the initialization walk ended");
 
   a_counts_exact :
   assert property (level_mismatch == '0)
   else $error("free count differs from the reference count");
 
+  a_applied :
+  assert property (applied_valid_q == expect_valid_q[1]
+                   && (!applied_valid_q || (applied_value_q == expect_value_q[1]
+                                            && applied_block_q == expect_block_q[1])))
+  else $error("last level passed up a wrong change");
+
   a_root_exact :
   assert property (root_count_q == root_ref_q)
   else $error("root count %0d, reference %0d", root_count_q, root_ref_q);
 
+  a_root_raw :
+  assert property (tree_idle |-> root_count_q == root_raw_q)
+  else $error("root count %0d with the tree idle, notices give %0d", root_count_q, root_raw_q);
+
   a_root_range :
   assert property (root_count_q <= (ROOT_BITS'(1) << SLOT_BITS))
   else $error("root count above the number of slots");
+
+  a_change_room :
+  assert property (32'(change_count_q) + 32'(lcache_alloc_count_valid)
+                   + 32'(lcache_alloc_fence_valid) <= 16 + 32'(change_valid))
+  else $error("count change queue overflow");
 
   a_stash_bound :
   assert property (32'(stash_count_q) + 32'(push_count) <= STASH_DEPTH + 32'(order_alloc_stash_take))
@@ -179,6 +367,23 @@ module utm_alloc_checker
   a_stash_unique :
   assert property (!stash_duplicate)
   else $error("one slot held twice in the stash");
+
+  a_stash_not_fenced :
+  assert property (stash_fenced == '0)
+  else $error("stash holds a slot of a fenced block");
+
+  a_head_live :
+  assert property (alloc_order_stash_valid |-> !fenced_raw_q[stash_q[stash_head_q].slot[SLOT_BITS-1:D_BITS]])
+  else $error("stash head offered from a fenced block");
+
+  a_harvest_not_fenced :
+  assert property (descent_found && tree_idle |-> !fenced_raw_q[descent_block])
+  else $error("harvest picked fenced block %0d", descent_block);
+
+  a_full_when_fenced :
+  assert property (tree_idle && root_raw_q == '0 && stash_count_q == '0 && !req_valid_q
+                   && !descent_busy_q && flight_valid_q == '0 |-> alloc_order_full)
+  else $error("no free slot outside fenced blocks, and FULL is low");
 
   a_take_valid :
   assert property (order_alloc_stash_take |-> alloc_order_stash_valid)
@@ -202,6 +407,25 @@ module utm_alloc_checker
         "harvest result for block %0d, which has no harvest in flight", lcache_alloc_harvest.block
     );
 
+  a_sweep_rd_stable :
+  assert property (sweep_alloc_rd_valid && !alloc_sweep_rd_ready |=>
+                   sweep_alloc_rd_valid && $stable(
+      sweep_alloc_rd_row
+  ))
+  else $error("sweep read changed while stalled");
+
+  a_sweep_rd_answer :
+  assert property (alloc_sweep_rd_valid == sweep_read_q[1])
+  else $error("sweep read answered out of turn");
+
+  a_sweep_rd_used :
+  assert property (alloc_sweep_rd_valid && sweep_exact_q[1] |-> alloc_sweep_rd_used == sweep_expect_q[1])
+  else $error("sweep read answered %b, reference %b", alloc_sweep_rd_used, sweep_expect_q[1]);
+
+  a_sweep_rd_progress :
+  assert property ($rose(sweep_alloc_rd_valid) |-> ##[0:16] alloc_sweep_rd_ready)
+  else $error("sweep read not served within 16 cycles");
+
   // --------------------------------------------------------------------------
   // Coverage
   // --------------------------------------------------------------------------
@@ -216,6 +440,15 @@ module utm_alloc_checker
 
   c_stash_full :
   cover property (32'(stash_count_q) == STASH_DEPTH);
+
+  c_fence_with_delta :
+  cover property (lcache_alloc_fence_valid && lcache_alloc_count_valid);
+
+  c_stash_drop :
+  cover property (lcache_alloc_fence_valid && lcache_alloc_fence.fenced && stash_count_q != '0);
+
+  c_sweep_wait :
+  cover property (sweep_alloc_rd_valid && !alloc_sweep_rd_ready);
 
 endmodule
 
@@ -234,13 +467,34 @@ bind utm_alloc utm_alloc_checker u_checker (
     .lcache_alloc_harvest      (lcache_alloc_harvest),
     .lcache_alloc_count_valid  (lcache_alloc_count_valid),
     .lcache_alloc_count        (lcache_alloc_count),
+    .lcache_alloc_fence_valid  (lcache_alloc_fence_valid),
+    .lcache_alloc_fence        (lcache_alloc_fence),
+    .sweep_alloc_rd_valid      (sweep_alloc_rd_valid),
+    .alloc_sweep_rd_ready      (alloc_sweep_rd_ready),
+    .sweep_alloc_rd_row        (sweep_alloc_rd_row),
+    .alloc_sweep_rd_valid      (alloc_sweep_rd_valid),
+    .alloc_sweep_rd_used       (alloc_sweep_rd_used),
     .level_upd_valid_s1        (level_upd_valid_s1),
     .level_upd_node_s1         (level_upd_node_s1),
     .level_upd_before_s1       (level_upd_before_s1),
     .level_upd_after_s1        (level_upd_after_s1),
     .root_count_q              (root_count_q),
     .stash_q                   (stash_q),
+    .stash_live_q              (stash_live_q),
     .stash_head_q              (stash_head_q),
     .stash_count_q             (stash_count_q),
-    .flight_match              (flight_match)
+    .flight_match              (flight_match),
+    .flight_valid_q            (flight_valid_q),
+    .change_count_q            (change_count_q),
+    .change_valid              (change_valid),
+    .change_head_block         (change_head.block),
+    .change_head_kind          (change_head.kind),
+    .change_head_value         (change_head.value),
+    .applied_valid_q           (applied_valid_q),
+    .applied_block_q           (applied_block_q),
+    .applied_value_q           (applied_value_q),
+    .descent_found             (descent_found),
+    .descent_block             (descent_block),
+    .req_valid_q               (req_valid_q),
+    .descent_busy_q            (descent_busy_q)
 );

@@ -6,10 +6,11 @@
 module utm_alloc_count
   import utm_pkg::*;
 #(
-    parameter  int unsigned LEVEL     = 1,
-    localparam int unsigned ROWS      = 1 << ((LEVEL - 1) * D_BITS),
-    localparam int unsigned ROW_BITS  = (LEVEL > 1) ? (LEVEL - 1) * D_BITS : 1,
-    localparam int unsigned NODE_BITS = (LEVELS - LEVEL) * D_BITS + 1
+    parameter  int unsigned LEVEL      = 1,
+    localparam int unsigned ROWS       = 1 << ((LEVEL - 1) * D_BITS),
+    localparam int unsigned ROW_BITS   = (LEVEL > 1) ? (LEVEL - 1) * D_BITS : 1,
+    localparam int unsigned NODE_BITS  = (LEVELS - LEVEL) * D_BITS + 1,
+    localparam int unsigned DELTA_BITS = D_BITS + 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,15 +19,22 @@ module utm_alloc_count
     input logic                init_valid,
     input logic [ROW_BITS-1:0] init_row,
 
-    // count change of one leaf block
-    input logic         delta_valid,
-    input count_delta_t delta,
+    // count change of one leaf block: add, fence or unfence with a recount
+    input logic                         change_valid,
+    input logic        [BLOCK_BITS-1:0] change_block,
+    input logic        [           1:0] change_kind,
+    input logic signed [DELTA_BITS-1:0] change_value,
 
-    // descent read, taken only in a cycle without a count change
-    input  logic                descent_valid,
-    input  logic [ROW_BITS-1:0] descent_row,
-    output logic                descent_valid_s1,
-    output logic [       D-1:0] descent_nonzero_s1,
+    // change as applied, passed to the levels above by the last level
+    output logic                         applied_valid_s1,
+    output logic        [BLOCK_BITS-1:0] applied_block_s1,
+    output logic signed [DELTA_BITS-1:0] applied_value_s1,
+
+    // row read, taken only in a cycle without a count change
+    input  logic                probe_valid,
+    input  logic [ROW_BITS-1:0] probe_row,
+    output logic [       D-1:0] probe_nonzero_s1,
+    output logic [       D-1:0] probe_used_s1,
 
     // count change as written, for the checker
     output logic                  upd_valid_s1,
@@ -37,42 +45,49 @@ module utm_alloc_count
 
   localparam int unsigned DEPTH = (ROWS > 1) ? ROWS : 2;
   localparam int unsigned SHIFT = (LEVELS - 1 - LEVEL) * D_BITS;
+  localparam bit LAST = LEVEL == LEVELS - 1;
 
   typedef logic [D-1:0][NODE_BITS-1:0] row_t;
 
   localparam logic [NODE_BITS-1:0] FULL = NODE_BITS'(1) << ((LEVELS - LEVEL) * D_BITS);
+
+  // A fenced block holds this code in the last level, above any count, and
+  // counts as zero in every level above it.
+  localparam logic [NODE_BITS-1:0] FENCED = '1;
+
+  localparam logic [1:0] CHANGE_ADD = 2'd0;
+  localparam logic [1:0] CHANGE_FENCE = 2'd1;
+  localparam logic [1:0] CHANGE_UNFENCE = 2'd2;
 
   // --------------------------------------------------------------------------
   // Read
   // --------------------------------------------------------------------------
 
   logic [   BLOCK_BITS-1:0] node;
-  logic [     ROW_BITS-1:0] delta_row;
+  logic [     ROW_BITS-1:0] change_row;
   logic                     rd_en;
   logic [     ROW_BITS-1:0] rd_row;
   logic [$clog2(DEPTH)-1:0] rd_addr;
   row_t                     rd_data;
 
-  assign node      = delta.block >> SHIFT;
-  assign delta_row = (LEVEL > 1) ? ROW_BITS'(node >> D_BITS) : '0;
-  assign rd_en     = delta_valid || descent_valid;
-  assign rd_row    = delta_valid ? delta_row : descent_row;
-  assign rd_addr   = $clog2(DEPTH)'(rd_row);
+  assign node       = change_block >> SHIFT;
+  assign change_row = (LEVEL > 1) ? ROW_BITS'(node >> D_BITS) : '0;
+  assign rd_en      = change_valid || probe_valid;
+  assign rd_row     = change_valid ? change_row : (LEVEL > 1) ? probe_row : '0;
+  assign rd_addr    = $clog2(DEPTH)'(rd_row);
 
-  logic                upd_valid_q;
-  logic [ROW_BITS-1:0] row_q;
-  logic [  D_BITS-1:0] column_q;
-  logic                dec_q;
-  logic [    D_BITS:0] amount_q;
-  logic                descent_q;
+  logic                         upd_valid_q;
+  logic        [  ROW_BITS-1:0] row_q;
+  logic        [    D_BITS-1:0] column_q;
+  logic        [           1:0] kind_q;
+  logic signed [DELTA_BITS-1:0] value_q;
+  logic        [BLOCK_BITS-1:0] block_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upd_valid_q <= 1'b0;
-      descent_q   <= 1'b0;
     end else begin
-      upd_valid_q <= delta_valid;
-      descent_q   <= descent_valid && !delta_valid;
+      upd_valid_q <= change_valid;
     end
   end
 
@@ -80,10 +95,11 @@ module utm_alloc_count
     if (rd_en) begin
       row_q <= rd_row;
     end
-    if (delta_valid) begin
+    if (change_valid) begin
       column_q <= node[D_BITS-1:0];
-      dec_q    <= delta.dec;
-      amount_q <= delta.amount;
+      kind_q   <= change_kind;
+      value_q  <= change_value;
+      block_q  <= change_block;
     end
   end
 
@@ -93,19 +109,44 @@ module utm_alloc_count
 
   // The row written in the previous cycle was not yet visible to the read,
   // so it is forwarded.
-  logic                 wr_en;
-  logic [ ROW_BITS-1:0] wr_row;
-  row_t                 wr_data;
-  logic                 last_valid_q;
-  logic [ ROW_BITS-1:0] last_row_q;
-  row_t                 last_data_q;
-  row_t                 row_s1;
-  logic [NODE_BITS-1:0] count_s1;
-  logic [NODE_BITS-1:0] count_new;
+  logic                         wr_en;
+  logic        [  ROW_BITS-1:0] wr_row;
+  row_t                         wr_data;
+  logic                         last_valid_q;
+  logic        [  ROW_BITS-1:0] last_row_q;
+  row_t                         last_data_q;
+  row_t                         row_s1;
+  logic        [ NODE_BITS-1:0] count_s1;
+  logic        [ NODE_BITS-1:0] count_new;
+  logic                         fenced_s1;
+  logic signed [DELTA_BITS-1:0] applied_s1;
 
   assign row_s1    = (last_valid_q && last_row_q == row_q) ? last_data_q : rd_data;
   assign count_s1  = row_s1[column_q];
-  assign count_new = dec_q ? count_s1 - NODE_BITS'(amount_q) : count_s1 + NODE_BITS'(amount_q);
+  assign fenced_s1 = LAST && count_s1 == FENCED;
+
+  always_comb begin
+    count_new  = count_s1 + NODE_BITS'(value_q);
+    applied_s1 = value_q;
+    if (LAST) begin
+      unique case (kind_q)
+        CHANGE_FENCE: begin
+          count_new  = FENCED;
+          applied_s1 = fenced_s1 ? '0 : -DELTA_BITS'(count_s1);
+        end
+        CHANGE_UNFENCE: begin
+          count_new  = NODE_BITS'(value_q);
+          applied_s1 = fenced_s1 ? value_q : value_q - DELTA_BITS'(count_s1);
+        end
+        default: begin
+          if (fenced_s1) begin
+            count_new  = count_s1;
+            applied_s1 = '0;
+          end
+        end
+      endcase
+    end
+  end
 
   always_comb begin
     wr_en   = 1'b0;
@@ -150,16 +191,19 @@ module utm_alloc_count
   );
 
   // --------------------------------------------------------------------------
-  // Descent and checker views
+  // Probe answers and checker views
   // --------------------------------------------------------------------------
-
-  assign descent_valid_s1 = descent_q;
 
   always_comb begin
     for (int c = 0; c < D; c++) begin
-      descent_nonzero_s1[c] = row_s1[c] != '0;
+      probe_nonzero_s1[c] = row_s1[c] != '0 && !(LAST && row_s1[c] == FENCED);
+      probe_used_s1[c]    = row_s1[c] != FULL;
     end
   end
+
+  assign applied_valid_s1 = upd_valid_q && applied_s1 != '0;
+  assign applied_block_s1 = block_q;
+  assign applied_value_s1 = applied_s1;
 
   assign upd_valid_s1  = upd_valid_q;
   assign upd_node_s1   = BLOCK_BITS'({row_q, column_q});

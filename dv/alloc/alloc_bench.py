@@ -50,6 +50,16 @@ class AllocBench:
         self.errors = []
         self.full_seen = []
 
+        # fences and sweep reads
+        self.fenced = set()
+        self.fences = deque()
+        self.fence_cycle = {}
+        self.sweep_rows = deque()
+        self.sweep_reads = []
+        self.sweep_answers = []
+        self.fence_on_harvest = False
+        self.same_cycle_fence = None
+
     async def start(self, clock=True):
         dut = self.dut
         if clock:
@@ -57,7 +67,8 @@ class AllocBench:
         for name in ("order_alloc_stash_take", "order_alloc_harvest_ready",
                      "lcache_alloc_harvest_valid", "lcache_alloc_count_valid",
                      "lcache_alloc_line_valid", "lcache_alloc_harvest", "lcache_alloc_count",
-                     "lcache_alloc_line", "enable"):
+                     "lcache_alloc_line", "enable", "lcache_alloc_fence_valid",
+                     "lcache_alloc_fence", "sweep_alloc_rd_valid", "sweep_alloc_rd_row"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
         for _ in range(3):
@@ -117,7 +128,38 @@ class AllocBench:
         self.counts.append(dict(block=block, dec=0, amount=1))
         self.notify_line(block)
 
+    def fence(self, block):
+        """A fill error fences the block: its FREE count leaves the tree."""
+        self.fenced.add(block)
+        self.fences.append(dict(block=block, fenced=1, free_count=0))
+
+    def fence_clear(self, block):
+        """A fence clear frees every ARMED and RESERVED entry and recounts."""
+        d = self.geometry.d
+        for slot in range(block * d, block * d + d):
+            entry = self.leaf.entry(slot)
+            if entry.state != FREE:
+                entry.state = FREE
+        self.fenced.discard(block)
+        self.fences.append(dict(block=block, fenced=0, free_count=d))
+
+    def sweep_read(self, row):
+        self.sweep_rows.append(row)
+
+    def used_bits(self, row):
+        """Bit i: block row x D + i has fewer than D FREE entries, or is fenced."""
+        d = self.geometry.d
+        bits = 0
+        for i in range(d):
+            block = row * d + i
+            if block < self.geometry.blocks and (block in self.fenced
+                                                 or self.block_free(block) < d):
+                bits |= 1 << i
+        return bits
+
     def execute_harvest(self, block):
+        if block in self.fenced:
+            return dict(block=block, valid=0)
         self.harvest_start = (self.harvest_start + 5) % self.geometry.d
         taken = self.leaf.harvest(block, self.harvest_start)
         rsp = dict(block=block, valid=(1 << len(taken)) - 1)
@@ -153,6 +195,11 @@ class AllocBench:
             if self.pending and self.pending[0][0] <= cycle:
                 _, block = self.pending.popleft()
                 rsp = self.execute_harvest(block)
+            if rsp is not None and rsp["valid"] and self.fence_on_harvest:
+                self.fence_on_harvest = False
+                self.same_cycle_fence = rsp["block"]
+                self.fenced.add(rsp["block"])
+                self.fences.appendleft(dict(block=rsp["block"], fenced=1, free_count=0))
             dut.lcache_alloc_harvest_valid.value = int(rsp is not None)
             if rsp is not None:
                 dut.lcache_alloc_harvest.value = f.harvest_rsp.pack(**rsp)
@@ -161,6 +208,20 @@ class AllocBench:
             dut.lcache_alloc_count_valid.value = int(count is not None)
             if count is not None:
                 dut.lcache_alloc_count.value = f.count.pack(**count)
+
+            fence = self.fences.popleft() if self.fences else None
+            dut.lcache_alloc_fence_valid.value = int(fence is not None)
+            if fence is not None:
+                dut.lcache_alloc_fence.value = f.fence.pack(**fence)
+                if fence["fenced"]:
+                    self.fence_cycle[fence["block"]] = cycle
+                else:
+                    self.fence_cycle.pop(fence["block"], None)
+
+            row = self.sweep_rows[0] if self.sweep_rows else None
+            dut.sweep_alloc_rd_valid.value = int(row is not None)
+            if row is not None:
+                dut.sweep_alloc_rd_row.value = row
 
             notice = self.notices.popleft() if self.notices else None
             dut.lcache_alloc_line_valid.value = int(notice is not None)
@@ -177,6 +238,11 @@ class AllocBench:
             dut.order_alloc_stash_take.value = take
 
             await ReadOnly()
+            if row is not None and int(dut.alloc_sweep_rd_ready.value):
+                self.sweep_rows.popleft()
+                self.sweep_reads.append((cycle, row))
+            if int(dut.alloc_sweep_rd_valid.value):
+                self.sweep_answers.append((cycle, int(dut.alloc_sweep_rd_used.value)))
             self.full_seen.append((cycle, int(dut.alloc_order_full.value)))
             if int(dut.alloc_order_harvest_valid.value):
                 self.harvest_asked.append(cycle)
@@ -187,6 +253,10 @@ class AllocBench:
 
     def take(self, cycle, slot, gen):
         entry = self.leaf.entry(slot)
+        fenced_at = self.fence_cycle.get(slot // self.geometry.d)
+        if fenced_at is not None and fenced_at < cycle:
+            self.errors.append(f"cycle {cycle}: slot {slot} handed out after its block "
+                               f"was fenced at cycle {fenced_at}")
         if entry.state != RESERVED:
             self.errors.append(f"cycle {cycle}: slot {slot} handed out while not RESERVED")
         elif gen != (entry.gen + 1) & GEN_MASK:

@@ -90,8 +90,20 @@ async def test_generation_and_spread(dut):
     assert len(sample) >= min(geometry.blocks, 8), f"only {len(blocks)} harvests"
     distinct = len(set(sample))
     assert distinct * 2 >= len(sample), f"harvests kept to {distinct} of {len(sample)} blocks"
-    # every take checks the bump; reuse itself is only certain in a small heap
+    # Every take checks the bump. In a small heap the churn goes on until the
+    # descent has come round to a block again and a slot is reused.
     if geometry.blocks * geometry.d <= 256:
+        bench.take_rate = 0.5
+        for _ in range(1500):
+            if any(gen > 1 for _, _, gen in bench.taken):
+                break
+            await cycles(bench, 2)
+            live = [slot for _, slot, _ in bench.taken if bench.leaf.entry(slot).state == 1]
+            if live and bench.random.random() < 0.5:
+                bench.stop(bench.random.choice(live))
+        bench.take_rate = 0.0
+        await cycles(bench, 60)
+        check(bench)
         assert any(gen > 1 for _, _, gen in bench.taken), "no slot was reused"
 
 
@@ -179,3 +191,181 @@ async def test_back_pressure_and_reset(dut):
     await cycles(fresh, 100)
     check(fresh)
     assert fresh.taken, "no slot after reset"
+
+
+# ----------------------------------------------------------------------------
+# Fences and sweep reads
+# ----------------------------------------------------------------------------
+
+async def quiet(bench, count=12):
+    await wait_for(bench, lambda: not bench.counts and not bench.fences and not bench.pending)
+    await cycles(bench, count)
+
+
+@cocotb.test()
+async def test_fenced_only_free_is_full(dut):
+    """With free slots left only in a fenced block, FULL rises and the stash drops
+    that block's slots, so a START answers FULL rather than waiting."""
+    bench = await started(dut, seed=11)
+    geometry = bench.geometry
+    d = geometry.d
+    target = geometry.blocks // 2
+    for slot in range(geometry.blocks * d):
+        if slot // d != target:
+            bench.occupy(slot, gen=3)
+    await quiet(bench)
+    await wait_for(bench, lambda: int(dut.alloc_order_stash_valid.value) == 1)
+    await cycles(bench, 20)
+    assert int(dut.alloc_order_full.value) == 0, "FULL with a block of free slots"
+    bench.fence(target)
+    await quiet(bench)
+    bench.takes_wanted = 1
+    await cycles(bench, 20)
+    assert not bench.taken, f"slots of the fenced block handed out: {bench.taken}"
+    assert int(dut.alloc_order_stash_valid.value) == 0, "stash still offers a slot"
+    assert int(dut.alloc_order_full.value) == 1, "FULL not raised with only fenced slots free"
+    check(bench)
+
+    # the fence clear recounts the block and its slots come back
+    bench.fence_clear(target)
+    await wait_for(bench, lambda: bench.taken, limit=200)
+    slot = bench.taken[0][1]
+    assert slot // d == target, f"slot {slot} outside the cleared block"
+    assert int(dut.alloc_order_full.value) == 0
+    check(bench)
+
+
+@cocotb.test()
+async def test_fence_drops_stash(dut):
+    """A fence notice drops every stash slot of its block, also those of a harvest
+    result that arrives in the same cycle, and the other slots stay."""
+    bench = await started(dut, seed=12)
+    geometry = bench.geometry
+    d = geometry.d
+    await wait_for(bench, lambda: int(dut.alloc_order_stash_valid.value) == 1)
+    await quiet(bench, 30)
+    head = bench.formats.stash.unpack(int(dut.alloc_order_stash.value))["slot"] // d
+    reserved = [s for s, e in bench.leaf.entries.items() if e.state == 2]
+    bench.fence(head)
+    await quiet(bench)
+
+    # the next harvest result meets a fence notice of its own block
+    bench.fence_on_harvest = True
+    bench.take_rate = 1.0
+    for _ in range(400):
+        if not bench.fence_on_harvest:
+            break
+        await cycles(bench, 1)
+        live = [slot for _, slot, _ in bench.taken
+                if bench.leaf.entry(slot).state == 1 and slot // d not in bench.fenced]
+        if live and bench.random.random() < 0.2:
+            bench.stop(bench.random.choice(live))
+    assert not bench.fence_on_harvest, "no harvest result met the fence notice"
+    same_cycle = bench.same_cycle_fence
+    await cycles(bench, 200)
+    bench.take_rate = 0.0
+    await quiet(bench)
+    fenced_at = bench.fence_cycle[same_cycle]
+    late = [(c, slot) for c, slot, _ in bench.taken if slot // d == same_cycle and c > fenced_at]
+    assert not late, f"slots of block {same_cycle} fenced with its harvest result taken: {late}"
+    assert head not in {slot // d for _, slot, _ in bench.taken}, \
+        f"slot of fenced block {head} taken"
+    kept = [s for s in reserved if s // d != head]
+    handed = {slot for _, slot, _ in bench.taken}
+    assert set(kept) <= handed, f"slots of other blocks dropped: {sorted(set(kept) - handed)}"
+    assert bench.taken, "no slot handed out after the fence"
+    check(bench)
+
+
+@cocotb.test()
+async def test_fence_storm(dut):
+    """Fences, fence clears, stops and harvests at random, fence notices in the
+    same cycle as count changes. The checker compares every count, and no slot of
+    a fenced block is handed out after its notice."""
+    bench = await started(dut, seed=13)
+    geometry = bench.geometry
+    d = geometry.d
+    blocks = list(range(min(geometry.blocks, 24)))
+    bench.take_rate = 0.5
+    for step in range(400):
+        await cycles(bench, 1)
+        roll = bench.random.random()
+        if roll < 0.03:
+            block = bench.random.choice(blocks)
+            if block not in bench.fenced:
+                bench.fence(block)
+        elif roll < 0.05 and bench.fenced:
+            bench.fence_clear(bench.random.choice(sorted(bench.fenced)))
+        elif roll < 0.35 and bench.taken:
+            _, slot, _ = bench.taken[bench.random.randrange(len(bench.taken))]
+            if bench.leaf.entry(slot).state == 1 and slot // d not in bench.fenced:
+                bench.stop(slot)
+    bench.take_rate = 0.0
+    for block in sorted(bench.fenced):
+        bench.fence_clear(block)
+    await quiet(bench, 30)
+    check(bench)
+    assert bench.taken, "no slot handed out"
+    assert bench.total_free() >= 0
+
+
+@cocotb.test()
+async def test_sweep_reads(dut):
+    """Sweep reads of every row answer, in order, which blocks hold fewer than D
+    FREE entries or are fenced."""
+    bench = await started(dut, seed=14)
+    geometry = bench.geometry
+    d = geometry.d
+    rows = max(1, geometry.blocks // d)
+    for slot in range(0, min(geometry.blocks * d, 64 * d), 3 * d + 1):
+        bench.occupy(slot)
+    fenced = geometry.blocks - 1
+    bench.fence(fenced)
+    await quiet(bench, 40)
+    bench.harvest_ready_rate = 0.0
+    await cycles(bench, 20)
+    wanted = list(range(min(rows, 16)))
+    for row in wanted:
+        bench.sweep_read(row)
+    await wait_for(bench, lambda: len(bench.sweep_answers) == len(wanted), limit=400)
+    await cycles(bench, 5)
+    assert len(bench.sweep_answers) == len(wanted), "sweep reads answered more than once"
+    for row, (_, used) in zip(wanted, bench.sweep_answers):
+        expected = bench.used_bits(row)
+        assert used == expected, f"row {row}: used {used:#x}, expected {expected:#x}"
+    assert any(used for _, used in bench.sweep_answers), "no block shown in use"
+    assert all(a[0] > r[0] for r, a in zip(bench.sweep_reads, bench.sweep_answers))
+
+
+@cocotb.test()
+async def test_sweep_reads_under_traffic(dut):
+    """Sweep reads compete with descents and count changes and are still served;
+    answers after the traffic stops match the leaf."""
+    bench = await started(dut, seed=15)
+    geometry = bench.geometry
+    d = geometry.d
+    rows = max(1, geometry.blocks // d)
+    bench.take_rate = 0.7
+    for step in range(300):
+        await cycles(bench, 1)
+        if len(bench.sweep_rows) < 2:
+            bench.sweep_read(bench.random.randrange(rows))
+        if bench.taken and bench.random.random() < 0.3:
+            _, slot, _ = bench.taken[bench.random.randrange(len(bench.taken))]
+            if bench.leaf.entry(slot).state == 1:
+                bench.stop(slot)
+    bench.take_rate = 0.0
+    await quiet(bench, 30)
+    assert len(bench.sweep_answers) == len(bench.sweep_reads) >= 100, \
+        f"{len(bench.sweep_reads)} reads, {len(bench.sweep_answers)} answers"
+    waits = [b[0] - a[0] for a, b in zip(bench.sweep_reads, bench.sweep_answers)]
+    assert max(waits) <= 4, f"answer latency up to {max(waits)}"
+    bench.harvest_ready_rate = 0.0
+    await cycles(bench, 20)
+    start = len(bench.sweep_answers)
+    for row in range(min(rows, 8)):
+        bench.sweep_read(row)
+    await wait_for(bench, lambda: len(bench.sweep_answers) == start + min(rows, 8), limit=200)
+    for row, (_, used) in zip(range(min(rows, 8)), bench.sweep_answers[start:]):
+        assert used == bench.used_bits(row), f"row {row}: used {used:#x}"
+    check(bench)
