@@ -6,7 +6,7 @@
 module utm_order
   import utm_pkg::*;
 #(
-    // entries open to commands and to harvests beyond the held one
+    // entries open to commands, sweeps and harvests beyond the held one
     parameter int unsigned SHARED_ENTRIES = WINDOW - WIN_EXPIRE - WIN_HARVEST - WIN_FENCE
 ) (
     input logic clk,
@@ -42,27 +42,47 @@ module utm_order
     input  logic         lcache_order_result_valid,
     input  leaf_result_t lcache_order_result,
     input  logic         lcache_order_fill_valid,
-    input  fill_notice_t lcache_order_fill
+    input  fill_notice_t lcache_order_fill,
+
+    // fence clear
+    input  logic         csr_order_fence_valid,
+    output logic         order_csr_fence_ready,
+    input  fence_clear_t csr_order_fence,
+
+    // sweep
+    input  logic        sweep_order_op_valid,
+    output logic        order_sweep_op_ready,
+    input  sweep_op_t   sweep_order_op,
+    output logic        order_sweep_done_valid,
+    output sweep_done_t order_sweep_done
 );
 
   // --------------------------------------------------------------------------
   // Entry layout
   // --------------------------------------------------------------------------
 
-  // Shared entries come first, then the two EXPIRE entries and the held
-  // HARVEST entry. The FENCE_CLEAR entry joins at the end with fence clear.
-  localparam int unsigned ENTRIES = SHARED_ENTRIES + WIN_EXPIRE + WIN_HARVEST;
+  // Shared entries come first, then the two EXPIRE entries, the held
+  // HARVEST entry and the held FENCE_CLEAR entry.
+  localparam int unsigned ENTRIES = SHARED_ENTRIES + WIN_EXPIRE + WIN_HARVEST + WIN_FENCE;
   localparam int unsigned EXPIRE_FIRST = SHARED_ENTRIES;
   localparam int unsigned HARVEST_HELD = SHARED_ENTRIES + WIN_EXPIRE;
+  localparam int unsigned FENCE_HELD = SHARED_ENTRIES + WIN_EXPIRE + WIN_HARVEST;
   localparam int unsigned WAIT_BITS = $clog2(SHARED_ENTRIES + 1);
   localparam int unsigned HCOUNT_BITS = $clog2(HARVEST_MAX + 1);
+  localparam int unsigned SCOUNT_BITS = $clog2(WIN_SWEEP + 1);
 
   // sources that join a block's order, in window order within one cycle
-  localparam int unsigned SOURCES = 4;
+  localparam int unsigned SOURCES = 6;
   localparam int unsigned SRC_EXPIRE = 0;
   localparam int unsigned SRC_CMD = 1;
   localparam int unsigned SRC_TAKE = 2;
   localparam int unsigned SRC_HARVEST = 3;
+  localparam int unsigned SRC_FENCE = 4;
+  localparam int unsigned SRC_SWEEP = 5;
+
+  if (ENTRIES > WINDOW) begin : g_bad_window
+    $error("window entries exceed WINDOW");
+  end
 
   typedef logic [WIN_BITS-1:0] index_t;
 
@@ -132,6 +152,13 @@ module utm_order
   logic       [       ENTRIES-1:0][BLOCK_BITS-1:0] block_q;
   status_e    [       ENTRIES-1:0]                 status_q;
   cpl_slot_t  [       ENTRIES-1:0]                 merge_slot_q;
+  op_e        [       ENTRIES-1:0]                 kind_q;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      kind_q[i] = entry_q[i].kind;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Admission
@@ -146,7 +173,13 @@ module utm_order
   index_t                                          cmd_index;
   index_t                                          expire_index;
   index_t                                          harvest_index;
+  index_t                                          sweep_index;
   logic       [   HCOUNT_BITS-1:0]                 harvest_count_q;
+  logic       [   SCOUNT_BITS-1:0]                 sweep_count_q;
+  logic                                            sweep_turn_q;
+  logic                                            sweep_room;
+  logic                                            cmd_yield;
+  logic                                            sweep_yield;
 
   assign shared_free = ~valid_q[SHARED_ENTRIES-1:0];
   assign expire_free = ~valid_q[EXPIRE_FIRST+:WIN_EXPIRE];
@@ -155,18 +188,29 @@ module utm_order
   assign shared_last = last_set(ENTRIES'(shared_free));
   assign shared_two_free = |shared_free && shared_first != shared_last;
 
-  assign order_ingress_cmd_ready = |shared_free;
+  // Commands and sweeps compete for the first free shared entry and take
+  // turns when both are offered, so neither can starve the other.
+  assign sweep_room  = sweep_count_q < SCOUNT_BITS'(WIN_SWEEP);
+  assign cmd_yield   = sweep_turn_q && sweep_order_op_valid && sweep_room;
+  assign sweep_yield = !sweep_turn_q && ingress_order_cmd_valid;
+
+  assign order_ingress_cmd_ready = |shared_free && !cmd_yield;
+  assign order_sweep_op_ready = |shared_free && sweep_room && !sweep_yield;
   assign order_root_expire_ready = |expire_free;
+  assign order_csr_fence_ready = !valid_q[FENCE_HELD];
   assign order_alloc_harvest_ready = harvest_count_q < HCOUNT_BITS'(HARVEST_MAX)
                                      && (held_harvest_free || shared_two_free);
 
   assign cmd_index = shared_first;
+  assign sweep_index = shared_first;
   assign expire_index = expire_free[0] ? index_t'(EXPIRE_FIRST) : index_t'(EXPIRE_FIRST + 1);
   assign harvest_index = held_harvest_free ? index_t'(HARVEST_HELD) : shared_last;
 
   logic                   cmd_fire;
   logic                   expire_fire;
   logic                   harvest_fire;
+  logic                   fence_fire;
+  logic                   sweep_fire;
   logic                   cmd_start;
   logic                   cmd_restart;
   logic                   cmd_take;
@@ -182,6 +226,8 @@ module utm_order
   assign cmd_fire = ingress_order_cmd_valid && order_ingress_cmd_ready;
   assign expire_fire = root_order_expire_valid && order_root_expire_ready;
   assign harvest_fire = alloc_order_harvest_valid && order_alloc_harvest_ready;
+  assign fence_fire = csr_order_fence_valid && order_csr_fence_ready;
+  assign sweep_fire = sweep_order_op_valid && order_sweep_op_ready;
   assign cmd_start = ingress_order_cmd.opcode == OPC_START;
   assign cmd_restart = ingress_order_cmd.opcode == OPC_RESTART;
   assign cmd_slot = ingress_order_cmd.handle.slot[SLOT_BITS-1:0];
@@ -258,12 +304,16 @@ module utm_order
   assign enter[SRC_CMD] = (cmd_fire && !cmd_wait) ? one_hot(cmd_index) : '0;
   assign enter[SRC_TAKE] = take_fire ? one_hot(wait_head) : '0;
   assign enter[SRC_HARVEST] = harvest_fire ? one_hot(harvest_index) : '0;
+  assign enter[SRC_FENCE] = fence_fire ? one_hot(index_t'(FENCE_HELD)) : '0;
+  assign enter[SRC_SWEEP] = sweep_fire ? one_hot(sweep_index) : '0;
 
   assign enter_block[SRC_EXPIRE] = root_order_expire.block;
   assign enter_block[SRC_CMD]     = cmd_start ? stash_slot[SLOT_BITS-1:D_BITS]
                                               : cmd_slot[SLOT_BITS-1:D_BITS];
   assign enter_block[SRC_TAKE] = stash_slot[SLOT_BITS-1:D_BITS];
   assign enter_block[SRC_HARVEST] = alloc_order_harvest.block;
+  assign enter_block[SRC_FENCE] = csr_order_fence.block;
+  assign enter_block[SRC_SWEEP] = sweep_order_op.block;
 
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
@@ -565,11 +615,14 @@ module utm_order
   // --------------------------------------------------------------------------
 
   logic harvest_done;
+  logic sweep_done;
 
   always_comb begin
     harvest_done = 1'b0;
+    sweep_done   = 1'b0;
     for (int i = 0; i < ENTRIES; i++) begin
-      harvest_done |= result_done[i] && entry_q[i].kind == OP_HARVEST;
+      harvest_done |= result_done[i] && kind_q[i] == OP_HARVEST;
+      sweep_done   |= result_done[i] && (kind_q[i] == OP_SWEEP || kind_q[i] == OP_REBUILD);
     end
   end
 
@@ -578,6 +631,41 @@ module utm_order
       harvest_count_q <= '0;
     end else if (harvest_fire != harvest_done) begin
       harvest_count_q <= harvest_fire ? harvest_count_q + 1'b1 : harvest_count_q - 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sweep count and completions
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_count_q <= '0;
+    end else if (sweep_fire != sweep_done) begin
+      sweep_count_q <= sweep_fire ? sweep_count_q + 1'b1 : sweep_count_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_turn_q <= 1'b0;
+    end else if (sweep_fire || cmd_fire) begin
+      sweep_turn_q <= !sweep_fire;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_sweep_done_valid <= 1'b0;
+    end else begin
+      order_sweep_done_valid <= sweep_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sweep_done) begin
+      order_sweep_done.fenced <= lcache_order_result.status == ST_FENCED;
+      order_sweep_done.freed  <= lcache_order_result.freed;
     end
   end
 
@@ -595,6 +683,8 @@ module utm_order
     logic       alloc_cmd;
     logic       alloc_expire;
     logic       alloc_harvest;
+    logic       alloc_fence;
+    logic       alloc_sweep;
     logic       alloc;
     logic       release_entry;
     logic       valid_d;
@@ -609,7 +699,9 @@ module utm_order
     assign alloc_cmd = cmd_fire && cmd_index == index_t'(i);
     assign alloc_expire = expire_fire && expire_index == index_t'(i);
     assign alloc_harvest = harvest_fire && harvest_index == index_t'(i);
-    assign alloc = alloc_cmd || alloc_expire || alloc_harvest;
+    assign alloc_fence = fence_fire && i == FENCE_HELD;
+    assign alloc_sweep = sweep_fire && sweep_index == index_t'(i);
+    assign alloc = alloc_cmd || alloc_expire || alloc_harvest || alloc_fence || alloc_sweep;
     assign release_entry = merge_kill[i]
                            || (state_q[i] == WS_DONE && !cpl_pend_q[i] && !merge_pend_q[i]);
     assign leaf_status = entry_q[i].kind == OP_STOP || entry_q[i].kind == OP_RESTART;
@@ -713,6 +805,11 @@ module utm_order
         entry_q[i].deadline <= root_order_expire.deadline;
       end else if (alloc_harvest) begin
         entry_q[i].kind <= OP_HARVEST;
+      end else if (alloc_fence) begin
+        entry_q[i].kind <= OP_FENCE_CLEAR;
+      end else if (alloc_sweep) begin
+        entry_q[i].kind  <= sweep_order_op.kind;
+        entry_q[i].owner <= sweep_order_op.owner;
       end else if (take_hit[i]) begin
         entry_q[i].offset <= stash_slot[D_BITS-1:0];
         entry_q[i].gen    <= alloc_order_stash.gen;
@@ -723,11 +820,12 @@ module utm_order
     always_ff @(posedge clk) begin
       if (alloc_cmd && cmd_wait) begin
         block_q[i] <= '0;
-      end else if (|(enter[SRC_EXPIRE][i] | enter[SRC_CMD][i] | enter[SRC_TAKE][i]
-                     | enter[SRC_HARVEST][i])) begin
+      end else if (alloc || take_hit[i]) begin
         block_q[i] <= alloc_expire ? enter_block[SRC_EXPIRE]
                     : alloc_cmd ? enter_block[SRC_CMD]
-                    : alloc_harvest ? enter_block[SRC_HARVEST] : enter_block[SRC_TAKE];
+                    : alloc_harvest ? enter_block[SRC_HARVEST]
+                    : alloc_fence ? enter_block[SRC_FENCE]
+                    : alloc_sweep ? enter_block[SRC_SWEEP] : enter_block[SRC_TAKE];
       end
     end
 

@@ -7,7 +7,8 @@ module utm_order_checker
   import utm_pkg::*;
 #(
     parameter int unsigned SHARED_ENTRIES = WINDOW - WIN_EXPIRE - WIN_HARVEST - WIN_FENCE,
-    localparam int unsigned ENTRIES = SHARED_ENTRIES + WIN_EXPIRE + WIN_HARVEST
+    localparam int unsigned ENTRIES = SHARED_ENTRIES + WIN_EXPIRE + WIN_HARVEST + WIN_FENCE,
+    localparam int unsigned SOURCES = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,28 +36,41 @@ module utm_order_checker
     input logic         lcache_order_op_ready,
     input leaf_op_t     order_lcache_op,
     input logic         lcache_order_result_valid,
+    input logic         csr_order_fence_valid,
+    input logic         order_csr_fence_ready,
+    input fence_clear_t csr_order_fence,
+    input logic         sweep_order_op_valid,
+    input logic         order_sweep_op_ready,
+    input sweep_op_t    sweep_order_op,
+    input logic         order_sweep_done_valid,
 
     // window state
     input logic [              ENTRIES-1:0]                 valid_q,
     input logic [              ENTRIES-1:0][           2:0] state_q,
     input logic [              ENTRIES-1:0][BLOCK_BITS-1:0] block_q,
-    input logic [                      3:0][   ENTRIES-1:0] enter,
+    input logic [              SOURCES-1:0][   ENTRIES-1:0] enter,
+    input logic [              ENTRIES-1:0][           3:0] kind_q,
     input logic [              ENTRIES-1:0]                 issue,
     input logic [              ENTRIES-1:0]                 cpl_pend_q,
     input logic [              ENTRIES-1:0]                 merge_pend_q,
     input logic [              ENTRIES-1:0]                 cand_s1,
     input logic [              ENTRIES-1:0]                 replay_q,
     input logic [              ENTRIES-1:0]                 retried_q,
-    input logic [$clog2(HARVEST_MAX+1)-1:0]                 harvest_count_q
+    input logic [$clog2(HARVEST_MAX+1)-1:0]                 harvest_count_q,
+    input logic [  $clog2(WIN_SWEEP+1)-1:0]                 sweep_count_q
 );
 
   localparam logic [2:0] WS_WAIT = 3'd0;
   localparam logic [2:0] WS_IDLE = 3'd1;
   localparam logic [2:0] WS_ISSUED = 3'd2;
   localparam logic [2:0] WS_PARKED = 3'd3;
+  localparam logic [2:0] WS_DONE = 3'd4;
   localparam int unsigned SEQ_BITS = 32;
   localparam int unsigned CPL_SLOTS = (1 << PORT_BITS) * RSP_DEPTH;
   localparam int unsigned CPL_BOUND = 2 * ENTRIES + 2;
+  localparam int unsigned EXPIRE_FIRST = SHARED_ENTRIES;
+  localparam int unsigned HARVEST_HELD = SHARED_ENTRIES + WIN_EXPIRE;
+  localparam int unsigned FENCE_HELD = SHARED_ENTRIES + WIN_EXPIRE + WIN_HARVEST;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -97,10 +111,10 @@ module utm_order_checker
   assign cmd_slot = {ingress_order_cmd.port, ingress_order_cmd.rob};
   assign cpl_slot = {order_ingress_cpl.port, order_ingress_cpl.rob};
 
-  logic [3:0][SEQ_BITS-1:0] seq_source;
+  logic [SOURCES-1:0][SEQ_BITS-1:0] seq_source;
 
   always_comb begin
-    for (int s = 0; s < 4; s++) begin
+    for (int s = 0; s < SOURCES; s++) begin
       seq_source[s] = seq_next_q + SEQ_BITS'(s);
     end
   end
@@ -109,12 +123,12 @@ module utm_order_checker
     if (!rst_n) begin
       seq_next_q <= '0;
     end else begin
-      seq_next_q <= seq_next_q + 4;
+      seq_next_q <= seq_next_q + SOURCES;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int s = 0; s < 4; s++) begin
+    for (int s = 0; s < SOURCES; s++) begin
       for (int i = 0; i < ENTRIES; i++) begin
         if (enter[s][i]) begin
           seq_q[i] <= seq_source[s];
@@ -315,6 +329,100 @@ module utm_order_checker
   end
 
   // --------------------------------------------------------------------------
+  // Held entries, fence clear and sweeps
+  // --------------------------------------------------------------------------
+
+  logic                     fence_fire;
+  logic                     sweep_fire;
+  logic [ENTRIES-1:0]       is_sweep;
+  logic [ENTRIES-1:0]       is_fence;
+  logic [$clog2(ENTRIES+1)-1:0] sweep_entries;
+  logic [              7:0] sweep_open_q;
+
+  assign fence_fire = csr_order_fence_valid && order_csr_fence_ready;
+  assign sweep_fire = sweep_order_op_valid && order_sweep_op_ready;
+
+  always_comb begin
+    sweep_entries = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      is_sweep[i] = valid_q[i] && state_q[i] != WS_DONE
+                    && (kind_q[i] == OP_SWEEP || kind_q[i] == OP_REBUILD);
+      is_fence[i] = valid_q[i] && kind_q[i] == OP_FENCE_CLEAR;
+      sweep_entries += ($clog2(ENTRIES + 1))'(is_sweep[i]);
+    end
+  end
+
+  // sweep operations accepted and not yet reported done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_open_q <= '0;
+    end else begin
+      sweep_open_q <= sweep_open_q + 8'(sweep_fire) - 8'(order_sweep_done_valid);
+    end
+  end
+
+  a_fence_stable :
+  assert property (csr_order_fence_valid && !order_csr_fence_ready |=>
+                   csr_order_fence_valid && $stable(
+      csr_order_fence
+  ))
+  else $error("fence clear changed while stalled");
+
+  a_sweep_stable :
+  assert property (sweep_order_op_valid && !order_sweep_op_ready |=>
+                   sweep_order_op_valid && $stable(
+      sweep_order_op
+  ))
+  else $error("sweep operation changed while stalled");
+
+  a_sweep_kind :
+  assert property (sweep_order_op_valid |->
+                   sweep_order_op.kind == OP_SWEEP || sweep_order_op.kind == OP_REBUILD)
+  else $error("sweep offered an operation of kind %0d", sweep_order_op.kind);
+
+  a_sweep_max :
+  assert property (32'(sweep_count_q) <= WIN_SWEEP && 32'(sweep_entries) <= WIN_SWEEP)
+  else $error("more than WIN_SWEEP sweep operations in the window");
+
+  a_sweep_count :
+  assert property (32'(sweep_count_q) == 32'(sweep_entries))
+  else $error("sweep count %0d, %0d sweep entries", sweep_count_q, sweep_entries);
+
+  a_sweep_done_once :
+  assert property (order_sweep_done_valid |-> sweep_open_q != '0)
+  else $error("sweep done reported with no sweep operation open");
+
+  a_sweep_done_bound :
+  assert property (32'(sweep_open_q) <= WIN_SWEEP + 1)
+  else $error("sweep operations accepted beyond WIN_SWEEP");
+
+  a_fence_ready :
+  assert property (order_csr_fence_ready == !valid_q[FENCE_HELD])
+  else $error("fence clear not admitted into a free held entry");
+
+  a_fence_held_only :
+  assert property ((is_fence & ~(ENTRIES'(1) << FENCE_HELD)) == '0)
+  else $error("fence clear outside its held entry");
+
+  a_fence_entry_kind :
+  assert property (valid_q[FENCE_HELD] |-> kind_q[FENCE_HELD] == OP_FENCE_CLEAR)
+  else $error("held fence entry taken by kind %0d", kind_q[FENCE_HELD]);
+
+  a_harvest_entry_kind :
+  assert property (valid_q[HARVEST_HELD] |-> kind_q[HARVEST_HELD] == OP_HARVEST)
+  else $error("held harvest entry taken by kind %0d", kind_q[HARVEST_HELD]);
+
+  for (genvar e = EXPIRE_FIRST; e < EXPIRE_FIRST + WIN_EXPIRE; e++) begin : g_expire_held
+    a_expire_entry_kind :
+    assert property (valid_q[e] |-> kind_q[e] == OP_EXPIRE)
+    else $error("held expire entry %0d taken by kind %0d", e, kind_q[e]);
+  end
+
+  a_sweep_shared :
+  assert property ((is_sweep >> SHARED_ENTRIES) == '0)
+  else $error("sweep operation in a held entry");
+
+  // --------------------------------------------------------------------------
   // Nothing lost or duplicated
   // --------------------------------------------------------------------------
 
@@ -358,6 +466,15 @@ module utm_order_checker
   c_retry :
   cover property (lcache_order_result_valid && lcache_order_result.result == RES_RETRY);
 
+  c_sweep_full :
+  cover property (sweep_order_op_valid && !order_sweep_op_ready && 32'(sweep_count_q) == WIN_SWEEP);
+
+  c_sweep_with_cmd :
+  cover property (sweep_order_op_valid && ingress_order_cmd_valid && |valid_q[SHARED_ENTRIES-1:0]);
+
+  c_fence_busy :
+  cover property (csr_order_fence_valid && !order_csr_fence_ready);
+
 endmodule
 
 bind utm_order utm_order_checker #(
@@ -385,15 +502,24 @@ bind utm_order utm_order_checker #(
     .order_lcache_op          (order_lcache_op),
     .lcache_order_result_valid(lcache_order_result_valid),
     .lcache_order_result      (lcache_order_result),
+    .csr_order_fence_valid    (csr_order_fence_valid),
+    .order_csr_fence_ready    (order_csr_fence_ready),
+    .csr_order_fence          (csr_order_fence),
+    .sweep_order_op_valid     (sweep_order_op_valid),
+    .order_sweep_op_ready     (order_sweep_op_ready),
+    .sweep_order_op           (sweep_order_op),
+    .order_sweep_done_valid   (order_sweep_done_valid),
     .valid_q                  (valid_q),
     .state_q                  (state_q),
     .block_q                  (block_q),
     .enter                    (enter),
+    .kind_q                   (kind_q),
     .issue                    (issue),
     .cpl_pend_q               (cpl_pend_q),
     .merge_pend_q             (merge_pend_q),
     .cand_s1                  (cand_s1),
     .replay_q                 (replay_q),
     .retried_q                (retried_q),
-    .harvest_count_q          (harvest_count_q)
+    .harvest_count_q          (harvest_count_q),
+    .sweep_count_q            (sweep_count_q)
 );

@@ -10,9 +10,10 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from order_model import (GEN_MASK, OP_EXPIRE, OP_HARVEST, OP_RESTART, OP_START, OP_STOP,
-                         OPC_START, OPC_STOP, RES_DONE, RES_PARKED, RES_RETRY,
-                         ST_FULL, ST_OK, Formats, Geometry, Leaf, handle_of)
+from order_model import (GEN_MASK, OP_EXPIRE, OP_FENCE_CLEAR, OP_HARVEST, OP_REBUILD,
+                         OP_RESTART, OP_START, OP_STOP, OP_SWEEP, OPC_START, OPC_STOP, RES_DONE,
+                         RES_PARKED, RES_RETRY, ST_FENCED, ST_FULL, ST_OK, Formats, Geometry,
+                         Leaf, handle_of)
 
 
 class Command:
@@ -105,8 +106,12 @@ class Responder:
         slot = op["block"] * self.bench.geometry.d + op["offset"]
         self.executed.append(op)
         kind = op["kind"]
-        if kind in (OP_START, OP_EXPIRE, OP_HARVEST):
+        if kind in (OP_START, OP_EXPIRE, OP_HARVEST, OP_FENCE_CLEAR, OP_SWEEP, OP_REBUILD):
             self.bench.leaf_owed -= 1
+        if kind == OP_FENCE_CLEAR:
+            return leaf.fence_clear(op["block"])
+        if kind in (OP_SWEEP, OP_REBUILD):
+            return leaf.sweep(op["block"], op["owner"], rebuild=kind == OP_REBUILD)
         if kind == OP_START:
             return leaf.start(slot, op["gen"], op["owner"], op["deadline"], op["tag"])
         if kind == OP_STOP:
@@ -147,6 +152,8 @@ class Responder:
                 del self.open_blocks[block]
             if verdict is not None:
                 verdict[0] = cycle
+            if not isinstance(status, tuple):
+                status = (status, 0)
             return win, result, status
         return None
 
@@ -184,6 +191,11 @@ class OrderBench:
         self.cycle = 0
 
         # stimulus
+        self.fence_clears = deque()
+        self.sweeps = deque()
+        self.sweep_expected = []
+        self.sweep_done = []
+        self.sweeps_accepted = 0
         self.commands = deque()
         self.expires = deque()
         self.harvests = deque()
@@ -237,10 +249,12 @@ class OrderBench:
         for name in ("ingress_order_cmd_valid", "root_order_expire_valid",
                      "alloc_order_stash_valid", "alloc_order_full", "alloc_order_harvest_valid",
                      "lcache_order_op_ready", "lcache_order_result_valid",
-                     "lcache_order_fill_valid"):
+                     "lcache_order_fill_valid", "csr_order_fence_valid",
+                     "sweep_order_op_valid"):
             getattr(dut, name).value = 0
         for name in ("ingress_order_cmd", "root_order_expire", "alloc_order_stash",
-                     "alloc_order_harvest", "lcache_order_result", "lcache_order_fill"):
+                     "alloc_order_harvest", "lcache_order_result", "lcache_order_fill",
+                     "csr_order_fence", "sweep_order_op"):
             getattr(dut, name).value = 0
 
     def free_slot(self, slot, gen):
@@ -265,6 +279,11 @@ class OrderBench:
         """Place a live timer in both leaf copies, as if started earlier."""
         for leaf in (self.reference, self.responder.leaf):
             leaf.start(slot, gen, owner, deadline, tag)
+
+    def fence(self, block):
+        """Fence a block in both leaf copies, as a fill error would."""
+        self.reference.fenced.add(block)
+        self.responder.leaf.fenced.add(block)
 
     def send(self, command):
         self.commands.append(command)
@@ -330,6 +349,13 @@ class OrderBench:
                 slot, gen = self.stash[0]
                 dut.alloc_order_stash.value = f.stash.pack(slot=slot, gen=gen)
             dut.alloc_order_full.value = int(self.full and not self.stash)
+            dut.csr_order_fence_valid.value = int(bool(self.fence_clears))
+            if self.fence_clears:
+                dut.csr_order_fence.value = f.fence_clear.pack(block=self.fence_clears[0])
+            dut.sweep_order_op_valid.value = int(bool(self.sweeps))
+            if self.sweeps:
+                kind, block, owner = self.sweeps[0]
+                dut.sweep_order_op.value = f.sweep_op.pack(kind=kind, block=block, owner=owner)
 
             # leaf cache
             op_ready = int(not self.ops_held and self.random.random() < resp.ready_rate)
@@ -337,9 +363,9 @@ class OrderBench:
             result = resp.result_due(cycle)
             dut.lcache_order_result_valid.value = int(result is not None)
             if result is not None:
-                win, kind, status = result
+                win, kind, (status, freed) = result
                 dut.lcache_order_result.value = f.result.pack(win=win, result=kind,
-                                                              status=status)
+                                                              status=status, freed=freed)
             fill = resp.fill_due(cycle)
             dut.lcache_order_fill_valid.value = int(fill is not None)
             if fill is not None:
@@ -403,6 +429,20 @@ class OrderBench:
                 self.leaf_owed += 1
                 start.expected = (ST_OK, handle_of(gen, slot))
 
+        # fence clears and sweeps join their block after the sources above
+        if self.fence_clears and int(dut.order_csr_fence_ready.value):
+            self.reference.fence_clear(self.fence_clears.popleft())
+            self.leaf_owed += 1
+        if self.sweeps and int(dut.order_sweep_op_ready.value):
+            kind, block, owner = self.sweeps.popleft()
+            status, freed = self.reference.sweep(block, owner, rebuild=kind == OP_REBUILD)
+            self.sweep_expected.append((int(status == ST_FENCED), freed))
+            self.sweeps_accepted += 1
+            self.leaf_owed += 1
+        if int(dut.order_sweep_done_valid.value):
+            done = f.sweep_done.unpack(int(dut.order_sweep_done.value))
+            self.sweep_done.append((done["fenced"], done["freed"]))
+
         # a harvest searches from a position that both leaf copies share
         if self.harvests and int(dut.order_alloc_harvest_ready.value):
             block = self.harvests.popleft()
@@ -460,6 +500,7 @@ class OrderBench:
         for _ in range(limit):
             await RisingEdge(self.dut.clk)
             if (not self.commands and not self.expires and not self.harvests
+                    and not self.fence_clears and not self.sweeps
                     and not self.open and not self.leaf_owed and not self.responder.results
                     and not self.responder.mshr and not self.responder.fills):
                 break
@@ -493,6 +534,11 @@ class OrderBench:
         if sorted(self.reference.events) != sorted(self.responder.leaf.events):
             errors.append(f"events {self.responder.leaf.events}, expected "
                           f"{self.reference.events}")
+        if sorted(self.reference.lost) != sorted(self.responder.leaf.lost):
+            errors.append(f"LOST events {self.responder.leaf.lost}, expected "
+                          f"{self.reference.lost}")
+        if sorted(self.sweep_done) != sorted(self.sweep_expected):
+            errors.append(f"sweep results {self.sweep_done}, expected {self.sweep_expected}")
         if len(set(self.taken)) != len(self.taken):
             errors.append("one stash slot taken twice with one generation")
         if self.gates_open:

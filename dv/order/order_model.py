@@ -6,8 +6,9 @@
 import os
 
 OPC_START, OPC_STOP, OPC_RESTART = 0x01, 0x02, 0x03
-ST_OK, ST_STALE, ST_NOT_OWNER, ST_FULL = 0x00, 0x06, 0x07, 0x08
+ST_OK, ST_STALE, ST_NOT_OWNER, ST_FULL, ST_FENCED = 0x00, 0x06, 0x07, 0x08, 0x09
 OP_START, OP_STOP, OP_RESTART, OP_EXPIRE, OP_HARVEST = 0, 1, 2, 3, 4
+OP_SWEEP, OP_REBUILD, OP_FENCE_CLEAR = 5, 6, 7
 RES_DONE, RES_PARKED, RES_RETRY = 0, 1, 2
 FREE, ARMED, RESERVED = 0, 1, 2
 HARVEST_TAKE = 4
@@ -73,6 +74,10 @@ class Formats:
         self.count = Struct(("block", g.block_bits), ("dec", 1), ("amount", g.d_bits + 1))
         self.line = Struct(("line", g.line_bits), ("resident", 1), ("block", g.block_bits),
                            ("free_count", g.d_bits + 1))
+        self.fence = Struct(("block", g.block_bits), ("fenced", 1), ("free_count", g.d_bits + 1))
+        self.fence_clear = Struct(("block", g.block_bits))
+        self.sweep_op = Struct(("kind", 4), ("block", g.block_bits), ("owner", 6))
+        self.sweep_done = Struct(("fenced", 1), ("freed", g.d_bits + 1))
 
 
 def handle_of(gen, slot):
@@ -99,6 +104,8 @@ class Leaf:
         self.geometry = geometry
         self.entries = {}
         self.events = []
+        self.lost = []
+        self.fenced = set()
 
     def entry(self, slot):
         if slot not in self.entries:
@@ -109,12 +116,18 @@ class Leaf:
         self.entry(slot).state = RESERVED
 
     def start(self, slot, gen, owner, deadline, tag):
+        if slot // self.geometry.d in self.fenced:
+            # the response has been sent, so the timer leaves as a LOST event
+            self.lost.append((slot, gen, deadline))
+            return ST_OK
         entry = self.entry(slot)
         entry.state, entry.gen, entry.owner = ARMED, gen, owner
         entry.deadline, entry.tag = deadline, tag
         return ST_OK
 
     def check(self, slot, gen, owner):
+        if slot // self.geometry.d in self.fenced:
+            return ST_FENCED
         entry = self.entry(slot)
         if entry.state != ARMED or entry.gen != gen:
             return ST_STALE
@@ -134,8 +147,36 @@ class Leaf:
             self.entry(slot).deadline = deadline
         return status
 
+    def fence_clear(self, block):
+        """Deliver every ARMED entry as LOST, free ARMED and RESERVED entries."""
+        d = self.geometry.d
+        if block not in self.fenced:
+            return ST_OK
+        for slot in range(block * d, block * d + d):
+            entry = self.entry(slot)
+            if entry.state == ARMED:
+                self.lost.append((slot, entry.gen, entry.deadline))
+            entry.state = FREE
+        self.fenced.discard(block)
+        return ST_OK
+
+    def sweep(self, block, owner, rebuild=False):
+        """Free the owner's ARMED entries without events; returns status, freed."""
+        d = self.geometry.d
+        if block in self.fenced:
+            return ST_FENCED, 0
+        freed = 0
+        for slot in range(block * d, block * d + d):
+            entry = self.entry(slot)
+            if not rebuild and entry.state == ARMED and entry.owner == owner:
+                entry.state = FREE
+                freed += 1
+        return ST_OK, freed
+
     def expire(self, block, deadline):
         d = self.geometry.d
+        if block in self.fenced:
+            return ST_OK
         for slot in range(block * d, block * d + d):
             entry = self.entry(slot)
             if entry.state == ARMED and entry.deadline == deadline:
@@ -146,6 +187,8 @@ class Leaf:
     def harvest(self, block, start):
         d = self.geometry.d
         taken = []
+        if block in self.fenced:
+            return taken
         for step in range(d):
             slot = block * d + (start + step) % d
             entry = self.entry(slot)

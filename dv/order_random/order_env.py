@@ -156,10 +156,12 @@ class OrderBench:
         dut = self.dut
         for name in ("ingress_order_cmd_valid", "root_order_expire_valid",
                      "alloc_order_stash_valid", "alloc_order_full", "alloc_order_harvest_valid",
-                     "lcache_order_result_valid", "lcache_order_fill_valid"):
+                     "lcache_order_result_valid", "lcache_order_fill_valid",
+                     "csr_order_fence_valid", "sweep_order_op_valid"):
             getattr(dut, name).value = 0
         for name in ("ingress_order_cmd", "root_order_expire", "alloc_order_stash",
-                     "alloc_order_harvest", "lcache_order_result", "lcache_order_fill"):
+                     "alloc_order_harvest", "lcache_order_result", "lcache_order_fill",
+                     "csr_order_fence", "sweep_order_op"):
             getattr(dut, name).value = 0
         dut.lcache_order_op_ready.value = 0
 
