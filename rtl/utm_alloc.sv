@@ -366,6 +366,8 @@ module utm_alloc
   logic [CACHE_BLOCKS-1:0]                 line_resident_q;
   logic [CACHE_BLOCKS-1:0]                 line_free_q;
   logic [CACHE_BLOCKS-1:0]                 line_pending_q;
+  logic [CACHE_BLOCKS-1:0]                 line_refused_q;
+  logic [CACHE_BLOCKS-1:0]                 line_unfenced;
   logic [CACHE_BLOCKS-1:0][BLOCK_BITS-1:0] line_block_q;
   logic [CACHE_BLOCKS-1:0]                 line_eligible;
   logic [CACHE_BLOCKS-1:0]                 line_upper;
@@ -386,9 +388,16 @@ module utm_alloc
   endfunction
 
   always_comb begin
-    line_eligible = line_resident_q & line_free_q & ~line_pending_q;
+    line_eligible = line_resident_q & line_free_q & ~line_pending_q & ~line_refused_q;
     for (int i = 0; i < CACHE_BLOCKS; i++) begin
       line_upper[i] = line_eligible[i] && LINE_BITS'(i) >= line_pointer_q;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < CACHE_BLOCKS; i++) begin
+      line_unfenced[i] = fence_valid && !lcache_alloc_fence.fenced
+                         && line_block_q[i] == lcache_alloc_fence.block;
     end
   end
 
@@ -400,15 +409,21 @@ module utm_alloc
       line_resident_q <= '0;
       line_free_q     <= '0;
       line_pending_q  <= '0;
+      line_refused_q  <= '0;
       line_pointer_q  <= '0;
     end else begin
       // A line whose block the tree shows fenced or empty is passed over
-      // until its next notice.
+      // until its next notice or the unfence of its block. With a change
+      // still queued the tree may be behind, so the line is only retried.
+      line_refused_q <= line_refused_q & ~line_unfenced;
       if (line_refused) begin
-        line_free_q[line_refused_line]    <= 1'b0;
         line_pending_q[line_refused_line] <= 1'b0;
+        if (!change_valid && !line_unfenced[line_refused_line]) begin
+          line_refused_q[line_refused_line] <= 1'b1;
+        end
       end
       if (lcache_alloc_line_valid) begin
+        line_refused_q[lcache_alloc_line.line] <= 1'b0;
         line_resident_q[lcache_alloc_line.line] <= lcache_alloc_line.resident;
         line_free_q[lcache_alloc_line.line]     <= lcache_alloc_line.free_count != '0;
       end

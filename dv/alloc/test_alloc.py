@@ -369,3 +369,32 @@ async def test_sweep_reads_under_traffic(dut):
     for row, (_, used) in zip(range(min(rows, 8)), bench.sweep_answers[start:]):
         assert used == bench.used_bits(row), f"row {row}: used {used:#x}"
     check(bench)
+
+
+@cocotb.test()
+async def test_fenced_line_skipped(dut):
+    """A resident line whose block is fenced is never harvested, although its
+    notice shows FREE entries. After the fence clear the block is harvested first."""
+    bench = await started(dut, seed=16)
+    geometry = bench.geometry
+    target = geometry.blocks - 1
+    bench.fence(target)
+    await quiet(bench)
+    bench.install(line=geometry.cache_blocks - 1, block=target)
+    bench.take_rate = 0.5
+    await cycles(bench, 150)
+    asked = [block for _, block in bench.requests]
+    assert target not in asked, f"fenced block {target} harvested: {asked[:10]}"
+    assert asked, "no harvest at all"
+    bench.take_rate = 0.0
+    await quiet(bench, 40)
+    mark = len(bench.requests)
+    bench.fence_clear(target)
+    bench.notify_line(target)
+    bench.take_rate = 1.0
+    await wait_for(bench, lambda: len(bench.requests) > mark + 1, limit=400)
+    assert target in [block for _, block in bench.requests[mark:mark + 2]], \
+        f"cleared resident block {target} not harvested first: {bench.requests[mark:mark + 3]}"
+    bench.take_rate = 0.0
+    await cycles(bench, 40)
+    check(bench)
