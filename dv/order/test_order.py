@@ -7,8 +7,9 @@ import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
 from order_bench import Command, OrderBench
-from order_model import (OP_EXPIRE, OP_RESTART, OPC_RESTART, OPC_START, OPC_STOP,
-                         ST_FULL, ST_OK, ST_STALE, handle_of)
+from order_model import (OP_EXPIRE, OP_FENCE_CLEAR, OP_REBUILD, OP_RESTART, OP_SWEEP,
+                         OPC_RESTART, OPC_START, OPC_STOP, ST_FENCED, ST_FULL, ST_OK, ST_STALE,
+                         handle_of)
 
 
 async def cycles(bench, count):
@@ -365,6 +366,167 @@ async def test_starts_full(dut):
     bench.check()
     assert all(s.completion == (ST_FULL, 0) for s in starts)
     assert sorted(g for _, g in bench.retired) == sorted(s.gate_id for s in starts)
+
+
+# ----------------------------------------------------------------------------
+# Fences and fence clear
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_fence_clear_order(dut):
+    """STOP, FENCE_CLEAR, STOP on one fenced block: the first answers FENCED, the
+    clear runs in block order and delivers the timer LOST, the second answers STALE."""
+    bench = OrderBench(dut, seed=31)
+    await bench.start()
+    block = 1 % bench.geometry.blocks
+    slot = slot_in(bench, block, 2)
+    other = slot_in(bench, block, 3)
+    bench.arm(slot, gen=5, owner=1, deadline=300)
+    bench.arm(other, gen=6, owner=2, deadline=310)
+    bench.fence(block)
+    first = bench.send(Command(OPC_STOP, slot=slot, gen=5, owner=1))
+    restart = bench.send(Command(OPC_RESTART, slot=other, gen=6, owner=2, deadline=999))
+    await wait_for(bench, lambda: len(bench.accepted) == 2)
+    bench.fence_clears.append(block)
+    await wait_for(bench, lambda: not bench.fence_clears, limit=50)
+    second = bench.send(Command(OPC_STOP, slot=slot, gen=5, owner=1))
+    await bench.drain()
+    bench.check()
+    assert first.completion == (ST_FENCED, handle_of(5, slot))
+    assert restart.completion == (ST_FENCED, handle_of(6, other))
+    assert second.completion == (ST_STALE, handle_of(5, slot))
+    kinds = [op["kind"] for op in bench.issue_log if op["block"] == block]
+    assert kinds == [1, 2, OP_FENCE_CLEAR, 1], f"block order {kinds}"
+    assert sorted(bench.responder.leaf.lost) == [(slot, 5, 300), (other, 6, 310)]
+
+
+@cocotb.test()
+async def test_fence_entry_held(dut):
+    """A full window still admits a fence clear into its held entry. Commands never
+    take that entry, and a second fence clear waits until the first has run."""
+    bench = OrderBench(dut, seed=33)
+    await bench.start()
+    block = 2 % bench.geometry.blocks
+    bench.fence(block)
+    bench.ops_held = True
+    bench.plug()
+    ports = bench.geometry.ports
+    for k in range(70):
+        slot = slot_in(bench, k % bench.geometry.blocks, k % bench.geometry.d)
+        bench.send(Command(OPC_STOP, slot=slot, gen=1, owner=0, port=k % ports))
+    await wait_for(bench, lambda: len(bench.accepted) == 60)
+    await cycles(bench, 10)
+    assert len(bench.accepted) == 60, f"{len(bench.accepted)} commands in the window"
+    assert int(dut.order_csr_fence_ready.value) == 1, "held fence entry not free"
+    bench.fence_clears.extend([block, block])
+    await wait_for(bench, lambda: len(bench.fence_clears) == 1, limit=20)
+    await cycles(bench, 20)
+    assert len(bench.fence_clears) == 1, "second fence clear admitted while the first waits"
+    assert int(dut.order_csr_fence_ready.value) == 0
+    bench.ops_held = False
+    await bench.drain(limit=40000)
+    bench.check()
+    clears = [op for op in bench.issue_log if op["kind"] == OP_FENCE_CLEAR]
+    assert len(clears) == 2 and all(op["block"] == block for op in clears)
+
+
+@cocotb.test()
+async def test_fenced_start_completes(dut):
+    """A START whose slot lies in a fenced block completes OK at window entry, and
+    its leaf write goes to the leaf cache, which turns it into a LOST event."""
+    bench = OrderBench(dut, seed=35)
+    await bench.start()
+    block = 3 % bench.geometry.blocks
+    slot = slot_in(bench, block, 1)
+    bench.free_slot(slot, gen=9)
+    bench.fence(block)
+    start = bench.send(Command(OPC_START, owner=4, deadline=1234, tag=7))
+    await bench.drain()
+    bench.check()
+    assert start.completion == (ST_OK, handle_of(10, slot))
+    assert bench.responder.leaf.lost == [(slot, 10, 1234)]
+    assert any(op["kind"] == 0 and op["block"] == block for op in bench.issue_log)
+
+
+# ----------------------------------------------------------------------------
+# Sweeps
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_sweep_limit_and_done(dut):
+    """At most four sweep operations sit in the window. Each completes once on
+    the done port with the freed count, and fenced for a fenced block."""
+    bench = OrderBench(dut, seed=37)
+    await bench.start()
+    blocks = bench.geometry.blocks
+    for block in range(min(blocks, 6)):
+        for offset in range(bench.geometry.d):
+            if offset % 3 == 0:
+                bench.arm(slot_in(bench, block, offset), gen=1, owner=offset % 2, deadline=50)
+    fenced = 5 % blocks
+    bench.fence(fenced)
+    bench.ops_held = True
+    bench.plug()
+    for block in range(6):
+        bench.sweeps.append((OP_SWEEP if block % 3 else OP_REBUILD, block % blocks, 0))
+    await cycles(bench, 30)
+    assert len(bench.sweeps) == 2, f"{6 - len(bench.sweeps)} sweep operations admitted"
+    assert bench.sweeps_accepted == 4
+    assert int(dut.order_sweep_op_ready.value) == 0
+    bench.ops_held = False
+    await bench.drain()
+    bench.check()
+    assert len(bench.sweep_done) == 6
+    assert (1, 0) in bench.sweep_done, "fenced block not reported"
+    assert any(freed > 0 for _, freed in bench.sweep_done), "no ARMED entry freed"
+
+
+@cocotb.test()
+async def test_sweep_block_order(dut):
+    """A sweep is ordered with the commands of its block: a STOP before it stops
+    the timer, a STOP after it finds the slot freed and answers STALE."""
+    bench = OrderBench(dut, seed=39)
+    await bench.start()
+    block = 2 % bench.geometry.blocks
+    early, late = slot_in(bench, block, 0), slot_in(bench, block, 1)
+    bench.arm(early, gen=3, owner=6, deadline=70)
+    bench.arm(late, gen=3, owner=6, deadline=71)
+    bench.responder.resident.discard(block)
+    first = bench.send(Command(OPC_STOP, slot=early, gen=3, owner=6))
+    await wait_for(bench, lambda: len(bench.accepted) == 1)
+    bench.sweeps.append((OP_SWEEP, block, 6))
+    await wait_for(bench, lambda: not bench.sweeps, limit=50)
+    second = bench.send(Command(OPC_STOP, slot=late, gen=3, owner=6))
+    await bench.drain()
+    bench.check()
+    assert first.completion == (ST_OK, handle_of(3, early))
+    assert second.completion == (ST_STALE, handle_of(3, late))
+    assert bench.sweep_done == [(0, 1)]
+    kinds = [op["kind"] for op in bench.issue_log if op["block"] == block and not op["replay"]]
+    assert kinds[-2:] == [OP_SWEEP, 1] or kinds == [1, OP_SWEEP, 1], f"block order {kinds}"
+
+
+@cocotb.test()
+async def test_sweep_and_commands_share(dut):
+    """A steady sweep stream and a steady command stream both progress, and an
+    EXPIRE still enters while sweeps fill their share."""
+    bench = OrderBench(dut, seed=41)
+    bench.responder.ready_rate = 0.5
+    await bench.start()
+    blocks = bench.geometry.blocks
+    ports = bench.geometry.ports
+    for k in range(120):
+        slot = slot_in(bench, k % blocks, k % bench.geometry.d)
+        bench.send(Command(OPC_STOP, slot=slot, gen=1, owner=0, port=k % ports))
+        bench.sweeps.append((OP_REBUILD, (k * 7) % blocks, 0))
+    await cycles(bench, 60)
+    assert 10 <= bench.sweeps_accepted and 10 <= len(bench.accepted), \
+        f"{bench.sweeps_accepted} sweeps and {len(bench.accepted)} commands in 60 cycles"
+    bench.expires.append((1 % blocks, 5))
+    await wait_for(bench, lambda: not bench.expires, limit=20)
+    await bench.drain(limit=40000)
+    bench.check()
+    assert len(bench.sweep_done) == 120
 
 
 # ----------------------------------------------------------------------------
