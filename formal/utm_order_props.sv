@@ -8,7 +8,7 @@ module utm_order_props
 #(
     parameter  int unsigned SHARED_ENTRIES = 2,
     parameter  int unsigned ENTRY_BITS     = 64,
-    localparam int unsigned ENTRIES        = SHARED_ENTRIES + WIN_EXPIRE + WIN_HARVEST
+    localparam int unsigned ENTRIES        = SHARED_ENTRIES + WIN_EXPIRE + WIN_HARVEST + WIN_FENCE
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,13 +36,22 @@ module utm_order_props
     input leaf_op_t     order_lcache_op,
     input logic         lcache_order_result_valid,
     input leaf_result_t lcache_order_result,
+    input logic         csr_order_fence_valid,
+    input logic         order_csr_fence_ready,
+    input fence_clear_t csr_order_fence,
+    input logic         sweep_order_op_valid,
+    input logic         order_sweep_op_ready,
+    input sweep_op_t    sweep_order_op,
+    input logic         order_sweep_done_valid,
 
     // window state
     input logic [ ENTRIES-1:0]                 valid_q,
     input logic [ ENTRIES-1:0][           2:0] state_q,
     input logic [ ENTRIES-1:0][BLOCK_BITS-1:0] block_q,
     input logic [ ENTRIES-1:0][ENTRY_BITS-1:0] entry_q,
-    input logic [         3:0][   ENTRIES-1:0] enter,
+    input logic [         5:0][   ENTRIES-1:0] enter,
+    input logic [ ENTRIES-1:0][           3:0] kind_q,
+    input logic [$clog2(WIN_SWEEP+1)-1:0]      sweep_count_q,
     input logic [ ENTRIES-1:0]                 issue,
     input logic [ ENTRIES-1:0]                 merge_kill,
     input logic [WIN_BITS-1:0]                 cmd_index,
@@ -59,6 +68,9 @@ module utm_order_props
   localparam int unsigned CPL_BOUND = 2 * ENTRIES;
   localparam int unsigned WAIT_BITS = 5;
   localparam int unsigned SLOTS_USED = 1 << SLOT_BITS;
+  localparam int unsigned SOURCES = 6;
+  localparam int unsigned FENCE_HELD = SHARED_ENTRIES + WIN_EXPIRE + WIN_HARVEST;
+  localparam logic [2:0] WS_DONE = 3'd4;
 
   logic init_q = 1'b1;
 
@@ -86,6 +98,10 @@ module utm_order_props
   stash_slot_t                                        stash_q;
   logic         [          ENTRIES-1:0][WIN_BITS-1:0] flight_q;
   logic         [$clog2(ENTRIES+1)-1:0]               flight_count_q;
+  logic                                               fence_wait_q;
+  fence_clear_t                                       fence_q;
+  logic                                               sweep_wait_q;
+  sweep_op_t                                          sweep_q;
 
   assign cmd_fire = ingress_order_cmd_valid && order_ingress_cmd_ready;
   assign op_fire  = order_lcache_op_valid && lcache_order_op_ready;
@@ -106,6 +122,10 @@ module utm_order_props
     harvest_q      <= alloc_order_harvest;
     stash_hold_q   <= alloc_order_stash_valid && !order_alloc_stash_take;
     stash_q        <= alloc_order_stash;
+    fence_wait_q   <= csr_order_fence_valid && !order_csr_fence_ready;
+    fence_q        <= csr_order_fence;
+    sweep_wait_q   <= sweep_order_op_valid && !order_sweep_op_ready;
+    sweep_q        <= sweep_order_op;
   end
 
   always_comb begin
@@ -114,7 +134,10 @@ module utm_order_props
       if (expire_wait_q) assume (root_order_expire_valid && root_order_expire == expire_q);
       if (harvest_wait_q) assume (alloc_order_harvest_valid && alloc_order_harvest == harvest_q);
       if (stash_hold_q) assume (alloc_order_stash_valid && alloc_order_stash == stash_q);
+      if (fence_wait_q) assume (csr_order_fence_valid && csr_order_fence == fence_q);
+      if (sweep_wait_q) assume (sweep_order_op_valid && sweep_order_op == sweep_q);
     end
+    assume (sweep_order_op.kind inside {OP_SWEEP, OP_REBUILD} && sweep_order_op.owner < 2);
     assume (ingress_order_cmd.opcode inside {OPC_START, OPC_STOP, OPC_RESTART});
 
     // Payload the window only copies is held at zero, and the fields it
@@ -162,7 +185,7 @@ module utm_order_props
   logic                               result_gate;
 
   always_ff @(posedge clk) begin
-    for (int s = 0; s < 4; s++) begin
+    for (int s = 0; s < SOURCES; s++) begin
       for (int i = 0; i < ENTRIES; i++) begin
         if (enter[s][i]) seq_q[i] <= seq_next_q + SEQ_BITS'(s);
       end
@@ -175,7 +198,7 @@ module utm_order_props
       issued_has_gate_q <= '0;
       cpl_age_q         <= '0;
     end else begin
-      seq_next_q <= seq_next_q + 4;
+      seq_next_q <= seq_next_q + SOURCES;
       if (cmd_fire) begin
         cpl_open_q[cmd_slot] <= 1'b1;
         if (ingress_order_cmd.opcode != OPC_STOP) gate_open_q[ingress_order_cmd.gate_id] <= 1'b1;
@@ -271,8 +294,40 @@ module utm_order_props
     end
   end
 
+  // Held entries and sweeps: the FENCE_CLEAR entry holds nothing else, no
+  // fence clear sits elsewhere, and sweeps stay in the shared entries, four at
+  // most, each reported done once.
+  logic [ENTRIES-1:0] sweep_entry;
+  logic [ENTRIES-1:0] fence_entry;
+  logic [        3:0] sweep_entries;
+  logic [        3:0] sweep_open_q;
+
+  always_comb begin
+    sweep_entries = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      sweep_entry[i] = valid_q[i] && state_q[i] != WS_DONE
+                       && (kind_q[i] == OP_SWEEP || kind_q[i] == OP_REBUILD);
+      fence_entry[i] = valid_q[i] && kind_q[i] == OP_FENCE_CLEAR;
+      sweep_entries += 4'(sweep_entry[i]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_open_q <= '0;
+    end else begin
+      sweep_open_q <= sweep_open_q + 4'(sweep_order_op_valid && order_sweep_op_ready)
+                      - 4'(order_sweep_done_valid);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n && !init_q) begin
+      a_fence_held : assert (!valid_q[FENCE_HELD] || kind_q[FENCE_HELD] == OP_FENCE_CLEAR);
+      a_fence_only_held : assert ((fence_entry & ~(ENTRIES'(1) << FENCE_HELD)) == '0);
+      a_sweep_shared : assert ((sweep_entry >> SHARED_ENTRIES) == '0);
+      a_sweep_max : assert (32'(sweep_entries) <= WIN_SWEEP && 32'(sweep_count_q) == 32'(sweep_entries));
+      a_sweep_done_once : assert (!order_sweep_done_valid || sweep_open_q != '0);
       a_block_order : assert (order_violation == '0);
       a_cpl_once : assert (!order_ingress_cpl_valid || cpl_open_q[cpl_slot]);
       a_retire_once : assert (!order_root_retire_valid || gate_open_q[order_root_retire.gate_id]);
@@ -323,11 +378,20 @@ bind utm_order utm_order_props #(
     .order_lcache_op          (order_lcache_op),
     .lcache_order_result_valid(lcache_order_result_valid),
     .lcache_order_result      (lcache_order_result),
+    .csr_order_fence_valid    (csr_order_fence_valid),
+    .order_csr_fence_ready    (order_csr_fence_ready),
+    .csr_order_fence          (csr_order_fence),
+    .sweep_order_op_valid     (sweep_order_op_valid),
+    .order_sweep_op_ready     (order_sweep_op_ready),
+    .sweep_order_op           (sweep_order_op),
+    .order_sweep_done_valid   (order_sweep_done_valid),
     .valid_q                  (valid_q),
     .state_q                  (state_q),
     .block_q                  (block_q),
     .entry_q                  (entry_q),
     .enter                    (enter),
+    .kind_q                   (kind_q),
+    .sweep_count_q            (sweep_count_q),
     .issue                    (issue),
     .merge_kill               (merge_kill),
     .cmd_index                (cmd_index),
