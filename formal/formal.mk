@@ -3,7 +3,7 @@
 # Bounded proofs of the window and the allocator
 # ============================================================================
 
-FORMAL_JOBS := order alloc
+FORMAL_JOBS := order alloc alloc_fence
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
 

@@ -30,6 +30,11 @@ module utm_alloc_props
     input count_delta_t lcache_alloc_count,
     input logic         lcache_alloc_line_valid,
     input line_notice_t lcache_alloc_line,
+    input logic          lcache_alloc_fence_valid,
+    input fence_notice_t lcache_alloc_fence,
+    input logic          sweep_alloc_rd_valid,
+    input logic          alloc_sweep_rd_ready,
+    input logic          alloc_sweep_rd_valid,
 
     // allocator state
     input logic        [     LEVELS-2:0]                 level_upd_valid_s1,
@@ -41,12 +46,17 @@ module utm_alloc_props
     input logic        [   STASH_BITS:0]                 stash_count_q,
     input logic                                          req_valid_q,
     input logic                                          descent_busy_q,
-    input logic        [   INFLIGHT-1:0]                 flight_valid_q
+    input logic        [   INFLIGHT-1:0]                 flight_valid_q,
+    input logic        [STASH_DEPTH-1:0]                 stash_live_q,
+    input logic        [                4:0]             change_count_q,
+    input logic                                          applied_valid_q
 );
 
   // The environment is a leaf model of every slot: FREE, ARMED or RESERVED.
   // The leaf cache may answer any requested harvest with any FREE entries of
   // its block, and may free any ARMED slot at any time (a STOP or expiry).
+  // Fence notices come only with UTM_FORMAL_FENCES, in a job of its own at a
+  // smaller depth, because they slow the solver several times over.
   localparam logic [1:0] FREE = 2'd0;
   localparam logic [1:0] ARMED = 2'd1;
   localparam logic [1:0] RESERVED = 2'd2;
@@ -68,6 +78,7 @@ module utm_alloc_props
   assign stop_slot  = {lcache_alloc_count.block, lcache_alloc_line.free_count[D_BITS-1:0]};
 
   logic [       SLOTS-1:0][          1:0] leaf_q;
+  logic [      BLOCKS-1:0]                fenced_q;
   logic [      BLOCKS-1:0][          2:0] asked_q;
   logic [      BLOCKS-1:0][     D_BITS:0] free_ref;
   logic [   ROOT_BITS-1:0]                root_ref;
@@ -89,7 +100,7 @@ module utm_alloc_props
     for (int b = 0; b < BLOCKS; b++) begin
       free_ref[b] = '0;
       for (int o = 0; o < D; o++) begin
-        free_ref[b] += (D_BITS + 1)'(leaf_q[b*D+o] == FREE);
+        free_ref[b] += (D_BITS + 1)'(leaf_q[b*D+o] == FREE && !fenced_q[b]);
       end
       root_ref += ROOT_BITS'(free_ref[b]);
     end
@@ -121,6 +132,32 @@ module utm_alloc_props
       end
     end
 
+    // A fence notice fences a block, or unfences a fenced one after the fence
+    // clear has freed its entries. Nothing else of a fenced block changes.
+`ifndef UTM_FORMAL_FENCES
+    assume (!lcache_alloc_fence_valid);
+`endif
+    if (lcache_alloc_fence_valid) begin
+      assume (init_done);
+      if (lcache_alloc_fence.fenced) begin
+        assume (!fenced_q[lcache_alloc_fence.block]);
+      end else begin
+        assume (fenced_q[lcache_alloc_fence.block]);
+        assume (lcache_alloc_fence.free_count == (D_BITS + 1)'(D));
+      end
+      assume (!lcache_alloc_count_valid
+              || lcache_alloc_count.block != lcache_alloc_fence.block);
+      assume (!lcache_alloc_harvest_valid
+              || lcache_alloc_harvest.block != lcache_alloc_fence.block
+              || harvest_count == '0);
+    end
+    if (lcache_alloc_harvest_valid && fenced_q[lcache_alloc_harvest.block]) begin
+      assume (harvest_count == '0);
+    end
+    if (stop_valid) begin
+      assume (!fenced_q[lcache_alloc_count.block]);
+    end
+
     // every count change comes from a leaf result in the same cycle
     if (stop_valid) begin
       assume (leaf_q[stop_slot] == ARMED);
@@ -138,9 +175,16 @@ module utm_alloc_props
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      leaf_q  <= '0;
-      asked_q <= '0;
+      leaf_q   <= '0;
+      asked_q  <= '0;
+      fenced_q <= '0;
     end else begin
+      if (lcache_alloc_fence_valid) begin
+        fenced_q[lcache_alloc_fence.block] <= lcache_alloc_fence.fenced;
+        if (!lcache_alloc_fence.fenced) begin
+          for (int o = 0; o < D; o++) leaf_q[lcache_alloc_fence.block*D+o] <= FREE;
+        end
+      end
       if (harvest_fire) begin
         asked_q[alloc_order_harvest.block] <= asked_q[alloc_order_harvest.block] + 1'b1;
       end
@@ -165,14 +209,22 @@ module utm_alloc_props
   logic                   duplicate;
   logic                   not_reserved;
   logic                   count_wrong;
+  logic                   stash_fenced;
+  logic                   tree_idle;
   logic [            7:0] idle_q;
 
   always_comb begin
     duplicate    = 1'b0;
     not_reserved = 1'b0;
     for (int e = 0; e < STASH_DEPTH; e++) begin
-      live[e] = 32'(STASH_BITS'(e - 32'(stash_head_q))) < 32'(stash_count_q);
+      live[e] = 32'(STASH_BITS'(e - 32'(stash_head_q))) < 32'(stash_count_q) && stash_live_q[e];
       if (live[e] && leaf_q[stash_q[e].slot] != RESERVED) not_reserved = 1'b1;
+    end
+    stash_fenced = 1'b0;
+    for (int e = 0; e < STASH_DEPTH; e++) begin
+      if (live[e] && stash_live_q[e] && fenced_q[stash_q[e].slot[SLOT_BITS-1:D_BITS]]) begin
+        stash_fenced = 1'b1;
+      end
     end
     for (int a = 0; a < STASH_DEPTH; a++) begin
       for (int b = a + 1; b < STASH_DEPTH; b++) begin
@@ -181,11 +233,14 @@ module utm_alloc_props
     end
     count_wrong = 1'b0;
     for (int l = 0; l < LEVELS - 1; l++) begin
-      if (l == LEVELS - 2 && level_upd_valid_s1[l]
-          && level_upd_after_s1[l] != ROOT_BITS'(free_ref[level_upd_node_s1[l]])) begin
+      // the last level is exact once no later change waits in the queue
+      if (l == LEVELS - 2 && level_upd_valid_s1[l] && change_count_q == '0
+          && level_upd_after_s1[l] != (fenced_q[level_upd_node_s1[l]] ? ROOT_BITS'({(D_BITS + 1) {1'b1}})
+                                       : ROOT_BITS'(free_ref[level_upd_node_s1[l]]))) begin
         count_wrong = 1'b1;
       end
-      if (level_upd_valid_s1[l] && level_upd_after_s1[l] > (ROOT_BITS'(1) << (LEVELS - 1 - l) * D_BITS)) begin
+      if (level_upd_valid_s1[l] && level_upd_after_s1[l] > (ROOT_BITS'(1) << (LEVELS - 1 - l) * D_BITS)
+          && !(l == LEVELS - 2 && level_upd_after_s1[l] == ROOT_BITS'({(D_BITS + 1) {1'b1}}))) begin
         count_wrong = 1'b1;
       end
     end
@@ -202,11 +257,25 @@ module utm_alloc_props
     end
   end
 
+  // sweep reads are answered two cycles later, in order
+  logic [1:0] sweep_read_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_read_q <= '0;
+    end else begin
+      sweep_read_q <= {sweep_read_q[0], sweep_alloc_rd_valid && alloc_sweep_rd_ready};
+    end
+  end
+
+  assign tree_idle = change_count_q == '0 && !level_upd_valid_s1[LEVELS-2] && !applied_valid_q;
+
   // Consecutive cycles with free slots, an empty stash, no harvest asked for
   // or in flight, and no count change, which holds a descent back.
   always_ff @(posedge clk) begin
     if (!rst_n || !init_done || !enable_seen_q || root_count_q == '0 || alloc_order_stash_valid
-        || alloc_order_harvest_valid || flight_valid_q != '0 || lcache_alloc_count_valid) begin
+        || alloc_order_harvest_valid || flight_valid_q != '0 || lcache_alloc_count_valid
+        || lcache_alloc_fence_valid || stash_count_q != '0) begin
       idle_q <= '0;
     end else begin
       idle_q <= idle_q + 1'b1;
@@ -218,7 +287,9 @@ module utm_alloc_props
       a_stash_unique : assert (!duplicate);
       a_stash_reserved : assert (!not_reserved);
       a_counts : assert (!count_wrong);
-      a_root : assert (!init_done || root_count_q == root_ref);
+      a_root : assert (!init_done || !tree_idle || root_count_q == root_ref);
+      a_stash_not_fenced : assert (!stash_fenced);
+      a_sweep_answer : assert (alloc_sweep_rd_valid == sweep_read_q[1]);
       a_full : assert (!alloc_order_full || (root_ref == '0 && !alloc_order_stash_valid));
       a_stash_room : assert (32'(stash_count_q) <= STASH_DEPTH);
       a_progress : assert (idle_q <= PROGRESS);
@@ -255,5 +326,13 @@ bind utm_alloc utm_alloc_props u_props (
     .stash_count_q             (stash_count_q),
     .req_valid_q               (req_valid_q),
     .descent_busy_q            (descent_busy_q),
-    .flight_valid_q            (flight_valid_q)
+    .flight_valid_q            (flight_valid_q),
+    .lcache_alloc_fence_valid  (lcache_alloc_fence_valid),
+    .lcache_alloc_fence        (lcache_alloc_fence),
+    .sweep_alloc_rd_valid      (sweep_alloc_rd_valid),
+    .alloc_sweep_rd_ready      (alloc_sweep_rd_ready),
+    .alloc_sweep_rd_valid      (alloc_sweep_rd_valid),
+    .stash_live_q              (stash_live_q),
+    .change_count_q            (change_count_q),
+    .applied_valid_q           (applied_valid_q)
 );

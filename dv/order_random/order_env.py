@@ -12,10 +12,11 @@ from cocotb.triggers import RisingEdge
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 from pyuvm import uvm_env
 
-from order_ref import (ARMED, GEN_MASK, HARVEST_TAKE, KIND_OF_OPCODE, OP_EXPIRE, OP_HARVEST,
-                      OP_NAMES, OP_RESTART, OP_START, OP_STOP, OPC_RESTART, OPC_START,
-                      OPC_STOP, RES_DONE, RES_PARKED, RES_RETRY, RESERVED, ST_FULL, ST_OK,
-                      LeafEntries, OrderGeometry, WindowRef, handle_of, op_text)
+from order_ref import (ARMED, GEN_MASK, HARVEST_TAKE, KIND_OF_OPCODE, OP_EXPIRE,
+                      OP_FENCE_CLEAR, OP_HARVEST, OP_NAMES, OP_REBUILD, OP_RESTART, OP_START,
+                      OP_STOP, OP_SWEEP, OPC_RESTART, OPC_START, OPC_STOP, RES_DONE, RES_PARKED,
+                      RES_RETRY, RESERVED, ST_FENCED, ST_FULL, ST_OK, WIN_SWEEP, LeafEntries,
+                      OrderGeometry, WindowRef, handle_of, op_text)
 
 STASH_DEPTH = 16
 GATE_IDS = 64
@@ -26,7 +27,7 @@ PROGRESS_LIMIT = 4000
 # Coverage
 # ----------------------------------------------------------------------------
 
-KINDS = ["START", "STOP", "RESTART", "EXPIRE", "HARVEST"]
+KINDS = ["START", "STOP", "RESTART", "EXPIRE", "HARVEST", "SWEEP", "REBUILD", "FENCE_CLEAR"]
 RESULTS = ["DONE", "PARKED", "RETRY"]
 
 
@@ -42,7 +43,7 @@ def sample_replay(kind):
     pass
 
 
-@CoverPoint("order.status", xf=lambda status: status, bins=[0x00, 0x06, 0x07, 0x08])
+@CoverPoint("order.status", xf=lambda status: status, bins=[0x00, 0x06, 0x07, 0x08, 0x09])
 def sample_status(status):
     pass
 
@@ -54,7 +55,8 @@ def sample_merge(size):
 
 @CoverPoint("order.cases", xf=lambda name: name,
             bins=["restart_expire_restart", "expire_with_command", "full_harvest",
-                  "full_expire", "reset"])
+                  "full_expire", "reset", "sweep_full", "fence_busy", "fenced_start",
+                  "sweep_with_command"])
 def sample_case(name):
     pass
 
@@ -105,6 +107,9 @@ class OrderBench:
             "full": False,           # free-count root is zero while the stash is empty
             "harvest": True,
             "expire": 0.02,
+            "fence": 0.0,            # a fill error fences a hot block
+            "fence_clear": 0.0,      # software clears a fence
+            "sweep": 0.0,            # the sweep offers a walk step
         }
         base.update(changes)
         self.knobs = base
@@ -146,6 +151,15 @@ class OrderBench:
         self.op_held = None
         self.all = []
         self.trace = deque(maxlen=64)
+        self.fence_offer = None
+        self.sweep_offer = None
+        self.fence_open = 0
+        self.fence_done_cycle = -10
+        self.fence_requests = deque()
+        self.fence_pending = []
+        self.sweeps_open = 0
+        self.sweep_results = []
+        self.sweep_dones = 0
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
@@ -226,6 +240,35 @@ class OrderBench:
             self.cmd_blocked += 1
         if harvest_in:
             self._admit_harvest()
+        fence_in = self.fence_offer is not None and int(dut.order_csr_fence_ready.value)
+        sweep_in = self.sweep_offer is not None and int(dut.order_sweep_op_ready.value)
+        # the held entry is free again in the cycle after its RES_DONE
+        if self.fence_offer is not None and not fence_in:
+            assert self.fence_open or self.cycle <= self.fence_done_cycle + 1, \
+                f"cycle {self.cycle}: fence clear refused with the held entry free"
+            sample_case("fence_busy")
+        if self.sweep_offer is not None and not sweep_in and self.sweeps_open == WIN_SWEEP:
+            sample_case("sweep_full")
+        if self.sweep_offer is not None and self.cmd_offer is not None and (sweep_in or command_in):
+            sample_case("sweep_with_command")
+        if fence_in:
+            self._admit_internal(OP_FENCE_CLEAR, self.fence_offer, 0)
+            self.fence_offer = None
+            self.fence_open += 1
+        if sweep_in:
+            assert self.sweeps_open < WIN_SWEEP, f"cycle {self.cycle}: a fifth sweep admitted"
+            kind, block, owner = self.sweep_offer
+            self._admit_internal(kind, block, owner)
+            self.sweep_offer = None
+            self.sweeps_open += 1
+        if int(dut.order_sweep_done_valid.value):
+            done = g.sweep_done.unpack(self._value(dut.order_sweep_done, "sweep done"))
+            result = (done["fenced"], done["freed"])
+            self.note(f"sweep done {result}")
+            assert result in self.sweep_results, \
+                f"cycle {self.cycle}: sweep done {result}, results waiting {self.sweep_results}"
+            self.sweep_results.remove(result)
+            self.sweep_dones += 1
 
         if int(dut.order_alloc_stash_take.value):
             assert self.stash, f"cycle {self.cycle}: stash take while the head is not valid"
@@ -280,6 +323,12 @@ class OrderBench:
                 and self.cmd_offer["block"] == block):
             sample_case("expire_with_command")
 
+    def _admit_internal(self, kind, block, owner):
+        o = self.ref.new(kind, self.cycle, block=block, owner=owner)
+        self.ref.admit(o, self.cycle, 1)
+        self.all.append(o)
+        self.note(f"admit {o}")
+
     def _admit_harvest(self):
         o = self.ref.new(OP_HARVEST, self.cycle, block=self.harvest_offer)
         self.ref.admit(o, self.cycle, 1)
@@ -293,6 +342,9 @@ class OrderBench:
         c = self.cmd_offer
         self.cmd_offer = None
         kind = KIND_OF_OPCODE[c["opcode"]]
+        if kind == OP_START and self.leaf.fenced and self.stash:
+            if self.stash[0][0] >> self.g.d_bits in self.leaf.fenced:
+                sample_case("fenced_start")
         o = self.ref.new(kind, self.cycle, port=c["port"], rob=c["rob"], owner=c["owner"],
                          slot=c["handle"] & 0xFFFFF, gen=c["handle"] >> 20,
                          deadline=c["deadline"], tag=c["tag"], gate_id=c["gate_id"])
@@ -421,6 +473,12 @@ class OrderBench:
                 self.expire_open = None
             if o.kind == OP_HARVEST:
                 self.harvests_open -= 1
+            if o.kind == OP_FENCE_CLEAR:
+                self.fence_open -= 1
+                self.fence_done_cycle = self.cycle
+            if o.kind in (OP_SWEEP, OP_REBUILD):
+                self.sweeps_open -= 1
+                self.sweep_results.append((int(status == ST_FENCED), o.freed))
             self._release_gate(o)
 
     def _apply_fill(self, block):
@@ -520,11 +578,12 @@ class OrderBench:
             if result == RES_PARKED:
                 self.parked[o.block] = self.parked.get(o.block, 0) + 1
                 self.last_parked[o.block] = self.cycle
+            freed = 0
             if result == RES_DONE:
-                status = self._execute(o)
+                status, freed = self._execute(o)
             self.result_offer = (op, o, result, status)
             dut.lcache_order_result.value = g.result.pack(win=op["win"], result=result,
-                                                          status=status)
+                                                          status=status, freed=freed)
         dut.lcache_order_result_valid.value = int(self.result_offer is not None)
 
         self.fill_offer = None
@@ -546,23 +605,53 @@ class OrderBench:
         self.op_ready = int(rng.random() < k["op_ready"])
         dut.lcache_order_op_ready.value = self.op_ready
 
+        # A fill error fences a block at the leaf. Its notice reaches the
+        # allocator before the stash head is shown again.
+        if rng.random() < k["fence"]:
+            self.fence_block(rng.choice(self.hot_blocks))
+        self._apply_fences()
+
         # allocator
         dut.alloc_order_stash_valid.value = int(bool(self.stash))
         if self.stash:
             slot, gen = self.stash[0]
             dut.alloc_order_stash.value = g.stash.pack(slot=slot, gen=gen)
-        # the free-count root is zero once no FREE entry is left anywhere
+        # The free-count root is zero once no FREE entry is left outside fenced
+        # blocks.
         used = sum(1 for entry in self.leaf.entries.values() if entry[0] != 0)
-        self.full_driven = int(not self.stash and (k["full"] or used == g.blocks * g.d))
+        fenced_free = sum(1 for block in self.leaf.fenced
+                          for slot in range(block * g.d, block * g.d + g.d)
+                          if self.leaf.get(slot)[0] == 0)
+        self.full_driven = int(not self.stash and (k["full"] or used + fenced_free
+                                                   == g.blocks * g.d))
         dut.alloc_order_full.value = self.full_driven
         if (self.harvest_offer is None and k["harvest"]
                 and len(self.stash) + HARVEST_TAKE * (self.harvests_open + 1) <= STASH_DEPTH
                 and rng.random() < 0.2):
             self.harvest_offer = self._pick_harvest()
-            self.harvests_open += 1
+            if self.harvest_offer is not None:
+                self.harvests_open += 1
         dut.alloc_order_harvest_valid.value = int(self.harvest_offer is not None)
         if self.harvest_offer is not None:
             dut.alloc_order_harvest.value = g.harvest.pack(block=self.harvest_offer)
+
+        # fence clears and sweep steps
+        if self.fence_offer is None and self.fence_requests:
+            self.fence_offer = self.fence_requests.popleft()
+        elif self.fence_offer is None and rng.random() < k["fence_clear"]:
+            fenced = sorted(self.leaf.fenced)
+            self.fence_offer = rng.choice(fenced) if fenced and rng.random() < 0.8 \
+                else rng.choice(self.hot_blocks)
+        dut.csr_order_fence_valid.value = int(self.fence_offer is not None)
+        if self.fence_offer is not None:
+            dut.csr_order_fence.value = g.fence_clear.pack(block=self.fence_offer)
+        if self.sweep_offer is None and rng.random() < k["sweep"]:
+            self.sweep_offer = (OP_SWEEP if rng.random() < 0.7 else OP_REBUILD,
+                                rng.choice(self.hot_blocks), rng.randrange(4))
+        dut.sweep_order_op_valid.value = int(self.sweep_offer is not None)
+        if self.sweep_offer is not None:
+            kind, block, owner = self.sweep_offer
+            dut.sweep_order_op.value = g.sweep_op.pack(kind=kind, block=block, owner=owner)
 
         # root, one EXPIRE outstanding at most
         if self.expire_offer is None and self.expire_open is None:
@@ -584,11 +673,28 @@ class OrderBench:
         if self.cmd_offer is not None:
             dut.ingress_order_cmd.value = g.win_cmd.pack(**self.cmd_offer)
 
+    def fence_block(self, block, notice=True):
+        """Fence a block at the leaf from the next cycle on. With the notice, the
+        allocator drops the block's stash slots as well; without it, the notice
+        is still on its way."""
+        self.fence_pending.append((block, notice))
+
+    def _apply_fences(self):
+        for block, notice in self.fence_pending:
+            self.leaf.fenced.add(block)
+            if notice:
+                self.stash = deque(item for item in self.stash
+                                   if item[0] >> self.g.d_bits != block)
+        self.fence_pending = []
+
     def _execute(self, o):
         status, taken = self.leaf.execute(o, self.rng)
+        if o.kind in (OP_SWEEP, OP_REBUILD):
+            o.freed = taken
+            return status, taken
         for slot, gen in taken:
             self.stash.append((slot, gen))
-        return status
+        return status, 0
 
     def _pick_harvest(self):
         """A hot block with a FREE entry, as the free counts would show, or
@@ -596,9 +702,11 @@ class OrderBench:
         d = self.g.d
         for _ in range(4):
             block = self.rng.choice(self.hot_blocks)
-            if any(self.leaf.get(slot)[0] == 0 for slot in range(block * d, block * d + d)):
+            if block not in self.leaf.fenced and \
+                    any(self.leaf.get(slot)[0] == 0 for slot in range(block * d, block * d + d)):
                 return block
-        return self.rng.randrange(self.g.blocks)
+        open_blocks = [b for b in range(self.g.blocks) if b not in self.leaf.fenced]
+        return self.rng.choice(open_blocks) if open_blocks else None
 
     def _pick_expire(self):
         block = self.rng.choice(self.hot_blocks)
@@ -690,14 +798,15 @@ class OrderBench:
     async def drain(self, limit=20000):
         """Run until every operation has ended, then check the books."""
         self.set_knobs(expire=0.0, harvest=self.knobs["harvest"], full=self.knobs["full"],
-                       op_ready=0.9, evict=0.0)
+                       op_ready=0.9, evict=0.0, fence=0.0, fence_clear=0.0, sweep=0.0)
         waited = 0
         while True:
             # harvests stop once no START waits, so none is left in flight
             if not (self.commands or self.cmd_offer or self.waiting_starts):
                 self.knobs["harvest"] = False
             if not (self.commands or self.cmd_offer or self.expire_request or self.expire_offer
-                    or self.harvest_offer
+                    or self.harvest_offer or self.fence_offer or self.sweep_offer
+                    or self.fence_requests
                     or any(o.state not in ("done", "merged") for o in self.all)
                     or any(o.completions == 0 and o.is_command for o in self.all)):
                 break
@@ -725,6 +834,9 @@ class OrderBench:
                     f"{o}: gate entry retired {o.retired} times by the window, " \
                     f"expected {expected_retire}"
         assert not self.by_win and not self.leaf_fifo, "operations still in the leaf cache"
+        sweeps = sum(o.kind in (OP_SWEEP, OP_REBUILD) for o in self.all)
+        assert not self.sweep_results and self.sweep_dones == sweeps, \
+            f"{sweeps} sweep operations, {self.sweep_dones} done, {self.sweep_results} unreported"
         assert not int(self.dut.order_lcache_op_valid.value) or not self.op_ready, \
             "window issues after every operation ended"
 

@@ -7,11 +7,14 @@ from dataclasses import dataclass, field
 
 OPC_START, OPC_STOP, OPC_RESTART = 0x01, 0x02, 0x03
 OP_START, OP_STOP, OP_RESTART, OP_EXPIRE, OP_HARVEST = 0, 1, 2, 3, 4
+OP_SWEEP, OP_REBUILD, OP_FENCE_CLEAR = 5, 6, 7
 OP_NAMES = {OP_START: "START", OP_STOP: "STOP", OP_RESTART: "RESTART", OP_EXPIRE: "EXPIRE",
-            OP_HARVEST: "HARVEST"}
+            OP_HARVEST: "HARVEST", OP_SWEEP: "SWEEP", OP_REBUILD: "REBUILD",
+            OP_FENCE_CLEAR: "FENCE_CLEAR"}
 KIND_OF_OPCODE = {OPC_START: OP_START, OPC_STOP: OP_STOP, OPC_RESTART: OP_RESTART}
 RES_DONE, RES_PARKED, RES_RETRY = 0, 1, 2
-ST_OK, ST_STALE, ST_NOT_OWNER, ST_FULL = 0x00, 0x06, 0x07, 0x08
+ST_OK, ST_STALE, ST_NOT_OWNER, ST_FULL, ST_FENCED = 0x00, 0x06, 0x07, 0x08, 0x09
+WIN_SWEEP = 4
 FREE, ARMED, RESERVED = 0, 1, 2
 GEN_MASK = 0xFFF
 HARVEST_TAKE = 4
@@ -64,6 +67,9 @@ class OrderGeometry:
                               ("gate_id", 6))
         self.result = Struct(("win", 6), ("result", 2), ("status", 8), ("freed", self.d_bits + 1))
         self.fill = Struct(("block", self.block_bits))
+        self.fence_clear = Struct(("block", self.block_bits))
+        self.sweep_op = Struct(("kind", 4), ("block", self.block_bits), ("owner", 6))
+        self.sweep_done = Struct(("fenced", 1), ("freed", self.d_bits + 1))
 
     def __str__(self):
         return f"D={self.d} blocks={self.blocks} ports={self.ports}"
@@ -108,6 +114,7 @@ class Operation:
     merged_into: "Operation" = None
     merged: list = field(default_factory=list)
     outcome: str = None
+    freed: int = 0
 
     @property
     def is_command(self):
@@ -123,6 +130,8 @@ class Operation:
             text += f" block {self.block}"
         if self.kind in (OP_STOP, OP_RESTART, OP_START):
             text += f" slot {self.slot} gen {self.gen} owner {self.owner}"
+        if self.kind in (OP_SWEEP, OP_REBUILD):
+            text += f" owner {self.owner}"
         if self.kind in (OP_RESTART, OP_START, OP_EXPIRE):
             text += f" deadline {self.deadline}"
         return text
@@ -262,6 +271,8 @@ class WindowRef:
                                         == (o.deadline, o.gate_id))
         if o.kind == OP_EXPIRE:
             return op["gate"] == 0 and op["deadline"] == o.deadline
+        if o.kind in (OP_SWEEP, OP_REBUILD):
+            return op["gate"] == 0 and op["owner"] == o.owner
         return op["gate"] == 0
 
 
@@ -280,6 +291,8 @@ class LeafEntries:
     def __init__(self, d):
         self.d = d
         self.entries = {}
+        self.fenced = set()
+        self.lost = []
 
     def get(self, slot):
         return self.entries.get(slot, [FREE, 0, 0, 0, 0])
@@ -289,7 +302,36 @@ class LeafEntries:
 
     def execute(self, o, rng):
         """Apply one operation and return its leaf status and, for a HARVEST,
-        the slots it reserved."""
+        the slots it reserved, or for a sweep the number of entries it freed."""
+        base = o.block * self.d
+        if o.block in self.fenced:
+            # nothing of a fenced block changes but by a fence clear
+            if o.kind == OP_START:
+                self.lost.append((o.slot, o.gen, o.deadline))
+            if o.kind == OP_FENCE_CLEAR:
+                for slot in range(base, base + self.d):
+                    state, gen, _, deadline, _ = self.get(slot)
+                    if state == ARMED:
+                        self.lost.append((slot, gen, deadline))
+                    if state in (ARMED, RESERVED):
+                        self.set(slot, FREE, gen)
+                self.fenced.discard(o.block)
+                return ST_OK, []
+            if o.kind in (OP_SWEEP, OP_REBUILD):
+                return ST_FENCED, 0
+            if o.kind in (OP_STOP, OP_RESTART):
+                return ST_FENCED, []
+            return ST_OK, []
+        if o.kind == OP_FENCE_CLEAR:
+            return ST_OK, []
+        if o.kind in (OP_SWEEP, OP_REBUILD):
+            freed = 0
+            for slot in range(base, base + self.d):
+                state, gen, owner = self.get(slot)[:3]
+                if o.kind == OP_SWEEP and state == ARMED and owner == o.owner:
+                    self.set(slot, FREE, gen)
+                    freed += 1
+            return ST_OK, freed
         if o.kind == OP_START:
             state, gen = self.get(o.slot)[:2]
             assert state == RESERVED, f"{o}: slot not RESERVED at its leaf write"
@@ -306,7 +348,6 @@ class LeafEntries:
             else:
                 self.set(o.slot, ARMED, gen, owner, o.deadline, tag)
             return ST_OK, []
-        base = o.block * self.d
         if o.kind == OP_EXPIRE:
             for slot in range(base, base + self.d):
                 state, gen, _, deadline, _ = self.get(slot)

@@ -154,6 +154,42 @@ class FullHeap(OrderTest):
 
 
 @pyuvm.test()
+class SweepsAndFences(OrderTest):
+    """Sweep steps, fences at the leaf and fence clears among commands on blocks
+    that miss and park. Sweeps reach their limit of four while the leaf cache
+    holds back, and STARTs meet fenced slots."""
+
+    async def scenario(self, bench):
+        bench.set_knobs(sweep=0.08, fence=0.004, fence_clear=0.03, hit=0.3, mshrs=2, park=0.5)
+        bench.seed_stash(12)
+        bench.queue_random(80, mix=(0.6, 0.2, 0.2))
+        await bench.run(800)
+        bench.queue_random(400)
+        await bench.run(2500)
+        for _ in range(6):
+            bench.set_knobs(op_ready=0.0, sweep=0.5, fence=0.0, fence_clear=0.3)
+            bench.queue_random(20)
+            await bench.run(40)
+            bench.set_knobs(sweep=0.08, fence=0.01, fence_clear=0.03, hit=0.3, mshrs=2, park=0.5)
+            await bench.run(300)
+        # A fenced block holds the stash head when a START arrives, because
+        # the fence notice has not reached the allocator yet.
+        bench.set_knobs(sweep=0.05, fence=0.0, fence_clear=0.0)
+        await bench.run(200)
+        block = bench.stash[0][0] >> bench.g.d_bits if bench.stash else bench.hot_blocks[0]
+        bench.fence_block(block, notice=False)
+        bench.queue_random(40, mix=(1.0, 0.0, 0.0))
+        await bench.run(600)
+        for block in sorted(bench.leaf.fenced):
+            bench.fence_block(block)
+        await bench.run(1)
+        bench.set_knobs(fence_clear=0.0, sweep=0.0, fence=0.0)
+        for block in sorted(bench.leaf.fenced):
+            bench.fence_requests.append(block)
+        await bench.run(200)
+
+
+@pyuvm.test()
 class ResetInTraffic(OrderTest):
     """Reset with operations in flight, then a command in the first cycle
     after reset."""
