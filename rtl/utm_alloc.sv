@@ -377,6 +377,7 @@ module utm_alloc
   logic                                    line_load;
   logic                                    pending_clear;
   logic [   LINE_BITS-1:0]                 pending_clear_line;
+  logic [CACHE_BLOCKS-1:0]                 pending_fenced;
   logic                                    line_refused;
   logic [   LINE_BITS-1:0]                 line_refused_line;
 
@@ -416,6 +417,7 @@ module utm_alloc
       // until its next notice or the unfence of its block. With a change
       // still queued the tree may be behind, so the line is only retried.
       line_refused_q <= line_refused_q & ~line_unfenced;
+      line_pending_q <= line_pending_q & ~pending_fenced;
       if (line_refused) begin
         line_pending_q[line_refused_line] <= 1'b0;
         if (!change_valid && !line_unfenced[line_refused_line]) begin
@@ -685,6 +687,23 @@ module utm_alloc
   logic [INFLIGHT-1:0]                 flight_match;
   logic [INFLIGHT-1:0]                 flight_done;
   logic [INFLIGHT-1:0]                 flight_push;
+  logic [INFLIGHT-1:0]                 flight_fenced;
+  logic                                req_fenced_q;
+  logic                                req_fenced;
+
+  // A harvest of a block that is fenced before it executes may bring no
+  // result at all, so it stops counting as in flight at the fence notice.
+  assign req_fenced = fence_drop && req_block_q == lcache_alloc_fence.block;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_fenced_q <= 1'b0;
+    end else if (descent_found) begin
+      req_fenced_q <= 1'b0;
+    end else if (req_valid_q && req_fenced) begin
+      req_fenced_q <= 1'b1;
+    end
+  end
 
   always_comb begin
     flight_match = '0;
@@ -698,17 +717,25 @@ module utm_alloc
         flight_done[f] = 1'b1;
       end
     end
+    for (int f = 0; f < INFLIGHT; f++) begin
+      flight_fenced[f] = fence_drop && flight_valid_q[f]
+                         && flight_block_q[f] == lcache_alloc_fence.block;
+    end
     flight_push = '0;
     for (int f = INFLIGHT - 1; f >= 0; f--) begin
-      if (req_fire && !flight_valid_q[f]) begin
+      if (req_fire && !req_fenced_q && !req_fenced && !flight_valid_q[f]) begin
         flight_push = '0;
         flight_push[f] = 1'b1;
       end
     end
     pending_clear      = 1'b0;
     pending_clear_line = '0;
+    pending_fenced     = '0;
     inflight_count     = '0;
     for (int f = 0; f < INFLIGHT; f++) begin
+      if (flight_fenced[f] && flight_from_line_q[f]) begin
+        pending_fenced[flight_line_q[f]] = 1'b1;
+      end
       if (flight_done[f] && flight_from_line_q[f]) begin
         pending_clear      = 1'b1;
         pending_clear_line = flight_line_q[f];
@@ -721,7 +748,7 @@ module utm_alloc
     if (!rst_n) begin
       flight_valid_q <= '0;
     end else begin
-      flight_valid_q <= (flight_valid_q & ~flight_done) | flight_push;
+      flight_valid_q <= (flight_valid_q & ~flight_done & ~flight_fenced) | flight_push;
     end
   end
 

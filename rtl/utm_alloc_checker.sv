@@ -401,7 +401,8 @@ module utm_alloc_checker
   else $error("harvest request changed while stalled");
 
   a_harvest_known :
-  assert property (lcache_alloc_harvest_valid |-> flight_match != '0)
+  assert property (lcache_alloc_harvest_valid |-> flight_match != '0
+                   || (fenced_raw_q[lcache_alloc_harvest.block] && lcache_alloc_harvest.valid == '0))
   else
     $error(
         "harvest result for block %0d, which has no harvest in flight", lcache_alloc_harvest.block

@@ -59,6 +59,7 @@ class AllocBench:
         self.sweep_answers = []
         self.fence_on_harvest = False
         self.same_cycle_fence = None
+        self.silent_fenced = False
 
     async def start(self, clock=True):
         dut = self.dut
@@ -159,7 +160,7 @@ class AllocBench:
 
     def execute_harvest(self, block):
         if block in self.fenced:
-            return dict(block=block, valid=0)
+            return None if self.silent_fenced else dict(block=block, valid=0)
         self.harvest_start = (self.harvest_start + 5) % self.geometry.d
         taken = self.leaf.harvest(block, self.harvest_start)
         rsp = dict(block=block, valid=(1 << len(taken)) - 1)

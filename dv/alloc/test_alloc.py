@@ -394,7 +394,37 @@ async def test_fenced_line_skipped(dut):
     bench.take_rate = 1.0
     await wait_for(bench, lambda: len(bench.requests) > mark + 1, limit=400)
     assert target in [block for _, block in bench.requests[mark:mark + 2]], \
-        f"cleared resident block {target} not harvested first: {bench.requests[mark:mark + 3]}"
+        f"cleared resident block {target} not harvested first: {bench.requests[mark - 2:mark + 6]} mark {mark} cycle {bench.cycle}"
     bench.take_rate = 0.0
     await cycles(bench, 40)
+    check(bench)
+
+
+@cocotb.test()
+async def test_fenced_harvest_silent(dut):
+    """A harvest in flight to a block that is then fenced may bring no result.
+    The allocator stops waiting for it, so FULL still rises when the only free
+    slots are in the fenced block."""
+    bench = await started(dut, seed=17)
+    geometry = bench.geometry
+    d = geometry.d
+    target = 1
+    for slot in range(geometry.blocks * d):
+        if slot // d != target:
+            bench.occupy(slot, gen=2)
+    bench.harvest_latency = (60, 70)
+    bench.silent_fenced = True
+    await wait_for(bench, lambda: any(block == target for _, block in bench.requests),
+                   limit=geometry.blocks * d + 2000)
+    assert any(block == target for _, block in bench.pending), "no harvest of the block in flight"
+    bench.fence(target)
+    await cycles(bench, 120)
+    assert not bench.pending, "harvests still waiting in the leaf stand-in"
+    assert int(dut.alloc_order_stash_valid.value) == 0
+    assert int(dut.alloc_order_full.value) == 1, "FULL not raised after a silent harvest"
+    bench.fence_clear(target)
+    bench.harvest_latency = (2, 8)
+    bench.takes_wanted = 2
+    await wait_for(bench, lambda: len(bench.taken) == 2, limit=400)
+    assert all(slot // d == target for _, slot, _ in bench.taken)
     check(bench)
