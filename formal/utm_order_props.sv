@@ -70,7 +70,6 @@ module utm_order_props
   localparam int unsigned SLOTS_USED = 1 << SLOT_BITS;
   localparam int unsigned SOURCES = 6;
   localparam int unsigned FENCE_HELD = SHARED_ENTRIES + WIN_EXPIRE + WIN_HARVEST;
-  localparam logic [2:0] WS_DONE = 3'd4;
 
   logic init_q = 1'b1;
 
@@ -305,8 +304,7 @@ module utm_order_props
   always_comb begin
     sweep_entries = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      sweep_entry[i] = valid_q[i] && state_q[i] != WS_DONE
-                       && (kind_q[i] == OP_SWEEP || kind_q[i] == OP_REBUILD);
+      sweep_entry[i] = valid_q[i] && (kind_q[i] == OP_SWEEP || kind_q[i] == OP_REBUILD);
       fence_entry[i] = valid_q[i] && kind_q[i] == OP_FENCE_CLEAR;
       sweep_entries += 4'(sweep_entry[i]);
     end

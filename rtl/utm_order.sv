@@ -614,15 +614,22 @@ module utm_order
   // Harvest count
   // --------------------------------------------------------------------------
 
-  logic harvest_done;
-  logic sweep_done;
+  logic               harvest_done;
+  logic               sweep_done;
+  logic               sweep_release;
+  logic [ENTRIES-1:0] release_vector;
 
+  // A sweep entry counts until it leaves the window, one cycle after its
+  // result, so that the window never holds more than WIN_SWEEP of them.
   always_comb begin
-    harvest_done = 1'b0;
-    sweep_done   = 1'b0;
+    harvest_done  = 1'b0;
+    sweep_done    = 1'b0;
+    sweep_release = 1'b0;
     for (int i = 0; i < ENTRIES; i++) begin
-      harvest_done |= result_done[i] && kind_q[i] == OP_HARVEST;
-      sweep_done   |= result_done[i] && (kind_q[i] == OP_SWEEP || kind_q[i] == OP_REBUILD);
+      harvest_done  |= result_done[i] && kind_q[i] == OP_HARVEST;
+      sweep_done    |= result_done[i] && (kind_q[i] == OP_SWEEP || kind_q[i] == OP_REBUILD);
+      sweep_release |= valid_q[i] && release_vector[i]
+                       && (kind_q[i] == OP_SWEEP || kind_q[i] == OP_REBUILD);
     end
   end
 
@@ -641,7 +648,7 @@ module utm_order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_count_q <= '0;
-    end else if (sweep_fire != sweep_done) begin
+    end else if (sweep_fire != sweep_release) begin
       sweep_count_q <= sweep_fire ? sweep_count_q + 1'b1 : sweep_count_q - 1'b1;
     end
   end
@@ -704,6 +711,7 @@ module utm_order
     assign alloc = alloc_cmd || alloc_expire || alloc_harvest || alloc_fence || alloc_sweep;
     assign release_entry = merge_kill[i]
                            || (state_q[i] == WS_DONE && !cpl_pend_q[i] && !merge_pend_q[i]);
+    assign release_vector[i] = release_entry;
     assign leaf_status = entry_q[i].kind == OP_STOP || entry_q[i].kind == OP_RESTART;
 
     // control

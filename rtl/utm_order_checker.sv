@@ -64,7 +64,6 @@ module utm_order_checker
   localparam logic [2:0] WS_IDLE = 3'd1;
   localparam logic [2:0] WS_ISSUED = 3'd2;
   localparam logic [2:0] WS_PARKED = 3'd3;
-  localparam logic [2:0] WS_DONE = 3'd4;
   localparam int unsigned SEQ_BITS = 32;
   localparam int unsigned CPL_SLOTS = (1 << PORT_BITS) * RSP_DEPTH;
   localparam int unsigned CPL_BOUND = 2 * ENTRIES + 2;
@@ -345,8 +344,7 @@ module utm_order_checker
   always_comb begin
     sweep_entries = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      is_sweep[i] = valid_q[i] && state_q[i] != WS_DONE
-                    && (kind_q[i] == OP_SWEEP || kind_q[i] == OP_REBUILD);
+      is_sweep[i] = valid_q[i] && (kind_q[i] == OP_SWEEP || kind_q[i] == OP_REBUILD);
       is_fence[i] = valid_q[i] && kind_q[i] == OP_FENCE_CLEAR;
       sweep_entries += ($clog2(ENTRIES + 1))'(is_sweep[i]);
     end
@@ -393,7 +391,7 @@ module utm_order_checker
   else $error("sweep done reported with no sweep operation open");
 
   a_sweep_done_bound :
-  assert property (32'(sweep_open_q) <= WIN_SWEEP + 1)
+  assert property (32'(sweep_open_q) <= WIN_SWEEP)
   else $error("sweep operations accepted beyond WIN_SWEEP");
 
   a_fence_ready :
