@@ -394,7 +394,7 @@ async def test_fenced_line_skipped(dut):
     bench.take_rate = 1.0
     await wait_for(bench, lambda: len(bench.requests) > mark + 1, limit=400)
     assert target in [block for _, block in bench.requests[mark:mark + 2]], \
-        f"cleared resident block {target} not harvested first: {bench.requests[mark - 2:mark + 6]} mark {mark} cycle {bench.cycle}"
+        f"cleared resident block {target} not harvested first: {bench.requests[mark:mark + 3]}"
     bench.take_rate = 0.0
     await cycles(bench, 40)
     check(bench)
