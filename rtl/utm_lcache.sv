@@ -70,6 +70,14 @@ module utm_lcache
     input  logic [BLOCK_BITS-1:0] root_lcache_prefetch_block,
 
     // --------------------------------------------------------------------------
+    // Fence clear entering the window, observed only
+    // --------------------------------------------------------------------------
+
+    input logic         csr_order_fence_valid,
+    input logic         order_csr_fence_ready,
+    input fence_clear_t csr_order_fence,
+
+    // --------------------------------------------------------------------------
     // Memory master
     // --------------------------------------------------------------------------
 
@@ -387,6 +395,35 @@ module utm_lcache
   );
 
   // --------------------------------------------------------------------------
+  // Fence state at fence clear entry
+  // --------------------------------------------------------------------------
+
+  // A fence clear acts only on a fence that was set when it entered the
+  // window. A fence set later (a writeback of the block failing while the
+  // clear waits) must survive, because software has not yet zeroed the
+  // block. At most one fence clear is in the window, so one record is enough.
+  logic                  clear_entry;
+  logic [BLOCK_BITS-1:0] clear_block_q;
+  logic                  clear_void_q;
+  logic                  clear_void_s0;
+
+  assign clear_entry = csr_order_fence_valid && order_csr_fence_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_block_q <= '0;
+      clear_void_q  <= 1'b0;
+    end else if (clear_entry) begin
+      clear_block_q <= csr_order_fence.block;
+      clear_void_q  <= 1'b0;
+    end else if (s0_fence_set && s0_op_q.block == clear_block_q) begin
+      clear_void_q <= 1'b1;
+    end
+  end
+
+  assign clear_void_s0 = clear_void_q && clear_block_q == s0_op_q.block;
+
+  // --------------------------------------------------------------------------
   // s0 decision
   // --------------------------------------------------------------------------
 
@@ -425,7 +462,7 @@ module utm_lcache
   // An operation of a fenced block completes at once and touches no data. A
   // fence clear refills its block regardless of the fence, except on a replay
   // whose fill failed again.
-  assign s0_no_effect   = s0_is_clear && !s0_fenced;
+  assign s0_no_effect   = s0_is_clear && (!s0_fenced || clear_void_s0);
   assign s0_fenced_done = s0_is_op && s0_fenced && !s0_is_clear;
   assign s0_clear_again = s0_is_op && s0_is_clear && s0_fenced && !tags_s0_hit && s0_op_q.replay;
   assign s0_clear_wait  = s0_is_clear && wb_s0_match_error && !s0_op_q.replay;

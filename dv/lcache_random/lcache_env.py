@@ -196,6 +196,7 @@ class LcacheBench:
         dut = self.dut
         for name in ("order_lcache_op_valid", "evq_lcache_event_ready", "evq_lcache_room",
                      "root_lcache_prefetch_valid", "axim_lcache_ar_ready",
+                     "csr_order_fence_valid", "order_csr_fence_ready", "csr_order_fence",
                      "axim_lcache_r_valid", "axim_lcache_aw_ready", "axim_lcache_w_ready",
                      "axim_lcache_b_valid", "order_lcache_op", "root_lcache_prefetch_block",
                      "axim_lcache_r", "axim_lcache_b"):
