@@ -40,5 +40,6 @@ utm_evq_moderate.sv
 utm_evq_drain.sv
 utm_evq.sv
 utm_csr.sv
+utm_sweep.sv
 
 utm_top.sv

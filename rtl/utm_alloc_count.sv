@@ -55,7 +55,6 @@ module utm_alloc_count
   // counts as zero in every level above it.
   localparam logic [NODE_BITS-1:0] FENCED = '1;
 
-  localparam logic [1:0] CHANGE_ADD = 2'd0;
   localparam logic [1:0] CHANGE_FENCE = 2'd1;
   localparam logic [1:0] CHANGE_UNFENCE = 2'd2;
 

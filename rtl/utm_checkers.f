@@ -12,3 +12,4 @@ utm_root_checker.sv
 utm_csr_checker.sv
 utm_axim_checker.sv
 utm_evq_checker.sv
+utm_sweep_checker.sv

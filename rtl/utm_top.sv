@@ -143,6 +143,45 @@ module utm_top
   logic                         csr_root_now_valid;
   logic [TIME_BITS-1:0]         csr_root_now;
 
+  // errors, fences and counters
+  logic                         lcache_csr_err_valid;
+  err_report_t                  lcache_csr_err;
+  logic                         evq_csr_err_valid;
+  err_report_t                  evq_csr_err;
+  logic [OWNERS-1:0]            evq_csr_ring_fail;
+  logic                         lcache_alloc_fence_valid;
+  fence_notice_t                lcache_alloc_fence;
+  logic                         csr_order_fence_valid;
+  logic                         order_csr_fence_ready;
+  fence_clear_t                 csr_order_fence;
+  logic                         ingress_csr_stat_valid;
+  cmd_stat_t                    ingress_csr_stat;
+  logic                         evq_csr_stat_valid;
+  event_stat_t                  evq_csr_stat;
+  logic                         ingress_csr_idle;
+
+  // sweep
+  logic                         csr_sweep_start_valid;
+  sweep_ctrl_t                  csr_sweep_start;
+  sweep_status_t                sweep_csr_status;
+  logic [OWNERS-1:0]            ingress_sweep_busy;
+  logic                         sweep_alloc_rd_valid;
+  logic                         alloc_sweep_rd_ready;
+  logic [ROW_BITS_LEAF-1:0]     sweep_alloc_rd_row;
+  logic                         alloc_sweep_rd_valid;
+  logic [D-1:0]                 alloc_sweep_rd_used;
+  logic                         sweep_order_op_valid;
+  logic                         order_sweep_op_ready;
+  sweep_op_t                    sweep_order_op;
+  logic                         order_sweep_done_valid;
+  sweep_done_t                  order_sweep_done;
+  logic                         sweep_ingress_release_valid;
+  quota_release_t               sweep_ingress_release;
+  logic                         sweep_evq_flush_valid;
+  logic                         evq_sweep_flush_ready;
+  logic [OWNER_BITS-1:0]        sweep_evq_flush;
+  logic                         evq_sweep_flush_done;
+
   // initialization
   logic [LEVELS-2:0]            level_init_done;
   logic                         lcache_init_done;
@@ -263,7 +302,13 @@ module utm_top
     .root_ingress_gate_id       (root_ingress_gate_id),
     .evq_ingress_release_valid  (evq_ingress_release_valid),
     .evq_ingress_release        (evq_ingress_release),
-    .ingress_csr_count          (ingress_csr_count)
+    .sweep_ingress_release_valid(sweep_ingress_release_valid),
+    .sweep_ingress_release      (sweep_ingress_release),
+    .ingress_csr_count          (ingress_csr_count),
+    .ingress_csr_idle           (ingress_csr_idle),
+    .ingress_sweep_busy         (ingress_sweep_busy),
+    .ingress_csr_stat_valid     (ingress_csr_stat_valid),
+    .ingress_csr_stat           (ingress_csr_stat)
   );
 
   // --------------------------------------------------------------------------
@@ -296,7 +341,15 @@ module utm_top
     .lcache_order_result_valid  (lcache_order_result_valid),
     .lcache_order_result        (lcache_order_result),
     .lcache_order_fill_valid    (lcache_order_fill_valid),
-    .lcache_order_fill          (lcache_order_fill)
+    .lcache_order_fill          (lcache_order_fill),
+    .csr_order_fence_valid      (csr_order_fence_valid),
+    .order_csr_fence_ready      (order_csr_fence_ready),
+    .csr_order_fence            (csr_order_fence),
+    .sweep_order_op_valid       (sweep_order_op_valid),
+    .order_sweep_op_ready       (order_sweep_op_ready),
+    .sweep_order_op             (sweep_order_op),
+    .order_sweep_done_valid     (order_sweep_done_valid),
+    .order_sweep_done           (order_sweep_done)
   );
 
   // --------------------------------------------------------------------------
@@ -320,7 +373,14 @@ module utm_top
     .lcache_alloc_count_valid   (lcache_alloc_count_valid),
     .lcache_alloc_count         (lcache_alloc_count),
     .lcache_alloc_line_valid    (lcache_alloc_line_valid),
-    .lcache_alloc_line          (lcache_alloc_line)
+    .lcache_alloc_line          (lcache_alloc_line),
+    .lcache_alloc_fence_valid   (lcache_alloc_fence_valid),
+    .lcache_alloc_fence         (lcache_alloc_fence),
+    .sweep_alloc_rd_valid       (sweep_alloc_rd_valid),
+    .alloc_sweep_rd_ready       (alloc_sweep_rd_ready),
+    .sweep_alloc_rd_row         (sweep_alloc_rd_row),
+    .alloc_sweep_rd_valid       (alloc_sweep_rd_valid),
+    .alloc_sweep_rd_used        (alloc_sweep_rd_used)
   );
 
   // --------------------------------------------------------------------------
@@ -348,6 +408,10 @@ module utm_top
     .lcache_alloc_count         (lcache_alloc_count),
     .lcache_alloc_line_valid    (lcache_alloc_line_valid),
     .lcache_alloc_line          (lcache_alloc_line),
+    .lcache_alloc_fence_valid   (lcache_alloc_fence_valid),
+    .lcache_alloc_fence         (lcache_alloc_fence),
+    .lcache_csr_err_valid       (lcache_csr_err_valid),
+    .lcache_csr_err             (lcache_csr_err),
     .lcache_evq_event_valid     (lcache_evq_event_valid),
     .evq_lcache_event_ready     (evq_lcache_event_ready),
     .lcache_evq_event           (lcache_evq_event),
@@ -355,6 +419,9 @@ module utm_top
     .root_lcache_prefetch_valid (root_lcache_prefetch_valid),
     .lcache_root_prefetch_ready (lcache_root_prefetch_ready),
     .root_lcache_prefetch_block (root_lcache_prefetch_block),
+    .csr_order_fence_valid      (csr_order_fence_valid),
+    .order_csr_fence_ready      (order_csr_fence_ready),
+    .csr_order_fence            (csr_order_fence),
     .lcache_axim_ar_valid       (lcache_axim_ar_valid),
     .axim_lcache_ar_ready       (axim_lcache_ar_ready),
     .lcache_axim_ar             (lcache_axim_ar),
@@ -449,6 +516,15 @@ module utm_top
     .evq_csr_ring              (evq_csr_ring),
     .evq_ingress_release_valid (evq_ingress_release_valid),
     .evq_ingress_release       (evq_ingress_release),
+    .evq_csr_err_valid         (evq_csr_err_valid),
+    .evq_csr_err               (evq_csr_err),
+    .evq_csr_ring_fail         (evq_csr_ring_fail),
+    .evq_csr_stat_valid        (evq_csr_stat_valid),
+    .evq_csr_stat              (evq_csr_stat),
+    .sweep_evq_flush_valid     (sweep_evq_flush_valid),
+    .evq_sweep_flush_ready     (evq_sweep_flush_ready),
+    .sweep_evq_flush           (sweep_evq_flush),
+    .evq_sweep_flush_done      (evq_sweep_flush_done),
     .evq_axim_aw_valid         (evq_axim_aw_valid),
     .axim_evq_aw_ready         (axim_evq_aw_ready),
     .evq_axim_aw               (evq_axim_aw),
@@ -520,6 +596,36 @@ module utm_top
   );
 
   // --------------------------------------------------------------------------
+  // Owner flush and rebuild
+  // --------------------------------------------------------------------------
+
+  utm_sweep u_sweep (
+    .clk                         (clk),
+    .rst_n                       (rst_sync_n),
+    .csr_sweep_start_valid       (csr_sweep_start_valid),
+    .csr_sweep_start             (csr_sweep_start),
+    .sweep_csr_status            (sweep_csr_status),
+    .ingress_sweep_busy          (ingress_sweep_busy),
+    .ingress_csr_count           (ingress_csr_count),
+    .sweep_alloc_rd_valid        (sweep_alloc_rd_valid),
+    .alloc_sweep_rd_ready        (alloc_sweep_rd_ready),
+    .sweep_alloc_rd_row          (sweep_alloc_rd_row),
+    .alloc_sweep_rd_valid        (alloc_sweep_rd_valid),
+    .alloc_sweep_rd_used         (alloc_sweep_rd_used),
+    .sweep_order_op_valid        (sweep_order_op_valid),
+    .order_sweep_op_ready        (order_sweep_op_ready),
+    .sweep_order_op              (sweep_order_op),
+    .order_sweep_done_valid      (order_sweep_done_valid),
+    .order_sweep_done            (order_sweep_done),
+    .sweep_ingress_release_valid (sweep_ingress_release_valid),
+    .sweep_ingress_release       (sweep_ingress_release),
+    .sweep_evq_flush_valid       (sweep_evq_flush_valid),
+    .evq_sweep_flush_ready       (evq_sweep_flush_ready),
+    .sweep_evq_flush             (sweep_evq_flush),
+    .evq_sweep_flush_done        (evq_sweep_flush_done)
+  );
+
+  // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
 
@@ -532,6 +638,7 @@ module utm_top
     .root_min             (root_csr_min),
     .init_done            (all_csr_init_done),
     .root_csr_idle        (root_csr_idle),
+    .ingress_csr_idle     (ingress_csr_idle),
     .csr_root_now_valid   (csr_root_now_valid),
     .csr_root_now         (csr_root_now),
     .cfg                  (csr_all_cfg),
@@ -543,6 +650,21 @@ module utm_top
     .evq_csr_cons_refused (evq_csr_cons_refused),
     .evq_csr_ring         (evq_csr_ring),
     .csr_evq_ring_reset   (csr_evq_ring_reset),
+    .evq_csr_ring_fail    (evq_csr_ring_fail),
+    .lcache_csr_err_valid (lcache_csr_err_valid),
+    .lcache_csr_err       (lcache_csr_err),
+    .evq_csr_err_valid    (evq_csr_err_valid),
+    .evq_csr_err          (evq_csr_err),
+    .ingress_csr_stat_valid (ingress_csr_stat_valid),
+    .ingress_csr_stat     (ingress_csr_stat),
+    .evq_csr_stat_valid   (evq_csr_stat_valid),
+    .evq_csr_stat         (evq_csr_stat),
+    .csr_order_fence_valid (csr_order_fence_valid),
+    .order_csr_fence_ready (order_csr_fence_ready),
+    .csr_order_fence      (csr_order_fence),
+    .csr_sweep_start_valid (csr_sweep_start_valid),
+    .csr_sweep_start      (csr_sweep_start),
+    .sweep_csr_status     (sweep_csr_status),
     .irq_error            (irq_error),
     .s_axil_awaddr        (s_axil_awaddr),
     .s_axil_awvalid       (s_axil_awvalid),

@@ -15,3 +15,7 @@ lint_off -rule SYNCASYNCNET -file "*/utm_reset_sync.sv" -match "*u_reset_sync.ou
 // Checkers take whole unit payloads and assert on some of their fields, so
 // the remaining bits of those ports are unused by design.
 lint_off -rule UNUSEDSIGNAL -file "*/utm_*_checker.sv"
+
+// The allocator checker keeps a reference fence bit for every leaf block, and
+// its reset fills 32,768 bits at the default build. Simulation only.
+lint_off -rule WIDTHCONCAT -file "*/utm_alloc_checker.sv" -match "*Replication of more that*"
