@@ -102,7 +102,7 @@ slots, FULL and no hang
 writeback SLVERR, LOST from the     WritebackError         top-measure-faults    failing
 writeback buffer, zero and clear
 reset during a fence clear          ResetInFenceClear      top-measure-faults    failing
-event write and producer-index      RingWriteErrors        top-measure-faults    failing
+event write and producer-index      RingWriteErrors        top-measure-faults    passing
 write errors, flush and new ring
 of a failed owner
 counters and error log against      every test of          top-measure-faults,   failing
@@ -141,7 +141,6 @@ FlushFenced
 FullFenced          a START answers OK although every slot outside the fenced
                     block is live
 WritebackError      no LOST event follows a failed writeback
-RingWriteErrors     OWNER_CTRL keeps the enable after a ring write error
 FlushUnderTraffic   a timer that the flush should have freed is still live
 FlushReenable       a ring register write is refused after the flush, because
                     COUNT is not zero

@@ -650,6 +650,30 @@ class ModelSelfTest(unittest.TestCase):
         self.assertEqual(owner.expire_ok, 1)
         self.assertEqual(model.error_count(), 1)
 
+    def test_failed_ring_settles(self):
+        model = make_model()
+        handles = [start(model, slot, 40 + slot, 30) for slot in (1, 2)]
+        owner = model.owners[0]
+        timer = model.timers[handles[0]]
+        event = Event(handles[0], timer.dl_lo, 45, fmt.EXPIRED, 0, timer.tag)
+        model.event_write(0, owner.ring_slot_address(0), event.encode(), 60)
+        model.event_done(0, 61)
+        self.assertFalse(model.rings_settled())
+        model.prod_write(0, 1, True, 62)
+        model.prod_done(0, 63)
+        self.assertTrue(model.rings_settled())
+
+        # the failed ring is never written back past its first event
+        timer = model.timers[handles[1]]
+        event = Event(handles[1], timer.dl_lo, 70, fmt.EXPIRED, 0, timer.tag)
+        model.event_write(0, owner.ring_slot_address(1), event.encode(), 70)
+        self.assertFalse(model.rings_settled())
+        model.event_done(0, 80, False, True)
+        model.ring_error(0, 3, owner.ring_slot_address(1), 80)
+        self.assertTrue(model.rings_settled())
+        model.check_quiescent(200)
+        self.assertFalse(model.errors)
+
     def test_bad_owner_after_ring_failure(self):
         model = make_model()
         model.ring_error(0, 4, 0x40, 100)

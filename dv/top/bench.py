@@ -556,9 +556,8 @@ class Bench:
     def busy(self):
         if self.in_flight() or self.memory.outstanding():
             return True
-        for owner in self.model.owners:
-            if owner.written_back != owner.issued or len(owner.completed) != owner.issued:
-                return True
+        if not self.model.rings_settled():
+            return True
         return any(self.model.owners[timer.owner].failed_at is None
                    for timer in self.model.due_timers(self.cycle))
 

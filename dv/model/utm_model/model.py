@@ -1420,6 +1420,20 @@ class UtmModel:
                            f"owner {index}: producer index written back {owner.written_back}, "
                            f"events {owner.issued}")
 
+    def rings_settled(self):
+        """Every event write answered, and every ring that has not failed
+        written back up to its last event.
+
+        A failed ring never covers its later events by a writeback, so only
+        its write responses are waited for.
+        """
+        for owner in self.owners:
+            if len(owner.completed) != owner.issued:
+                return False
+            if owner.failed_at is None and owner.written_back != owner.issued:
+                return False
+        return True
+
     def prod_index(self, owner_index):
         owner = self.owners[owner_index]
         return self._consumable(owner) % owner.modulus
