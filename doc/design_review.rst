@@ -148,7 +148,7 @@ clock miss or minor.
      - hang
      - A fenced block's FREE count is removed from the tree and added back,
        recounted, when its fence is cleared.
-     - not implemented in this release (fencing). The rule is in doc/interface.rst and in doc/test_plan.rst
+     - test-alloc_* (test_fenced_only_free_is_full), test-top-d4l2-faults (FullFenced)
    * - R17
      - A RESTART with an earlier deadline merges into an older RESTART and its
        gate entry is retired at once. The gate then holds only the later
@@ -164,7 +164,7 @@ clock miss or minor.
      - data corruption
      - A fenced block's slots leave the stash. Fence clear turns every
        RESERVED entry of the block to FREE and recounts its free count.
-     - not implemented in this release (fencing). The rule is in doc/interface.rst and in doc/test_plan.rst
+     - test-top-measure-faults (FenceReserved, FenceClearCases), test-lcache_* (test_fence_clear), formal-alloc_fence
    * - R19
      - An owner flush resets the ring and releases quota while one of the
        owner's events is still in the event buffer. The event lands in the
@@ -174,4 +174,16 @@ clock miss or minor.
      - A flush drains or discards the owner's buffered events and waits for
        every response of its event and producer-index writes before it resets
        the indices and releases quota.
-     - not implemented in this release (owner flush). The rule is in doc/interface.rst and in doc/test_plan.rst
+     - test-evq_* (test_flush, test_flush_behind_stall), test-top-measure-sweep (FlushExpiryRace, FlushUnderTraffic)
+   * - R20
+     - FENCE_CLEAR of block B is written while B is not fenced, and a START
+       that took a slot of B enters behind it. B's writeback then fails and
+       fences B. The clear refills and unfences B and turns the RESERVED slot
+       FREE, so the START, already answered OK, has no timer, and software's
+       required zeroing of B later wipes timers armed after the clear.
+     - data corruption
+     - A fence clear acts only on a fence that was set when it entered the
+       window. The leaf cache records the block of the one fence clear in the
+       window and voids it when a fence of that block is set later, so the
+       START meets the fence and ends as a LOST event.
+     - protocol model utm_message (case 6.5)
