@@ -25,7 +25,12 @@ module utm_root_checker
   input logic                            order_root_expire_ready,
   input expire_req_t                     root_order_expire,
   input logic                            root_lcache_prefetch_valid,
+  input logic                            lcache_root_prefetch_ready,
+  input logic         [  BLOCK_BITS-1:0] root_lcache_prefetch_block,
   input logic         [      LEVELS-2:0] root_level_rd_valid,
+  input logic         [LEVELS-2:0][BLOCK_BITS-1:0] root_level_rd_row,
+  input logic         [      LEVELS-2:0] level_root_rd_valid,
+  input logic         [      LEVELS-2:0] rd_valid_q,
   input logic         [GATE_ENTRIES-1:0] gate_valid_q,
   input logic                            pop_pending_q
 );
@@ -125,13 +130,42 @@ module utm_root_checker
                                           level_root_upd.gate})
   ) else $error("message control bits unknown");
 
-  a_prefetch_idle : assert property (!root_lcache_prefetch_valid && root_level_rd_valid == '0)
-    else $error("prefetch request from the root");
-
   c_expire_waits : cover property (root_order_expire_valid && !order_root_expire_ready);
   c_two_retires : cover property (marker_gate && order_root_retire_valid);
   c_gate_full : cover property (!root_ingress_gate_ready);
   c_now_write : cover property (csr_root_now_valid);
+
+  // --------------------------------------------------------------------------
+  // Prefetch walk
+  // --------------------------------------------------------------------------
+
+  a_prefetch_stable : assert property (
+    root_lcache_prefetch_valid && !lcache_root_prefetch_ready
+      |=> root_lcache_prefetch_valid && $stable(root_lcache_prefetch_block)
+  ) else $error("prefetch request changed before it was taken");
+
+  a_read_one_level : assert property ($onehot0(root_level_rd_valid))
+    else $error("row reads of two levels in one cycle");
+
+  a_read_pulse : assert property (root_level_rd_valid != '0 |=> root_level_rd_valid == '0)
+    else $error("row read held for a second cycle");
+
+  // a level answers only the read of two cycles before
+  for (genvar l = 0; l < LEVELS - 1; l++) begin : g_read
+    a_answer_asked : assert property (level_root_rd_valid[l] |-> $past(rd_valid_q[l], 2))
+      else $error("answer of level %0d with no read two cycles before", l + 1);
+
+    if (l * D_BITS < BLOCK_BITS) begin : g_row_range
+      a_row_range : assert property (
+        root_level_rd_valid[l] |-> (root_level_rd_row[l] >> (l * D_BITS)) == '0
+      ) else $error("row %0d read beyond level %0d", root_level_rd_row[l], l + 1);
+    end
+
+    c_read_refused : cover property (rd_valid_q[l] ##2 !level_root_rd_valid[l]);
+  end
+
+  c_prefetch_sent : cover property (root_lcache_prefetch_valid && lcache_root_prefetch_ready);
+  c_prefetch_waits : cover property (root_lcache_prefetch_valid && !lcache_root_prefetch_ready);
 
   // verilog_format: on
 
@@ -157,7 +191,12 @@ bind utm_root utm_root_checker u_checker (
   .order_root_expire_ready   (order_root_expire_ready),
   .root_order_expire         (root_order_expire),
   .root_lcache_prefetch_valid(root_lcache_prefetch_valid),
+  .lcache_root_prefetch_ready(lcache_root_prefetch_ready),
+  .root_lcache_prefetch_block(root_lcache_prefetch_block),
   .root_level_rd_valid       (root_level_rd_valid),
+  .root_level_rd_row         (root_level_rd_row),
+  .level_root_rd_valid       (level_root_rd_valid),
+  .rd_valid_q                (rd_valid_q),
   .gate_valid_q              (gate_valid_q),
   .pop_pending_q             (pop_pending_q)
 );

@@ -3,6 +3,8 @@
 # Reference model, driver and checker around the root
 # ============================================================================
 
+import random
+
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
@@ -14,6 +16,12 @@ GATE_ENTRIES = 64
 # A decision may rest on root, gate and time base up to this many cycles old,
 # and must be taken once a pop has been allowed for that long.
 DECISION_LAG = 3
+
+# A level answers a served row read this many cycles after it
+READ_LATENCY = 2
+
+# Prefetch horizon beyond one tick, in cycles
+HORIZON_CYCLES = 256
 
 
 def key(deadline, now):
@@ -46,6 +54,70 @@ class RootModel:
         return all(key(g, now) >= key(deadline, now) for g in self.gate.values())
 
 
+def horizon_bound(prescaler, to_next_tick):
+    """Largest key that is reached within one tick plus the horizon, with
+    to_next_tick cycles left until now steps."""
+    if prescaler == 0:
+        return 0
+    best = 0
+    key_value = 1
+    while (key_value - 1) * prescaler + to_next_tick <= prescaler + HORIZON_CYCLES:
+        best = key_value
+        key_value += 1
+    return max(best, 1)
+
+
+class LevelModel:
+    """On-chip levels built from leaf block minima, answering row reads."""
+
+    def __init__(self, d_bits, levels):
+        self.d_bits = d_bits
+        self.d = 1 << d_bits
+        self.levels = levels
+        self.set_blocks({})
+
+    def set_blocks(self, minima, now=0):
+        """minima maps a block to (deadline, offset) of its earliest timer."""
+        self.now = now
+        last = self.levels - 1
+        self.entries = {last: {}}
+        for block, (deadline, offset) in minima.items():
+            self.entries[last][block] = (deadline, (block << self.d_bits) | offset)
+        for level in range(last - 1, 0, -1):
+            below = self.entries[level + 1]
+            here = {}
+            for node, (deadline, slot) in below.items():
+                parent = node >> self.d_bits
+                if parent not in here or self._earlier((deadline, slot), here[parent], node,
+                                                       here[parent][2]):
+                    here[parent] = (deadline, slot, node)
+            self.entries[level] = {n: (dl, slot) for n, (dl, slot, _) in here.items()}
+
+    def _earlier(self, a, b, node_a, node_b):
+        ka, kb = key(a[0], self.now), key(b[0], self.now)
+        return ka < kb or (ka == kb and node_a < node_b)
+
+    def row(self, level, row):
+        """The D entries of one row as (valid, deadline, slot)."""
+        out = []
+        for position in range(self.d):
+            node = (row << self.d_bits) | position
+            if node in self.entries[level]:
+                deadline, slot = self.entries[level][node]
+                out.append((1, deadline, slot))
+            else:
+                low_bits = (self.levels - level) * self.d_bits
+                out.append((0, 0, node << low_bits))
+        return out
+
+    def expected(self, now, bound, limit=4):
+        """Blocks the walk must prefetch, earliest first: the four earliest
+        blocks within the bound, ties to the lower block."""
+        last = self.entries[self.levels - 1]
+        near = [(key(dl, now), block) for block, (dl, _) in last.items() if key(dl, now) <= bound]
+        return [block for _, block in sorted(near)[:limit]]
+
+
 class RootBench:
     def __init__(self, dut):
         self.dut = dut
@@ -67,6 +139,17 @@ class RootBench:
         self.in_reset = False
         self.root_before = 0
         self.write_allowed = True
+        self.heap = LevelModel(self.d_bits, self.levels)
+        self.level_answers = False
+        self.refuse_share = 0.0
+        self.prefetch_ready_share = 0.0
+        self.random_rows = False
+        self.reads = []
+        self.read_count = 0
+        self.refused = 0
+        self.prefetches = []
+        self.prefetch_seen = None
+        self.rng = random.Random(7)
 
     # ------------------------------------------------------------------------
     # Start and reset
@@ -113,6 +196,8 @@ class RootBench:
         self.taken = False
         self.root_before = 0
         self.write_allowed = True
+        self.reads = []
+        self.prefetch_seen = None
         self.dut.rst_n.value = 1
         self.in_reset = False
         assert int(self.dut.now.value) == 0, "now not cleared by reset"
@@ -130,6 +215,8 @@ class RootBench:
         now = int(self.dut.now.value)
         self._check(now)
         taken = self._drive(now, upd, insert, retire, ready, now_write)
+        self._serve_levels()
+        self._serve_prefetch()
         self.cycle += 1
         return taken
 
@@ -240,6 +327,65 @@ class RootBench:
         else:
             dut.order_root_retire_valid.value = 0
         return taken
+
+    # ------------------------------------------------------------------------
+    # Level reads and prefetch requests
+    # ------------------------------------------------------------------------
+
+    def _pack_min(self, valid, deadline, slot):
+        return (((valid << 32) | (deadline & TIME_MASK)) << self.slot_bits) | slot
+
+    def _serve_levels(self):
+        """Answer the read seen READ_LATENCY cycles ago, and note this one."""
+        dut = self.dut
+        requested = int(dut.root_level_rd_valid.value)
+        row_value = int(dut.root_level_rd_row.value)
+        assert requested & (requested - 1) == 0, f"cycle {self.cycle}: reads of two levels"
+        if requested:
+            level = requested.bit_length()
+            row = (row_value >> ((level - 1) * self.block_bits)) & ((1 << self.block_bits) - 1)
+            assert row >> ((level - 1) * self.d_bits) == 0, \
+                f"cycle {self.cycle}: row {row} beyond level {level}"
+            served = self.level_answers and self.rng.random() >= self.refuse_share
+            self.read_count += 1
+            self.refused += int(not served)
+            self.reads.append((self.cycle + READ_LATENCY, level, row, served))
+        else:
+            self.reads.append(None)
+        answer = self.reads.pop(0) if len(self.reads) > READ_LATENCY else None
+        if answer is None or not answer[3]:
+            dut.level_root_rd_valid.value = 0
+            return
+        _, level, row, _ = answer
+        if self.random_rows:
+            entries = [(self.rng.getrandbits(1), self.rng.getrandbits(32),
+                        self.rng.getrandbits(self.slot_bits)) for _ in range(1 << self.d_bits)]
+        else:
+            entries = self.heap.row(level, row)
+        packed = 0
+        for position in reversed(range(len(entries))):
+            packed = (packed << (self.slot_bits + 33)) | self._pack_min(*entries[position])
+        width = (self.slot_bits + 33) << self.d_bits
+        dut.level_root_rd_valid.value = 1 << (level - 1)
+        dut.level_root_rd_data.value = packed << (width * (level - 1))
+
+    def _serve_prefetch(self):
+        """Drive ready at random and record every transfer."""
+        dut = self.dut
+        valid = int(dut.root_lcache_prefetch_valid.value)
+        block = int(dut.root_lcache_prefetch_block.value) if valid else None
+        if self.prefetch_seen is not None:
+            assert valid and block == self.prefetch_seen, \
+                f"cycle {self.cycle}: prefetch request changed before it was taken"
+        ready = int(self.rng.random() < self.prefetch_ready_share)
+        dut.lcache_root_prefetch_ready.value = ready
+        if valid and ready:
+            self.prefetches.append((self.cycle, block))
+            self.prefetch_seen = None
+        elif valid:
+            self.prefetch_seen = block
+        else:
+            self.prefetch_seen = None
 
     # ------------------------------------------------------------------------
     # Helpers

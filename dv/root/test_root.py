@@ -8,7 +8,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from root_bench import GATE_ENTRIES, TIME_MASK, RootBench
+from root_bench import GATE_ENTRIES, TIME_MASK, RootBench, key
 
 
 async def bench_for(dut, prescaler=0):
@@ -404,3 +404,190 @@ async def test_random_traffic(dut):
         await bench.step(**kwargs)
     dut._log.info("%d EXPIREs, %d writes of now", len(bench.requests), writes)
     assert len(bench.requests) > 20 and writes > 10
+
+
+# ----------------------------------------------------------------------------
+# Prefetch walk
+# ----------------------------------------------------------------------------
+
+
+def random_minima(bench, count, now, near, rng):
+    """count blocks with their minima; near of them due now or earlier."""
+    blocks = rng.sample(range(1 << bench.block_bits), min(count, 1 << bench.block_bits))
+    minima = {}
+    for index, block in enumerate(blocks):
+        if index < near:
+            deadline = now - rng.choice([0, 0, 1, 2, 5, 40])
+        else:
+            deadline = now + rng.randrange(1, 5000)
+        minima[block] = (deadline & TIME_MASK, rng.randrange(1 << bench.d_bits))
+    return minima
+
+
+def check_earliest(minima, now, seen, expected, where):
+    """seen holds the expected keys, earliest first. Among equal keys at the
+    cut, any blocks may be taken."""
+    def key_of(block):
+        return key(minima[block][0], now)
+    assert len(set(seen)) == len(seen), f"{where}: a block sent twice: {seen}"
+    assert all(block in minima for block in seen), f"{where}: unknown block in {seen}"
+    got = [key_of(block) for block in seen]
+    want = [key_of(block) for block in expected]
+    assert got == want, f"{where}: prefetched {seen} with keys {got}, expected keys {want}"
+
+
+async def prefetch_round(bench, minima, now, cycles):
+    """Serve the heap for some cycles and return the prefetches seen."""
+    bench.heap.set_blocks(minima, now)
+    first = len(bench.prefetches)
+    await bench.idle(cycles)
+    return [block for _, block in bench.prefetches[first:]]
+
+
+@cocotb.test()
+async def test_prefetch_earliest_blocks(dut):
+    """With time held, the walk prefetches the four earliest due blocks,
+    earliest first, through refused reads and a slow prefetch handshake."""
+    bench = await bench_for(dut, prescaler=0)
+    rng = random.Random(11)
+    bench.level_answers = True
+    for round_index in range(14):
+        bench.refuse_share = (0.0, 0.3, 0.7)[round_index % 3]
+        bench.prefetch_ready_share = (1.0, 0.5, 0.2)[round_index % 3]
+        now = int(dut.now.value)
+        count = rng.choice([1, 3, 6, 20, 60])
+        near = rng.randrange(0, count + 1)
+        minima = random_minima(bench, count, now, near, rng)
+        # ties on one deadline go to the lower block
+        if round_index % 4 == 3:
+            minima = {block: (now, offset) for block, (_, offset) in minima.items()}
+        bench.heap.set_blocks(minima, now)
+        expected = bench.heap.expected(now, 0)
+        first = len(bench.prefetches)
+        bench.heap.set_blocks(minima, now)
+        for _ in range(600):
+            if len(bench.prefetches) - first >= len(expected):
+                break
+            await bench.step()
+        await bench.idle(20)
+        seen = [block for _, block in bench.prefetches[first:]]
+        check_earliest(minima, now, seen, expected, f"round {round_index}")
+
+        # nothing is sent again before the resend time, then the same blocks
+        sent_at = {block: cycle for cycle, block in bench.prefetches[first:]}
+        if sent_at:
+            await bench.idle(max(sent_at.values()) + 700 - bench.cycle)
+        later = bench.prefetches[first + len(seen):]
+        for block, cycle in sent_at.items():
+            again = [c for c, b in later if b == block]
+            assert again, f"round {round_index}: block {block} not sent again"
+            assert again[0] - cycle >= 255, \
+                f"round {round_index}: block {block} sent again after {again[0] - cycle} cycles"
+        assert {b for _, b in later} <= set(seen), f"round {round_index}: other blocks in {later}"
+
+        # an empty heap lets every sent block age out
+        await prefetch_round(bench, {}, now, 300)
+    dut._log.info("%d row reads, %d refused", bench.read_count, bench.refused)
+    assert bench.refused > 20
+
+
+@cocotb.test()
+async def test_prefetch_no_answer(dut):
+    """Reads that are never served are asked again and nothing is sent."""
+    bench = await bench_for(dut, prescaler=0)
+    bench.prefetch_ready_share = 1.0
+    now = int(dut.now.value)
+    bench.heap.set_blocks({bench.block(3): (now, 0)}, now)
+    await bench.idle(200)
+    assert bench.read_count > 30 and not bench.prefetches
+    bench.level_answers = True
+    await bench.idle(60)
+    assert [block for _, block in bench.prefetches] == [bench.block(3)]
+
+
+@cocotb.test()
+async def test_prefetch_horizon(dut):
+    """A block is prefetched no earlier than one tick plus 256 cycles before
+    now reaches its deadline, and soon after that point."""
+    bench = await bench_for(dut, prescaler=0)
+    bench.level_answers = True
+    bench.prefetch_ready_share = 1.0
+    block = bench.block(5)
+    for prescaler, ahead in ((384, 4), (257, 5), (256, 4), (100, 9), (7, 70), (1, 400)):
+        bench.set_prescaler(prescaler)
+        await bench.idle(prescaler + 300)
+        now = int(dut.now.value)
+        deadline = (now + ahead) & TIME_MASK
+        first = len(bench.prefetches)
+        bench.heap.set_blocks({block: (deadline, 1)}, now)
+        sent = None
+        while int(dut.now.value) != deadline:
+            await bench.step()
+            if sent is None and len(bench.prefetches) > first:
+                sent = bench.prefetches[first][0]
+        reached = bench.cycle
+        assert sent is not None, f"N={prescaler}: no prefetch before the deadline"
+        early = reached - sent
+        assert early <= prescaler + 256 + 4, \
+            f"N={prescaler}: prefetch {early} cycles before the deadline"
+        assert early >= min(prescaler + 256, ahead * prescaler) - 80, \
+            f"N={prescaler}: prefetch only {early} cycles before the deadline"
+        bench.heap.set_blocks({}, now)
+        bench.set_prescaler(0)
+        await bench.idle(300)
+
+
+@cocotb.test()
+async def test_prefetch_after_pop(dut):
+    """A block just popped is not prefetched again from a stale level entry,
+    and is prefetched for its next timer."""
+    bench = await bench_for(dut, prescaler=0)
+    bench.level_answers = True
+    bench.prefetch_ready_share = 1.0
+    await set_now(bench, 1000)
+    first, second = bench.block(9), bench.block(2)
+    bench.heap.set_blocks({first: (998, 1), second: (999, 0)}, 1000)
+    await bench.idle(80)
+    assert [b for _, b in bench.prefetches] == [first, second]
+
+    # the root pops the first block while the levels still show it
+    await bench.step(upd=bench.root_update(998, block=first, offset=1))
+    await bench.idle(300)
+    assert bench.requests and bench.requests[0][1] == (first, 998)
+    sent = [b for _, b in bench.prefetches[2:]]
+    assert first not in sent, f"popped block prefetched again from a stale entry: {sent}"
+
+    # its next timer is prefetched
+    bench.heap.set_blocks({first: (1000, 3), second: (999, 0)}, 1000)
+    await bench.idle(80)
+    sent = [b for _, b in bench.prefetches[2:]]
+    assert first in sent, f"block not prefetched for its next timer: {sent}"
+    await bench.pop_marker()
+
+
+@cocotb.test()
+async def test_prefetch_with_random_rows(dut):
+    """Random answers, refusals and a random prefetch handshake beside root
+    traffic: rows stay in range and the request is held until taken."""
+    bench = await bench_for(dut, prescaler=1)
+    bench.level_answers = True
+    bench.random_rows = True
+    bench.refuse_share = 0.3
+    bench.prefetch_ready_share = 0.4
+    blocks = 1 << bench.block_bits
+    marker_at = None
+    for _ in range(3000):
+        now = int(dut.now.value)
+        kwargs = {}
+        if bench.taken and marker_at is None:
+            marker_at = bench.cycle + random.randrange(2, 30)
+        if marker_at is not None and bench.cycle >= marker_at:
+            kwargs["upd"] = dict(pop=1, **bench.root_update(now + random.randrange(-5, 60),
+                                                            block=random.randrange(blocks)))
+            marker_at = None
+        elif random.random() < 0.05:
+            kwargs["upd"] = bench.root_update(now + random.randrange(-3, 80),
+                                              block=random.randrange(blocks))
+        await bench.step(**kwargs)
+    dut._log.info("%d EXPIREs, %d prefetches", len(bench.requests), len(bench.prefetches))
+    assert len(bench.requests) > 20 and len(bench.prefetches) > 20
