@@ -5,8 +5,9 @@
 
 from collections import deque
 
+import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from env import UtmTest
 from stimulus import HotBlocks, LiveTraffic
@@ -72,6 +73,97 @@ def throughput(bench, name, window, traffic, cycles_target):
                      f"{100.0 * (1.0 - window.fills):.1f}%, a card held {traffic.held} cycles, "
                      f"{traffic.reaimed} hot cards aimed at any timer")
     condition(bench, memory_conditions(bench))
+
+
+# ----------------------------------------------------------------------------
+# Pop loop probe
+# ----------------------------------------------------------------------------
+
+OP_EXPIRE = 3
+UPDATE_POP_BIT = 7
+RESULT_PARKED = 1
+
+
+class PopProbe:
+    """Cycle of every step of each pop, read from the nets between units.
+
+    A pop is followed from the root's decision through the window, the leaf
+    cache and every level back to the root. Prefetch requests, their blocks
+    and the EXPIREs that parked on a miss are counted too.
+    """
+
+    def __init__(self, bench):
+        self.bench = bench
+        dut = bench.dut
+        self.levels = len(dut.upd_valid)
+        self.update_bits = len(dut.upd) // self.levels
+        self.op_bits = len(dut.order_lcache_op)
+        self.pops = []
+        self.prefetches = []
+        self.running = True
+        cocotb.start_soon(self._watch())
+
+    def stop(self):
+        self.running = False
+
+    def _pop_at(self, upd_valid, upd, level):
+        if not (upd_valid >> level) & 1:
+            return False
+        return (upd >> (level * self.update_bits + UPDATE_POP_BIT)) & 1
+
+    async def _watch(self):
+        dut = self.bench.dut
+        root = dut.u_root
+        edge = FallingEdge(dut.clk)
+        current = None
+        expire_in_cache = False
+        while self.running:
+            await edge
+            if not int(dut.rst_n.value):
+                current = None
+                continue
+            cycle = self.bench.cycle
+            if int(root.pop_decide.value):
+                current = {"decide": cycle, "parked": False}
+                self.pops.append(current)
+            if current is None:
+                continue
+            if "window" not in current and int(dut.root_order_expire_valid.value) \
+                    and int(dut.order_root_expire_ready.value):
+                current["window"] = cycle
+            op_go = int(dut.order_lcache_op_valid.value) and int(dut.lcache_order_op_ready.value)
+            if op_go and int(dut.order_lcache_op.value) >> (self.op_bits - 4) == OP_EXPIRE:
+                current.setdefault("cache", cycle)
+                expire_in_cache = True
+            if expire_in_cache and int(dut.lcache_order_result_valid.value):
+                result = (int(dut.lcache_order_result.value) >> (len(dut.lcache_order_result) - 6 - 2)) & 3
+                current["parked"] = current["parked"] or result == RESULT_PARKED
+                expire_in_cache = False
+            upd_valid = int(dut.upd_valid.value)
+            upd = int(dut.upd.value) if upd_valid else 0
+            for level in range(self.levels - 1, -1, -1):
+                name = f"level{level}"
+                if name not in current and self._pop_at(upd_valid, upd, level):
+                    current[name] = cycle
+            if int(dut.root_lcache_prefetch_valid.value) \
+                    and int(dut.lcache_root_prefetch_ready.value):
+                self.prefetches.append((cycle, int(dut.root_lcache_prefetch_block.value)))
+
+    def loops(self, hits_only=True):
+        """Decision to decision of back-to-back pops, with the steps of each."""
+        out = []
+        for pop, following in zip(self.pops, self.pops[1:]):
+            if hits_only and pop["parked"]:
+                continue
+            steps = dict(pop)
+            steps["next"] = following["decide"]
+            out.append(steps)
+        return out
+
+
+def median(values):
+    ordered = sorted(values)
+    return ordered[len(ordered) // 2] if ordered else 0
 
 
 # ----------------------------------------------------------------------------
@@ -239,7 +331,9 @@ class RandomHandles(PerfTest):
 
         bench.event_listeners.append(lateness)
         traffic = LiveTraffic(bench, TIMELY_DURATIONS, guard_ticks=2)
+        probe = PopProbe(bench)
         window = await traffic.run(warmup=100, measured=TIMELY_COMMANDS, rate=32)
+        probe.stop()
         first_tick = bench.time.now_range(window.start_cycle)[1]
         last_tick = bench.time.now_range(window.end_cycle)[0]
         await bench.cycles(TIMELY_DURATIONS[1] * TICK)
@@ -269,3 +363,45 @@ class RandomHandles(PerfTest):
                          f"of {TIMELY_DURATIONS[0]} to {TIMELY_DURATIONS[1]} ticks, "
                          f"PRESCALE {TICK}")
         condition(bench, memory_conditions(bench))
+        hits = probe.loops()
+        misses = [pop for pop in probe.loops(hits_only=False) if pop["parked"]]
+        condition(bench, f"{len(probe.pops)} pops while traffic ran, {len(hits)} on resident "
+                         f"blocks (median loop {median([p['next'] - p['decide'] for p in hits])} "
+                         f"cycles), {len(misses)} missed (median loop "
+                         f"{median([p['next'] - p['decide'] for p in misses])} cycles), "
+                         f"{len(probe.prefetches)} prefetches")
+
+
+@pyuvm.test()
+class PopLoop(PerfTest):
+    """Pops back to back on resident blocks: timers started with time held,
+    one tick apart, then a tick every cycle, so the root stays due."""
+
+    async def body(self, bench):
+        await self.setup(bench, prescale=0)
+        count = 24
+        for duration in range(1, count + 1):
+            await bench.expect(0, fmt.START, fmt.OK, 0, 0, duration * 2, duration)
+        await bench.quiesce(consume=False)
+        reads = bench.memory.counts["reads"]
+        probe = PopProbe(bench)
+        await bench.set_prescale(1)
+        await bench.quiesce(consume=False)
+        probe.stop()
+        loops = probe.loops()
+        bench.check(len(probe.pops) == count, f"{len(probe.pops)} pops for {count} timers")
+        bench.check(len(loops) >= count // 2, f"only {len(loops)} pops hit the cache")
+        loop = median([step["next"] - step["decide"] for step in loops])
+        record(bench, "pop loop on a hit, decision to decision", loop, "cycles",
+               "48 cycles (budget)", loop <= 48)
+        names = [("decide", "window"), ("window", "cache")]
+        levels = probe.levels
+        names.append(("cache", f"level{levels - 1}"))
+        names += [(f"level{l}", f"level{l - 1}") for l in range(levels - 1, 0, -1)]
+        names.append(("level0", "next"))
+        parts = ", ".join(f"{a} to {b} {median([s[b] - s[a] for s in loops])}" for a, b in names)
+        condition(bench, f"median of {len(loops)} pops that hit, of {len(probe.pops)}: {parts}")
+        condition(bench, f"{bench.memory.counts['reads'] - reads} block reads during the pops, "
+                         f"{len(probe.prefetches)} prefetches, PRESCALE 1")
+        await bench.consume_all()
+        await bench.quiesce()
