@@ -97,11 +97,25 @@ gate holds the deadline that will be written.
 -------------------
 
 ``root_order_expire`` (``expire_req_t``, handshake) asks the window for one
-EXPIRE of a block and a deadline. At most one is outstanding, until the pop
-marker of that EXPIRE has reached the root. The window admits it into its two
+EXPIRE of a block and a deadline. A pop is outstanding from its decision
+until its pop marker has reached the root, and markers carry no block, so the
+root counts them. The root decides a pop of the root register's deadline only
+when no pop is outstanding. While pops of deadline T are outstanding, it may
+ask for EXPIREs of T for further blocks, named by the root register or by
+the last prefetch walk, under three limits: at most two pops are outstanding,
+no block is popped twice and at most four blocks are popped before the last
+marker of T has returned. The window admits each EXPIRE into one of its two
 held entries, so ``order_root_expire_ready`` never depends on commands.
 When an EXPIRE and a command reach the window in the same cycle, the EXPIRE is
 ordered first.
+
+Events keep their nondecreasing deadline order under this rule. When T is
+decided, no live timer and no insert held by the pop gate is earlier than T.
+Every insert accepted later has a deadline no earlier than ``now``, which has
+reached T, so every EXPIRE of the group expires timers of deadline T only, and
+events of different blocks with one deadline may leave in any order. A later
+deadline is decided only after the last marker of T has returned, and so
+after every EXPIRE of T has produced its events.
 
 3.4 Slot stash
 --------------
@@ -232,6 +246,25 @@ ceil(log2 D / 2) + 3 cycles from its input to its output (5 cycles at D = 8,
 arrives, so the heap's share of the pop loop is 18 cycles at D = 8 with
 LEVELS = 4 and 21 at the default build.
 
+The pop loop runs from one pop decision of the root to the next. On a leaf
+cache hit it takes 30 cycles at the measurement build (D = 8, LEVELS = 4),
+made up as the table below shows. The window and leaf cache shares assume
+that the EXPIRE finds the window's held entry free, the leaf cache slot not
+taken by an install and the event buffer with room. A miss adds the fill,
+about 200 cycles of read latency and the install, so a missed pop takes
+about 190 to 240 cycles.
+
+============================================ ======= ===========================
+Step                                          Cycles  Set by
+============================================ ======= ===========================
+decision to window handshake                  1       root request register
+window handshake to leaf cache handshake      3       window issue
+leaf cache handshake to last level input      9       leaf cache stages, minimum
+                                                      reduction and compare
+each on-chip level                            5       ceil(log2 D / 2) + 3
+marker at the root to the next decision       2       root snapshot and compare
+============================================ ======= ===========================
+
 4.4 Allocator notices
 ---------------------
 
@@ -268,8 +301,31 @@ otherwise. Each level offers the root a row read (``root_rd_valid``,
 the level, and is then answered 2 cycles later on ``root_rd_ack`` with the
 row's D entries and their full slots. A read that is not served gets no
 ``root_rd_ack`` and must be asked again. The answer is a hint, because it
-does not see updates still in the level's pipeline. The root's prefetch walk
-is not implemented in this release, so the root never asks.
+does not see updates still in the level's pipeline.
+
+The root walks the levels without pause and prefetches the blocks behind the
+four earliest entries of the last on-chip level. These lie under the four
+earliest entries of the level above, so a walk reads the row of level 1 and
+then at most four rows of each lower level, in the order of their entries.
+It asks one row at a time, for one cycle, and asks again when no answer
+comes 2 cycles later. Keys are taken against ``now`` as it was when the walk
+began. An entry is kept only when its deadline is reached within one tick
+plus 256 cycles, because the subtree of a later entry holds nothing earlier.
+With PRESCALE = N and 256 = qN + r (0 <= r < N), that is a key of at most
+1 + q, or of at most 2 + q while the next tick is at most r cycles away. With
+N = 0 only keys of 0 or less are kept. Equal keys are kept in the order they
+were read. At LEVELS = 2 the walk reads level 1 only.
+
+The blocks left after the last level are asked for earliest first, with two
+exceptions. A block asked for within the last 255 cycles is skipped unless
+the root has decided a pop since, so a resident block does not take leaf
+cache slots on every walk, and a line installed without protection can gain
+it once an EXPIRE has freed a protected way. A block whose entry is not later than a deadline that
+the root popped from it in one of its last two pops is skipped, because the
+level can still show that deadline until the EXPIRE's update passes it. A
+walk that finds nothing within the horizon ends after level 1. Without
+refused reads a walk of the measurement build takes about 30 cycles when
+every level holds one entry within the horizon.
 
 A prefetched line stays protected until an EXPIRE executes on it. Any other
 operation that changes the line's minimum ends the protection, and a line

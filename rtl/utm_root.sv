@@ -208,6 +208,7 @@ module utm_root
   logic                                   snap_fresh_q;
   logic                                   pop_pending_q;
   logic                                   pop_decide;
+  logic [  BLOCK_BITS-1:0]                decide_block;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -243,24 +244,142 @@ module utm_root
     );
   end
 
+  assign decide_block = snap_root_q.slot[SLOT_BITS-1:D_BITS];
   assign root_due   = snap_root_q.valid && ($signed(snap_root_key_q) <= 0);
   assign gate_holds = |gate_earlier;
   assign pop_decide = snap_fresh_q && !pop_pending_q && root_due && !gate_holds;
 
   // --------------------------------------------------------------------------
-  // Expiry request and pop marker
+  // Pops of one deadline
   // --------------------------------------------------------------------------
 
-  logic        expire_valid_q;
-  expire_req_t expire_q;
-  logic        pop_marker;
+  // A pop of deadline T is decided from the root only when no pop is
+  // outstanding. Until every marker of T has returned, further pops of T may
+  // follow for other blocks, from the root or from the blocks that the walk
+  // found last. That is safe: when T was decided nothing earlier was live or
+  // held by the gate, and every insert accepted since is not earlier than T,
+  // so all events of the group share one deadline and the next group waits
+  // for the last marker. Matches are registered, and a decision holds the
+  // next for two cycles so that no match can name a block just popped.
+  localparam int unsigned POPS_MAX   = WIN_EXPIRE;
+  localparam int unsigned POP_COUNT_BITS = $clog2(POPS_MAX + 1);
+  localparam int unsigned GROUP      = 4;
+  localparam int unsigned NEXT       = 4;
+
+  logic                   expire_valid_q;
+  expire_req_t            expire_q;
+  logic                   pop_marker;
+  logic [ POP_COUNT_BITS-1:0] pop_count_q;
+  logic [ POP_COUNT_BITS-1:0] pop_count_next;
+  logic                   pop_more;
+  logic                   pop_raise;
+  logic [ BLOCK_BITS-1:0] raise_block;
+  logic [  TIME_BITS-1:0] raise_deadline;
+  logic [            1:0] raise_recent_q;
+
+  logic [  TIME_BITS-1:0] group_deadline_q;
+  logic [      GROUP-1:0] group_valid_q;
+  logic [ BLOCK_BITS-1:0] group_block_q    [GROUP];
+  logic                   group_full;
+
+  logic [       NEXT-1:0] next_valid_q;
+  logic [ BLOCK_BITS-1:0] next_block_q     [NEXT];
+  logic [  TIME_BITS-1:0] next_deadline_q  [NEXT];
+  logic [       NEXT-1:0] next_match_q;
+  logic                   root_match_q;
+  logic [$clog2(NEXT)-1:0] next_pick;
 
   assign pop_marker = level_root_upd_valid && level_root_upd.pop;
+  assign group_full = &group_valid_q;
+
+  function automatic logic in_group(logic [BLOCK_BITS-1:0] block,
+                                    logic [GROUP-1:0] valid,
+                                    logic [BLOCK_BITS-1:0] blocks[GROUP]);
+    for (int g = 0; g < GROUP; g++) begin
+      if (valid[g] && blocks[g] == block) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // candidates of the group
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_match_q <= '0;
+      root_match_q <= 1'b0;
+    end else begin
+      for (int j = 0; j < NEXT; j++) begin
+        next_match_q[j] <= next_valid_q[j] && next_deadline_q[j] == group_deadline_q
+                           && !in_group(next_block_q[j], group_valid_q, group_block_q);
+      end
+      root_match_q <= snap_root_q.valid && snap_root_q.deadline == group_deadline_q
+                      && !in_group(decide_block, group_valid_q, group_block_q);
+    end
+  end
+
+  always_comb begin
+    next_pick = '0;
+    for (int j = NEXT - 1; j >= 0; j--) begin
+      if (next_match_q[j]) begin
+        next_pick = $clog2(NEXT)'(j);
+      end
+    end
+  end
+
+  assign pop_more = pop_count_q != '0 && pop_count_q < POP_COUNT_BITS'(POPS_MAX) && !expire_valid_q
+                    && raise_recent_q == '0 && !group_full && (root_match_q || next_match_q != '0);
+  assign pop_raise = pop_decide || pop_more;
+
+  // the root block first, so a group of one block never needs the walk
+  always_comb begin
+    if (pop_decide || root_match_q) begin
+      raise_block    = decide_block;
+      raise_deadline = snap_root_q.deadline;
+    end else begin
+      raise_block    = next_block_q[next_pick];
+      raise_deadline = group_deadline_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raise_recent_q <= '0;
+    end else begin
+      raise_recent_q <= {raise_recent_q[0], pop_raise};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_valid_q <= '0;
+    end else if (pop_decide) begin
+      group_valid_q <= GROUP'(1);
+    end else if (pop_more) begin
+      group_valid_q <= {group_valid_q[GROUP-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_decide) begin
+      group_deadline_q <= snap_root_q.deadline;
+    end
+    for (int g = 0; g < GROUP; g++) begin
+      if (pop_decide ? g == 0 : pop_more && !group_valid_q[g] && (g == 0 || group_valid_q[g-1]))
+      begin
+        group_block_q[g] <= raise_block;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Expiry request and pop markers
+  // --------------------------------------------------------------------------
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expire_valid_q <= 1'b0;
-    end else if (pop_decide) begin
+    end else if (pop_raise) begin
       expire_valid_q <= 1'b1;
     end else if (order_root_expire_ready) begin
       expire_valid_q <= 1'b0;
@@ -268,24 +387,33 @@ module utm_root
   end
 
   always_ff @(posedge clk) begin
-    if (pop_decide) begin
-      expire_q.block    <= snap_root_q.slot[SLOT_BITS-1:D_BITS];
-      expire_q.deadline <= snap_root_q.deadline;
+    if (pop_raise) begin
+      expire_q.block    <= raise_block;
+      expire_q.deadline <= raise_deadline;
     end
   end
 
-  // pending from the decision until the marker of its EXPIRE returns
+  // outstanding from each decision until the marker of its EXPIRE returns
   logic pop_pending_next;
 
-  assign pop_pending_next = pop_decide || (pop_pending_q && !pop_marker);
+  always_comb begin
+    pop_count_next = pop_count_q;
+    if (pop_raise && !pop_marker) begin
+      pop_count_next = pop_count_q + 1'b1;
+    end else if (!pop_raise && pop_marker) begin
+      pop_count_next = pop_count_q - 1'b1;
+    end
+  end
+
+  assign pop_pending_next = pop_count_next != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pop_count_q   <= '0;
       pop_pending_q <= 1'b0;
-    end else if (pop_decide) begin
-      pop_pending_q <= 1'b1;
-    end else if (pop_marker) begin
-      pop_pending_q <= 1'b0;
+    end else begin
+      pop_count_q   <= pop_count_next;
+      pop_pending_q <= pop_pending_next;
     end
   end
 
@@ -670,8 +798,8 @@ module utm_root
   // The last level may still show a block at the deadline just popped, until
   // the EXPIRE's update passes it. Such an entry is dropped, because a new
   // timer of the block always lies later. A block sent lately is not sent
-  // again until RESEND_CYCLES have passed or it has been popped.
-  localparam int unsigned POPPED       = 2;
+  // again until RESEND_CYCLES have passed or a pop has been decided.
+  localparam int unsigned POPPED       = 4;
   localparam int unsigned SENT         = 4;
   localparam int unsigned SENT_BITS    = $clog2(SENT);
   localparam int unsigned RESEND_CYCLES = 255;
@@ -681,26 +809,23 @@ module utm_root
   logic [BLOCK_BITS-1:0] popped_block_q [POPPED];
   logic [ TIME_BITS-1:0] popped_deadline_q [POPPED];
   logic [ TIME_BITS-1:0] popped_key_q [POPPED];
-  logic [BLOCK_BITS-1:0] decide_block;
 
   logic [  AGE_BITS-1:0] sent_age_q [SENT];
   logic [BLOCK_BITS-1:0] sent_block_q [SENT];
   logic [ SENT_BITS-1:0] sent_next_q;
 
-  assign decide_block = snap_root_q.slot[SLOT_BITS-1:D_BITS];
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       popped_valid_q <= '0;
-    end else if (pop_decide) begin
+    end else if (pop_raise) begin
       popped_valid_q <= {popped_valid_q[POPPED-2:0], 1'b1};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pop_decide) begin
-      popped_block_q[0]    <= decide_block;
-      popped_deadline_q[0] <= snap_root_q.deadline;
+    if (pop_raise) begin
+      popped_block_q[0]    <= raise_block;
+      popped_deadline_q[0] <= raise_deadline;
       for (int k = 1; k < POPPED; k++) begin
         popped_block_q[k]    <= popped_block_q[k-1];
         popped_deadline_q[k] <= popped_deadline_q[k-1];
@@ -757,7 +882,9 @@ module utm_root
     end
   end
 
-  // sent blocks age out, and a pop clears its block
+  // Sent blocks age out, and every pop clears them all. The EXPIRE frees a
+  // protected way, so a line that was installed without protection can be
+  // protected by the next prefetch that hits it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sent_next_q <= '0;
@@ -767,7 +894,7 @@ module utm_root
       end
     end else begin
       for (int k = 0; k < SENT; k++) begin
-        if (pop_decide && sent_block_q[k] == decide_block) begin
+        if (pop_raise) begin
           sent_age_q[k] <= '0;
         end else if (sent_age_q[k] != '0) begin
           sent_age_q[k] <= sent_age_q[k] - 1'b1;
@@ -777,6 +904,24 @@ module utm_root
         sent_age_q[sent_next_q]   <= AGE_BITS'(RESEND_CYCLES);
         sent_block_q[sent_next_q] <= prefetch_block_q;
         sent_next_q               <= sent_next_q + 1'b1;
+      end
+    end
+  end
+
+  // blocks of the last walk, for further pops of one deadline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= '0;
+    end else if (walk_state_q == WALK_FILTER) begin
+      next_valid_q <= list_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_state_q == WALK_FILTER) begin
+      for (int j = 0; j < NEXT; j++) begin
+        next_block_q[j]    <= list_node_q[j];
+        next_deadline_q[j] <= list_key_q[j] + walk_now_q;
       end
     end
   end

@@ -32,7 +32,9 @@ module utm_root_checker
   input logic         [      LEVELS-2:0] level_root_rd_valid,
   input logic         [      LEVELS-2:0] rd_valid_q,
   input logic         [GATE_ENTRIES-1:0] gate_valid_q,
-  input logic                            pop_pending_q
+  input logic                            pop_pending_q,
+  input logic         [             1:0] pop_count_q,
+  input logic         [   TIME_BITS-1:0] group_deadline_q
 );
 
   default clocking cb @(posedge clk);
@@ -121,9 +123,20 @@ module utm_root_checker
     root_order_expire_valid |-> $signed(root_order_expire.deadline - now) <= 0
   ) else $error("expire request before its deadline");
 
+  // a marker answers an EXPIRE that the window has taken
   a_marker_expected : assert property (
-    level_root_upd_valid && level_root_upd.pop |-> pop_pending_q && !root_order_expire_valid
+    level_root_upd_valid && level_root_upd.pop
+      |-> pop_count_q > (root_order_expire_valid ? 2'd1 : 2'd0)
   ) else $error("pop marker with no EXPIRE outstanding");
+
+  a_pops_max : assert property (pop_count_q <= 2'(WIN_EXPIRE))
+    else $error("%0d pops outstanding", pop_count_q);
+
+  a_group_deadline : assert property (
+    root_order_expire_valid && pop_count_q > 2'd1 |-> root_order_expire.deadline == group_deadline_q
+  ) else $error("a second pop outstanding with another deadline");
+
+  c_pops_overlap : cover property (pop_count_q == 2'd2);
 
   a_message_known : assert property (
     level_root_upd_valid |-> !$isunknown({level_root_upd.upd, level_root_upd.pop,
@@ -198,5 +211,7 @@ bind utm_root utm_root_checker u_checker (
   .level_root_rd_valid       (level_root_rd_valid),
   .rd_valid_q                (rd_valid_q),
   .gate_valid_q              (gate_valid_q),
-  .pop_pending_q             (pop_pending_q)
+  .pop_pending_q             (pop_pending_q),
+  .pop_count_q               (2'(pop_count_q)),
+  .group_deadline_q          (group_deadline_q)
 );

@@ -23,6 +23,11 @@ READ_LATENCY = 2
 # Prefetch horizon beyond one tick, in cycles
 HORIZON_CYCLES = 256
 
+# Pops outstanding at once (the window's held EXPIRE entries), and blocks one
+# deadline's group may pop
+POPS_MAX = 2
+GROUP_BLOCKS = 4
+
 
 def key(deadline, now):
     k = (deadline - now) & TIME_MASK
@@ -40,7 +45,9 @@ class RootModel:
     def reset(self):
         self.root = (0, 0, 0)
         self.gate = {}
-        self.pending = False
+        self.pending = 0
+        self.group_deadline = None
+        self.group = set()
 
     def idle(self, root_before):
         """Time base writes are allowed: root invalid in this cycle and the
@@ -52,6 +59,12 @@ class RootModel:
         if not valid or self.pending or key(deadline, now) > 0:
             return False
         return all(key(g, now) >= key(deadline, now) for g in self.gate.values())
+
+    def further_allowed(self, block, deadline):
+        """A pop while others are outstanding: the deadline of the group, a
+        block not popped in the group, and a free window entry."""
+        return (0 < self.pending < POPS_MAX and deadline == self.group_deadline
+                and block not in self.group and len(self.group) < GROUP_BLOCKS)
 
 
 def horizon_bound(prescaler, to_next_tick):
@@ -135,7 +148,8 @@ class RootBench:
         self.accepted = []
         self.last_valid = 0
         self.valid = 0
-        self.taken = False
+        self.taken = 0
+        self.overlapped = 0
         self.in_reset = False
         self.root_before = 0
         self.write_allowed = True
@@ -193,7 +207,7 @@ class RootBench:
         self.model.reset()
         self.history.clear()
         self.last_valid = 0
-        self.taken = False
+        self.taken = 0
         self.root_before = 0
         self.write_allowed = True
         self.reads = []
@@ -243,10 +257,19 @@ class RootBench:
         if valid and not self.last_valid:
             req = (int(dut.root_order_expire.value) >> 32, int(dut.root_order_expire.value) & TIME_MASK)
             window = self.history[:-1]
-            ok = any(a and (r[2] >> self.d_bits, r[1]) == req for a, r, _ in window)
-            assert ok, f"cycle {self.cycle}: EXPIRE {req} not allowed in the last {DECISION_LAG} cycles"
-            assert not model.pending, f"cycle {self.cycle}: second EXPIRE before the pop marker"
-            model.pending = True
+            if model.pending:
+                ok = model.further_allowed(*req)
+                assert ok, f"cycle {self.cycle}: EXPIRE {req} with {model.pending} pops of " \
+                           f"{model.group_deadline} outstanding for blocks {model.group}"
+                self.overlapped += 1
+            else:
+                ok = any(a and (r[2] >> self.d_bits, r[1]) == req for a, r, _ in window)
+                assert ok, f"cycle {self.cycle}: EXPIRE {req} not allowed in the last " \
+                           f"{DECISION_LAG} cycles"
+                model.group_deadline = req[1]
+                model.group = set()
+            model.group.add(req[0])
+            model.pending += 1
             self.requests.append((self.cycle, req))
         elif not valid and not model.pending and len(self.history) > DECISION_LAG:
             stuck = all(a and r == model.root for a, r, _ in self.history[:-1])
@@ -291,7 +314,7 @@ class RootBench:
         dut.order_root_expire_ready.value = self.expire_ready
         if self.valid and self.expire_ready:
             self.accepted.append(self.cycle)
-            self.taken = True
+            self.taken += 1
             self.last_valid = 0
         else:
             self.last_valid = self.valid
@@ -301,8 +324,8 @@ class RootBench:
             dut.level_root_upd.value = self._pack_upd(**upd)
             if upd.get("pop"):
                 assert model.pending and self.taken, "test sent a pop marker with no EXPIRE taken"
-                model.pending = False
-                self.taken = False
+                model.pending -= 1
+                self.taken -= 1
             if upd.get("gate"):
                 del model.gate[upd["gate_id"]]
             if upd.get("upd"):

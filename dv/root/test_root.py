@@ -591,3 +591,46 @@ async def test_prefetch_with_random_rows(dut):
         await bench.step(**kwargs)
     dut._log.info("%d EXPIREs, %d prefetches", len(bench.requests), len(bench.prefetches))
     assert len(bench.requests) > 20 and len(bench.prefetches) > 20
+
+
+# ----------------------------------------------------------------------------
+# Pops of one deadline
+# ----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_pops_of_one_deadline(dut):
+    """While a pop is outstanding, a second block of the same deadline found
+    by the walk is popped too, never a later deadline or a block popped in
+    the group, and never more than two at once."""
+    bench = await bench_for(dut, prescaler=0)
+    bench.level_answers = True
+    bench.prefetch_ready_share = 1.0
+    await set_now(bench, 1000)
+    first, second, third, later = (bench.block(n) for n in (1, 2, 3, 0))
+    bench.heap.set_blocks({first: (998, 0), second: (998, 1), later: (999, 2)}, 1000)
+    await bench.idle(60)
+    await bench.step(upd=bench.root_update(998, block=first))
+    await bench.idle(150)
+    popped = [req for _, req in bench.requests]
+    assert popped == [(first, 998), (second, 998)], f"pops {popped}"
+
+    # one marker back: a third block of the deadline may follow, the later one not
+    bench.heap.set_blocks({second: (998, 1), third: (998, 3), later: (999, 2)}, 1000)
+    await bench.pop_marker()
+    await bench.idle(150)
+    popped = [req for _, req in bench.requests]
+    assert popped[2:] == [(third, 998)], f"pops {popped}"
+
+    # both markers back: the root decides the later deadline on its own
+    bench.heap.set_blocks({later: (999, 2)}, 1000)
+    await bench.pop_marker()
+    await bench.idle(20)
+    assert len(bench.requests) == 3, "pop before the last marker of the group"
+    await bench.pop_marker(**bench.root_update(999, block=later, offset=2))
+    await bench.idle(40)
+    popped = [req for _, req in bench.requests]
+    assert popped[3:] == [(later, 999)], f"pops {popped}"
+    await bench.pop_marker(**bench.root_update(0, block=0, valid=0))
+    await bench.idle(100)
+    assert len(bench.requests) == 4 and bench.overlapped == 2

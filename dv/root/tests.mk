@@ -17,3 +17,7 @@ $(eval $(call cocotb_test,root_d64_l3,utm_root,dv/root,test_root,$(ROOT_SIM),UTM
 $(eval $(call cocotb_test,top-measure-pop-loop,utm_top,dv/top,test_perf,dv/top/sim_measure.f,,))
 test-top-measure-pop-loop: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-pop-loop: export COCOTB_TEST_FILTER = PopLoop
+
+$(eval $(call cocotb_test,top-measure-prefetch,utm_top,dv/top,test_perf,dv/top/sim_measure.f,,))
+test-top-measure-prefetch: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-prefetch: export COCOTB_TEST_FILTER = PrefetchHalfLoad|PrefetchEvicted|PrefetchRace
