@@ -100,6 +100,8 @@ class PopProbe:
         self.op_bits = len(dut.order_lcache_op)
         self.pops = []
         self.prefetches = []
+        self.expires = []
+        self.overlapped = 0
         self.running = True
         cocotb.start_soon(self._watch())
 
@@ -116,38 +118,53 @@ class PopProbe:
         root = dut.u_root
         edge = FallingEdge(dut.clk)
         current = None
-        expire_in_cache = False
+        in_cache = {}
+        result_bits = len(dut.lcache_order_result)
         while self.running:
             await edge
             if not int(dut.rst_n.value):
                 current = None
+                in_cache.clear()
                 continue
             cycle = self.bench.cycle
-            if int(root.pop_decide.value):
+            if int(root.pop_raise.value):
+                if int(root.pop_count_q.value):
+                    self.overlapped += 1
                 current = {"decide": cycle, "parked": False}
                 self.pops.append(current)
+            if int(dut.root_lcache_prefetch_valid.value) \
+                    and int(dut.lcache_root_prefetch_ready.value):
+                self.prefetches.append((cycle, int(dut.root_lcache_prefetch_block.value)))
+
+            # first result of every EXPIRE, replays aside
+            op_go = int(dut.order_lcache_op_valid.value) and int(dut.lcache_order_op_ready.value)
+            if op_go:
+                op = int(dut.order_lcache_op.value)
+                replay = (op >> (self.op_bits - 11)) & 1
+                if op >> (self.op_bits - 4) == OP_EXPIRE and not replay:
+                    in_cache[(op >> (self.op_bits - 10)) & 0x3F] = current
+                    if current is not None:
+                        current.setdefault("cache", cycle)
+            if int(dut.lcache_order_result_valid.value):
+                value = int(dut.lcache_order_result.value)
+                pop = in_cache.pop(value >> (result_bits - 6), False)
+                if pop is not False:
+                    parked = (value >> (result_bits - 8)) & 3 == RESULT_PARKED
+                    self.expires.append(parked)
+                    if pop is not None:
+                        pop["parked"] = pop["parked"] or parked
+
             if current is None:
                 continue
             if "window" not in current and int(dut.root_order_expire_valid.value) \
                     and int(dut.order_root_expire_ready.value):
                 current["window"] = cycle
-            op_go = int(dut.order_lcache_op_valid.value) and int(dut.lcache_order_op_ready.value)
-            if op_go and int(dut.order_lcache_op.value) >> (self.op_bits - 4) == OP_EXPIRE:
-                current.setdefault("cache", cycle)
-                expire_in_cache = True
-            if expire_in_cache and int(dut.lcache_order_result_valid.value):
-                result = (int(dut.lcache_order_result.value) >> (len(dut.lcache_order_result) - 6 - 2)) & 3
-                current["parked"] = current["parked"] or result == RESULT_PARKED
-                expire_in_cache = False
             upd_valid = int(dut.upd_valid.value)
             upd = int(dut.upd.value) if upd_valid else 0
             for level in range(self.levels - 1, -1, -1):
                 name = f"level{level}"
                 if name not in current and self._pop_at(upd_valid, upd, level):
                     current[name] = cycle
-            if int(dut.root_lcache_prefetch_valid.value) \
-                    and int(dut.lcache_root_prefetch_ready.value):
-                self.prefetches.append((cycle, int(dut.root_lcache_prefetch_block.value)))
 
     def loops(self, hits_only=True):
         """Decision to decision of back-to-back pops, with the steps of each."""
@@ -159,6 +176,82 @@ class PopProbe:
             steps["next"] = following["decide"]
             out.append(steps)
         return out
+
+
+class LeafProbe:
+    """Prefetches, their fills and installs, evictions and the operations
+    that reach the leaf cache, each with its cycle and block."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        dut = bench.dut
+        self.block_bits = bench.geo.slot_bits - bench.geo.d_bits
+        self.op_bits = len(dut.order_lcache_op)
+        self.sent = []
+        self.opened = []
+        self.installed = []
+        self.evicted = []
+        self.ops = []
+        self.near = []
+        self.running = True
+        cocotb.start_soon(self._watch())
+
+    def stop(self):
+        self.running = False
+
+    def _near_blocks(self, cycle, ticks):
+        """Blocks with a live timer due within ticks of now, by the model."""
+        bench = self.bench
+        _, now_hi = bench.time.now_range(cycle)
+        blocks = set()
+        for timer in bench.model.live.values():
+            if fmt.serial_diff(timer.dl_lo, now_hi) > ticks:
+                break
+            blocks.add(timer.slot >> bench.geo.d_bits)
+        return blocks
+
+    def _block(self, value):
+        shift = self.op_bits - 4 - 6 - 1 - self.block_bits
+        return (value >> shift) & ((1 << self.block_bits) - 1)
+
+    async def _watch(self):
+        dut = self.bench.dut
+        cache = dut.u_lcache
+        edge = FallingEdge(dut.clk)
+        while self.running:
+            await edge
+            if not int(dut.rst_n.value):
+                continue
+            cycle = self.bench.cycle
+            if int(dut.root_lcache_prefetch_valid.value) \
+                    and int(dut.lcache_root_prefetch_ready.value):
+                block = int(dut.root_lcache_prefetch_block.value)
+                self.sent.append((cycle, block))
+                self.near.append(block in self._near_blocks(cycle, 3))
+            if int(dut.order_lcache_op_valid.value) and int(dut.lcache_order_op_ready.value):
+                op = int(dut.order_lcache_op.value)
+                self.ops.append((cycle, op >> (self.op_bits - 4), self._block(op)))
+            if not int(cache.s0_valid_q.value):
+                continue
+            block = self._block(int(cache.s0_op_q.value))
+            if int(cache.s0_open_prefetch.value):
+                self.opened.append((cycle, block))
+            if int(cache.s0_is_install.value):
+                if int(cache.mshr_stage_prefetch.value):
+                    self.installed.append((cycle, block))
+                if int(cache.s0_victim_valid_q.value):
+                    self.evicted.append((cycle, int(cache.s0_victim_block_q.value)))
+
+    def evicted_before_expire(self):
+        """Prefetched installs evicted before any EXPIRE of their block."""
+        found = []
+        for cycle, block in self.installed:
+            expire = next((c for c, kind, b in self.ops
+                           if c > cycle and kind == OP_EXPIRE and b == block), None)
+            gone = next((c for c, b in self.evicted if c > cycle and b == block), None)
+            if gone is not None and (expire is None or gone < expire):
+                found.append((block, cycle, gone))
+        return found
 
 
 def median(values):
@@ -363,13 +456,12 @@ class RandomHandles(PerfTest):
                          f"of {TIMELY_DURATIONS[0]} to {TIMELY_DURATIONS[1]} ticks, "
                          f"PRESCALE {TICK}")
         condition(bench, memory_conditions(bench))
-        hits = probe.loops()
-        misses = [pop for pop in probe.loops(hits_only=False) if pop["parked"]]
-        condition(bench, f"{len(probe.pops)} pops while traffic ran, {len(hits)} on resident "
-                         f"blocks (median loop {median([p['next'] - p['decide'] for p in hits])} "
-                         f"cycles), {len(misses)} missed (median loop "
-                         f"{median([p['next'] - p['decide'] for p in misses])} cycles), "
-                         f"{len(probe.prefetches)} prefetches")
+        parked = sum(probe.expires)
+        hits = [pop["next"] - pop["decide"] for pop in probe.loops()]
+        condition(bench, f"{len(probe.pops)} pops while traffic ran, {probe.overlapped} of them "
+                         f"beside another of the same deadline, {parked} of {len(probe.expires)} "
+                         f"EXPIREs missed the leaf cache, median loop of a hit "
+                         f"{median(hits)} cycles, {len(probe.prefetches)} prefetches")
 
 
 @pyuvm.test()
@@ -405,3 +497,155 @@ class PopLoop(PerfTest):
                          f"{len(probe.prefetches)} prefetches, PRESCALE 1")
         await bench.consume_all()
         await bench.quiesce()
+
+
+# ----------------------------------------------------------------------------
+# Prefetch at the top level
+# ----------------------------------------------------------------------------
+
+def block_of(bench, handle):
+    return fmt.handle_slot(handle) >> bench.geo.d_bits
+
+
+def check_prefetch_targets(bench, probe, events, answers):
+    """Every prefetched block held a live timer due within three ticks when
+    it was sent, or one of its timers fired or was stopped or restarted
+    within four ticks of it, since the levels lag the leaf."""
+    touched = {}
+    for owner, event, cycle in events:
+        touched.setdefault(block_of(bench, event.handle), []).append(cycle)
+    for cycle, handle in answers:
+        touched.setdefault(block_of(bench, handle), []).append(cycle)
+    for (cycle, block), near in zip(probe.sent, probe.near):
+        recent = any(abs(c - cycle) <= 4 * TICK for c in touched.get(block, []))
+        bench.check(near or recent, f"prefetch of block {block} at cycle {cycle} with no timer "
+                                    f"of the block due, fired or changed near that time")
+
+
+async def half_load(bench, commands):
+    """The timeliness traffic of RandomHandles, with events recorded."""
+    await fill_to(bench, 1024, LONG)
+    await bench.quiesce(consume=False)
+    await bench.set_prescale(TICK)
+    events = []
+    answers = []
+    bench.event_listeners.append(lambda owner, event, cycle: events.append((owner, event, cycle)))
+
+    def answered(port, cmd, rsp, accepted, cycle):
+        if cmd.opcode in (fmt.STOP, fmt.RESTART):
+            answers.append((cycle, cmd.handle))
+
+    bench.response_listeners.append(answered)
+    traffic = LiveTraffic(bench, TIMELY_DURATIONS, guard_ticks=2)
+    probe = LeafProbe(bench)
+    await traffic.run(warmup=50, measured=commands, rate=32)
+    await bench.cycles(TIMELY_DURATIONS[1] * TICK)
+    await bench.quiesce(limit=600_000)
+    probe.stop()
+    bench.response_listeners.remove(answered)
+    return probe, events, answers
+
+
+@pyuvm.test()
+class PrefetchHalfLoad(PerfTest):
+    """Prefetch in a four-line cache at half the random-handle load: every
+    event checked by the model, and every prefetch aimed at a block whose
+    timers fire near that time."""
+
+    async def body(self, bench):
+        await self.setup(bench)
+        probe, events, answers = await half_load(bench, 400)
+        bench.check(len(probe.sent) > 20, f"only {len(probe.sent)} prefetches")
+        check_prefetch_targets(bench, probe, events, answers)
+        expires = [(c, b) for c, kind, b in probe.ops if kind == OP_EXPIRE]
+        prefetched = {b for _, b in probe.sent}
+        covered = sum(1 for _, b in expires if b in prefetched)
+        bench.log.info("%d prefetches, %d fills opened, %d installed, %d of %d EXPIREs on "
+                       "prefetched blocks, %d prefetched lines evicted before their EXPIRE",
+                       len(probe.sent), len(probe.opened), len(probe.installed), covered,
+                       len(expires), len(probe.evicted_before_expire()))
+
+
+@pyuvm.test()
+class PrefetchEvicted(PerfTest):
+    """Prefetched lines evicted by command fills before their EXPIRE: the
+    EXPIRE misses, refills and still fires every timer on time and in order."""
+
+    async def body(self, bench):
+        await self.setup(bench)
+        probe, events, _ = await half_load(bench, 300)
+        lost = probe.evicted_before_expire()
+        bench.check(lost, "no prefetched line was evicted before its EXPIRE")
+        fired = {block_of(bench, event.handle) for _, event, _ in events}
+        bench.check(all(block in fired for block, _, _ in lost),
+                    "an evicted prefetched block never fired")
+        bench.log.info("%d prefetched lines evicted before their EXPIRE", len(lost))
+
+
+@pyuvm.test()
+class PrefetchRace(PerfTest):
+    """Operations on a block whose prefetch is under way: before the fill
+    returns, as it is installed and after it, with STOP, RESTART and a
+    timer of the block due at the same time."""
+
+    async def body(self, bench):
+        await self.setup(bench)
+        await fill_to(bench, 1024, LONG)
+        await bench.quiesce(consume=False)
+        await bench.set_prescale(TICK)
+        probe = LeafProbe(bench)
+        raced = 0
+        for index, delay in enumerate((0, 3, 20, 90, 180, 200, 215, 240, 400)):
+            # two timers of one block: one made due soon, one the operation's target
+            by_block = {}
+            _, now_hi = bench.time.now_range(bench.cycle)
+            for timer in bench.model.live.values():
+                if timer.dl_lo != timer.dl_hi or timer.pending \
+                        or fmt.serial_diff(timer.dl_lo, now_hi) < 1000:
+                    continue
+                by_block.setdefault(block_of(bench, timer.handle), []).append(timer)
+            pairs = [timers for timers in by_block.values() if len(timers) >= 2]
+            first, second = bench.random.choice(pairs)[:2]
+            block = block_of(bench, first.handle)
+            await bench.expect(0, fmt.RESTART, fmt.OK, first.owner, first.handle, 4)
+
+            # push the block out of the cache
+            # one timer in each of eight other blocks
+            others = {}
+            for timer in bench.model.live.values():
+                other = block_of(bench, timer.handle)
+                if other != block and other not in others and not timer.pending \
+                        and fmt.serial_diff(timer.dl_lo, now_hi) >= 1000:
+                    others[other] = timer
+            others = bench.random.sample(list(others.values()), 8)
+            for port, timer in enumerate(others):
+                bench.send(1 + port % (bench.geo.ports - 1), fmt.RESTART, timer.owner,
+                           timer.handle, LONG)
+            await bench.drain()
+
+            mark = len(probe.sent)
+            for _ in range(6 * TICK):
+                if any(b == block for _, b in probe.sent[mark:]):
+                    break
+                await RisingEdge(bench.dut.clk)
+            sent = [c for c, b in probe.sent[mark:] if b == block]
+            bench.check(sent, f"block {block} was not prefetched before its timer was due")
+            await bench.cycles(delay)
+            opcode = (fmt.STOP, fmt.RESTART)[index % 2]
+            start = bench.cycle
+            if opcode == fmt.STOP:
+                await bench.call(0, fmt.STOP, second.owner, second.handle)
+            else:
+                await bench.call(0, fmt.RESTART, second.owner, second.handle, 2 + index % 2)
+            fill = [c for c, b in probe.opened if b == block and c >= sent[0]]
+            op = [c for c, kind, b in probe.ops
+                  if b == block and c >= start and kind in (0, 1, 2)]
+            if fill and op and op[0] - fill[0] <= bench.read_latency + 16:
+                raced += 1
+            bench.log.info("block %d: prefetch at %s, fill opened at %s, %s at %s", block,
+                           sent[:2], fill[:2], fmt.OPCODE_NAMES[opcode], op[:2])
+            await bench.quiesce(limit=100_000)
+        probe.stop()
+        bench.check(raced >= 3, f"only {raced} operations met a prefetch fill in flight")
+        bench.log.info("%d of 9 operations met a prefetch fill in flight", raced)
+        await bench.quiesce(limit=600_000)
