@@ -5,7 +5,9 @@
 
 module utm_root_checker
   import utm_pkg::*;
-(
+#(
+  parameter int unsigned POP_BITS = $clog2(WIN_EXPIRE + 1)
+) (
   input logic                            clk,
   input logic                            rst_n,
   input logic         [   TIME_BITS-1:0] now,
@@ -33,7 +35,7 @@ module utm_root_checker
   input logic         [      LEVELS-2:0] rd_valid_q,
   input logic         [GATE_ENTRIES-1:0] gate_valid_q,
   input logic                            pop_pending_q,
-  input logic         [             1:0] pop_count_q,
+  input logic         [  POP_BITS-1:0] pop_count_q,
   input logic         [   TIME_BITS-1:0] group_deadline_q
 );
 
@@ -126,17 +128,18 @@ module utm_root_checker
   // a marker answers an EXPIRE that the window has taken
   a_marker_expected : assert property (
     level_root_upd_valid && level_root_upd.pop
-      |-> pop_count_q > (root_order_expire_valid ? 2'd1 : 2'd0)
+      |-> pop_count_q > (root_order_expire_valid ? POP_BITS'(1) : POP_BITS'(0))
   ) else $error("pop marker with no EXPIRE outstanding");
 
-  a_pops_max : assert property (pop_count_q <= 2'(WIN_EXPIRE))
+  a_pops_max : assert property (pop_count_q <= POP_BITS'(WIN_EXPIRE))
     else $error("%0d pops outstanding", pop_count_q);
 
   a_group_deadline : assert property (
-    root_order_expire_valid && pop_count_q > 2'd1 |-> root_order_expire.deadline == group_deadline_q
+    root_order_expire_valid && pop_count_q > POP_BITS'(1)
+      |-> root_order_expire.deadline == group_deadline_q
   ) else $error("a second pop outstanding with another deadline");
 
-  c_pops_overlap : cover property (pop_count_q == 2'd2);
+  c_pops_overlap : cover property (pop_count_q == POP_BITS'(WIN_EXPIRE));
 
   a_message_known : assert property (
     level_root_upd_valid |-> !$isunknown({level_root_upd.upd, level_root_upd.pop,
@@ -212,6 +215,6 @@ bind utm_root utm_root_checker u_checker (
   .rd_valid_q                (rd_valid_q),
   .gate_valid_q              (gate_valid_q),
   .pop_pending_q             (pop_pending_q),
-  .pop_count_q               (2'(pop_count_q)),
+  .pop_count_q               (pop_count_q),
   .group_deadline_q          (group_deadline_q)
 );

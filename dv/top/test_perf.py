@@ -457,11 +457,9 @@ class RandomHandles(PerfTest):
                          f"PRESCALE {TICK}")
         condition(bench, memory_conditions(bench))
         parked = sum(probe.expires)
-        hits = [pop["next"] - pop["decide"] for pop in probe.loops()]
         condition(bench, f"{len(probe.pops)} pops while traffic ran, {probe.overlapped} of them "
                          f"beside another of the same deadline, {parked} of {len(probe.expires)} "
-                         f"EXPIREs missed the leaf cache, median loop of a hit "
-                         f"{median(hits)} cycles, {len(probe.prefetches)} prefetches")
+                         f"EXPIREs missed the leaf cache, {len(probe.prefetches)} prefetches")
 
 
 @pyuvm.test()
