@@ -99,9 +99,9 @@ gate holds the deadline that will be written.
 ``root_order_expire`` (``expire_req_t``, handshake) asks the window for one
 EXPIRE of a block and a deadline. A pop is outstanding from its decision
 until its pop marker has reached the root, and markers carry no block, so the
-root counts them. The root decides a pop of the root register's deadline only
-when no pop is outstanding. While pops of deadline T are outstanding, it may
-ask for EXPIREs of T for further blocks, named by the root register or by
+root counts them. A pop of a new deadline is decided from the root register,
+under the pop gate, only when no pop is outstanding. While pops of deadline T
+are outstanding, the root may ask for EXPIREs of T for further blocks, named by the root register or by
 the last prefetch walk, under three limits: at most two pops are outstanding,
 no block is popped twice and at most four blocks are popped before the last
 marker of T has returned. The window admits each EXPIRE into one of its two
@@ -320,11 +320,11 @@ The blocks left after the last level are asked for earliest first, with two
 exceptions. A block asked for within the last 255 cycles is skipped unless
 the root has decided a pop since, so a resident block does not take leaf
 cache slots on every walk, and a line installed without protection can gain
-it once an EXPIRE has freed a protected way. A block whose entry is not later than a deadline that
-the root popped from it in one of its last two pops is skipped, because the
-level can still show that deadline until the EXPIRE's update passes it. A
-walk that finds nothing within the horizon ends after level 1. Without
-refused reads a walk of the measurement build takes about 30 cycles when
+it once an EXPIRE has freed a protected way. A block whose entry is not later
+than a deadline that the root popped from it in one of its last four pops is
+skipped, because the level can still show that deadline until the EXPIRE's
+update passes it. A walk ends at the first level where nothing lies within
+the horizon. Without refused reads a walk of the measurement build takes about 30 cycles when
 every level holds one entry within the horizon.
 
 A prefetched line stays protected until an EXPIRE executes on it. Any other
