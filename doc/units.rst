@@ -102,9 +102,9 @@ until its pop marker has reached the root, and markers carry no block, so the
 root counts them. A pop of a new deadline is decided from the root register,
 under the pop gate, only when no pop is outstanding. While pops of deadline T
 are outstanding, the root may ask for EXPIREs of T for further blocks, named by the root register or by
-the last prefetch walk, under three limits: at most two pops are outstanding,
-no block is popped twice and at most four blocks are popped before the last
-marker of T has returned. The window admits each EXPIRE into one of its two
+the last prefetch walk. At most two pops are outstanding, and none of the
+last eight blocks popped for T is asked for again, because its EXPIRE takes
+every timer of T in it. The window admits each EXPIRE into one of its two
 held entries, so ``order_root_expire_ready`` never depends on commands.
 When an EXPIRE and a command reach the window in the same cycle, the EXPIRE is
 ordered first.

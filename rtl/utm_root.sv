@@ -259,11 +259,13 @@ module utm_root
   // found last. That is safe: when T was decided nothing earlier was live or
   // held by the gate, and every insert accepted since is not earlier than T,
   // so all events of the group share one deadline and the next group waits
-  // for the last marker. Matches are registered, and a decision holds the
-  // next for two cycles so that no match can name a block just popped.
+  // for the last marker. A block among the last RECENT popped for T is not
+  // asked for again, because its EXPIRE has taken or will take every timer of
+  // T in it. Matches are registered, and a decision holds the next for two
+  // cycles so that no match can name a block just popped.
   localparam int unsigned POPS_MAX   = WIN_EXPIRE;
   localparam int unsigned POP_COUNT_BITS = $clog2(POPS_MAX + 1);
-  localparam int unsigned GROUP      = 4;
+  localparam int unsigned RECENT     = 8;
   localparam int unsigned NEXT       = 4;
 
   logic                   expire_valid_q;
@@ -278,9 +280,8 @@ module utm_root
   logic [            1:0] raise_recent_q;
 
   logic [  TIME_BITS-1:0] group_deadline_q;
-  logic [      GROUP-1:0] group_valid_q;
-  logic [ BLOCK_BITS-1:0] group_block_q    [GROUP];
-  logic                   group_full;
+  logic [     RECENT-1:0] recent_valid_q;
+  logic [ BLOCK_BITS-1:0] recent_block_q   [RECENT];
 
   logic [       NEXT-1:0] next_valid_q;
   logic [ BLOCK_BITS-1:0] next_block_q     [NEXT];
@@ -290,12 +291,11 @@ module utm_root
   logic [$clog2(NEXT)-1:0] next_pick;
 
   assign pop_marker = level_root_upd_valid && level_root_upd.pop;
-  assign group_full = &group_valid_q;
 
   function automatic logic in_group(logic [BLOCK_BITS-1:0] block,
-                                    logic [GROUP-1:0] valid,
-                                    logic [BLOCK_BITS-1:0] blocks[GROUP]);
-    for (int g = 0; g < GROUP; g++) begin
+                                    logic [RECENT-1:0] valid,
+                                    logic [BLOCK_BITS-1:0] blocks[RECENT]);
+    for (int g = 0; g < RECENT; g++) begin
       if (valid[g] && blocks[g] == block) begin
         return 1'b1;
       end
@@ -311,10 +311,10 @@ module utm_root
     end else begin
       for (int j = 0; j < NEXT; j++) begin
         next_match_q[j] <= next_valid_q[j] && next_deadline_q[j] == group_deadline_q
-                           && !in_group(next_block_q[j], group_valid_q, group_block_q);
+                           && !in_group(next_block_q[j], recent_valid_q, recent_block_q);
       end
       root_match_q <= snap_root_q.valid && snap_root_q.deadline == group_deadline_q
-                      && !in_group(decide_block, group_valid_q, group_block_q);
+                      && !in_group(decide_block, recent_valid_q, recent_block_q);
     end
   end
 
@@ -328,7 +328,7 @@ module utm_root
   end
 
   assign pop_more = pop_count_q != '0 && pop_count_q < POP_COUNT_BITS'(POPS_MAX) && !expire_valid_q
-                    && raise_recent_q == '0 && !group_full && (root_match_q || next_match_q != '0);
+                    && raise_recent_q == '0 && (root_match_q || next_match_q != '0);
   assign pop_raise = pop_decide || pop_more;
 
   // the root block first, so a group of one block never needs the walk
@@ -350,24 +350,30 @@ module utm_root
     end
   end
 
+  // a decision of a new deadline starts the record again
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_valid_q <= '0;
+      recent_valid_q <= '0;
+    end else if (pop_decide && snap_root_q.deadline != group_deadline_q) begin
+      recent_valid_q <= RECENT'(1);
+    end else if (pop_raise) begin
+      recent_valid_q <= {recent_valid_q[RECENT-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_deadline_q <= '0;
     end else if (pop_decide) begin
-      group_valid_q <= GROUP'(1);
-    end else if (pop_more) begin
-      group_valid_q <= {group_valid_q[GROUP-2:0], 1'b1};
+      group_deadline_q <= snap_root_q.deadline;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pop_decide) begin
-      group_deadline_q <= snap_root_q.deadline;
-    end
-    for (int g = 0; g < GROUP; g++) begin
-      if (pop_decide ? g == 0 : pop_more && !group_valid_q[g] && (g == 0 || group_valid_q[g-1]))
-      begin
-        group_block_q[g] <= raise_block;
+    if (pop_raise) begin
+      recent_block_q[0] <= raise_block;
+      for (int g = 1; g < RECENT; g++) begin
+        recent_block_q[g] <= recent_block_q[g-1];
       end
     end
   end

@@ -23,10 +23,10 @@ READ_LATENCY = 2
 # Prefetch horizon beyond one tick, in cycles
 HORIZON_CYCLES = 256
 
-# Pops outstanding at once (the window's held EXPIRE entries), and blocks one
-# deadline's group may pop
+# Pops outstanding at once (the window's held EXPIRE entries), and the blocks
+# last popped for one deadline that are not popped again
 POPS_MAX = 2
-GROUP_BLOCKS = 4
+RECENT_BLOCKS = 8
 
 
 def key(deadline, now):
@@ -47,7 +47,7 @@ class RootModel:
         self.gate = {}
         self.pending = 0
         self.group_deadline = None
-        self.group = set()
+        self.group = []
 
     def idle(self, root_before):
         """Time base writes are allowed: root invalid in this cycle and the
@@ -62,9 +62,9 @@ class RootModel:
 
     def further_allowed(self, block, deadline):
         """A pop while others are outstanding: the deadline of the group, a
-        block not popped in the group, and a free window entry."""
+        block not among the last popped for it, and a free window entry."""
         return (0 < self.pending < POPS_MAX and deadline == self.group_deadline
-                and block not in self.group and len(self.group) < GROUP_BLOCKS)
+                and block not in self.group[-RECENT_BLOCKS:])
 
 
 def horizon_bound(prescaler, to_next_tick):
@@ -266,9 +266,10 @@ class RootBench:
                 ok = any(a and (r[2] >> self.d_bits, r[1]) == req for a, r, _ in window)
                 assert ok, f"cycle {self.cycle}: EXPIRE {req} not allowed in the last " \
                            f"{DECISION_LAG} cycles"
+                if req[1] != model.group_deadline:
+                    model.group = []
                 model.group_deadline = req[1]
-                model.group = set()
-            model.group.add(req[0])
+            model.group.append(req[0])
             model.pending += 1
             self.requests.append((self.cycle, req))
         elif not valid and not model.pending and len(self.history) > DECISION_LAG:

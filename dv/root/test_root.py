@@ -634,3 +634,41 @@ async def test_pops_of_one_deadline(dut):
     await bench.pop_marker(**bench.root_update(0, block=0, valid=0))
     await bench.idle(100)
     assert len(bench.requests) == 4 and bench.overlapped == 2
+
+
+@cocotb.test()
+async def test_many_blocks_of_one_deadline(dut):
+    """Every block of one deadline is popped exactly once, two at a time,
+    with markers that carry the next root."""
+    bench = await bench_for(dut, prescaler=0)
+    bench.level_answers = True
+    bench.prefetch_ready_share = 1.0
+    await set_now(bench, 1000)
+    count = min(7, 1 << bench.block_bits)
+    blocks = [bench.block(n) for n in range(count)]
+    heap = {block: (990, block % (1 << bench.d_bits)) for block in blocks}
+    bench.heap.set_blocks(heap, 1000)
+    await bench.idle(60)
+    first = min(heap)
+    await bench.step(upd=bench.root_update(990, block=first, offset=heap[first][1]))
+    markers = []
+    seen = 0
+    for _ in range(1500):
+        while seen < len(bench.accepted):
+            markers.append((bench.cycle + 25, bench.requests[seen][1][0]))
+            seen += 1
+        if markers and bench.cycle >= markers[0][0]:
+            _, block = markers.pop(0)
+            heap.pop(block, None)
+            bench.heap.set_blocks(heap, 1000)
+            if heap:
+                nxt = min(heap)
+                await bench.pop_marker(**bench.root_update(990, block=nxt, offset=heap[nxt][1]))
+            else:
+                await bench.pop_marker(**bench.root_update(0, block=0, valid=0))
+            continue
+        await bench.step()
+    popped = [req[0] for _, req in bench.requests]
+    assert sorted(popped) == sorted(blocks), f"popped {popped}, blocks {blocks}"
+    assert all(req[1] == 990 for _, req in bench.requests)
+    assert bench.overlapped >= count // 2, f"only {bench.overlapped} pops overlapped"
