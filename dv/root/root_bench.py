@@ -3,6 +3,8 @@
 # Reference model, driver and checker around the root
 # ============================================================================
 
+import random
+
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
@@ -14,6 +16,17 @@ GATE_ENTRIES = 64
 # A decision may rest on root, gate and time base up to this many cycles old,
 # and must be taken once a pop has been allowed for that long.
 DECISION_LAG = 3
+
+# A level answers a served row read this many cycles after it
+READ_LATENCY = 2
+
+# Prefetch horizon beyond one tick, in cycles
+HORIZON_CYCLES = 256
+
+# Pops outstanding at once (the window's held EXPIRE entries), and the blocks
+# last popped for one deadline that are not popped again
+POPS_MAX = 2
+RECENT_BLOCKS = 8
 
 
 def key(deadline, now):
@@ -32,7 +45,9 @@ class RootModel:
     def reset(self):
         self.root = (0, 0, 0)
         self.gate = {}
-        self.pending = False
+        self.pending = 0
+        self.group_deadline = None
+        self.group = []
 
     def idle(self, root_before):
         """Time base writes are allowed: root invalid in this cycle and the
@@ -44,6 +59,76 @@ class RootModel:
         if not valid or self.pending or key(deadline, now) > 0:
             return False
         return all(key(g, now) >= key(deadline, now) for g in self.gate.values())
+
+    def further_allowed(self, block, deadline):
+        """A pop while others are outstanding: the deadline of the group, a
+        block not among the last popped for it, and a free window entry."""
+        return (0 < self.pending < POPS_MAX and deadline == self.group_deadline
+                and block not in self.group[-RECENT_BLOCKS:])
+
+
+def horizon_bound(prescaler, to_next_tick):
+    """Largest key that is reached within one tick plus the horizon, with
+    to_next_tick cycles left until now steps."""
+    if prescaler == 0:
+        return 0
+    best = 0
+    key_value = 1
+    while (key_value - 1) * prescaler + to_next_tick <= prescaler + HORIZON_CYCLES:
+        best = key_value
+        key_value += 1
+    return max(best, 1)
+
+
+class LevelModel:
+    """On-chip levels built from leaf block minima, answering row reads."""
+
+    def __init__(self, d_bits, levels):
+        self.d_bits = d_bits
+        self.d = 1 << d_bits
+        self.levels = levels
+        self.set_blocks({})
+
+    def set_blocks(self, minima, now=0):
+        """minima maps a block to (deadline, offset) of its earliest timer."""
+        self.now = now
+        last = self.levels - 1
+        self.entries = {last: {}}
+        for block, (deadline, offset) in minima.items():
+            self.entries[last][block] = (deadline, (block << self.d_bits) | offset)
+        for level in range(last - 1, 0, -1):
+            below = self.entries[level + 1]
+            here = {}
+            for node, (deadline, slot) in below.items():
+                parent = node >> self.d_bits
+                if parent not in here or self._earlier((deadline, slot), here[parent], node,
+                                                       here[parent][2]):
+                    here[parent] = (deadline, slot, node)
+            self.entries[level] = {n: (dl, slot) for n, (dl, slot, _) in here.items()}
+
+    def _earlier(self, a, b, node_a, node_b):
+        ka, kb = key(a[0], self.now), key(b[0], self.now)
+        return ka < kb or (ka == kb and node_a < node_b)
+
+    def row(self, level, row):
+        """The D entries of one row as (valid, deadline, slot)."""
+        out = []
+        for position in range(self.d):
+            node = (row << self.d_bits) | position
+            if node in self.entries[level]:
+                deadline, slot = self.entries[level][node]
+                out.append((1, deadline, slot))
+            else:
+                low_bits = (self.levels - level) * self.d_bits
+                out.append((0, 0, node << low_bits))
+        return out
+
+    def expected(self, now, bound, limit=4):
+        """Blocks the walk must prefetch, earliest first: the four earliest
+        blocks within the bound, ties to the lower block."""
+        last = self.entries[self.levels - 1]
+        near = [(key(dl, now), block) for block, (dl, _) in last.items() if key(dl, now) <= bound]
+        return [block for _, block in sorted(near)[:limit]]
 
 
 class RootBench:
@@ -63,10 +148,22 @@ class RootBench:
         self.accepted = []
         self.last_valid = 0
         self.valid = 0
-        self.taken = False
+        self.taken = 0
+        self.overlapped = 0
         self.in_reset = False
         self.root_before = 0
         self.write_allowed = True
+        self.heap = LevelModel(self.d_bits, self.levels)
+        self.level_answers = False
+        self.refuse_share = 0.0
+        self.prefetch_ready_share = 0.0
+        self.random_rows = False
+        self.reads = []
+        self.read_count = 0
+        self.refused = 0
+        self.prefetches = []
+        self.prefetch_seen = None
+        self.rng = random.Random(7)
 
     # ------------------------------------------------------------------------
     # Start and reset
@@ -110,9 +207,11 @@ class RootBench:
         self.model.reset()
         self.history.clear()
         self.last_valid = 0
-        self.taken = False
+        self.taken = 0
         self.root_before = 0
         self.write_allowed = True
+        self.reads = []
+        self.prefetch_seen = None
         self.dut.rst_n.value = 1
         self.in_reset = False
         assert int(self.dut.now.value) == 0, "now not cleared by reset"
@@ -130,6 +229,8 @@ class RootBench:
         now = int(self.dut.now.value)
         self._check(now)
         taken = self._drive(now, upd, insert, retire, ready, now_write)
+        self._serve_levels()
+        self._serve_prefetch()
         self.cycle += 1
         return taken
 
@@ -156,10 +257,20 @@ class RootBench:
         if valid and not self.last_valid:
             req = (int(dut.root_order_expire.value) >> 32, int(dut.root_order_expire.value) & TIME_MASK)
             window = self.history[:-1]
-            ok = any(a and (r[2] >> self.d_bits, r[1]) == req for a, r, _ in window)
-            assert ok, f"cycle {self.cycle}: EXPIRE {req} not allowed in the last {DECISION_LAG} cycles"
-            assert not model.pending, f"cycle {self.cycle}: second EXPIRE before the pop marker"
-            model.pending = True
+            if model.pending:
+                ok = model.further_allowed(*req)
+                assert ok, f"cycle {self.cycle}: EXPIRE {req} with {model.pending} pops of " \
+                           f"{model.group_deadline} outstanding for blocks {model.group}"
+                self.overlapped += 1
+            else:
+                ok = any(a and (r[2] >> self.d_bits, r[1]) == req for a, r, _ in window)
+                assert ok, f"cycle {self.cycle}: EXPIRE {req} not allowed in the last " \
+                           f"{DECISION_LAG} cycles"
+                if req[1] != model.group_deadline:
+                    model.group = []
+                model.group_deadline = req[1]
+            model.group.append(req[0])
+            model.pending += 1
             self.requests.append((self.cycle, req))
         elif not valid and not model.pending and len(self.history) > DECISION_LAG:
             stuck = all(a and r == model.root for a, r, _ in self.history[:-1])
@@ -204,7 +315,7 @@ class RootBench:
         dut.order_root_expire_ready.value = self.expire_ready
         if self.valid and self.expire_ready:
             self.accepted.append(self.cycle)
-            self.taken = True
+            self.taken += 1
             self.last_valid = 0
         else:
             self.last_valid = self.valid
@@ -214,8 +325,8 @@ class RootBench:
             dut.level_root_upd.value = self._pack_upd(**upd)
             if upd.get("pop"):
                 assert model.pending and self.taken, "test sent a pop marker with no EXPIRE taken"
-                model.pending = False
-                self.taken = False
+                model.pending -= 1
+                self.taken -= 1
             if upd.get("gate"):
                 del model.gate[upd["gate_id"]]
             if upd.get("upd"):
@@ -240,6 +351,65 @@ class RootBench:
         else:
             dut.order_root_retire_valid.value = 0
         return taken
+
+    # ------------------------------------------------------------------------
+    # Level reads and prefetch requests
+    # ------------------------------------------------------------------------
+
+    def _pack_min(self, valid, deadline, slot):
+        return (((valid << 32) | (deadline & TIME_MASK)) << self.slot_bits) | slot
+
+    def _serve_levels(self):
+        """Answer the read seen READ_LATENCY cycles ago, and note this one."""
+        dut = self.dut
+        requested = int(dut.root_level_rd_valid.value)
+        row_value = int(dut.root_level_rd_row.value)
+        assert requested & (requested - 1) == 0, f"cycle {self.cycle}: reads of two levels"
+        if requested:
+            level = requested.bit_length()
+            row = (row_value >> ((level - 1) * self.block_bits)) & ((1 << self.block_bits) - 1)
+            assert row >> ((level - 1) * self.d_bits) == 0, \
+                f"cycle {self.cycle}: row {row} beyond level {level}"
+            served = self.level_answers and self.rng.random() >= self.refuse_share
+            self.read_count += 1
+            self.refused += int(not served)
+            self.reads.append((self.cycle + READ_LATENCY, level, row, served))
+        else:
+            self.reads.append(None)
+        answer = self.reads.pop(0) if len(self.reads) > READ_LATENCY else None
+        if answer is None or not answer[3]:
+            dut.level_root_rd_valid.value = 0
+            return
+        _, level, row, _ = answer
+        if self.random_rows:
+            entries = [(self.rng.getrandbits(1), self.rng.getrandbits(32),
+                        self.rng.getrandbits(self.slot_bits)) for _ in range(1 << self.d_bits)]
+        else:
+            entries = self.heap.row(level, row)
+        packed = 0
+        for position in reversed(range(len(entries))):
+            packed = (packed << (self.slot_bits + 33)) | self._pack_min(*entries[position])
+        width = (self.slot_bits + 33) << self.d_bits
+        dut.level_root_rd_valid.value = 1 << (level - 1)
+        dut.level_root_rd_data.value = packed << (width * (level - 1))
+
+    def _serve_prefetch(self):
+        """Drive ready at random and record every transfer."""
+        dut = self.dut
+        valid = int(dut.root_lcache_prefetch_valid.value)
+        block = int(dut.root_lcache_prefetch_block.value) if valid else None
+        if self.prefetch_seen is not None:
+            assert valid and block == self.prefetch_seen, \
+                f"cycle {self.cycle}: prefetch request changed before it was taken"
+        ready = int(self.rng.random() < self.prefetch_ready_share)
+        dut.lcache_root_prefetch_ready.value = ready
+        if valid and ready:
+            self.prefetches.append((self.cycle, block))
+            self.prefetch_seen = None
+        elif valid:
+            self.prefetch_seen = block
+        else:
+            self.prefetch_seen = None
 
     # ------------------------------------------------------------------------
     # Helpers
