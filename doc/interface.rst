@@ -417,6 +417,10 @@ where 0 or 1 means every event), or when a counted event has waited the
 moderation ticks (MODERATION[31:16], where 0 means no timeout). An accepted
 write of the owner's CONS_INDEX clears the count and the interrupt, which is
 low from the cycle after the write response until the next event is counted.
+The clear takes effect at one point between the write's address handshake
+and its response, so a producer-index write response of the owner that
+returns in that interval may be counted before or after the clear, and the
+order is free.
 
 8 Register map
 ==============
