@@ -84,6 +84,7 @@ write_netlist $out_dir/$top.v
 report_results                          > $out_dir/results.rpt
 report_checks -path_count 20            > $out_dir/timing_setup.rpt
 report_checks -path_delay min -path_count 20 > $out_dir/timing_hold.rpt
+report_checks -path_count 5000 -slack_max 0 -format end > $out_dir/endpoints.rpt
 report_wns                              > $out_dir/wns.rpt
 report_tns                              > $out_dir/tns.rpt
 report_cell_usage                       > $out_dir/cells.rpt
