@@ -359,10 +359,10 @@ owner's indices and interrupt. A write of NOW is accepted when ENABLE is clear
 and ``root_csr_idle`` is high in the cycle in which the write is decided, and
 ``csr_root_now_valid`` follows one cycle later, together with the write
 response. No insert can enter the gate in between, because ENABLE keeps new
-commands out and software writes NOW only after every command has been
-answered. Ingress does not report commands still in its queues, so this rule
-rests with software. No pop can be decided in between either, because that
-needs a root that was valid in the cycle before. The event queue shows each
+commands out and ``ingress_csr_idle`` (section 9) is high only while no
+command is between its acceptance and its response. No pop can be decided in
+between either, because that needs a root that was valid in the cycle
+before. The event queue shows each
 ring's indices on ``evq_csr_ring`` and ingress shows each owner's quota count
 on ``ingress_csr_count``.
 
@@ -371,7 +371,8 @@ on ``ingress_csr_count``.
 
 Each level and the allocator run their own walk after reset (rows cleared,
 free counts full) and raise ``init_done`` when it ends. The leaf cache keeps
-its tags in reset flops and raises ``init_done`` one cycle after reset. ``utm_top`` gives the AND of the three to ingress and the registers.
+its tags in reset flops and clears its fence bits by a walk of BLOCKS / 64
+cycles, and raises ``init_done`` when that walk ends. ``utm_top`` gives the AND of the three to ingress and the registers.
 
 8 Errors and fences
 ===================
@@ -404,6 +405,19 @@ a LOST event. On ``lcache_alloc_fence`` with ``fenced`` set, the allocator
 sets the block's count to zero through the tree and drops every stash slot
 of the block. With ``fenced`` clear, it sets the count to ``free_count``.
 
+Every operation of a fenced block completes RES_DONE with ST_FENCED, and
+the window reads that status only for STOP, RESTART and the sweep. An EXPIRE
+of a fenced block writes no event and still returns its pop marker, and a
+HARVEST reserves nothing. A failed writeback fences its block and sends the
+same invalidating update as a failed fill, so the root never pops a due
+entry of a fenced block. Lost STARTs wait in a queue of four, and the leaf
+cache holds ``lcache_order_op_ready`` low for a START while that queue and
+the pipeline could hold four, so a START that meets a fence is never
+retried. A FENCE_CLEAR that is not a replay is answered RES_RETRY while a
+failed writeback of its block still waits to deliver its LOST events. The
+install of a fence clear's fill reports a FREE count of zero on
+``lcache_alloc_line``, and the unfence notice then sets the count.
+
 A write of FENCE_CLEAR reaches the window on ``csr_order_fence``
 (``fence_clear_t``, handshake ``csr_order_fence_valid`` and
 ``order_csr_fence_ready``), and the write response follows the handshake. The
@@ -412,6 +426,9 @@ window places it in its held FENCE_CLEAR entry and issues it as
 even though it is fenced, delivers LOST events under the same event-buffer
 rule as an EXPIRE, writes the cleared block into its line and sends the
 unfence notice. A FENCE_CLEAR of a block without a fence completes at once.
+The leaf cache observes the handshake on ``csr_order_fence`` and voids the
+clear when a fence of its block is set after that handshake, because the
+specification judges the fence when the write is answered.
 
 9 Counters
 ==========
