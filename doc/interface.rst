@@ -744,10 +744,14 @@ FREE, keeping each generation, recounts the block's FREE entries into the
 free-count tree and unfences the block. Fenced timers never return to the
 heap, so LOST events stay outside the deadline order and never disturb the
 serial order of keys. A FENCE_CLEAR of a block that is not fenced changes
-nothing. The fence is judged when the write of FENCE_CLEAR is answered, so a
-block that is fenced after that answer, while the clear still waits behind
-earlier operations of the block, keeps its fence, and a START ordered behind
-the clear meets the fence and is delivered as a LOST event. A FENCE_CLEAR
+nothing. The fence is judged when the fence clear enters the operation
+window, which happens before the write of FENCE_CLEAR is answered. A block
+that is fenced after that, while the clear still waits behind earlier
+operations of the block, keeps its fence, and a START ordered behind the
+clear meets the fence and is delivered as a LOST event. A START whose slot
+was taken from the allocator and then turned FREE by a fence clear ordered
+ahead of it is delivered as a LOST event too, so every START still ends
+exactly once. A FENCE_CLEAR
 whose read fails again keeps the block fenced, and that error is logged like
 any other.
 

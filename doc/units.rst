@@ -99,12 +99,16 @@ gate holds the deadline that will be written.
 ``root_order_expire`` (``expire_req_t``, handshake) asks the window for one
 EXPIRE of a block and a deadline. A pop is outstanding from its decision
 until its pop marker has reached the root, and markers carry no block, so the
-root counts them. A pop of a new deadline is decided from the root register,
-under the pop gate, only when no pop is outstanding. While pops of deadline T
-are outstanding, the root may ask for EXPIREs of T for further blocks, named by the root register or by
-the last prefetch walk. At most two pops are outstanding, and none of the
-last eight blocks popped for T is asked for again, because its EXPIRE takes
-every timer of T in it. The window admits each EXPIRE into one of its two
+root counts them. Every pop decided from the root register while no pop is
+outstanding starts a group, under the pop gate, whatever its deadline, and
+the group's deadline T is the root deadline of that decision. While pops of
+the group are outstanding, the root may ask for EXPIREs of T for further
+blocks, named by the root register or by the last prefetch walk. At most two
+pops are outstanding, and within a group none of the last eight blocks
+popped is asked for again. A timer of deadline T written into such a block
+after its EXPIRE ran is not lost by this filter, because the group's last
+marker returns, and the next decision from the root register pops the block
+again. The window admits each EXPIRE into one of its two
 held entries, so ``order_root_expire_ready`` never depends on commands.
 When an EXPIRE and a command reach the window in the same cycle, the EXPIRE is
 ordered first.
@@ -187,9 +191,14 @@ block may complete FENCED in any order among themselves, because none of them
 touches the block's data.
 
 The leaf cache holds ``lcache_order_op_ready`` low while the operation offered
-is an EXPIRE and ``evq_lcache_room`` is low or another EXPIRE is still under
-way. The window keeps offering the same operation, as the handshake requires,
-so every operation behind it waits until the event buffer drains.
+is an EXPIRE or FENCE_CLEAR and ``evq_lcache_room`` is low or the block
+emitter is busy. The emitter is busy from the acceptance of an EXPIRE or
+FENCE_CLEAR, or the start of a failed writeback's LOST delivery, until that
+item leaves the pipeline without events (also when it is answered RES_PARKED
+or RES_RETRY) or its last event has left, so a parked EXPIRE never holds back
+the EXPIRE offered behind it. The window keeps offering the same operation,
+as the handshake requires, so every operation behind it waits until the
+event buffer drains.
 
 ``lcache_order_fill`` (``fill_notice_t``, valid only) names a block whose fill
 has been installed, after the last RES_PARKED of that block has been sent. A

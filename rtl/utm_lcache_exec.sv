@@ -168,6 +168,7 @@ module utm_lcache_exec
   leaf_entry_t         entry_s1;
   logic                forward_s1;
   status_e             status_s1;
+  logic                start_lost_s1;
   logic        [D-1:0] match_s1;
   logic        [D-1:0] free_s1;
   logic        [D-1:0] rotated_s1;
@@ -188,6 +189,8 @@ module utm_lcache_exec
     end else begin
       status_s1 = ST_OK;
     end
+    // A START whose slot a fence clear has freed since the slot was taken
+    start_lost_s1 = entry_s1.state != ENT_RESERVED;
     // Entries an EXPIRE fires, a SWEEP frees or a fence clear delivers
     for (int index = 0; index < D; index++) begin
       unique case (s1_q.op.kind)
@@ -228,6 +231,7 @@ module utm_lcache_exec
 
   leaf_entry_t [D-1:0]                row_s2_q;
   status_e                            status_s2_q;
+  logic                               start_lost_s2_q;
   logic        [D-1:0]                match_s2_q;
   logic        [D-1:0]                rotated_s2_q;
   logic        [D-1:0][PICK_BITS-1:0] prefix_s2_q;
@@ -236,6 +240,7 @@ module utm_lcache_exec
     if (s1_row) begin
       row_s2_q     <= row_s1;
       status_s2_q  <= status_s1;
+      start_lost_s2_q <= start_lost_s1;
       match_s2_q   <= match_s1;
       rotated_s2_q <= rotated_s1;
       prefix_s2_q  <= g_prefix[D_BITS].count;
@@ -278,7 +283,7 @@ module utm_lcache_exec
     for (int index = 0; index < D; index++) begin
       unique case (s2_q.op.kind)
         OP_START: begin
-          if (s2_q.op.offset == D_BITS'(index)) begin
+          if (s2_q.op.offset == D_BITS'(index) && !start_lost_s2_q) begin
             row_s2[index].deadline = s2_q.op.deadline;
             row_s2[index].gen      = s2_q.op.gen;
             row_s2[index].owner    = s2_q.op.owner;
@@ -335,6 +340,7 @@ module utm_lcache_exec
   logic    [           D-1:0]        pick_s3_q;
   logic    [HARVEST_TAKE-1:0][D-1:0] pick_onehot_s3_q;
   logic                              stop_ok_s3_q;
+  logic                              start_lost_s3_q;
 
   // The row of a failed writeback arrives from its buffer in s2
   leaf_entry_t [D-1:0] lost_row_s2;
@@ -368,6 +374,7 @@ module utm_lcache_exec
       pick_s3_q <= pick_s2;
       pick_onehot_s3_q <= pick_onehot;
       stop_ok_s3_q <= stop_ok_s2;
+      start_lost_s3_q <= s2_q.exec && start_lost_s2_q;
     end
   end
 
@@ -450,8 +457,10 @@ module utm_lcache_exec
   assign dirty_line = s3_q.line;
   assign dirty_set = change_s3_q;
 
-  assign start_leave = s3_start && !s3_fenced;
-  assign single_push = s3_start && s3_fenced;
+  // A START delivered as LOST, by a fence or by a slot that a fence clear
+  // freed, writes nothing
+  assign single_push = s3_start && (s3_fenced || (s3_exec && start_lost_s3_q));
+  assign start_leave = s3_start && !single_push;
 
   always_comb begin
     single.slot     = SLOT_BITS'({s3_q.op.block, s3_q.op.offset});
