@@ -187,3 +187,54 @@ clock miss or minor.
        window and voids it when a fence of that block is set later, so the
        START meets the fence and ends as a LOST event.
      - protocol model utm_message (case 6.5)
+   * - R21
+     - Under the first wording of the overlapped pops, block b is popped for T
+       and a RESTART of duration 0 then writes a timer of deadline T into b.
+       When the group's last marker returns, the root register shows b at T,
+       but b is among the blocks popped for T and is never asked for again,
+       so expiry stops.
+     - hang
+     - Every decision from the root register while no pop is outstanding
+       starts a new group with an empty record, and the record filters only
+       further EXPIREs of a group whose pops are outstanding. The root already
+       decided so, and the unit rules now say it.
+     - test-root_* (test_pops_of_one_deadline, test_many_blocks_of_one_deadline); no test writes a timer of T into a block after its EXPIRE
+   * - R22
+     - Two EXPIREs of one deadline are in the window. The first misses and
+       parks, the second is offered and refused while the first counts as
+       under way, and the first's replay can never be offered, so no leaf
+       operation issues again.
+     - hang
+     - The block emitter is busy only until its item leaves the pipeline,
+       also when that item is answered RES_PARKED or RES_RETRY, so a parked
+       EXPIRE never holds back the next one.
+     - test-top-measure-perf (RandomHandles at half load: overlapped pops with most EXPIREs missing), test-top-measure-prefetch
+   * - R23
+     - All 64 pop-gate entries are held by parked inserts. A START of duration
+       0 accepted at now = T - 2 waits at ingress for a gate entry, the root
+       decides T, and the START's event of deadline T - 2 is written after the
+       events of T.
+     - order violation
+     - None in this release. A port must take its gate entry in the cycle of
+       acceptance, which changes the ingress arbitration. Listed in the
+       README's known issues.
+     - none
+   * - R24
+     - The specification judged a fence clear's fence when its write was
+       answered, which can be many cycles after the clear entered the window,
+       so a fence set in between had to be cleared and the case of R20
+       returned.
+     - data corruption
+     - The fence is judged when the clear enters the window, before the
+       write response.
+     - test-lcache_* (test_fence_clear); the late fence itself is forced by no test
+   * - R25
+     - A fence clear enters the window two cycles after its block was fenced,
+       before the allocator has dropped the block's stash slots, and a START
+       takes one of them in that cycle. The clear turns the slot FREE and the
+       START then writes a FREE slot, with no timer counted in the free
+       counts.
+     - data corruption
+     - A START whose leaf write finds its slot no longer RESERVED writes
+       nothing and is delivered as a LOST event.
+     - cover property c_start_freed of the leaf-cache checker; no test forces the case
