@@ -770,6 +770,50 @@ class ModelSelfTest(unittest.TestCase):
         with self.assertRaises(ModelError):
             model.prod_write(0, 1, True, 100 + model.prod_bound_cycles() + 1)
 
+    def irq_clear_race(self, late_cycle):
+        """Two events, a CONS_INDEX write issued at 50 and answered at 60, and
+        the second writeback answered at late_cycle."""
+        model = make_model()
+        owner = model.owners[0]
+        for index, slot in enumerate((1, 2)):
+            handle = start(model, slot, 40, 30)
+            model.event_write(0, owner.ring_slot_address(index),
+                              Event(handle, 40, 41, fmt.EXPIRED, 0, slot).encode(), 42 + index)
+            model.event_done(0, 44 + index)
+        model.prod_write(0, 1, True, 46)
+        model.prod_done(0, 48)
+        model.prod_write(0, 2, True, 49)
+        if late_cycle <= 50:
+            model.prod_done(0, late_cycle)
+        base = owner.wb_acked
+        if 50 < late_cycle <= 60:
+            model.prod_done(0, late_cycle)
+        self.assertTrue(model.owner_write(0, fmt.OWN_CONS_INDEX, 1))
+        model.irq_clear(0, base)
+        if late_cycle > 60:
+            model.prod_done(0, late_cycle)
+        return model
+
+    def test_irq_clear_race(self):
+        # answered inside the write: counted on either side of the clear
+        model = self.irq_clear_race(55)
+        self.assertTrue(model.irq_allowed(0, 70))
+        self.assertFalse(model.irq_required(0, 70))
+
+        # answered before the address handshake: cleared
+        model = self.irq_clear_race(50)
+        self.assertFalse(model.irq_allowed(0, 70))
+        self.assertFalse(model.irq_required(0, 70))
+
+        # answered after the write response: counted
+        model = self.irq_clear_race(65)
+        self.assertTrue(model.irq_required(0, 70))
+
+        # nothing left to count
+        model = self.irq_clear_race(55)
+        model.irq_clear(0, model.owners[0].wb_acked)
+        self.assertFalse(model.irq_allowed(0, 70))
+
     def cross_port(self, first, second):
         model = make_model()
         model.linearize = True

@@ -61,6 +61,7 @@ class Bench:
         self.model = None
         self.time = TimeBase(1)
         self.irq_clear_cycle = {}
+        self.cons_handshakes = {}
         self.irq_level = 0
         self.irq_since_reset = False
         self.prescale = 1
@@ -130,6 +131,7 @@ class Bench:
             if not int(self.dut.rst_n.value):
                 self.irq_level = 0
                 self.irq_clear_cycle.clear()
+                self.cons_handshakes.clear()
                 self.irq_since_reset = True
                 continue
 
@@ -145,6 +147,7 @@ class Bench:
                               f"and before any owner was set up")
                 continue
             self.irq_since_reset = False
+            self._note_cons_handshake()
             if str(self.dut.irq_error.value) == "1" and self.cycle > self.irq_enable_cycle + 4:
                 if not (self.model.irq_enable and self.model.irq_error_possible()):
                     self.fail(f"irq_error high at cycle {self.cycle} with IRQ_ENABLE "
@@ -165,6 +168,16 @@ class Bench:
                     owner += 1
             if self.cycle % 512 == 0 and self.time.known:
                 self.model.check_overdue(self.cycle)
+
+    def _note_cons_handshake(self):
+        dut = self.dut
+        if not (int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value)):
+            return
+        offset = int(dut.s_axil_awaddr.value) - fmt.OWNER_BASE
+        owner, register = divmod(offset, fmt.OWNER_STRIDE)
+        if offset >= 0 and register & ~3 == fmt.OWN_CONS_INDEX and owner < self.geo.owners:
+            acked = self.model.owners[owner].wb_acked
+            self.cons_handshakes.setdefault(owner, []).append((self.cycle, acked))
 
     def watchdog(self, cycles):
         self.limit = self.cycle + cycles
@@ -307,6 +320,7 @@ class Bench:
         """Write an owner register; the model says whether it is refused."""
         state = self.model.owners[owner]
         acked = state.wb_acked
+        issued = self.cycle
         if offset == fmt.OWN_CONS_INDEX:
             state.shadow = state.count
         accepted = self.model.owner_write(owner, offset, value)
@@ -324,6 +338,12 @@ class Bench:
         if accepted and offset in (fmt.OWN_RING_BASE_LO, fmt.OWN_RING_BASE_HI, fmt.OWN_RING_SIZE,
                                    fmt.OWN_PROD_ADDR_LO, fmt.OWN_PROD_ADDR_HI):
             self.memory.write(state.prod_addr, bytes(4))
+        if offset == fmt.OWN_CONS_INDEX:
+            # the count at the address handshake, or at the call if the
+            # handshake was not seen
+            seen = [item for item in self.cons_handshakes.pop(owner, []) if item[0] >= issued]
+            if seen:
+                acked = max(acked, seen[0][1])
         if accepted and offset == fmt.OWN_CONS_INDEX:
             self.model.irq_clear(owner, acked)
             self.irq_clear_cycle[owner] = self.cycle

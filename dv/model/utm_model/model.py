@@ -56,8 +56,10 @@ class Owner:
     wb_acked: int = 0        # absolute index of the last acknowledged writeback
     wb_pending: deque = field(default_factory=deque)
     consumed: int = 0
-    irq_base: int = 0        # wb_acked at the last clear
+    irq_base: int = 0        # wb_acked at the last clear's address handshake
     irq_first_cycle: int = None
+    irq_base_late: int = 0   # wb_acked at the last clear's write response
+    irq_first_late: int = None
     shadow: int = None       # count before a CONS_INDEX write still in flight
     issue_cycles: list = field(default_factory=list)  # event write address cycles
     start_ok: int = 0
@@ -340,13 +342,19 @@ class UtmModel:
         self._quota_changed(owner)
         return True
 
-    def irq_clear(self, owner, base):
-        """A CONS_INDEX write was answered; base is the acknowledged index
-        when it was issued, because later writebacks may count again."""
+    def irq_clear(self, owner, base, late=None):
+        """A CONS_INDEX write was answered. base is the acknowledged index at
+        its address handshake and late the one at its response (now, unless
+        given). A writeback answered between the two may be counted on either
+        side of the clear, so irq_allowed counts from base and irq_required
+        from late."""
         state = self.owners[owner]
+        late = state.wb_acked if late is None else late
         state.irq_hold = False
-        state.irq_base = max(state.irq_base, base)
+        state.irq_base = max(state.irq_base, min(base, late))
         state.irq_first_cycle = None if state.wb_acked == state.irq_base else state.irq_first_cycle
+        state.irq_base_late = max(state.irq_base_late, late)
+        state.irq_first_late = None if state.wb_acked == state.irq_base_late else state.irq_first_late
 
     def consume_expected(self, owner, value):
         """Whether a CONS_INDEX write of value must be accepted."""
@@ -978,6 +986,8 @@ class UtmModel:
         owner.wb_acked = max(owner.wb_acked, covered)
         if owner.wb_acked > owner.irq_base and owner.irq_first_cycle is None:
             owner.irq_first_cycle = cycle
+        if owner.wb_acked > owner.irq_base_late and owner.irq_first_late is None:
+            owner.irq_first_late = cycle
 
     # ------------------------------------------------------------------------
     # Fences
@@ -1232,8 +1242,8 @@ class UtmModel:
         owner.completed = []
         owner.issue_cycles = []
         owner.wb_pending.clear()
-        owner.irq_base = 0
-        owner.irq_first_cycle = None
+        owner.irq_base = owner.irq_base_late = 0
+        owner.irq_first_cycle = owner.irq_first_late = None
         owner.failed_at = None
         owner.fail_acked = 0
         owner.silent = 0
@@ -1348,14 +1358,14 @@ class UtmModel:
 
     def irq_required(self, owner_index, cycle, grace=8):
         owner = self.owners[owner_index]
-        counted = owner.wb_acked - owner.irq_base
+        counted = owner.wb_acked - owner.irq_base_late
         if counted <= 0:
             return False
         if counted >= max(1, owner.mod_count):
             return True
-        if owner.mod_ticks and owner.irq_first_cycle is not None:
+        if owner.mod_ticks and owner.irq_first_late is not None:
             lo, _ = self.time.now_range(cycle - grace)
-            _, hi_first = self.time.now_range(owner.irq_first_cycle)
+            _, hi_first = self.time.now_range(owner.irq_first_late)
             return serial_diff(lo, hi_first) > owner.mod_ticks
         return False
 
