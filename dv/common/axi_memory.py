@@ -28,6 +28,7 @@ class Burst:
     data_cycle: int = None
     resp: int = OKAY
     due: int = 0
+    delay: int = 0
 
     @property
     def nbytes(self):
@@ -42,7 +43,8 @@ class ErrorRule:
     """Error responses for accesses of one kind that match an address test.
 
     count limits how many accesses get the error (None for no limit), and
-    rate is the chance that a matching access gets it.
+    rate is the chance that a matching access gets it. delay adds cycles to
+    the response of each access that gets it.
     """
 
     kind: str
@@ -52,6 +54,7 @@ class ErrorRule:
     count: int = 1
     rate: float = 1.0
     match: object = None
+    delay: int = 0
     hits: list = field(default_factory=list)
 
     def applies(self, burst, kind):
@@ -135,9 +138,10 @@ class LatencyMemory:
     # Error injection
     # ------------------------------------------------------------------------
 
-    def inject(self, kind, resp=SLVERR, low=0, high=1 << 40, count=1, rate=1.0, match=None):
+    def inject(self, kind, resp=SLVERR, low=0, high=1 << 40, count=1, rate=1.0, match=None,
+               delay=0):
         """Answer the next count matching reads or writes with resp."""
-        rule = ErrorRule(kind, resp, low, high, count, rate, match)
+        rule = ErrorRule(kind, resp, low, high, count, rate, match, delay)
         self.rules.append(rule)
         return rule
 
@@ -152,6 +156,7 @@ class LatencyMemory:
                 if rule.count is not None:
                     rule.count -= 1
                 rule.hits.append((burst.addr, self.cycle))
+                burst.delay = rule.delay
                 return rule.resp
         return OKAY
 
@@ -266,7 +271,7 @@ class LatencyMemory:
             self.on_read(burst)
         resp = self._response_for(burst, "read")
         burst.resp = resp
-        due = self.cycle + self.read_latency + self.random.randint(0, self.jitter)
+        due = self.cycle + self.read_latency + burst.delay + self.random.randint(0, self.jitter)
         if self.read_queue:
             due = max(due, self.read_queue[-1][0])
         beats = []
@@ -312,7 +317,7 @@ class LatencyMemory:
                 self.counts["write_bytes"] += bin(strobe).count("1")
                 if self.on_write:
                     self.on_write(burst)
-                due = self.cycle + self.write_latency + self.random.randint(0, self.jitter)
+                due = self.cycle + self.write_latency + burst.delay + self.random.randint(0, self.jitter)
                 if self.b_queue:
                     due = max(due, self.b_queue[-1].due)
                 burst.due = due

@@ -285,6 +285,93 @@ class WritebackError(UtmTest):
 
 
 @pyuvm.test()
+class FenceAfterClear(UtmTest):
+    """A FENCE_CLEAR answered while its block is open, then fenced by its writeback."""
+
+    async def body(self, bench):
+        await errors_on(bench, owners=[0, 1])
+        await start_many(bench, 70, 0, LONG, spread=50_000)
+
+        # the block of the latest START is the likeliest to have slots in the stash
+        latest = max(bench.model.live.values(), key=lambda timer: timer.created_cycle)
+        block = latest.slot // bench.geo.d
+        address = bench.block_address(block)
+        old = [timer.handle for timer in timers_by_block(bench)[block]]
+        bench.log.info("block %d holds %d timers", block, len(old))
+
+        # Hold the failing writeback long enough for a STOP, the clear and
+        # the STARTs behind it to be answered before the block is fenced.
+        rule = bench.memory.inject("write", SLVERR, address, address + bench.geo.block_bytes,
+                                   delay=6000)
+        victim = timers_by_block(bench)[block][0]
+        await bench.expect(0, fmt.RESTART, fmt.OK, victim.owner, victim.handle, LONG)
+        for _ in range(12):
+            if any(burst.addr == address for burst in bench.memory.open_writes):
+                break
+            blocks = timers_by_block(bench)
+            others = [other for other in blocks if other != block]
+            bench.random.shuffle(others)
+            for index, other in enumerate(others[:3 * bench.geo.cache_blocks]):
+                timer = blocks[other][0]
+                bench.send(index % bench.geo.ports, fmt.RESTART, timer.owner, timer.handle,
+                           LONG + bench.random.randrange(1000))
+            await bench.drain()
+        bench.check(rule.hits, f"the writeback of block {block} was not issued")
+
+        # a STOP that must read the block waits for the write response
+        stopped = timers_by_block(bench)[block][-1]
+        stop = bench.send(1 % bench.geo.ports, fmt.STOP, stopped.owner, stopped.handle)
+        await bench.cycles(16)
+        bench.check(not bench.model.fence_clear_issued(block, bench.cycle),
+                    f"block {block} fenced in the model before its write response")
+        resp = await bench.write(fmt.REG_FENCE_CLEAR, block)
+        bench.check(resp == OKAY, f"FENCE_CLEAR of block {block} answered {resp}")
+        answered = bench.cycle
+
+        # STARTs ordered behind the clear
+        cookies = [bench.send(port % bench.geo.ports, fmt.START, 1, 0, LONG, port).cookie
+                   for port in range(12)]
+        await bench.drain()
+        handles = [bench.answers[(port % bench.geo.ports, cookie)][0].handle
+                   for port, cookie in enumerate(cookies)]
+        behind = [handle for handle in handles if fmt.handle_slot(handle) // bench.geo.d == block]
+        bench.log.info("clear answered at cycle %d, %d of %d STARTs took a slot of block %d",
+                       answered, len(behind), len(handles), block)
+
+        # the writeback fails: the block is fenced after the clear was judged
+        while bench.model.fence(block) is None:
+            bench.check(bench.cycle - answered < 20_000, f"block {block} never fenced")
+            await bench.cycles(64)
+        bench.check(bench.leaf_writes[block] > answered,
+                    f"block {block} fenced at cycle {bench.leaf_writes[block]}, before the "
+                    f"clear was answered at {answered}")
+        await bench.drain()
+        status = bench.answers[(1 % bench.geo.ports, stop.cookie)][0].status
+        bench.check(status == fmt.FENCED,
+                    f"STOP waiting on the failed writeback answered "
+                    f"{fmt.STATUS_NAMES.get(status, status)}, expected FENCED")
+        await settle_lost(bench)
+        bench.check(all(bench.model.timers[handle].state == "lost" for handle in old + behind),
+                    f"every timer of block {block}, and every START behind the clear, ended LOST")
+
+        # the clear judged the block open, so the fence stays
+        await bench.cycles(1000)
+        bench.check(bench.model.fence(block) is not None, f"block {block} unfenced in the model")
+        await bench.expect(0, fmt.STOP, fmt.FENCED, stopped.owner, stopped.handle)
+        for handle in behind[:2]:
+            await bench.expect(0, fmt.RESTART, fmt.FENCED, 1, handle, LONG)
+        await bench.quiesce()
+
+        # zeroed by software, then cleared
+        bench.zero_block(block)
+        bench.check(await bench.fence_clear(block), f"block {block} not fenced in the model")
+        await settle_lost(bench)
+        await bench.expect(0, fmt.STOP, fmt.STALE, stopped.owner, stopped.handle)
+        await start_many(bench, 40, 1, LONG)
+        await bench.quiesce()
+
+
+@pyuvm.test()
 class ResetInFenceClear(UtmTest):
     """Reset while a fence clear waits for its read, then a clean bring-up."""
 

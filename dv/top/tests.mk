@@ -45,7 +45,7 @@ test-top-measure-burst: export COCOTB_TEST_FILTER = FillAndBurst
 
 $(eval $(call cocotb_test,top-measure-faults,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
 test-top-measure-faults: export UTM_GEOMETRY = 8,4,8,64,4
-test-top-measure-faults: export COCOTB_TEST_FILTER = FillErrorLoad|FillDecerr|FenceClearCases|FenceReserved|WritebackError|ResetInFenceClear|RingWriteErrors
+test-top-measure-faults: export COCOTB_TEST_FILTER = FillErrorLoad|FillDecerr|FenceClearCases|FenceReserved|WritebackError|FenceAfterClear|ResetInFenceClear|RingWriteErrors
 
 $(eval $(call cocotb_test,top-measure-sweep,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
 test-top-measure-sweep: export UTM_GEOMETRY = 8,4,8,64,4
