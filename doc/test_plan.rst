@@ -88,70 +88,62 @@ default geometry bring-up           Smoke                  top-default,         
 timers before, at and after the     TickWrap               top-measure-directed, passing
 32-bit tick wrap, restarts and                             top-d4l2
 stops across it, NOW write refusals
-fill SLVERR under random load on    FillErrorLoad          top-measure-faults    failing
-every port, fence clears after
-DECERR on a fill, FENCED, root      FillDecerr             top-measure-faults    failing
+fill SLVERR under random load on    FillErrorLoad          top-measure-faults,   passing
+every port, fence clears after                             top-default-faults,
+                                                           top-d64l3-faults
+DECERR on a fill, FENCED, root      FillDecerr             top-measure-faults    passing
 without the fenced block, LOST at
 clear, STALE after it
-FENCE_CLEAR of an open block, a     FenceClearCases        top-measure-faults    failing
+FENCE_CLEAR of an open block, a     FenceClearCases        top-measure-faults    passing
 clear whose read fails again
-fence with reserved slots of the    FenceReserved          top-measure-faults    failing
+fence with reserved slots of the    FenceReserved          top-measure-faults    passing
 block in the allocator
-fenced block holding the last free  FullFenced             top-d4l2-faults       failing
+fenced block holding the last free  FullFenced             top-d4l2-faults       passing
 slots, FULL and no hang
-writeback SLVERR, LOST from the     WritebackError         top-measure-faults    failing
+writeback SLVERR, LOST from the     WritebackError         top-measure-faults    passing
 writeback buffer, zero and clear
-reset during a fence clear          ResetInFenceClear      top-measure-faults    failing
-event write and producer-index      RingWriteErrors        top-measure-faults    passing
-write errors, flush and new ring
-of a failed owner
-counters and error log against      every test of          top-measure-faults,   failing
+FENCE_CLEAR answered while its      FenceAfterClear        top-measure-faults    passing
+block is open, then a writeback
+error fences it: fence kept, STOP
+FENCED, START behind the clear
+LOST, clear after zeroing
+reset during a fence clear          ResetInFenceClear      top-measure-faults    passing
+event write and producer-index      RingWriteErrors        top-measure-faults,   passing
+write errors, flush and new ring                           top-default-faults,
+of a failed owner                                          top-d64l3-faults
+counters and error log against      every test of          top-measure-faults,   passing
 the model                           test_faults            -sweep, -order
-flush under traffic of the other    FlushUnderTraffic      top-measure-sweep     failing
-owners
-flush racing an expiry              FlushExpiryRace        top-measure-sweep,    failing
-                                                           top-d4l2-faults
-new ring and enable after a flush   FlushReenable          top-measure-sweep     failing
-rebuild under traffic               RebuildUnderTraffic    top-measure-sweep     failing
-SWEEP_CTRL refusals and readback    SweepRefusals          top-measure-sweep     failing
-reset in the middle of a walk       ResetMidWalk           top-measure-sweep     failing
-flush over a fenced block           FlushFenced            top-measure-sweep     failing
-commands on one handle from         CrossPortHandles       top-measure-order     failing
-several ports
-producer-index writeback bound      ProducerBound          top-measure-order     failing
-NOW refused with a command inside   NowWriteInFlight       top-measure-order,    failing
-the block, accepted when idle                              top-d4l2-faults
+flush under traffic of the other    FlushUnderTraffic      top-measure-sweep,    passing
+owners                                                     top-default-sweep,
+                                                           top-d64l3-sweep
+flush racing an expiry              FlushExpiryRace        top-measure-sweep,    passing
+                                                           top-d4l2-faults,
+                                                           top-default-faults,
+                                                           top-d64l3-faults
+new ring and enable after a flush   FlushReenable          top-measure-sweep,    passing
+                                                           top-default-faults,
+                                                           top-d64l3-faults
+rebuild under traffic               RebuildUnderTraffic    top-measure-sweep,    passing
+                                                           top-default-sweep,
+                                                           top-d64l3-sweep
+SWEEP_CTRL refusals and readback    SweepRefusals          top-measure-sweep,    passing
+                                                           top-default-faults,
+                                                           top-d64l3-faults
+reset in the middle of a walk       ResetMidWalk           top-measure-sweep,    passing
+                                                           top-default-sweep,
+                                                           top-d64l3-sweep
+flush over a fenced block           FlushFenced            top-measure-sweep     passing
+commands on one handle from         CrossPortHandles       top-measure-order,    passing
+several ports                                              top-default-sweep,
+                                                           top-d64l3-sweep
+producer-index writeback bound      ProducerBound          top-measure-order,    passing
+                                                           top-default-sweep,
+                                                           top-d64l3-sweep
+NOW refused with a command inside   NowWriteInFlight       top-measure-order,    passing
+the block, accepted when idle                              top-d4l2-faults,
+                                                           top-default-faults,
+                                                           top-d64l3-faults
 =================================== ====================== ===================== =========
-
-The tests of test_faults were written before the RTL of fences, ring
-errors, counters, flush and the NOW rule, and every one of them fails on the
-committed RTL, where those features are missing. The first failure of each
-is listed below, and every one names a missing feature rather than a fault
-of the bench.
-
-=================== ===========================================================
-Test                First failure on the committed RTL
-=================== ===========================================================
-FillErrorLoad       a fenced block is read again without a fence clear
-FillDecerr,         a STOP parked on a failed fill answers OK, not FENCED
-FenceClearCases,
-FenceReserved,
-ResetInFenceClear,
-FlushFenced
-FullFenced          a START answers OK although every slot outside the fenced
-                    block is live
-WritebackError      no LOST event follows a failed writeback
-FlushUnderTraffic   a timer that the flush should have freed is still live
-FlushReenable       a ring register write is refused after the flush, because
-                    COUNT is not zero
-FlushExpiryRace,    START_COUNT reads 0
-CrossPortHandles,
-ProducerBound,
-RebuildUnderTraffic
-SweepRefusals       a flush of an enabled owner is accepted
-ResetMidWalk        SWEEP_STATUS.busy is clear 300 cycles into a long flush
-NowWriteInFlight    NOW is accepted while commands are in flight
-=================== ===========================================================
 
 The window entry held for HARVEST and the merged RESTART's hand-over of its
 deadline and gate entry are covered by the window's own tests
@@ -220,6 +212,10 @@ owner's timer due during a      an EXPIRED event during the walk, or freed
 flush                           without an event
 event interrupt after a flush   may stay raised until the next CONS_INDEX or
                                 ring register write
+producer-index write response   counted before or after the clear of the
+between the address handshake   interrupt count. One answered before the
+and the response of a           handshake must not count, and one answered
+CONS_INDEX write                after the response must.
 error log after an IRQ_STATUS   the fields of the last logged error with valid
 clear with no new error         clear, or zero; an error between the clear's
                                 issue and response on either side of it
@@ -246,6 +242,37 @@ deadlines that the possible last RESTARTs give. Targets are at least 1,000
 ticks from their deadline and RESTARTs move them at least 2,000 ticks out,
 so no expiry falls inside a group, and the model fails the group if one
 could.
+
+3.4 Fence judged at the clear's answer
+--------------------------------------
+
+FenceAfterClear holds the failing write response of one block for 6,000
+cycles. Once that writeback is open, it sends a STOP of the block, which
+cannot read the block before the write response, writes FENCE_CLEAR of the
+block while it is still open, and sends twelve STARTs after the clear is
+answered. The test checks that the clear was answered before the error
+response, so the memory latency forces the order. The STOP must answer
+FENCED, the block must stay fenced after the error, and it is cleared only
+after the bench zeroes it and writes FENCE_CLEAR again.
+
+The slot of a START is chosen by the block and cannot be forced from the
+ports. A START that took a slot of the fenced block must be delivered as a
+LOST event, and any other START is an ordinary timer. The model checks both.
+The test takes the block of the latest START, whose slots are the likeliest
+to be in the allocator, and at seed 1 two of the twelve STARTs took one.
+
+3.5 Other geometries
+--------------------
+
+top-default-faults and top-d64l3-faults run FillErrorLoad, RingWriteErrors,
+FlushExpiryRace, FlushReenable, SweepRefusals and NowWriteInFlight on the
+default and d64l3 builds, and top-default-sweep and top-d64l3-sweep run
+FlushUnderTraffic, RebuildUnderTraffic, ResetMidWalk, CrossPortHandles and
+ProducerBound there. Each of these targets takes under a minute. FillErrorLoad fails each fill with a chance that
+grows with the cache size, because a larger cache reads less often. The
+tests that fence a block by a forced eviction are not run there, because
+each round of that eviction restarts timers in three times as many other
+blocks as the cache holds, 192 on these builds.
 
 4 Performance
 =============

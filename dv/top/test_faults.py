@@ -122,8 +122,11 @@ class FillErrorLoad(UtmTest):
 
     async def body(self, bench):
         await errors_on(bench, quota=48, prescale=4)
+
+        # a larger cache reads less often, so each read is likelier to fail
+        rate = min(0.5, 0.03 * bench.geo.cache_blocks / 4)
         rule = bench.memory.inject("read", SLVERR, LEAF_BASE, LEAF_BASE + bench.geo.leaf_bytes,
-                                   count=size(3, 12), rate=0.03)
+                                   count=size(3, 12), rate=rate)
         traffic = Traffic(bench, Mix(start=0.35, stop=0.3, restart=0.35, faults=0.02, stale=0.1,
                                      foreign=0.05, durations=(50, 3000), short=0.15))
         traffic.chooser = frozen_chooser(0.1)
@@ -595,9 +598,11 @@ class ResetMidWalk(UtmTest):
         await start_many(bench, 200, 1, LONG, spread=100_000)
         await disable(bench, 1)
         await bench.sweep(flush_value(1))
-        await bench.cycles(300)
+
+        # Reset as soon as the walk is seen busy, because a walk over the few
+        # blocks of a large-D build ends within a few hundred cycles.
         status = await bench.read_ok(fmt.REG_SWEEP_STATUS)
-        bench.check(status & 1, f"SWEEP_STATUS {status:#x} 300 cycles into a long flush")
+        bench.check(status & 1, f"SWEEP_STATUS {status:#x} right after the flush was started")
         bench.dut.rst_n.value = 0
         bench.streams.flush()
         bench.model = None

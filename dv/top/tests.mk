@@ -63,6 +63,22 @@ $(eval $(call cocotb_test,top-default,utm_top,dv/top,test_top,dv/top/sim_default
 test-top-default: export UTM_GEOMETRY = 32,4,8,64,64
 test-top-default: export COCOTB_TEST_FILTER = Smoke
 
+$(eval $(call cocotb_test,top-default-faults,utm_top,dv/top,test_faults,dv/top/sim_default.f,,))
+test-top-default-faults: export UTM_GEOMETRY = 32,4,8,64,64
+test-top-default-faults: export COCOTB_TEST_FILTER = RingWriteErrors|FlushExpiryRace|FlushReenable|SweepRefusals|NowWriteInFlight|FillErrorLoad
+
+$(eval $(call cocotb_test,top-d64l3-faults,utm_top,dv/top,test_faults,dv/top/sim_d64l3.f,,))
+test-top-d64l3-faults: export UTM_GEOMETRY = 64,3,8,64,64
+test-top-d64l3-faults: export COCOTB_TEST_FILTER = RingWriteErrors|FlushExpiryRace|FlushReenable|SweepRefusals|NowWriteInFlight|FillErrorLoad
+
+$(eval $(call cocotb_test,top-default-sweep,utm_top,dv/top,test_faults,dv/top/sim_default.f,,))
+test-top-default-sweep: export UTM_GEOMETRY = 32,4,8,64,64
+test-top-default-sweep: export COCOTB_TEST_FILTER = FlushUnderTraffic|RebuildUnderTraffic|ResetMidWalk|CrossPortHandles|ProducerBound
+
+$(eval $(call cocotb_test,top-d64l3-sweep,utm_top,dv/top,test_faults,dv/top/sim_d64l3.f,,))
+test-top-d64l3-sweep: export UTM_GEOMETRY = 64,3,8,64,64
+test-top-d64l3-sweep: export COCOTB_TEST_FILTER = FlushUnderTraffic|RebuildUnderTraffic|ResetMidWalk|CrossPortHandles|ProducerBound
+
 $(eval $(call cocotb_test,top-d4l2,utm_top,dv/top,test_top,dv/top/sim_d4l2.f,,))
 test-top-d4l2: export UTM_GEOMETRY = 4,2,8,64,64
 test-top-d4l2: export COCOTB_TEST_FILTER = Statuses|FullOccupancy|StaleAfterReuse|RandomTraffic|FailedInserts|TickWrap
