@@ -45,7 +45,7 @@ test-top-measure-burst: export COCOTB_TEST_FILTER = FillAndBurst
 
 $(eval $(call cocotb_test,top-measure-faults,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
 test-top-measure-faults: export UTM_GEOMETRY = 8,4,8,64,4
-test-top-measure-faults: export COCOTB_TEST_FILTER = FillErrorLoad|FillDecerr|FenceClearCases|FenceReserved|WritebackError|ResetInFenceClear|RingWriteErrors
+test-top-measure-faults: export COCOTB_TEST_FILTER = FillErrorLoad|FillDecerr|FenceClearCases|FenceReserved|WritebackError|FenceAfterClear|ResetInFenceClear|RingWriteErrors
 
 $(eval $(call cocotb_test,top-measure-sweep,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
 test-top-measure-sweep: export UTM_GEOMETRY = 8,4,8,64,4
@@ -62,6 +62,22 @@ test-top-measure-order: export COCOTB_TEST_FILTER = CrossPortHandles|ProducerBou
 $(eval $(call cocotb_test,top-default,utm_top,dv/top,test_top,dv/top/sim_default.f,,))
 test-top-default: export UTM_GEOMETRY = 32,4,8,64,64
 test-top-default: export COCOTB_TEST_FILTER = Smoke
+
+$(eval $(call cocotb_test,top-default-faults,utm_top,dv/top,test_faults,dv/top/sim_default.f,,))
+test-top-default-faults: export UTM_GEOMETRY = 32,4,8,64,64
+test-top-default-faults: export COCOTB_TEST_FILTER = RingWriteErrors|FlushExpiryRace|FlushReenable|SweepRefusals|NowWriteInFlight|FillErrorLoad
+
+$(eval $(call cocotb_test,top-d64l3-faults,utm_top,dv/top,test_faults,dv/top/sim_d64l3.f,,))
+test-top-d64l3-faults: export UTM_GEOMETRY = 64,3,8,64,64
+test-top-d64l3-faults: export COCOTB_TEST_FILTER = RingWriteErrors|FlushExpiryRace|FlushReenable|SweepRefusals|NowWriteInFlight|FillErrorLoad
+
+$(eval $(call cocotb_test,top-default-sweep,utm_top,dv/top,test_faults,dv/top/sim_default.f,,))
+test-top-default-sweep: export UTM_GEOMETRY = 32,4,8,64,64
+test-top-default-sweep: export COCOTB_TEST_FILTER = FlushUnderTraffic|RebuildUnderTraffic|ResetMidWalk|CrossPortHandles|ProducerBound
+
+$(eval $(call cocotb_test,top-d64l3-sweep,utm_top,dv/top,test_faults,dv/top/sim_d64l3.f,,))
+test-top-d64l3-sweep: export UTM_GEOMETRY = 64,3,8,64,64
+test-top-d64l3-sweep: export COCOTB_TEST_FILTER = FlushUnderTraffic|RebuildUnderTraffic|ResetMidWalk|CrossPortHandles|ProducerBound
 
 $(eval $(call cocotb_test,top-d4l2,utm_top,dv/top,test_top,dv/top/sim_d4l2.f,,))
 test-top-d4l2: export UTM_GEOMETRY = 4,2,8,64,64
