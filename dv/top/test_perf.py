@@ -5,6 +5,7 @@
 
 from collections import deque
 
+import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
@@ -72,6 +73,85 @@ def throughput(bench, name, window, traffic, cycles_target):
                      f"{100.0 * (1.0 - window.fills):.1f}%, a card held {traffic.held} cycles, "
                      f"{traffic.reaimed} hot cards aimed at any timer")
     condition(bench, memory_conditions(bench))
+
+
+# ----------------------------------------------------------------------------
+# Cycle accounting of the leaf-operation path
+# ----------------------------------------------------------------------------
+
+PROBE_CLASSES = ("operation entered", "install entered", "prefetch entered",
+                 "operation waits for the other phase", "operation refused",
+                 "behind an issued operation of its block",
+                 "behind a parked operation of its block", "STARTs wait for the stash",
+                 "no operation in the window", "other")
+PROBE_KINDS = ("START", "STOP", "RESTART", "EXPIRE", "HARVEST")
+PROBE_RESULTS = ("done", "parked", "retried")
+
+
+def probe_read(bench):
+    probe = bench.dut.u_perf_probe
+
+    def words(handle, count):
+        value = int(handle.value)
+        return [(value >> (32 * index)) & 0xFFFF_FFFF for index in range(count)]
+
+    return {"cycles": words(probe.cycles_q, len(PROBE_CLASSES)),
+            "ops": words(probe.ops_q, 8 * 3),
+            "replays": int(probe.replays_q.value),
+            "stash_empty": int(probe.stash_empty_q.value),
+            "window_full": int(probe.window_full_q.value),
+            "harvest_slots": int(probe.harvest_slots_q.value),
+            "harvest_empty": int(probe.harvest_empty_q.value),
+            "occupancy": words(probe.occupancy_q, 5)}
+
+
+async def run_probed(bench, traffic, **kwargs):
+    """traffic.run with the probe counters read as its window opens and closes."""
+    snapshots = []
+
+    async def watch():
+        edge = RisingEdge(bench.dut.clk)
+        while traffic.window is None or traffic.window.start_cycle is None:
+            await edge
+        snapshots.append(probe_read(bench))
+        while traffic.window.end_cycle is None:
+            await edge
+        snapshots.append(probe_read(bench))
+
+    watcher = cocotb.start_soon(watch())
+    window = await traffic.run(**kwargs)
+    await watcher
+    first, last = snapshots
+
+    def delta(key):
+        if isinstance(first[key], list):
+            return [b - a for a, b in zip(first[key], last[key])]
+        return last[key] - first[key]
+
+    window.probe = {key: delta(key) for key in first}
+    return window
+
+
+def probe_report(bench, window):
+    probe = window.probe
+    total = sum(probe["cycles"])
+    commands = window.commands
+    condition(bench, f"cycles of the leaf-operation path, {total} in the window:")
+    for name, count in zip(PROBE_CLASSES, probe["cycles"]):
+        condition(bench, f"  {name:<42} {count:>6}  {count / commands:5.2f} per command")
+    ops = probe["ops"]
+    for kind, name in enumerate(PROBE_KINDS):
+        counts = ops[3 * kind:3 * kind + 3]
+        text = ", ".join(f"{count} {result}" for count, result in zip(counts, PROBE_RESULTS))
+        condition(bench, f"  {name:<8} operations: {text}")
+    condition(bench, f"  {probe['replays']} replays, stash empty in {probe['stash_empty']} "
+                     f"cycles, window full to a waiting command in {probe['window_full']} cycles")
+    condition(bench, f"  harvests reserved {probe['harvest_slots']} slots, "
+                     f"{probe['harvest_empty']} found none")
+    shares = ", ".join(f"{count / total:.1f} {name}" for count, name in
+                       zip(probe["occupancy"], ("waiting STARTs", "parked", "behind parked",
+                                                "issued", "finished")))
+    condition(bench, f"  mean window entries: {shares}")
 
 
 # ----------------------------------------------------------------------------
@@ -158,8 +238,9 @@ class ThroughputHits(PerfTest):
         await bench.quiesce(consume=False)
         hot = HotBlocks(bench, bench.geo.cache_blocks)
         traffic = LiveTraffic(bench, LONG_DURATIONS, hot=hot, hot_shares=HOT_SHARES)
-        window = await traffic.run(warmup=300, measured=1500)
+        window = await run_probed(bench, traffic, warmup=300, measured=1500)
         throughput(bench, "command throughput, 90% hits", window, traffic, 4)
+        probe_report(bench, window)
         await bench.quiesce(consume=False, limit=600_000)
 
 
