@@ -71,6 +71,7 @@ package utm_pkg;
   localparam int unsigned ROB_BITS     = $clog2(RSP_DEPTH);
   localparam int unsigned STASH_DEPTH  = 16;
   localparam int unsigned HARVEST_TAKE = 4;
+  localparam int unsigned HANDOVER_MAX = 4;
   localparam int unsigned MSHRS        = 16;
   localparam int unsigned MSHR_BITS    = $clog2(MSHRS);
   localparam int unsigned MSHR_HELD    = 2;
@@ -261,8 +262,10 @@ package utm_pkg;
     logic [GATE_BITS-1:0] gate_id;
   } gate_retire_t;
 
-  // order -> lcache
+  // order -> lcache; handover lets a successful STOP reserve a slot of its
+  // block for the stash
   typedef struct packed {
+    logic                  handover;
     op_e                   kind;
     logic [WIN_BITS-1:0]   win;
     logic                  replay;
@@ -299,14 +302,17 @@ package utm_pkg;
     logic [GEN_BITS-1:0]  gen;
   } stash_slot_t;
 
-  // alloc -> order
+  // alloc -> order, a HARVEST of block, or with handover set one credit for
+  // a STOP to hand its slot over
   typedef struct packed {
+    logic                  handover;
     logic [BLOCK_BITS-1:0] block;
   } harvest_req_t;
 
-  // lcache -> alloc, slots turned RESERVED by a HARVEST with their current
-  // generations
+  // lcache -> alloc, slots turned RESERVED by a HARVEST or by a STOP with
+  // handover, with their current generations
   typedef struct packed {
+    logic                                   handover;
     logic [BLOCK_BITS-1:0]                  block;
     logic [HARVEST_TAKE-1:0]                valid;
     logic [HARVEST_TAKE-1:0][D_BITS-1:0]    offset;

@@ -61,13 +61,13 @@ class Formats:
                                  ("handle", 32))
         self.expire = Struct(("block", g.block_bits), ("deadline", 32))
         self.stash = Struct(("slot", g.slot_bits), ("gen", 12))
-        self.harvest = Struct(("block", g.block_bits))
-        self.leaf_op = Struct(("kind", 4), ("win", 6), ("replay", 1), ("block", g.block_bits),
+        self.harvest = Struct(("handover", 1), ("block", g.block_bits))
+        self.leaf_op = Struct(("handover", 1), ("kind", 4), ("win", 6), ("replay", 1), ("block", g.block_bits),
                               ("offset", g.d_bits), ("gen", 12), ("owner", 6),
                               ("deadline", 32), ("tag", 12), ("gate", 1), ("gate_id", 6))
         self.result = Struct(("win", 6), ("result", 2), ("status", 8), ("freed", g.d_bits + 1))
         self.fill = Struct(("block", g.block_bits))
-        self.harvest_rsp = Struct(("block", g.block_bits), ("valid", HARVEST_TAKE),
+        self.harvest_rsp = Struct(("handover", 1), ("block", g.block_bits), ("valid", HARVEST_TAKE),
                                   *[(f"offset{k}", g.d_bits) for k in reversed(range(HARVEST_TAKE))],
                                   *[(f"gen{k}", 12) for k in reversed(range(HARVEST_TAKE))])
         self.count = Struct(("block", g.block_bits), ("dec", 1), ("amount", g.d_bits + 1))

@@ -43,7 +43,7 @@ class Struct:
 
 class OrderGeometry:
     def __init__(self, dut):
-        self.block_bits = len(dut.alloc_order_harvest)
+        self.block_bits = len(dut.alloc_order_harvest) - 1
         self.slot_bits = len(dut.alloc_order_stash) - 12
         self.d_bits = self.slot_bits - self.block_bits
         self.d = 1 << self.d_bits
@@ -57,8 +57,8 @@ class OrderGeometry:
                                  ("handle", 32))
         self.expire = Struct(("block", self.block_bits), ("deadline", 32))
         self.stash = Struct(("slot", self.slot_bits), ("gen", 12))
-        self.harvest = Struct(("block", self.block_bits))
-        self.leaf_op = Struct(("kind", 4), ("win", 6), ("replay", 1),
+        self.harvest = Struct(("handover", 1), ("block", self.block_bits))
+        self.leaf_op = Struct(("handover", 1), ("kind", 4), ("win", 6), ("replay", 1),
                               ("block", self.block_bits), ("offset", self.d_bits), ("gen", 12),
                               ("owner", 6), ("deadline", 32), ("tag", 12), ("gate", 1),
                               ("gate_id", 6))
