@@ -248,6 +248,21 @@ module utm_lcache_exec
     pick_s2 = D'({pick_rotated, pick_rotated} << s2_q.rotate >> D);
   end
 
+  // A STOP with handover reserves its own slot or the first FREE entry from
+  // the rotated start, whichever comes first, so slot reuse keeps the same
+  // spread as a HARVEST of the block.
+  logic [D_BITS-1:0] own_rotated_s2;
+  logic [     D-1:0] own_before_s2;
+  logic [     D-1:0] first_free_s2;
+  logic              handover_s2;
+  logic              handover_own_s2;
+
+  assign own_rotated_s2  = s2_q.op.offset - s2_q.rotate;
+  assign own_before_s2   = (D'(1) << own_rotated_s2) - D'(1);
+  assign first_free_s2   = D'({pick_onehot[0], pick_onehot[0]} << s2_q.rotate >> D);
+  assign handover_s2     = s2_q.op.kind == OP_STOP && s2_q.op.handover && status_s2_q == ST_OK;
+  assign handover_own_s2 = (pick_onehot[0] & own_before_s2) == '0;
+
   leaf_entry_t [D-1:0] row_s2;
   logic        [D-1:0] change_s2;
   logic                stop_ok_s2;
@@ -271,7 +286,11 @@ module utm_lcache_exec
         end
         OP_STOP: begin
           if (s2_q.op.offset == D_BITS'(index) && status_s2_q == ST_OK) begin
-            row_s2[index].state = ENT_FREE;
+            row_s2[index].state = (handover_s2 && handover_own_s2) ? ENT_RESERVED : ENT_FREE;
+            change_s2[index]    = 1'b1;
+          end
+          if (handover_s2 && !handover_own_s2 && first_free_s2[index]) begin
+            row_s2[index].state = ENT_RESERVED;
             change_s2[index]    = 1'b1;
           end
         end
@@ -305,6 +324,7 @@ module utm_lcache_exec
   logic    [           D-1:0]        pick_s3_q;
   logic    [HARVEST_TAKE-1:0][D-1:0] pick_onehot_s3_q;
   logic                              stop_ok_s3_q;
+  logic                              handover_own_s3_q;
 
   always_ff @(posedge clk) begin
     if (s2_valid_q && s2_q.install) begin
@@ -319,6 +339,7 @@ module utm_lcache_exec
       pick_s3_q <= pick_s2;
       pick_onehot_s3_q <= pick_onehot;
       stop_ok_s3_q <= stop_ok_s2;
+      handover_own_s3_q <= handover_own_s2;
     end
   end
 
@@ -333,6 +354,8 @@ module utm_lcache_exec
   logic                                s3_exec;
   logic                                s3_expire;
   logic                                s3_harvest;
+  logic                                s3_handover;
+  logic [      D_BITS-1:0]             handover_offset_s3;
   logic [           D-1:0]             free_s3;
   logic [   FREE_BITS-1:0]             free_count_s3;
   logic [   FREE_BITS-1:0]             match_count_s3;
@@ -343,6 +366,7 @@ module utm_lcache_exec
   assign s3_exec    = s3_valid_q && s3_q.exec;
   assign s3_expire  = s3_exec && s3_q.op.kind == OP_EXPIRE;
   assign s3_harvest = s3_exec && s3_q.op.kind == OP_HARVEST;
+  assign s3_handover = s3_valid_q && s3_q.result && s3_q.op.kind == OP_STOP && s3_q.op.handover;
 
   always_comb begin
     free_count_s3  = '0;
@@ -364,13 +388,14 @@ module utm_lcache_exec
       end
       take_offset_s3[take] = rotated_index + s3_q.rotate;
     end
+    handover_offset_s3 = handover_own_s3_q ? s3_q.op.offset : take_offset_s3[0];
   end
 
   always_comb begin
     unique case (1'b1)
       s3_harvest:              delta_s3 = pick_count_s3 != '0;
       s3_expire:               delta_s3 = match_count_s3 != '0;
-      s3_exec && stop_ok_s3_q: delta_s3 = 1'b1;
+      s3_exec && stop_ok_s3_q: delta_s3 = !s3_q.op.handover;
       default:                 delta_s3 = 1'b0;
     endcase
   end
@@ -424,7 +449,7 @@ module utm_lcache_exec
     end else begin
       lcache_order_result_valid  <= s3_valid_q && s3_q.result;
       lcache_order_fill_valid    <= s3_valid_q && s3_q.install && s3_q.notice;
-      lcache_alloc_harvest_valid <= s3_harvest;
+      lcache_alloc_harvest_valid <= s3_harvest || s3_handover;
       lcache_alloc_count_valid   <= delta_s3;
     end
   end
@@ -436,11 +461,19 @@ module utm_lcache_exec
       lcache_order_result.status <= status_s3_q;
       lcache_order_result.freed  <= '0;
       lcache_order_fill.block    <= s3_q.op.block;
-      lcache_alloc_harvest.block <= s3_q.op.block;
+      lcache_alloc_harvest.handover <= s3_handover;
+      lcache_alloc_harvest.block    <= s3_q.op.block;
       for (int take = 0; take < HARVEST_TAKE; take++) begin
         lcache_alloc_harvest.valid[take]  <= pick_onehot_s3_q[take] != '0;
         lcache_alloc_harvest.offset[take] <= take_offset_s3[take];
         lcache_alloc_harvest.gen[take]    <= row_s3_q[take_offset_s3[take]].gen;
+      end
+      // A STOP with handover returns its credit with every result, with one
+      // slot only when it executed and succeeded
+      if (s3_handover) begin
+        lcache_alloc_harvest.valid     <= HARVEST_TAKE'(s3_exec && stop_ok_s3_q);
+        lcache_alloc_harvest.offset[0] <= handover_offset_s3;
+        lcache_alloc_harvest.gen[0]    <= row_s3_q[handover_offset_s3].gen;
       end
       lcache_alloc_count.block <= s3_q.op.block;
       lcache_alloc_count.dec <= s3_harvest;

@@ -72,6 +72,7 @@ class Env:
         self.log = []
         self.results = []
         self.harvested = deque()
+        self.handed = []
         self.events_seen = 0
         self.updates_seen = 0
 
@@ -145,10 +146,10 @@ class Env:
     # ------------------------------------------------------------------------
 
     def issue(self, kind, block, offset=0, gen=0, owner=0, deadline=0, tag=0, gate=0,
-              gate_id=0, replay=0, free_order=False):
+              gate_id=0, replay=0, free_order=False, handover=0):
         op = dict(kind=kind, block=block, offset=offset, gen=gen, owner=owner,
                   deadline=deadline & 0xFFFFFFFF, tag=tag, gate=gate, gate_id=gate_id,
-                  replay=replay, seq=self.seq, free_order=free_order)
+                  replay=replay, seq=self.seq, free_order=free_order, handover=handover)
         self.seq += 1
         self.pending.append(op)
         return op
@@ -168,8 +169,8 @@ class Env:
         return None
 
     def fields(self, op):
-        return {name: op[name] for name in ("kind", "win", "replay", "block", "offset", "gen",
-                                            "owner", "deadline", "tag", "gate", "gate_id")}
+        return {name: op[name] for name in ("handover", "kind", "win", "replay", "block", "offset",
+                                            "gen", "owner", "deadline", "tag", "gate", "gate_id")}
 
     # ------------------------------------------------------------------------
     # Cycle loop
@@ -396,6 +397,17 @@ class Env:
         result = geo.result.unpack(int(dut.result.value))
         assert result["win"] == op["win"], "results out of issue order"
         self.results.append((op, result["result"], result["status"], self.cycle))
+        handover = None
+        if op["kind"] == OP_STOP and op["handover"]:
+            assert int(dut.harvest_valid.value) == 1, "STOP with handover without its notice"
+            notice = geo.harvest.unpack(int(dut.harvest.value))
+            assert notice["handover"] == 1 and (notice["valid"] == 0 or notice["block"] == op["block"])
+            handover = [notice[f"offset{k}"] for k in range(4) if notice["valid"] >> k & 1]
+            if handover:
+                assert result["result"] == RES_DONE, "slot handed over by a STOP that did not run"
+                entries = self.model.entries(op["block"])
+                assert notice["gen0"] == entries[handover[0]].gen, "handover generation"
+                self.handed.append((op["block"], handover[0], op["offset"]))
         if result["result"] == RES_PARKED:
             self.parked.setdefault(op["block"], []).append(op)
             return None
@@ -409,7 +421,7 @@ class Env:
             assert result["status"] == ST_OK
             return None
 
-        harvest = None
+        harvest = handover
         if op["kind"] == OP_HARVEST:
             assert int(dut.harvest_valid.value) == 1, "HARVEST without its notice"
             notice = geo.harvest.unpack(int(dut.harvest.value))
@@ -421,7 +433,7 @@ class Env:
                     offset = notice[f"offset{k}"]
                     assert notice[f"gen{k}"] == entries[offset].gen, "harvest generation"
                     self.harvested.append((op["block"], offset, entries[offset].gen))
-        else:
+        elif handover is None:
             assert int(dut.harvest_valid.value) == 0, "harvest notice for another kind"
 
         outcome = self.model.apply(op, self.now, harvest)

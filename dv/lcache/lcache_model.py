@@ -72,7 +72,7 @@ class Geometry:
         self.line_bits = clog2(self.cache_blocks)
         self.block_bytes = 8 * self.d
         self.beats = max(1, self.block_bytes // 64)
-        self.op = Layout([("kind", 4), ("win", WIN_BITS), ("replay", 1), ("block", self.block_bits),
+        self.op = Layout([("handover", 1), ("kind", 4), ("win", WIN_BITS), ("replay", 1), ("block", self.block_bits),
                           ("offset", self.d_bits), ("gen", GEN_BITS), ("owner", OWNER_BITS),
                           ("deadline", 32), ("tag", TAG_BITS), ("gate", 1), ("gate_id", GATE_BITS)])
         self.result = Layout([("win", WIN_BITS), ("result", 2), ("status", 8), ("freed", self.d_bits + 1)])
@@ -80,7 +80,8 @@ class Geometry:
                            ("slot", self.slot_bits), ("pop", 1), ("gate", 1), ("gate_id", GATE_BITS)])
         take = [(f"offset{k}", self.d_bits) for k in reversed(range(HARVEST_TAKE))]
         gens = [(f"gen{k}", GEN_BITS) for k in reversed(range(HARVEST_TAKE))]
-        self.harvest = Layout([("block", self.block_bits), ("valid", HARVEST_TAKE)] + take + gens)
+        self.harvest = Layout([("handover", 1), ("block", self.block_bits), ("valid", HARVEST_TAKE)]
+                              + take + gens)
         self.count = Layout([("block", self.block_bits), ("dec", 1), ("amount", self.d_bits + 1)])
         self.line = Layout([("line", self.line_bits), ("resident", 1), ("block", self.block_bits),
                             ("free_count", self.d_bits + 1)])
@@ -184,10 +185,21 @@ class LeafModel:
         entry = entries[op["offset"]]
 
         if kind in (OP_STOP, OP_RESTART):
+            if entry.state != ENT_ARMED or entry.gen != op["gen"] or entry.owner != op["owner"]:
+                assert not harvest, f"failed STOP handed over {harvest}"
             if entry.state != ENT_ARMED or entry.gen != op["gen"]:
                 outcome.status = ST_STALE
             elif entry.owner != op["owner"]:
                 outcome.status = ST_NOT_OWNER
+            elif kind == OP_STOP and op.get("handover"):
+                # the slot reserved is the STOP's own or a FREE one of the block
+                assert harvest is not None and len(harvest) == 1, f"handover of {harvest}"
+                chosen = harvest[0]
+                assert chosen == op["offset"] or entries[chosen].state in (ENT_FREE, ENT_UNWRITTEN), \
+                    f"handover reserved slot {chosen}, which is neither the STOP's nor FREE"
+                entry.state = ENT_FREE
+                entries[chosen].state = ENT_RESERVED
+                outcome.written.update((op["offset"], chosen))
             elif kind == OP_STOP:
                 entry.state = ENT_FREE
                 outcome.count = (0, 1)

@@ -108,6 +108,37 @@ async def test_hits(dut):
 
 
 @cocotb.test()
+async def test_handover(dut):
+    """A STOP with handover reserves its own slot or a FREE one of its block and
+    sends no count change. A miss, a stale handle or a retry returns the credit
+    with no slot, and START and STOP churn on one block spreads over its slots."""
+    env = await started(dut)
+    block = 2
+    env.load_block(block, mixed_block(env, 300))
+    stale = stale_stop(env, block)
+    stale["handover"] = 1
+    offset = 0
+    gen = GEN
+    env.issue(OP_STOP, block, offset=offset, gen=gen, owner=OWNER, handover=1)
+    await env.drain()
+    assert results_of(env, stale) == [RES_PARKED, RES_DONE]
+    assert len(env.handed) == 1
+
+    chosen_slots = []
+    for number in range(24):
+        _, offset, _ = env.handed[-1]
+        chosen_slots.append(offset)
+        gen = (env.model.entries(block)[offset].gen + 1) & 0xFFF
+        env.issue(OP_START, block, offset=offset, gen=gen, owner=OWNER,
+                  deadline=env.now + 500 + number, tag=number)
+        env.issue(OP_STOP, block, offset=offset, gen=gen, owner=OWNER, handover=1)
+        await env.drain()
+        assert len(env.handed) == number + 2
+    assert len(set(chosen_slots)) > 1, f"handover kept to slot {chosen_slots[0]}"
+    assert any(chosen != own for _, chosen, own in env.handed), "never handed a FREE slot"
+
+
+@cocotb.test()
 async def test_hit_rate(dut):
     env = await started(dut)
     block = 2
