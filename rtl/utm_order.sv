@@ -56,6 +56,7 @@ module utm_order
   localparam int unsigned HARVEST_HELD = SHARED_ENTRIES + WIN_EXPIRE;
   localparam int unsigned WAIT_BITS = $clog2(SHARED_ENTRIES + 1);
   localparam int unsigned HCOUNT_BITS = $clog2(HARVEST_MAX + 1);
+  localparam int unsigned CREDIT_BITS = $clog2(HANDOVER_MAX + 1);
 
   // sources that join a block's order, in window order within one cycle
   localparam int unsigned SOURCES = 4;
@@ -126,6 +127,7 @@ module utm_order
   logic       [       ENTRIES-1:0]                 merged_q;
   logic       [       ENTRIES-1:0]                 cpl_pend_q;
   logic       [       ENTRIES-1:0]                 merge_pend_q;
+  logic       [       ENTRIES-1:0]                 handover_q;
 
   // payload
   win_entry_t [       ENTRIES-1:0]                 entry_q;
@@ -147,6 +149,7 @@ module utm_order
   index_t                                          expire_index;
   index_t                                          harvest_index;
   logic       [   HCOUNT_BITS-1:0]                 harvest_count_q;
+  logic       [   CREDIT_BITS-1:0]                 credit_count_q;
 
   assign shared_free = ~valid_q[SHARED_ENTRIES-1:0];
   assign expire_free = ~valid_q[EXPIRE_FIRST+:WIN_EXPIRE];
@@ -157,8 +160,11 @@ module utm_order
 
   assign order_ingress_cmd_ready = |shared_free;
   assign order_root_expire_ready = |expire_free;
-  assign order_alloc_harvest_ready = harvest_count_q < HCOUNT_BITS'(HARVEST_MAX)
-                                     && (held_harvest_free || shared_two_free);
+  // A handover credit takes no entry and waits in the credit count
+  assign order_alloc_harvest_ready = alloc_order_harvest.handover
+                                     ? credit_count_q < CREDIT_BITS'(HANDOVER_MAX)
+                                     : harvest_count_q < HCOUNT_BITS'(HARVEST_MAX)
+                                       && (held_harvest_free || shared_two_free);
 
   assign cmd_index = shared_first;
   assign expire_index = expire_free[0] ? index_t'(EXPIRE_FIRST) : index_t'(EXPIRE_FIRST + 1);
@@ -167,6 +173,7 @@ module utm_order
   logic                   cmd_fire;
   logic                   expire_fire;
   logic                   harvest_fire;
+  logic                   credit_fire;
   logic                   cmd_start;
   logic                   cmd_restart;
   logic                   cmd_take;
@@ -181,7 +188,10 @@ module utm_order
 
   assign cmd_fire = ingress_order_cmd_valid && order_ingress_cmd_ready;
   assign expire_fire = root_order_expire_valid && order_root_expire_ready;
-  assign harvest_fire = alloc_order_harvest_valid && order_alloc_harvest_ready;
+  assign harvest_fire = alloc_order_harvest_valid && order_alloc_harvest_ready
+                        && !alloc_order_harvest.handover;
+  assign credit_fire = alloc_order_harvest_valid && order_alloc_harvest_ready
+                       && alloc_order_harvest.handover;
   assign cmd_start = ingress_order_cmd.opcode == OPC_START;
   assign cmd_restart = ingress_order_cmd.opcode == OPC_RESTART;
   assign cmd_slot = ingress_order_cmd.handle.slot[SLOT_BITS-1:0];
@@ -411,6 +421,7 @@ module utm_order
   logic     [ENTRIES-1:0] issue;
   index_t                 pick_index;
   leaf_op_t               op_d;
+  logic                   credit_use;
 
   // Every entry that has not finished at the leaf holds back the younger
   // entries of its block, so one block has at most one operation in the leaf
@@ -428,7 +439,12 @@ module utm_order
 
   assign pick_index = encode(pick);
 
+  // A STOP takes a handover credit when it is issued. The leaf cache returns
+  // the credit with the result, so a parked or retried STOP holds none while
+  // it waits.
   always_comb begin
+    op_d.handover = handover_q[pick_index]
+                    || (entry_q[pick_index].kind == OP_STOP && credit_count_q != '0);
     op_d.kind     = entry_q[pick_index].kind;
     op_d.win      = pick_index;
     op_d.replay   = replay_q[pick_index];
@@ -440,6 +456,16 @@ module utm_order
     op_d.tag      = entry_q[pick_index].tag;
     op_d.gate     = op_d.kind == OP_START || op_d.kind == OP_RESTART;
     op_d.gate_id  = entry_q[pick_index].gate_id;
+  end
+
+  assign credit_use = issue_load && |pick && op_d.handover && !handover_q[pick_index];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_count_q <= '0;
+    end else if (credit_fire != credit_use) begin
+      credit_count_q <= credit_fire ? credit_count_q + 1'b1 : credit_count_q - 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -604,6 +630,7 @@ module utm_order
     logic       merged_d;
     logic       cpl_pend_d;
     logic       merge_pend_d;
+    logic       handover_d;
     logic       leaf_status;
 
     assign alloc_cmd = cmd_fire && cmd_index == index_t'(i);
@@ -623,6 +650,7 @@ module utm_order
       merged_d     = merged_q[i];
       cpl_pend_d   = cpl_pend_q[i] && !cpl_send[i];
       merge_pend_d = merge_pend_q[i] && !merge_send[i];
+      handover_d   = handover_q[i];
 
       if (alloc) begin
         valid_d      = 1'b1;
@@ -632,6 +660,7 @@ module utm_order
         merged_d     = 1'b0;
         cpl_pend_d   = alloc_cmd && cmd_take;
         merge_pend_d = 1'b0;
+        handover_d   = 1'b0;
       end else if (valid_q[i]) begin
         if (release_entry) begin
           valid_d = 1'b0;
@@ -645,8 +674,9 @@ module utm_order
           cpl_pend_d = 1'b1;
         end
         if (issue[i]) begin
-          state_d   = WS_ISSUED;
-          retried_d = 1'b0;
+          state_d    = WS_ISSUED;
+          retried_d  = 1'b0;
+          handover_d = op_d.handover;
         end
         if (result_done[i]) begin
           state_d  = WS_DONE;
@@ -657,12 +687,14 @@ module utm_order
           end
         end
         if (result_parked[i]) begin
-          state_d  = WS_PARKED;
-          replay_d = 1'b0;
+          state_d    = WS_PARKED;
+          replay_d   = 1'b0;
+          handover_d = 1'b0;
         end
         if (result_retry[i]) begin
-          state_d   = WS_IDLE;
-          retried_d = 1'b1;
+          state_d    = WS_IDLE;
+          retried_d  = 1'b1;
+          handover_d = 1'b0;
         end
         if (fill_ready[i]) begin
           state_d  = WS_IDLE;
@@ -684,6 +716,7 @@ module utm_order
         merged_q[i]     <= 1'b0;
         cpl_pend_q[i]   <= 1'b0;
         merge_pend_q[i] <= 1'b0;
+        handover_q[i]   <= 1'b0;
       end else begin
         valid_q[i]      <= valid_d;
         state_q[i]      <= state_d;
@@ -693,6 +726,7 @@ module utm_order
         merged_q[i]     <= merged_d;
         cpl_pend_q[i]   <= cpl_pend_d;
         merge_pend_q[i] <= merge_pend_d;
+        handover_q[i]   <= handover_d;
       end
     end
 
