@@ -47,6 +47,8 @@ module utm_alloc_props
   // The environment is a leaf model of every slot: FREE, ARMED or RESERVED.
   // The leaf cache may answer any requested harvest with any FREE entries of
   // its block, and may free any ARMED slot at any time (a STOP or expiry).
+  // While a handover credit is out it may return it, reserving one ARMED slot
+  // (a STOP that handed its own slot over) or none.
   localparam logic [1:0] FREE = 2'd0;
   localparam logic [1:0] ARMED = 2'd1;
   localparam logic [1:0] RESERVED = 2'd2;
@@ -72,10 +74,17 @@ module utm_alloc_props
   logic [      BLOCKS-1:0][     D_BITS:0] free_ref;
   logic [   ROOT_BITS-1:0]                root_ref;
   logic                                   harvest_fire;
+  logic                                   credit_fire;
+  logic                                   handover;
+  logic [                           2:0]  credits_q;
   logic [HARVEST_TAKE-1:0][SLOT_BITS-1:0] harvest_slot;
   logic [        D_BITS:0]                harvest_count;
 
-  assign harvest_fire = alloc_order_harvest_valid && order_alloc_harvest_ready;
+  assign harvest_fire = alloc_order_harvest_valid && order_alloc_harvest_ready
+                        && !alloc_order_harvest.handover;
+  assign credit_fire = alloc_order_harvest_valid && order_alloc_harvest_ready
+                       && alloc_order_harvest.handover;
+  assign handover = lcache_alloc_harvest_valid && lcache_alloc_harvest.handover;
 
   always_comb begin
     for (int k = 0; k < HARVEST_TAKE; k++) begin
@@ -107,8 +116,15 @@ module utm_alloc_props
       assume (!lcache_alloc_harvest_valid && !lcache_alloc_count_valid);
     end
 
+    // a handover returns a credit with its own ARMED slot or nothing
+    if (handover) begin
+      assume (credits_q != '0);
+      assume (lcache_alloc_harvest.valid[HARVEST_TAKE-1:1] == '0);
+      assume (!lcache_alloc_harvest.valid[0] || leaf_q[harvest_slot[0]] == ARMED);
+    end
+
     // a harvest answers a request and takes distinct FREE entries
-    if (lcache_alloc_harvest_valid) begin
+    if (lcache_alloc_harvest_valid && !handover) begin
       assume (asked_q[lcache_alloc_harvest.block] != '0);
       for (int k = 0; k < HARVEST_TAKE; k++) begin
         if (lcache_alloc_harvest.valid[k]) begin
@@ -126,8 +142,8 @@ module utm_alloc_props
       assume (leaf_q[stop_slot] == ARMED);
       assume (!(lcache_alloc_harvest_valid && harvest_count != '0));
     end
-    assume (lcache_alloc_count_valid == (stop_valid
-                                         || (lcache_alloc_harvest_valid && harvest_count != '0)));
+    assume (lcache_alloc_count_valid
+            == (stop_valid || (lcache_alloc_harvest_valid && !handover && harvest_count != '0)));
     if (stop_valid) begin
       assume (lcache_alloc_count.amount == 1);
     end else if (lcache_alloc_count_valid) begin
@@ -138,16 +154,20 @@ module utm_alloc_props
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      leaf_q  <= '0;
-      asked_q <= '0;
+      leaf_q    <= '0;
+      asked_q   <= '0;
+      credits_q <= '0;
     end else begin
+      credits_q <= credits_q + 3'(credit_fire) - 3'(handover);
       if (harvest_fire) begin
         asked_q[alloc_order_harvest.block] <= asked_q[alloc_order_harvest.block] + 1'b1;
       end
-      if (lcache_alloc_harvest_valid) begin
+      if (lcache_alloc_harvest_valid && !handover) begin
         asked_q[lcache_alloc_harvest.block] <= asked_q[lcache_alloc_harvest.block]
                                                + (harvest_fire && alloc_order_harvest.block
                                                   == lcache_alloc_harvest.block) - 1'b1;
+      end
+      if (lcache_alloc_harvest_valid) begin
         for (int k = 0; k < HARVEST_TAKE; k++) begin
           if (lcache_alloc_harvest.valid[k]) leaf_q[harvest_slot[k]] <= RESERVED;
         end

@@ -37,6 +37,7 @@ module utm_alloc
   localparam int unsigned INFLIGHT_BITS = $clog2(INFLIGHT + 1);
   localparam int unsigned LEVEL_BITS = $clog2(LEVELS);
   localparam int unsigned TAKE_BITS = $clog2(HARVEST_TAKE + 1);
+  localparam int unsigned CREDIT_BITS = $clog2(HANDOVER_MAX + 1);
 
   if (STASH_DEPTH != (1 << STASH_BITS)) begin : g_bad_stash
     $error("STASH_DEPTH must be a power of two");
@@ -271,6 +272,7 @@ module utm_alloc
   // --------------------------------------------------------------------------
 
   logic                     req_valid_q;
+  logic                     req_handover_q;
   logic [   BLOCK_BITS-1:0] req_block_q;
   logic [    LINE_BITS-1:0] req_line_q;
   logic                     req_from_line_q;
@@ -281,25 +283,41 @@ module utm_alloc
   logic [   BLOCK_BITS-1:0] descent_block;
   logic [INFLIGHT_BITS-1:0] inflight_count;
   logic [  INFLIGHT_BITS:0] outstanding;
+  logic [  CREDIT_BITS-1:0] credit_count_q;
+  logic                     credit_load;
+  logic                     credit_return;
   logic                     room;
+  logic                     credit_room;
 
   // Room for the next harvest beyond every one in flight, requested or in
-  // descent, so the stash never overflows.
-  assign outstanding = (INFLIGHT_BITS + 1)'(inflight_count) + (INFLIGHT_BITS + 1)'(req_valid_q)
+  // descent, and one slot for every handover credit out, so the stash never
+  // overflows.
+  assign outstanding = (INFLIGHT_BITS + 1)'(inflight_count)
+                       + (INFLIGHT_BITS + 1)'(req_valid_q && !req_handover_q)
                        + (INFLIGHT_BITS + 1)'(descent_busy_q);
-  assign room = 32'(stash_count_q) + HARVEST_TAKE * (32'(outstanding) + 1) <= STASH_DEPTH;
+  assign room = 32'(stash_count_q) + HARVEST_TAKE * (32'(outstanding) + 1) + 32'(credit_count_q)
+                <= STASH_DEPTH;
+  assign credit_room = 32'(stash_count_q) + HARVEST_TAKE * 32'(outstanding) + 32'(credit_count_q)
+                       < STASH_DEPTH;
 
+  // Credits go first, because a STOP that hands over its slot saves a
+  // HARVEST and its window entry.
+  assign credit_load = init_done_q && enable_seen_q && !req_valid_q && !descent_busy_q
+                       && credit_count_q < CREDIT_BITS'(HANDOVER_MAX) && credit_room;
   assign line_load = init_done_q && enable_seen_q && !req_valid_q && !descent_busy_q && room
-                     && line_any;
+                     && !credit_load && line_any;
   assign descent_start = init_done_q && enable_seen_q && !req_valid_q && !descent_busy_q && room
+                         && !credit_load
                          && !line_any && root_count_q != '0;
   assign req_fire = req_valid_q && order_alloc_harvest_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_valid_q <= 1'b0;
-    end else if (line_load || descent_found) begin
-      req_valid_q <= 1'b1;
+      req_valid_q    <= 1'b0;
+      req_handover_q <= 1'b0;
+    end else if (credit_load || line_load || descent_found) begin
+      req_valid_q    <= 1'b1;
+      req_handover_q <= credit_load;
     end else if (req_fire) begin
       req_valid_q <= 1'b0;
     end
@@ -313,8 +331,20 @@ module utm_alloc
     end
   end
 
-  assign alloc_order_harvest_valid = req_valid_q;
-  assign alloc_order_harvest.block = req_block_q;
+  assign alloc_order_harvest_valid    = req_valid_q;
+  assign alloc_order_harvest.handover = req_handover_q;
+  assign alloc_order_harvest.block    = req_block_q;
+
+  // A credit is out from its request until the STOP that used it reports
+  assign credit_return = lcache_alloc_harvest_valid && lcache_alloc_harvest.handover;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_count_q <= '0;
+    end else if (credit_load != credit_return) begin
+      credit_count_q <= credit_load ? credit_count_q + 1'b1 : credit_count_q - 1'b1;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Descent
@@ -405,14 +435,14 @@ module utm_alloc
     end
     flight_done = '0;
     for (int f = INFLIGHT - 1; f >= 0; f--) begin
-      if (lcache_alloc_harvest_valid && flight_match[f]) begin
+      if (lcache_alloc_harvest_valid && !lcache_alloc_harvest.handover && flight_match[f]) begin
         flight_done = '0;
         flight_done[f] = 1'b1;
       end
     end
     flight_push = '0;
     for (int f = INFLIGHT - 1; f >= 0; f--) begin
-      if (req_fire && !flight_valid_q[f]) begin
+      if (req_fire && !req_handover_q && !flight_valid_q[f]) begin
         flight_push = '0;
         flight_push[f] = 1'b1;
       end
@@ -453,6 +483,6 @@ module utm_alloc
 
   // A harvest in flight may still bring slots, so it keeps STARTs waiting.
   assign alloc_order_full = stash_count_q == '0 && root_count_q == '0 && flight_valid_q == '0
-                            && !req_valid_q && !descent_busy_q;
+                            && !(req_valid_q && !req_handover_q) && !descent_busy_q;
 
 endmodule

@@ -38,7 +38,8 @@ module utm_alloc_checker
     input stash_slot_t [STASH_DEPTH-1:0]                 stash_q,
     input logic        [ STASH_BITS-1:0]                 stash_head_q,
     input logic        [   STASH_BITS:0]                 stash_count_q,
-    input logic        [   INFLIGHT-1:0]                 flight_match
+    input logic        [   INFLIGHT-1:0]                 flight_match,
+    input logic        [$clog2(HANDOVER_MAX+1)-1:0]      credit_count_q
 );
 
   default clocking cb @(posedge clk);
@@ -196,11 +197,26 @@ module utm_alloc_checker
   else $error("harvest request changed while stalled");
 
   a_harvest_known :
-  assert property (lcache_alloc_harvest_valid |-> flight_match != '0)
+  assert property (lcache_alloc_harvest_valid && !lcache_alloc_harvest.handover
+                   |-> flight_match != '0)
   else
     $error(
         "harvest result for block %0d, which has no harvest in flight", lcache_alloc_harvest.block
     );
+
+  a_credit_known :
+  assert property (lcache_alloc_harvest_valid && lcache_alloc_harvest.handover
+                   |-> credit_count_q != '0)
+  else $error("handover from block %0d without a credit out", lcache_alloc_harvest.block);
+
+  a_credit_bound :
+  assert property (32'(credit_count_q) <= HANDOVER_MAX)
+  else $error("more than HANDOVER_MAX handover credits out");
+
+  a_handover_one :
+  assert property (lcache_alloc_harvest_valid && lcache_alloc_harvest.handover
+                   |-> lcache_alloc_harvest.valid[HARVEST_TAKE-1:1] == '0)
+  else $error("handover of more than one slot");
 
   // --------------------------------------------------------------------------
   // Coverage
@@ -216,6 +232,10 @@ module utm_alloc_checker
 
   c_stash_full :
   cover property (32'(stash_count_q) == STASH_DEPTH);
+
+  c_handover :
+  cover property (lcache_alloc_harvest_valid && lcache_alloc_harvest.handover
+                  && lcache_alloc_harvest.valid[0]);
 
 endmodule
 
@@ -242,5 +262,6 @@ bind utm_alloc utm_alloc_checker u_checker (
     .stash_q                   (stash_q),
     .stash_head_q              (stash_head_q),
     .stash_count_q             (stash_count_q),
-    .flight_match              (flight_match)
+    .flight_match              (flight_match),
+    .credit_count_q            (credit_count_q)
 );

@@ -39,9 +39,12 @@ class AllocBench:
         self.harvest_latency = (2, 8)
         self.taken = []
         self.requests = []
+        self.credits = 0
+        self.return_credits = False
 
         # leaf side
         self.pending = deque()
+        self.handovers = deque()
         self.counts = deque()
         self.notices = deque()
         self.lines = {}
@@ -117,6 +120,20 @@ class AllocBench:
         self.counts.append(dict(block=block, dec=0, amount=1))
         self.notify_line(block)
 
+    def hand_over(self, slot=None):
+        """A STOP that uses a held credit: its ARMED slot turns RESERVED with
+        no count change, or with no slot the credit comes back alone."""
+        assert self.credits, "no handover credit held"
+        self.credits -= 1
+        if slot is None:
+            self.handovers.append(dict(handover=1, block=0, valid=0))
+            return
+        entry = self.leaf.entry(slot)
+        assert entry.state == ARMED
+        entry.state = RESERVED
+        self.handovers.append(dict(handover=1, block=slot // self.geometry.d, valid=1,
+                                   offset0=slot % self.geometry.d, gen0=entry.gen))
+
     def execute_harvest(self, block):
         self.harvest_start = (self.harvest_start + 5) % self.geometry.d
         taken = self.leaf.harvest(block, self.harvest_start)
@@ -153,6 +170,11 @@ class AllocBench:
             if self.pending and self.pending[0][0] <= cycle:
                 _, block = self.pending.popleft()
                 rsp = self.execute_harvest(block)
+            elif self.handovers:
+                rsp = self.handovers.popleft()
+            elif self.return_credits and self.credits and self.random.random() < 0.25:
+                self.credits -= 1
+                rsp = dict(handover=1, block=0, valid=0)
             dut.lcache_alloc_harvest_valid.value = int(rsp is not None)
             if rsp is not None:
                 dut.lcache_alloc_harvest.value = f.harvest_rsp.pack(**rsp)
@@ -181,9 +203,14 @@ class AllocBench:
             if int(dut.alloc_order_harvest_valid.value):
                 self.harvest_asked.append(cycle)
             if int(dut.alloc_order_harvest_valid.value) and harvest_ready:
-                block = f.harvest.unpack(int(dut.alloc_order_harvest.value))["block"]
-                self.requests.append((cycle, block))
-                self.pending.append((cycle + self.random.randint(*self.harvest_latency), block))
+                request = f.harvest.unpack(int(dut.alloc_order_harvest.value))
+                if request["handover"]:
+                    self.credits += 1
+                else:
+                    block = request["block"]
+                    self.requests.append((cycle, block))
+                    self.pending.append((cycle + self.random.randint(*self.harvest_latency),
+                                         block))
 
     def take(self, cycle, slot, gen):
         entry = self.leaf.entry(slot)

@@ -75,6 +75,7 @@ async def test_generation_and_spread(dut):
     """Slots come back with the generation bumped, and harvests spread over blocks."""
     bench = await started(dut, seed=2)
     geometry = bench.geometry
+    bench.return_credits = True
     bench.take_rate = 0.5
     for round_ in range(240):
         await cycles(bench, 2)
@@ -101,6 +102,8 @@ async def test_resident_first(dut):
     bench = await started(dut, seed=3)
     geometry = bench.geometry
     target = geometry.blocks - 2 if geometry.blocks > 2 else 1
+    # handover credits are asked for first, and none comes back here
+    await wait_for(bench, lambda: bench.credits == 4)
     # stall the window so that the first request can be steered
     bench.harvest_ready_rate = 0.0
     await cycles(bench, 20)
@@ -179,3 +182,38 @@ async def test_back_pressure_and_reset(dut):
     await cycles(fresh, 100)
     check(fresh)
     assert fresh.taken, "no slot after reset"
+
+
+@cocotb.test()
+async def test_handover(dut):
+    """Slots handed over by STOPs reach the stash with the generation bumped,
+    change no count, and credits stay within HANDOVER_MAX."""
+    bench = await started(dut, seed=5)
+    geometry = bench.geometry
+    block = geometry.blocks - 1
+    slots = [block * geometry.d + offset for offset in range(3)]
+    for slot in slots:
+        bench.occupy(slot, gen=41)
+    bench.harvest_ready_rate = 0.0
+    await wait_for(bench, lambda: not bench.counts)
+    bench.harvest_ready_rate = 1.0
+    await wait_for(bench, lambda: bench.credits == 4)
+    await cycles(bench, 20)
+    assert bench.credits == 4, f"{bench.credits} credits handed out, HANDOVER_MAX is 4"
+
+    bench.hand_over(slots[0])
+    bench.hand_over()
+    for slot in slots[1:]:
+        bench.hand_over(slot)
+    await wait_for(bench, lambda: not bench.handovers and not bench.pending and not bench.counts)
+    await cycles(bench, 4)
+    assert int(dut.root_count_q.value) == bench.total_free(), "a handover changed the free count"
+
+    # the stash also holds harvested slots, so take until every handed slot came back
+    bench.take_rate = 1.0
+    await wait_for(bench, lambda: set(slots) <= {slot for _, slot, _ in bench.taken})
+    bench.take_rate = 0.0
+    check(bench)
+    for _, slot, gen in bench.taken:
+        if slot in slots:
+            assert gen == 42, f"slot {slot} handed out with generation {gen}, expected 42"
