@@ -351,7 +351,10 @@ module utm_alloc
   // --------------------------------------------------------------------------
 
   // One row read per level, each picking the next child with a nonzero count
-  // after that level's pointer.
+  // from that level's pointer. The pointers step as an odometer: the last
+  // level's pointer moves past its pick on every descent, and a level above
+  // moves past its pick only when every level below it wrapped. If every
+  // level stepped at once, successive descents would keep to D blocks.
   logic                              descent_wait_q;
   logic [    LEVELS-2:0][D_BITS-1:0] descent_pointer_q;
   logic                              descent_read_s1;
@@ -360,6 +363,9 @@ module utm_alloc
   logic [    D_BITS-1:0]             descent_child;
   logic                              descent_last;
   logic [BLOCK_BITS-1:0]             descent_prefix_d;
+  logic                              descent_wrap;
+  logic [    LEVELS-2:0]             descent_wrap_q;
+  logic [    LEVELS-2:0]             descent_carry;
 
   function automatic logic [D_BITS-1:0] first_child(logic [D-1:0] vector);
     first_child = '0;
@@ -382,6 +388,20 @@ module utm_alloc
   assign descent_child = |descent_upper ? first_child(descent_upper) : first_child(descent_nonzero);
   assign descent_prefix_d = BLOCK_BITS'({descent_prefix_q, descent_child});
   assign descent_found = descent_read_s1 && |descent_nonzero && descent_last;
+
+  // The pick wrapped when nothing was found at or after the pointer, or when
+  // it was the last child of the row.
+  assign descent_wrap = !(|descent_upper) || descent_child == D_BITS'(D - 1);
+
+  always_comb begin
+    logic carry;
+    carry = descent_wrap;
+    descent_carry = '0;
+    for (int l = LEVELS - 2; l >= 1; l--) begin
+      descent_carry[l-1] = carry;
+      carry = carry && descent_wrap_q[l-1];
+    end
+  end
   assign descent_block = descent_prefix_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -391,6 +411,7 @@ module utm_alloc
       descent_level_q   <= LEVEL_BITS'(1);
       descent_prefix_q  <= '0;
       descent_pointer_q <= '0;
+      descent_wrap_q    <= '0;
     end else begin
       if (descent_start) begin
         descent_busy_q   <= 1'b1;
@@ -409,8 +430,17 @@ module utm_alloc
           descent_level_q  <= descent_level_q + 1'b1;
           descent_prefix_q <= descent_prefix_d;
         end
-        if (|descent_nonzero) begin
-          descent_pointer_q[descent_level_q-1'b1] <= descent_child + 1'b1;
+        if (|descent_nonzero && !descent_last) begin
+          descent_pointer_q[descent_level_q-1'b1] <= descent_child;
+          descent_wrap_q[descent_level_q-1'b1]    <= descent_wrap;
+        end
+        if (descent_found) begin
+          descent_pointer_q[LEVELS-2] <= descent_child + 1'b1;
+          for (int l = 1; l < LEVELS - 1; l++) begin
+            if (descent_carry[l-1]) begin
+              descent_pointer_q[l-1] <= descent_prefix_q[(LEVELS-2-l)*D_BITS+:D_BITS] + 1'b1;
+            end
+          end
         end
       end
     end

@@ -77,7 +77,10 @@ async def test_generation_and_spread(dut):
     geometry = bench.geometry
     bench.return_credits = True
     bench.take_rate = 0.5
-    for round_ in range(240):
+    # The descent visits every block before it comes back to one, so a small
+    # heap runs long enough to reuse slots.
+    slots = geometry.blocks * geometry.d
+    for round_ in range(240 if slots > 256 else 240 + 2 * slots):
         await cycles(bench, 2)
         if bench.taken and bench.random.random() < 0.5:
             _, slot, _ = bench.taken[bench.random.randrange(len(bench.taken))]
@@ -92,7 +95,7 @@ async def test_generation_and_spread(dut):
     distinct = len(set(sample))
     assert distinct * 2 >= len(sample), f"harvests kept to {distinct} of {len(sample)} blocks"
     # every take checks the bump; reuse itself is only certain in a small heap
-    if geometry.blocks * geometry.d <= 256:
+    if slots <= 256:
         assert any(gen > 1 for _, _, gen in bench.taken), "no slot was reused"
 
 
