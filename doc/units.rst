@@ -117,8 +117,29 @@ enters the window. An operation that joins the same block in the same cycle
 may be ordered on either side of it.
 
 ``alloc_order_harvest`` (``harvest_req_t``, handshake) asks for one HARVEST of
-a block. The allocator asks only while its stash has room for four more slots
-beyond every HARVEST in flight.
+a block when ``handover`` is clear. The allocator asks only while its stash has
+room for four more slots beyond every HARVEST in flight and every handover
+credit out. It harvests a resident line with FREE entries first. Otherwise it
+descends the free-count tree, reading one row per level and taking the first
+child with a nonzero count from that level's pointer. The pointers step as an
+odometer. The last level's pointer moves past its pick on every descent, and a
+pointer above moves past its pick only when every level below it wrapped, so
+successive descents visit every block before they return to one.
+
+With ``handover`` set, the same handshake passes one handover credit, which
+takes no window entry. The window holds up to HANDOVER_MAX (4) credits and is
+ready for one while it holds fewer. The allocator keeps at most HANDOVER_MAX
+credits out, counted from the request until the leaf cache returns them, and
+asks for one only while the stash has room for one slot beyond every HARVEST
+in flight and every credit out. Credit requests go ahead of HARVEST requests.
+
+The window attaches a credit to a STOP when it issues it
+(``leaf_op_t.handover``), and the leaf cache returns the credit with the
+result of that issue. A STOP that is parked or retried therefore waits without
+a credit, and takes a new one, if the window holds any, when it is issued
+again. Slots handed over by STOPs feed the stash at the rate at which STOPs
+succeed, so that with STOPs as frequent as STARTs the stash stays filled
+without a HARVEST.
 
 4 Leaf operations
 =================
@@ -198,6 +219,15 @@ EXPIRED event, in slot order, and frees those slots. A HARVEST turns up to four
 FREE or never-written entries into RESERVED, searching from a pseudo-random
 offset.
 
+A successful STOP with ``handover`` set reserves one slot of its block instead
+of freeing its own. The search runs as for a HARVEST of one slot, from a
+pseudo-random offset, with the STOP's own entry counted as FREE. The entry
+found first becomes RESERVED and, if it is not the STOP's own, the STOP's entry
+becomes FREE. Slot reuse therefore spreads over the block as it does through
+HARVEST, so a churn of STARTs and STOPs does not cycle one slot's 12-bit
+generation faster than harvests would. The block's FREE count does not change,
+so no count change or line notice is sent.
+
 4.3 Heap updates
 ----------------
 
@@ -242,7 +272,11 @@ nets that carry ``valid`` only.
 Net                  Type             Sent
 ==================== ================ =========================================
 lcache_alloc_harvest harvest_rsp_t    after every executed HARVEST, with the
-                                      slots it reserved and their generations
+                                      slots it reserved and their generations,
+                                      and with ``handover`` set after every
+                                      result of a STOP with ``handover`` set,
+                                      with one slot only when it executed
+                                      with ST_OK
 lcache_alloc_count   count_delta_t    when an operation changes the block's
                                       FREE count (HARVEST, STOP, EXPIRE)
 lcache_alloc_line    line_notice_t    on install, eviction and every change of
