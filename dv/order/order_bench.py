@@ -201,6 +201,9 @@ class OrderBench:
         self.gate_ends = {}
         self.issue_log = []
         self.harvested = []
+        self.credit_offers = 0
+        self.credit_offered = False
+        self.credits_held = 0
         self.taken = []
         self.errors = []
         self.cpl_cycles = {}
@@ -322,9 +325,13 @@ class OrderBench:
             if self.expires:
                 block, deadline = self.expires[0]
                 dut.root_order_expire.value = f.expire.pack(block=block, deadline=deadline)
-            dut.alloc_order_harvest_valid.value = int(bool(self.harvests))
+            # handover credits are offered once no HARVEST is asked for
+            self.credit_offered = not self.harvests and self.credit_offers > 0
+            dut.alloc_order_harvest_valid.value = int(bool(self.harvests) or self.credit_offered)
             if self.harvests:
                 dut.alloc_order_harvest.value = f.harvest.pack(block=self.harvests[0])
+            elif self.credit_offered:
+                dut.alloc_order_harvest.value = f.harvest.pack(handover=1)
             dut.alloc_order_stash_valid.value = int(bool(self.stash))
             if self.stash:
                 slot, gen = self.stash[0]
@@ -404,6 +411,9 @@ class OrderBench:
                 start.expected = (ST_OK, handle_of(gen, slot))
 
         # a harvest searches from a position that both leaf copies share
+        if self.credit_offered and int(dut.order_alloc_harvest_ready.value):
+            self.credit_offers -= 1
+            self.credits_held += 1
         if self.harvests and int(dut.order_alloc_harvest_ready.value):
             block = self.harvests.popleft()
             start = self.random.randrange(self.geometry.d)
@@ -424,9 +434,17 @@ class OrderBench:
                 self.ports_rob[command.port].append(command.rob)
 
         # an operation is picked in the cycle before it shows on the port
+        # a credit leaves the window's count when its STOP is picked
         op_valid = int(dut.order_lcache_op_valid.value)
         if op_valid and self.op_shown is None:
             self.op_shown = cycle
+            shown = f.leaf_op.unpack(int(dut.order_lcache_op.value))
+            if shown["handover"]:
+                self.credits_held -= 1
+                if shown["kind"] != OP_STOP or self.credits_held < 0:
+                    self.errors.append(f"cycle {cycle}: handover on {shown} without a credit")
+        if self.credits_held > 4:
+            self.errors.append(f"cycle {cycle}: window holds more than HANDOVER_MAX credits")
         if op_valid and op_ready:
             op = f.leaf_op.unpack(int(dut.order_lcache_op.value))
             op["cycle"] = cycle

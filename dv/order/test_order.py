@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
 from order_bench import Command, OrderBench
-from order_model import (OP_EXPIRE, OP_RESTART, OPC_RESTART, OPC_START, OPC_STOP,
+from order_model import (OP_EXPIRE, OP_RESTART, OP_STOP, OPC_RESTART, OPC_START, OPC_STOP,
                          ST_FULL, ST_OK, ST_STALE, handle_of)
 
 
@@ -464,3 +464,40 @@ async def test_reset_in_traffic(dut):
     fresh.check()
     assert stop.completion == (ST_OK, handle_of(2, slot))
     assert stop.accept_cycle == 1, f"first command accepted in cycle {stop.accept_cycle}"
+
+
+# ----------------------------------------------------------------------------
+# Handover credits
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_handover_credits(dut):
+    """The window holds at most HANDOVER_MAX credits and attaches one to each
+    STOP it issues while it holds any, and to nothing else."""
+    bench = OrderBench(dut, seed=9)
+    resp = bench.responder
+    resp.miss_rate = 0.3
+    resp.fill_latency = (5, 20)
+    await bench.start()
+
+    bench.credit_offers = 6
+    await wait_for(bench, lambda: bench.credits_held == 4)
+    await cycles(bench, 10)
+    assert bench.credits_held == 4 and bench.credit_offers == 2, "window took a fifth credit"
+
+    timers = []
+    for block in range(min(8, bench.geometry.blocks)):
+        slot = slot_in(bench, block, 1)
+        bench.arm(slot, gen=3, owner=2, deadline=500 + block)
+        timers.append(slot)
+    for number, slot in enumerate(timers):
+        bench.send(Command(OPC_RESTART, slot=slot, gen=3, owner=2, deadline=900 + number,
+                           port=number % bench.geometry.ports))
+        bench.send(Command(OPC_STOP, slot=slot, gen=3, owner=2, port=number % bench.geometry.ports))
+    await bench.drain()
+    bench.check()
+    stops = [op for op in bench.issue_log if op["kind"] == OP_STOP]
+    handed = [op for op in bench.issue_log if op["handover"]]
+    assert len(stops) >= 6
+    assert len(handed) == 6, f"{len(handed)} issues carried a credit, 6 were given"
+    assert bench.credits_held == 0 and bench.credit_offers == 0
