@@ -102,6 +102,8 @@ def probe_read(bench):
             "window_full": int(probe.window_full_q.value),
             "harvest_slots": int(probe.harvest_slots_q.value),
             "harvest_empty": int(probe.harvest_empty_q.value),
+            "handover_slots": int(probe.handover_slots_q.value),
+            "handover_empty": int(probe.handover_empty_q.value),
             "occupancy": words(probe.occupancy_q, 5)}
 
 
@@ -147,7 +149,9 @@ def probe_report(bench, window):
     condition(bench, f"  {probe['replays']} replays, stash empty in {probe['stash_empty']} "
                      f"cycles, window full to a waiting command in {probe['window_full']} cycles")
     condition(bench, f"  harvests reserved {probe['harvest_slots']} slots, "
-                     f"{probe['harvest_empty']} found none")
+                     f"{probe['harvest_empty']} found none, STOPs handed over "
+                     f"{probe['handover_slots']} slots and returned {probe['handover_empty']} "
+                     f"credits unused")
     shares = ", ".join(f"{count / total:.1f} {name}" for count, name in
                        zip(probe["occupancy"], ("waiting STARTs", "parked", "behind parked",
                                                 "issued", "finished")))

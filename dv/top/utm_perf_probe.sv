@@ -111,6 +111,8 @@ module utm_perf_probe
   logic [31:0] window_full_q;
   logic [31:0] harvest_slots_q;
   logic [31:0] harvest_empty_q;
+  logic [31:0] handover_slots_q;
+  logic [31:0] handover_empty_q;
   logic [2:0]  harvest_count;
   logic [4:0][31:0] occupancy_q;
   logic [4:0][6:0]  occupancy;
@@ -144,6 +146,8 @@ module utm_perf_probe
       window_full_q   <= '0;
       harvest_slots_q <= '0;
       harvest_empty_q <= '0;
+      handover_slots_q <= '0;
+      handover_empty_q <= '0;
       occupancy_q     <= '0;
     end else begin
       for (int k = 0; k < 5; k++) begin
@@ -162,10 +166,16 @@ module utm_perf_probe
       if (ingress_order_cmd_valid && !order_ingress_cmd_ready) begin
         window_full_q <= window_full_q + 1;
       end
-      if (harvest_valid) begin
+      if (harvest_valid && !harvest.handover) begin
         harvest_slots_q <= harvest_slots_q + 32'(harvest_count);
         if (harvest_count == 0) begin
           harvest_empty_q <= harvest_empty_q + 1;
+        end
+      end
+      if (harvest_valid && harvest.handover) begin
+        handover_slots_q <= handover_slots_q + 32'(harvest_count);
+        if (harvest_count == 0) begin
+          handover_empty_q <= handover_empty_q + 1;
         end
       end
     end
