@@ -127,7 +127,6 @@ module utm_order
   logic       [       ENTRIES-1:0]                 merged_q;
   logic       [       ENTRIES-1:0]                 cpl_pend_q;
   logic       [       ENTRIES-1:0]                 merge_pend_q;
-  logic       [       ENTRIES-1:0]                 handover_q;
 
   // payload
   win_entry_t [       ENTRIES-1:0]                 entry_q;
@@ -439,12 +438,11 @@ module utm_order
 
   assign pick_index = encode(pick);
 
-  // A STOP takes a handover credit when it is issued. The leaf cache returns
-  // the credit with the result, so a parked or retried STOP holds none while
-  // it waits.
+  // A STOP takes a handover credit each time it is issued, while the window
+  // holds one. The leaf cache returns the credit with the result of that
+  // issue, so a parked or retried STOP holds none while it waits.
   always_comb begin
-    op_d.handover = handover_q[pick_index]
-                    || (entry_q[pick_index].kind == OP_STOP && credit_count_q != '0);
+    op_d.handover = entry_q[pick_index].kind == OP_STOP && credit_count_q != '0;
     op_d.kind     = entry_q[pick_index].kind;
     op_d.win      = pick_index;
     op_d.replay   = replay_q[pick_index];
@@ -458,7 +456,7 @@ module utm_order
     op_d.gate_id  = entry_q[pick_index].gate_id;
   end
 
-  assign credit_use = issue_load && |pick && op_d.handover && !handover_q[pick_index];
+  assign credit_use = issue_load && |pick && op_d.handover;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -630,7 +628,6 @@ module utm_order
     logic       merged_d;
     logic       cpl_pend_d;
     logic       merge_pend_d;
-    logic       handover_d;
     logic       leaf_status;
 
     assign alloc_cmd = cmd_fire && cmd_index == index_t'(i);
@@ -650,7 +647,6 @@ module utm_order
       merged_d     = merged_q[i];
       cpl_pend_d   = cpl_pend_q[i] && !cpl_send[i];
       merge_pend_d = merge_pend_q[i] && !merge_send[i];
-      handover_d   = handover_q[i];
 
       if (alloc) begin
         valid_d      = 1'b1;
@@ -660,7 +656,6 @@ module utm_order
         merged_d     = 1'b0;
         cpl_pend_d   = alloc_cmd && cmd_take;
         merge_pend_d = 1'b0;
-        handover_d   = 1'b0;
       end else if (valid_q[i]) begin
         if (release_entry) begin
           valid_d = 1'b0;
@@ -674,9 +669,8 @@ module utm_order
           cpl_pend_d = 1'b1;
         end
         if (issue[i]) begin
-          state_d    = WS_ISSUED;
-          retried_d  = 1'b0;
-          handover_d = op_d.handover;
+          state_d   = WS_ISSUED;
+          retried_d = 1'b0;
         end
         if (result_done[i]) begin
           state_d  = WS_DONE;
@@ -687,14 +681,12 @@ module utm_order
           end
         end
         if (result_parked[i]) begin
-          state_d    = WS_PARKED;
-          replay_d   = 1'b0;
-          handover_d = 1'b0;
+          state_d  = WS_PARKED;
+          replay_d = 1'b0;
         end
         if (result_retry[i]) begin
-          state_d    = WS_IDLE;
-          retried_d  = 1'b1;
-          handover_d = 1'b0;
+          state_d   = WS_IDLE;
+          retried_d = 1'b1;
         end
         if (fill_ready[i]) begin
           state_d  = WS_IDLE;
@@ -716,7 +708,6 @@ module utm_order
         merged_q[i]     <= 1'b0;
         cpl_pend_q[i]   <= 1'b0;
         merge_pend_q[i] <= 1'b0;
-        handover_q[i]   <= 1'b0;
       end else begin
         valid_q[i]      <= valid_d;
         state_q[i]      <= state_d;
@@ -726,7 +717,6 @@ module utm_order
         merged_q[i]     <= merged_d;
         cpl_pend_q[i]   <= cpl_pend_d;
         merge_pend_q[i] <= merge_pend_d;
-        handover_q[i]   <= handover_d;
       end
     end
 
