@@ -167,6 +167,10 @@ Weaknesses found and not fixed:
   The remaining cycles go to operations waiting behind an issued or parked
   operation of their block and to the leaf cache's every-other-cycle slot
   (Uglich-TMU Top-Level Test Plan, section 3.4).
+- The slot states table of the interface specification (section 6.1) does
+  not yet list the STOP that hands a slot to the allocator. Such a STOP
+  turns its own entry RESERVED, or another FREE entry of its block RESERVED
+  and its own FREE. The protocol models do not include the handover either.
 - A START or RESTART waiting at ingress for a pop-gate entry holds back every
   port behind it, STOPs included.
 - NOW may be written while ENABLE is clear and the heap is idle, but commands
