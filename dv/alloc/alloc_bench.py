@@ -39,9 +39,12 @@ class AllocBench:
         self.harvest_latency = (2, 8)
         self.taken = []
         self.requests = []
+        self.credits = 0
+        self.return_credits = False
 
         # leaf side
         self.pending = deque()
+        self.handovers = deque()
         self.counts = deque()
         self.notices = deque()
         self.lines = {}
@@ -158,6 +161,20 @@ class AllocBench:
                 bits |= 1 << i
         return bits
 
+    def hand_over(self, slot=None):
+        """A STOP that uses a held credit: its ARMED slot turns RESERVED with
+        no count change, or with no slot the credit comes back alone."""
+        assert self.credits, "no handover credit held"
+        self.credits -= 1
+        if slot is None:
+            self.handovers.append(dict(handover=1, block=0, valid=0))
+            return
+        entry = self.leaf.entry(slot)
+        assert entry.state == ARMED
+        entry.state = RESERVED
+        self.handovers.append(dict(handover=1, block=slot // self.geometry.d, valid=1,
+                                   offset0=slot % self.geometry.d, gen0=entry.gen))
+
     def execute_harvest(self, block):
         if block in self.fenced:
             return None if self.silent_fenced else dict(block=block, valid=0)
@@ -196,6 +213,11 @@ class AllocBench:
             if self.pending and self.pending[0][0] <= cycle:
                 _, block = self.pending.popleft()
                 rsp = self.execute_harvest(block)
+            elif self.handovers:
+                rsp = self.handovers.popleft()
+            elif self.return_credits and self.credits and self.random.random() < 0.25:
+                self.credits -= 1
+                rsp = dict(handover=1, block=0, valid=0)
             if rsp is not None and rsp["valid"] and self.fence_on_harvest:
                 self.fence_on_harvest = False
                 self.same_cycle_fence = rsp["block"]
@@ -248,9 +270,14 @@ class AllocBench:
             if int(dut.alloc_order_harvest_valid.value):
                 self.harvest_asked.append(cycle)
             if int(dut.alloc_order_harvest_valid.value) and harvest_ready:
-                block = f.harvest.unpack(int(dut.alloc_order_harvest.value))["block"]
-                self.requests.append((cycle, block))
-                self.pending.append((cycle + self.random.randint(*self.harvest_latency), block))
+                request = f.harvest.unpack(int(dut.alloc_order_harvest.value))
+                if request["handover"]:
+                    self.credits += 1
+                else:
+                    block = request["block"]
+                    self.requests.append((cycle, block))
+                    self.pending.append((cycle + self.random.randint(*self.harvest_latency),
+                                         block))
 
     def take(self, cycle, slot, gen):
         entry = self.leaf.entry(slot)
