@@ -473,3 +473,48 @@ async def test_handover(dut):
     for _, slot, gen in bench.taken:
         if slot in slots:
             assert gen == 42, f"slot {slot} handed out with generation {gen}, expected 42"
+
+
+@cocotb.test()
+async def test_handover_fenced(dut):
+    """A fence drops the handed-over slots of its block from the stash, also one
+    that arrives in the same cycle as the fence notice. A STOP of the fenced
+    block returns its credit with no slot, and the credits come back in full."""
+    bench = await started(dut, seed=18)
+    geometry = bench.geometry
+    d = geometry.d
+    target = geometry.blocks - 1
+    slots = [target * d + offset for offset in range(3)]
+    for slot in slots:
+        bench.occupy(slot, gen=9)
+    await wait_for(bench, lambda: not bench.counts)
+    await wait_for(bench, lambda: bench.credits == 4)
+
+    # no harvest result may meet the fence notice meant for a handover
+    bench.harvest_ready_rate = 0.0
+    await wait_for(bench, lambda: not bench.pending)
+    await cycles(bench, 20)
+
+    bench.hand_over(slots[0])
+    await wait_for(bench, lambda: not bench.handovers)
+    await cycles(bench, 4)
+    bench.fence_on_harvest = True
+    bench.hand_over(slots[1])
+    await wait_for(bench, lambda: not bench.fence_on_harvest and not bench.fences)
+    assert bench.same_cycle_fence == target
+    fenced_at = bench.fence_cycle[target]
+    bench.hand_over()
+    await wait_for(bench, lambda: not bench.handovers and not bench.pending and not bench.counts)
+    await cycles(bench, 10)
+    assert int(dut.root_count_q.value) == bench.total_free() - bench.block_free(target), \
+        "a handover or the fence left a wrong free count"
+
+    bench.harvest_ready_rate = 1.0
+    bench.take_rate = 1.0
+    await cycles(bench, 200)
+    bench.take_rate = 0.0
+    late = [(c, slot) for c, slot, _ in bench.taken if slot // d == target and c > fenced_at]
+    assert not late, f"slots of fenced block {target} taken: {late}"
+    assert bench.taken, "no slot handed out after the fence"
+    await wait_for(bench, lambda: bench.credits == 4, limit=400)
+    check(bench)

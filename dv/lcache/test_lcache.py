@@ -706,6 +706,36 @@ async def test_fill_error_fence(dut):
 
 
 @cocotb.test()
+async def test_handover_fenced(dut):
+    """A STOP with handover of a fenced block answers FENCED and returns its
+    credit with no slot, whether it parked on the failed fill or came later.
+    After the fence clear a STOP hands a slot over again."""
+    env = await started(dut, read_latency=30)
+    block = 5
+    env.load_block(block, mixed_block(env, 40))
+    env.fill_errors.add(block)
+    stop = env.issue(OP_STOP, block, offset=0, gen=GEN, owner=OWNER, handover=1)
+    await env.drain()
+    assert results_of(env, stop) == [RES_PARKED, RES_DONE]
+    assert statuses_of(env, stop)[-1] == ST_FENCED
+    later = env.issue(OP_STOP, block, offset=2, gen=GEN, owner=OWNER, handover=1)
+    await env.drain()
+    assert results_of(env, later) == [RES_DONE] and statuses_of(env, later) == [ST_FENCED]
+    assert not env.handed, f"slots handed over from a fenced block: {env.handed}"
+
+    env.fill_errors.discard(block)
+    clear = env.issue(OP_FENCE_CLEAR, block)
+    await env.drain()
+    assert statuses_of(env, clear)[-1] == ST_OK
+    gen = (env.model.entries(block)[1].gen + 1) & 0xFFF
+    env.issue(OP_START, block, offset=1, gen=gen, owner=OWNER, deadline=env.now + 500, tag=1)
+    again = env.issue(OP_STOP, block, offset=1, gen=gen, owner=OWNER, handover=1)
+    await env.drain()
+    assert statuses_of(env, again)[-1] == ST_OK
+    assert len(env.handed) == 1 and env.handed[0][0] == block, f"handed {env.handed}"
+
+
+@cocotb.test()
 async def test_fence_clear(dut):
     env = await started(dut, read_latency=30)
 
