@@ -336,11 +336,23 @@ The table below lists the states of a slot as software sees them.
 ============ =================================== ==============================
 State        Entered by                          Left by
 ============ =================================== ==============================
-FREE         reset zeroing, STOP, expiry,        HARVEST (to RESERVED)
-             fence clear
-RESERVED     HARVEST by the allocator            START (to ARMED), fence clear
-ARMED        START                               STOP, expiry, fence clear
+FREE         reset zeroing, STOP, expiry, owner  HARVEST or a STOP's handover
+             flush, fence clear                  (to RESERVED)
+RESERVED     HARVEST or a STOP's handover, for   START (to ARMED), fence clear
+             the allocator
+ARMED        START                               STOP (to FREE or RESERVED),
+                                                 expiry, owner flush, fence
+                                                 clear
 ============ =================================== ==============================
+
+A successful STOP can hand a slot of its block to the allocator for a later
+START. It then turns its own entry RESERVED instead of FREE, or turns another
+FREE entry of its block RESERVED and its own entry FREE. The block's count of
+FREE entries is the same either way. The STOP's response and the release of
+its quota unit do not depend on the handover, and the stopped handle is
+stale from then on. A STOP of a fenced block answers FENCED and hands over
+no slot, and a fence drops every RESERVED slot of its block from the
+allocator, including the ones handed over by STOPs.
 
 6.2 Quota
 ---------
@@ -740,12 +752,8 @@ FREE, keeping each generation, recounts the block's FREE entries into the
 free-count tree and unfences the block. Fenced timers never return to the
 heap, so LOST events stay outside the deadline order and never disturb the
 serial order of keys. A FENCE_CLEAR of a block that is not fenced changes
-nothing. The fence is judged when the write of FENCE_CLEAR is answered, so a
-block that is fenced after that answer, while the clear still waits behind
-earlier operations of the block, keeps its fence, and a START ordered behind
-the clear meets the fence and is delivered as a LOST event. A FENCE_CLEAR
-whose read fails again keeps the block fenced, and that error is logged like
-any other.
+nothing. A FENCE_CLEAR whose read fails again keeps the block fenced, and
+that error is logged like any other.
 
 12.3 Write errors
 -----------------

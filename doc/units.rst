@@ -119,12 +119,15 @@ may be ordered on either side of it.
 ``alloc_order_harvest`` (``harvest_req_t``, handshake) asks for one HARVEST of
 a block when ``handover`` is clear. The allocator asks only while its stash has
 room for four more slots beyond every HARVEST in flight and every handover
-credit out. It harvests a resident line with FREE entries first. Otherwise it
-descends the free-count tree, reading one row per level and taking the first
-child with a nonzero count from that level's pointer. The pointers step as an
-odometer. The last level's pointer moves past its pick on every descent, and a
-pointer above moves past its pick only when every level below it wrapped, so
-successive descents visit every block before they return to one.
+credit out. It harvests a resident line with FREE entries first, once one
+read of the line's block in the last count level shows the block neither
+fenced nor empty. Otherwise it descends the free-count tree, reading one row
+per level and taking the first child with a nonzero count from that level's
+pointer. The pointers step as an odometer. The last level's pointer moves
+past its pick on every descent. A pointer above moves past its pick only when
+every level below it wrapped, either by picking the last child of its row or
+by finding nothing at or after its pointer, so successive descents visit
+every block before they return to one.
 
 With ``handover`` set, the same handshake passes one handover credit, which
 takes no window entry. The window holds up to HANDOVER_MAX (4) credits and is
@@ -137,9 +140,10 @@ The window attaches a credit to a STOP when it issues it
 (``leaf_op_t.handover``), and the leaf cache returns the credit with the
 result of that issue. A STOP that is parked or retried therefore waits without
 a credit, and takes a new one, if the window holds any, when it is issued
-again. Slots handed over by STOPs feed the stash at the rate at which STOPs
-succeed, so that with STOPs as frequent as STARTs the stash stays filled
-without a HARVEST.
+again. A STOP of a fenced block completes ST_FENCED and returns its credit
+with no slot. Slots handed over by STOPs feed the stash at the rate at which
+STOPs succeed, so that with STOPs as frequent as STARTs the stash stays
+filled without a HARVEST.
 
 4 Leaf operations
 =================
@@ -271,14 +275,16 @@ nets that carry ``valid`` only.
 ==================== ================ =========================================
 Net                  Type             Sent
 ==================== ================ =========================================
-lcache_alloc_harvest harvest_rsp_t    after every executed HARVEST, with the
-                                      slots it reserved and their generations,
-                                      and with ``handover`` set after every
-                                      result of a STOP with ``handover`` set,
-                                      with one slot only when it executed
-                                      with ST_OK
+lcache_alloc_harvest harvest_rsp_t    after every HARVEST that executed or
+                                      met a fence, with the slots it reserved
+                                      (none when fenced) and their
+                                      generations, and with ``handover`` set
+                                      after every result of a STOP with
+                                      ``handover`` set, with one slot only
+                                      when it executed with ST_OK
 lcache_alloc_count   count_delta_t    when an operation changes the block's
-                                      FREE count (HARVEST, STOP, EXPIRE)
+                                      FREE count (HARVEST, STOP without
+                                      handover, EXPIRE, SWEEP)
 lcache_alloc_line    line_notice_t    on install, eviction and every change of
                                       a resident line's FREE count
 ==================== ================ =========================================
@@ -380,7 +386,10 @@ of a fenced block completes RES_DONE with ST_FENCED (STOP, RESTART) or no
 effect (HARVEST, SWEEP, REBUILD) without a fill, and a START is delivered as
 a LOST event. On ``lcache_alloc_fence`` with ``fenced`` set, the allocator
 sets the block's count to zero through the tree and drops every stash slot
-of the block. With ``fenced`` clear, it sets the count to ``free_count``.
+of the block, whether harvested or handed over by a STOP, also one that
+arrives on ``lcache_alloc_harvest`` in the same cycle. With ``fenced`` clear,
+it sets the count to ``free_count``. A fence clear turns the RESERVED entries
+of dropped slots FREE again.
 
 A write of FENCE_CLEAR reaches the window on ``csr_order_fence``
 (``fence_clear_t``, handshake ``csr_order_fence_valid`` and
