@@ -12,8 +12,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.axi import AxiBus, AxiRam
 
 from lcache_model import (ERR_FILL, ERR_WRITEBACK, EV_LOST, Entry, Geometry, LeafModel, OP_EXPIRE,
-                          OP_FENCE_CLEAR, OP_HARVEST, Outcome, RES_DONE, RES_PARKED, RES_RETRY,
-                          ST_FENCED)
+                          OP_FENCE_CLEAR, OP_HARVEST, OP_STOP, Outcome, RES_DONE, RES_PARKED,
+                          RES_RETRY, ST_FENCED)
 
 LEAF_BASE = 0x10000
 MSHRS = 16
