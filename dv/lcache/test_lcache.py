@@ -727,9 +727,14 @@ async def test_handover_fenced(dut):
     clear = env.issue(OP_FENCE_CLEAR, block)
     await env.drain()
     assert statuses_of(env, clear)[-1] == ST_OK
-    gen = (env.model.entries(block)[1].gen + 1) & 0xFFF
-    env.issue(OP_START, block, offset=1, gen=gen, owner=OWNER, deadline=env.now + 500, tag=1)
-    again = env.issue(OP_STOP, block, offset=1, gen=gen, owner=OWNER, handover=1)
+    env.harvested.clear()
+    env.issue(OP_HARVEST, block)
+    await env.drain()
+    assert env.harvested, "no slot harvested after the fence clear"
+    _, offset, old = env.harvested[0]
+    gen = (old + 1) & 0xFFF
+    env.issue(OP_START, block, offset=offset, gen=gen, owner=OWNER, deadline=env.now + 500, tag=1)
+    again = env.issue(OP_STOP, block, offset=offset, gen=gen, owner=OWNER, handover=1)
     await env.drain()
     assert statuses_of(env, again)[-1] == ST_OK
     assert len(env.handed) == 1 and env.handed[0][0] == block, f"handed {env.handed}"
