@@ -93,6 +93,8 @@ module utm_lcache_tags
   // A geometry can have more sets than blocks (D = 4, LEVELS = 2). Only the
   // low sets are used then.
   localparam int unsigned SET_USED = (BLOCK_BITS < SET_BITS) ? BLOCK_BITS : SET_BITS;
+  localparam int unsigned HOLD_CYCLES = 16;
+  localparam int unsigned HOLD_BITS = $clog2(HOLD_CYCLES);
 
   assign s0_set             = (CACHE_SETS > 1) ? SET_BITS'(s0_block[SET_USED-1:0]) : '0;
   assign stage_set          = (CACHE_SETS > 1) ? SET_BITS'(stage_block[SET_USED-1:0]) : '0;
@@ -134,6 +136,29 @@ module utm_lcache_tags
   // recently used, clean, any way that may be evicted.
   logic [CACHE_WAYS-1:0]                 way_ok;
   logic [CACHE_WAYS-1:0]                 way_empty;
+  logic                                  hold_valid_q;
+  logic [ LINE_BITS-1:0]                 hold_line_q;
+  logic [ HOLD_BITS-1:0]                 hold_count_q;
+
+  // A line is kept for HOLD_CYCLES after the replay that releases its last
+  // pin. Without the hold an install could take it in the few cycles before
+  // the window issues the operations queued behind the replays, and an EXPIRE
+  // among them would miss a second time.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+      hold_line_q  <= '0;
+      hold_count_q <= '0;
+    end else if (s0_pin_release && line_pins_q[s0_update_line] == PIN_BITS'(1)) begin
+      hold_valid_q <= 1'b1;
+      hold_line_q  <= s0_update_line;
+      hold_count_q <= HOLD_BITS'(HOLD_CYCLES - 1);
+    end else if (hold_valid_q) begin
+      hold_valid_q <= hold_count_q != '0;
+      hold_count_q <= hold_count_q - 1'b1;
+    end
+  end
+
   logic [CACHE_WAYS-1:0]                 way_clean;
   logic [CACHE_WAYS-1:0]                 way_old;
   logic [           4:0][CACHE_WAYS-1:0] way_class;
@@ -145,7 +170,8 @@ module utm_lcache_tags
       logic                 busy;
       line = line_of(stage_set, WAY_BITS'(way));
       busy = (busy_valid[0] && busy_line[0] == line) || (busy_valid[1] && busy_line[1] == line);
-      way_ok[way] = !busy && line_pins_q[line] == '0 && !line_protect_q[line];
+      way_ok[way] = !busy && line_pins_q[line] == '0 && !line_protect_q[line]
+                    && !(hold_valid_q && hold_line_q == line);
       way_empty[way] = !line_valid_q[line];
       way_clean[way] = line_dirty_q[line] == '0;
       way_old[way] = !line_used_q[line];
