@@ -314,41 +314,39 @@ expiry timeliness at half load      RandomHandles  After the throughput window, 
 -----------
 
 The figures of one run at seed 1 are listed below. In that run every STOP
-and RESTART of the throughput windows was answered OK and the memory answered
-every read in 200 or 201 cycles. The generator left the ports idle while one
-was ready in 201 of the 5,372 cycles of the hit window, because no hot timer
-was free of commands in flight, and never in the random-handle window.
+and RESTART of the throughput windows was answered OK, the generator never
+left the ports idle while one was ready, and the memory answered every read
+in 200 or 201 cycles. The start latency and burst figures come from
+test-top-measure-burst at seed 1 on the same RTL.
 
 =================================== ======================== ====================== =========
 Measure                             Result                   Target                 State
 =================================== ======================== ====================== =========
-command throughput, 90% hits        3.58 cycles (107.2 M/s)  4 cycles (96 M/s)      met
-command throughput, random handles  15.06 cycles (25.5 M/s)  16 cycles (24 M/s)     met
-start latency at 10% fill           9.02 cycles              reference
-start latency at 95% fill           9.00 cycles              11.3 cycles (1.25x)    met
-burst of 4,096 deadlines on a tick  31.00 cycles (12.4 M/s)  32 cycles (12 M/s)     met
+command throughput, 90% hits        4.10 cycles (93.7 M/s)   4 cycles (96 M/s)      missed
+command throughput, random handles  13.58 cycles (28.3 M/s)  16 cycles (24 M/s)     met
+start latency at 10% fill           9.00 cycles              reference
+start latency at 95% fill           9.00 cycles              11.2 cycles (1.25x)    met
+burst of 4,096 deadlines on a tick  31.25 cycles (12.3 M/s)  32 cycles (12 M/s)     met
 expiry timeliness at half load      0.0% within 2 ticks      99.9% within 2 ticks   missed
 =================================== ======================== ====================== =========
 
-The hit window ran at 0.090 block reads per command (91.0% hits) and the
-random-handle window at 0.845. The start latency samples saw 409 to 419 and
-3,891 to 3,899 live timers. The first event of the burst was written 232
-cycles after its deadline and the last 126,974 cycles after it.
+The hit window ran at 0.121 block reads per command (87.9% hits) and the
+random-handle window at 0.848. The start latency samples saw 409 to 419 and
+3,891 to 3,899 live timers. The first event of the burst was written 236
+cycles after its deadline and the last 128,000 cycles after it.
 
-The timeliness window had 993 events due in 125 ticks (about 7.9 per tick,
-one per 48 cycles) at 1.043 block reads per command. Their median lateness
-was 262 ticks and the largest 509 ticks. Events were written more slowly than
+The timeliness window had 989 events due in 125 ticks (about 7.9 per tick,
+one per 48 cycles) at 1.028 block reads per command. Their median lateness
+was 267 ticks and the largest 518 ticks. Events were written more slowly than
 they fell due, so the backlog grew for as long as the traffic ran.
 
 The hit figure depends on the hit rate that the traffic reaches, which varies
-with the seed. ThroughputHits alone gave 4.42 cycles at 88.3% hits at seed 2
-and 4.02 cycles at 88.4% hits at seed 3.
+with the seed. ThroughputHits alone gave 4.10 cycles at 88.9% hits at seed 2
+and 4.30 cycles at 86.6% hits at seed 3.
 
-test-top-measure-perf took 708 seconds of wall time and test-top-measure-burst
-146 seconds, on a loaded machine. The burst alone drains for about 127,000
-cycles.
+test-top-measure-perf took 465 seconds of wall time on a loaded machine.
 
-3.4 Cycle accounting
+4.4 Cycle accounting
 --------------------
 
 ThroughputHits also prints where the cycles of its window went, from a probe
@@ -362,15 +360,18 @@ below.
 ======================================================= ====== ===========
 Class                                                   Cycles Per command
 ======================================================= ====== ===========
-operation entered the leaf cache                        1,583  1.06
-fill installed                                          129    0.09
-operation waited for the other phase                    1,466  0.98
-only operations behind an issued one of their block     1,632  1.09
-only operations behind a parked one of their block      562    0.37
+operation entered the leaf cache                        1,609  1.07
+fill installed                                          182    0.12
+operation waited for the other phase                    1,710  1.14
+operation refused (RES_RETRY)                           183    0.12
+only operations behind an issued one of their block     1,540  1.03
+only operations behind a parked one of their block      926    0.62
 STARTs waited for the stash                             0      0.00
 ======================================================= ====== ===========
 
 The leaf cache takes an item every other cycle, so an operation that is ready
 in the other phase waits one cycle. An operation waits in the window while an
-older one of its block is issued or parked. In that run STOPs handed over 399
-slots and 19 HARVESTs reserved 53, and the stash was never empty.
+older one of its block is issued or parked, and an operation that reaches a
+line still waiting for parked replays is refused and issued again. In that
+run STOPs handed over 411 slots and 15 HARVESTs reserved 39, and the stash
+was never empty. Of the 455 STARTs, 77 parked on a miss.

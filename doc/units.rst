@@ -208,6 +208,9 @@ fill that parked nothing (a prefetch) sends no notice. The
 window then reissues every parked operation of the block in window order, with
 ``replay`` set, before any other operation of that block. The installed line
 is pinned against eviction until as many replays as it parked have executed.
+The line that most recently lost its last pin is kept for 16 more cycles, so
+that the operations queued behind the replays in the window, an EXPIRE among
+them, reach it before an install can take it.
 
 4.2 Leaf statuses
 -----------------

@@ -109,11 +109,11 @@ performance figures are taken at the measurement build.
 
 | Figure                                   | Target                      | Result                                   | Make target                    |
 |------------------------------------------|-----------------------------|------------------------------------------|--------------------------------|
-| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 3.58 cycles (107 M/s) at 91.0% hits, met | `make test-top-measure-perf`   |
-| Command throughput, random handles       | 16 cycles per command (24 M/s) | 15.06 cycles (25.5 M/s), met           | `make test-top-measure-perf`   |
-| Start latency at 95% fill over 10% fill  | at most 1.25                | 9.01 over 9.01 cycles, met               | `make test-top-measure-burst`  |
-| Burst of 4,096 deadlines on one tick     | 12 M events per second      | 31.00 cycles per event (12.4 M/s), met   | `make test-top-measure-burst`  |
-| Events within 2 ticks at half load       | 99.9%                       | 0.0% (median 262 ticks late), missed     | `make test-top-measure-perf`   |
+| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 4.10 cycles (93.7 M/s) at 87.9% hits, missed | `make test-top-measure-perf` |
+| Command throughput, random handles       | 16 cycles per command (24 M/s) | 13.58 cycles (28.3 M/s), met           | `make test-top-measure-perf`   |
+| Start latency at 95% fill over 10% fill  | at most 1.25                | 9.00 over 9.00 cycles, met               | `make test-top-measure-burst`  |
+| Burst of 4,096 deadlines on one tick     | 12 M events per second      | 31.25 cycles per event (12.3 M/s), met   | `make test-top-measure-burst`  |
+| Events within 2 ticks at half load       | 99.9%                       | 0.0% (median 267 ticks late), missed     | `make test-top-measure-perf`   |
 | Cells and area, default build with macros | none                       | 464,805 cells (104,449 registers), 160,171 µm² | `make synth`             |
 | Clock, default build with macros         | 384 MHz (2,604 ps)          | met by the synthesis layout estimate with 45 ps to spare; -530 ps worst path before repair | `make synth` |
 | Mutants caught                           | 30 of 30                    | 30 of 30                                 | `make mutants`                 |
@@ -146,6 +146,13 @@ Features not implemented in this release, all specified in
 
 Targets missed:
 
+- Command throughput at 90% hits is 4.10, 4.10 and 4.30 cycles per command at
+  seeds 1 to 3 (ThroughputHits), at 87.9%, 88.9% and 86.6% hits. STOPs hand
+  their slots to the stash, which stays full, so a START takes a slot handed
+  over about 16 STARTs earlier and often finds its block evicted from the
+  4-block cache. The rest of the cycles go to operations waiting behind an
+  issued or parked operation of their block and to the leaf cache's
+  every-other-cycle slot (Uglich-TMU Top-Level Test Plan, section 4.4).
 - Events within 2 ticks at half the random-handle load: 0.0%. Without the
   prefetch walk nearly every EXPIRE misses the 4-block cache, so the pop loop
   takes about 230 cycles per event and the backlog grows.
@@ -160,17 +167,13 @@ Targets missed:
 
 Weaknesses found and not fixed:
 
-- Command throughput at 90% hits meets its target at seed 1 only. At seeds 2
-  and 3 ThroughputHits gives 4.42 and 4.02 cycles per command, at 88.3% and
-  88.4% hits. A STOP hands its slot to the stash, and the START that takes it
-  about 16 STARTs later often finds its block evicted from the 4-block cache.
-  The remaining cycles go to operations waiting behind an issued or parked
-  operation of their block and to the leaf cache's every-other-cycle slot
-  (Uglich-TMU Top-Level Test Plan, section 3.4).
-- The slot states table of the interface specification (section 6.1) does
-  not yet list the STOP that hands a slot to the allocator. Such a STOP
-  turns its own entry RESERVED, or another FREE entry of its block RESERVED
-  and its own FREE. The protocol models do not include the handover either.
+- The protocol models do not include the STOP that hands a slot to the
+  allocator, nor the 16-cycle hold of a line after its last parked replay.
+- Under random handles a START on a handed-over slot usually misses, where a
+  harvested slot of a resident block would hit, which adds fills to the miss
+  path that EXPIREs share. The lateness bound of the specification (section
+  5.3) holds in RandomBackpressure at seed 1 only with the 16-cycle hold,
+  which keeps the most recently released line alone.
 - A START or RESTART waiting at ingress for a pop-gate entry holds back every
   port behind it, STOPs included.
 - NOW may be written while ENABLE is clear and the heap is idle, but commands
