@@ -55,6 +55,8 @@ module utm_alloc
   localparam logic [1:0] CHANGE_FENCE = 2'd1;
   localparam logic [1:0] CHANGE_UNFENCE = 2'd2;
 
+  localparam int unsigned CREDIT_BITS = $clog2(HANDOVER_MAX + 1);
+
   typedef struct packed {
     logic [BLOCK_BITS-1:0] block;
     logic [1:0]            kind;
@@ -466,6 +468,7 @@ module utm_alloc
   // --------------------------------------------------------------------------
 
   logic                     req_valid_q;
+  logic                     req_handover_q;
   logic [   BLOCK_BITS-1:0] req_block_q;
   logic [    LINE_BITS-1:0] req_line_q;
   logic                     req_from_line_q;
@@ -476,41 +479,71 @@ module utm_alloc
   logic [   BLOCK_BITS-1:0] descent_block;
   logic [INFLIGHT_BITS-1:0] inflight_count;
   logic [  INFLIGHT_BITS:0] outstanding;
+  logic [  CREDIT_BITS-1:0] credit_count_q;
+  logic                     credit_load;
+  logic                     credit_return;
   logic                     room;
+  logic                     credit_room;
 
   // Room for the next harvest beyond every one in flight, requested or in
-  // descent, so the stash never overflows.
-  assign outstanding = (INFLIGHT_BITS + 1)'(inflight_count) + (INFLIGHT_BITS + 1)'(req_valid_q)
+  // descent, and one slot for every handover credit out, so the stash never
+  // overflows.
+  assign outstanding = (INFLIGHT_BITS + 1)'(inflight_count)
+                       + (INFLIGHT_BITS + 1)'(req_valid_q && !req_handover_q)
                        + (INFLIGHT_BITS + 1)'(descent_busy_q);
-  assign room = 32'(stash_count_q) + HARVEST_TAKE * (32'(outstanding) + 1) <= STASH_DEPTH;
+  assign room = 32'(stash_count_q) + HARVEST_TAKE * (32'(outstanding) + 1) + 32'(credit_count_q)
+                <= STASH_DEPTH;
+  assign credit_room = 32'(stash_count_q) + HARVEST_TAKE * 32'(outstanding) + 32'(credit_count_q)
+                       < STASH_DEPTH;
 
+  // Credits go first, because a STOP that hands over its slot saves a
+  // HARVEST and its window entry.
+  assign credit_load = init_done_q && enable_seen_q && !req_valid_q && !descent_busy_q
+                       && credit_count_q < CREDIT_BITS'(HANDOVER_MAX) && credit_room;
   assign line_load = init_done_q && enable_seen_q && !req_valid_q && !descent_busy_q && room
-                     && line_any;
+                     && !credit_load && line_any;
   assign descent_start = init_done_q && enable_seen_q && !req_valid_q && !descent_busy_q && room
+                         && !credit_load
                          && !line_any && root_count_q != '0;
   assign req_fire = req_valid_q && order_alloc_harvest_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_valid_q <= 1'b0;
-    end else if (descent_found) begin
-      req_valid_q <= 1'b1;
+      req_valid_q    <= 1'b0;
+      req_handover_q <= 1'b0;
+    end else if (credit_load || descent_found) begin
+      req_valid_q    <= 1'b1;
+      req_handover_q <= credit_load;
     end else if (req_fire) begin
       req_valid_q <= 1'b0;
     end
   end
 
-  assign alloc_order_harvest_valid = req_valid_q;
-  assign alloc_order_harvest.block = req_block_q;
+  assign alloc_order_harvest_valid    = req_valid_q;
+  assign alloc_order_harvest.handover = req_handover_q;
+  assign alloc_order_harvest.block    = req_block_q;
+
+  // A credit is out from its request until the STOP that used it reports
+  assign credit_return = lcache_alloc_harvest_valid && lcache_alloc_harvest.handover;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_count_q <= '0;
+    end else if (credit_load != credit_return) begin
+      credit_count_q <= credit_load ? credit_count_q + 1'b1 : credit_count_q - 1'b1;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Descent
   // --------------------------------------------------------------------------
 
   // One row read per level, each picking the first child with a nonzero
-  // count from that level's pointer. The pointers count like an odometer, so
-  // successive descents walk every block before one is visited again. A
-  // resident line is checked by one read of its block's count, so that no
+  // count from that level's pointer. The pointers step as an odometer. The
+  // last level's pointer moves past its pick on every descent, and a level
+  // above moves past its pick only when every level below it wrapped, either
+  // by picking its last child or by finding nothing at or after its pointer.
+  // A resident line is checked by one read of its block's count, so that no
   // harvest goes to a fenced block.
   logic                              descent_wait_q;
   logic                              descent_read_q;
@@ -526,6 +559,8 @@ module utm_alloc
   logic [    D_BITS-1:0]             descent_child;
   logic                              descent_last;
   logic [BLOCK_BITS-1:0]             descent_prefix_d;
+  logic                              descent_wrap;
+  logic [    LEVELS-2:0]             descent_wrap_q;
 
   function automatic logic [D_BITS-1:0] first_child(logic [D-1:0] vector);
     first_child = '0;
@@ -558,6 +593,7 @@ module utm_alloc
                        : |descent_upper ? first_child(descent_upper) : first_child(descent_nonzero);
   assign descent_prefix_d = BLOCK_BITS'({descent_prefix_q, descent_child});
   assign descent_found = descent_read_q && descent_last && descent_nonzero[descent_child];
+  assign descent_wrap  = !(|descent_upper) || descent_child == D_BITS'(D - 1);
 
   // an upper level steps on when every level below it has wrapped
   always_comb begin
@@ -571,12 +607,12 @@ module utm_alloc
     end
     if (descent_last && |descent_nonzero) begin
       descent_pointer_d[LAST-1] = descent_child + 1'b1;
-      carry = descent_child == D_BITS'(D - 1);
+      carry = descent_wrap;
       for (int l = LAST - 1; l >= 1; l--) begin
         if (carry) begin
           descent_pointer_d[l-1] = descent_path_q[l-1] + 1'b1;
-          carry = descent_path_q[l-1] == D_BITS'(D - 1);
         end
+        carry = carry && descent_wrap_q[l-1];
       end
     end
   end
@@ -604,6 +640,7 @@ module utm_alloc
       descent_prefix_q    <= '0;
       descent_pointer_q   <= '0;
       descent_path_q      <= '0;
+      descent_wrap_q      <= '0;
     end else begin
       descent_read_q <= descent_issue;
       if (descent_start) begin
@@ -636,7 +673,10 @@ module utm_alloc
         if (!descent_line_mode_q) begin
           descent_pointer_q <= descent_pointer_d;
           for (int l = 1; l < LEVELS; l++) begin
-            if (descent_level_q == LEVEL_BITS'(l)) descent_path_q[l-1] <= descent_child;
+            if (descent_level_q == LEVEL_BITS'(l)) begin
+              descent_path_q[l-1] <= descent_child;
+              descent_wrap_q[l-1] <= descent_wrap;
+            end
           end
         end
       end
@@ -700,7 +740,7 @@ module utm_alloc
       req_fenced_q <= 1'b0;
     end else if (descent_found) begin
       req_fenced_q <= 1'b0;
-    end else if (req_valid_q && req_fenced) begin
+    end else if (req_valid_q && !req_handover_q && req_fenced) begin
       req_fenced_q <= 1'b1;
     end
   end
@@ -712,7 +752,7 @@ module utm_alloc
     end
     flight_done = '0;
     for (int f = INFLIGHT - 1; f >= 0; f--) begin
-      if (lcache_alloc_harvest_valid && flight_match[f]) begin
+      if (lcache_alloc_harvest_valid && !lcache_alloc_harvest.handover && flight_match[f]) begin
         flight_done = '0;
         flight_done[f] = 1'b1;
       end
@@ -723,7 +763,7 @@ module utm_alloc
     end
     flight_push = '0;
     for (int f = INFLIGHT - 1; f >= 0; f--) begin
-      if (req_fire && !req_fenced_q && !req_fenced && !flight_valid_q[f]) begin
+      if (req_fire && !req_handover_q && !req_fenced_q && !req_fenced && !flight_valid_q[f]) begin
         flight_push = '0;
         flight_push[f] = 1'b1;
       end
@@ -769,7 +809,7 @@ module utm_alloc
   // A harvest in flight may still bring slots, so it keeps STARTs waiting.
   // FULL also waits for the count changes under way, which can raise the root.
   assign alloc_order_full = stash_count_q == '0 && root_count_q == '0 && flight_valid_q == '0
-                            && !req_valid_q && !descent_busy_q && !change_valid
-                            && !level_upd_valid_s1[LAST-1] && !applied_valid_q;
+                            && !(req_valid_q && !req_handover_q) && !descent_busy_q
+                            && !change_valid && !level_upd_valid_s1[LAST-1] && !applied_valid_q;
 
 endmodule

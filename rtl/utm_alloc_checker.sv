@@ -59,7 +59,9 @@ module utm_alloc_checker
     input logic                                          descent_found,
     input logic        [ BLOCK_BITS-1:0]                 descent_block,
     input logic                                          req_valid_q,
-    input logic                                          descent_busy_q
+    input logic                                          req_handover_q,
+    input logic                                          descent_busy_q,
+    input logic        [$clog2(HANDOVER_MAX+1)-1:0]      credit_count_q
 );
 
   localparam int unsigned LAST = LEVELS - 1;
@@ -381,8 +383,9 @@ module utm_alloc_checker
   else $error("harvest picked fenced block %0d", descent_block);
 
   a_full_when_fenced :
-  assert property (tree_idle && root_raw_q == '0 && stash_count_q == '0 && !req_valid_q
-                   && !descent_busy_q && flight_valid_q == '0 |-> alloc_order_full)
+  assert property (tree_idle && root_raw_q == '0 && stash_count_q == '0
+                   && !(req_valid_q && !req_handover_q) && !descent_busy_q && flight_valid_q == '0
+                   |-> alloc_order_full)
   else $error("no free slot outside fenced blocks, and FULL is low");
 
   a_take_valid :
@@ -401,7 +404,8 @@ module utm_alloc_checker
   else $error("harvest request changed while stalled");
 
   a_harvest_known :
-  assert property (lcache_alloc_harvest_valid |-> flight_match != '0
+  assert property (lcache_alloc_harvest_valid && !lcache_alloc_harvest.handover
+                   |-> flight_match != '0
                    || (fenced_raw_q[lcache_alloc_harvest.block] && lcache_alloc_harvest.valid == '0))
   else
     $error(
@@ -427,6 +431,25 @@ module utm_alloc_checker
   assert property ($rose(sweep_alloc_rd_valid) |-> ##[0:16] alloc_sweep_rd_ready)
   else $error("sweep read not served within 16 cycles");
 
+  a_credit_known :
+  assert property (lcache_alloc_harvest_valid && lcache_alloc_harvest.handover
+                   |-> credit_count_q != '0)
+  else $error("handover from block %0d without a credit out", lcache_alloc_harvest.block);
+
+  a_credit_bound :
+  assert property (32'(credit_count_q) <= HANDOVER_MAX)
+  else $error("more than HANDOVER_MAX handover credits out");
+
+  a_handover_one :
+  assert property (lcache_alloc_harvest_valid && lcache_alloc_harvest.handover
+                   |-> lcache_alloc_harvest.valid[HARVEST_TAKE-1:1] == '0)
+  else $error("handover of more than one slot");
+
+  a_handover_not_fenced :
+  assert property (lcache_alloc_harvest_valid && lcache_alloc_harvest.handover
+                   && lcache_alloc_harvest.valid[0] |-> !fenced_raw_q[lcache_alloc_harvest.block])
+  else $error("handover of a slot of fenced block %0d", lcache_alloc_harvest.block);
+
   // --------------------------------------------------------------------------
   // Coverage
   // --------------------------------------------------------------------------
@@ -450,6 +473,14 @@ module utm_alloc_checker
 
   c_sweep_wait :
   cover property (sweep_alloc_rd_valid && !alloc_sweep_rd_ready);
+
+  c_handover :
+  cover property (lcache_alloc_harvest_valid && lcache_alloc_harvest.handover
+                  && lcache_alloc_harvest.valid[0]);
+
+  c_handover_fenced :
+  cover property (lcache_alloc_harvest_valid && lcache_alloc_harvest.handover
+                  && fenced_raw_q[lcache_alloc_harvest.block]);
 
 endmodule
 
@@ -497,5 +528,7 @@ bind utm_alloc utm_alloc_checker u_checker (
     .descent_found             (descent_found),
     .descent_block             (descent_block),
     .req_valid_q               (req_valid_q),
-    .descent_busy_q            (descent_busy_q)
+    .req_handover_q            (req_handover_q),
+    .descent_busy_q            (descent_busy_q),
+    .credit_count_q            (credit_count_q)
 );

@@ -70,6 +70,7 @@ module utm_order
   localparam int unsigned WAIT_BITS = $clog2(SHARED_ENTRIES + 1);
   localparam int unsigned HCOUNT_BITS = $clog2(HARVEST_MAX + 1);
   localparam int unsigned SCOUNT_BITS = $clog2(WIN_SWEEP + 1);
+  localparam int unsigned CREDIT_BITS = $clog2(HANDOVER_MAX + 1);
 
   // sources that join a block's order, in window order within one cycle
   localparam int unsigned SOURCES = 6;
@@ -180,6 +181,7 @@ module utm_order
   logic                                            sweep_room;
   logic                                            cmd_yield;
   logic                                            sweep_yield;
+  logic       [   CREDIT_BITS-1:0]                 credit_count_q;
 
   assign shared_free = ~valid_q[SHARED_ENTRIES-1:0];
   assign expire_free = ~valid_q[EXPIRE_FIRST+:WIN_EXPIRE];
@@ -198,8 +200,12 @@ module utm_order
   assign order_sweep_op_ready = |shared_free && sweep_room && !sweep_yield;
   assign order_root_expire_ready = |expire_free;
   assign order_csr_fence_ready = !valid_q[FENCE_HELD];
-  assign order_alloc_harvest_ready = harvest_count_q < HCOUNT_BITS'(HARVEST_MAX)
-                                     && (held_harvest_free || shared_two_free);
+
+  // A handover credit takes no entry and waits in the credit count
+  assign order_alloc_harvest_ready = alloc_order_harvest.handover
+                                     ? credit_count_q < CREDIT_BITS'(HANDOVER_MAX)
+                                     : harvest_count_q < HCOUNT_BITS'(HARVEST_MAX)
+                                       && (held_harvest_free || shared_two_free);
 
   assign cmd_index = shared_first;
   assign sweep_index = shared_first;
@@ -211,6 +217,7 @@ module utm_order
   logic                   harvest_fire;
   logic                   fence_fire;
   logic                   sweep_fire;
+  logic                   credit_fire;
   logic                   cmd_start;
   logic                   cmd_restart;
   logic                   cmd_take;
@@ -225,7 +232,10 @@ module utm_order
 
   assign cmd_fire = ingress_order_cmd_valid && order_ingress_cmd_ready;
   assign expire_fire = root_order_expire_valid && order_root_expire_ready;
-  assign harvest_fire = alloc_order_harvest_valid && order_alloc_harvest_ready;
+  assign harvest_fire = alloc_order_harvest_valid && order_alloc_harvest_ready
+                        && !alloc_order_harvest.handover;
+  assign credit_fire = alloc_order_harvest_valid && order_alloc_harvest_ready
+                       && alloc_order_harvest.handover;
   assign fence_fire = csr_order_fence_valid && order_csr_fence_ready;
   assign sweep_fire = sweep_order_op_valid && order_sweep_op_ready;
   assign cmd_start = ingress_order_cmd.opcode == OPC_START;
@@ -461,6 +471,7 @@ module utm_order
   logic     [ENTRIES-1:0] issue;
   index_t                 pick_index;
   leaf_op_t               op_d;
+  logic                   credit_use;
 
   // Every entry that has not finished at the leaf holds back the younger
   // entries of its block, so one block has at most one operation in the leaf
@@ -478,7 +489,11 @@ module utm_order
 
   assign pick_index = encode(pick);
 
+  // A STOP takes a handover credit each time it is issued, while the window
+  // holds one. The leaf cache returns the credit with the result of that
+  // issue, so a parked or retried STOP holds none while it waits.
   always_comb begin
+    op_d.handover = entry_q[pick_index].kind == OP_STOP && credit_count_q != '0;
     op_d.kind     = entry_q[pick_index].kind;
     op_d.win      = pick_index;
     op_d.replay   = replay_q[pick_index];
@@ -490,6 +505,16 @@ module utm_order
     op_d.tag      = entry_q[pick_index].tag;
     op_d.gate     = op_d.kind == OP_START || op_d.kind == OP_RESTART;
     op_d.gate_id  = entry_q[pick_index].gate_id;
+  end
+
+  assign credit_use = issue_load && |pick && op_d.handover;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_count_q <= '0;
+    end else if (credit_fire != credit_use) begin
+      credit_count_q <= credit_fire ? credit_count_q + 1'b1 : credit_count_q - 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -75,8 +75,12 @@ async def test_generation_and_spread(dut):
     """Slots come back with the generation bumped, and harvests spread over blocks."""
     bench = await started(dut, seed=2)
     geometry = bench.geometry
+    bench.return_credits = True
     bench.take_rate = 0.5
-    for round_ in range(240):
+    # The descent visits every block before it comes back to one, so a small
+    # heap runs long enough to reuse slots.
+    slots = geometry.blocks * geometry.d
+    for round_ in range(240 if slots > 256 else 240 + 2 * slots):
         await cycles(bench, 2)
         if bench.taken and bench.random.random() < 0.5:
             _, slot, _ = bench.taken[bench.random.randrange(len(bench.taken))]
@@ -92,7 +96,7 @@ async def test_generation_and_spread(dut):
     assert distinct * 2 >= len(sample), f"harvests kept to {distinct} of {len(sample)} blocks"
     # Every take checks the bump. In a small heap the churn goes on until the
     # descent has come round to a block again and a slot is reused.
-    if geometry.blocks * geometry.d <= 256:
+    if slots <= 256:
         bench.take_rate = 0.5
         for _ in range(1500):
             if any(gen > 1 for _, _, gen in bench.taken):
@@ -113,6 +117,8 @@ async def test_resident_first(dut):
     bench = await started(dut, seed=3)
     geometry = bench.geometry
     target = geometry.blocks - 2 if geometry.blocks > 2 else 1
+    # handover credits are asked for first, and none comes back here
+    await wait_for(bench, lambda: bench.credits == 4)
     # stall the window so that the first request can be steered
     bench.harvest_ready_rate = 0.0
     await cycles(bench, 20)
@@ -427,4 +433,88 @@ async def test_fenced_harvest_silent(dut):
     bench.takes_wanted = 2
     await wait_for(bench, lambda: len(bench.taken) == 2, limit=400)
     assert all(slot // d == target for _, slot, _ in bench.taken)
+    check(bench)
+
+
+# ----------------------------------------------------------------------------
+# Handover
+# ----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_handover(dut):
+    """Slots handed over by STOPs reach the stash with the generation bumped,
+    change no count, and credits stay within HANDOVER_MAX."""
+    bench = await started(dut, seed=5)
+    geometry = bench.geometry
+    block = geometry.blocks - 1
+    slots = [block * geometry.d + offset for offset in range(3)]
+    for slot in slots:
+        bench.occupy(slot, gen=41)
+    bench.harvest_ready_rate = 0.0
+    await wait_for(bench, lambda: not bench.counts)
+    bench.harvest_ready_rate = 1.0
+    await wait_for(bench, lambda: bench.credits == 4)
+    await cycles(bench, 20)
+    assert bench.credits == 4, f"{bench.credits} credits handed out, HANDOVER_MAX is 4"
+
+    bench.hand_over(slots[0])
+    bench.hand_over()
+    for slot in slots[1:]:
+        bench.hand_over(slot)
+    await wait_for(bench, lambda: not bench.handovers and not bench.pending and not bench.counts)
+    await cycles(bench, 4)
+    assert int(dut.root_count_q.value) == bench.total_free(), "a handover changed the free count"
+
+    # the stash also holds harvested slots, so take until every handed slot came back
+    bench.take_rate = 1.0
+    await wait_for(bench, lambda: set(slots) <= {slot for _, slot, _ in bench.taken})
+    bench.take_rate = 0.0
+    check(bench)
+    for _, slot, gen in bench.taken:
+        if slot in slots:
+            assert gen == 42, f"slot {slot} handed out with generation {gen}, expected 42"
+
+
+@cocotb.test()
+async def test_handover_fenced(dut):
+    """A fence drops the handed-over slots of its block from the stash, also one
+    that arrives in the same cycle as the fence notice. A STOP of the fenced
+    block returns its credit with no slot, and the credits come back in full."""
+    bench = await started(dut, seed=18)
+    geometry = bench.geometry
+    d = geometry.d
+    target = geometry.blocks - 1
+    slots = [target * d + offset for offset in range(3)]
+    for slot in slots:
+        bench.occupy(slot, gen=9)
+    await wait_for(bench, lambda: not bench.counts)
+    await wait_for(bench, lambda: bench.credits == 4)
+
+    # no harvest result may meet the fence notice meant for a handover
+    bench.harvest_ready_rate = 0.0
+    await wait_for(bench, lambda: not bench.pending)
+    await cycles(bench, 20)
+
+    bench.hand_over(slots[0])
+    await wait_for(bench, lambda: not bench.handovers)
+    await cycles(bench, 4)
+    bench.fence_on_harvest = True
+    bench.hand_over(slots[1])
+    await wait_for(bench, lambda: not bench.fence_on_harvest and not bench.fences)
+    assert bench.same_cycle_fence == target
+    fenced_at = bench.fence_cycle[target]
+    bench.hand_over()
+    await wait_for(bench, lambda: not bench.handovers and not bench.pending and not bench.counts)
+    await cycles(bench, 10)
+    assert int(dut.root_count_q.value) == bench.total_free() - bench.block_free(target), \
+        "a handover or the fence left a wrong free count"
+
+    bench.harvest_ready_rate = 1.0
+    bench.take_rate = 1.0
+    await cycles(bench, 200)
+    bench.take_rate = 0.0
+    late = [(c, slot) for c, slot, _ in bench.taken if slot // d == target and c > fenced_at]
+    assert not late, f"slots of fenced block {target} taken: {late}"
+    assert bench.taken, "no slot handed out after the fence"
+    await wait_for(bench, lambda: bench.credits == 4, limit=400)
     check(bench)

@@ -12,8 +12,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.axi import AxiBus, AxiRam
 
 from lcache_model import (ERR_FILL, ERR_WRITEBACK, EV_LOST, Entry, Geometry, LeafModel, OP_EXPIRE,
-                          OP_FENCE_CLEAR, OP_HARVEST, Outcome, RES_DONE, RES_PARKED, RES_RETRY,
-                          ST_FENCED)
+                          OP_FENCE_CLEAR, OP_HARVEST, OP_STOP, Outcome, RES_DONE, RES_PARKED,
+                          RES_RETRY, ST_FENCED)
 
 LEAF_BASE = 0x10000
 MSHRS = 16
@@ -77,6 +77,7 @@ class Env:
         self.log = []
         self.results = []
         self.harvested = deque()
+        self.handed = []
         self.events_seen = 0
         self.updates_seen = 0
 
@@ -150,10 +151,10 @@ class Env:
     # ------------------------------------------------------------------------
 
     def issue(self, kind, block, offset=0, gen=0, owner=0, deadline=0, tag=0, gate=0,
-              gate_id=0, replay=0, free_order=False):
+              gate_id=0, replay=0, free_order=False, handover=0):
         op = dict(kind=kind, block=block, offset=offset, gen=gen, owner=owner,
                   deadline=deadline & 0xFFFFFFFF, tag=tag, gate=gate, gate_id=gate_id,
-                  replay=replay, seq=self.seq, free_order=free_order)
+                  replay=replay, seq=self.seq, free_order=free_order, handover=handover)
         self.seq += 1
         self.pending.append(op)
         return op
@@ -173,8 +174,8 @@ class Env:
         return None
 
     def fields(self, op):
-        return {name: op[name] for name in ("kind", "win", "replay", "block", "offset", "gen",
-                                            "owner", "deadline", "tag", "gate", "gate_id")}
+        return {name: op[name] for name in ("handover", "kind", "win", "replay", "block", "offset",
+                                            "gen", "owner", "deadline", "tag", "gate", "gate_id")}
 
     # ------------------------------------------------------------------------
     # Cycle loop
@@ -410,6 +411,18 @@ class Env:
         result = geo.result.unpack(int(dut.result.value))
         assert result["win"] == op["win"], "results out of issue order"
         self.results.append((op, result["result"], result["status"], self.cycle))
+        handover = None
+        if op["kind"] == OP_STOP and op["handover"]:
+            assert int(dut.harvest_valid.value) == 1, "STOP with handover without its notice"
+            notice = geo.harvest.unpack(int(dut.harvest.value))
+            assert notice["handover"] == 1 and (notice["valid"] == 0 or notice["block"] == op["block"])
+            handover = [notice[f"offset{k}"] for k in range(4) if notice["valid"] >> k & 1]
+            if handover:
+                assert result["result"] == RES_DONE, "slot handed over by a STOP that did not run"
+                assert op["block"] not in self.model.fenced, "slot handed over from a fenced block"
+                entries = self.model.entries(op["block"])
+                assert notice["gen0"] == entries[handover[0]].gen, "handover generation"
+                self.handed.append((op["block"], handover[0], op["offset"]))
         if result["result"] == RES_PARKED:
             self.parked.setdefault(op["block"], []).append(op)
             return None
@@ -420,7 +433,7 @@ class Env:
             return None
         assert result["result"] == RES_DONE, f"result code {result['result']}"
 
-        harvest = None
+        harvest = handover
         fenced = op["block"] in self.model.fenced
         if op["kind"] == OP_HARVEST and fenced:
             assert int(dut.harvest_valid.value) == 1, "HARVEST without its notice"
@@ -437,7 +450,7 @@ class Env:
                     offset = notice[f"offset{k}"]
                     assert notice[f"gen{k}"] == entries[offset].gen, "harvest generation"
                     self.harvested.append((op["block"], offset, entries[offset].gen))
-        else:
+        elif handover is None:
             assert int(dut.harvest_valid.value) == 0, "harvest notice for another kind"
 
         if op["kind"] == OP_FENCE_CLEAR and fenced and op["block"] in self.fill_errors:

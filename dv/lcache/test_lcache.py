@@ -117,6 +117,37 @@ async def test_hits(dut):
 
 
 @cocotb.test()
+async def test_handover(dut):
+    """A STOP with handover reserves its own slot or a FREE one of its block and
+    sends no count change. A miss, a stale handle or a retry returns the credit
+    with no slot, and START and STOP churn on one block spreads over its slots."""
+    env = await started(dut)
+    block = 2
+    env.load_block(block, mixed_block(env, 300))
+    stale = stale_stop(env, block)
+    stale["handover"] = 1
+    offset = 0
+    gen = GEN
+    env.issue(OP_STOP, block, offset=offset, gen=gen, owner=OWNER, handover=1)
+    await env.drain()
+    assert results_of(env, stale) == [RES_PARKED, RES_DONE]
+    assert len(env.handed) == 1
+
+    chosen_slots = []
+    for number in range(24):
+        _, offset, _ = env.handed[-1]
+        chosen_slots.append(offset)
+        gen = (env.model.entries(block)[offset].gen + 1) & 0xFFF
+        env.issue(OP_START, block, offset=offset, gen=gen, owner=OWNER,
+                  deadline=env.now + 500 + number, tag=number)
+        env.issue(OP_STOP, block, offset=offset, gen=gen, owner=OWNER, handover=1)
+        await env.drain()
+        assert len(env.handed) == number + 2
+    assert len(set(chosen_slots)) > 1, f"handover kept to slot {chosen_slots[0]}"
+    assert any(chosen != own for _, chosen, own in env.handed), "never handed a FREE slot"
+
+
+@cocotb.test()
 async def test_hit_rate(dut):
     env = await started(dut)
     block = 2
@@ -672,6 +703,41 @@ async def test_fill_error_fence(dut):
     stop = env.issue(OP_STOP, other, offset=0, gen=GEN, owner=OWNER)
     await env.drain()
     assert results_of(env, stop) == [RES_DONE] and statuses_of(env, stop) == [ST_FENCED]
+
+
+@cocotb.test()
+async def test_handover_fenced(dut):
+    """A STOP with handover of a fenced block answers FENCED and returns its
+    credit with no slot, whether it parked on the failed fill or came later.
+    After the fence clear a STOP hands a slot over again."""
+    env = await started(dut, read_latency=30)
+    block = 5
+    env.load_block(block, mixed_block(env, 40))
+    env.fill_errors.add(block)
+    stop = env.issue(OP_STOP, block, offset=0, gen=GEN, owner=OWNER, handover=1)
+    await env.drain()
+    assert results_of(env, stop) == [RES_PARKED, RES_DONE]
+    assert statuses_of(env, stop)[-1] == ST_FENCED
+    later = env.issue(OP_STOP, block, offset=2, gen=GEN, owner=OWNER, handover=1)
+    await env.drain()
+    assert results_of(env, later) == [RES_DONE] and statuses_of(env, later) == [ST_FENCED]
+    assert not env.handed, f"slots handed over from a fenced block: {env.handed}"
+
+    env.fill_errors.discard(block)
+    clear = env.issue(OP_FENCE_CLEAR, block)
+    await env.drain()
+    assert statuses_of(env, clear)[-1] == ST_OK
+    env.harvested.clear()
+    env.issue(OP_HARVEST, block)
+    await env.drain()
+    assert env.harvested, "no slot harvested after the fence clear"
+    _, offset, old = env.harvested[0]
+    gen = (old + 1) & 0xFFF
+    env.issue(OP_START, block, offset=offset, gen=gen, owner=OWNER, deadline=env.now + 500, tag=1)
+    again = env.issue(OP_STOP, block, offset=offset, gen=gen, owner=OWNER, handover=1)
+    await env.drain()
+    assert statuses_of(env, again)[-1] == ST_OK
+    assert len(env.handed) == 1 and env.handed[0][0] == block, f"handed {env.handed}"
 
 
 @cocotb.test()
