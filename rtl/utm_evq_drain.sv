@@ -155,18 +155,24 @@ module utm_evq_drain
 
   assign discard_room = !late_valid_q || late_owner_q == head_owner;
 
+  // A discard is taken on its own room, not on head_take, to keep the
+  // write-stage handshake out of these enables.
+  logic discard_take;
+
+  assign discard_take = head_discard && discard_room;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_valid_q <= 1'b0;
     end else if (late_go) begin
-      late_valid_q <= head_discard && head_take;
-    end else if (head_discard && head_take) begin
+      late_valid_q <= discard_take;
+    end else if (discard_take) begin
       late_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (head_discard && head_take) begin
+    if (discard_take) begin
       late_owner_q <= head_owner;
       late_count_q <= late_valid_q && !late_go ? late_count_q + 1'b1 : COUNT_BITS'(1);
     end
@@ -227,22 +233,28 @@ module utm_evq_drain
   ring_idx_t  flush_cons;
   logic [4:0] flush_log2;
 
+  // The event and discard stage terms are kept out of the owner mux, because
+  // they arrive late.
+  logic flush_state_ready;
+
   always_comb begin
-    flush_ready = 1'b0;
-    flush_prod  = '0;
-    flush_cons  = '0;
-    flush_log2  = '0;
+    flush_state_ready = 1'b0;
+    flush_prod        = '0;
+    flush_cons        = '0;
+    flush_log2        = '0;
     for (int o = 0; o < OWNERS; o++) begin
       if (flush_owner_q == owner_idx_t'(o)) begin
-        flush_ready = !owner_in_s3[o] && written[o] == done[o] && !busy[o]
-                      && (!dirty[o] || failed[o]) && !fail_pending[o]
-                      && !(late_valid_q && late_owner_q == owner_idx_t'(o));
-        flush_prod  = prod_shown[o];
-        flush_cons  = cons[o];
-        flush_log2  = ring_log2[o];
+        flush_state_ready = written[o] == done[o] && !busy[o]
+                            && (!dirty[o] || failed[o]) && !fail_pending[o];
+        flush_prod        = prod_shown[o];
+        flush_cons        = cons[o];
+        flush_log2        = ring_log2[o];
       end
     end
   end
+
+  assign flush_ready = flush_state_ready && !(s3_valid && s3_owner == flush_owner_q)
+                       && !(late_valid_q && late_owner_q == flush_owner_q);
 
   assign flush_amount = (flush_prod - flush_cons) & index_mask(flush_log2);
 

@@ -30,16 +30,19 @@ module utm_evq_moderate
   for (genvar o = 0; o < OWNERS; o++) begin : g_owner
     logic       add;
     logic [8:0] count_sum;
-    logic [7:0] count_base;
+    logic [7:0] count_added;
+    logic [7:0] count_start;
     logic [7:0] count_next;
     logic [7:0] threshold;
     logic       count_reached;
     logic       age_reached;
 
     assign add           = add_valid && add_owner == OWNER_IDX_BITS'(o);
-    assign count_base    = clear[o] ? 8'd0 : count_q[o];
-    assign count_sum     = {1'b0, count_base} + {1'b0, add_amount};
-    assign count_next    = !add ? count_base : (count_sum[8] ? COUNT_MAX : count_sum[7:0]);
+    // clear selects after the adder, because it arrives late
+    assign count_sum     = {1'b0, count_q[o]} + {1'b0, add_amount};
+    assign count_added   = count_sum[8] ? COUNT_MAX : count_sum[7:0];
+    assign count_start   = add ? add_amount : 8'd0;
+    assign count_next    = clear[o] ? count_start : (add ? count_added : count_q[o]);
     assign threshold     = mod_count[o] > 8'd1 ? mod_count[o] : 8'd1;
 
     // Both raise conditions look at registered state, so the interrupt
