@@ -555,6 +555,7 @@ module utm_evq
   logic             cons_refused_s2_q;
   owner_idx_t       cons_owner_s2_q;
   ring_idx_t        cons_amount_s2_q;
+  ring_idx_t        cons_index_s2_q;
 
   assign cons_owner_s0 = owner_idx_t'(csr_evq_cons.owner);
   assign cons_capture  = csr_evq_cons_valid && !cons_busy_q;
@@ -587,7 +588,10 @@ module utm_evq
   assign cons_refused_s1 = (cons_index_s1_q & ~cons_mask_s1) != '0
                            || cons_amount_s1 > cons_avail_s1
                            || cons_ring_reset_s1;
-  assign cons_apply = cons_s1_valid_q && !cons_refused_s1;
+  // The index is stored one cycle after the check, because the compare is
+  // too slow to feed the enables of every owner in the same cycle. The next
+  // write is captured only after the stored value is visible.
+  assign cons_apply = cons_s2_valid_q && !cons_refused_s2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -617,6 +621,7 @@ module utm_evq
       cons_refused_s2_q <= cons_refused_s1;
       cons_owner_s2_q   <= cons_owner_s1_q;
       cons_amount_s2_q  <= cons_refused_s1 ? '0 : cons_amount_s1;
+      cons_index_s2_q   <= cons_index_s1_q;
     end
   end
 
@@ -659,7 +664,7 @@ module utm_evq
     assign done_hit  = b_event_s1_q && b_owner_s1_q == owner_idx_t'(o);
     assign pick_hit  = prod_pick && prod_pick_owner == owner_idx_t'(o);
     assign sent_hit  = prod_s1_take && prod_owner_s1_q == owner_idx_t'(o);
-    assign cons_hit  = cons_apply && cons_owner_s1_q == owner_idx_t'(o);
+    assign cons_hit  = cons_apply && cons_owner_s2_q == owner_idx_t'(o);
     assign prod_ack  = b_prod_s1_q && b_owner_s1_q == owner_idx_t'(o);
 
     // A writeback issued before a ring change cannot fail the new ring.
@@ -705,7 +710,7 @@ module utm_evq
           done_q[o] <= done_next_s1;
         end
         if (cons_hit) begin
-          cons_q[o] <= cons_index_s1_q;
+          cons_q[o] <= cons_index_s2_q;
         end
         if (sent_hit) begin
           sent_q[o] <= prod_value_s1;

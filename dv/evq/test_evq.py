@@ -313,6 +313,12 @@ class Tb:
             owner.cons = index
             owner.consumed += amount_want
             owner.clear_irq()
+
+        # a register read after the write response sees the new index
+        await RisingEdge(dut.clk)
+        shown = self.ring_state(owner_index)["cons"]
+        assert shown == owner.cons, \
+            f"owner {owner_index} CONS_INDEX reads {shown} after its write, want {owner.cons}"
         return refused
 
     # ------------------------------------------------------------------------
