@@ -165,7 +165,6 @@ module utm_level
   min_t                           child_min;
   stage_msg_t                     msg_s0;
   logic       [       D_BITS-1:0] pos_s0;
-  logic       [       D_BITS-1:0] pos_s1;
   entry_t                         entry_s0;
   entry_t                         entry_s1;
   logic                           write_s0;
@@ -241,10 +240,21 @@ module utm_level
     end
   end
 
+  // Every entry gets its own registered source select, because a shared
+  // position or forward choice fans out to the whole row in front of the
+  // subtract of now.
+  logic [D-1:0]             take_new_s1_q;
+  logic [D-1:0]             take_store_s1_q;
+  logic [D-1:0][FORWARDS:1] take_forward_s1_q;
+
   always_ff @(posedge clk) begin
     if (write_s0) begin
-      pos_s1   <= pos_s0;
       entry_s1 <= entry_s0;
+      for (int i = 0; i < D; i++) begin
+        take_new_s1_q[i]     <= pos_s0 == D_BITS'(i);
+        take_store_s1_q[i]   <= pos_s0 != D_BITS'(i) && forward_s0 == '0;
+        take_forward_s1_q[i] <= pos_s0 != D_BITS'(i) ? forward_s0 : '0;
+      end
     end
   end
 
@@ -255,7 +265,6 @@ module utm_level
   stage_msg_t                             msg_s1;
   logic                                   write_s1;
   logic       [FORWARDS:1]                forward_s1;
-  entry_t     [     D-1:0]                base_s1;
   entry_t     [     D-1:0]                merged_s1;
   logic       [     D-1:0][TIME_BITS-1:0] key_s1;
   logic       [     D-1:0][TIME_BITS-1:0] key_s2;
@@ -265,15 +274,13 @@ module utm_level
   assign forward_s1 = stage_forward_q[1];
 
   always_comb begin
-    base_s1 = (forward_s1 == '0) ? store_rd_data.entry : '0;
-    for (int k = 1; k <= FORWARDS; k++) begin
-      base_s1 |= forward_s1[k] ? stage_entry_q[k+1] : '0;
+    for (int i = 0; i < D; i++) begin
+      merged_s1[i] = take_new_s1_q[i] ? entry_s1 : '0;
+      merged_s1[i] |= take_store_s1_q[i] ? store_rd_data.entry[i] : '0;
+      for (int k = 1; k <= FORWARDS; k++) begin
+        merged_s1[i] |= take_forward_s1_q[i][k] ? stage_entry_q[k+1][i] : '0;
+      end
     end
-  end
-
-  always_comb begin
-    merged_s1         = base_s1;
-    merged_s1[pos_s1] = entry_s1;
   end
 
   for (genvar i = 0; i < D; i++) begin : g_key
