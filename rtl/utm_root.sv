@@ -560,6 +560,7 @@ module utm_root
   logic                             pick_valid_q;
   logic        [        D_BITS-1:0] pick_index_q;
   logic        [    BLOCK_BITS-1:0] pick_row_q;
+  logic        [     TIME_BITS-1:0] pick_deadline_q;
   logic                             cand_valid_q;
   logic        [     TIME_BITS-1:0] cand_key_q;
   logic        [    BLOCK_BITS-1:0] cand_node_q;
@@ -735,17 +736,20 @@ module utm_root
     end
   end
 
+  // The entry is taken in the scan cycle so that the subtract of now starts
+  // from a register. The answer does not change before the next request.
   always_ff @(posedge clk) begin
     if (walk_state_q == WALK_SCAN) begin
-      pick_index_q <= scan_pick;
-      pick_row_q   <= walk_row_q;
+      pick_index_q    <= scan_pick;
+      pick_row_q      <= walk_row_q;
+      pick_deadline_q <= answer_data[scan_pick].deadline;
     end
   end
 
   // subtract of now
   always_ff @(posedge clk) begin
     if (pick_valid_q) begin
-      cand_key_q  <= key_of(answer_data[pick_index_q].deadline, walk_now_q);
+      cand_key_q  <= key_of(pick_deadline_q, walk_now_q);
       cand_node_q <= BLOCK_BITS'({pick_row_q, pick_index_q});
     end
   end
