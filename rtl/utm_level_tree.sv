@@ -42,12 +42,27 @@ module utm_level_tree
     logic [POS_BITS-1:0]   pos;
   } node_t;
 
-  // Invalid loses, equal keys go to the left (lower position) operand
-  function automatic node_t pick(node_t left, node_t right);
-    if (left.valid && (!right.valid || !key_before(right.key, left.key))) begin
-      return left;
+  // Keys are compared a byte at a time and the byte results combined,
+  // because synthesis builds a plain compare as a ripple chain.
+  function automatic logic key_earlier(logic [TIME_BITS-1:0] a, logic [TIME_BITS-1:0] b);
+    logic [TIME_BITS-1:0] a_offset;
+    logic [TIME_BITS-1:0] b_offset;
+    logic                 earlier;
+
+    a_offset = {~a[TIME_BITS-1], a[TIME_BITS-2:0]};
+    b_offset = {~b[TIME_BITS-1], b[TIME_BITS-2:0]};
+    earlier  = 1'b0;
+    for (int c = 0; c < TIME_BITS / 8; c++) begin
+      earlier = a_offset[8*c+:8] < b_offset[8*c+:8]
+                || (a_offset[8*c+:8] == b_offset[8*c+:8] && earlier);
     end
-    return right;
+    return earlier;
+  endfunction
+
+  // Invalid loses, equal keys go to the left (lower position) operand
+  function automatic logic left_wins(logic left_valid, logic [TIME_BITS-1:0] left_key,
+                                     logic right_valid, logic [TIME_BITS-1:0] right_key);
+    return left_valid && (!right_valid || !key_earlier(right_key, left_key));
   endfunction
 
   // --------------------------------------------------------------------------
@@ -74,7 +89,41 @@ module utm_level_tree
 
     node_t winner;
 
-    assign winner = pick(node[2*i], node[2*i+1]);
+    // A stage of two compare levels compares its four inputs crosswise in
+    // parallel, and the first level's results only select, so one compare
+    // and a select lie ahead of the flop.
+    if (STEP % 2 == 1) begin : g_cross
+      logic [3:0]                quad_valid;
+      logic [3:0][TIME_BITS-1:0] quad_key;
+      logic                      first_left;
+      logic                      second_left;
+      logic                      left_left;
+      logic                      left_right;
+      logic                      right_left;
+      logic                      right_right;
+      logic                      upper_left;
+
+      for (genvar q = 0; q < 4; q++) begin : g_quad
+        assign quad_valid[q] = node[4*i+q].valid;
+        assign quad_key[q]   = node[4*i+q].key;
+      end
+
+      assign first_left  = left_wins(quad_valid[0], quad_key[0], quad_valid[1], quad_key[1]);
+      assign second_left = left_wins(quad_valid[2], quad_key[2], quad_valid[3], quad_key[3]);
+      assign left_left   = left_wins(quad_valid[0], quad_key[0], quad_valid[2], quad_key[2]);
+      assign left_right  = left_wins(quad_valid[0], quad_key[0], quad_valid[3], quad_key[3]);
+      assign right_left  = left_wins(quad_valid[1], quad_key[1], quad_valid[2], quad_key[2]);
+      assign right_right = left_wins(quad_valid[1], quad_key[1], quad_valid[3], quad_key[3]);
+      assign upper_left  = first_left ? (second_left ? left_left : left_right)
+                                      : (second_left ? right_left : right_right);
+      assign winner      = upper_left ? node[2*i] : node[2*i+1];
+    end else begin : g_single
+      logic left_first;
+
+      assign left_first = left_wins(node[2*i].valid, node[2*i].key, node[2*i+1].valid,
+                                    node[2*i+1].key);
+      assign winner     = left_first ? node[2*i] : node[2*i+1];
+    end
 
     if (STEP % 2 == 1 || DEPTH == 0) begin : g_flop
       node_t winner_q;

@@ -706,10 +706,19 @@ module utm_root
 
   // The answer stays in the level's register until the next served read, so
   // the scan below reads its entries from there.
-  for (genvar i = 0; i < D; i++) begin : g_near
-    assign answer_near[i] = answer_data[i].valid
-                            && $signed(answer_data[i].deadline - walk_horizon_q) <= 0;
+  // Every level's answer is compared with the horizon and the level is
+  // picked after the compare, to keep the level mux ahead of the subtract
+  // out of the path.
+  logic [ONCHIP-1:0][D-1:0] level_near;
+
+  for (genvar l = 0; l < ONCHIP; l++) begin : g_level_near
+    for (genvar i = 0; i < D; i++) begin : g_near
+      assign level_near[l][i] = level_root_rd_data[l][i].valid
+          && $signed(level_root_rd_data[l][i].deadline - walk_horizon_q) <= 0;
+    end
   end
+
+  assign answer_near = level_near[walk_level_q];
 
   // --------------------------------------------------------------------------
   // Prefetch walk: scan and insert
