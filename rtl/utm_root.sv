@@ -440,7 +440,8 @@ module utm_root
     if (!rst_n) begin
       idle_q <= 1'b1;
     end else begin
-      idle_q <= !root_next.valid && !root_q.valid && !(|gate_valid_next) && !pop_pending_next;
+      idle_q <= !root_next.valid && !root_q.valid && !(|(gate_valid_q & ~gate_retire))
+                && !(ingress_root_gate_valid && root_ingress_gate_ready) && !pop_pending_next;
     end
   end
 
@@ -707,14 +708,32 @@ module utm_root
   // The answer stays in the level's register until the next served read, so
   // the scan below reads its entries from there.
   // Every level's answer is compared with the horizon and the level is
-  // picked after the compare, to keep the level mux ahead of the subtract
-  // out of the path.
+  // picked after the compare, to keep the level mux out of the path. The
+  // sign of deadline minus horizon is formed from a compare of the low bits,
+  // because synthesis builds the subtract as a ripple chain.
   logic [ONCHIP-1:0][D-1:0] level_near;
+
+  function automatic logic below(logic [TIME_BITS-1:0] a, logic [TIME_BITS-1:0] b);
+    logic result;
+
+    result = 1'b0;
+    for (int c = 0; c < TIME_BITS / 8; c++) begin
+      result = a[8*c+:8] < b[8*c+:8] || (a[8*c+:8] == b[8*c+:8] && result);
+    end
+    return result;
+  endfunction
 
   for (genvar l = 0; l < ONCHIP; l++) begin : g_level_near
     for (genvar i = 0; i < D; i++) begin : g_near
-      assign level_near[l][i] = level_root_rd_data[l][i].valid
-          && $signed(level_root_rd_data[l][i].deadline - walk_horizon_q) <= 0;
+      logic [TIME_BITS-1:0] deadline;
+      logic                 low_below;
+
+      assign deadline          = level_root_rd_data[l][i].deadline;
+      assign low_below         = below({1'b0, deadline[TIME_BITS-2:0]},
+                                       {1'b0, walk_horizon_q[TIME_BITS-2:0]});
+      assign level_near[l][i]  = level_root_rd_data[l][i].valid
+          && (deadline == walk_horizon_q
+              || (deadline[TIME_BITS-1] ^ walk_horizon_q[TIME_BITS-1] ^ low_below));
     end
   end
 
