@@ -830,10 +830,12 @@ async def flush(tb, owner_index, limit=20000):
     await RisingEdge(dut.clk)
     dut.sweep_evq_flush.value = owner_index
     dut.sweep_evq_flush_valid.value = 1
-    while True:
+    for _ in range(limit):
         await RisingEdge(dut.clk)
         if int(dut.evq_sweep_flush_ready.value):
             break
+    else:
+        raise AssertionError(f"flush of owner {owner_index} never accepted")
     dut.sweep_evq_flush_valid.value = 0
     for cycle in range(limit):
         await RisingEdge(dut.clk)
