@@ -24,7 +24,8 @@ the review of the plan in `doc/design_review.rst` and the top-level tests in
    | commands   ^ completions           | root  |     every unit
    v            |                       |       |
  +----------------+ <---- EXPIRE ------ |       |
- |  order window  |                     +-------+
+ |  order window  |<-- sweep (flush,    +-------+
+ |                |    rebuild walks)
  +----------------+ <-- stash, harvest       ^
    | leaf ops   ^ results    +-------+       |
    v            |            | alloc |       |
@@ -68,10 +69,14 @@ rings.
   event or one successful STOP
 - AXI4 memory master (512-bit data, 40-bit address) and AXI4-Lite registers
 
-The features below are specified in `doc/interface.rst` and not implemented
-in this release: fencing of blocks on memory errors with LOST events and
-fence clear, error handling of event rings, the error log and the per-owner
-counters, owner flush and rebuild (sweep), and the prefetch walk of the root.
+- Fencing of a leaf block on a fill or writeback error, FENCED answers, LOST
+  events and fence clear through a held window entry
+- Error handling of event rings (owner disabled, events discarded and
+  counted, quota returned), an error log, an error interrupt and per-owner
+  START, STOP, EXPIRE and ERROR counters
+- Owner flush and minimum rebuild walks that run beside live traffic
+- A prefetch walk of the root that fills the blocks due next, and overlapped
+  pops of one deadline
 
 ## Running the tests
 
@@ -105,99 +110,83 @@ The shipped builds are listed in `rtl/build_*.f`.
 ## Measured results
 
 The table below gives each figure with the make target that measured it. The
-performance figures are taken at the measurement build.
+performance figures are taken at the measurement build at seed 1, with
+200-cycle reads and write responses and 16 reads in flight.
 
-| Figure                                   | Target                      | Result                                   | Make target                    |
-|------------------------------------------|-----------------------------|------------------------------------------|--------------------------------|
+| Figure | Target | Result | Make target |
+|---|---|---|---|
 | Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 4.10 cycles (93.7 M/s) at 87.9% hits, missed | `make test-top-measure-perf` |
-| Command throughput, random handles       | 16 cycles per command (24 M/s) | 13.58 cycles (28.3 M/s), met           | `make test-top-measure-perf`   |
-| Start latency at 95% fill over 10% fill  | at most 1.25                | 9.00 over 9.00 cycles, met               | `make test-top-measure-burst`  |
-| Burst of 4,096 deadlines on one tick     | 12 M events per second      | 31.25 cycles per event (12.3 M/s), met   | `make test-top-measure-burst`  |
-| Events within 2 ticks at half load       | 99.9%                       | 0.0% (median 267 ticks late), missed     | `make test-top-measure-perf`   |
-| Cells and area, default build with macros | none                       | 464,805 cells (104,449 registers), 160,171 µm² | `make synth`             |
-| Clock, default build with macros         | 384 MHz (2,604 ps)          | met by the synthesis layout estimate with 45 ps to spare; -530 ps worst path before repair | `make synth` |
-| Mutants caught                           | 30 of 30                    | 30 of 30                                 | `make mutants`                 |
-| Protocol models                          | pass                        | pass: 8,459,781 and 144,245 states       | `make model`                   |
-| Bounded proofs of window and allocator   | pass                        | pass at depths 10 and 16                 | `make formal`                  |
-| Layout of the D = 8, LEVELS = 3 build    | routed, no DRC, no negative slack | 302,098 cells routed, 0 router DRC errors, setup +315 ps, hold -4.9 ps at 16 endpoints, missed | `make pnr` |
+| Command throughput, random handles | 16 cycles per command (24 M/s) | 13.58 cycles (28.3 M/s), met | `make test-top-measure-perf` |
+| Start latency at 95% fill over 10% fill | at most 1.25 | 9.00 over 9.00 cycles, met | `make test-top-measure-burst` |
+| Burst of 4,096 deadlines on one tick | 12 M events per second | 10.94 cycles per event (35.1 M/s), met | `make test-top-measure-burst` |
+| Events within 2 ticks at half load | 99.9% | 1.21% (median 49.4 ticks late), missed | `make test-top-measure-perf` |
+| Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
+| Cells and area, default build with macros | none | SYNTH_CELLS | `make synth` |
+| Clock, default build with macros | 384 MHz (2,604 ps) | SYNTH_CLOCK | `make synth` |
+| Mutants caught | every row | MUTANTS | `make mutants` |
+| Protocol models | pass | pass: 2,036,487 and 144,245 states | `make model` |
+| Bounded proofs of window and allocator | pass | pass at depths 10, 16 and 12 (allocator with fence notices) | `make formal` |
+| Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | 302,098 cells routed, 0 router DRC errors, setup +315 ps, hold -4.9 ps at 16 endpoints, missed (run before the error, sweep and prefetch logic was added) | `make pnr` |
 
-The performance figures were measured at seed 1 with 200-cycle reads and
-write responses and 16 reads in flight. `make synth` and `make pnr` run
-outside CI, and so do `make model` and `make formal`. `make pnr` lays out
-the whole design at the reduced D = 8, LEVELS = 3 geometry with the slow and
-fast corners, from one configuration and SDC in `syn/`.
+At seeds 2 and 3 the throughput at 90% hits was 4.10 and 4.30 cycles per
+command. `make synth`, `make pnr`, `make model` and `make formal` run outside
+CI. `make pnr` lays out the whole design at the reduced D = 8, LEVELS = 3
+geometry with the slow and fast corners, from one configuration and SDC in
+`syn/`.
 
 ## Known issues
-
-Features not implemented in this release, all specified in
-`doc/interface.rst`:
-
-- Fencing of a block on a fill or writeback error, FENCED statuses, LOST
-  events and fence clear. Memory error responses are recorded by the leaf
-  cache and the event queue and otherwise ignored.
-- Error handling of event rings (disable, discard, ERROR_COUNT, quota
-  return), the error log, IRQ_STATUS and `irq_error`, and the per-owner
-  START, STOP, EXPIRE and ERROR counters, which read as zero.
-- Owner flush and rebuild (SWEEP_CTRL, SWEEP_STATUS). The rules for a flush
-  that drains the owner's buffered events first, and for fence clear turning
-  RESERVED entries FREE, are in the specification only.
-- The prefetch walk of the root. The leaf cache takes prefetch requests and
-  protects prefetched lines, but nothing issues them.
 
 Targets missed:
 
 - Command throughput at 90% hits is 4.10, 4.10 and 4.30 cycles per command at
-  seeds 1 to 3 (ThroughputHits), at 87.9%, 88.9% and 86.6% hits. STOPs hand
-  their slots to the stash, which stays full, so a START takes a slot handed
-  over about 16 STARTs earlier and often finds its block evicted from the
-  4-block cache. The rest of the cycles go to operations waiting behind an
-  issued or parked operation of their block and to the leaf cache's
-  every-other-cycle slot (Uglich-TMU Top-Level Test Plan, section 4.4).
-- Events within 2 ticks at half the random-handle load: 0.0%. Without the
-  prefetch walk nearly every EXPIRE misses the 4-block cache, so the pop loop
-  takes about 230 cycles per event and the backlog grows.
-- The layout build misses hold by 4.9 ps at 16 endpoints after routing, with
-  setup met by 315 ps and no router DRC error. Two attempts were made: hold
-  repair to zero slack left 125 endpoints 7.0 ps short, and a 30 ps hold
-  margin left 16 endpoints 4.9 ps short. The clock skew after the tree is
-  about 150 ps.
+  seeds 1 to 3 (ThroughputHits), at 87.9% to 88.9% hits. Two attempts were
+  made. STOPs that hand their slot to the stash keep the stash full, where it
+  was empty in most cycles before (4.89 cycles). The remaining cycles go to
+  the leaf cache's every-other-cycle slot, to operations behind an issued or
+  parked operation of their block, and to STARTs on handed-over slots whose
+  block has left the 4-block cache (Uglich-TMU Top-Level Test Plan, section
+  4). Without handover the same build gives 3.85, 5.63 and 5.48 cycles.
+- Events within 2 ticks at half the random-handle load: 1.21%, median 49.4
+  ticks late. Two attempts were made. The prefetch walk with overlapped pops
+  of one deadline brought the median from 235 ticks to 46 and the pop loop on
+  a hit to 30 cycles, but 447 of 592 EXPIREs still miss the 4-block cache,
+  which random command traffic shares. Holding prefetched fills in their miss
+  registers until an EXPIRE joins them reached 1.71% and broke
+  FlushUnderTraffic, so it is not in.
+- The layout build missed hold by 4.9 ps at 16 endpoints after routing, with
+  setup met by 315 ps and no router DRC error. Two attempts were made. It has
+  not been run again on this release.
 - The leaf cache alone takes 16.9 cycles per miss end to end on all-miss
-  traffic in its own test (15.8 between the first and last completion), close
-  to the 16-cycle budget.
+  traffic in its own test, close to the 16-cycle budget.
 
 Weaknesses found and not fixed:
 
+- With all 64 pop-gate entries held by parked inserts, a START of duration 0
+  accepted just before a tick waits at ingress for a gate entry, and its
+  event can follow the events of a later deadline (Uglich-TMU Design Review
+  Record, R23). The same wait holds back every port behind it, STOPs
+  included.
+- No test forces a fence that falls between a fence clear's window entry and
+  the allocator's drop of the block's stash slots (R25), nor a timer of
+  deadline T written into a block after its EXPIRE of T (R21).
 - The protocol models do not include the STOP that hands a slot to the
-  allocator, nor the 16-cycle hold of a line after its last parked replay.
-- Under random handles a START on a handed-over slot usually misses, where a
-  harvested slot of a resident block would hit, which adds fills to the miss
-  path that EXPIREs share. The lateness bound of the specification (section
-  5.3) holds in RandomBackpressure at seed 1 only with the 16-cycle hold,
-  which keeps the most recently released line alone.
-- A START or RESTART waiting at ingress for a pop-gate entry holds back every
-  port behind it, STOPs included.
-- NOW may be written while ENABLE is clear and the heap is idle, but commands
-  still queued inside ingress are not part of the idle condition. Software
-  must clear ENABLE and wait for every response before writing NOW.
-- A protected line whose protection is renewed by a prefetch hit just after
-  an operation changed its minimum can lose the renewal to the late release.
-  Only the prefetch hint is affected.
-- The window and allocator proofs are bounded (depths 10 and 16) and run at
-  two shared window entries. Coverage and the proofs are not yet part of CI.
-- The timeliness bound of the specification (section 5.3) is checked by the
-  top-level model, and no test checks the producer-index writeback bound of
-  section 7.2.
-- In the top-level random tests every command on one handle goes through one
-  port, so commands on one handle from different ports are not covered. The
-  quiescence check of memory lets up to CACHE_BLOCKS blocks differ, because
-  they may still be cached.
-- Verilator runs only four top-level tests at D = 4, LEVELS = 2.
-- Synthesis reports a -530 ps path before repair, from a 54-fanout beat index
-  in the leaf cache's MSHR table to its state, which the layout estimate
-  closes by buffering. It has not been restructured in the RTL.
-- The leaf-cache tests skip three memory-error cases (a fill error during a
-  retry, a fill error with operations in flight, a writeback error) until
-  fencing is built.
+  allocator, the 16-cycle hold of a line after its last parked replay, or
+  overlapped pops. The new pop rule has no formal proof.
+- The window and allocator proofs are bounded (depths 10, 16 and 12). The
+  allocator proof with fence notices runs only at depth 12. Coverage and the
+  proofs are not yet part of CI.
+- Fault tests force the order of a late fence from the ports, but the block
+  chooses each START's slot, so a START in the fenced block is not certain at
+  every seed. Fault and sweep tests run on the measurement, d4l2, default
+  and d64l3 builds, and tests that need a forced eviction on the measurement
+  build only.
+- The quiescence check of memory lets up to CACHE_BLOCKS blocks differ,
+  because they may still be cached.
+- Verilator runs only the d4l2 top-level tests and one sweep target.
+- A prefetch that the leaf cache cannot take holds the walk, so its later
+  candidates go stale, and a walk that crosses a tick uses a horizon one tick
+  short for its later rows.
+- The owner counters cost about 8,200 registers at 64 owners.
 - The equivalence check of the routed netlist and the gate-level simulation
   were not run.
 
