@@ -352,19 +352,23 @@ command throughput, 90% hits        4.10 cycles (93.7 M/s)   4 cycles (96 M/s)  
 command throughput, random handles  13.58 cycles (28.3 M/s)  16 cycles (24 M/s)     met
 start latency at 10% fill           9.00 cycles              reference
 start latency at 95% fill           9.00 cycles              11.2 cycles (1.25x)    met
-burst of 4,096 deadlines on a tick  31.25 cycles (12.3 M/s)  32 cycles (12 M/s)     met
-expiry timeliness at half load      0.0% within 2 ticks      99.9% within 2 ticks   missed
+burst of 4,096 deadlines on a tick  10.94 cycles (35.1 M/s)  32 cycles (12 M/s)     met
+expiry timeliness at half load      1.21% within 2 ticks     99.9% within 2 ticks   missed
+pop loop on a cache hit             30 cycles                48 cycles (budget)     met
 =================================== ======================== ====================== =========
 
 The hit window ran at 0.121 block reads per command (87.9% hits) and the
 random-handle window at 0.848. The start latency samples saw 409 to 419 and
 3,891 to 3,899 live timers. The first event of the burst was written 236
-cycles after its deadline and the last 128,000 cycles after it.
+cycles after its deadline and the last 44,812 cycles after it. The pop loop
+comes from test-top-measure-pop-loop (PRESCALE 1, the median of 21 pops that
+hit of 24).
 
 The timeliness window had 989 events due in 125 ticks (about 7.9 per tick,
-one per 48 cycles) at 1.028 block reads per command. Their median lateness
-was 267 ticks and the largest 518 ticks. Events were written more slowly than
-they fell due, so the backlog grew for as long as the traffic ran.
+one per 48 cycles) at 1.345 block reads per command. Their median lateness
+was 49.4 ticks and the largest 85.5 ticks. Of the 592 pops while the traffic
+ran, 503 overlapped another pop of the same deadline and 447 missed the leaf
+cache, and the walk sent 933 prefetches.
 
 The hit figure depends on the hit rate that the traffic reaches, which varies
 with the seed. ThroughputHits alone gave 4.10 cycles at 88.9% hits at seed 2
