@@ -366,6 +366,15 @@ module utm_alloc_checker
   assert property (32'(stash_count_q) + 32'(push_count) <= STASH_DEPTH + 32'(order_alloc_stash_take))
   else $error("stash overflow");
 
+  // Checked at every cycle rather than at the request, because the room taken
+  // by a request stays held until its result or its fence notice.
+  a_harvest_room :
+  assert property (32'(stash_count_q) + 32'(credit_count_q)
+                   + HARVEST_TAKE * (32'($countones(flight_valid_q))
+                                     + 32'(req_valid_q && !req_handover_q)
+                                     + 32'(descent_busy_q)) <= STASH_DEPTH)
+  else $error("harvest asked for beyond the stash room");
+
   a_stash_unique :
   assert property (!stash_duplicate)
   else $error("one slot held twice in the stash");

@@ -4,10 +4,13 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import RisingEdge, Timer
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from alloc_bench import AllocBench
-from order_model import FREE
+from order_model import ARMED, FREE, HARVEST_TAKE, RESERVED
+
+STASH_DEPTH = 16
+HANDOVER_MAX = 4
 
 
 async def cycles(bench, count):
@@ -517,4 +520,80 @@ async def test_handover_fenced(dut):
     assert not late, f"slots of fenced block {target} taken: {late}"
     assert bench.taken, "no slot handed out after the fence"
     await wait_for(bench, lambda: bench.credits == 4, limit=400)
+    check(bench)
+
+
+# ----------------------------------------------------------------------------
+# Stash room
+# ----------------------------------------------------------------------------
+
+def stash_load(bench):
+    """Slots held for the stash, four for every harvest in flight and one for
+    every handover credit out."""
+    held = sum(1 for e in bench.leaf.entries.values() if e.state == RESERVED)
+    return held, held + HARVEST_TAKE * len(bench.pending) + bench.credits
+
+
+async def watch_stash(bench, record):
+    while not bench.stopped:
+        await ReadOnly()
+        held, load = stash_load(bench)
+        if held > STASH_DEPTH or load > STASH_DEPTH:
+            record.append(f"cycle {bench.cycle}: {held} slots held, {load} with harvests "
+                          f"in flight and credits out")
+        await RisingEdge(bench.dut.clk)
+
+
+@cocotb.test()
+async def test_stash_room(dut):
+    """With the window taking nothing, harvests answered with four slots each
+    and the handover credits returned with slots, the stash fills to its depth
+    and no further. Every slot held is then handed out, so none was dropped."""
+    bench = await started(dut, seed=19)
+    geometry = bench.geometry
+    d = geometry.d
+    block = geometry.blocks - 1
+    slots = [block * d + offset for offset in range(HARVEST_TAKE)]
+    for slot in slots:
+        bench.occupy(slot, gen=20)
+    bench.harvest_latency = (20, 30)
+    record = []
+    cocotb.start_soon(watch_stash(bench, record))
+    await wait_for(bench, lambda: not bench.counts)
+
+    for round_number in range(3):
+        # stash, harvests in flight and credits all settle
+        await wait_for(bench, lambda: bench.credits == HANDOVER_MAX and not bench.pending)
+        await cycles(bench, 60)
+        assert not bench.pending, "harvest asked for with no room left"
+
+        # every credit comes back with a slot
+        for slot in slots:
+            bench.hand_over(slot)
+        await wait_for(bench, lambda: not bench.handovers)
+        await cycles(bench, 60)
+        held, _ = stash_load(bench)
+        assert held == STASH_DEPTH, f"round {round_number}: {held} slots held"
+
+        # take back the handed slots and empty the stash
+        bench.takes_wanted = held
+        await wait_for(bench, lambda: not bench.takes_wanted, limit=400)
+        assert set(slots) <= {slot for _, slot, _ in bench.taken}, \
+            f"round {round_number}: handed slots never taken"
+
+        # free the harvested slots again so the next round fills as well
+        for _, slot, _ in bench.taken:
+            if slot not in slots and bench.leaf.entry(slot).state == ARMED:
+                bench.stop(slot)
+
+    # drain with no refill
+    bench.harvest_ready_rate = 0.0
+    await wait_for(bench, lambda: not bench.pending)
+    bench.take_rate = 1.0
+    await cycles(bench, 60)
+    bench.take_rate = 0.0
+    assert not record, "\n".join(record[:10])
+    lost = sorted(s for s, e in bench.leaf.entries.items() if e.state == RESERVED)
+    assert not lost, f"slots RESERVED but never handed out: {lost[:16]}"
+    assert int(dut.alloc_order_stash_valid.value) == 0
     check(bench)
