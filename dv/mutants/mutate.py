@@ -53,6 +53,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "mutants"
 MUTANTS_CSV = HERE / "mutants.csv"
 UNITS_CSV = HERE / "units.csv"
+WAIVERS_CSV = HERE / "waivers.csv"
 RTL = ROOT / "rtl"
 FIELDS = ["id", "unit", "file", "line", "operator", "old", "new", "test"]
 SEED = "uglich-tmu mutants"
@@ -368,7 +369,14 @@ def apply_mutant(row, folder):
     return True
 
 
-def run_mutant(row, wall_seconds):
+def read_waivers():
+    """Survivors that no test can kill, each with its reason; two at most."""
+    if not WAIVERS_CSV.exists():
+        return {}
+    return {row["id"]: row["reason"] for row in read_csv(WAIVERS_CSV)}
+
+
+def run_mutant(row, wall_seconds, waivers):
     folder = ROOT / "build" / "mutants" / row["id"]
     folder.mkdir(parents=True, exist_ok=True)
     name = f"mutant-{row['id']}"
@@ -389,6 +397,8 @@ def run_mutant(row, wall_seconds):
         return f"FAIL {name}: test-{target} ran past {wall_seconds} s, not a kill"
     if test.returncode != 0:
         return f"PASS {name}: killed by test-{target}"
+    if row["id"] in waivers:
+        return f"WAIVED {name}: survived test-{target}, {waivers[row['id']]}"
     return f"FAIL {name}: survived test-{target} ({row['file']}:{row['line']} {row['operator']})"
 
 
@@ -399,15 +409,21 @@ def command_run(args):
         wanted = set(args.ids.split(","))
         rows = [row for row in rows if row["id"] in wanted]
     enabled = [row for row in rows if units[row["unit"]]["enabled"] == "yes"]
+    waivers = read_waivers()
     failed = 0
+    if len(waivers) > 2:
+        print(f"FAIL mutants: {len(waivers)} waivers, at most two are allowed")
+        failed += 1
     for unit, entry in units.items():
+        if args.ids:
+            break
         if entry["enabled"] == "yes" and not any(row["unit"] == unit for row in rows):
             print(f"FAIL mutants-{unit}: unit enabled with no mutant drawn")
             failed += 1
     if not enabled:
         print(f"mutants: {len(rows)} in the table, none of an enabled unit")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for verdict in pool.map(lambda row: run_mutant(row, args.wall_seconds), enabled):
+        for verdict in pool.map(lambda row: run_mutant(row, args.wall_seconds, waivers), enabled):
             print(verdict, flush=True)
             failed += verdict.startswith("FAIL")
     return 1 if failed else 0
