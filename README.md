@@ -123,7 +123,7 @@ performance figures are taken at the measurement build at seed 1, with
 | Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
 | Cells and area, default build with macros | none | 599,269 cells (130,029 registers), 181,742 µm² | `make synth` |
 | Clock, default build with macros | 384 MHz (2,604 ps) | met by the synthesis layout estimate with 23 ps to spare; -112 ps worst path before repair, at 5 endpoints of the leaf cache's harvest pick (-192 ps at 102 endpoints before this release's timing repairs) | `make synth` |
-| Mutants caught | every row, at most two waived | 43 of 44 caught, 1 waived as equivalent (M33) | `make mutants` |
+| Mutants caught | every row, at most two waived | 41 of 42 caught, 1 waived as equivalent (M33) | `make mutants` |
 | Protocol models | pass | pass: 2,036,487 and 144,245 states | `make model` |
 | Bounded proofs of window and allocator | pass | pass at depths 10, 16 and 12 (allocator with fence notices) | `make formal` |
 | Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | 302,098 cells routed, 0 router DRC errors, setup +315 ps, hold -4.9 ps at 16 endpoints, missed (run before the error, sweep and prefetch logic was added) | `make pnr` |
