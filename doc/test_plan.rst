@@ -334,6 +334,17 @@ expiry timeliness at half load      RandomHandles  After the throughput window, 
                                                    Lateness runs from the cycle in which now reaches
                                                    the deadline to the address handshake of the
                                                    event write.
+throughput beside an owner flush    FlushCost      About 1,000 timers, a quarter of them of the
+                                                   flushed owner and 12 of each of 62 others. The
+                                                   random-handle traffic of the other owners, 150
+                                                   warm-up and 400 measured commands, once alone
+                                                   and once started with the flush of the
+                                                   disabled owner.
+owner flush over a full heap        FlushCost      Every slot of the 512 blocks live, time held,
+                                                   most timers of the flushed owner. The flush runs
+                                                   from the SWEEP_CTRL write response to the issue
+                                                   of the SWEEP_STATUS read, polled back to back,
+                                                   that finds busy clear.
 =================================== ============== ================================================
 
 4.3 Results
@@ -375,6 +386,28 @@ with the seed. ThroughputHits alone gave 4.10 cycles at 88.9% hits at seed 2
 and 4.30 cycles at 86.6% hits at seed 3.
 
 test-top-measure-perf took 465 seconds of wall time on a loaded machine.
+
+The cost of an owner flush is measured in ``test-top-measure-flush``. Its
+figures at seed 1 are listed below.
+
+=================================== ======================== ======================
+Measure                             Result                   Target
+=================================== ======================== ======================
+random handles, other owners alone  14.30 cycles (26.9 M/s)  16 cycles (24 M/s)
+same, beside an owner flush         15.94 cycles (24.1 M/s)  reference
+ratio beside a flush to alone       1.11                     reference
+owner flush over a full heap        29,464 cycles            reference
+=================================== ======================== ======================
+
+Both throughput windows were all OK, at 0.863 and 0.938 block reads per
+command. The flushed owner held 248 of 993 live timers. Its flush was written
+3,334 cycles before the second window opened, was still running when the
+window closed and was seen idle 1,580 cycles later. The full-heap flush
+covered 4,096 timers in all 512 blocks, 3,349 of them of the flushed owner. It
+read each block once, and 747 timers of the other owners stayed live. The
+SWEEP_STATUS reads were issued back to back and each was answered in about 4
+cycles, which bounds the error of the figure. The target took 166 seconds of
+wall time on a loaded machine, of which most is spent filling the heap.
 
 4.4 Cycle accounting
 --------------------

@@ -733,3 +733,159 @@ class PrefetchRace(PerfTest):
         bench.check(raced >= 3, f"only {raced} operations met a prefetch fill in flight")
         bench.log.info("%d of 9 operations met a prefetch fill in flight", raced)
         await bench.quiesce(limit=600_000)
+
+
+# ----------------------------------------------------------------------------
+# Cost of an owner flush
+# ----------------------------------------------------------------------------
+
+class OtherOwners(LiveTraffic):
+    """The random-handle traffic with some owners left out."""
+
+    def __init__(self, bench, durations, left_out):
+        super().__init__(bench, durations)
+        self.owners = [owner for owner in range(bench.geo.owners) if owner not in left_out]
+
+    def _eligible(self, timer, port):
+        return timer.owner in self.owners and super()._eligible(timer, port)
+
+    def _send(self, port, card):
+        if card[0] != fmt.START:
+            return super()._send(port, card)
+        bench = self.bench
+        owner = self.random.choice(self.owners)
+        cmd = bench.send(port, fmt.START, owner, 0, self.random.randint(*self.durations),
+                         self.random.getrandbits(12))
+        self.sent[(port, cmd.cookie)] = None
+        return True
+
+
+async def fill_owners(bench, counts, duration):
+    """START timers until each owner in counts has that many live."""
+    need = {owner: max(count - bench.model.owners[owner].live, 0)
+            for owner, count in counts.items()}
+    order = deque()
+    while any(need.values()):
+        for owner in need:
+            if need[owner]:
+                order.append(owner)
+                need[owner] -= 1
+    while order:
+        for port in range(bench.geo.ports):
+            if order and bench.streams.queued(port) < 4:
+                bench.send(port, fmt.START, order.popleft(), 0, duration,
+                           bench.random.getrandbits(12))
+        await ClockCycles(bench.dut.clk, 1)
+    await bench.drain(limit=400_000)
+    for owner, count in counts.items():
+        live = bench.model.owners[owner].live
+        bench.check(live == count, f"owner {owner} holds {live} live timers, wanted {count}")
+
+
+async def start_flush(bench, owner, after):
+    """Disable and flush one owner; events of the owner after the flush
+    are collected in after."""
+    mask = bench.model.owners[owner].port_mask
+    await bench.owner_write(owner, fmt.OWN_CTRL, mask << 8, expect=True)
+    bench.event_listeners.append(
+        lambda source, event, cycle: after.append(cycle) if source == owner else None)
+    bench.check(await bench.sweep(0x100 | owner), f"flush of owner {owner} refused")
+    return bench.cycle
+
+
+async def flushed_clean(bench, owner, after, done):
+    late = [cycle for cycle in after if cycle > done]
+    bench.check(not late, f"{len(late)} events of owner {owner} after its flush")
+    count = await bench.owner_read(owner, fmt.OWN_COUNT)
+    bench.check(count == 0, f"owner {owner} COUNT {count} after its flush")
+    bench.check(bench.model.owners[owner].live == 0,
+                f"model keeps {bench.model.owners[owner].live} timers of owner {owner}")
+
+
+@pyuvm.test()
+class FlushCost(PerfTest):
+    """Random-handle throughput of the other owners without and during a
+    flush, then the length of a flush over a full heap with time held."""
+
+    async def body(self, bench):
+        await self.setup(bench)
+        geo = bench.geo
+        full_owner, busy_owner = 0, 1
+        await bench.setup_owner(full_owner, quota=geo.slots, ring_log2=(geo.slots - 1).bit_length())
+        await bench.setup_owner(busy_owner, quota=512, ring_log2=9)
+        others = [owner for owner in range(geo.owners) if owner not in (full_owner, busy_owner)]
+
+        # traffic alone
+        counts = {owner: 12 for owner in others}
+        counts[busy_owner] = len(others) * 12 // 3
+        await fill_owners(bench, counts, LONG)
+        await bench.settle(300_000, 64, False)
+        left_out = (full_owner, busy_owner)
+        first = OtherOwners(bench, LONG_DURATIONS, left_out)
+        alone = await first.run(warmup=150, measured=400)
+        await bench.settle(300_000, 64, False)
+
+        # traffic beside a flush
+        live = bench.model.live_count()
+        share = bench.model.owners[busy_owner].live
+        after = []
+        traffic = OtherOwners(bench, LONG_DURATIONS, left_out)
+        flush_start = await start_flush(bench, busy_owner, after)
+        beside = await traffic.run(warmup=150, measured=400)
+        status = await bench.read_ok(fmt.REG_SWEEP_STATUS)
+        running = bool(status & 1)
+        await bench.wait_sweep()
+        flush_done = bench.cycle
+        await bench.quiesce(consume=False, limit=600_000)
+        await flushed_clean(bench, busy_owner, after, flush_done)
+
+        throughput(bench, "command throughput, random handles", alone, first, 16)
+        record(bench, "  same, beside an owner flush", beside.per_command, "cycles/command",
+               "reference", True)
+        record(bench, "  ratio beside a flush to alone", beside.per_command / alone.per_command,
+               "x", "reference", True)
+        condition(bench, f"{live} timers live, {share} of them of the flushed owner, "
+                         f"{len(others)} other owners send the traffic")
+        condition(bench, f"flush written at cycle {flush_start}, window of {beside.commands} "
+                         f"commands in cycles {beside.start_cycle} to {beside.end_cycle}, "
+                         f"flush {'still running' if running else 'done'} at its close, "
+                         f"idle seen at cycle {flush_done}")
+        condition(bench, f"status mix beside the flush: {beside.status_mix()}, "
+                         f"{beside.fills:.3f} block reads per command")
+
+        # full heap
+        counts = {owner: bench.model.owners[owner].live for owner in others}
+        counts[full_owner] = geo.slots - sum(counts.values())
+        await fill_owners(bench, counts, LONG)
+        await bench.settle(300_000, 64, False)
+        blocks = {timer.slot >> geo.d_bits for timer in bench.model.live.values()}
+        bench.check(len(blocks) == geo.slots >> geo.d_bits,
+                    f"timers in {len(blocks)} of {geo.slots >> geo.d_bits} blocks")
+        owned = counts[full_owner]
+        reads = bench.memory.counts["reads"]
+        after = []
+        start = await start_flush(bench, full_owner, after)
+        polls = 0
+        while True:
+            issued = bench.cycle
+            status = await bench.read_ok(fmt.REG_SWEEP_STATUS)
+            polls += 1
+            if not status & 1:
+                break
+            bench.check(bench.cycle - start < 1_000_000, "flush busy after 1,000,000 cycles")
+        answered = bench.cycle
+        await bench.wait_sweep()
+        reads = bench.memory.counts["reads"] - reads
+        await bench.quiesce(consume=False, limit=600_000)
+        await flushed_clean(bench, full_owner, after, answered)
+
+        record(bench, "owner flush over a full heap", issued - start, "cycles", "reference",
+               True)
+        condition(bench, f"{geo.slots} timers in {len(blocks)} blocks, {owned} of the flushed "
+                         f"owner, time held, from the SWEEP_CTRL write response to the "
+                         f"SWEEP_STATUS read that found busy clear ({polls} reads back to "
+                         f"back, the last answered {answered - issued} cycles after it was "
+                         f"issued)")
+        condition(bench, f"{reads} block reads during the flush, "
+                         f"{bench.model.live_count()} timers live after it")
+        condition(bench, memory_conditions(bench))

@@ -43,6 +43,10 @@ $(eval $(call cocotb_test,top-measure-burst,utm_top,dv/top,test_perf,dv/top/sim_
 test-top-measure-burst: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-burst: export COCOTB_TEST_FILTER = FillAndBurst
 
+$(eval $(call cocotb_test,top-measure-flush,utm_top,dv/top,test_perf,dv/top/sim_measure.f,,))
+test-top-measure-flush: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-flush: export COCOTB_TEST_FILTER = FlushCost
+
 $(eval $(call cocotb_test,top-measure-faults,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
 test-top-measure-faults: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-faults: export COCOTB_TEST_FILTER = FillErrorLoad|FillDecerr|FenceClearCases|FenceReserved|WritebackError|FenceAfterClear|ResetInFenceClear|RingWriteErrors
