@@ -42,21 +42,9 @@ module utm_level_tree
     logic [POS_BITS-1:0]   pos;
   } node_t;
 
-  // Keys are compared a byte at a time and the byte results combined,
-  // because synthesis builds a plain compare as a ripple chain.
+  // Signed keys compared as offset binary, a byte at a time
   function automatic logic key_earlier(logic [TIME_BITS-1:0] a, logic [TIME_BITS-1:0] b);
-    logic [TIME_BITS-1:0] a_offset;
-    logic [TIME_BITS-1:0] b_offset;
-    logic                 earlier;
-
-    a_offset = {~a[TIME_BITS-1], a[TIME_BITS-2:0]};
-    b_offset = {~b[TIME_BITS-1], b[TIME_BITS-2:0]};
-    earlier  = 1'b0;
-    for (int c = 0; c < TIME_BITS / 8; c++) begin
-      earlier = a_offset[8*c+:8] < b_offset[8*c+:8]
-                || (a_offset[8*c+:8] == b_offset[8*c+:8] && earlier);
-    end
-    return earlier;
+    return below_bytewise({~a[TIME_BITS-1], a[TIME_BITS-2:0]}, {~b[TIME_BITS-1], b[TIME_BITS-2:0]});
   endfunction
 
   // Invalid loses, equal keys go to the left (lower position) operand

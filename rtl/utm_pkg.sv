@@ -500,4 +500,16 @@ package utm_pkg;
     return $signed(a) < $signed(b);
   endfunction
 
+  // Unsigned a < b from byte compares combined, because synthesis builds a
+  // plain compare of this width as a ripple chain
+  function automatic logic below_bytewise(logic [TIME_BITS-1:0] a, logic [TIME_BITS-1:0] b);
+    logic result;
+
+    result = 1'b0;
+    for (int c = 0; c < TIME_BITS / 8; c++) begin
+      result = a[8*c+:8] < b[8*c+:8] || (a[8*c+:8] == b[8*c+:8] && result);
+    end
+    return result;
+  endfunction
+
 endpackage

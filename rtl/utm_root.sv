@@ -713,24 +713,14 @@ module utm_root
   // because synthesis builds the subtract as a ripple chain.
   logic [ONCHIP-1:0][D-1:0] level_near;
 
-  function automatic logic below(logic [TIME_BITS-1:0] a, logic [TIME_BITS-1:0] b);
-    logic result;
-
-    result = 1'b0;
-    for (int c = 0; c < TIME_BITS / 8; c++) begin
-      result = a[8*c+:8] < b[8*c+:8] || (a[8*c+:8] == b[8*c+:8] && result);
-    end
-    return result;
-  endfunction
-
   for (genvar l = 0; l < ONCHIP; l++) begin : g_level_near
     for (genvar i = 0; i < D; i++) begin : g_near
       logic [TIME_BITS-1:0] deadline;
       logic                 low_below;
 
       assign deadline          = level_root_rd_data[l][i].deadline;
-      assign low_below         = below({1'b0, deadline[TIME_BITS-2:0]},
-                                       {1'b0, walk_horizon_q[TIME_BITS-2:0]});
+      assign low_below         = below_bytewise({1'b0, deadline[TIME_BITS-2:0]},
+                                                {1'b0, walk_horizon_q[TIME_BITS-2:0]});
       assign level_near[l][i]  = level_root_rd_data[l][i].valid
           && (deadline == walk_horizon_q
               || (deadline[TIME_BITS-1] ^ walk_horizon_q[TIME_BITS-1] ^ low_below));

@@ -121,6 +121,8 @@ performance figures are taken at the measurement build at seed 1, with
 | Burst of 4,096 deadlines on one tick | 12 M events per second | 10.94 cycles per event (35.1 M/s), met | `make test-top-measure-burst` |
 | Events within 2 ticks at half load | 99.9% | 1.21% (median 49.4 ticks late), missed | `make test-top-measure-perf` |
 | Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
+| Random-handle throughput while one owner is flushed | none | 15.94 against 14.30 cycles per command without the flush (1.11 times) | `make test-top-measure-flush` |
+| Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,464 cycles | `make test-top-measure-flush` |
 | Cells and area, default build with macros | none | 599,269 cells (130,029 registers), 181,742 µm² | `make synth` |
 | Clock, default build with macros | 384 MHz (2,604 ps) | met by the synthesis layout estimate with 23 ps to spare; -112 ps worst path before repair, at 5 endpoints of the leaf cache's harvest pick (-192 ps at 102 endpoints before this release's timing repairs) | `make synth` |
 | Mutants caught | every row, at most two waived | 41 of 42 caught, 1 waived as equivalent (M33) | `make mutants` |
