@@ -310,8 +310,9 @@ arrives, so the heap's share of the pop loop is 18 cycles at D = 8 with
 LEVELS = 4 and 21 at the default build.
 
 The pop loop runs from one pop decision of the root to the next. On a leaf
-cache hit it takes 30 cycles at the measurement build (D = 8, LEVELS = 4),
-made up as the table below shows. The window and leaf cache shares assume
+cache hit it takes 30 cycles at the measurement build (D = 8, LEVELS = 4,
+measured by ``make test-top-measure-pop-loop``), made up as the table below
+shows. The window and leaf cache shares assume
 that the EXPIRE finds the window's held entry free, the leaf cache slot not
 taken by an install and the event buffer with room. A miss adds the fill,
 about 200 cycles of read latency and the install, so a missed pop takes
