@@ -196,5 +196,10 @@ Weaknesses found and not fixed:
 - The owner counters cost about 8,200 registers at 64 owners.
 - The equivalence check of the routed netlist and the gate-level simulation
   were not run.
+- In one full run under load, the simulator went on running after every
+  test of mutant M36 (test-evq_d8_o5) had finished and failed, printing a
+  checker error every cycle, until it was stopped by hand. Run alone, the same
+  mutant ended in about a minute. The cause was not found. If it happens in
+  CI, the mutant counts as not caught when the wall-clock limit ends it.
 
 No test case is listed in `dv/known_failures.txt` at this time.
