@@ -75,12 +75,6 @@ it accepts. ``handle`` in a completion is the handle of the timer, which for a
 START is the new handle built from the stash slot. Ingress releases the quota
 unit itself when a completion reports a successful STOP or a failed START.
 
-The window chooses the shared entry for the next command or sweep operation,
-and the one for a HARVEST that finds its held entry busy, a cycle ahead from
-registered state. ``order_ingress_cmd_ready`` is therefore decoded from
-registers, and an entry that leaves the window can take a new operation two
-cycles later.
-
 3.2 Pop gate
 ------------
 
@@ -185,16 +179,6 @@ back-pressure on ``order_lcache_op`` and whatever mix of parks and retries
 the leaf cache answers, at the cost of a lower rate for a run of operations
 on one block.
 
-Issued operations pass through a two-entry issue buffer, whose head drives
-``order_lcache_op``. The window issues into the buffer in any cycle that
-begins with fewer than two operations in it, so ``lcache_order_op_ready``
-moves only the buffer. An operation in the buffer counts as issued. It holds
-back the younger operations of its block, and a RESTART there takes no
-merge (C8 of the interface specification). While the leaf cache holds an
-operation back, one more operation of another block can wait behind it in
-the buffer. An operation issued into an empty buffer reaches
-``order_lcache_op`` in the next cycle, as it would from a plain register.
-
 ``lcache_order_result`` (``leaf_result_t``, valid only) returns exactly one
 result for every issued operation, in issue order:
 
@@ -239,8 +223,7 @@ item leaves the pipeline without events (also when it is answered RES_PARKED
 or RES_RETRY) or its last event has left, so a parked EXPIRE never holds back
 the EXPIRE offered behind it. The window keeps offering the same operation,
 as the handshake requires, so every operation behind it waits until the
-event buffer drains, apart from the one that may already sit in the issue
-buffer.
+event buffer drains.
 
 ``lcache_order_fill`` (``fill_notice_t``, valid only) names a block whose fill
 has been installed, after the last RES_PARKED of that block has been sent. A

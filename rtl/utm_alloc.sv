@@ -286,18 +286,12 @@ module utm_alloc
   logic        [HARVEST_TAKE-1:0] push_valid;
   logic        [   TAKE_BITS-1:0] push_count;
   logic                           stash_pop;
-  logic        [ STASH_DEPTH-1:0] live_next;
-  logic        [  STASH_BITS-1:0] head_next;
-  logic        [    STASH_BITS:0] count_next;
-  stash_slot_t                    head_slot_next;
-  stash_slot_t                    head_slot_q;
-  logic                           head_valid_q;
 
   assign push_valid = lcache_alloc_harvest_valid ? lcache_alloc_harvest.valid : '0;
 
   // A slot of a fenced block leaves the stash at once. Its entry stays in
   // the queue as a dead one until it reaches the head and is skipped.
-  assign stash_skip = stash_count_q != '0 && !head_valid_q;
+  assign stash_skip = stash_count_q != '0 && !stash_live_q[stash_head_q];
   assign stash_pop  = order_alloc_stash_take || stash_skip;
 
   always_comb begin
@@ -338,61 +332,34 @@ module utm_alloc
     end
   end
 
-  always_comb begin
-    live_next = stash_live_q & ~stash_fenced;
-    for (int k = 0; k < HARVEST_TAKE; k++) begin
-      if (push_valid[k]) begin
-        live_next[push_position[k]] = !(fence_drop
-                                        && lcache_alloc_harvest.block == lcache_alloc_fence.block);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stash_live_q <= '0;
+    end else begin
+      stash_live_q <= stash_live_q & ~stash_fenced;
+      for (int k = 0; k < HARVEST_TAKE; k++) begin
+        if (push_valid[k]) begin
+          stash_live_q[push_position[k]] <= !(fence_drop
+                                              && lcache_alloc_harvest.block == lcache_alloc_fence.block);
+        end
       end
     end
   end
 
-  assign head_next  = stash_head_q + STASH_BITS'(stash_pop);
-  assign count_next = stash_count_q + (STASH_BITS + 1)'(push_count) - (STASH_BITS + 1)'(stash_pop);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stash_live_q  <= '0;
       stash_head_q  <= '0;
       stash_tail_q  <= '0;
       stash_count_q <= '0;
     end else begin
-      stash_live_q  <= live_next;
-      stash_tail_q  <= stash_tail_q + STASH_BITS'(push_count);
-      stash_head_q  <= head_next;
-      stash_count_q <= count_next;
+      stash_tail_q <= stash_tail_q + STASH_BITS'(push_count);
+      stash_head_q <= stash_head_q + STASH_BITS'(stash_pop);
+      stash_count_q <= stash_count_q + (STASH_BITS + 1)'(push_count) - (STASH_BITS + 1)'(stash_pop);
     end
   end
 
-  // The head offered to the window is read from the next state and held in
-  // its own register, because the window fans it out to every entry.
-  always_comb begin
-    head_slot_next = stash_q[head_next];
-    for (int k = 0; k < HARVEST_TAKE; k++) begin
-      if (push_valid[k] && push_position[k] == head_next) begin
-        head_slot_next.slot = {lcache_alloc_harvest.block, lcache_alloc_harvest.offset[k]};
-        head_slot_next.gen  = lcache_alloc_harvest.gen[k] + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_valid_q <= 1'b0;
-    end else begin
-      head_valid_q <= count_next != '0 && live_next[head_next];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stash_pop || |push_valid) begin
-      head_slot_q <= head_slot_next;
-    end
-  end
-
-  assign alloc_order_stash_valid = head_valid_q;
-  assign alloc_order_stash       = head_slot_q;
+  assign alloc_order_stash_valid = stash_count_q != '0 && stash_live_q[stash_head_q];
+  assign alloc_order_stash       = stash_q[stash_head_q];
 
   // --------------------------------------------------------------------------
   // Resident lines

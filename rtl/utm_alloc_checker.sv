@@ -19,7 +19,6 @@ module utm_alloc_checker
     input logic                     enable,
     input logic                     init_done,
     input logic                     alloc_order_stash_valid,
-    input stash_slot_t              alloc_order_stash,
     input logic                     order_alloc_stash_take,
     input logic                     alloc_order_full,
     input logic                     alloc_order_harvest_valid,
@@ -388,11 +387,6 @@ module utm_alloc_checker
   assert property (alloc_order_stash_valid |-> !fenced_raw_q[stash_q[stash_head_q].slot[SLOT_BITS-1:D_BITS]])
   else $error("stash head offered from a fenced block");
 
-  a_head_copy :
-  assert property (alloc_order_stash_valid == (stash_count_q != '0 && stash_live_q[stash_head_q])
-                   && (!alloc_order_stash_valid || alloc_order_stash == stash_q[stash_head_q]))
-  else $error("registered stash head differs from the stash");
-
   a_harvest_not_fenced :
   assert property (descent_found && tree_idle |-> !fenced_raw_q[descent_block])
   else $error("harvest picked fenced block %0d", descent_block);
@@ -505,7 +499,6 @@ bind utm_alloc utm_alloc_checker u_checker (
     .enable                    (enable),
     .init_done                 (init_done),
     .alloc_order_stash_valid   (alloc_order_stash_valid),
-    .alloc_order_stash         (alloc_order_stash),
     .order_alloc_stash_take    (order_alloc_stash_take),
     .alloc_order_full          (alloc_order_full),
     .alloc_order_harvest_valid (alloc_order_harvest_valid),

@@ -112,31 +112,18 @@ module utm_order
     logic [ROB_BITS-1:0]  rob;
   } cpl_slot_t;
 
-  // The fills are parallel prefix ORs, log2(ENTRIES) gates deep, because a
-  // priority loop becomes a chain as long as the window.
-
-  // bit i set where any bit at or below i is set
-  function automatic logic [ENTRIES-1:0] fill_up(logic [ENTRIES-1:0] vector);
-    fill_up = vector;
-    for (int shift = 1; shift < ENTRIES; shift *= 2) begin
-      fill_up |= fill_up << shift;
+  function automatic index_t first_set(logic [ENTRIES-1:0] vector);
+    first_set = '0;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (vector[i]) first_set = index_t'(i);
     end
   endfunction
 
-  // bit i set where any bit at or above i is set
-  function automatic logic [ENTRIES-1:0] fill_down(logic [ENTRIES-1:0] vector);
-    fill_down = vector;
-    for (int shift = 1; shift < ENTRIES; shift *= 2) begin
-      fill_down |= fill_down >> shift;
+  function automatic index_t last_set(logic [ENTRIES-1:0] vector);
+    last_set = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (vector[i]) last_set = index_t'(i);
     end
-  endfunction
-
-  function automatic logic [ENTRIES-1:0] lowest(logic [ENTRIES-1:0] vector);
-    return vector & ~(fill_up(vector) << 1);
-  endfunction
-
-  function automatic logic [ENTRIES-1:0] highest(logic [ENTRIES-1:0] vector);
-    return vector & ~(fill_down(vector) >> 1);
   endfunction
 
   function automatic index_t encode(logic [ENTRIES-1:0] vector);
@@ -178,34 +165,30 @@ module utm_order
   // Admission
   // --------------------------------------------------------------------------
 
-  logic   [    WIN_EXPIRE-1:0] expire_free;
-  logic                        held_harvest_free;
-  logic   [SHARED_ENTRIES-1:0] free_next;
-  logic   [SHARED_ENTRIES-1:0] free_first_next;
-  logic   [SHARED_ENTRIES-1:0] free_last_next;
-  logic   [SHARED_ENTRIES-1:0] free_first_q;
-  logic   [SHARED_ENTRIES-1:0] free_last_q;
-  index_t                      free_first_index_q;
-  index_t                      free_last_index_q;
-  logic                        free_any_q;
-  logic                        free_two_q;
-  logic                        harvest_shared;
-  index_t                      cmd_index;
-  index_t                      expire_index;
-  index_t                      harvest_index;
-  index_t                      sweep_index;
-  logic   [       ENTRIES-1:0] cmd_vector;
-  logic   [       ENTRIES-1:0] harvest_vector;
-  logic   [   HCOUNT_BITS-1:0] harvest_count_q;
-  logic   [   SCOUNT_BITS-1:0] sweep_count_q;
-  logic                        sweep_turn_q;
-  logic                        sweep_room;
-  logic                        cmd_yield;
-  logic                        sweep_yield;
-  logic   [   CREDIT_BITS-1:0] credit_count_q;
+  logic       [SHARED_ENTRIES-1:0]                 shared_free;
+  logic       [    WIN_EXPIRE-1:0]                 expire_free;
+  logic                                            held_harvest_free;
+  index_t                                          shared_first;
+  index_t                                          shared_last;
+  logic                                            shared_two_free;
+  index_t                                          cmd_index;
+  index_t                                          expire_index;
+  index_t                                          harvest_index;
+  index_t                                          sweep_index;
+  logic       [   HCOUNT_BITS-1:0]                 harvest_count_q;
+  logic       [   SCOUNT_BITS-1:0]                 sweep_count_q;
+  logic                                            sweep_turn_q;
+  logic                                            sweep_room;
+  logic                                            cmd_yield;
+  logic                                            sweep_yield;
+  logic       [   CREDIT_BITS-1:0]                 credit_count_q;
 
+  assign shared_free = ~valid_q[SHARED_ENTRIES-1:0];
   assign expire_free = ~valid_q[EXPIRE_FIRST+:WIN_EXPIRE];
   assign held_harvest_free = !valid_q[HARVEST_HELD];
+  assign shared_first = first_set(ENTRIES'(shared_free));
+  assign shared_last = last_set(ENTRIES'(shared_free));
+  assign shared_two_free = |shared_free && shared_first != shared_last;
 
   // Commands and sweeps compete for the first free shared entry and take
   // turns when both are offered, so neither can starve the other.
@@ -213,8 +196,8 @@ module utm_order
   assign cmd_yield   = sweep_turn_q && sweep_order_op_valid && sweep_room;
   assign sweep_yield = !sweep_turn_q && ingress_order_cmd_valid;
 
-  assign order_ingress_cmd_ready = free_any_q && !cmd_yield;
-  assign order_sweep_op_ready = free_any_q && sweep_room && !sweep_yield;
+  assign order_ingress_cmd_ready = |shared_free && !cmd_yield;
+  assign order_sweep_op_ready = |shared_free && sweep_room && !sweep_yield;
   assign order_root_expire_ready = |expire_free;
   assign order_csr_fence_ready = !valid_q[FENCE_HELD];
 
@@ -222,15 +205,12 @@ module utm_order
   assign order_alloc_harvest_ready = alloc_order_harvest.handover
                                      ? credit_count_q < CREDIT_BITS'(HANDOVER_MAX)
                                      : harvest_count_q < HCOUNT_BITS'(HARVEST_MAX)
-                                       && (held_harvest_free || free_two_q);
+                                       && (held_harvest_free || shared_two_free);
 
-  assign cmd_index = free_first_index_q;
-  assign sweep_index = free_first_index_q;
-  assign cmd_vector = ENTRIES'(free_first_q);
+  assign cmd_index = shared_first;
+  assign sweep_index = shared_first;
   assign expire_index = expire_free[0] ? index_t'(EXPIRE_FIRST) : index_t'(EXPIRE_FIRST + 1);
-  assign harvest_index = held_harvest_free ? index_t'(HARVEST_HELD) : free_last_index_q;
-  assign harvest_vector = held_harvest_free ? one_hot(index_t'(HARVEST_HELD))
-                                            : ENTRIES'(free_last_q);
+  assign harvest_index = held_harvest_free ? index_t'(HARVEST_HELD) : shared_last;
 
   logic                   cmd_fire;
   logic                   expire_fire;
@@ -272,35 +252,6 @@ module utm_order
   assign full_fire = !wait_empty && !alloc_order_stash_valid && alloc_order_full && !cand_any_s1;
 
   assign order_alloc_stash_take = cmd_take || take_fire;
-
-  // The first and last free shared entries are found a cycle ahead, from the
-  // entries free now less those taken now. An entry released in this cycle
-  // can therefore be taken two cycles later, not one.
-  assign harvest_shared = harvest_fire && !held_harvest_free;
-
-  assign free_next = ~valid_q[SHARED_ENTRIES-1:0]
-                     & ~((cmd_fire || sweep_fire) ? free_first_q : '0)
-                     & ~(harvest_shared ? free_last_q : '0);
-  assign free_first_next = SHARED_ENTRIES'(lowest(ENTRIES'(free_next)));
-  assign free_last_next = SHARED_ENTRIES'(highest(ENTRIES'(free_next)));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_first_q       <= SHARED_ENTRIES'(1);
-      free_last_q        <= SHARED_ENTRIES'(1) << (SHARED_ENTRIES - 1);
-      free_first_index_q <= '0;
-      free_last_index_q  <= index_t'(SHARED_ENTRIES - 1);
-      free_any_q         <= 1'b1;
-      free_two_q         <= 1'(SHARED_ENTRIES > 1);
-    end else begin
-      free_first_q       <= free_first_next;
-      free_last_q        <= free_last_next;
-      free_first_index_q <= encode(ENTRIES'(free_first_next));
-      free_last_index_q  <= encode(ENTRIES'(free_last_next));
-      free_any_q         <= |free_next;
-      free_two_q         <= |(free_next & ~free_first_next);
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Waiting STARTs
@@ -360,11 +311,11 @@ module utm_order
   logic [ENTRIES-1:0]                 pick;
 
   assign enter[SRC_EXPIRE] = expire_fire ? one_hot(expire_index) : '0;
-  assign enter[SRC_CMD] = (cmd_fire && !cmd_wait) ? cmd_vector : '0;
+  assign enter[SRC_CMD] = (cmd_fire && !cmd_wait) ? one_hot(cmd_index) : '0;
   assign enter[SRC_TAKE] = take_fire ? one_hot(wait_head) : '0;
-  assign enter[SRC_HARVEST] = harvest_fire ? harvest_vector : '0;
+  assign enter[SRC_HARVEST] = harvest_fire ? one_hot(harvest_index) : '0;
   assign enter[SRC_FENCE] = fence_fire ? one_hot(index_t'(FENCE_HELD)) : '0;
-  assign enter[SRC_SWEEP] = sweep_fire ? cmd_vector : '0;
+  assign enter[SRC_SWEEP] = sweep_fire ? one_hot(sweep_index) : '0;
 
   assign enter_block[SRC_EXPIRE] = root_order_expire.block;
   assign enter_block[SRC_CMD]     = cmd_start ? stash_slot[SLOT_BITS-1:D_BITS]
@@ -420,7 +371,7 @@ module utm_order
       end
     end
     if (cmd_wait) begin
-      tail_d &= ~cmd_vector;
+      tail_d[cmd_index] = 1'b0;
     end
   end
 
@@ -517,20 +468,14 @@ module utm_order
   // --------------------------------------------------------------------------
 
   logic                   issue_load;
-  logic                   issue_push;
   logic     [ENTRIES-1:0] issue;
   index_t                 pick_index;
   leaf_op_t               op_d;
   logic                   credit_use;
-  leaf_op_t [        1:0] op_buffer_q;
-  logic     [        1:0] op_count_q;
-  logic                   op_write_q;
-  logic                   op_read_q;
-  logic                   op_pop;
 
   // Every entry that has not finished at the leaf holds back the younger
   // entries of its block, so one block has at most one operation in the leaf
-  // cache. A younger operation held in the issue buffer can then never
+  // cache. A younger operation held in the issue register can then never
   // overtake an older one that the leaf cache retried or parked.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -539,13 +484,8 @@ module utm_order
     end
   end
 
-  // The leaf cache decides its ready late in the cycle, so it moves only the
-  // pointers of a two-entry issue buffer. The window issues while the buffer
-  // held room at the start of the cycle, which keeps one operation a cycle
-  // flowing to a leaf cache that takes one every cycle.
-  assign issue_load = op_count_q != 2'd2;
+  assign issue_load = !order_lcache_op_valid || lcache_order_op_ready;
   assign issue      = issue_load ? pick : '0;
-  assign issue_push = issue_load && |pick;
 
   assign pick_index = encode(pick);
 
@@ -567,7 +507,7 @@ module utm_order
     op_d.gate_id  = entry_q[pick_index].gate_id;
   end
 
-  assign credit_use = issue_push && op_d.handover;
+  assign credit_use = issue_load && |pick && op_d.handover;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -577,40 +517,17 @@ module utm_order
     end
   end
 
-  assign op_pop          = order_lcache_op_valid && lcache_order_op_ready;
-  assign order_lcache_op = op_buffer_q[op_read_q];
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       order_lcache_op_valid <= 1'b0;
-    end else if (op_count_q == '0) begin
+    end else if (issue_load) begin
       order_lcache_op_valid <= |pick;
-    end else begin
-      order_lcache_op_valid <= op_count_q == 2'd2 || issue_push || !op_pop;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_count_q <= '0;
-      op_write_q <= 1'b0;
-      op_read_q  <= 1'b0;
-    end else begin
-      if (issue_push) begin
-        op_write_q <= !op_write_q;
-      end
-      if (op_pop) begin
-        op_read_q <= !op_read_q;
-      end
-      if (issue_push != op_pop) begin
-        op_count_q <= issue_push ? op_count_q + 1'b1 : op_count_q - 1'b1;
-      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue_push) begin
-      op_buffer_q[op_write_q] <= op_d;
+    if (issue_load && |pick) begin
+      order_lcache_op <= op_d;
     end
   end
 
@@ -664,59 +581,50 @@ module utm_order
   // Completions
   // --------------------------------------------------------------------------
 
-  localparam int unsigned CPL_BITS = $bits(completion_t);
+  logic        [ENTRIES-1:0] cpl_pending;
+  logic        [ENTRIES-1:0] cpl_upper;
+  index_t                    cpl_pointer_q;
+  index_t                    cpl_index;
+  logic                      cpl_any;
+  logic                      cpl_second;
+  logic        [ENTRIES-1:0] cpl_send;
+  logic        [ENTRIES-1:0] merge_send;
+  completion_t               cpl_d;
 
-  logic        [ ENTRIES-1:0] cpl_pending;
-  logic        [ ENTRIES-1:0] cpl_upper;
-  logic        [ ENTRIES-1:0] cpl_mask_q;
-  logic        [ ENTRIES-1:0] cpl_pick;
-  logic        [ ENTRIES-1:0] cpl_from;
-  logic                       cpl_any;
-  logic                       cpl_second;
-  logic        [ ENTRIES-1:0] cpl_send;
-  logic        [ ENTRIES-1:0] merge_send;
-  completion_t [ ENTRIES-1:0] cpl_entry;
-  logic        [CPL_BITS-1:0] cpl_bits;
-  completion_t                cpl_d;
+  // round robin from the pointer
+  always_comb begin
+    cpl_pending = cpl_pend_q | merge_pend_q;
+    for (int i = 0; i < ENTRIES; i++) begin
+      cpl_upper[i] = cpl_pending[i] && index_t'(i) >= cpl_pointer_q;
+    end
+  end
 
-  // Round robin from a mask of the entries at or after the pointer. The pick
-  // stays one-hot, so it selects the completion with one AND-OR level.
-  assign cpl_pending = cpl_pend_q | merge_pend_q;
-  assign cpl_upper   = cpl_pending & cpl_mask_q;
-  assign cpl_any     = |cpl_pending;
-  assign cpl_pick    = |cpl_upper ? lowest(cpl_upper) : lowest(cpl_pending);
-  assign cpl_second  = |(cpl_pick & merge_pend_q);
-  assign merge_send  = cpl_pick & merge_pend_q;
-  assign cpl_send    = cpl_pick & ~merge_pend_q;
-  assign cpl_from    = fill_up(cpl_pick);
+  assign cpl_any    = |cpl_pending;
+  assign cpl_index  = |cpl_upper ? first_set(cpl_upper) : first_set(cpl_pending);
+  assign cpl_second = merge_pend_q[cpl_index];
+  assign merge_send = (cpl_any && cpl_second) ? one_hot(cpl_index) : '0;
+  assign cpl_send   = (cpl_any && !cpl_second) ? one_hot(cpl_index) : '0;
 
   always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      cpl_entry[i].port = merge_pend_q[i] ? merge_slot_q[i].port : entry_q[i].port;
-      cpl_entry[i].rob = merge_pend_q[i] ? merge_slot_q[i].rob : entry_q[i].rob;
-      cpl_entry[i].status = status_q[i];
-      cpl_entry[i].handle = '{
-          gen: entry_q[i].gen,
-          slot: HSLOT_BITS'({block_q[i], entry_q[i].offset})
-      };
-    end
-    cpl_bits = '0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (cpl_pick[i]) cpl_bits |= cpl_entry[i];
-    end
-    cpl_d = completion_t'(cpl_bits);
+    cpl_d.port = cpl_second ? merge_slot_q[cpl_index].port : entry_q[cpl_index].port;
+    cpl_d.rob = cpl_second ? merge_slot_q[cpl_index].rob : entry_q[cpl_index].rob;
+    cpl_d.status = status_q[cpl_index];
+    cpl_d.handle = '{
+        gen: entry_q[cpl_index].gen,
+        slot: HSLOT_BITS'({block_q[cpl_index], entry_q[cpl_index].offset})
+    };
   end
 
   // The pointer stays on a merged entry until its second completion has left.
-  // Past the last entry the mask is empty, which restarts the search at 0.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       order_ingress_cpl_valid <= 1'b0;
-      cpl_mask_q              <= '1;
+      cpl_pointer_q           <= '0;
     end else begin
       order_ingress_cpl_valid <= cpl_any;
       if (cpl_any) begin
-        cpl_mask_q <= cpl_second ? cpl_from : cpl_from << 1;
+        cpl_pointer_q <= cpl_second ? cpl_index
+                       : (cpl_index == index_t'(ENTRIES - 1)) ? '0 : cpl_index + 1'b1;
       end
     end
   end

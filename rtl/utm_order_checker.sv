@@ -56,10 +56,6 @@ module utm_order_checker
     input logic [              ENTRIES-1:0]                 cand_s1,
     input logic [              ENTRIES-1:0]                 replay_q,
     input logic [              ENTRIES-1:0]                 retried_q,
-    input logic [       SHARED_ENTRIES-1:0]                 free_first_q,
-    input logic [       SHARED_ENTRIES-1:0]                 free_last_q,
-    input logic                                             free_any_q,
-    input logic                                             free_two_q,
     input logic [$clog2(HARVEST_MAX+1)-1:0]                 harvest_count_q,
     input logic [  $clog2(WIN_SWEEP+1)-1:0]                 sweep_count_q
 );
@@ -332,32 +328,6 @@ module utm_order_checker
   end
 
   // --------------------------------------------------------------------------
-  // Free entry picks
-  // --------------------------------------------------------------------------
-
-  logic [SHARED_ENTRIES-1:0] shared_free;
-  logic [SHARED_ENTRIES-1:0] shared_free_q;
-
-  assign shared_free = ~valid_q[SHARED_ENTRIES-1:0];
-
-  always_ff @(posedge clk) begin
-    shared_free_q <= shared_free;
-  end
-
-  a_first_free :
-  assert property (free_any_q |-> $onehot(free_first_q) && (free_first_q & ~shared_free) == '0)
-  else $error("first pick is not one free entry");
-
-  a_last_free :
-  assert property (free_two_q |-> free_any_q && $onehot(free_last_q)
-                   && (free_last_q & ~shared_free) == '0 && free_last_q != free_first_q)
-  else $error("last pick is not a second free entry");
-
-  a_free_offered :
-  assert property (|(shared_free_q & shared_free) |-> free_any_q)
-  else $error("a shared entry free for two cycles is not offered");
-
-  // --------------------------------------------------------------------------
   // Held entries, fence clear and sweeps
   // --------------------------------------------------------------------------
 
@@ -548,10 +518,6 @@ bind utm_order utm_order_checker #(
     .cand_s1                  (cand_s1),
     .replay_q                 (replay_q),
     .retried_q                (retried_q),
-    .free_first_q             (free_first_q),
-    .free_last_q              (free_last_q),
-    .free_any_q               (free_any_q),
-    .free_two_q               (free_two_q),
     .harvest_count_q          (harvest_count_q),
     .sweep_count_q            (sweep_count_q)
 );

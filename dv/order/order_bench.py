@@ -293,14 +293,10 @@ class OrderBench:
         return command
 
     def plug(self):
-        """Fill both places of the issue buffer with STOPs of unused slots on the
-        last two blocks, so that later operations wait in the window while
-        operations are held. They use the last ports, which tests fill last."""
-        blocks = self.geometry.blocks
-        ports = self.geometry.ports
-        return [self.send(Command(OPC_STOP, slot=(blocks - 1 - k) * self.geometry.d, gen=0,
-                                  owner=0, port=(ports - 1 - k) % ports))
-                for k in range(2)]
+        """Fill the issue register with a STOP of an unused slot on the last block,
+        so that later operations wait in the window while operations are held."""
+        block = self.geometry.blocks - 1
+        return self.send(Command(OPC_STOP, slot=block * self.geometry.d, gen=0, owner=0))
 
     # ------------------------------------------------------------------------
     # Cycle loop

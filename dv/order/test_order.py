@@ -191,7 +191,7 @@ async def test_restart_expire_restart(dut):
     slot = slot_in(bench, block, 0)
     bench.arm(slot, gen=3, owner=1, deadline=100)
     bench.ops_held = True
-    plugs = bench.plug()
+    bench.plug()
     first = bench.send(Command(OPC_RESTART, slot=slot, gen=3, owner=1, deadline=150))
     await wait_for(bench, lambda: first.accept_cycle is not None)
     bench.expires.append((block, 150))
@@ -203,7 +203,7 @@ async def test_restart_expire_restart(dut):
     bench.ops_held = False
     await bench.drain()
     bench.check()
-    kinds = [op["kind"] for op in bench.issue_log[len(plugs):]]
+    kinds = [op["kind"] for op in bench.issue_log[1:]]
     assert kinds == [OP_RESTART, OP_EXPIRE, OP_RESTART], kinds
     assert first.completion[0] == ST_OK and second.completion[0] == ST_STALE
 
@@ -279,7 +279,7 @@ async def test_restart_no_merge(dut):
     bench.arm(first_slot, gen=1, owner=1, deadline=100)
     bench.arm(other_slot, gen=1, owner=1, deadline=100)
     bench.ops_held = True
-    plugs = bench.plug()
+    bench.plug()
     plan = [
         Command(OPC_RESTART, slot=first_slot, gen=1, owner=1, deadline=200),
         Command(OPC_RESTART, slot=other_slot, gen=1, owner=1, deadline=210),
@@ -296,7 +296,7 @@ async def test_restart_no_merge(dut):
     bench.ops_held = False
     await bench.drain()
     bench.check()
-    assert len(bench.issue_log) == len(plan) + len(plugs)
+    assert len(bench.issue_log) == len(plan) + 1
 
 
 @cocotb.test()
