@@ -123,8 +123,8 @@ performance figures are taken at the measurement build at seed 1, with
 | Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
 | Random-handle throughput while one owner is flushed | none | 15.94 against 14.30 cycles per command without the flush (1.11 times) | `make test-top-measure-flush` |
 | Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,464 cycles | `make test-top-measure-flush` |
-| Cells and area, default build with macros | none | 599,269 cells (130,029 registers), 181,742 µm² | `make synth` |
-| Clock, default build with macros | 384 MHz (2,604 ps) | met by the synthesis layout estimate with 23 ps to spare; -112 ps worst path before repair, at 5 endpoints of the leaf cache's harvest pick (-192 ps at 102 endpoints before this release's timing repairs) | `make synth` |
+| Cells and area, default build with macros | none | 613,591 cells (129,677 registers), 182,760 µm² | `make synth` |
+| Clock, default build with macros | 384 MHz (2,604 ps) | met by the synthesis layout estimate with 35 ps to spare; -144 ps worst path before repair, in the window's dependency and issue logic (-192 ps before this release's repairs of the event queue, levels and root) | `make synth` |
 | Mutants caught | every row, at most two waived | 41 of 42 caught, 1 waived as equivalent (M33) | `make mutants` |
 | Protocol models | pass | pass: 2,036,487 and 144,245 states | `make model` |
 | Bounded proofs of window and allocator | pass | pass at depths 10, 16 and 12 (allocator with fence notices) | `make formal` |
@@ -158,11 +158,15 @@ Targets missed:
 - The layout build missed hold by 4.9 ps at 16 endpoints after routing, with
   setup met by 315 ps and no router DRC error. Two attempts were made. It has
   not been run again on this release.
-- Synthesis of the default build still shows a -112 ps path before repair
-  from the leaf cache's harvest prefix count in s2, which the layout estimate
-  closes by buffering. The leaf cache's operation ready is decided about
-  2.17 ns into the cycle, and the window now takes it into a two-entry issue
-  buffer so that only a few registers depend on it.
+- Synthesis of the default build shows a -144 ps worst path before repair,
+  about 500 failing endpoints before repair, most in the window (free-entry
+  search, dependency matrix, and the leaf cache's late operation ready, which
+  enables about 300 window registers), and some in the root's prefetch
+  record, which the layout estimate closes by buffering. A repair of the
+  window (free entries chosen a cycle ahead, a registered stash head and a
+  two-entry issue buffer) cleared the window's paths, but with it the
+  half-load timeliness run of test-top-measure-perf never ended, so it is not
+  in.
 - The leaf cache alone takes 16.9 cycles per miss end to end on all-miss
   traffic in its own test, close to the 16-cycle budget.
 
