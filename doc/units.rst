@@ -170,14 +170,20 @@ filled without a HARVEST.
 --------------------
 
 ``order_lcache_op`` (``leaf_op_t``, handshake) issues one operation on one
-block. The window issues the oldest ready operation among those that are the
-oldest operation of their block in the window, so at most one operation of a
-block is in the leaf cache at a time and every later operation of the block
-waits until the earlier one has completed. Operations of different blocks
-follow each other every cycle. This rule keeps per-block order whatever the
-back-pressure on ``order_lcache_op`` and whatever mix of parks and retries
-the leaf cache answers, at the cost of a lower rate for a run of operations
-on one block.
+block. An operation counts as issued from the cycle it enters the window's
+issue register. The window keeps these rules for the operations of one
+block:
+
+* It issues them in window order, and may issue one while older ones are
+  issued and have no result yet.
+* It issues none while an older one is parked or waits to be issued again
+  after RES_RETRY.
+* It issues an operation answered RES_RETRY again only after every operation
+  of its block issued after it has returned its result.
+* After a fill notice it replays the parked operations in window order, with
+  ``replay`` set, before any other operation of that block.
+
+Operations of different blocks follow each other every cycle.
 
 ``lcache_order_result`` (``leaf_result_t``, valid only) returns exactly one
 result for every issued operation, in issue order:
@@ -198,13 +204,35 @@ than 14 are open for commands and harvests, and an EXPIRE or a prefetch may
 take any free one. With 14 command misses and two EXPIRE or prefetch misses
 open, a further miss of any kind is answered RES_RETRY.
 
+The leaf cache takes an item every other cycle, and operations of one block
+may follow each other in consecutive slots. An operation reads its row in s0
+and writes it in s3, and the row written by the operation in the slot ahead
+is forwarded into s1, so each operation sees the entries, and with them the
+free mask, that its predecessor wrote. The dirty bits, the stored minimum
+and the allocator's line notices are updated as operations leave the
+pipeline, in issue order. Updates of one block therefore leave in window
+order, one for each change of its minimum.
+
 An operation is answered RES_RETRY in three cases: it misses and no MSHR may
 be opened for it, it reaches a line that still waits for parked replays and
-is not itself a replay, or it reaches the first stage within four cycles of a
-RES_RETRY of its own block given for one of the first two reasons and is not
-a replay. The third case keeps a younger
-operation from overtaking an older one of the same block that was just
-retried while an MSHR of the block opened between them.
+is not itself a replay, or it is shadowed by a retry record. A fence clear
+that meets a failed writeback of its block is also retried, until the LOST
+events of that writeback have been taken. Every RES_RETRY that a record did
+not give leaves a record of its block and window entry.
+The record shadows every later operation of the block that is not a replay
+and not the retried operation itself. It ends once it has been checked
+against the first operation taken in a handshake after the cycle in which
+its RES_RETRY result was sent, because that operation may have entered the
+issue register before the window saw the retry. A RES_RETRY given by a
+record leaves no record, so a younger operation never shadows the reissue of
+the older one it was retried behind.
+
+An operation that arrives behind an older operation of its block that is
+parked on an MSHR, or whose line waits for parked replays, never completes
+ahead of it. It merges into the MSHR and is answered RES_PARKED, or is
+answered RES_RETRY on the pinned line. This also holds for an operation of a
+fenced block and for a fence clear that finds no fence, which otherwise
+complete at once.
 
 Installs follow three rules, which the protocol models of
 doc/protocol_models.rst showed to be needed. An install counts the operation
@@ -279,9 +307,41 @@ The leaf cache reduces the block minimum over its ARMED entries after every
 write and sends an update with ``upd`` set only when the result differs from
 the line's stored minimum. On a fill the computed minimum becomes the stored
 one and nothing is sent, because every change to a block passes through the
-cache. Every executed EXPIRE returns one pop marker, and every executed START
-or RESTART returns one gate marker, whatever its status. Markers ride in the
-message of the same operation's update, or alone with ``upd`` low.
+cache. An executed EXPIRE and a REBUILD send the minimum with ``upd`` set even
+when it is unchanged. Every executed EXPIRE returns one pop marker, and every
+executed START or RESTART returns one gate marker, whatever its status.
+Markers ride in the message of the same operation's update, or alone with
+``upd`` low.
+
+An EXPIRE answered RES_PARKED hides its block. Its result is accompanied by a
+message with ``upd`` set, ``min.valid`` clear and no marker, sent in the
+order of the block's messages, so that the next block of the same deadline
+can reach the root while the fill is outstanding. Older operations parked on
+the same MSHR may send updates of their own before the EXPIRE runs. Every
+way a parked EXPIRE can end leaves the level entry equal to the block
+minimum, as the table below shows.
+
+======================== ====================================================
+Ending                   Message that restores the entry
+======================== ====================================================
+Fill installed           The replayed EXPIRE's own update, with the true
+                         minimum and ``upd`` set. It follows the updates of
+                         older operations parked on the same MSHR.
+Fill failed              The invalidation of the newly fenced block. The
+                         replay completes FENCED and sends its pop marker
+                         alone, and a fenced block's entry stays invalid.
+Writeback of the block   The invalidation sent when the LOST events of the
+failed                   failed writeback are taken. The fill is dropped
+                         without a read and the replay completes FENCED.
+Fence clear              The cleared block holds no ARMED entry, so the
+                         entry left invalid by the fence is already right.
+                         An EXPIRE parked behind a fence clear replays after
+                         it and sends the (invalid) minimum.
+Owner flush              A SWEEP of the block runs after the parked EXPIRE in
+                         window order, and its update follows the EXPIRE's.
+Reset                    The initialization walk clears every level row and
+                         every tag.
+======================== ====================================================
 
 A level applies messages in arrival order. It forwards a message when the row
 minimum (valid, deadline or slot) changed or when the message holds a marker,

@@ -29,6 +29,7 @@ utm_lcache_exec.sv
 utm_lcache_reduce.sv
 utm_lcache_events.sv
 utm_lcache_fence.sv
+utm_lcache_retry.sv
 utm_lcache.sv
 utm_level_tree.sv
 utm_level.sv

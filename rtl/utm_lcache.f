@@ -9,4 +9,5 @@ utm_lcache_exec.sv
 utm_lcache_reduce.sv
 utm_lcache_events.sv
 utm_lcache_fence.sv
+utm_lcache_retry.sv
 utm_lcache.sv

@@ -438,6 +438,7 @@ module utm_lcache
   logic       s0_fenced_done;
   logic       s0_clear_again;
   logic       s0_clear_wait;
+  logic       s0_behind;
   logic       s0_blocked;
   logic       s0_exec;
   logic       s0_miss;
@@ -459,55 +460,44 @@ module utm_lcache
   assign s0_fenced   = fence_s0_bit || wb_s0_match_error;
   assign s0_is_clear = s0_op_q.kind == OP_FENCE_CLEAR;
 
-  // An operation of a fenced block completes at once and touches no data. A
-  // fence clear refills its block regardless of the fence, except on a replay
-  // whose fill failed again.
-  assign s0_no_effect   = s0_is_clear && (!s0_fenced || clear_void_s0);
-  assign s0_fenced_done = s0_is_op && s0_fenced && !s0_is_clear;
-  assign s0_clear_again = s0_is_op && s0_is_clear && s0_fenced && !tags_s0_hit && s0_op_q.replay;
-  assign s0_clear_wait  = s0_is_clear && wb_s0_match_error && !s0_op_q.replay;
+  // Retry records
+  logic s0_shadow;
+  logic s0_live;
+  logic s0_row_op;
 
-  // An operation issued behind a retried one of the same block, before the
-  // window saw that retry, is retried as well. The block then keeps its order
-  // when a miss register or a line becomes free in between. Replays are older
-  // than any such retry and are exempt. A retry that the shadow itself gave
-  // does not extend it, or two operations of a block issued two cycles apart
-  // would retry each other forever.
-  localparam int unsigned SHADOW = 4;
+  utm_lcache_retry u_retry (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s0_op    (s0_is_op),
+      .s0_block (s0_op_q.block),
+      .s0_win   (s0_op_q.win),
+      .s0_replay(s0_op_q.replay),
+      .s0_retry (s0_is_op && s0_result == RES_RETRY && !s0_shadow),
+      .s0_shadow(s0_shadow)
+  );
 
-  logic [SHADOW-1:0]                 retry_valid_q;
-  logic [SHADOW-1:0][BLOCK_BITS-1:0] retry_block_q;
-  logic                              s0_shadow;
-  logic                              s0_row_op;
+  assign s0_live = s0_is_op && !s0_shadow;
 
-  always_comb begin
-    s0_shadow = 1'b0;
-    for (int age = 0; age < SHADOW; age++) begin
-      if (retry_valid_q[age] && retry_block_q[age] == s0_op_q.block && !s0_op_q.replay) begin
-        s0_shadow = 1'b1;
-      end
-    end
-  end
+  // An operation of a fenced block, and a fence clear that finds nothing to
+  // clear, completes at once and touches no data. Behind an older operation
+  // of its block that still waits on a miss register or on the replays of
+  // its line, it parks or retries like any other instead, so it cannot pass
+  // that operation. A fence clear refills its block regardless of the fence,
+  // except on a replay whose fill failed again.
+  assign s0_behind      = s0_live && !s0_op_q.replay
+                          && (mshr_s0_match || (tags_s0_hit && tags_s0_pinned));
+  assign s0_no_effect   = s0_live && s0_is_clear && (!s0_fenced || clear_void_s0) && !s0_behind;
+  assign s0_fenced_done = s0_live && s0_fenced && !s0_is_clear && !s0_behind;
+  assign s0_clear_again = s0_live && s0_is_clear && s0_fenced && !tags_s0_hit && s0_op_q.replay;
+  assign s0_clear_wait  = s0_live && s0_is_clear && wb_s0_match_error && !s0_op_q.replay;
 
   // Operations that need the block's row
-  assign s0_row_op = s0_is_op && !s0_no_effect && !s0_fenced_done && !s0_clear_again
+  assign s0_row_op = s0_live && !s0_no_effect && !s0_fenced_done && !s0_clear_again
                      && !s0_clear_wait;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retry_valid_q <= '0;
-      retry_block_q <= '0;
-    end else begin
-      retry_valid_q <= {
-        retry_valid_q[SHADOW-2:0], s0_row_op && s0_result == RES_RETRY && !s0_shadow
-      };
-      retry_block_q <= {retry_block_q[SHADOW-2:0], s0_op_q.block};
-    end
-  end
-
-  assign s0_blocked = s0_shadow || (tags_s0_pinned && !s0_op_q.replay);
+  assign s0_blocked = tags_s0_pinned && !s0_op_q.replay;
   assign s0_exec = s0_row_op && tags_s0_hit && !s0_blocked;
-  assign s0_miss = s0_row_op && !tags_s0_hit && !s0_shadow;
+  assign s0_miss = s0_row_op && !tags_s0_hit;
   assign s0_merge = s0_miss && mshr_s0_match;
   assign s0_open_op       = s0_miss && !mshr_s0_match && mshr_free_valid
                             && (s0_op_q.kind == OP_EXPIRE || !mshr_shared_full);
@@ -575,7 +565,7 @@ module utm_lcache
       .victim_protect_room(tags_victim_protect_room),
       .s0_update_line     (s0_item.line),
       .s0_touch           (s0_exec),
-      .s0_pin_release     (s0_exec && s0_op_q.replay && tags_s0_pinned),
+      .s0_pin_release     (s0_is_op && s0_op_q.replay && tags_s0_hit && tags_s0_pinned),
       .s0_prefetch_hit    (s0_is_prefetch && tags_s0_hit && !s0_fenced),
       .s0_protect_clear   (s0_exec && s0_op_q.kind == OP_EXPIRE),
       .s0_install         (s0_is_install),

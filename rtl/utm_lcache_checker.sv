@@ -83,7 +83,17 @@ module utm_lcache_checker
     input logic                                           events_load,
     input logic                                           wb_row_write,
     input logic                                           wb_lost_read,
-    input logic        [           D-1:0]                 events_pending
+    input logic        [           D-1:0]                 events_pending,
+    input logic                                           s0_is_op,
+    input op_result_e                                     s0_result,
+    input logic                                           stage_install,
+    input logic        [  BLOCK_BITS-1:0]                 stage_block,
+    input logic        [    PIN_BITS-1:0]                 stage_parked,
+    input logic                                           retry_record,
+    input logic        [             3:0]                 retry_free,
+    input logic                                           s3_expire,
+    input logic                                           s3_reduce_valid,
+    input logic                                           s3_force_upd
 );
 
   localparam int unsigned RESULT_LATENCY = 5;
@@ -362,8 +372,52 @@ module utm_lcache_checker
   else $error("a block of events was loaded over another");
 
   // --------------------------------------------------------------------------
+  // Retry records and hidden entries
+  // --------------------------------------------------------------------------
+
+  a_retry_record :
+  assert property (retry_record |-> retry_free != '0)
+  else $error("a retry found no free record, so a younger operation may overtake it");
+
+  // Parked EXPIREs of each block, counted from the verdict that hides the
+  // block until the replay that runs it
+  logic [PIN_BITS-1:0] hidden_q[BLOCKS];
+  logic                hide;
+  logic                unhide;
+
+  assign hide   = s0_is_op && s0_op.kind == OP_EXPIRE && s0_result == RES_PARKED;
+  assign unhide = s0_is_op && s0_op.kind == OP_EXPIRE && s0_op.replay;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hidden_q <= '{default: '0};
+    end else if (hide) begin
+      hidden_q[s0_op.block] <= hidden_q[s0_op.block] + 1'b1;
+    end else if (unhide) begin
+      hidden_q[s0_op.block] <= hidden_q[s0_op.block] - 1'b1;
+    end
+  end
+
+  a_unhide :
+  assert property (unhide |-> hidden_q[s0_op.block] != '0)
+  else $error("a replayed EXPIRE found no hide of its block");
+
+  a_hidden_parked :
+  assert property (stage_install |-> hidden_q[stage_block] <= stage_parked)
+  else $error("a hidden block was filled with fewer operations parked than EXPIREs hidden");
+
+  a_expire_upd :
+  assert property (s3_expire |-> s3_reduce_valid && s3_force_upd)
+  else $error("an executed EXPIRE sent no update of its block minimum");
+
+  // --------------------------------------------------------------------------
   // Coverage
   // --------------------------------------------------------------------------
+
+  c_hide :
+  cover property (hide);
+  c_hide_two :
+  cover property (hide && hidden_q[s0_op.block] != '0);
 
   c_fence :
   cover property (lcache_alloc_fence_valid && lcache_alloc_fence.fenced);
@@ -470,5 +524,15 @@ bind utm_lcache utm_lcache_checker u_checker (
     .events_load(exec_event_load),
     .wb_row_write(exec_wb_write),
     .wb_lost_read(exec_lost_read),
-    .events_pending(u_events.pending_q)
+    .events_pending(u_events.pending_q),
+    .s0_is_op(s0_is_op),
+    .s0_result(s0_result),
+    .stage_install(side_go && mshr_stage_valid),
+    .stage_block(mshr_stage_block),
+    .stage_parked(mshr_stage_parked),
+    .retry_record(u_retry.s0_retry),
+    .retry_free(4'(u_retry.free)),
+    .s3_expire(u_exec.s3_expire),
+    .s3_reduce_valid(u_exec.reduce_valid),
+    .s3_force_upd(u_exec.reduce_side.force_upd)
 );

@@ -512,11 +512,19 @@ module utm_lcache_exec
   end
 
   // A newly fenced block sends an invalid minimum with upd set, so expiry
-  // never waits on it. A REBUILD sends its minimum even when unchanged.
-  assign reduce_valid = s3_write || s3_marker || s3_fence;
+  // never waits on it. An EXPIRE that parks hides its block the same way,
+  // so the next block of its deadline can rise to the root during the fill.
+  // An executed EXPIRE and a REBUILD send their minimum even when unchanged,
+  // which ends any hide.
+  logic s3_hide;
+
+  assign s3_hide = s3_valid_q && s3_q.result && s3_q.result_code == RES_PARKED
+                   && s3_q.op.kind == OP_EXPIRE;
+
+  assign reduce_valid = s3_write || s3_marker || s3_fence || s3_hide;
   assign reduce_side.fill = s3_q.install;
   assign reduce_side.marker = !s3_write;
-  assign reduce_side.force_upd = s3_fence || s3_rebuild;
+  assign reduce_side.force_upd = s3_fence || s3_rebuild || s3_expire || s3_hide;
   assign reduce_side.clear_min = !s3_write || s3_q.clear_fill;
   assign reduce_side.line = s3_q.line;
   assign reduce_side.block = s3_q.op.block;

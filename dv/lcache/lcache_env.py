@@ -49,7 +49,7 @@ class Env:
 
     def reset_state(self):
         self.seq = 0
-        self.win = 0
+        self.win_free = deque(range(64))
         self.pending = []
         self.current = None
         self.inflight = deque()
@@ -211,8 +211,9 @@ class Env:
             op = self.next_op()
             if op is not None:
                 self.pending.remove(op)
-                op["win"] = self.win
-                self.win = (self.win + 1) % 64
+                # an operation keeps its window entry until it completes
+                if "win" not in op:
+                    op["win"] = self.win_free.popleft()
                 self.current = op
         dut.op_valid.value = int(self.current is not None)
         if self.current is not None:
@@ -425,6 +426,10 @@ class Env:
                 self.handed.append((op["block"], handover[0], op["offset"]))
         if result["result"] == RES_PARKED:
             self.parked.setdefault(op["block"], []).append(op)
+            if op["kind"] == OP_EXPIRE:
+                # the block's last-level entry is hidden until the EXPIRE runs
+                self.expect_updates.append(dict(upd=1, node=op["block"], valid=0, deadline=0,
+                                                slot=0, pop=0, gate=0, gate_id=None))
             return None
         if result["result"] == RES_RETRY:
             op["free_order"] = False
@@ -432,6 +437,7 @@ class Env:
             self.pending.sort(key=lambda op: op["seq"])
             return None
         assert result["result"] == RES_DONE, f"result code {result['result']}"
+        self.win_free.append(op["win"])
 
         harvest = handover
         fenced = op["block"] in self.model.fenced

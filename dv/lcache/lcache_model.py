@@ -305,7 +305,7 @@ class LeafModel:
 
         outcome.free_count = self.free_count(op["block"])
         new_min = self.block_min(op["block"], now)
-        upd = new_min != self.minimum[op["block"]] or kind == OP_REBUILD
+        upd = new_min != self.minimum[op["block"]] or kind in (OP_REBUILD, OP_EXPIRE)
         self.minimum[op["block"]] = new_min
         pop = kind == OP_EXPIRE
         gate = kind in (OP_START, OP_RESTART) and op["gate"] == 1

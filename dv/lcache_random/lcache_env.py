@@ -13,7 +13,7 @@ from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 from cocotbext.axi.sparse_memory import SparseMemory
 from pyuvm import uvm_env
 
-from lcache_ref import (ARMED, ERR_FILL, ERR_WRITEBACK, EV_LOST, FREE, GEN_MASK, OP_EXPIRE,
+from lcache_ref import (INVALID, ARMED, ERR_FILL, ERR_WRITEBACK, EV_LOST, FREE, GEN_MASK, OP_EXPIRE,
                         OP_FENCE_CLEAR, OP_HARVEST, OP_NAMES, OP_REBUILD, OP_RESTART, OP_START,
                         OP_STOP, OP_SWEEP, RES_DONE, RES_PARKED, RES_RETRY, RESERVED, ST_FENCED,
                         ST_OK, UNWRITTEN, CacheGeometry, LeafRef, entry_agrees, entry_fields,
@@ -46,7 +46,7 @@ def sample_result(kind, result, replay):
             bins=["writeback_dirty", "evict_clean", "fill_waits_writeback", "mshrs_full",
                   "expire_on_held_mshr", "room_low", "event_stall", "status_stale",
                   "status_not_owner", "status_ok", "reset", "fence_fill", "fence_writeback",
-                  "status_fenced", "lost_event", "unfence", "sweep_freed"])
+                  "status_fenced", "lost_event", "unfence", "sweep_freed", "back_to_back", "expire_hidden"])
 def sample_case(name):
     pass
 
@@ -95,6 +95,7 @@ class LcacheBench:
             "drain": 0.3,
             "buffer": 2 * self.g.d,
             "issue": 0.7,
+            "overlap": 1,
         }
         base.update(changes)
         self.knobs = base
@@ -143,6 +144,8 @@ class LcacheBench:
         self.last_progress = self.cycle
         self.trace = deque(maxlen=40)
         self.gate_id = 0
+        self.hidden = {}
+        self.level = {}
 
     # ------------------------------------------------------------------------
     # Memory
@@ -293,15 +296,44 @@ class LcacheBench:
                         deadline=(NOW + rng.choice([-5, 0, 3, 40, 2000])) & 0xFFFFFFFF)
 
     def _eligible(self):
-        """The oldest operation of each block, while it is neither in the
-        leaf cache nor parked there. A later operation of a block is issued
-        only after the earlier one has completed."""
+        """The next operation of each block under the window's issue rules.
+        A block's operations go in window order and may follow older ones
+        that have no result yet. Nothing passes a parked operation, the
+        replays of a fill go first, and a retried operation goes again only
+        once every operation issued after it has its result."""
         choices = []
         for queue in self.queues.values():
-            if queue and queue[0]["state"] in ("waiting", "retry", "notified"):
-                if "win" in queue[0] or self.win_free:
-                    choices.append(queue[0])
+            for index, op in enumerate(queue):
+                state = op["state"]
+                if state in ("inflight", "offered"):
+                    continue
+                if state == "retry" and any(other["state"] in ("inflight", "offered")
+                                            for other in queue[index + 1:]):
+                    break
+                if state in ("waiting", "retry", "notified") and (
+                        "win" in op or self.win_free):
+                    if state == "waiting" and not self.knobs["overlap"] and index:
+                        break
+                    choices.append(op)
+                break
         return choices
+
+    def _issue_allowed(self, op):
+        """Window order of the block as the window commits to an operation.
+        The leaf cache may take it later, after an older one has parked or
+        been retried."""
+        queue = self.queues[op["block"]]
+        older = queue[:queue.index(op)]
+        assert all(other["state"] in ("inflight", "offered") for other in older), \
+            f"{self._text(op)} issued behind " + ", ".join(
+                f"{self._text(other)} {other['state']}" for other in older
+                if other["state"] != "inflight")
+        if op["state"] == "retry":
+            later = queue[queue.index(op) + 1:]
+            assert not any(other["state"] in ("inflight", "offered") for other in later), \
+                f"{self._text(op)} reissued before the operations issued after it returned"
+        if older:
+            sample_case("back_to_back")
 
     def _next_offer(self):
         if self.offer is not None or self.rng.random() > self.knobs["issue"]:
@@ -313,6 +345,8 @@ class LcacheBench:
             op["replay"] = int(op["state"] == "notified")
             if "win" not in op:
                 op["win"] = self.win_free.pop(self.rng.randrange(len(self.win_free)))
+            self._issue_allowed(op)
+            op["state"] = "offered"
             self.offer = op
 
     # ------------------------------------------------------------------------
@@ -358,10 +392,6 @@ class LcacheBench:
             self.offer = None
             if op["kind"] == OP_EXPIRE and not self.room:
                 raise AssertionError("EXPIRE taken while evq_lcache_room was low")
-            queue = self.queues[op["block"]]
-            assert queue[0] is op and not any(
-                other["state"] in ("inflight", "parked") for other in queue[1:]), \
-                f"{self._text(op)} issued behind an older operation of its block"
             op["state"] = "inflight"
             self.inflight.append(op)
             self.note(f"issue {self._text(op)}")
@@ -416,11 +446,23 @@ class LcacheBench:
         self._sample_mshrs(op, kind)
         if kind == RES_PARKED:
             op["state"] = "parked"
+            if op["kind"] == OP_EXPIRE:
+                self.expect["update"].append(self.ref.hide(op["block"]))
+                self.hidden[op["block"]] = self.hidden.get(op["block"], 0) + 1
+                sample_case("expire_hidden")
             return
         if kind == RES_RETRY:
             op["state"] = "retry"
             return
-        self.queues[op["block"]].remove(op)
+        queue = self.queues[op["block"]]
+        if queue[0] is not op:
+            # only completions of a fenced block may pass each other
+            older = queue[:queue.index(op)]
+            assert result["status"] == ST_FENCED and op["block"] in self.ref.fenced \
+                and not any(other["kind"] == OP_FENCE_CLEAR for other in older), \
+                f"{self._text(op)} completed before older " + ", ".join(
+                    self._text(other) for other in older)
+        queue.remove(op)
         self.win_free.append(op["win"])
         if op["kind"] == OP_FENCE_CLEAR and op["block"] in self.ref.fenced \
                 and op["block"] in self.read_errors:
@@ -515,8 +557,9 @@ class LcacheBench:
         self.note(f"fill notice block {block}")
         self.notices.append((self.cycle, block))
         parked = [op for op in self.queues.get(block, []) if op["state"] == "parked"]
-        assert len(parked) == 1, f"fill notice of block {block} with {len(parked)} parked"
-        parked[0]["state"] = "notified"
+        assert parked, f"fill notice of block {block} with nothing parked"
+        for op in parked:
+            op["state"] = "notified"
 
     def _line(self, notice):
         """Residency from the line notices. A line that takes another block
@@ -579,6 +622,9 @@ class LcacheBench:
                         continue
                     assert got[name] == value, \
                         f"cycle {cycle}: {kind} {got}, expected {want}"
+                if kind == "update" and got["upd"]:
+                    self.level[got["node"]] = (got["valid"], got["deadline"], got["slot"]) \
+                        if got["valid"] else INVALID
             if seen:
                 assert self.cycle - seen[0][0] < MATCH_LIMIT, \
                     f"cycle {seen[0][0]}: {kind} {seen[0][1]} not expected by the model"
@@ -830,6 +876,17 @@ class LcacheBench:
             assert not self.expect[kind], f"missing {kind}: {self.expect[kind][0]}"
         assert not self.pending_harvest, "harvest notice missing"
         assert not self.harvests, "harvest notice without a HARVEST"
+        self.check_level()
+
+    def check_level(self):
+        """At quiescence the last-level entry of every block equals the
+        block's minimum, and a fenced block's entry is invalid."""
+        for block, initial in self.ref.initial.items():
+            entry = self.level.get(block, initial)
+            want = INVALID if block in self.ref.fenced else self.ref.minimum(block)
+            assert entry == want, \
+                f"level entry of block {block} is {entry} at quiescence, block minimum {want}" \
+                f" (hidden {self.hidden.get(block, 0)} times)"
 
 
 class LcacheEnv(uvm_env):

@@ -113,6 +113,7 @@ class LeafRef:
         self.now = now
         self.words = {}
         self.stored = {}
+        self.initial = {}
         self.fenced = set()
         self.written = set()
         self.freed = 0
@@ -132,7 +133,9 @@ class LeafRef:
         return best[1] if best else INVALID
 
     def touch(self, block):
-        self.stored.setdefault(block, self.minimum(block))
+        if block not in self.stored:
+            self.initial[block] = self.minimum(block)
+            self.stored[block] = self.initial[block]
 
     def fence(self, block, row=None):
         """A failed fill or writeback fences the block and invalidates its
@@ -152,6 +155,12 @@ class LeafRef:
         update = {"upd": 1, "node": block, "valid": 0, "deadline": 0, "slot": 0, "pop": 0,
                   "gate": 0, "gate_id": 0}
         return update, events
+
+    def hide(self, block):
+        """A parked EXPIRE marks its block's last-level entry invalid until it
+        runs."""
+        return {"upd": 1, "node": block, "valid": 0, "deadline": 0, "slot": 0, "pop": 0,
+                "gate": 0, "gate_id": 0}
 
     def _fenced(self, op):
         """An operation of a fenced block changes nothing. A START leaves as
@@ -274,7 +283,7 @@ class LeafRef:
     def _update(self, op):
         block = op["block"]
         minimum = self.minimum(block)
-        changed = minimum != self.stored[block] or op["kind"] == OP_REBUILD
+        changed = minimum != self.stored[block] or op["kind"] in (OP_REBUILD, OP_EXPIRE)
         self.stored[block] = minimum
         pop = int(op["kind"] == OP_EXPIRE)
         gate = int(op["kind"] in (OP_START, OP_RESTART))

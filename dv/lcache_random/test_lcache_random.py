@@ -9,8 +9,9 @@ from pyuvm import uvm_test
 
 from lcache_env import COMMAND_MSHRS, NOW, LcacheEnv, coverage_holes
 from lcache_ref import (ARMED, ERR_FILL, ERR_WRITEBACK, FREE, OP_EXPIRE, OP_FENCE_CLEAR,
-                        OP_HARVEST, OP_RESTART, OP_START, OP_STOP, RES_DONE, RES_PARKED,
-                        RES_RETRY, RESERVED, ST_FENCED, ST_OK, ST_STALE, entry_fields)
+                        OP_HARVEST, OP_REBUILD, OP_RESTART, OP_START, OP_STOP, OP_SWEEP,
+                        RES_DONE, RES_PARKED, RES_RETRY, RESERVED, ST_FENCED, ST_OK, ST_STALE,
+                        entry_fields)
 
 # A fill that waits this long behind retried operations is starved. The bound
 # is several times the depth of the pipeline and far below a memory latency.
@@ -56,6 +57,13 @@ async def fill_command_mshrs(bench, blocks):
         assert await bench.settle(op) == RES_PARKED, \
             f"{bench._text(op)} missed with MSHRs free and was not parked"
     return ops
+
+
+def finished_after_wait(op):
+    """Issued behind an older operation of its block that missed, an
+    operation may park or be retried before it completes once."""
+    *waits, last = op["results"]
+    return last == RES_DONE and all(result in (RES_PARKED, RES_RETRY) for result in waits)
 
 
 def one_set(bench, count):
@@ -243,7 +251,7 @@ class HarvestStartStop(LcacheTest):
     """PM-1. HARVEST, START and STOP of one slot of a missing block, with the
     fill answered as early as memory allows. The model's race (START retried
     on the pinned line, STOP overtaking it) cannot arise under the issue rule,
-    which holds START and STOP until the HARVEST replay has completed. The
+    which parks or retries START and STOP behind the HARVEST until its replay. The
     test checks that order and that each command then hits at once."""
 
     async def scenario(self, bench):
@@ -264,8 +272,8 @@ class HarvestStartStop(LcacheTest):
         assert harvest["results"] == [RES_PARKED, RES_DONE], \
             f"HARVEST answered {harvest['results']}, expected a park and a replay"
         for op in (start, stop, again):
-            assert op["results"] == [RES_DONE], \
-                f"{bench._text(op)} answered {op['results']} after the replay"
+            assert finished_after_wait(op), \
+                f"{bench._text(op)} answered {op['results']} behind the HARVEST"
         assert stop["status"] == ST_OK, "STOP of the started timer failed"
         assert again["status"] == ST_STALE, "RESTART of the stopped timer succeeded"
 
@@ -294,7 +302,7 @@ class RetryThenFreedMshr(LcacheTest):
 
         assert RES_PARKED in first["results"], "START never parked on the freed MSHR"
         assert first["results"][-1] == RES_DONE
-        assert second["results"] == [RES_DONE], \
+        assert finished_after_wait(second), \
             f"STOP behind the replayed START answered {second['results']}"
         assert second["status"] == ST_OK, "STOP ran before the START it follows"
         for block in cold[1:COMMAND_MSHRS]:
@@ -329,7 +337,7 @@ class RetryThenFailedFill(LcacheTest):
         assert [(kind, b) for _, kind, b in bench.fences] == [(ERR_FILL, cold[0])]
         assert cold[0] not in bench.resident(), "a failed fill was installed"
         assert RES_PARKED in first["results"], "START never parked on the freed MSHR"
-        assert second["results"] == [RES_DONE] and second["status"] == ST_OK, \
+        assert finished_after_wait(second) and second["status"] == ST_OK, \
             f"STOP behind the replayed START answered {second['results']}"
         for block in cold[1:COMMAND_MSHRS]:
             bench.release(block)
@@ -576,6 +584,244 @@ class PrefetchOnly(LcacheTest):
             assert len(bench.reads_of(block)) == 1
             await bench.run(50)
         assert not bench.notices, f"fill notices for prefetches: {bench.notices}"
+
+
+# ----------------------------------------------------------------------------
+# Back-to-back operations on one block
+# ----------------------------------------------------------------------------
+
+KINDS = [OP_STOP, OP_RESTART, OP_START, OP_EXPIRE, OP_HARVEST, OP_SWEEP, OP_FENCE_CLEAR]
+
+
+def plant_mixed(bench, block):
+    """A RESERVED slot for a START, timers due at two deadlines and a FREE
+    slot, all of owner 1."""
+    d = bench.g.d
+    states = [RESERVED] + [ARMED] * (d - 2) + [FREE]
+    deadlines = [NOW + (3 if offset % 2 else 0) for offset in range(d)]
+    bench.plant_block(block, states, deadline=deadlines)
+
+
+def kind_op(bench, kind, block):
+    """One operation of a kind on a block planted by plant_mixed."""
+    if kind == OP_START:
+        return bench.command(OP_START, block, offset=0)
+    if kind == OP_STOP:
+        return bench.command(OP_STOP, block, offset=1)
+    if kind == OP_RESTART:
+        return bench.command(OP_RESTART, block, offset=2, deadline=NOW + 1)
+    if kind == OP_EXPIRE:
+        return bench.add(OP_EXPIRE, block, deadline=NOW)
+    if kind == OP_SWEEP:
+        return bench.add(OP_SWEEP, block, owner=1)
+    return bench.add(kind, block)
+
+
+async def quiet(bench, blocks, limit=5000):
+    await bench.wait_for(lambda: not any(bench.queues.get(b) for b in blocks), limit,
+                         f"the operations of blocks {blocks}")
+
+
+async def level_settled(bench):
+    """Let the last messages pass the reduction, then compare the level."""
+    await bench.run(20)
+    bench.check_level()
+
+
+@pyuvm.test()
+class BackToBackKinds(LcacheTest):
+    """Every kind of operation issued back to back behind an older one of
+    its block that hits, misses, meets a fence or loses its line to an
+    install in the meantime. The reference checks every result, update,
+    event and writeback in window order, and the level entries at the end,
+    so each younger operation must see every field the older one wrote."""
+
+    async def scenario(self, bench):
+        bench.set_knobs(issue=1.0, ar_ready=1.0, read_latency=(10, 40))
+        sets = bench.g.cache_blocks // 4
+        free = list(bench.cold_blocks())
+        rounds = 0
+        for state in ("hit", "miss", "fenced", "evicted"):
+            for older in KINDS:
+                block = free.pop(0)
+                plant_mixed(bench, block)
+                rivals = []
+                if state in ("hit", "evicted"):
+                    await done(bench, bench.add(OP_REBUILD, block))
+                elif state == "miss":
+                    bench.hold(block)
+                else:
+                    bench.read_errors.add(block)
+                    await done(bench, bench.add(OP_REBUILD, block))
+                    bench.read_errors.discard(block)
+                if state == "evicted":
+                    rivals = [b for b in free if b % sets == block % sets][:4]
+                    for rival in rivals:
+                        free.remove(rival)
+                        plant_mixed(bench, rival)
+                        bench.hold(rival)
+                        bench.add(OP_REBUILD, rival)
+
+                younger = [kind for kind in KINDS if kind != older]
+                bench.rng.shuffle(younger)
+                unsafe = state == "fenced" or OP_FENCE_CLEAR in [older] + younger[:3]
+                ops = [kind_op(bench, kind, block) for kind in [older] + younger
+                       if not (kind == OP_START and unsafe)]
+                await bench.run(8)
+                for rival in rivals:
+                    bench.release(rival)
+                bench.release(block)
+                await quiet(bench, [block] + rivals)
+                assert all(op["results"][-1] == RES_DONE for op in ops)
+                rounds += 1
+        assert rounds == 4 * len(KINDS)
+
+
+# ----------------------------------------------------------------------------
+# Hidden EXPIREs
+# ----------------------------------------------------------------------------
+
+
+@pyuvm.test()
+class HiddenExpireEndings(LcacheTest):
+    """An EXPIRE that parks hides its block's level entry. Each way it can
+    end must leave the entry equal to the block minimum at quiescence: run
+    after its fill with older and younger operations around it, a failed
+    fill, a failed writeback of the block, a fence clear ahead of it, an
+    owner flush behind it and a reset."""
+
+    async def scenario(self, bench):
+        bench.set_knobs(issue=1.0, ar_ready=1.0, aw_ready=1.0, w_ready=1.0,
+                        read_latency=(10, 40))
+        cold = bench.cold_blocks()
+
+        # run after the fill, with an older STOP of the minimum parked first
+        block = cold[0]
+        plant_mixed(bench, block)
+        bench.hold(block)
+        older = bench.command(OP_STOP, block, offset=2)
+        expire = bench.add(OP_EXPIRE, block, deadline=NOW)
+        younger = bench.command(OP_RESTART, block, offset=1, deadline=NOW + 2)
+        await bench.run(30)
+        assert expire["results"] == [RES_PARKED] and bench.hidden.get(block) == 1
+        bench.release(block)
+        await quiet(bench, [block])
+        assert older["status"] == ST_OK and younger["status"] == ST_OK
+        await level_settled(bench)
+
+        # failed fill
+        block = cold[1]
+        plant_mixed(bench, block)
+        bench.hold(block)
+        bench.read_errors.add(block)
+        expire = bench.add(OP_EXPIRE, block, deadline=NOW)
+        assert await bench.settle(expire) == RES_PARKED
+        bench.release(block)
+        await quiet(bench, [block])
+        assert expire["status"] == ST_FENCED
+        await level_settled(bench)
+
+        # fence clear ahead of a parked EXPIRE, on the block fenced above
+        bench.read_errors.discard(block)
+        bench.hold(block)
+        clear = bench.add(OP_FENCE_CLEAR, block)
+        expire = bench.add(OP_EXPIRE, block, deadline=NOW)
+        await bench.run(30)
+        assert clear["results"] == [RES_PARKED] and expire["results"] == [RES_PARKED], \
+            f"fence clear {clear['results']}, EXPIRE {expire['results']}"
+        bench.release(block)
+        await quiet(bench, [block])
+        assert block not in bench.ref.fenced
+        await level_settled(bench)
+
+        # owner flush behind a parked EXPIRE
+        block = cold[2]
+        plant_mixed(bench, block)
+        bench.hold(block)
+        expire = bench.add(OP_EXPIRE, block, deadline=NOW)
+        sweep = bench.add(OP_SWEEP, block, owner=1)
+        await bench.run(30)
+        assert expire["results"] == [RES_PARKED] and sweep["results"] == [RES_PARKED]
+        bench.release(block)
+        await quiet(bench, [block])
+        await level_settled(bench)
+
+        # failed writeback of the block while the EXPIRE waits for it
+        sets = bench.g.cache_blocks // 4
+        pool = cold[4:]
+        blocks = [each for each in pool if each % sets == pool[0] % sets][:5]
+        for each in blocks:
+            plant_mixed(bench, each)
+            bench.held_writes.add(each)
+        seen = len(bench.evictions)
+        for each in blocks:
+            await done(bench, bench.command(OP_RESTART, each, offset=1, deadline=NOW + 9))
+        await bench.wait_for(lambda: [b for _, b in bench.evictions[seen:] if b in blocks], 200,
+                             "an eviction")
+        victim = [b for _, b in bench.evictions[seen:] if b in blocks][0]
+        await bench.wait_for(lambda: bench.writing.get(victim), 500,
+                             f"writeback of block {victim}")
+        expire = bench.add(OP_EXPIRE, victim, deadline=NOW)
+        assert await bench.settle(expire) == RES_PARKED
+        bench.write_errors.add(victim)
+        bench.release_writes(victim)
+        await quiet(bench, [victim])
+        assert expire["status"] == ST_FENCED
+        for each in blocks:
+            bench.release_writes(each)
+        await quiet(bench, blocks)
+        await bench.run(300)
+        await level_settled(bench)
+
+        # reset while an EXPIRE is parked
+        block = cold[3]
+        plant_mixed(bench, block)
+        bench.hold(block)
+        expire = bench.add(OP_EXPIRE, block, deadline=NOW)
+        assert await bench.settle(expire) == RES_PARKED
+        await bench.reset(3)
+        expire = bench.add(OP_EXPIRE, block, deadline=NOW)
+        await done(bench, expire)
+        assert expire["results"] == [RES_PARKED, RES_DONE]
+
+
+@pyuvm.test()
+class SeveralParkedExpires(LcacheTest):
+    """With the command MSHRs held, eight EXPIREs of missing blocks take the
+    two held MSHRs and then every shared one that frees. Several parked
+    EXPIREs then replay against a slow event queue, so each must wait for
+    room for a whole block of events."""
+
+    async def scenario(self, bench):
+        bench.set_knobs(issue=1.0, ar_ready=1.0, read_latency=(20, 60), event_ready=0.3,
+                        drain=0.15)
+        cold = bench.cold_blocks()
+        commands = await fill_command_mshrs(bench, cold[:COMMAND_MSHRS])
+        targets = cold[COMMAND_MSHRS:COMMAND_MSHRS + 8]
+        expires = []
+        for block in targets:
+            bench.plant_block(block, [ARMED] * bench.g.d, deadline=NOW)
+            bench.hold(block)
+            expires.append(bench.add(OP_EXPIRE, block, deadline=NOW))
+        await bench.run(80)
+        parked = [op for op in expires if op["results"][-1:] == [RES_PARKED]]
+        assert len(parked) == 2, f"{len(parked)} EXPIREs parked on the two held MSHRs"
+
+        for block in cold[:6]:
+            bench.release(block)
+        await bench.wait_for(lambda: sum(op["results"][-1:] == [RES_PARKED]
+                                         for op in expires) == 8, 3000,
+                             "eight parked EXPIREs")
+        assert sum(bench.hidden.values()) >= 8
+        for block in targets:
+            bench.release(block)
+        for op in expires:
+            await done(bench, op, limit=6000)
+        for block in cold[6:COMMAND_MSHRS]:
+            bench.release(block)
+        for op in commands:
+            await done(bench, op, limit=6000)
+        assert bench.room_waits, "no EXPIRE waited for event room"
 
 
 # ----------------------------------------------------------------------------
