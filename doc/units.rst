@@ -440,6 +440,17 @@ update passes it. A walk ends at the first level where nothing lies within
 the horizon. Without refused reads a walk of the measurement build takes about 30 cycles when
 every level holds one entry within the horizon.
 
+A prefetched fill that no operation has joined by the time its data has
+arrived is held in its MSHR, without taking a way, while fewer than two such
+fills are held. An operation of the block that merges into a held MSHR
+releases it to the normal install, and its EXPIRE then parks for the few
+cycles of the install instead of the memory latency. A hold that nothing
+joins is dropped at the third 1,024-cycle epoch boundary after the data
+arrived, with no install and no notice, and a prefetch of a held block
+restarts that count. Prefetch MSHRs never count against the 14 of commands.
+A prefetched fill that arrives while two are held, or that parked an
+operation, is installed at once and protected as described next.
+
 A prefetched line stays protected until an EXPIRE executes on it. Any other
 operation that changes the line's minimum ends the protection, and a line
 whose EXPIRE never comes is released at the third 1,024-cycle epoch boundary

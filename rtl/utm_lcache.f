@@ -7,6 +7,7 @@ utm_lcache_mshr.sv
 utm_lcache_wb.sv
 utm_lcache_exec.sv
 utm_lcache_reduce.sv
+utm_lcache_update.sv
 utm_lcache_events.sv
 utm_lcache_fence.sv
 utm_lcache_retry.sv

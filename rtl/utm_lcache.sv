@@ -119,6 +119,7 @@ module utm_lcache
   logic         [BLOCK_BITS-1:0]                tags_victim_block;
   logic                                         tags_victim_dirty;
   logic                                         tags_victim_protect_room;
+  logic                                         tags_epoch_end;
 
   // miss registers
   logic                                         mshr_s0_match;
@@ -578,7 +579,8 @@ module utm_lcache
       .s3_dirty_set       (exec_dirty_set),
       .release_valid      (protect_release),
       .release_line       (protect_release_line),
-      .release_block      (protect_release_block)
+      .release_block      (protect_release_block),
+      .epoch_end          (tags_epoch_end)
   );
 
   // --------------------------------------------------------------------------
@@ -603,6 +605,7 @@ module utm_lcache
       .s0_merge            (s0_merge),
       .s0_prefetch_mark    (s0_is_prefetch && !s0_fenced && !tags_s0_hit && mshr_s0_match),
       .s0_install          (s0_is_install || s0_is_drop),
+      .epoch_end           (tags_epoch_end),
       .wb_release_valid    (wb_release_valid),
       .wb_release_index    (wb_release_index),
       .wb_release_error    (wb_release_error),
@@ -734,83 +737,18 @@ module utm_lcache
       .out_side   (reduce_side)
   );
 
-  // The stored minimum of the line is read and replaced as the result leaves
-  // the tree, and compared in the next stage, so no compare sits behind the
-  // line mux. Results leave in issue order and at most every other cycle, so
-  // the next result of a line always reads the one before it.
-  min_t         [CACHE_BLOCKS-1:0] line_min_q;
-  logic                            compare_valid_q;
-  min_t                            compare_min_q;
-  min_t                            compare_stored_q;
-  reduce_side_t                    compare_side_q;
-  logic                            min_changed;
-
-  // Items without a line (markers of fenced operations, the invalidation of
-  // a newly fenced block) pass the tree but leave the stored minima alone.
-  // Their minimum is sent as invalid, and only the invalidation sets upd.
-  min_t reduce_result;
-
-  assign reduce_result = reduce_side.clear_min ? '0 : reduce_min;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      line_min_q      <= '0;
-      compare_valid_q <= 1'b0;
-    end else begin
-      compare_valid_q <= reduce_valid;
-      if (reduce_valid && !reduce_side.marker) begin
-        line_min_q[reduce_side.line] <= reduce_result;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (reduce_valid) begin
-      compare_min_q    <= reduce_result;
-      compare_stored_q <= line_min_q[reduce_side.line];
-      compare_side_q   <= reduce_side;
-    end
-  end
-
-  assign min_changed = !compare_side_q.marker
-                       && (compare_min_q.valid != compare_stored_q.valid
-                           || (compare_min_q.valid
-                               && (compare_min_q.deadline != compare_stored_q.deadline
-                                   || compare_min_q.slot != compare_stored_q.slot)));
-
-  // The minimum was cleared before the compare
-  logic unused_clear_min;
-
-  assign unused_clear_min = compare_side_q.clear_min;
-
-  // A change of minimum by anything but an EXPIRE ends the line's protection
-  assign protect_release = compare_valid_q && !compare_side_q.fill && !compare_side_q.pop
-                           && min_changed;
-  assign protect_release_line = compare_side_q.line;
-  assign protect_release_block = compare_side_q.block;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lcache_level_upd_valid <= 1'b0;
-      lcache_level_upd       <= '0;
-    end else begin
-      lcache_level_upd_valid <= compare_valid_q && !compare_side_q.fill
-                                && (min_changed || compare_side_q.force_upd || compare_side_q.pop
-                                    || compare_side_q.gate);
-      // Packed in field order, because the formatter reads the field name
-      // min as a keyword
-      if (compare_valid_q) begin
-        lcache_level_upd <= {
-          !compare_side_q.fill && (min_changed || compare_side_q.force_upd),
-          compare_side_q.block,
-          compare_min_q,
-          compare_side_q.pop,
-          compare_side_q.gate,
-          compare_side_q.gate_id
-        };
-      end
-    end
-  end
+  utm_lcache_update u_update (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .reduce_valid          (reduce_valid),
+      .reduce_min            (reduce_min),
+      .reduce_side           (reduce_side),
+      .release_valid         (protect_release),
+      .release_line          (protect_release_line),
+      .release_block         (protect_release_block),
+      .lcache_level_upd_valid(lcache_level_upd_valid),
+      .lcache_level_upd      (lcache_level_upd)
+  );
 
   // --------------------------------------------------------------------------
   // Events

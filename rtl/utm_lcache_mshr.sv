@@ -30,6 +30,7 @@ module utm_lcache_mshr
     input logic               s0_merge,
     input logic               s0_prefetch_mark,
     input logic               s0_install,
+    input logic               epoch_end,
 
     // --------------------------------------------------------------------------
     // Writeback release (O4)
@@ -72,7 +73,8 @@ module utm_lcache_mshr
     MS_ISSUE  = 3'd2,
     MS_READ   = 3'd3,
     MS_FILLED = 3'd4,
-    MS_STAGED = 3'd5
+    MS_STAGED = 3'd5,
+    MS_HELD   = 3'd6
   } mshr_state_e;
 
   // --------------------------------------------------------------------------
@@ -89,6 +91,8 @@ module utm_lcache_mshr
   logic        [    MSHRS-1:0]                 error_q;
   logic        [    MSHRS-1:0]                 drop_q;
   logic        [    MSHRS-1:0]                 clear_q;
+  logic        [    MSHRS-1:0]                 expired_q;
+  logic        [    MSHRS-1:0][  AGE_BITS-1:0] hold_age_q;
 
   logic        [    MSHRS-1:0]                 busy;
   logic        [MSHR_BITS-1:0]                 s0_match_index;
@@ -255,8 +259,48 @@ module utm_lcache_mshr
   assign stage_parked   = parked_q[stage_index_q];
   assign stage_prefetch = prefetch_q[stage_index_q];
   assign stage_error    = error_q[stage_index_q];
-  assign stage_drop     = drop_q[stage_index_q];
+  assign stage_drop     = drop_q[stage_index_q]
+                          || (expired_q[stage_index_q] && parked_q[stage_index_q] == '0);
   assign stage_clear    = clear_q[stage_index_q];
+
+  // --------------------------------------------------------------------------
+  // Held prefetch fills
+  // --------------------------------------------------------------------------
+
+  // A prefetch that nothing joined keeps its filled row in the miss register
+  // instead of taking a way, until an operation of the block merges into it.
+  // At most HOLD_MAX are held. One held into the third epoch end is dropped
+  // unless an operation joined it, so a prediction that did not come true
+  // evicts nothing and frees its register.
+  localparam int unsigned HOLD_MAX = 2;
+
+  logic [MSHRS-1:0] held;
+  logic [MSHRS-1:0] hold_start;
+  logic [MSHRS-1:0] hold_join;
+  logic [MSHRS-1:0] hold_expire;
+  int unsigned      held_count;
+
+  always_comb begin
+    held_count = 0;
+    for (int index = 0; index < MSHRS; index++) begin
+      held[index] = state_q[index] == MS_HELD;
+      if (held[index]) begin
+        held_count++;
+      end
+    end
+  end
+
+  // One burst ends per cycle, so one new hold at a time
+  always_comb begin
+    for (int index = 0; index < MSHRS; index++) begin
+      hold_start[index]  = beat_valid_q && beat_select_q[index] && beat_final[index]
+                           && prefetch_q[index] && parked_q[index] == '0 && !error_q[index]
+                           && !beat_error_q && !(s0_merge && s0_match_index == MSHR_BITS'(index))
+                           && held_count < HOLD_MAX;
+      hold_join[index]   = held[index] && parked_q[index] != '0;
+      hold_expire[index] = held[index] && epoch_end && hold_age_q[index] == AGE_LAST;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Fill buffers
@@ -310,6 +354,8 @@ module utm_lcache_mshr
       error_q    <= '0;
       drop_q     <= '0;
       clear_q    <= '0;
+      expired_q  <= '0;
+      hold_age_q <= '0;
     end else begin
       if (s0_open) begin
         state_q[free_index]    <= s0_open_wait ? MS_WAIT : MS_ISSUE;
@@ -322,12 +368,14 @@ module utm_lcache_mshr
         error_q[free_index]    <= 1'b0;
         drop_q[free_index]     <= 1'b0;
         clear_q[free_index]    <= s0_open_clear;
+        expired_q[free_index]  <= 1'b0;
       end
       if (s0_merge) begin
         parked_q[s0_match_index] <= parked_q[s0_match_index] + 1'b1;
       end
       if (s0_prefetch_mark) begin
         prefetch_q[s0_match_index] <= 1'b1;
+        hold_age_q[s0_match_index] <= '0;
       end
       if (s0_install) begin
         state_q[stage_index_q] <= MS_FREE;
@@ -345,8 +393,16 @@ module utm_lcache_mshr
             error_q[index] <= 1'b1;
           end
           if (beat_final[index]) begin
-            state_q[index] <= MS_FILLED;
+            state_q[index] <= hold_start[index] ? MS_HELD : MS_FILLED;
           end
+        end
+        if (hold_start[index]) begin
+          hold_age_q[index] <= '0;
+        end else if (hold_join[index] || hold_expire[index]) begin
+          state_q[index]   <= MS_FILLED;
+          expired_q[index] <= hold_expire[index] && !hold_join[index];
+        end else if (held[index] && epoch_end) begin
+          hold_age_q[index] <= hold_age_q[index] + 1'b1;
         end
       end
       if (wb_release_valid) begin

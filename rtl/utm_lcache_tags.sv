@@ -60,9 +60,10 @@ module utm_lcache_tags
     // Minimum changes after the reduction
     // --------------------------------------------------------------------------
 
-    input logic                  release_valid,
-    input logic [ LINE_BITS-1:0] release_line,
-    input logic [BLOCK_BITS-1:0] release_block
+    input  logic                  release_valid,
+    input  logic [ LINE_BITS-1:0] release_line,
+    input  logic [BLOCK_BITS-1:0] release_block,
+    output logic                  epoch_end
 );
 
   // --------------------------------------------------------------------------
@@ -262,7 +263,6 @@ module utm_lcache_tags
   // at the third epoch end after it was protected, and a prefetch that hits a
   // protected line renews it.
   logic [EPOCH_BITS-1:0] epoch_q;
-  logic                  epoch_end;
   logic                  s0_protect_set;
   logic                  release_current;
 

@@ -148,6 +148,37 @@ async def test_handover(dut):
 
 
 @cocotb.test()
+async def test_back_to_back_handover(dut):
+    """STOPs with handover, RESTARTs and a HARVEST of one resident block, each
+    issued in the slot after the one before. Every operation must see the
+    RESERVED entries and the minimum written just ahead of it, so no slot is
+    reserved twice and every update matches the model."""
+    env = await started(dut)
+    block = 4
+    entries = [armed(env.now + 50 + n) for n in range(env.geo.d)]
+    entries[-1] = Entry(state=ENT_FREE, gen=9)
+    env.load_block(block, entries)
+    stale_stop(env, block, 1)
+    await env.drain()
+
+    begin_handed = len(env.handed)
+    begin_harvested = len(env.harvested)
+    ops = []
+    for offset in range(0, env.geo.d - 1, 2):
+        ops.append(env.issue(OP_STOP, block, offset=offset, gen=GEN, owner=OWNER, handover=1))
+        ops.append(env.issue(OP_RESTART, block, offset=offset + 1, gen=GEN, owner=OWNER,
+                             deadline=env.now + 7 + offset))
+    ops.append(env.issue(OP_HARVEST, block))
+    await env.drain()
+
+    issued = [op["issued"][0] for op in ops]
+    assert min(b - a for a, b in zip(issued, issued[1:])) == 2, f"issue cycles {issued}"
+    slots = [(b, chosen) for b, chosen, _ in list(env.handed)[begin_handed:]]
+    slots += [(b, offset) for b, offset, _ in list(env.harvested)[begin_harvested:]]
+    assert slots and len(slots) == len(set(slots)), f"a slot was reserved twice: {slots}"
+
+
+@cocotb.test()
 async def test_hit_rate(dut):
     env = await started(dut)
     block = 2
@@ -299,8 +330,19 @@ async def test_retry_shadow_pinned(dut):
 
 
 async def prefetch(env, block):
+    """A prefetch that is installed at once. Two filler blocks take the two
+    MSHRs that may hold a prefetched fill, and a prefetch of a held block
+    renews its hold."""
+    for filler in fillers(env):
+        if filler not in env.model.blocks:
+            env.load_block(filler, [Entry(state=ENT_FREE)] * env.geo.d)
+        env.prefetches.append(filler)
     env.prefetches.append(block)
     await env.wait_until(lambda: is_resident(env, block), 400)
+
+
+def fillers(env):
+    return [env.geo.blocks - 1 - n for n in range(2)]
 
 
 async def pin(env, blocks):

@@ -96,6 +96,7 @@ class LcacheBench:
             "buffer": 2 * self.g.d,
             "issue": 0.7,
             "overlap": 1,
+            "offer_delay": 0,
         }
         base.update(changes)
         self.knobs = base
@@ -106,6 +107,8 @@ class LcacheBench:
             self.ref.words[slot] = self._read_entry(slot)
         self.queues = {}
         self.offer = None
+        self.offer_from = 0
+        self.offer_driven = False
         self.inflight = deque()
         self.win_free = list(range(64))
         self.expect = {"update": deque(), "event": deque(), "count": deque()}
@@ -348,6 +351,8 @@ class LcacheBench:
             self._issue_allowed(op)
             op["state"] = "offered"
             self.offer = op
+            # a window with a deeper issue path hands its choice over later
+            self.offer_from = self.cycle + self.knobs["offer_delay"]
 
     # ------------------------------------------------------------------------
     # Cycle
@@ -387,12 +392,13 @@ class LcacheBench:
         g = self.g
 
         # operation taken
-        if self.offer is not None and int(dut.lcache_order_op_ready.value):
+        if self.offer is not None and self.offer_driven and int(dut.lcache_order_op_ready.value):
             op = self.offer
             self.offer = None
             if op["kind"] == OP_EXPIRE and not self.room:
                 raise AssertionError("EXPIRE taken while evq_lcache_room was low")
             op["state"] = "inflight"
+            op.setdefault("issued", []).append(self.cycle)
             self.inflight.append(op)
             self.note(f"issue {self._text(op)}")
 
@@ -725,7 +731,8 @@ class LcacheBench:
         k = self.knobs
 
         self._next_offer()
-        dut.order_lcache_op_valid.value = int(self.offer is not None)
+        self.offer_driven = self.offer is not None and self.cycle >= self.offer_from
+        dut.order_lcache_op_valid.value = int(self.offer_driven)
         if self.offer is not None:
             dut.order_lcache_op.value = g.op.pack(**self.offer)
         dut.root_lcache_prefetch_valid.value = int(self.prefetch_offer is not None)

@@ -309,6 +309,57 @@ class RetryThenFreedMshr(LcacheTest):
             bench.release(block)
 
 
+def offer(bench, op, delay=0):
+    """Offer one operation by hand, presented after a delay, as a window
+    whose choice waits in its issue register."""
+    assert bench.offer is None, "an offer is pending"
+    op["replay"] = int(op["state"] == "notified")
+    if "win" not in op:
+        op["win"] = bench.win_free.pop(0)
+    bench._issue_allowed(op)
+    op["state"] = "offered"
+    bench.offer = op
+    bench.offer_from = bench.cycle + delay
+
+
+@pyuvm.test()
+class RetryThenHeldIssue(LcacheTest):
+    """The pipeline model's case. A parks and its fill pins the line. B,
+    chosen while A was in flight, reaches the pinned line and is retried.
+    A's replay unpins the line, and C, chosen before B's retry came back, is
+    handed over after it. C must not run ahead of B."""
+
+    async def scenario(self, bench):
+        bench.set_knobs(issue=0.0, ar_ready=1.0, read_latency=(20, 30))
+        block = bench.cold_blocks()[0]
+        bench.plant_block(block, [ARMED] * bench.g.d, deadline=NOW + 500)
+        bench.hold(block)
+        first = bench.command(OP_RESTART, block, offset=0)
+        second = bench.command(OP_STOP, block, offset=1)
+        third = bench.command(OP_RESTART, block, offset=1)
+
+        offer(bench, first)
+        await bench.wait_for(lambda: first["state"] == "inflight", 20, "the issue of A")
+        offer(bench, second, delay=1000)
+        await bench.wait_for(lambda: first["results"], 20, "the result of A")
+        assert first["results"] == [RES_PARKED]
+        bench.release(block)
+        await bench.wait_for(lambda: first["state"] == "notified", 300, "the fill notice")
+        bench.offer_from = bench.cycle
+        await bench.wait_for(lambda: second["state"] == "inflight", 20, "the issue of B")
+        offer(bench, first)
+        await bench.wait_for(lambda: first["state"] == "inflight", 20, "the replay of A")
+        offer(bench, third, delay=12)
+        await bench.wait_for(lambda: second["results"], 20, "the result of B")
+        assert second["results"] == [RES_RETRY], f"B answered {second['results']}"
+        assert third["state"] == "offered", "C was handed over before B's retry came back"
+
+        bench.set_knobs(issue=1.0, ar_ready=1.0, read_latency=(20, 30))
+        await done(bench, third)
+        assert third["results"][0] == RES_RETRY, f"C answered {third['results']}"
+        assert second["status"] == ST_OK and third["status"] == ST_STALE
+
+
 @pyuvm.test()
 class RetryThenFailedFill(LcacheTest):
     """PM-2, SLVERR case. As above, but the held fill that frees the MSHR
@@ -562,28 +613,94 @@ class MissOnPrefetch(LcacheTest):
         assert [b for _, b in bench.notices] == [block]
 
 
+HOLD_MAX = 2
+EPOCH = 1024
+
+
+async def prefetched(bench, block):
+    """Offer a prefetch and wait until its fill data has arrived."""
+    bench.prefetch_offer = block
+    await bench.wait_for(lambda: bench.prefetch_offer is None, 200, f"prefetch of {block} taken")
+    await bench.wait_for(lambda: any(b == block for _, b in bench.fills_sent), 500,
+                         f"fill data of prefetched block {block}")
+    await bench.run(20)
+
+
 @pyuvm.test()
-class PrefetchOnly(LcacheTest):
-    """Prefetches that park nothing. Each is installed without a fill notice
-    and the next operation on the block hits, also after an operation has
-    run on an earlier prefetched line."""
+class PrefetchHeld(LcacheTest):
+    """Prefetches that park nothing keep their rows in their MSHRs, two at a
+    time, and a third is installed without a fill notice. An operation on a
+    held block joins its MSHR, parks and replays, with no second read."""
 
     async def scenario(self, bench):
         bench.set_knobs(issue=1.0, ar_ready=1.0, read_latency=(5, 20))
-        for block in bench.cold_blocks()[:3]:
+        blocks = bench.cold_blocks()[:HOLD_MAX + 1]
+        for block in blocks:
             bench.plant_for(OP_RESTART, block)
-            bench.prefetch_offer = block
-            await bench.wait_for(lambda: bench.prefetch_offer is None, 200,
-                                 f"prefetch of {block} taken")
-            await bench.wait_for(lambda: block in bench.resident(), 500,
-                                 f"install of prefetched block {block}")
-            await bench.run(20)
-            hit = bench.command(OP_RESTART, block)
-            await done(bench, hit)
-            assert hit["results"] == [RES_DONE], f"{bench._text(hit)} answered {hit['results']}"
-            assert len(bench.reads_of(block)) == 1
-            await bench.run(50)
+            await prefetched(bench, block)
+        resident = bench.resident()
+        assert [block in resident for block in blocks] == [False] * HOLD_MAX + [True], \
+            f"prefetched {blocks}, resident {sorted(resident)}"
         assert not bench.notices, f"fill notices for prefetches: {bench.notices}"
+
+        for block in blocks:
+            op = bench.command(OP_RESTART, block)
+            await done(bench, op)
+            held = block != blocks[-1]
+            want = [RES_PARKED, RES_DONE] if held else [RES_DONE]
+            assert op["results"] == want, f"{bench._text(op)} answered {op['results']}"
+            assert len(bench.reads_of(block)) == 1, f"block {block} read again"
+        assert [b for _, b in bench.notices] == blocks[:HOLD_MAX]
+
+
+@pyuvm.test()
+class PrefetchHeldJoinedByExpire(LcacheTest):
+    """The EXPIRE of a held prefetch joins it. It parks and hides its block
+    for the few cycles of the install, and runs without a second read."""
+
+    async def scenario(self, bench):
+        bench.set_knobs(issue=1.0, ar_ready=1.0, read_latency=(30, 60))
+        block = bench.cold_blocks()[0]
+        bench.plant_block(block, [ARMED] * bench.g.d, deadline=NOW)
+        await prefetched(bench, block)
+        assert block not in bench.resident()
+        expire = bench.add(OP_EXPIRE, block, deadline=NOW)
+        await done(bench, expire)
+        assert expire["results"] == [RES_PARKED, RES_DONE]
+        assert len(bench.reads_of(block)) == 1
+        waited = bench.cycle - expire["issued"][0]
+        assert waited < 30, f"the EXPIRE of a held fill took {waited} cycles"
+        await level_settled(bench)
+
+
+@pyuvm.test()
+class PrefetchHeldExpires(LcacheTest):
+    """A held prefetch that nothing joins is dropped at the third epoch end,
+    without an install or a notice, and frees its MSHR. A later operation
+    on the block misses and reads it again. A prefetch of a held block
+    renews the hold."""
+
+    async def scenario(self, bench):
+        bench.set_knobs(issue=1.0, ar_ready=1.0, read_latency=(5, 20))
+        dropped, renewed = bench.cold_blocks()[:2]
+        for block in (dropped, renewed):
+            bench.plant_for(OP_RESTART, block)
+            await prefetched(bench, block)
+        for _ in range(4):
+            await bench.run(EPOCH // 2)
+            bench.prefetch_offer = renewed
+        await bench.run(EPOCH)
+        assert dropped not in bench.resident() and renewed not in bench.resident()
+        assert not bench.installs and not bench.notices
+
+        late = bench.command(OP_RESTART, dropped)
+        kept = bench.command(OP_RESTART, renewed)
+        await done(bench, late)
+        await done(bench, kept)
+        assert len(bench.reads_of(dropped)) == 2, "a dropped prefetch was not read again"
+        assert len(bench.reads_of(renewed)) == 1, "a renewed hold was dropped"
+        assert late["results"] == [RES_PARKED, RES_DONE]
+        assert kept["results"] == [RES_PARKED, RES_DONE]
 
 
 # ----------------------------------------------------------------------------
