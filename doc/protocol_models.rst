@@ -28,14 +28,17 @@ from the parked operations are errors.
 
 ``utm_pipeline.m`` describes the leaf cache cycle by cycle, with the window
 around it. An operation passes a tag stage (verdict from tags, MSHRs, pins and
-the retry shadow), a read stage (RAM read) and a write stage (RAM write and
-result). The window sees a result in the cycle after the write stage and
-issues at most one operation every other cycle, which is the architecture's
-rate of one operation per two cycles. All tables are modelled: tags, in-flight
-counts per way, pins, MSHRs and the writeback entry. Every decision of a cycle
-reads the registers as they were at the clock edge. The pipeline model was
-written for the earlier issue rule, under which several operations of one
-block could be in the leaf cache, and it has no memory errors.
+the retry records), a read stage (RAM read) and a write stage (RAM write and
+result). The window keeps the issue rules of the leaf-operation interface, so
+several operations of one block can be in the leaf cache at once. It loads its
+issue register from its state before the cycle's result, as a registered pick
+does, and the leaf cache takes the register in at most every other cycle and
+may refuse any slot. All tables are modelled: tags, in-flight counts per way,
+pins, MSHRs, the writeback entry and the retry records. Every decision of a
+cycle reads the registers as they were at the clock edge. The pipeline model
+has no memory errors. The message model still issues only the oldest
+operation of each block (``ISSUE_OLDEST``) and has not been rerun with the
+back-to-back rule.
 
 2 Sizes
 =======
@@ -53,6 +56,7 @@ MSHRs (held for EXPIRE)          2 (1)         2 (1)
 Writeback entries                1             1
 Window entries                   3             3
 Held window entry (fence clear)  1             0
+Retry records                    0             3
 Operations per run               4             4
 Fence clears per run             1             0
 Prefetches per run               1             0
@@ -128,7 +132,7 @@ takes most of the message model's time.
 Model                             States    Rules fired Time (s) Result
 ================================= ========= =========== ======== ======
 utm_message                       2,036,487 5,777,855   98       pass
-utm_pipeline                      144,245   350,565     14       pass
+utm_pipeline                      655,091   2,616,330   136      pass
 utm_message, two memory errors    2,750,540 7,887,211   285      pass
 ================================= ========= =========== ======== ======
 
@@ -143,13 +147,15 @@ The protocol text leaves the points below open. The models take these
 choices, and both pass with them. Points 1 to 8 were taken for the first
 issue rule. Points 9 to 16 come with memory errors and fence clears.
 
-1. Retry shadow. When the leaf cache answers RES_RETRY to an operation of a
-   block, it answers RES_RETRY to every later operation of that block that is
-   not a replay, until the window has seen the first RES_RETRY. In the
-   pipeline this lasts 3 cycles after the tag-stage verdict (constant
-   ``SHADOW``), which is the time from the verdict to the first issue that
-   knows of it. Under the oldest-operation issue rule no later operation of
-   the block can be in the leaf cache, so the message model leaves the shadow
+1. Retry records. When the leaf cache answers RES_RETRY to an operation of a
+   block for a reason of its own, it keeps a record of the block and the
+   window entry. The record answers RES_RETRY to every later operation of
+   the block that is not a replay and not the retried operation itself. It
+   ends after it has checked the first operation taken in a cycle after its
+   RES_RETRY reached the window, because the window may have chosen that
+   operation before it saw the retry. A retry given by a record leaves no
+   record. Under the oldest-operation issue rule no later operation of the
+   block can be in the leaf cache, so the message model leaves the records
    out (``RETRY_SHADOW``).
 2. Replays pass the shadow and the pin check, and a replay decrements the pin
    of its line at its tag-stage verdict. The operation in the tag stage is
@@ -216,8 +222,10 @@ issue rule. Points 9 to 16 come with memory errors and fence clears.
 
 Each case below was found with the decision named in it switched off. The
 constants ``RETRY_SHADOW``, ``ISSUE_OLDEST``, ``CLEAR_FENCE_AT_ENTRY``,
-``ERROR_NOTICE`` and ``WB_ERROR_CANCELS_FILL`` (message model), ``SHADOW``,
+``ERROR_NOTICE`` and ``WB_ERROR_CANCELS_FILL`` (message model),
 ``INSTALL_INTERLOCK`` and ``INSTALL_PRIORITY`` (pipeline model) switch them.
+Case 6.9 was found with the end of a retry record changed in the model's
+text.
 Cases 6.1 and 6.4 were found under the first issue rule, which let several
 operations of a block into the leaf cache, and the oldest-operation rule
 removes them as well.
@@ -369,6 +377,26 @@ replays and completes FENCED.
 Seen. The fill is issued once the write response has returned, reads the
 stale copy in memory and installs it for a fenced block (fence check).
 
+6.9 Operation chosen before a retry came back
+----------------------------------------------
+
+Found by the pipeline model with each retry record ended as soon as its
+RES_RETRY reached the window.
+
+Stimulus. A RESTART of block 1 misses and parks, and its fill is installed
+with one pin. An EXPIRE of block 1, chosen while the RESTART was in flight,
+reaches the pinned line and is answered RES_RETRY. The window replays the
+RESTART, and in the cycle in which the EXPIRE's RES_RETRY arrives it loads a
+HARVEST of block 1 into its issue register, from its state before that
+result.
+
+Expected. The HARVEST runs after the EXPIRE.
+
+Seen. The replay has released the pin, the record has already ended, and the
+HARVEST hits and executes ahead of the retried EXPIRE (O1 check). The record
+must also check the first operation taken after its retry has reached the
+window.
+
 7 Test cases
 ============
 
@@ -451,6 +479,10 @@ PM-16   order      EXPIRE of block B parked, its fill notice after a fill
                    error, then FENCE_CLEAR of B entered behind it. The clear
                    must not be issued until the EXPIRE has its RES_DONE
                    (case 6.6).
+PM-17   lcache     Case 6.9 with the window's choices made by hand
+                   (RetryThenHeldIssue). The third operation is handed over
+                   after the second one's RES_RETRY and must be answered
+                   RES_RETRY and complete after it.
 ======= ========== ============================================================
 
 8 Limits of the models

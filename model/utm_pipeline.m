@@ -12,8 +12,8 @@ const
   WINDOW       : 3;
   OPS          : 4;
 
-  -- cycles from a RES_RETRY in the tag stage until the window has seen it
-  SHADOW       : 3;
+  -- retry records held at once
+  RECORDS      : 3;
   -- cycles from an install until every RES_PARKED ahead of it has left
   NOTICE_DELAY : 2;
 
@@ -36,6 +36,7 @@ type
   kind_e    : enum { HARVEST, START, STOP, RESTART, EXPIRE };
   slot_e    : enum { WAITING, ISSUED, PARKED, RETRIED, REPLAY };
   verdict_e : enum { HIT, PARK, RETRY };
+  record_e  : enum { R_PENDING, R_ANSWERED, R_SPENT };
   mshr_e    : enum { M_IDLE, M_WAIT_WB, M_READ, M_FILLED };
 
   entry_t : record
@@ -97,6 +98,22 @@ type
     verdict : verdict_e;
   end;
 
+  -- A retry record is answered once its RES_RETRY has reached the window,
+  -- and spent by the first operation taken in a later cycle, which it still
+  -- checks.
+  record_t : record
+    valid : boolean;
+    block : block_t;
+    win   : win_t;
+    state : record_e;
+  end;
+
+  issue_t : record
+    valid  : boolean;
+    win    : win_t;
+    replay : boolean;
+  end;
+
 var
   window       : array [win_t] of window_entry_t;
   window_count : count_t;
@@ -113,7 +130,9 @@ var
   line         : array [way_t] of line_t;
   mshr         : array [mshr_t] of mshr_entry_t;
   wb           : array [wb_t] of wb_entry_t;
-  shadow       : array [block_t] of 0..SHADOW;
+  retry_record : array [0..RECORDS-1] of record_t;
+  issue_reg    : issue_t;
+  taking       : issue_t;
 
   memory       : array [block_t] of entry_t;
   truth        : array [block_t] of entry_t;
@@ -222,6 +241,21 @@ begin
   undefine stage.data;
 end;
 
+procedure clear_issue(var item: issue_t);
+begin
+  item.valid := false;
+  undefine item.win;
+  undefine item.replay;
+end;
+
+procedure clear_record(var item: record_t);
+begin
+  item.valid := false;
+  undefine item.block;
+  undefine item.win;
+  undefine item.state;
+end;
+
 procedure remove_entry(win: win_t);
 begin
   for index: win_t do
@@ -230,6 +264,17 @@ begin
   window_count := window_count - 1;
   undefine window[window_count];
   if tag_stage.valid & tag_stage.win > win then tag_stage.win := tag_stage.win - 1; end;
+  if issue_reg.valid & issue_reg.win > win then issue_reg.win := issue_reg.win - 1; end;
+  if taking.valid & taking.win > win then taking.win := taking.win - 1; end;
+  for index: 0..RECORDS-1 do
+    if retry_record[index].valid then
+      if retry_record[index].win = win then
+        clear_record(retry_record[index]);
+      elsif retry_record[index].win > win then
+        retry_record[index].win := retry_record[index].win - 1;
+      end;
+    end;
+  end;
   if read_stage.valid & read_stage.win > win then read_stage.win := read_stage.win - 1; end;
   if write_stage.valid & write_stage.win > win then write_stage.win := write_stage.win - 1; end;
 end;
@@ -248,6 +293,11 @@ begin
               if other < win
                  & (window[other].state = PARKED | window[other].state = RETRIED
                     | window[other].state = REPLAY) then
+                eligible := false;
+              end;
+              -- a retried operation goes again only after the younger
+              -- operations issued behind it have their results
+              if other > win & entry.state = RETRIED & window[other].state = ISSUED then
                 eligible := false;
               end;
             end;
@@ -272,7 +322,14 @@ begin
     switch result.verdict
     case HIT:   remove_entry(result.win);
     case PARK:  window[result.win].state := PARKED;
-    case RETRY: window[result.win].state := RETRIED;
+    case RETRY:
+      window[result.win].state := RETRIED;
+      for index: 0..RECORDS-1 do
+        if retry_record[index].valid & retry_record[index].win = result.win
+           & retry_record[index].state = R_PENDING then
+          retry_record[index].state := R_ANSWERED;
+        end;
+      end;
     end;
   end;
   if notice.valid & notice.wait = 0 then
@@ -331,6 +388,43 @@ begin
   end;
 end;
 
+function shadowed(stage: stage_t): boolean;
+begin
+  if stage.replay then return false; end;
+  for index: 0..RECORDS-1 do
+    if retry_record[index].valid & retry_record[index].block = stage.block
+       & retry_record[index].win != stage.win then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+-- A retry that no record gave leaves one, and the records spent by the
+-- operation in the tag stage end after its check
+procedure update_records(stage: stage_t; verdict: verdict_e; was_shadowed: boolean);
+var placed: boolean;
+begin
+  for index: 0..RECORDS-1 do
+    if retry_record[index].valid & retry_record[index].state = R_SPENT then
+      clear_record(retry_record[index]);
+    end;
+  end;
+  if verdict = RETRY & !was_shadowed then
+    placed := false;
+    for index: 0..RECORDS-1 do
+      if !placed & !retry_record[index].valid then
+        retry_record[index].valid := true;
+        retry_record[index].block := stage.block;
+        retry_record[index].win   := stage.win;
+        retry_record[index].state := R_PENDING;
+        placed := true;
+      end;
+    end;
+    assert placed "no free retry record";
+  end;
+end;
+
 -- tag stage verdict from the tables at the clock edge
 procedure tag_step(var next_read: stage_t);
 var way: 0..WAYS; index: 0..MSHRS; kind: kind_e;
@@ -339,7 +433,7 @@ begin
   if tag_stage.valid then
     kind := window[tag_stage.win].kind;
     way := line_of(tag_stage.block);
-    if shadow[tag_stage.block] > 0 & !tag_stage.replay then
+    if shadowed(tag_stage) then
       next_read.verdict := RETRY;
     elsif way != WAYS then
       if line[way].pin > 0 & !tag_stage.replay then
@@ -391,10 +485,14 @@ begin
     reference[block].state := FREE;  reference[block].deadline := 0;
     memory[block].state    := FREE;  memory[block].deadline    := 0;
     truth[block].state     := FREE;  truth[block].deadline     := 0;
-    shadow[block] := 0;
   end;
   clear_stage(tag_stage);
   clear_stage(read_stage);
+  clear_issue(issue_reg);
+  clear_issue(taking);
+  for index: 0..RECORDS-1 do
+    clear_record(retry_record[index]);
+  end;
   clear_stage(write_stage);
   result.valid := false;
   undefine result.win;
@@ -433,7 +531,7 @@ end;
 -- Inputs of the cycle: an operation entering the window (kind, block) or none,
 -- a read response for one MSHR or none, and a write response or none.
 ruleset enter: boolean; kind: kind_e; block: block_t;
-        read_answer: 0..MSHRS; write_answer: boolean do
+        read_answer: 0..MSHRS; write_answer: boolean; take: boolean do
   rule "cycle"
     (enter | (kind = HARVEST & block = 0))
     & (!enter | (entered < OPS & window_count < WINDOW
@@ -446,7 +544,7 @@ ruleset enter: boolean; kind: kind_e; block: block_t;
   ==>
   var next_read: stage_t; next_result: result_t; candidate: 0..WINDOW;
       install: 0..MSHRS; victim: 0..WAYS; tag_block: block_t; freed: block_t;
-      waiting: boolean;
+      waiting: boolean; was_shadowed: boolean; took: boolean;
       start_inflight: array [way_t] of 0..3; start_pin: array [way_t] of count_t;
   begin
     -- registers at the clock edge, for the install decision
@@ -479,6 +577,32 @@ ruleset enter: boolean; kind: kind_e; block: block_t;
       end;
     end;
 
+    -- The leaf cache takes the issue register in its slot. Records answered
+    -- before this cycle are spent by that operation.
+    took := take & issue_reg.valid & !issued_last
+            & !(INSTALL_PRIORITY & waiting & victim = WAYS);
+    if took then
+      taking := issue_reg;
+      for index: 0..RECORDS-1 do
+        if retry_record[index].valid & retry_record[index].state = R_ANSWERED then
+          retry_record[index].state := R_SPENT;
+        end;
+      end;
+      clear_issue(issue_reg);
+    end;
+
+    -- The window loads its issue register from its state before this
+    -- cycle's result, as a registered pick does
+    if !issue_reg.valid then
+      candidate := issue_candidate();
+      if candidate != WINDOW then
+        issue_reg.valid  := true;
+        issue_reg.win    := candidate;
+        issue_reg.replay := window[candidate].state = REPLAY;
+        window[candidate].state := ISSUED;
+      end;
+    end;
+
     -- window takes last cycle's result and notice
     window_receive();
 
@@ -488,11 +612,11 @@ ruleset enter: boolean; kind: kind_e; block: block_t;
     if read_stage.valid & read_stage.verdict = HIT then
       write_stage.data := line[read_stage.way].data;
     end;
+    was_shadowed := tag_stage.valid & shadowed(tag_stage);
     tag_step(next_read);
-    for block: block_t do
-      if shadow[block] > 0 then shadow[block] := shadow[block] - 1; end;
+    if tag_stage.valid then
+      update_records(tag_stage, next_read.verdict, was_shadowed);
     end;
-    if next_read.valid & next_read.verdict = RETRY then shadow[next_read.block] := SHADOW; end;
     read_stage := next_read;
     result := next_result;
     if !result.valid then undefine result.win; undefine result.verdict; end;
@@ -540,20 +664,16 @@ ruleset enter: boolean; kind: kind_e; block: block_t;
       end;
     end;
 
-    -- window issues at most one operation every other cycle
-    candidate := WINDOW;
-    if !issued_last & !(INSTALL_PRIORITY & waiting & victim = WAYS) then
-      candidate := issue_candidate();
-    end;
-    if candidate != WINDOW then
+    -- the leaf cache takes at most one operation every other cycle
+    if took then
       tag_stage.valid  := true;
-      tag_stage.win    := candidate;
-      tag_stage.replay := window[candidate].state = REPLAY;
-      tag_stage.block  := window[candidate].block;
+      tag_stage.win    := taking.win;
+      tag_stage.replay := taking.replay;
+      tag_stage.block  := window[taking.win].block;
       undefine tag_stage.verdict;
       undefine tag_stage.way;
       undefine tag_stage.data;
-      window[candidate].state := ISSUED;
+      clear_issue(taking);
       issued_last := true;
     else
       clear_stage(tag_stage);
@@ -596,5 +716,5 @@ invariant "O8: every START ends once"
   starts = stops + expired + armed_count();
 
 liveness "every operation completes"
-  window_count = 0 & !tag_stage.valid & !read_stage.valid & !write_stage.valid
+  window_count = 0 & !issue_reg.valid & !tag_stage.valid & !read_stage.valid & !write_stage.valid
   & !result.valid & !notice.valid;
