@@ -33,15 +33,15 @@ module utm_lcache_retry
   localparam int unsigned RECORD_AGE_BITS = 3;
   localparam logic [RECORD_AGE_BITS-1:0] AGE_SPENT = 3'd5;
 
-  logic [RECORDS-1:0]                 valid_q;
-  logic [RECORDS-1:0][BLOCK_BITS-1:0] block_q;
-  logic [RECORDS-1:0][  WIN_BITS-1:0] win_q;
+  logic [RECORDS-1:0]                      valid_q;
+  logic [RECORDS-1:0][     BLOCK_BITS-1:0] block_q;
+  logic [RECORDS-1:0][       WIN_BITS-1:0] win_q;
   logic [RECORDS-1:0][RECORD_AGE_BITS-1:0] age_q;
 
-  logic [RECORDS-1:0]                 hit;
-  logic [RECORDS-1:0]                 spent;
-  logic [RECORDS-1:0]                 free;
-  logic [RECORDS-1:0]                 place;
+  logic [RECORDS-1:0]                      hit;
+  logic [RECORDS-1:0]                      spent;
+  logic [RECORDS-1:0]                      free;
+  logic [RECORDS-1:0]                      place;
 
   always_comb begin
     for (int index = 0; index < RECORDS; index++) begin
