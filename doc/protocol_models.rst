@@ -36,9 +36,9 @@ does, and the leaf cache takes the register in at most every other cycle and
 may refuse any slot. All tables are modelled: tags, in-flight counts per way,
 pins, MSHRs, the writeback entry and the retry records. Every decision of a
 cycle reads the registers as they were at the clock edge. The pipeline model
-has no memory errors. The message model still issues only the oldest
-operation of each block (``ISSUE_OLDEST``) and has not been rerun with the
-back-to-back rule.
+has no memory errors. In ``make model`` the message model issues only the
+oldest operation of each block (``ISSUE_OLDEST``). Its back-to-back form is
+run by hand (section 4).
 
 2 Sizes
 =======
@@ -134,7 +134,21 @@ Model                             States    Rules fired Time (s) Result
 utm_message                       2,036,487 5,777,855   98       pass
 utm_pipeline                      655,091   2,616,330   136      pass
 utm_message, two memory errors    2,750,540 7,887,211   285      pass
+utm_message, back-to-back issue   about     not read    385      safety
+                                  13.26 M                        pass,
+                                                                 liveness
+                                                                 stopped
 ================================= ========= =========== ======== ======
+
+The back-to-back row sets ``ISSUE_OLDEST`` false and ``RETRY_SHADOW`` and
+``WAIT_BEHIND`` true, with ``CHANNEL`` at 7. The window then issues under the
+rules of the leaf-operation interface, a RES_RETRY shadows the operations of
+its block issued before the window saw it, and operations behind a parked one
+wait (decision 17). Every safety property held in the states explored in
+385 s (the per-thread counts summed to about 13.26 million), but the
+liveness pass had 13 million constraints left after a further 5 minutes and
+was stopped. Progress under back-to-back issue is therefore shown only by
+the pipeline model, which has no memory errors or fence clears.
 
 The last row changes ``MEM_ERRORS`` to 2 and is run by hand, because it comes
 too close to the time limit. Cases 6.5 to 6.8 of section 6 were found by runs
@@ -145,7 +159,8 @@ of the safety properties alone, each with one switch of the model changed.
 
 The protocol text leaves the points below open. The models take these
 choices, and both pass with them. Points 1 to 8 were taken for the first
-issue rule. Points 9 to 16 come with memory errors and fence clears.
+issue rule. Points 9 to 16 come with memory errors and fence clears, and
+points 17 and 18 with back-to-back issue.
 
 1. Retry records. When the leaf cache answers RES_RETRY to an operation of a
    block for a reason of its own, it keeps a record of the block and the
@@ -216,6 +231,21 @@ issue rule. Points 9 to 16 come with memory errors and fence clears.
 16. Whether a block fenced by a read error can also suffer a write error is
     settled by the model. It cannot, because a fenced block is never
     resident and so is never written back.
+
+17. Operations behind a parked operation of their block wait
+    (``WAIT_BEHIND``). An operation that finds an open MSHR of its block or
+    its line pinned for replays parks or retries, also when the block is
+    fenced or when it is a fence clear with nothing to clear. A replay of a
+    fenced block that finds the line of a fence clear's refill gives up its
+    pin. Operations of a fenced block may still complete ahead of older ones
+    whose MSHR a fill error has released, because all of them end with no
+    effect. None passes a fence clear, unless the clear's own refill has
+    failed.
+18. In the back-to-back form, software writes FENCE_CLEAR only when no
+    result of the block is on the way to the window. It learns of the fence
+    from the error log, which takes far longer than the result path of a
+    few cycles. Without this assumption the window could issue the clear
+    before it sees that an older operation parked, which is case 6.6.
 
 6 Counterexamples
 =================

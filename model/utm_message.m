@@ -19,9 +19,12 @@ const
 
   -- only the oldest operation of a block in the window is issued
   ISSUE_OLDEST          : true;
-  -- RES_RETRY answers every younger issued operation of the block. With
-  -- ISSUE_OLDEST no such operation exists, so the shadow is left out.
+  -- RES_RETRY answers every operation of the block issued before the window
+  -- saw it. With ISSUE_OLDEST no such operation exists.
   RETRY_SHADOW          : false;
+  -- an operation behind a parked one of its block parks or retries, also
+  -- when its block is fenced or it is a fence clear with nothing to clear
+  WAIT_BEHIND           : false;
   -- a fence clear acts only on a block that was fenced when it entered
   CLEAR_FENCE_AT_ENTRY  : true;
   -- a failed fill, or a failed writeback that a fill waits for, sends a notice
@@ -390,6 +393,24 @@ begin
   end;
 end;
 
+-- Operations of a fenced block may complete among themselves in any order,
+-- because none of them touches the block. None may pass a fence clear
+-- unless the clear's refill has failed, so that it too ends with no effect.
+procedure check_fenced_order(win: win_t);
+var block: block_t;
+begin
+  block := window[win].block;
+  for other: win_t do
+    if other < win & window[other].block = block & !window[other].executed then
+      assert !ISSUE_OLDEST
+             & (window[other].kind != FENCE_CLEAR
+                | (window[other].state != WAITING & window[other].state != RETRIED
+                   & mshr_of(block) = MSHRS & line_of(block) = WAYS))
+        "O1: fenced operation completed ahead of an older one";
+    end;
+  end;
+end;
+
 -- a LOST event ends the live timer held in value
 procedure deliver_lost(block: block_t; value: entry_t);
 begin
@@ -433,7 +454,7 @@ end;
 procedure execute_fenced(win: win_t);
 begin
   alias entry: window[win] do
-    if ISSUE_OLDEST then check_order(win); end;
+    check_fenced_order(win);
     -- the response of a START was sent at window entry, so its timer ends as LOST
     if entry.kind = START then open_starts := open_starts - 1; end;
     entry.executed := true;
@@ -545,11 +566,16 @@ end;
 -- Software zeroes a block fenced by a write error before it writes the clear
 -- for it. Under CLEAR_FENCE_AT_ENTRY a clear of a block that is not fenced
 -- completes at once and touches nothing, so software writes one only when
--- that rule is off and the clear can meet a later fence.
+-- that rule is off and the clear can meet a later fence. Software learns of
+-- a fence from the error log, long after the results sent before the fence
+-- have reached the window, so no result of the block is on the way then.
 ruleset block: block_t do
   rule "fence clear write"
     clears < CLEARS & !window_holds(FENCE_CLEAR, block) & !unzeroed[block]
     & (fenced[block] | !CLEAR_FENCE_AT_ENTRY)
+    & (ISSUE_OLDEST
+       | !(exists index: fill_t do index < result_count & result_queue[index].block = block
+           endexists))
   ==>
   begin
     window[window_count].kind     := FENCE_CLEAR;
@@ -603,6 +629,11 @@ begin
               if other < win
                  & (window[other].state = PARKED | window[other].state = RETRIED
                     | window[other].state = REPLAY) then
+                eligible := false;
+              end;
+              -- a retried operation goes again only after the younger
+              -- operations issued behind it have their results
+              if other > win & entry.state = RETRIED & window[other].state = ISSUED then
                 eligible := false;
               end;
             end;
@@ -680,14 +711,26 @@ begin
   end;
 end;
 
-procedure clear_operation(win: win_t; block: block_t; replay: boolean);
+-- an older operation of the block waits on an MSHR or on its line's replays
+function behind(block: block_t; replay: boolean): boolean;
 var way: 0..WAYS;
 begin
+  if !WAIT_BEHIND | replay then return false; end;
   way := line_of(block);
-  if !replay then
-    if !fenced[block] | (CLEAR_FENCE_AT_ENTRY & !window[win].fenced) then
+  return mshr_of(block) != MSHRS | (way != WAYS & line[way].pin > 0);
+end;
+
+procedure clear_operation(win: win_t; block: block_t; replay: boolean);
+var way: 0..WAYS; active: boolean;
+begin
+  way := line_of(block);
+  active := fenced[block] & (window[win].fenced | !CLEAR_FENCE_AT_ENTRY);
+  if behind(block, replay) then
+    if way != WAYS then retry(win, block); else miss(win, block); end;
+  elsif !replay then
+    if !active then
       -- nothing to clear
-      if ISSUE_OLDEST then check_order(win); end;
+      if ISSUE_OLDEST | WAIT_BEHIND then check_order(win); end;
       window[win].executed := true;
       push_result(RES_DONE, win, block, 0);
     else
@@ -702,7 +745,12 @@ begin
     push_result(RES_DONE, win, block, 0);
   else
     assert line[way].pin > 0 "replay reached a line without pins";
-    execute_clear(win, way);
+    if active then
+      execute_clear(win, way);
+    else
+      check_order(win);
+      window[win].executed := true;
+    end;
     line[way].pin := line[way].pin - 1;
     push_result(RES_DONE, win, block, 0);
   end;
@@ -726,7 +774,14 @@ begin
     elsif window[win].kind = FENCE_CLEAR then
       clear_operation(win, block, replay);
 
-    elsif fenced[block] & line_of(block) = WAYS then
+    elsif fenced[block] & (line_of(block) = WAYS | WAIT_BEHIND)
+          & !behind(block, replay) then
+      -- a replay on the line of a fence clear's refill gives up its pin
+      way := line_of(block);
+      if way != WAYS then
+        assert replay & line[way].pin > 0 "fenced operation on a line without pins";
+        line[way].pin := line[way].pin - 1;
+      end;
       execute_fenced(win);
       push_result(RES_DONE, win, block, 0);
 
