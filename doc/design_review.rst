@@ -215,10 +215,10 @@ clock miss or minor.
        decides T, and the START's event of deadline T - 2 is written after the
        events of T.
      - order violation
-     - None in this release. A port must take its gate entry in the cycle of
-       acceptance, which changes the ingress arbitration. Listed in the
-       README's known issues.
-     - none
+     - Ingress fixes an insert's deadline and takes its gate entry in the
+       same cycle, and fixes no deadline while the gate is full (E1).
+     - top-level test of this case (gate full, START of duration 0 just
+       before a tick), listed under E1
    * - R24
      - The specification judged a fence clear's fence when its write was
        answered, which can be many cycles after the clear entered the window,
@@ -238,3 +238,143 @@ clock miss or minor.
      - A START whose leaf write finds its slot no longer RESERVED writes
        nothing and is delivered as a LOST event.
      - cover property c_start_freed of the leaf-cache checker; no test forces the case
+   * - E1
+     - The first fix of R23 let the root decide no new group while ingress
+       held an accepted START or RESTART without a gate entry. Under
+       saturation, with 70% of the commands inserts, ingress nearly always
+       holds one, so expiry stops for as long as the load lasts.
+     - hang
+     - Ingress fixes an insert's deadline and takes its gate entry in the
+       same cycle, and fixes none while the gate is full. The root never
+       waits on ingress.
+     - top-level test of the R23 case (gate full, START of duration 0 just
+       before a tick) and a saturation run on all ports that checks the
+       timeliness of the events written meanwhile
+   * - E2
+     - With groups serialized, 7 missing blocks in a tick take about
+       6 x 25 + 220 + 20 = 390 cycles against a 384-cycle tick, so the
+       backlog grows. Overlapping the groups is no remedy, because the next
+       minimum of a hidden block can lie between T and the next deadline and
+       is unknown until its EXPIRE runs.
+     - target miss
+     - Groups stay serialized. The root asks at once for the EXPIRE of every
+       block of T in the walk's list, the walk reads past hidden entries and
+       prefetches the next group's blocks, and a prefetched fill can be held
+       in its MSHR until its EXPIRE joins it.
+     - make test-top-measure-perf at seeds 1 to 3, reporting the pop, miss
+       and prefetch counts
+   * - E3
+     - The window row of the plan read as if HARVEST had no entry of its
+       own, so STARTs that wait on an empty stash could take every entry and
+       lock HARVEST out.
+     - hang
+     - The specification already holds entries for HARVEST and FENCE_CLEAR
+       (R15), and the plan now says so.
+     - the HARVEST lockout tests of R15
+   * - E4
+     - If the younger gate entry of a merged RESTART were retired, a merge
+       whose younger deadline is the earlier one would leave the gate
+       guarding the later deadline.
+     - order violation
+     - The specification already keeps the younger entry (R17), and the plan
+       now says so.
+     - order test: a long RESTART and a RESTART of duration 0 merged behind
+       a parked miss, then a due timer of another block
+   * - E5
+     - A prefetched line whose timers are moved far out by STOP or RESTART
+       would stay protected and hold half of a 4-way set.
+     - target miss
+     - The specification already ends the protection on any other change of
+       the line's minimum and after three epochs, and the plan now says so.
+       Held prefetch fills are bounded in number and time.
+     - prefetch tests: PrefetchEvicted, and a test that moves the timers of
+       a prefetched block out
+   * - R26
+     - Back-to-back issue with only the pipeline rule of L2. A STOP of block
+       B misses while every command MSHR is open and is answered RES_RETRY.
+       An EXPIRE of B that entered the window behind it is issued in the
+       cycle in which the STOP's result leaves the write stage, so it
+       reaches the tag stage after the STOP has left the pipeline and the
+       pipeline rule does not see the STOP. The EXPIRE takes a held MSHR and
+       parks. A retried operation is now older than a parked one of its
+       block. W1 keeps the EXPIRE's replay behind the STOP, and once the
+       fill is installed the reissued STOP meets a line pinned for that
+       replay and is retried again. Nothing of B completes, the pop never
+       returns, and expiry stops.
+     - hang
+     - Keep the time-based rule of L2. A non-replay of a block is answered
+       RES_RETRY from a RES_RETRY verdict of that block until the first
+       issue that has seen the result (3 cycles in the pipeline model). The
+       count must come from the RTL's own latency from verdict to issue.
+     - protocol model utm_pipeline with SHADOW = 0 (counterexample 6.9);
+       test PM-17
+   * - R27
+     - PRESCALE is 1. Block 1 holds a timer of deadline n + 1 at the root. A
+       START of duration 0 is accepted into block 0 at now = n, in the cycle
+       before the tick, so its deadline is n. In the next cycle now is n + 1
+       and the root is due, but the pop gate, which may act one cycle late,
+       does not yet hold the START. The root decides n + 1, and the START's
+       event of deadline n is written after the event of n + 1. The plan's
+       reason for the late gate (an insert accepted in the last cycle cannot
+       be due before the next tick) fails for a duration of 0.
+     - order violation
+     - The root must judge a deadline due against a value of now that is no
+       newer than the gate's view of inserts, for example now of the cycle
+       before when the gate lags by one cycle. The unit rules must state the
+       alignment of the two paths.
+     - protocol model utm_pipeline with GATE_LAG = 1 (counterexample 6.10);
+       test PM-18
+   * - R28
+     - Under command load the 14 shared MSHRs are open for command misses.
+       The walk prefetches two blocks of T + 1 into the two reserved MSHRs,
+       and their fills are held until their EXPIREs join them, which cannot
+       happen before group T ends. An EXPIRE of T then misses, finds no
+       MSHR and is retried until a command fill completes and no command
+       miss takes the freed MSHR first, so commands delay expiry, which is
+       what the reserved MSHRs are there to prevent.
+     - target miss
+     - A held prefetch fill gives up its MSHR to an EXPIRE miss that finds
+       none free. The fill is then installed as an ordinary prefetch or
+       dropped.
+     - no test yet. Needed: a leaf-cache test with both reserved MSHRs
+       holding prefetch fills and every shared MSHR open, in which an
+       EXPIRE miss must park rather than be retried
+   * - R29
+     - A STOP misses on a block whose prefetch fill is held in its MSHR for
+       the block's EXPIRE. The plan releases the fill only when that EXPIRE
+       joins it or the time bound runs out, so the STOP, every later
+       operation of the block and every later response of the STOP's port
+       wait for up to a tick plus 256 cycles, or the bound, instead of one
+       miss. A SWEEP of an owner flush waits the same way.
+     - target miss
+     - A held fill is installed as soon as any operation parks on it. Only a
+       fill with nothing parked is held.
+     - no test yet. Needed: a prefetch test in which a STOP of a block
+       whose fill is held completes within one miss latency
+   * - R30
+     - An EXPIRE of T parks and hides its block, the fill returns SLVERR and
+       fences the block, and the EXPIRE's replay completes FENCED. The change
+       says that an executed EXPIRE always sends the block's true minimum.
+       Read that way, the fenced block's entry becomes valid again with a
+       stale minimum, the root pops it in every later group, and no later
+       deadline is ever decided.
+     - hang (plan text)
+     - An EXPIRE that completes FENCED returns its pop marker and leaves the
+       entry not valid, as every operation of a fenced block does. The unit
+       rules must say so next to the always-send rule.
+     - no test yet. Needed: test PM-14 extended with an EXPIRE that parked
+       before the fill error, after which the block's level entry must stay
+       not valid and a later deadline must be popped
+   * - R31
+     - The timeliness budget counts about 25 cycles from one hidden pop to
+       the next. The unit rules give 30 cycles for the pop loop on a hit at
+       the measurement build (decision, window, leaf cache, three levels,
+       root), which a hiding update also travels. A tick of 8 blocks with 4
+       prefetched then ends about 40 + 4 x 30 + 220 = 380 cycles after it,
+       leaving 4 cycles of the 384-cycle tick rather than 24.
+     - target miss (budget)
+     - None in the plan. The budget row should count 30 cycles, and
+       test-top-measure-perf decides (E2). A hiding update sent from the tag
+       stage, ahead of the minimum reduction, would win back about 6 cycles
+       a pop.
+     - make test-top-measure-perf at seeds 1 to 3 (E2)

@@ -26,16 +26,27 @@ result that the window does not expect for the entry it names, a replay that
 misses or reaches a line without pins, and a fill notice whose count differs
 from the parked operations are errors.
 
-``utm_pipeline.m`` describes the leaf cache cycle by cycle, with the window
-around it. An operation passes a tag stage (verdict from tags, MSHRs, pins and
-the retry shadow), a read stage (RAM read) and a write stage (RAM write and
-result). The window sees a result in the cycle after the write stage and
-issues at most one operation every other cycle, which is the architecture's
-rate of one operation per two cycles. All tables are modelled: tags, in-flight
-counts per way, pins, MSHRs and the writeback entry. Every decision of a cycle
-reads the registers as they were at the clock edge. The pipeline model was
-written for the earlier issue rule, under which several operations of one
-block could be in the leaf cache, and it has no memory errors.
+``utm_pipeline.m`` describes the window, the leaf cache and the pop loop
+cycle by cycle. An operation passes a tag stage (verdict from tags, MSHRs,
+pins, the retry rules of L2), a read stage (RAM read) and a write stage (RAM
+write, result and update message). The window sees a result in the cycle
+after the write stage, issues at most one operation every other cycle, and
+follows the back-to-back rules W1 to W3 of doc/units.rst section 4.1, so
+several operations of one block can be in the leaf cache at once. Update
+messages pass one on-chip level, which holds one entry per block, and reach
+the root register, one cycle for each step. The root decides pops as the
+interface specifies. With none outstanding, a due root register whose
+deadline the pop gate does not hold back starts a group of that deadline T
+with an empty record. While pops are outstanding, the root may ask for an
+EXPIRE of T for any block outside the record that shows T in the root
+register or in the level, which stands for the walk's list. A parked EXPIRE
+hides its block's level entry, and an executed EXPIRE always sends the block
+minimum with its pop marker. An insert fixes its deadline from ``now`` and
+takes its gate entry in the cycle it enters, and its gate marker rides in its
+update message. ``now`` advances by at most one tick a cycle. All tables are
+modelled: tags, in-flight counts per way, pins, MSHRs, the writeback entry,
+level entries, the root register and the gate. Every decision of a cycle
+reads the registers as they were at the clock edge.
 
 2 Sizes
 =======
@@ -44,21 +55,26 @@ Both models use the smallest size at which requests collide. Every operation
 acts on the one slot of its block, so STOP, RESTART, START write, HARVEST,
 EXPIRE and fence clear meet on the same entry. The sizes are listed below.
 
-================================ ============= ==============
+================================ ============= ======================
 Item                             Message model Pipeline model
-================================ ============= ==============
+================================ ============= ======================
 Blocks (one set)                 2             2
+Slots per block                  1             1
 Ways                             1             1
 MSHRs (held for EXPIRE)          2 (1)         2 (1)
 Writeback entries                1             1
-Window entries                   3             3
+Window entries                   3             2 commands, 2 EXPIREs
 Held window entry (fence clear)  1             0
-Operations per run               4             4
+Operations per run               4             2 commands
+Pops outstanding                 1             2
+Pop-gate entries                 none          1
+Values of ``now``                none          2 (0 and 1)
+Timers at the start              none          0 or 1 per block
 Fence clears per run             1             0
 Prefetches per run               1             0
 Memory errors per run            1             0
 Errors on a fence clear's refill 1             0
-================================ ============= ==============
+================================ ============= ======================
 
 A set of two ways never needs a victim with two blocks, so the set has one way
 and every install of one block evicts the other. A slot holds FREE, RESERVED
@@ -69,6 +85,18 @@ block with a free count and hands its slot to the stash when it finds it
 FREE. A START enters only with a stash slot, and at most one EXPIRE is in the
 window. The two blocks are a scalarset, so the verifier explores one of each
 pair of mirrored states.
+
+In the pipeline model a slot is FREE or ARMED with a deadline of 0 or 1.
+START arms it at ``now`` plus 0 or 1, RESTART moves it to ``now`` plus 1,
+and an EXPIRE of T frees it when its deadline is T. EXPIREs come from the
+root and do not count against the operations. A run starts from every
+combination of a timer or none in each block, with the level and root in
+step and no block resident. Without these starts, a miss on a block with a
+live timer while the command MSHR is open for another block would need a
+third block and a fourth command. Runs with three commands passed 1.6
+million states in their safety pass alone, and a run with two gate entries
+took 372 s, so both were cut down to this size. The blocks are a plain range, because ties
+in the level go to the lower block.
 
 The one memory error can fall on any fill or writeback. The second error is
 allowed only on the refill of a fenced block, which is the only read of a
@@ -112,10 +140,31 @@ Fence        No operation other than a fence clear reads or writes the data of
              intact in memory.
 Parking      A parked operation has an open MSHR of its block or a fill
              notice of its block on the way.
+O6           At quiescence (window, pipeline and messages empty, no pop
+             outstanding) every level entry equals the minimum of its
+             block, and the root register equals the minimum of the level,
+             so no hidden entry survives (pipeline model).
+O7           An EXPIRE frees no timer before ``now`` reaches its deadline,
+             and the deadlines of the timers it frees never decrease from
+             one EXPIRE to the next (pipeline model).
+Markers      A pop marker reaches the root only while a pop is outstanding,
+             and a gate marker only for a gate entry that is held.
 Progress     From every reachable state a state is reachable in which every
              operation, fence clear included, has completed and nothing is in
              flight (rumur liveness). A retry loop with no way out fails it.
+             In the pipeline model that state must also have ``now`` at its
+             last value, every command entered and no ARMED timer left, so a
+             stuck hidden entry, a stuck gate entry or a pop that never
+             issues fails it too.
 ============ ==================================================================
+
+The pipeline model also has cover statements, each of which must be reached
+or the run fails: two pops of one deadline out with one EXPIRE parked, a
+hidden entry of a block with a live timer, an insert of deadline T behind a
+parked EXPIRE of T (the case of R21), a STOP behind an EXPIRE of its block,
+two operations of one block in the pipeline, two retried operations of one
+block, an operation retried on a line pinned for replays, and a group
+outstanding across a tick.
 
 4 Results
 =========
@@ -141,7 +190,9 @@ of the safety properties alone, each with one switch of the model changed.
 
 The protocol text leaves the points below open. The models take these
 choices, and both pass with them. Points 1 to 8 were taken for the first
-issue rule. Points 9 to 16 come with memory errors and fence clears.
+issue rule. Points 9 to 16 come with memory errors and fence clears, and
+points 17 to 22 with back-to-back issue and pops of one deadline in flight
+together.
 
 1. Retry shadow. When the leaf cache answers RES_RETRY to an operation of a
    block, it answers RES_RETRY to every later operation of that block that is
@@ -211,13 +262,47 @@ issue rule. Points 9 to 16 come with memory errors and fence clears.
     settled by the model. It cannot, because a fenced block is never
     resident and so is never written back.
 
+17. Retry rule of L2 under back-to-back issue. The pipeline rule alone (an
+    older operation of the block in the read or write stage was answered
+    RES_RETRY) is not enough. An operation issued in the cycle in which the
+    older result leaves the write stage reaches the tag stage after it, and
+    can take a held MSHR and park behind a retried operation (case 6.9,
+    R26). The model keeps the time-based rule for 3 cycles from the verdict
+    (``SHADOW``), which covers every issue made before the window has seen
+    the result. The RTL's count must be taken from its own latency.
+18. Pop gate alignment. The root judges a deadline due against the same
+    ``now`` from which an insert accepted in that cycle fixed its deadline,
+    and sees the insert's gate entry from the next cycle on. A gate that
+    lags the root by one more cycle lets the root decide a later deadline
+    over an insert of duration 0 accepted just before a tick (case 6.10,
+    R27), so ``GATE_LAG`` is 0.
+19. The hiding update of a parked EXPIRE leaves the leaf cache with its
+    RES_PARKED result, from the write stage, and is the only update message
+    of that cycle. Operations parked ahead of the EXPIRE may send their own
+    updates in between, and the EXPIRE's update comes last in block order.
+20. An executed EXPIRE sends the block minimum with its pop marker even when
+    the minimum is unchanged (``EXPIRE_SENDS``). Without it a hidden entry
+    stays not valid after its EXPIRE whenever the EXPIRE freed nothing
+    (case 6.11).
+21. Pops within a group are not held back by the pop gate. With decision 18
+    no gate entry earlier than T can exist while the group of T is
+    outstanding, and the event order check passes without that hold.
+22. The root's record of popped blocks is cleared at every decision made
+    with no pop outstanding (R21), and a block that shows T again after its
+    EXPIRE ran is popped by the next group. The model reaches the insert of
+    deadline T behind a parked EXPIRE of T (cover statement) and passes.
+
 6 Counterexamples
 =================
 
 Each case below was found with the decision named in it switched off. The
 constants ``RETRY_SHADOW``, ``ISSUE_OLDEST``, ``CLEAR_FENCE_AT_ENTRY``,
 ``ERROR_NOTICE`` and ``WB_ERROR_CANCELS_FILL`` (message model), ``SHADOW``,
-``INSTALL_INTERLOCK`` and ``INSTALL_PRIORITY`` (pipeline model) switch them.
+``GATE_LAG``, ``EXPIRE_SENDS``, ``INSTALL_INTERLOCK`` and
+``INSTALL_PRIORITY`` (pipeline model) switch them, for example
+``make model-utm_pipeline MODEL_SET="SHADOW=0"``. Cases 6.2 and 6.3 were
+found by the earlier pipeline model, which issued by the first issue rule
+and had no pop loop, and are kept by decisions 3 and 4 in the present one.
 Cases 6.1 and 6.4 were found under the first issue rule, which let several
 operations of a block into the leaf cache, and the oldest-operation rule
 removes them as well.
@@ -369,6 +454,67 @@ replays and completes FENCED.
 Seen. The fill is issued once the write response has returned, reads the
 stale copy in memory and installs it for a fenced block (fence check).
 
+6.9 Parked EXPIRE behind a retried STOP
+---------------------------------------
+
+Found by the pipeline model with only the pipeline rule of L2
+(``SHADOW`` = 0), under the back-to-back rules W1 to W3.
+
+Stimulus. Blocks 0 and 1 each hold a timer of deadline 1, and neither is
+resident. A STOP of block 0 misses and opens the one command MSHR. The tick
+to 1 comes, the root decides deadline 1 for block 0, and a STOP of block 1
+enters in the same cycle. The STOP of block 1 is issued, misses, and is
+answered RES_RETRY because no command MSHR is free. The root then asks for
+the EXPIRE of block 1, which shows 1 in the level. The EXPIRE enters and is
+issued in the cycle in which the STOP's result leaves the write stage.
+
+Expected. The EXPIRE is answered RES_RETRY like the STOP, both are issued
+again in window order, and the STOP stops the timer or the EXPIRE expires it,
+whichever runs first.
+
+Seen. The EXPIRE reaches the tag stage after the STOP has left the pipeline,
+so the pipeline rule does not apply. It opens the held MSHR and parks, and
+its fill returns at once. The window now holds a retried STOP older than a
+parked EXPIRE of the same block (W1 to W3 check). W1 holds the EXPIRE's
+replay behind the STOP, the reissued STOP meets the line pinned for the
+replay and is retried, and the pop of block 1 never returns.
+
+6.10 Insert of duration 0 missed by a late pop gate
+---------------------------------------------------
+
+Found by the pipeline model with the gate one cycle late (``GATE_LAG`` = 1).
+
+Stimulus. Block 1 holds a timer of deadline 1 and the root shows it, and
+``now`` is 0. A START of duration 0 is accepted into block 0 in the cycle
+before the tick, so its deadline is 0 and it takes a gate entry.
+
+Expected. The root holds its pop until the START's gate marker has passed
+the level, then pops block 0 at 0 and block 1 at 1.
+
+Seen. In the cycle after the tick the root is due and the late gate shows
+no entry, so the root decides 1 and expires block 1. The START's timer then
+reaches the root and expires with deadline 0 after the event of deadline 1
+(O7 check).
+
+6.11 Hidden entry left after an EXPIRE that freed nothing
+---------------------------------------------------------
+
+Found by the pipeline model without decision 20 (``EXPIRE_SENDS`` off).
+
+Stimulus. Block 0 holds a timer of deadline 0, which the root shows as due,
+and block 1 a timer of deadline 1. A RESTART of block 0 to deadline 1 misses,
+parks and replays. In the cycle in which it executes, the root decides 0 for
+block 0 from the register that still shows 0, and the EXPIRE of 0 enters.
+A STOP of block 1 is installed ahead of the EXPIRE and evicts block 0, so the
+EXPIRE misses, parks and hides block 0. The refill stores the minimum 1.
+
+Expected. When the EXPIRE has run, the block's level entry equals the
+block's minimum.
+
+Seen. The EXPIRE frees nothing, its minimum equals the one stored at the
+fill, and only its pop marker is sent, so block 0's entry stays not valid
+while the block holds a timer of 1 (O6 check at quiescence).
+
 7 Test cases
 ============
 
@@ -449,8 +595,27 @@ PM-15   lcache     All command MSHRs busy and the held ones free, then
                    next still opens a held one.
 PM-16   order      EXPIRE of block B parked, its fill notice after a fill
                    error, then FENCE_CLEAR of B entered behind it. The clear
-                   must not be issued until the EXPIRE has its RES_DONE
-                   (case 6.6).
+                   must not be issued before the EXPIRE's replay has been
+                   issued (W1, W3), and must complete after it (case 6.6).
+PM-17   lcache     Every command MSHR open for other blocks. A STOP of block B
+                   is answered RES_RETRY, and an EXPIRE of B is issued in the
+                   cycle in which the STOP's result leaves the leaf cache, and
+                   in each of the next two cycles in further runs. The EXPIRE
+                   must be answered RES_RETRY, and the window checker must
+                   find no retried operation older than a parked one of its
+                   block (case 6.9).
+PM-18   top        PRESCALE 1, then 2. Block B1 holds a timer of deadline n + 1
+                   at the root. A START of duration 0 into block B0 is
+                   accepted in one of the cycles from three before to one
+                   after the tick to n + 1, one run per cycle. When its
+                   deadline is n, its EXPIRED event must be written before
+                   the event of n + 1 (case 6.10).
+PM-19   lcache     A RESTART moves the only timer of block B past T, and B is
+                   evicted. An EXPIRE of T for B misses, parks and sends the
+                   hiding update. After the fill the EXPIRE must send B's
+                   minimum (valid, the new deadline) with its pop marker,
+                   although it equals the minimum stored at the fill
+                   (case 6.11).
 ======= ========== ============================================================
 
 8 Limits of the models
@@ -459,10 +624,13 @@ PM-16   order      EXPIRE of block B parked, its fill notice after a fill
 The models leave out the points below.
 
 * One slot per block, one set and one writeback entry. Several entries of a
-  block, strobes, the block minimum and generations are not modelled.
-* HARVEST results beyond one slot, update messages, gate and pop markers, the
-  event buffer room check (for EXPIRE, fence clear and LOST events) and the
-  RESTART merge of O9.
+  block, strobes and generations are not modelled, and the message model
+  has no block minimum.
+* In the message model: HARVEST results beyond one slot, update messages,
+  gate and pop markers, the event buffer room check (for EXPIRE, fence clear
+  and LOST events) and the RESTART merge of O9. It still issues by the
+  oldest-operation rule, so the back-to-back rules W1 to W3 are checked in
+  the pipeline model only, which has no memory errors or fence clears.
 * Protection of prefetched lines. With one way, protection would forbid every
   install.
 * The message model has one memory error anywhere and one more on a fence
@@ -471,9 +639,18 @@ The models leave out the points below.
   writes, and the error log, are not modelled.
 * The liveness check asks only that completion stays reachable from every
   state, so a retry loop that can always escape but need not is not found.
-* The pipeline model has no memory errors, no fence clears and no prefetch,
-  and its window issues without back-pressure from ingress and under the
-  first issue rule. The retry shadow is kept in it, but at this size it
-  passes without it too, because decision 4 holds issue while a fill waits.
-* Sweep, reset in mid-traffic, and the window's held entries for EXPIRE and
-  HARVEST.
+* The pipeline model has no memory errors, fence clears, sweeps, HARVEST or
+  stash (a START takes any slot that is FREE in window order), no RESTART
+  merge and no prefetch. The walk is a read of the level in the cycle of the
+  decision, so stale walk lists, the prefetch of the next group and held
+  prefetch fills (R28, R29) are not modelled. It has one on-chip level with
+  a latency of one cycle, two pops rather than eight, and a gate of one
+  entry, so a second insert waits at entry while the first is in flight.
+* The pipeline model's window is never held by ``lcache_order_op_ready``
+  (the event buffer room check is absent), so an operation waits for
+  reissue only as long as the issue rules make it. Installs need the read
+  and write stages idle (decision 4), so an install never frees an MSHR
+  between an operation's verdict and the verdict of the operation issued
+  right behind it.
+* Reset in mid-traffic, and the window's held entries for HARVEST and
+  FENCE_CLEAR.

@@ -6,9 +6,15 @@
 RUMUR         ?= rumur
 MODEL_CC      ?= gcc
 MODEL_TIMEOUT ?= 300
+MODEL_THREADS ?= 4
 BUILD         ?= build
 MODEL_BUILD    = $(BUILD)/model
 MODELS         = utm_message utm_pipeline
+
+# MODEL_SET="SHADOW=0 GATE_LAG=1" rewrites constants of a model before it is
+# translated, to rerun a counterexample with one decision switched off.
+MODEL_SET     ?=
+MODEL_SED      = $(foreach setting,$(MODEL_SET),-e 's/^\(  $(firstword $(subst =, ,$(setting))) *: \).*;/\1$(lastword $(subst =, ,$(setting)));/')
 
 .PHONY: model $(addprefix model-,$(MODELS))
 
@@ -19,7 +25,14 @@ $(addprefix model-,$(MODELS)): model-%: model/%.m
 	@command -v $(RUMUR) >/dev/null || { echo "model: $(RUMUR) not found"; exit 1; }
 	@command -v $(MODEL_CC) >/dev/null || { echo "model: $(MODEL_CC) not found"; exit 1; }
 	@mkdir -p $(MODEL_BUILD)
-	$(RUMUR) --deadlock-detection off --output $(MODEL_BUILD)/$*.c $<
+	sed $(MODEL_SED) -e '' $< > $(MODEL_BUILD)/$*.m
+	@for setting in $(MODEL_SET); do \
+	  name=$${setting%%=*}; \
+	  grep -q "^  $$name *: $${setting#*=};" $(MODEL_BUILD)/$*.m \
+	    || { echo "model: $$name is not a constant of $*"; exit 1; }; \
+	done
+	$(RUMUR) --threads $(MODEL_THREADS) --deadlock-detection off \
+	  --output $(MODEL_BUILD)/$*.c $(MODEL_BUILD)/$*.m
 	$(MODEL_CC) -std=c11 -O2 -mcx16 -o $(MODEL_BUILD)/$* $(MODEL_BUILD)/$*.c -lpthread
 	@start=$$(date +%s); \
 	  timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/$* > $(MODEL_BUILD)/$*.log 2>&1; \

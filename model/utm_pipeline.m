@@ -1,22 +1,37 @@
 -- ============================================================================
 -- utm_pipeline.m
--- Leaf cache pipeline and window, cycle by cycle
+-- Window, leaf cache pipeline and pop loop, cycle by cycle
 -- ============================================================================
 
 const
   BLOCKS       : 2;
+  SLOTS        : 1;
   WAYS         : 1;
   MSHRS        : 2;
   MSHR_HELD    : 1;
   WB_ENTRIES   : 1;
-  WINDOW       : 3;
-  OPS          : 4;
+  COMMANDS     : 2;
+  POPS         : 2;
+  WINDOW       : 4;
+  OPS          : 2;
+  GATE         : 1;
+  NOW_MAX      : 1;
+  CODES        : BLOCKS * SLOTS * 4;
 
-  -- cycles from a RES_RETRY in the tag stage until the window has seen it
+  -- cycles from a RES_RETRY verdict in the tag stage in which a younger
+  -- operation of the block that is not a replay is answered RES_RETRY too;
+  -- 0 leaves only the pipeline rule (an older operation of the block in the
+  -- read or write stage was answered RES_RETRY)
   SHADOW       : 3;
-  -- cycles from an install until every RES_PARKED ahead of it has left
-  NOTICE_DELAY : 2;
-
+  -- start with a timer or a FREE slot in the first slot of each block, the
+  -- heap in step with memory and no block resident
+  WARM         : true;
+  -- cycles by which the root sees the pop gate late
+  GATE_LAG     : 0;
+  -- a parked EXPIRE invalidates its block's entry at the last level
+  HIDE         : true;
+  -- an executed EXPIRE sends the block minimum even when it is unchanged
+  EXPIRE_SENDS : true;
   -- an install counts the operation in the tag stage as in flight
   INSTALL_INTERLOCK : true;
   -- a filled block with a victim holds issue until the RAM is free
@@ -24,29 +39,51 @@ const
 
 type
   block_t   : 0..BLOCKS-1;
+  slot_t    : 0..SLOTS-1;
   way_t     : 0..WAYS-1;
   mshr_t    : 0..MSHRS-1;
   wb_t      : 0..WB_ENTRIES-1;
   win_t     : 0..WINDOW-1;
   count_t   : 0..WINDOW;
-  tally_t   : 0..OPS;
-  deadline_t: 0..1;
+  tally_t   : 0..OPS+BLOCKS;
+  time_t    : 0..NOW_MAX;
+  gate_t    : 0..GATE-1;
+  gate_ref_t: 0..GATE;
+  pops_t    : 0..POPS;
 
-  state_e   : enum { FREE, RESERVED, ARMED };
-  kind_e    : enum { HARVEST, START, STOP, RESTART, EXPIRE };
+  state_e   : enum { FREE, ARMED };
+  kind_e    : enum { START, STOP, RESTART, EXPIRE };
   slot_e    : enum { WAITING, ISSUED, PARKED, RETRIED, REPLAY };
   verdict_e : enum { HIT, PARK, RETRY };
   mshr_e    : enum { M_IDLE, M_WAIT_WB, M_READ, M_FILLED };
 
   entry_t : record
     state    : state_e;
-    deadline : deadline_t;
+    deadline : time_t;
   end;
 
-  -- kept in window order, oldest first
+  block_data_t : array [slot_t] of entry_t;
+
+  -- deadline is 0 while not valid
+  minimum_t : record
+    valid    : boolean;
+    deadline : time_t;
+  end;
+
+  -- block is 0 while not valid
+  root_t : record
+    valid    : boolean;
+    deadline : time_t;
+    block    : block_t;
+  end;
+
+  -- kept in window order, oldest first; an EXPIRE names its deadline
   window_entry_t : record
     kind     : kind_e;
     block    : block_t;
+    slot     : slot_t;
+    deadline : time_t;
+    gate     : gate_ref_t;
     state    : slot_e;
     executed : boolean;
   end;
@@ -58,13 +95,14 @@ type
     block   : block_t;
     verdict : verdict_e;
     way     : way_t;
-    data    : entry_t;
+    data    : block_data_t;
   end;
 
   line_t : record
     valid    : boolean;
     block    : block_t;
-    data     : entry_t;
+    data     : block_data_t;
+    stored   : minimum_t;
     dirty    : boolean;
     pin      : count_t;
     inflight : 0..3;
@@ -75,20 +113,19 @@ type
     block  : block_t;
     held   : boolean;
     parked : count_t;
-    data   : entry_t;
+    data   : block_data_t;
   end;
 
   wb_entry_t : record
     valid : boolean;
     block : block_t;
-    data  : entry_t;
+    data  : block_data_t;
   end;
 
   notice_t : record
     valid  : boolean;
     block  : block_t;
     parked : count_t;
-    wait   : 0..NOTICE_DELAY;
   end;
 
   result_t : record
@@ -97,52 +134,152 @@ type
     verdict : verdict_e;
   end;
 
+  -- leaf cache to level, and level to root
+  update_t : record
+    valid   : boolean;
+    upd     : boolean;
+    block   : block_t;
+    minimum : minimum_t;
+    pop     : boolean;
+    gate    : gate_ref_t;
+  end;
+
+  root_update_t : record
+    valid : boolean;
+    upd   : boolean;
+    root  : root_t;
+    pop   : boolean;
+    gate  : gate_ref_t;
+  end;
+
+  gate_entry_t : record
+    valid    : boolean;
+    deadline : time_t;
+  end;
+
+  gate_array_t : array [gate_t] of gate_entry_t;
+
 var
+  -- window
   window       : array [win_t] of window_entry_t;
   window_count : count_t;
-  entered      : tally_t;
-  reference    : array [block_t] of entry_t;
+  entered      : 0..OPS;
+  reference    : array [block_t] of block_data_t;
   issued_last  : boolean;
 
+  -- leaf cache
   tag_stage    : stage_t;
   read_stage   : stage_t;
   write_stage  : stage_t;
   result       : result_t;
   notice       : notice_t;
-
   line         : array [way_t] of line_t;
   mshr         : array [mshr_t] of mshr_entry_t;
   wb           : array [wb_t] of wb_entry_t;
   shadow       : array [block_t] of 0..SHADOW;
 
-  memory       : array [block_t] of entry_t;
-  truth        : array [block_t] of entry_t;
+  -- heap and root
+  to_level     : update_t;
+  level        : array [block_t] of minimum_t;
+  to_root      : root_update_t;
+  root         : root_t;
+  pops_out     : pops_t;
+  group        : time_t;
+  popped       : array [block_t] of boolean;
+  gate         : gate_array_t;
+  gate_late    : gate_array_t;
+  now          : time_t;
+
+  -- memory and checks
+  memory       : array [block_t] of block_data_t;
+  truth        : array [block_t] of block_data_t;
   starts       : tally_t;
   stops        : tally_t;
   expired      : tally_t;
+  last_event   : time_t;
 
 -- ============================================================================
 -- Helpers
 -- ============================================================================
 
--- START arms the slot at the popped deadline 0, RESTART moves it to the other
--- value, and EXPIRE pops deadline 0
-function apply(kind: kind_e; value: entry_t): entry_t;
-var result: entry_t;
+function same_data(a: block_data_t; b: block_data_t): boolean;
 begin
-  result := value;
+  for slot: slot_t do
+    if a[slot].state != b[slot].state | a[slot].deadline != b[slot].deadline then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+function same_minimum(a: minimum_t; b: minimum_t): boolean;
+begin
+  return a.valid = b.valid & a.deadline = b.deadline;
+end;
+
+function same_root(a: root_t; b: root_t): boolean;
+begin
+  return a.valid = b.valid & a.deadline = b.deadline & a.block = b.block;
+end;
+
+function minimum(data: block_data_t): minimum_t;
+var result: minimum_t;
+begin
+  result.valid := false;
+  result.deadline := 0;
+  for slot: slot_t do
+    if data[slot].state = ARMED
+       & (!result.valid | data[slot].deadline < result.deadline) then
+      result.valid := true;
+      result.deadline := data[slot].deadline;
+    end;
+  end;
+  return result;
+end;
+
+-- ties go to the lower block
+function row_minimum(): root_t;
+var result: root_t;
+begin
+  result.valid := false;
+  result.deadline := 0;
+  result.block := 0;
+  for block: block_t do
+    if level[block].valid
+       & (!result.valid | level[block].deadline < result.deadline) then
+      result.valid := true;
+      result.deadline := level[block].deadline;
+      result.block := block;
+    end;
+  end;
+  return result;
+end;
+
+-- sequential effect of one operation on its block
+function execute(kind: kind_e; slot: slot_t; deadline: time_t;
+                 data: block_data_t): block_data_t;
+var result: block_data_t;
+begin
+  result := data;
   switch kind
-  case HARVEST:
-    if value.state = FREE then result.state := RESERVED; end;
   case START:
-    if value.state = RESERVED then result.state := ARMED; result.deadline := 0; end;
+    if data[slot].state = FREE then
+      result[slot].state := ARMED;
+      result[slot].deadline := deadline;
+    end;
   case STOP:
-    if value.state = ARMED then result.state := FREE; result.deadline := 0; end;
+    if data[slot].state = ARMED then
+      result[slot].state := FREE;
+      result[slot].deadline := 0;
+    end;
   case RESTART:
-    if value.state = ARMED then result.deadline := 1 - value.deadline; end;
+    if data[slot].state = ARMED then result[slot].deadline := deadline; end;
   case EXPIRE:
-    if value.state = ARMED & value.deadline = 0 then
-      result.state := FREE; result.deadline := 0;
+    for index: slot_t do
+      if data[index].state = ARMED & data[index].deadline = deadline then
+        result[index].state := FREE;
+        result[index].deadline := 0;
+      end;
     end;
   end;
   return result;
@@ -173,18 +310,13 @@ begin
 end;
 
 function owner_holds_truth(block: block_t): boolean;
-var way: 0..WAYS; index: 0..WB_ENTRIES; value: entry_t;
+var way: 0..WAYS; index: 0..WB_ENTRIES;
 begin
   way := line_of(block);
   index := wb_of(block);
-  if way != WAYS then
-    value := line[way].data;
-  elsif index != WB_ENTRIES then
-    value := wb[index].data;
-  else
-    value := memory[block];
-  end;
-  return value = truth[block];
+  if way != WAYS then return same_data(line[way].data, truth[block]); end;
+  if index != WB_ENTRIES then return same_data(wb[index].data, truth[block]); end;
+  return same_data(memory[block], truth[block]);
 end;
 
 function armed_count(): tally_t;
@@ -192,7 +324,9 @@ var count: tally_t;
 begin
   count := 0;
   for block: block_t do
-    if truth[block].state = ARMED then count := count + 1; end;
+    for slot: slot_t do
+      if truth[block][slot].state = ARMED then count := count + 1; end;
+    end;
   end;
   return count;
 end;
@@ -211,6 +345,91 @@ begin
   return MSHRS;
 end;
 
+function expire_entries(): pops_t;
+var count: pops_t;
+begin
+  count := 0;
+  for win: win_t do
+    if win < window_count & window[win].kind = EXPIRE then count := count + 1; end;
+  end;
+  return count;
+end;
+
+function gate_open(deadline: time_t): boolean;
+begin
+  for index: gate_t do
+    if GATE_LAG = 0 then
+      if gate[index].valid & gate[index].deadline < deadline then return false; end;
+    else
+      if gate_late[index].valid & gate_late[index].deadline < deadline then return false; end;
+    end;
+  end;
+  return true;
+end;
+
+function command_kind(code: 0..CODES): kind_e;
+begin
+  switch code % 4
+  case 0, 1: return START;
+  case 2:    return STOP;
+  else       return RESTART;
+  end;
+end;
+
+function command_duration(code: 0..CODES): 0..1;
+begin
+  if code % 4 = 0 then return 0; end;
+  if code % 4 = 2 then return 0; end;
+  return 1;
+end;
+
+function command_room(): boolean;
+begin
+  return window_count - expire_entries() < COMMANDS;
+end;
+
+function free_gate(): gate_ref_t;
+begin
+  for index: gate_t do
+    if !gate[index].valid then return index; end;
+  end;
+  return GATE;
+end;
+
+function quiescent(): boolean;
+begin
+  return window_count = 0 & !tag_stage.valid & !read_stage.valid
+         & !write_stage.valid & !result.valid & !notice.valid
+         & !to_level.valid & !to_root.valid & pops_out = 0;
+end;
+
+function live(block: block_t): boolean;
+begin
+  for slot: slot_t do
+    if truth[block][slot].state = ARMED then return true; end;
+  end;
+  return false;
+end;
+
+function pinned(block: block_t): boolean;
+var way: 0..WAYS;
+begin
+  way := line_of(block);
+  if way = WAYS then return false; end;
+  return line[way].pin > 0;
+end;
+
+function heap_matches(): boolean;
+var block_minimum: minimum_t; row: root_t;
+begin
+  for block: block_t do
+    block_minimum := minimum(truth[block]);
+    if !same_minimum(level[block], block_minimum) then return false; end;
+  end;
+  row := row_minimum();
+  return same_root(root, row);
+end;
+
 procedure clear_stage(var stage: stage_t);
 begin
   stage.valid := false;
@@ -220,6 +439,25 @@ begin
   undefine stage.verdict;
   undefine stage.way;
   undefine stage.data;
+end;
+
+procedure clear_update(var message: update_t);
+begin
+  message.valid := false;
+  undefine message.upd;
+  undefine message.block;
+  undefine message.minimum;
+  undefine message.pop;
+  undefine message.gate;
+end;
+
+procedure clear_root_update(var message: root_update_t);
+begin
+  message.valid := false;
+  undefine message.upd;
+  undefine message.root;
+  undefine message.pop;
+  undefine message.gate;
 end;
 
 procedure remove_entry(win: win_t);
@@ -234,6 +472,21 @@ begin
   if write_stage.valid & write_stage.win > win then write_stage.win := write_stage.win - 1; end;
 end;
 
+procedure add_entry(kind: kind_e; block: block_t; slot: slot_t;
+                    deadline: time_t; gate_ref: gate_ref_t);
+begin
+  window[window_count].kind     := kind;
+  window[window_count].block    := block;
+  window[window_count].slot     := slot;
+  window[window_count].deadline := deadline;
+  window[window_count].gate     := gate_ref;
+  window[window_count].state    := WAITING;
+  window[window_count].executed := false;
+  window_count := window_count + 1;
+  reference[block] := execute(kind, slot, deadline, reference[block]);
+end;
+
+-- W1 to W3: the oldest operation that may be issued
 function issue_candidate(): 0..WINDOW;
 var eligible: boolean;
 begin
@@ -244,10 +497,16 @@ begin
           eligible := true;
           for other: win_t do
             if other < window_count & other != win & window[other].block = entry.block then
+              -- W3: replays before any other operation of the block
               if entry.state != REPLAY & window[other].state = REPLAY then eligible := false; end;
+              -- W1: nothing behind a parked, retried or replaying operation
               if other < win
                  & (window[other].state = PARKED | window[other].state = RETRIED
                     | window[other].state = REPLAY) then
+                eligible := false;
+              end;
+              -- W2: a retried operation waits for the results of younger issues
+              if entry.state = RETRIED & other > win & window[other].state = ISSUED then
                 eligible := false;
               end;
             end;
@@ -275,7 +534,7 @@ begin
     case RETRY: window[result.win].state := RETRIED;
     end;
   end;
-  if notice.valid & notice.wait = 0 then
+  if notice.valid then
     parked := 0;
     for win: win_t do
       if win < window_count & window[win].block = notice.block & window[win].state = PARKED then
@@ -287,20 +546,58 @@ begin
     notice.valid := false;
     undefine notice.block;
     undefine notice.parked;
-    undefine notice.wait;
   end;
 end;
 
--- write stage: O1 and data checks, then the RAM write and the result
+-- root applies the level's message
+procedure root_step();
+begin
+  if to_root.valid then
+    if to_root.upd then root := to_root.root; end;
+    if to_root.pop then
+      assert pops_out > 0 "pop marker with no pop outstanding";
+      pops_out := pops_out - 1;
+    end;
+    if to_root.gate != GATE then
+      assert gate[to_root.gate].valid "gate marker for a free gate entry";
+      gate[to_root.gate].valid := false;
+      gate[to_root.gate].deadline := 0;
+    end;
+  end;
+  clear_root_update(to_root);
+end;
+
+-- level applies the leaf cache's message and forwards a changed row minimum
+-- or a marker
+procedure level_step();
+var before: root_t; after: root_t;
+begin
+  if to_level.valid then
+    before := row_minimum();
+    if to_level.upd then level[to_level.block] := to_level.minimum; end;
+    after := row_minimum();
+    if !same_root(before, after) | to_level.pop | to_level.gate != GATE then
+      to_root.valid := true;
+      to_root.upd   := !same_root(before, after);
+      to_root.root  := after;
+      to_root.pop   := to_level.pop;
+      to_root.gate  := to_level.gate;
+    end;
+  end;
+  clear_update(to_level);
+end;
+
+-- write stage: checks, RAM write, update message and result
 procedure write_step(var next_result: result_t);
-var before: entry_t; after: entry_t;
+var before: block_data_t; after: block_data_t; new_minimum: minimum_t;
+    changed: boolean;
 begin
   next_result.valid := write_stage.valid;
   if write_stage.valid then
     next_result.win     := write_stage.win;
     next_result.verdict := write_stage.verdict;
-    if write_stage.verdict = HIT then
-      alias entry: window[write_stage.win] do
+    alias entry: window[write_stage.win] do
+      if write_stage.verdict = HIT then
         for other: win_t do
           if other < write_stage.win & window[other].block = entry.block then
             assert window[other].executed "O1: operation executed ahead of an older one";
@@ -309,20 +606,56 @@ begin
         assert line[write_stage.way].valid & line[write_stage.way].block = entry.block
           "ownership: way changed block under an operation";
         before := write_stage.data;
-        assert before = truth[entry.block] "data: operation saw a value other than in window order";
-        after := apply(entry.kind, before);
-        if entry.kind = START & after.state = ARMED then starts := starts + 1; end;
-        if entry.kind = STOP & before.state = ARMED then stops := stops + 1; end;
-        if entry.kind = EXPIRE & before.state = ARMED & after.state = FREE then
-          expired := expired + 1;
+        assert same_data(before, truth[entry.block])
+          "data: operation saw a value other than in window order";
+        after := execute(entry.kind, entry.slot, entry.deadline, before);
+
+        switch entry.kind
+        case START:
+          assert before[entry.slot].state = FREE "START found its slot taken";
+          starts := starts + 1;
+        case STOP:
+          if before[entry.slot].state = ARMED then stops := stops + 1; end;
+        case EXPIRE:
+          for slot: slot_t do
+            if before[slot].state = ARMED & before[slot].deadline = entry.deadline then
+              assert entry.deadline <= now "O7: event before its deadline";
+              assert entry.deadline >= last_event "O7: event after one of a later deadline";
+              last_event := entry.deadline;
+              expired := expired + 1;
+            end;
+          end;
+        else
         end;
-        if after != before then
+
+        if !same_data(before, after) then
           line[write_stage.way].data  := after;
           line[write_stage.way].dirty := true;
         end;
         line[write_stage.way].inflight := line[write_stage.way].inflight - 1;
+
+        -- an EXPIRE always sends the block minimum, an insert its gate marker
+        new_minimum := minimum(after);
+        changed := !same_minimum(new_minimum, line[write_stage.way].stored);
+        line[write_stage.way].stored := new_minimum;
+        if changed | entry.kind = EXPIRE | entry.gate != GATE then
+          to_level.valid   := true;
+          to_level.upd     := changed | (entry.kind = EXPIRE & EXPIRE_SENDS);
+          to_level.block   := entry.block;
+          to_level.minimum := new_minimum;
+          to_level.pop     := entry.kind = EXPIRE;
+          to_level.gate    := entry.gate;
+        end;
         truth[entry.block] := after;
         entry.executed := true;
+      elsif write_stage.verdict = PARK & entry.kind = EXPIRE & HIDE then
+        to_level.valid            := true;
+        to_level.upd              := true;
+        to_level.block            := entry.block;
+        to_level.minimum.valid    := false;
+        to_level.minimum.deadline := 0;
+        to_level.pop              := false;
+        to_level.gate             := GATE;
       end;
     end;
   else
@@ -332,14 +665,14 @@ begin
 end;
 
 -- tag stage verdict from the tables at the clock edge
-procedure tag_step(var next_read: stage_t);
+procedure tag_step(var next_read: stage_t; pipeline_retry: boolean);
 var way: 0..WAYS; index: 0..MSHRS; kind: kind_e;
 begin
   next_read := tag_stage;
   if tag_stage.valid then
     kind := window[tag_stage.win].kind;
     way := line_of(tag_stage.block);
-    if shadow[tag_stage.block] > 0 & !tag_stage.replay then
+    if !tag_stage.replay & (pipeline_retry | shadow[tag_stage.block] > 0) then
       next_read.verdict := RETRY;
     elsif way != WAYS then
       if line[way].pin > 0 & !tag_stage.replay then
@@ -381,17 +714,42 @@ end;
 -- Start state
 -- ============================================================================
 
+-- first and second give the first slot of blocks 0 and 1: a deadline, or
+-- NOW_MAX + 1 for FREE
+ruleset first: 0..NOW_MAX+1; second: 0..NOW_MAX+1 do
 startstate "reset"
+var initial: array [block_t] of 0..NOW_MAX+1;
 begin
   undefine window;
   window_count := 0;
   entered := 0;
   issued_last := false;
+  for block: block_t do initial[block] := NOW_MAX + 1; end;
+  if WARM then
+    initial[0] := first;
+    if BLOCKS > 1 then initial[1] := second; end;
+  end;
+  starts := 0;
   for block: block_t do
-    reference[block].state := FREE;  reference[block].deadline := 0;
-    memory[block].state    := FREE;  memory[block].deadline    := 0;
-    truth[block].state     := FREE;  truth[block].deadline     := 0;
+    for slot: slot_t do
+      memory[block][slot].state    := FREE;  memory[block][slot].deadline    := 0;
+      if slot = 0 & initial[block] <= NOW_MAX then
+        memory[block][slot].state    := ARMED;
+        memory[block][slot].deadline := initial[block];
+        starts := starts + 1;
+      end;
+      reference[block][slot] := memory[block][slot];
+      truth[block][slot]     := memory[block][slot];
+    end;
     shadow[block] := 0;
+    if initial[block] <= NOW_MAX then
+      level[block].valid := true;
+      level[block].deadline := initial[block];
+    else
+      level[block].valid := false;
+      level[block].deadline := 0;
+    end;
+    popped[block] := false;
   end;
   clear_stage(tag_stage);
   clear_stage(read_stage);
@@ -402,11 +760,11 @@ begin
   notice.valid := false;
   undefine notice.block;
   undefine notice.parked;
-  undefine notice.wait;
   for way: way_t do
     line[way].valid := false;
     undefine line[way].block;
     undefine line[way].data;
+    undefine line[way].stored;
     undefine line[way].dirty;
     undefine line[way].pin;
     line[way].inflight := 0;
@@ -423,32 +781,63 @@ begin
     undefine wb[index].block;
     undefine wb[index].data;
   end;
-  starts := 0; stops := 0; expired := 0;
+  clear_update(to_level);
+  clear_root_update(to_root);
+  root := row_minimum();
+  pops_out := 0;
+  undefine group;
+  for index: gate_t do
+    gate[index].valid := false;
+    gate[index].deadline := 0;
+  end;
+  if GATE_LAG = 0 then
+    undefine gate_late;
+  else
+    gate_late := gate;
+  end;
+  now := 0;
+  stops := 0; expired := 0;
+  last_event := 0;
+end;
 end;
 
 -- ============================================================================
 -- One clock cycle
 -- ============================================================================
 
--- Inputs of the cycle: an operation entering the window (kind, block) or none,
--- a read response for one MSHR or none, and a write response or none.
-ruleset enter: boolean; kind: kind_e; block: block_t;
-        read_answer: 0..MSHRS; write_answer: boolean do
+-- Inputs of the cycle: a command code or none, a pop of a block or none, a
+-- memory answer (a read for one MSHR, the write response, or none) and a
+-- tick or none. Command codes run per slot of a block: START of duration 0,
+-- START of duration 1, STOP, RESTART of duration 1.
+ruleset code: 0..CODES; pop: 0..BLOCKS; answer: 0..MSHRS+1; tick: boolean do
   rule "cycle"
-    (enter | (kind = HARVEST & block = 0))
-    & (!enter | (entered < OPS & window_count < WINDOW
-                 & (kind != START | reference[block].state = RESERVED)
-                 & (kind != HARVEST | reference[block].state = FREE)
-                 & (kind != EXPIRE
-                    | !(exists win: win_t do win < window_count & window[win].kind = EXPIRE endexists))))
-    & (read_answer = MSHRS | mshr[read_answer].state = M_READ)
-    & (!write_answer | wb[0].valid)
+    (!tick | now < NOW_MAX)
+    & (answer > MSHRS | (answer = MSHRS & wb[0].valid)
+       | (answer < MSHRS & mshr[answer].state = M_READ))
+    & (code = CODES
+       | (entered < OPS & command_room()
+          & (code % 4 = 2
+             | (now + command_duration(code) <= NOW_MAX & free_gate() != GATE))
+          & (code % 4 > 1
+             | reference[code / (4 * SLOTS)][(code / 4) % SLOTS].state = FREE)))
+    & (pop = BLOCKS
+       | (pops_out = 0 & root.valid & root.block = pop & root.deadline <= now
+          & expire_entries() < POPS & gate_open(root.deadline))
+       | (pops_out > 0 & pops_out < POPS & !popped[pop] & expire_entries() < POPS
+          & ((root.valid & root.block = pop & root.deadline = group)
+             | (level[pop].valid & level[pop].deadline = group))))
   ==>
   var next_read: stage_t; next_result: result_t; candidate: 0..WINDOW;
       install: 0..MSHRS; victim: 0..WAYS; tag_block: block_t; freed: block_t;
-      waiting: boolean;
+      waiting: boolean; pipeline_retry: boolean; gate_ref: gate_ref_t;
+      gate_edge: gate_array_t; new_group: boolean; edge_root: root_t;
+      kind: kind_e; block: block_t; slot: slot_t;
       start_inflight: array [way_t] of 0..3; start_pin: array [way_t] of count_t;
   begin
+    gate_edge := gate;
+    new_group := pops_out = 0;
+    edge_root := root;
+
     -- registers at the clock edge, for the install decision
     for way: way_t do
       start_inflight[way] := line[way].inflight;
@@ -469,30 +858,46 @@ ruleset enter: boolean; kind: kind_e; block: block_t;
     end;
     waiting := victim != WAYS;
     if read_stage.valid | write_stage.valid then victim := WAYS; end;
-    if victim != WAYS then
-      if INSTALL_INTERLOCK & victim != WAYS & tag_stage.valid then
-        tag_block := tag_stage.block;
-        if tag_block = mshr[install].block
-           | (line[victim].valid & line[victim].block = tag_block) then
-          victim := WAYS;
-        end;
+    if victim != WAYS & INSTALL_INTERLOCK & tag_stage.valid then
+      tag_block := tag_stage.block;
+      if tag_block = mshr[install].block
+         | (line[victim].valid & line[victim].block = tag_block) then
+        victim := WAYS;
+      end;
+    end;
+
+    -- L2: an older operation of the block in the read or write stage was
+    -- answered RES_RETRY
+    pipeline_retry := false;
+    if tag_stage.valid then
+      if read_stage.valid & read_stage.block = tag_stage.block
+         & read_stage.verdict = RETRY then
+        pipeline_retry := true;
+      end;
+      if write_stage.valid & write_stage.block = tag_stage.block
+         & write_stage.verdict = RETRY then
+        pipeline_retry := true;
       end;
     end;
 
     -- window takes last cycle's result and notice
     window_receive();
 
-    -- leaf cache stages, oldest first
+    -- root, level and leaf cache stages, downstream first
+    root_step();
+    level_step();
     write_step(next_result);
     write_stage := read_stage;
     if read_stage.valid & read_stage.verdict = HIT then
       write_stage.data := line[read_stage.way].data;
     end;
-    tag_step(next_read);
-    for block: block_t do
-      if shadow[block] > 0 then shadow[block] := shadow[block] - 1; end;
+    tag_step(next_read, pipeline_retry);
+    for b: block_t do
+      if shadow[b] > 0 then shadow[b] := shadow[b] - 1; end;
     end;
-    if next_read.valid & next_read.verdict = RETRY then shadow[next_read.block] := SHADOW; end;
+    if next_read.valid & next_read.verdict = RETRY & SHADOW > 0 then
+      shadow[next_read.block] := SHADOW;
+    end;
     read_stage := next_read;
     result := next_result;
     if !result.valid then undefine result.win; undefine result.verdict; end;
@@ -504,30 +909,28 @@ ruleset enter: boolean; kind: kind_e; block: block_t;
         wb[0].block := line[victim].block;
         wb[0].data  := line[victim].data;
       end;
-      line[victim].valid := true;
-      line[victim].block := mshr[install].block;
-      line[victim].data  := mshr[install].data;
-      line[victim].dirty := false;
-      line[victim].pin   := mshr[install].parked;
+      line[victim].valid  := true;
+      line[victim].block  := mshr[install].block;
+      line[victim].data   := mshr[install].data;
+      line[victim].stored := minimum(mshr[install].data);
+      line[victim].dirty  := false;
+      line[victim].pin    := mshr[install].parked;
       notice.valid  := true;
       notice.block  := mshr[install].block;
       notice.parked := mshr[install].parked;
-      notice.wait   := NOTICE_DELAY;
       mshr[install].state := M_IDLE;
       undefine mshr[install].block;
       undefine mshr[install].held;
       undefine mshr[install].parked;
       undefine mshr[install].data;
-    elsif notice.valid & notice.wait > 0 then
-      notice.wait := notice.wait - 1;
     end;
 
     -- memory
-    if read_answer != MSHRS then
-      mshr[read_answer].data  := memory[mshr[read_answer].block];
-      mshr[read_answer].state := M_FILLED;
+    if answer < MSHRS then
+      mshr[answer].data  := memory[mshr[answer].block];
+      mshr[answer].state := M_FILLED;
     end;
-    if write_answer then
+    if answer = MSHRS then
       freed := wb[0].block;
       memory[freed] := wb[0].data;
       wb[0].valid := false;
@@ -560,14 +963,40 @@ ruleset enter: boolean; kind: kind_e; block: block_t;
       issued_last := false;
     end;
 
-    if enter then
-      window[window_count].kind     := kind;
-      window[window_count].block    := block;
-      window[window_count].state    := WAITING;
-      window[window_count].executed := false;
-      window_count := window_count + 1;
-      reference[block] := apply(kind, reference[block]);
+    -- pop decision from the registers at the clock edge; a pop with none
+    -- outstanding starts a group with an empty record
+    if pop != BLOCKS then
+      if new_group then
+        group := edge_root.deadline;
+        for b: block_t do popped[b] := false; end;
+      end;
+      popped[pop] := true;
+      pops_out := pops_out + 1;
+      add_entry(EXPIRE, pop, 0, group, GATE);
+    end;
+
+    -- a command enters behind the EXPIRE of the same cycle, and an insert
+    -- fixes its deadline and takes its gate entry together
+    if code != CODES then
+      kind  := command_kind(code);
+      block := code / (4 * SLOTS);
+      slot  := (code / 4) % SLOTS;
+      if kind = STOP then
+        add_entry(kind, block, slot, 0, GATE);
+      else
+        gate_ref := free_gate();
+        gate[gate_ref].valid := true;
+        gate[gate_ref].deadline := now + command_duration(code);
+        add_entry(kind, block, slot, now + command_duration(code), gate_ref);
+      end;
       entered := entered + 1;
+    end;
+
+    if GATE_LAG != 0 then gate_late := gate_edge; end;
+    if tick then now := now + 1; end;
+    if pops_out = 0 then
+      undefine group;
+      for b: block_t do popped[b] := false; end;
     end;
   end;
 end;
@@ -595,6 +1024,70 @@ invariant "O4: no read of a block while its writeback is outstanding"
 invariant "O8: every START ends once"
   starts = stops + expired + armed_count();
 
-liveness "every operation completes"
-  window_count = 0 & !tag_stage.valid & !read_stage.valid & !write_stage.valid
-  & !result.valid & !notice.valid;
+-- W1 would hold the parked operation behind the retried one, and W3 the
+-- retried one behind the replay
+invariant "W1 to W3: no retried operation older than a parked one of its block"
+  forall older: win_t do forall younger: win_t do
+    (older < younger & younger < window_count
+     & window[older].block = window[younger].block
+     & window[older].state = RETRIED)
+      -> (window[younger].state != PARKED & window[younger].state != REPLAY)
+  endforall endforall;
+
+invariant "O6: no hidden or stale level entry at quiescence"
+  quiescent() -> heap_matches();
+
+liveness "every operation completes and every timer expires"
+  quiescent() & now = NOW_MAX & armed_count() = 0 & entered = OPS;
+
+-- ============================================================================
+-- Cases that must be reached
+-- ============================================================================
+
+cover "two pops of one deadline out, one EXPIRE parked"
+  pops_out = POPS
+  & exists win: win_t do
+      win < window_count & window[win].kind = EXPIRE & window[win].state = PARKED
+    endexists;
+
+cover "entry hidden while its block holds a live timer"
+  exists win: win_t do
+    win < window_count & window[win].kind = EXPIRE & window[win].state = PARKED
+    & !level[window[win].block].valid
+    & live(window[win].block)
+  endexists;
+
+cover "insert of deadline T behind a parked EXPIRE of T"
+  exists older: win_t do exists younger: win_t do
+    older < younger & younger < window_count
+    & window[older].kind = EXPIRE & window[older].state = PARKED
+    & window[younger].kind != EXPIRE & window[younger].kind != STOP
+    & window[younger].block = window[older].block
+    & window[younger].deadline = window[older].deadline
+  endexists endexists;
+
+cover "STOP behind an EXPIRE of its block"
+  exists older: win_t do exists younger: win_t do
+    older < younger & younger < window_count
+    & window[older].kind = EXPIRE & window[younger].kind = STOP
+    & window[younger].block = window[older].block
+  endexists endexists;
+
+cover "two operations of one block in the leaf cache pipeline"
+  tag_stage.valid & write_stage.valid & tag_stage.block = write_stage.block;
+
+cover "two retried operations of one block"
+  exists older: win_t do exists younger: win_t do
+    older < younger & younger < window_count
+    & window[older].state = RETRIED & window[younger].state = RETRIED
+    & window[younger].block = window[older].block
+  endexists endexists;
+
+cover "operation retried on a line pinned for replays"
+  exists win: win_t do
+    win < window_count & window[win].state = RETRIED
+    & pinned(window[win].block)
+  endexists;
+
+cover "group outstanding across a tick"
+  pops_out > 0 & now > group;
