@@ -290,18 +290,20 @@ clock miss or minor.
      - prefetch tests: PrefetchEvicted, and a test that moves the timers of
        a prefetched block out
    * - R26
-     - Back-to-back issue with only the pipeline rule of L2. A STOP of block
-       B misses while every command MSHR is open and is answered RES_RETRY.
-       An EXPIRE of B that entered the window behind it is issued in the
-       cycle in which the STOP's result leaves the write stage, so it
-       reaches the tag stage after the STOP has left the pipeline and the
-       pipeline rule does not see the STOP. The EXPIRE takes a held MSHR and
-       parks. A retried operation is now older than a parked one of its
-       block. W1 keeps the EXPIRE's replay behind the STOP, and once the
-       fill is installed the reissued STOP meets a line pinned for that
-       replay and is retried again. Nothing of B completes, the pop never
-       returns, and expiry stops.
-     - hang
+     - Back-to-back issue with only the pipeline rule of L2. A STOP of a due
+       timer in block B misses while every command MSHR is open and is
+       answered RES_RETRY. The EXPIRE of B, which entered the window behind
+       it, is issued in the cycle in which the STOP's result leaves the
+       write stage, so it reaches the tag stage after the STOP has left the
+       pipeline and the rule does not see the STOP. The EXPIRE takes a held
+       MSHR and parks, and its fill is installed pinned for its replay. If
+       the replay is issued while the reissued STOP is in flight, the STOP
+       is retried on the pinned line and the EXPIRE runs first, so the timer
+       expires although the older STOP should have stopped it. If the
+       window has seen the EXPIRE parked first, W1 holds the replay behind
+       the retried STOP, the STOP keeps meeting the pinned line, and the pop
+       never returns.
+     - order violation, hang
      - Keep the time-based rule of L2. A non-replay of a block is answered
        RES_RETRY from a RES_RETRY verdict of that block until the first
        issue that has seen the result (3 cycles in the pipeline model). The

@@ -169,21 +169,28 @@ outstanding across a tick.
 4 Results
 =========
 
-The runs below were made with ``make model`` on 8 threads, while other jobs
-kept the machine loaded. The liveness pass of rumur runs on one thread and
-takes most of the message model's time.
+The runs below were made with ``make model`` on 4 threads
+(``MODEL_THREADS``), while other jobs kept the machine loaded (a load average
+of about 28 on 8 cores). The liveness pass of rumur runs on one thread and
+takes most of the time. The rows with a switch changed were run with
+``MODEL_SET`` and must fail.
 
-================================= ========= =========== ======== ======
-Model                             States    Rules fired Time (s) Result
-================================= ========= =========== ======== ======
-utm_message                       2,036,487 5,777,855   98       pass
-utm_pipeline                      144,245   350,565     14       pass
-utm_message, two memory errors    2,750,540 7,887,211   285      pass
-================================= ========= =========== ======== ======
+============================================ ========= =========== ======== =========
+Model                                        States    Rules fired Time (s) Result
+============================================ ========= =========== ======== =========
+utm_message                                  2,036,487 5,777,855   100      pass
+utm_pipeline                                 383,905   1,213,962   87       pass
+utm_message, two memory errors               2,750,540 7,887,211   285      pass
+utm_pipeline, ``SHADOW`` = 0                 120,517   360,750     8        case 6.9
+utm_pipeline, ``GATE_LAG`` = 1               198,195   562,483     15       case 6.10
+utm_pipeline, ``EXPIRE_SENDS`` off           172,428   509,248     17       case 6.11
+============================================ ========= =========== ======== =========
 
-The last row changes ``MEM_ERRORS`` to 2 and is run by hand, because it comes
-too close to the time limit. Cases 6.5 to 6.8 of section 6 were found by runs
-of the safety properties alone, each with one switch of the model changed.
+The third row changes ``MEM_ERRORS`` to 2 and is run by hand, because it
+comes too close to the time limit. It was not run again for this release.
+Cases 6.5 to 6.8 of section 6 were found by runs of the safety properties
+alone, each with one switch of the model changed. Every cover statement of
+the pipeline model was reached in its passing run.
 
 5 Decisions
 ===========
@@ -269,7 +276,10 @@ together.
     can take a held MSHR and park behind a retried operation (case 6.9,
     R26). The model keeps the time-based rule for 3 cycles from the verdict
     (``SHADOW``), which covers every issue made before the window has seen
-    the result. The RTL's count must be taken from its own latency.
+    the result. The RTL's count must be taken from its own latency. Replays
+    pass both rules, as they pass the shadow in decision 2. The first
+    sentence of L2 can be read as covering replays too, which would only
+    retry a replay behind a younger retried operation for nothing.
 18. Pop gate alignment. The root judges a deadline due against the same
     ``now`` from which an insert accepted in that cycle fixed its deadline,
     and sees the insert's gate entry from the next cycle on. A gate that
@@ -460,24 +470,27 @@ stale copy in memory and installs it for a fenced block (fence check).
 Found by the pipeline model with only the pipeline rule of L2
 (``SHADOW`` = 0), under the back-to-back rules W1 to W3.
 
-Stimulus. Blocks 0 and 1 each hold a timer of deadline 1, and neither is
-resident. A STOP of block 0 misses and opens the one command MSHR. The tick
-to 1 comes, the root decides deadline 1 for block 0, and a STOP of block 1
-enters in the same cycle. The STOP of block 1 is issued, misses, and is
-answered RES_RETRY because no command MSHR is free. The root then asks for
-the EXPIRE of block 1, which shows 1 in the level. The EXPIRE enters and is
-issued in the cycle in which the STOP's result leaves the write stage.
+Stimulus. Block 0 holds a timer of deadline 0 and block 1 one of deadline 1,
+and neither is resident. A STOP of block 1 misses and opens the one command
+MSHR. A STOP of block 0 is issued behind it, misses, and is answered
+RES_RETRY because no command MSHR is free. The root decides deadline 0 for
+block 0, and its EXPIRE enters and is issued in the cycle in which the
+STOP's result leaves the write stage.
 
 Expected. The EXPIRE is answered RES_RETRY like the STOP, both are issued
-again in window order, and the STOP stops the timer or the EXPIRE expires it,
-whichever runs first.
+again in window order, and the STOP stops the timer, so the EXPIRE finds
+nothing.
 
 Seen. The EXPIRE reaches the tag stage after the STOP has left the pipeline,
 so the pipeline rule does not apply. It opens the held MSHR and parks, and
-its fill returns at once. The window now holds a retried STOP older than a
-parked EXPIRE of the same block (W1 to W3 check). W1 holds the EXPIRE's
-replay behind the STOP, the reissued STOP meets the line pinned for the
-replay and is retried, and the pop of block 1 never returns.
+its fill returns at once. The reissued STOP meets the line pinned for the
+EXPIRE's replay and is retried, and the EXPIRE's replay, issued while the
+STOP is in flight, executes first. The timer expires although the older
+STOP should have stopped it (O1 check). When the window has taken in the
+EXPIRE's RES_PARKED before the STOP is issued again, the window instead holds
+a retried STOP older than a parked EXPIRE of its block (W1 to W3 check). W1
+then holds the replay behind the STOP, the STOP keeps meeting the pinned
+line, and the pop of block 0 never returns.
 
 6.10 Insert of duration 0 missed by a late pop gate
 ---------------------------------------------------

@@ -22,6 +22,10 @@ const
   -- RES_RETRY answers every younger issued operation of the block. With
   -- ISSUE_OLDEST no such operation exists, so the shadow is left out.
   RETRY_SHADOW          : false;
+  -- a retried operation is issued again only after every operation of its
+  -- block issued after it has returned its result (matters without
+  -- ISSUE_OLDEST)
+  REISSUE_AFTER_YOUNGER : true;
   -- a fence clear acts only on a block that was fenced when it entered
   CLEAR_FENCE_AT_ENTRY  : true;
   -- a failed fill, or a failed writeback that a fill waits for, sends a notice
@@ -603,6 +607,10 @@ begin
               if other < win
                  & (window[other].state = PARKED | window[other].state = RETRIED
                     | window[other].state = REPLAY) then
+                eligible := false;
+              end;
+              if REISSUE_AFTER_YOUNGER & entry.state = RETRIED & other > win
+                 & window[other].state = ISSUED then
                 eligible := false;
               end;
             end;
