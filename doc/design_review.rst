@@ -198,7 +198,10 @@ clock miss or minor.
        starts a new group with an empty record, and the record filters only
        further EXPIREs of a group whose pops are outstanding. The root already
        decided so, and the unit rules now say it.
-     - test-root_* (test_pops_of_one_deadline, test_many_blocks_of_one_deadline); no test writes a timer of T into a block after its EXPIRE
+     - test-root_* (test_pops_of_one_deadline, test_many_blocks_of_one_deadline);
+       protocol model utm_pipeline, which reaches an insert of deadline T
+       behind a parked EXPIRE of T and passes; no test writes a timer of T
+       into a block after its EXPIRE
    * - R22
      - Two EXPIREs of one deadline are in the window. The first misses and
        parks, the second is offered and refused while the first counts as
@@ -370,13 +373,12 @@ clock miss or minor.
    * - R31
      - The timeliness budget counts about 25 cycles from one hidden pop to
        the next. The unit rules give 30 cycles for the pop loop on a hit at
-       the measurement build (decision, window, leaf cache, three levels,
-       root), which a hiding update also travels. A tick of 8 blocks with 4
-       prefetched then ends about 40 + 4 x 30 + 220 = 380 cycles after it,
-       leaving 4 cycles of the 384-cycle tick rather than 24.
+       the measurement build, and a hiding update travels the same path from
+       the root decision back to the root, less the block minimum reduction
+       inside the leaf cache's 9 cycles. At 30 cycles a tick of 8 blocks
+       with 4 prefetched ends about 40 + 4 x 30 + 220 = 380 cycles after it,
+       4 cycles inside the 384-cycle tick rather than 24.
      - target miss (budget)
-     - None in the plan. The budget row should count 30 cycles, and
-       test-top-measure-perf decides (E2). A hiding update sent from the tag
-       stage, ahead of the minimum reduction, would win back about 6 cycles
-       a pop.
+     - None in the plan. The budget row should give the measured step, and
+       test-top-measure-perf decides (E2).
      - make test-top-measure-perf at seeds 1 to 3 (E2)

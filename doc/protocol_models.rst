@@ -14,8 +14,10 @@ run takes more than 300 s.
 
 ``utm_message.m`` describes the protocol as messages. Issued operations travel
 to the leaf cache in issue order, and results and fill notices travel back in
-one ordered channel. The window issues only the oldest operation of each
-block, as the leaf-operation interface requires. The leaf cache holds its
+one ordered channel. In ``make model`` the window issues only the oldest
+operation of each block (``ISSUE_OLDEST``), the rule in force before
+back-to-back issue. A run by hand checks the back-to-back rules W1 to W3 at
+message level (section 4). The leaf cache holds its
 tags, fence bits, MSHRs, fill buffers and writeback entry, and the allocator
 keeps its free counts and stash from leaf results and fence notices. Memory
 answers every outstanding read and write in any order, with OKAY or with an
@@ -172,22 +174,31 @@ outstanding across a tick.
 The runs below were made with ``make model`` on 4 threads
 (``MODEL_THREADS``), while other jobs kept the machine loaded (a load average
 of about 28 on 8 cores). The liveness pass of rumur runs on one thread and
-takes most of the time. The rows with a switch changed were run with
-``MODEL_SET`` and must fail.
+takes most of the time. Rows with a switch changed were run with
+``MODEL_SET``, except the back-to-back run of the message model that passes,
+which was made with the same constants changed in a copy of the model.
 
-============================================ ========= =========== ======== =========
-Model                                        States    Rules fired Time (s) Result
-============================================ ========= =========== ======== =========
-utm_message                                  2,036,487 5,777,855   100      pass
-utm_pipeline                                 383,905   1,213,962   87       pass
-utm_message, two memory errors               2,750,540 7,887,211   285      pass
-utm_pipeline, ``SHADOW`` = 0                 120,517   360,750     8        case 6.9
-utm_pipeline, ``GATE_LAG`` = 1               198,195   562,483     15       case 6.10
-utm_pipeline, ``EXPIRE_SENDS`` off           172,428   509,248     17       case 6.11
-============================================ ========= =========== ======== =========
+====================================== ========== =========== ======== =========
+Model                                  States     Rules fired Time (s) Result
+====================================== ========== =========== ======== =========
+utm_message                            2,036,487  5,777,855   100      pass
+utm_pipeline                           383,905    1,213,962   87       pass
+utm_message, two memory errors         2,750,540  7,887,211   285      pass
+utm_pipeline, ``SHADOW`` = 0           120,517    360,750     8        case 6.9
+utm_pipeline, ``GATE_LAG`` = 1         198,195    562,483     15       case 6.10
+utm_pipeline, ``EXPIRE_SENDS`` off     172,428    509,248     17       case 6.11
+utm_message, back-to-back issue        11,862,306 33,260,925  642      pass
+utm_message, back-to-back, clear early 154,365    364,635     3        case 6.6
+====================================== ========== =========== ======== =========
 
 The third row changes ``MEM_ERRORS`` to 2 and is run by hand, because it
 comes too close to the time limit. It was not run again for this release.
+The last two rows are run by hand too. They set ``ISSUE_OLDEST`` off and
+``RETRY_SHADOW`` and ``REISSUE_AFTER_YOUNGER`` on, which are the rules W1 to
+W3 and L2 at message level, and ``CHANNEL`` to 8, because the shadow markers
+overflow a channel of 6. The first of them also sets ``CLEAR_AFTER_RESULTS``
+(decision 23) and passes every property, progress included. The second
+leaves it off and finds case 6.6 again. It was not run again for this release.
 Cases 6.5 to 6.8 of section 6 were found by runs of the safety properties
 alone, each with one switch of the model changed. Every cover statement of
 the pipeline model was reached in its passing run.
@@ -198,7 +209,7 @@ the pipeline model was reached in its passing run.
 The protocol text leaves the points below open. The models take these
 choices, and both pass with them. Points 1 to 8 were taken for the first
 issue rule. Points 9 to 16 come with memory errors and fence clears, and
-points 17 to 22 with back-to-back issue and pops of one deadline in flight
+points 17 to 23 with back-to-back issue and pops of one deadline in flight
 together.
 
 1. Retry shadow. When the leaf cache answers RES_RETRY to an operation of a
@@ -302,12 +313,24 @@ together.
     EXPIRE ran is popped by the next group. The model reaches the insert of
     deadline T behind a parked EXPIRE of T (cover statement) and passes.
 
+23. Fence clear timing under back-to-back issue. The window may issue a
+    FENCE_CLEAR behind an operation of its block whose RES_PARKED is still
+    on its way. If the fill error and the clear's entry both fall in that
+    gap, the older operation's replay runs on the clear's refill (case 6.6).
+    Software reacts to a fill error through the error log and a register
+    write, which takes far longer than a result takes to reach the window,
+    so the message model lets software write FENCE_CLEAR only while no
+    result is on its way (``CLEAR_AFTER_RESULTS``). The design relies on
+    that, and the window can make it certain by holding a FENCE_CLEAR until
+    every operation of its block issued before it has its result.
+
 6 Counterexamples
 =================
 
 Each case below was found with the decision named in it switched off. The
-constants ``RETRY_SHADOW``, ``ISSUE_OLDEST``, ``CLEAR_FENCE_AT_ENTRY``,
-``ERROR_NOTICE`` and ``WB_ERROR_CANCELS_FILL`` (message model), ``SHADOW``,
+constants ``RETRY_SHADOW``, ``ISSUE_OLDEST``, ``REISSUE_AFTER_YOUNGER``,
+``CLEAR_AFTER_RESULTS``, ``CLEAR_FENCE_AT_ENTRY``, ``ERROR_NOTICE`` and
+``WB_ERROR_CANCELS_FILL`` (message model), ``SHADOW``,
 ``GATE_LAG``, ``EXPIRE_SENDS``, ``INSTALL_INTERLOCK`` and
 ``INSTALL_PRIORITY`` (pipeline model) switch them, for example
 ``make model-utm_pipeline MODEL_SET="SHADOW=0"``. Cases 6.2 and 6.3 were
@@ -641,9 +664,9 @@ The models leave out the points below.
   has no block minimum.
 * In the message model: HARVEST results beyond one slot, update messages,
   gate and pop markers, the event buffer room check (for EXPIRE, fence clear
-  and LOST events) and the RESTART merge of O9. It still issues by the
-  oldest-operation rule, so the back-to-back rules W1 to W3 are checked in
-  the pipeline model only, which has no memory errors or fence clears.
+  and LOST events) and the RESTART merge of O9. ``make model`` runs it
+  under the oldest-operation rule, and the back-to-back rules are checked
+  at message level only by the run by hand of section 4, which takes 642 s.
 * Protection of prefetched lines. With one way, protection would forbid every
   install.
 * The message model has one memory error anywhere and one more on a fence

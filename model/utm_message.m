@@ -26,6 +26,10 @@ const
   -- block issued after it has returned its result (matters without
   -- ISSUE_OLDEST)
   REISSUE_AFTER_YOUNGER : true;
+  -- software writes FENCE_CLEAR only while no result is on its way to the
+  -- window, because it reacts to the fill error far later than a result
+  -- takes to arrive (needed without ISSUE_OLDEST)
+  CLEAR_AFTER_RESULTS   : false;
   -- a fence clear acts only on a block that was fenced when it entered
   CLEAR_FENCE_AT_ENTRY  : true;
   -- a failed fill, or a failed writeback that a fill waits for, sends a notice
@@ -554,6 +558,7 @@ ruleset block: block_t do
   rule "fence clear write"
     clears < CLEARS & !window_holds(FENCE_CLEAR, block) & !unzeroed[block]
     & (fenced[block] | !CLEAR_FENCE_AT_ENTRY)
+    & (!CLEAR_AFTER_RESULTS | result_count = 0)
   ==>
   begin
     window[window_count].kind     := FENCE_CLEAR;
