@@ -312,7 +312,7 @@ clock miss or minor.
        issue that has seen the result (3 cycles in the pipeline model). The
        count must come from the RTL's own latency from verdict to issue.
      - protocol model utm_pipeline with SHADOW = 0 (counterexample 6.9);
-       test PM-17
+       top-level test PM-17 of doc/protocol_models.rst, not written yet
    * - R27
      - PRESCALE is 1. Block 1 holds a timer of deadline n + 1 at the root. A
        START of duration 0 is accepted into block 0 at now = n, in the cycle
@@ -328,7 +328,7 @@ clock miss or minor.
        before when the gate lags by one cycle. The unit rules must state the
        alignment of the two paths.
      - protocol model utm_pipeline with GATE_LAG = 1 (counterexample 6.10);
-       test PM-18
+       top-level test PM-18 of doc/protocol_models.rst, not written yet
    * - R28
      - Under command load the 14 shared MSHRs are open for command misses.
        The walk prefetches two blocks of T + 1 into the two reserved MSHRs,

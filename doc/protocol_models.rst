@@ -556,7 +556,8 @@ while the block holds a timer of 1 (O6 check at quiescence).
 
 The directed tests below follow from the counterexamples and decisions. The
 leaf-cache testbench drives ``order_lcache_op`` and memory directly, and the
-window testbench drives the leaf-cache interface from a model of it. Tests
+window testbench drives the leaf-cache interface from a model of it. PM-17 to
+PM-19 come from the pipeline model and are not written yet. Tests
 PM-10 to PM-16 check memory errors and fence clears.
 
 ======= ========== ============================================================
@@ -633,25 +634,30 @@ PM-16   order      EXPIRE of block B parked, its fill notice after a fill
                    error, then FENCE_CLEAR of B entered behind it. The clear
                    must not be issued before the EXPIRE's replay has been
                    issued (W1, W3), and must complete after it (case 6.6).
-PM-17   lcache     Every command MSHR open for other blocks. A STOP of block B
-                   is answered RES_RETRY, and an EXPIRE of B is issued in the
-                   cycle in which the STOP's result leaves the leaf cache, and
-                   in each of the next two cycles in further runs. The EXPIRE
-                   must be answered RES_RETRY, and the window checker must
-                   find no retried operation older than a parked one of its
-                   block (case 6.9).
+PM-17   top        Measurement build. Command misses on other blocks hold all
+                   14 command MSHRs. Block B is not resident and holds a
+                   timer due at the next tick. A STOP of the timer is
+                   accepted in one of the cycles from eight before to eight
+                   after that tick, one run per cycle, so that it is retried
+                   while the EXPIRE of B is issued right behind it. Every run
+                   must end within the cycle watchdog, the timer must end
+                   exactly once, and the window checker must see no
+                   operation executed ahead of an older one of its block and
+                   no retried operation older than a parked one (case 6.9).
 PM-18   top        PRESCALE 1, then 2. Block B1 holds a timer of deadline n + 1
                    at the root. A START of duration 0 into block B0 is
                    accepted in one of the cycles from three before to one
                    after the tick to n + 1, one run per cycle. When its
                    deadline is n, its EXPIRED event must be written before
                    the event of n + 1 (case 6.10).
-PM-19   lcache     A RESTART moves the only timer of block B past T, and B is
-                   evicted. An EXPIRE of T for B misses, parks and sends the
-                   hiding update. After the fill the EXPIRE must send B's
-                   minimum (valid, the new deadline) with its pop marker,
-                   although it equals the minimum stored at the fill
-                   (case 6.11).
+PM-19   top        Measurement build. Block B holds one timer, due at tick T,
+                   and traffic on other blocks of its set keeps B out of the
+                   cache. A RESTART moves the timer to T + 5 and is accepted
+                   in one of the cycles around the tick to T, one run per
+                   cycle, so that the root pops B from the entry that still
+                   shows T and the EXPIRE misses. The timer must expire at
+                   T + 5, and at quiescence every level entry must equal its
+                   block's minimum (case 6.11).
 ======= ========== ============================================================
 
 8 Limits of the models
