@@ -18,10 +18,9 @@ const
   NOW_MAX      : 1;
   CODES        : BLOCKS * SLOTS * 4;
 
-  -- cycles from a RES_RETRY verdict in the tag stage in which a younger
-  -- operation of the block that is not a replay is answered RES_RETRY too;
-  -- 0 leaves only the pipeline rule (an older operation of the block in the
-  -- read or write stage was answered RES_RETRY)
+  -- cycles after a RES_RETRY verdict in which a younger non-replay of the
+  -- block is retried too. 0 leaves only the pipeline rule, which looks at
+  -- the read and write stages.
   SHADOW       : 3;
   -- start with a timer or a FREE slot in the first slot of each block, the
   -- heap in step with memory and no block resident
