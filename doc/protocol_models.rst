@@ -187,6 +187,8 @@ utm_message, two memory errors         2,750,540  7,887,211   285      pass
 utm_pipeline, ``SHADOW`` = 0           120,517    360,750     8        case 6.9
 utm_pipeline, ``GATE_LAG`` = 1         198,195    562,483     15       case 6.10
 utm_pipeline, ``EXPIRE_SENDS`` off     172,428    509,248     17       case 6.11
+utm_pipeline, ``SHADOW`` = 2           119,951    361,000     13       case 6.9
+utm_pipeline, ``HIDE`` off             355,497    1,112,730   37       cover missed
 utm_message, back-to-back issue        11,862,306 33,260,925  642      pass
 utm_message, back-to-back, clear early 154,365    364,635     3        case 6.6
 ====================================== ========== =========== ======== =========
@@ -198,7 +200,9 @@ The last two rows are run by hand too. They set ``ISSUE_OLDEST`` off and
 W3 and L2 at message level, and ``CHANNEL`` to 8, because the shadow markers
 overflow a channel of 6. The first of them also sets ``CLEAR_AFTER_RESULTS``
 (decision 23) and passes every property, progress included. The second
-leaves it off and finds case 6.6 again. It was not run again for this release.
+leaves it off and finds case 6.6 again. With ``HIDE`` off the pipeline model
+misses only the cover statement of a hidden entry and breaks no property, so
+no property depends on miss hiding. It was not run again for this release.
 Cases 6.5 to 6.8 of section 6 were found by runs of the safety properties
 alone, each with one switch of the model changed. Every cover statement of
 the pipeline model was reached in its passing run.
@@ -287,7 +291,9 @@ together.
     can take a held MSHR and park behind a retried operation (case 6.9,
     R26). The model keeps the time-based rule for 3 cycles from the verdict
     (``SHADOW``), which covers every issue made before the window has seen
-    the result. The RTL's count must be taken from its own latency. Replays
+    the result. With 2 cycles the model finds case 6.9 again, so 3 is the
+    least count at this timing. The RTL's count must be taken from its own
+    latency. Replays
     pass both rules, as they pass the shadow in decision 2. The first
     sentence of L2 can be read as covering replays too, which would only
     retry a replay behind a younger retried operation for nothing.
