@@ -201,8 +201,9 @@ W3 and L2 at message level, and ``CHANNEL`` to 8, because the shadow markers
 overflow a channel of 6. The first of them also sets ``CLEAR_AFTER_RESULTS``
 (decision 23) and passes every property, progress included. The second
 leaves it off and finds case 6.6 again. With ``HIDE`` off the pipeline model
-misses only the cover statement of a hidden entry and breaks no property, so
-no property depends on miss hiding. It was not run again for this release.
+misses only the cover statement of a hidden entry and breaks no safety
+property, so none depends on miss hiding. Its progress pass did not run,
+because rumur stops at the missed cover. It was not run again for this release.
 Cases 6.5 to 6.8 of section 6 were found by runs of the safety properties
 alone, each with one switch of the model changed. Every cover statement of
 the pipeline model was reached in its passing run.
