@@ -294,10 +294,10 @@ together.
     (``SHADOW``), which covers every issue made before the window has seen
     the result. With 2 cycles the model finds case 6.9 again, so 3 is the
     least count at this timing. The RTL's count must be taken from its own
-    latency. Replays
-    pass both rules, as they pass the shadow in decision 2. The first
-    sentence of L2 can be read as covering replays too, which would only
-    retry a replay behind a younger retried operation for nothing.
+    latency. Replays pass both rules, as they pass the shadow in decision 2.
+    The first sentence of L2 can be read as covering replays too, which
+    would only retry a replay behind a younger retried operation for
+    nothing.
 18. Pop gate alignment. The root judges a deadline due against the same
     ``now`` from which an insert accepted in that cycle fixed its deadline,
     and sees the insert's gate entry from the next cycle on. A gate that
@@ -310,8 +310,8 @@ together.
     updates in between, and the EXPIRE's update comes last in block order.
 20. An executed EXPIRE sends the block minimum with its pop marker even when
     the minimum is unchanged (``EXPIRE_SENDS``). Without it a hidden entry
-    stays not valid after its EXPIRE whenever the EXPIRE freed nothing
-    (case 6.11).
+    stays not valid after its EXPIRE whenever the EXPIRE leaves the
+    minimum stored at the fill unchanged (case 6.11).
 21. Pops within a group are not held back by the pop gate. With decision 18
     no gate entry earlier than T can exist while the group of T is
     outstanding, and the event order check passes without that hold.
@@ -319,7 +319,6 @@ together.
     with no pop outstanding (R21), and a block that shows T again after its
     EXPIRE ran is popped by the next group. The model reaches the insert of
     deadline T behind a parked EXPIRE of T (cover statement) and passes.
-
 23. Fence clear timing under back-to-back issue. The window may issue a
     FENCE_CLEAR behind an operation of its block whose RES_PARKED is still
     on its way. If the fill error and the clear's entry both fall in that
