@@ -106,3 +106,43 @@ test-top-p1o1: export COCOTB_TEST_FILTER = Statuses|RingToQuota|RandomTraffic
 $(eval $(call cocotb_test_verilator,top-d4l2-verilator,utm_top,dv/top,test_top,dv/top/sim_d4l2.f,,))
 test-top-d4l2-verilator: export UTM_GEOMETRY = 4,2,8,64,64
 test-top-d4l2-verilator: export COCOTB_TEST_FILTER = Statuses|StaleAfterReuse|FailedInserts|RandomTraffic
+
+# ----------------------------------------------------------------------------
+# Expiry against misses, fences, flushes, resets and load
+# ----------------------------------------------------------------------------
+
+EXPIRY_MISSES := BurstMisses|ParkedExpireFillError|StartIntoParkedExpire|PrefetchMovedOut
+EXPIRY_RACES  := FlushParkedExpire|FenceClearParkedExpire|ResetParkedExpires|GateFullStart
+EXPIRY_LOAD   := SaturationTimeliness|RandomShortTimers
+
+$(eval $(call cocotb_test,top-measure-expiry,utm_top,dv/top,test_expiry,dv/top/sim_measure.f,,))
+test-top-measure-expiry: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-expiry: export COCOTB_TEST_FILTER = $(EXPIRY_MISSES)
+
+$(eval $(call cocotb_test,top-measure-expiry-races,utm_top,dv/top,test_expiry,dv/top/sim_measure.f,,))
+test-top-measure-expiry-races: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-expiry-races: export COCOTB_TEST_FILTER = $(EXPIRY_RACES)
+
+$(eval $(call cocotb_test,top-measure-expiry-load,utm_top,dv/top,test_expiry,dv/top/sim_measure.f,,))
+test-top-measure-expiry-load: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-expiry-load: export COCOTB_TEST_FILTER = $(EXPIRY_LOAD)
+
+$(eval $(call cocotb_test,top-d4l2-expiry,utm_top,dv/top,test_expiry,dv/top/sim_d4l2.f,,))
+test-top-d4l2-expiry: export UTM_GEOMETRY = 4,2,8,64,64
+test-top-d4l2-expiry: export COCOTB_TEST_FILTER = BurstMisses|StartIntoParkedExpire|FlushParkedExpire|ResetParkedExpires|RandomShortTimers
+
+$(eval $(call cocotb_test,top-default-expiry,utm_top,dv/top,test_expiry,dv/top/sim_default.f,,))
+test-top-default-expiry: export UTM_GEOMETRY = 32,4,8,64,64
+test-top-default-expiry: export COCOTB_TEST_FILTER = BurstMisses|ParkedExpireFillError|FenceClearParkedExpire|ResetParkedExpires|RandomShortTimers
+
+$(eval $(call cocotb_test,top-d64l3-expiry,utm_top,dv/top,test_expiry,dv/top/sim_d64l3.f,,))
+test-top-d64l3-expiry: export UTM_GEOMETRY = 64,3,8,64,64
+test-top-d64l3-expiry: export COCOTB_TEST_FILTER = RandomShortTimers
+
+$(eval $(call cocotb_test,top-p1o1-expiry,utm_top,dv/top,test_expiry,dv/top/sim_p1o1.f,,))
+test-top-p1o1-expiry: export UTM_GEOMETRY = 32,4,1,1,64
+test-top-p1o1-expiry: export COCOTB_TEST_FILTER = RandomShortTimers
+
+$(eval $(call cocotb_test,top-pnr-expiry,utm_top,dv/top,test_expiry,dv/top/sim_pnr.f,,))
+test-top-pnr-expiry: export UTM_GEOMETRY = 8,3,8,64,64
+test-top-pnr-expiry: export COCOTB_TEST_FILTER = RandomShortTimers

@@ -1,0 +1,833 @@
+# ============================================================================
+# test_expiry.py
+# Expiry against misses, fences, flushes and resets
+# ============================================================================
+
+import cocotb
+import pyuvm
+from cocotb.triggers import FallingEdge, RisingEdge, Timer as SimTimer
+
+from bench import OKAY, RING_REGION, RING_SPAN, SLVERR
+from env import UtmTest
+from stimulus import LiveTraffic, Mix, Traffic
+from utm_model import formats as fmt
+
+LONG = 1_000_000
+TICK = 384
+SUMMARY = "expiry.txt"
+
+open(SUMMARY, "w").close()
+
+# Outputs that must stay low while rst_n is asserted
+RESET_LOW = ("s_cmd_tready", "m_rsp_tvalid",
+             "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "m_axi_arvalid", "m_axi_rready",
+             "s_axil_awready", "s_axil_wready", "s_axil_bvalid", "s_axil_arready",
+             "s_axil_rvalid")
+
+
+# ----------------------------------------------------------------------------
+# Helpers
+# ----------------------------------------------------------------------------
+
+def block_of(bench, timer):
+    return timer.slot // bench.geo.d
+
+
+def by_block(bench):
+    blocks = {}
+    for timer in bench.model.live.values():
+        blocks.setdefault(block_of(bench, timer), []).append(timer)
+    for timers in blocks.values():
+        timers.sort(key=lambda timer: timer.slot)
+    return blocks
+
+
+async def spread(bench, owners, blocks, per_block, limit):
+    """START long timers until enough blocks hold per_block of them."""
+    sent = 0
+    while sent < limit:
+        full = [block for block, timers in by_block(bench).items() if len(timers) >= per_block]
+        if len(full) >= blocks:
+            break
+        for index in range(min(32, limit - sent)):
+            port = index % bench.geo.ports
+            owner = owners[(sent + index) % len(owners)]
+            bench.send(port, fmt.START, owner, 0, LONG + bench.random.randrange(1000),
+                       bench.random.getrandbits(12))
+        sent += min(32, limit - sent)
+        await bench.drain()
+    return by_block(bench)
+
+
+def pick_blocks(bench, blocks, count, per_block, avoid=()):
+    chosen = [block for block in sorted(blocks, key=lambda item: -len(blocks[item]))
+              if len(blocks[block]) >= per_block and block not in avoid]
+    return chosen[:count]
+
+
+async def hold(bench):
+    """Hold time; returns the held value of now."""
+    await bench.set_prescale(0)
+    return bench.time.value
+
+
+async def set_deadline(bench, timer, deadline, port=0):
+    """RESTART a timer to an exact deadline while time is held."""
+    duration = (deadline - bench.time.value) & fmt.MASK32
+    return await bench.expect(port, fmt.RESTART, fmt.OK, timer.owner, timer.handle, duration)
+
+
+async def push_out(bench, targets, fillers, since, rounds=10):
+    """Touch filler blocks until every target block has been written back.
+
+    Every target was written last at the cycle that since gives for it (a
+    dictionary or one cycle for all), so its eviction shows as a later leaf
+    write. Returns the targets that are still resident.
+    """
+    mark = since if isinstance(since, dict) else {block: since for block in targets}
+    left = {block for block in targets if bench.leaf_writes.get(block, 0) <= mark[block]}
+    blocks = by_block(bench)
+    for _ in range(rounds):
+        if not left:
+            break
+        for index, block in enumerate(fillers):
+            timer = next((item for item in blocks.get(block, []) if item.state == "live"), None)
+            if timer is not None:
+                bench.send(index % bench.geo.ports, fmt.RESTART, timer.owner, timer.handle,
+                           LONG + bench.random.randrange(1000))
+        await bench.drain()
+        await bench.cycles(bench.write_latency + 64)
+        left = {block for block in left if bench.leaf_writes.get(block, 0) <= mark[block]}
+    return left
+
+
+def fillers_for(bench, blocks, avoid, count=None):
+    count = 2 * bench.geo.cache_blocks if count is None else count
+    return [block for block in blocks if block not in avoid][:count]
+
+
+def arm_reads(bench, block, resp=OKAY, delay=0, count=4):
+    """Answer the next reads of a block with resp after delay extra cycles.
+
+    The lateness bound of events is stated for the memory's longest answer,
+    so the model is given the delayed one at once, before it is seen.
+    """
+    if bench.model is not None:
+        bench.model.read_latency = max(bench.model.read_latency, bench.read_latency + delay)
+    address = bench.block_address(block)
+    return bench.memory.inject("read", resp, address, address + bench.geo.block_bytes,
+                               count=count, delay=delay)
+
+
+async def wait_tick(bench, value, limit=200_000):
+    """Wait until now has surely reached value."""
+    start = bench.cycle
+    while fmt.serial_diff(bench.time.now_range(bench.cycle)[0], value) < 0:
+        bench.check(bench.cycle - start < limit, f"now never reached {value:#x}")
+        await RisingEdge(bench.dut.clk)
+
+
+async def wait_read(bench, block, after, limit):
+    start = bench.cycle
+    while bench.leaf_reads.get(block, -1) <= after:
+        if bench.cycle - start >= limit:
+            return None
+        await RisingEdge(bench.dut.clk)
+    return bench.leaf_reads[block]
+
+
+async def wait_ended(bench, timers, limit, what):
+    start = bench.cycle
+    while any(timer.state == "live" for timer in timers):
+        live = [hex(timer.handle) for timer in timers if timer.state == "live"]
+        bench.check(bench.cycle - start < limit, f"{what}: {len(live)} still live after "
+                                                 f"{limit} cycles, first {live[:4]}")
+        await bench.cycles(32)
+        await bench.consume_all()
+
+
+async def errors_on(bench, owners, quota=128, ring_log2=7, prescale=16):
+    await bench.bring_up(prescale=prescale, owners=owners, quota=quota, ring_log2=ring_log2)
+    bench.check_counters = True
+    await bench.write_ok(fmt.REG_IRQ_ENABLE, 1)
+
+
+def clearing(bench):
+    return any(fence.issued is not None and fence.end is None
+               for episodes in bench.model.fences.values() for fence in episodes)
+
+
+async def settle_lost(bench, limit=100_000):
+    start = bench.cycle
+    while clearing(bench) or any(timer.lost_due for timer in bench.model.frozen.values()
+                                 if timer.state == "live"):
+        bench.check(bench.cycle - start < limit, "LOST events still missing")
+        await bench.cycles(64)
+        await bench.consume_all()
+
+
+def report(bench, line):
+    bench.log.info(line)
+    with open(SUMMARY, "a") as summary:
+        summary.write(line + "\n")
+
+
+def quantile(values, share):
+    ordered = sorted(values)
+    return ordered[min(len(ordered) - 1, int(len(ordered) * share))]
+
+
+async def staged_expiry(bench, blocks_wanted, later=0, owners=(0, 1)):
+    """Blocks with one timer due at T and, with later, one at T + later.
+
+    Time is held while the deadlines are set and the blocks are pushed out
+    of the cache. Returns the targets, the first and second timers, T, the
+    blocks still resident and the cycle after which a read is a miss.
+    """
+    geo = bench.geo
+    owners = [owner for owner in owners if owner < geo.owners]
+    per_block = 2 if later else 1
+    wanted = min(blocks_wanted, geo.blocks)
+    fill = wanted + (2 * geo.cache_blocks if geo.cache_blocks <= 8 else 0)
+    limit = min(geo.slots - geo.d, 64 * fill)
+    blocks = await spread(bench, owners, fill, per_block, limit)
+    targets = pick_blocks(bench, blocks, wanted, per_block)
+    bench.check(len(targets) == wanted, f"only {len(targets)} blocks hold {per_block} timers")
+    now = await hold(bench)
+    deadline = (now + 8) & fmt.MASK32
+    first, second = [], []
+    touched = {}
+    for index, block in enumerate(targets):
+        timers = blocks[block]
+        first.append(timers[0])
+        await set_deadline(bench, timers[0], deadline, index % geo.ports)
+        if later:
+            second.append(timers[1])
+            await set_deadline(bench, timers[1], (deadline + later) & fmt.MASK32,
+                               (index + 1) % geo.ports)
+        touched[block] = bench.cycle
+    resident = set(targets)
+    if geo.cache_blocks <= 8:
+        resident = await push_out(bench, targets, fillers_for(bench, blocks, targets),
+                                  touched)
+    return targets, first, second, deadline, resident, bench.cycle
+
+
+# ----------------------------------------------------------------------------
+# Many blocks due on one tick
+# ----------------------------------------------------------------------------
+
+@pyuvm.test()
+class BurstMisses(UtmTest):
+    """Sixteen blocks due on one tick, pushed out of the cache first; then a
+    later timer in each block must still fire."""
+
+    watchdog_cycles = 600_000
+
+    async def body(self, bench):
+        await bench.bring_up(prescale=16, owners=[0, 1], quota=256, ring_log2=8)
+        later = 3000
+        targets, first, second, deadline, resident, mark = await staged_expiry(bench, 16, later)
+        events = []
+        bench.event_listeners.append(lambda owner, event, cycle: events.append((event, cycle)))
+
+        await bench.set_prescale(1)
+        due = bench.time.cycle_reaching(deadline)
+        await wait_ended(bench, first, 100_000, "timers of the burst")
+        burst = [cycle for event, cycle in events if event.deadline == deadline]
+        misses = sum(1 for block in targets if bench.leaf_reads.get(block, -1) > mark)
+        per_block = (max(burst) - due) / len(targets)
+        report(bench, f"BurstMisses: {len(targets)} blocks due at cycle {due}, {len(resident)} "
+                      f"left resident, {misses} read after the hold, first event "
+                      f"{min(burst) - due} and last {max(burst) - due} cycles after the "
+                      f"deadline, {per_block:.1f} cycles per block")
+
+        await wait_ended(bench, second, 100_000, "later timers of the burst blocks")
+        bench.check(all(timer.state == "fired" for timer in first + second),
+                    "a timer of the burst blocks ended without its EXPIRED event")
+        await bench.quiesce()
+
+
+# ----------------------------------------------------------------------------
+# Fill error under a parked EXPIRE
+# ----------------------------------------------------------------------------
+
+@pyuvm.test()
+class ParkedExpireFillError(UtmTest):
+    """The fill that an EXPIRE waits on returns SLVERR: the block is fenced,
+    its timers come out LOST at the fence clear, and other blocks expire in
+    order meanwhile."""
+
+    watchdog_cycles = 600_000
+
+    async def body(self, bench):
+        await errors_on(bench, owners=[0, 1])
+        geo = bench.geo
+        blocks = await spread(bench, [0, 1], 6 + 2 * geo.cache_blocks, 3,
+                              min(geo.slots - geo.d, 400))
+        block = pick_blocks(bench, blocks, 1, 3)[0]
+        others = [other for other in blocks if other != block][:5]
+        now = await hold(bench)
+        deadline = (now + 30) & fmt.MASK32
+        victims = blocks[block]
+        for timer in victims[:2]:
+            await set_deadline(bench, timer, deadline)
+        await set_deadline(bench, victims[2], (deadline + 6) & fmt.MASK32)
+        touched = bench.cycle
+        later = []
+        for index, other in enumerate(others):
+            timer = blocks[other][0]
+            later.append(timer)
+            await set_deadline(bench, timer, (deadline + 3 + 5 * index) & fmt.MASK32, index)
+        fillers = fillers_for(bench, blocks, [block] + others)
+        resident = await push_out(bench, [block], fillers, touched) \
+            if geo.cache_blocks <= 8 else {block}
+        mark = bench.cycle
+
+        # the failing fill answers long after the deadline, so the EXPIRE
+        # of the block parks on it
+        rule = arm_reads(bench, block, SLVERR, delay=1500, count=1)
+        await bench.set_prescale(16)
+        due = bench.time.cycle_reaching(deadline)
+        start = bench.cycle
+        while bench.model.fence(block) is None:
+            bench.check(bench.cycle - start < 20_000, f"block {block} never fenced")
+            await bench.cycles(16)
+        fenced = bench.model.fence(block).start
+        issued = rule.hits[0][1] if rule.hits else None
+        report(bench, f"ParkedExpireFillError: block {block} (resident {bool(resident)}) read at "
+                      f"cycle {issued}, due at {due}, fenced at {fenced}")
+        bench.check(fenced > due + 64, f"the failing fill of block {block} returned at cycle "
+                                       f"{fenced}, before its EXPIRE could wait on it (due {due})")
+
+        # FENCED meanwhile, and the other blocks keep expiring in order
+        await bench.expect(0, fmt.STOP, fmt.FENCED, victims[2].owner, victims[2].handle)
+        if len(victims) > 3:
+            await bench.expect(1 % geo.ports, fmt.RESTART, fmt.FENCED, victims[3].owner,
+                               victims[3].handle, 5)
+        await wait_ended(bench, later, 50_000, "timers of other blocks")
+        bench.check(all(timer.state == "fired" for timer in later),
+                    "a timer of another block ended without its EXPIRED event")
+        bench.check(all(timer.state == "live" for timer in victims),
+                    f"a timer of fenced block {block} ended before its fence clear")
+        await bench.quiesce()
+
+        cleared = bench.cycle
+        bench.check(await bench.fence_clear(block), f"block {block} not fenced in the model")
+        await settle_lost(bench)
+        bench.check(all(timer.state == "lost" and timer.end_cycle >= cleared for timer in victims),
+                    f"timers of block {block}: {[timer.state for timer in victims]}, every one "
+                    f"must end LOST after the fence clear")
+        await bench.expect(0, fmt.STOP, fmt.STALE, victims[0].owner, victims[0].handle)
+        await bench.clear_irq_error()
+        await bench.quiesce()
+
+
+# ----------------------------------------------------------------------------
+# Deadline T written into a block whose EXPIRE of T waits on a miss
+# ----------------------------------------------------------------------------
+
+@pyuvm.test()
+class StartIntoParkedExpire(UtmTest):
+    """RESTARTs and STARTs of duration 0 and 1 in the tick of T, while the
+    EXPIRE of T of one block waits on its fill. Every other slot is live, so
+    the STARTs can only take slots of that block."""
+
+    watchdog_cycles = 1_500_000
+    period = 256
+
+    async def body(self, bench):
+        await bench.reset()
+        geo = fmt.Geometry.from_register(await bench.read_ok(fmt.REG_GEOMETRY))
+        owners = list(range(min(geo.owners, 16)))
+        quota = min(256, -(-geo.slots // len(owners)))
+        log2 = max(4, (quota - 1).bit_length())
+        await bench.bring_up(prescale=16, owners=owners, quota=quota, ring_log2=log2)
+        if geo.slots > 4096:
+            bench.fail(f"{geo.slots} slots are too many to fill in this test")
+        blocks = await spread(bench, owners, geo.blocks, geo.d, geo.slots)
+        bench.check(bench.model.live_count() == geo.slots,
+                    f"{bench.model.live_count()} of {geo.slots} slots live")
+        block = bench.random.randrange(geo.blocks)
+        timers = blocks[block]
+        other = (block + 1) % geo.blocks
+        now = await hold(bench)
+        deadline = (now + 6) & fmt.MASK32
+        await set_deadline(bench, timers[0], deadline)
+        await set_deadline(bench, blocks[other][0], (deadline + 1) & fmt.MASK32)
+
+        # the STOPs leave the only free slots of the heap in the block
+        freed = timers[-3:] if geo.d > 4 else timers[-1:]
+        for timer in freed:
+            await bench.expect(0, fmt.STOP, fmt.OK, timer.owner, timer.handle)
+        touched = bench.cycle
+        movers = [timer for timer in timers[1:] if timer not in freed][:2]
+        fillers = [item for item in range(geo.blocks) if item not in (block, other)]
+        fillers = bench.random.sample(fillers, min(len(fillers), 2 * geo.cache_blocks))
+        resident = await push_out(bench, [block], fillers, touched) \
+            if geo.cache_blocks <= 8 else {block}
+        mark = bench.cycle
+        arm_reads(bench, block, OKAY, delay=1500, count=4)
+        await bench.set_prescale(self.period)
+        await wait_tick(bench, deadline)
+        read = await wait_read(bench, block, mark, 64)
+        await bench.cycles(8)
+        _, now_hi = bench.time.now_range(bench.cycle)
+        bench.check(now_hi == deadline, f"tick {now_hi} already past {deadline} when the "
+                                        f"commands were sent")
+
+        sent = []
+        for index, timer in enumerate(movers):
+            bench.send(1 + index % (geo.ports - 1) if geo.ports > 1 else 0, fmt.RESTART,
+                       timer.owner, timer.handle, index)
+        for index in range(len(freed)):
+            port = (3 + index) % geo.ports
+            owner = freed[index].owner
+            sent.append((port, bench.send(port, fmt.START, owner, 0, index % 2,
+                                          0x700 + index).cookie))
+        await bench.drain()
+        landed = [bench.answers[(port, cookie)][0] for port, cookie in sent]
+        inside = [rsp.handle for rsp in landed
+                  if rsp.status == fmt.OK and fmt.handle_slot(rsp.handle) // geo.d == block]
+        report(bench, f"StartIntoParkedExpire: block {block} (resident {bool(resident)}) read "
+                      f"at cycle {read} for the tick of {deadline}, {len(inside)} of "
+                      f"{len(landed)} STARTs took a slot of the block")
+        bench.check(len(inside) == len(freed),
+                    f"STARTs answered {[fmt.STATUS_NAMES.get(rsp.status) for rsp in landed]} "
+                    f"with slots {[hex(fmt.handle_slot(rsp.handle)) for rsp in landed]}, the "
+                    f"only free slots being in block {block}")
+        fresh = [bench.model.timers[handle] for handle in inside]
+        await wait_ended(bench, [timers[0]] + movers + fresh, 50_000,
+                         "timers due in the tick of the parked EXPIRE")
+        bench.check(all(timer.state == "fired" for timer in [timers[0]] + movers + fresh),
+                    "a timer due in the tick of the parked EXPIRE did not fire")
+        await bench.quiesce()
+
+
+# ----------------------------------------------------------------------------
+# Flush, fence clear and reset against parked EXPIREs
+# ----------------------------------------------------------------------------
+
+@pyuvm.test()
+class FlushParkedExpire(UtmTest):
+    """Flush of an owner whose due timers wait on a fill behind their EXPIRE."""
+
+    watchdog_cycles = 600_000
+
+    async def body(self, bench):
+        await errors_on(bench, owners=[0, 1])
+        geo = bench.geo
+        blocks = await spread(bench, [0, 1], 4 + 2 * geo.cache_blocks, 4,
+                              min(geo.slots - geo.d, 400))
+        block = next((item for item in pick_blocks(bench, blocks, len(blocks), 4)
+                      if {timer.owner for timer in blocks[item]} == {0, 1}), None)
+        bench.check(block is not None, "no block holds timers of both owners")
+        now = await hold(bench)
+        deadline = (now + 10) & fmt.MASK32
+        mine = [timer for timer in blocks[block] if timer.owner == 1]
+        far = mine[len(mine) // 2:]
+        for timer in blocks[block]:
+            if timer not in far:
+                await set_deadline(bench, timer, deadline)
+        fillers = fillers_for(bench, blocks, [block])
+        resident = await push_out(bench, [block], fillers, bench.cycle) \
+            if geo.cache_blocks <= 8 else {block}
+        mark = bench.cycle
+        arm_reads(bench, block, OKAY, delay=2000, count=4)
+        await bench.owner_write(1, fmt.OWN_CTRL, 0xFF00, expect=True)
+        await bench.set_prescale(16)
+        await wait_tick(bench, deadline)
+        read = await wait_read(bench, block, mark, 300)
+        bench.check(await bench.sweep(0x100 | 1), "flush refused")
+        await bench.wait_sweep()
+        ends = {}
+        for timer in blocks[block]:
+            ends.setdefault((timer.owner, timer.state), 0)
+            ends[(timer.owner, timer.state)] += 1
+        report(bench, f"FlushParkedExpire: block {block} (resident {bool(resident)}) read at "
+                      f"cycle {read}, due at {bench.time.cycle_reaching(deadline)}, ends "
+                      f"{sorted(ends.items())}")
+        bench.check(all(timer.state == "fired" for timer in blocks[block] if timer.owner == 0),
+                    "a timer of the other owner in the block did not fire")
+        bench.check(all(timer.state == "flushed" for timer in far),
+                    "a timer of the flushed owner that was not due was not flushed")
+        await bench.quiesce()
+        count = await bench.owner_read(1, fmt.OWN_COUNT)
+        bench.check(count == 0, f"COUNT {count} after the flush")
+
+
+@pyuvm.test()
+class FenceClearParkedExpire(UtmTest):
+    """FENCE_CLEAR written while the EXPIRE of the block waits on its fill:
+    a no-op when the fill succeeds, and no unfence when the fill fails."""
+
+    watchdog_cycles = 600_000
+
+    async def body(self, bench):
+        await errors_on(bench, owners=[0, 1])
+        geo = bench.geo
+        blocks = await spread(bench, [0, 1], 4 + 2 * geo.cache_blocks, 3,
+                              min(geo.slots - geo.d, 400))
+        good, bad = pick_blocks(bench, blocks, 2, 3)
+        now = await hold(bench)
+        deadline = (now + 10) & fmt.MASK32
+        touched = {}
+        for block in (good, bad):
+            for timer in blocks[block][:2]:
+                await set_deadline(bench, timer, deadline)
+            touched[block] = bench.cycle
+        fillers = fillers_for(bench, blocks, [good, bad])
+        resident = await push_out(bench, [good, bad], fillers, touched) \
+            if geo.cache_blocks <= 8 else {good, bad}
+        mark = bench.cycle
+        arm_reads(bench, good, OKAY, delay=2000, count=4)
+        rule = arm_reads(bench, bad, SLVERR, delay=2000, count=1)
+        await bench.set_prescale(16)
+        await wait_tick(bench, deadline)
+        reads = [await wait_read(bench, block, mark, 300) for block in (good, bad)]
+        await bench.cycles(32)
+        for block in (good, bad):
+            bench.check(bench.model.fence(block) is None, f"block {block} fenced too early")
+            resp = await bench.write(fmt.REG_FENCE_CLEAR, block)
+            bench.check(resp == OKAY, f"FENCE_CLEAR of block {block} answered {resp}")
+        cleared = bench.cycle
+        report(bench, f"FenceClearParkedExpire: blocks {good} and {bad} (resident "
+                      f"{sorted(resident)}) read at {reads}, clears answered by cycle {cleared}")
+
+        await wait_ended(bench, blocks[good][:2], 20_000, "due timers of the block that filled")
+        bench.check(all(timer.state == "fired" for timer in blocks[good][:2]),
+                    f"due timers of block {good} did not fire")
+        start = bench.cycle
+        while bench.model.fence(bad) is None:
+            bench.check(bench.cycle - start < 20_000, f"block {bad} never fenced")
+            await bench.cycles(16)
+        bench.check(rule.hits, f"the fill of block {bad} was not failed")
+        await bench.cycles(1000)
+        bench.check(all(timer.state == "live" for timer in blocks[bad]),
+                    f"a timer of block {bad} ended, although its clear came before the fence")
+        await bench.expect(0, fmt.STOP, fmt.FENCED, blocks[bad][2].owner, blocks[bad][2].handle)
+        timer = blocks[good][2]
+        await bench.expect(0, fmt.STOP, fmt.OK, timer.owner, timer.handle)
+        await bench.quiesce()
+
+        bench.check(await bench.fence_clear(bad), f"block {bad} not fenced in the model")
+        await settle_lost(bench)
+        bench.check(all(timer.state == "lost" for timer in blocks[bad]),
+                    f"timers of block {bad} did not end LOST at the second clear")
+        await bench.clear_irq_error()
+        await bench.quiesce()
+
+
+async def watch_reset(bench, failures):
+    """Sample every ready and valid output in each cycle of reset."""
+    dut = bench.dut
+    while not int(dut.rst_n.value):
+        await FallingEdge(dut.clk)
+        if int(dut.rst_n.value):
+            break
+        for name in RESET_LOW:
+            value = getattr(dut, name).value
+            if not value.is_resolvable or int(value):
+                failures.append(f"{name} {value} at cycle {bench.cycle} in reset")
+
+
+@pyuvm.test()
+class ResetParkedExpires(UtmTest):
+    """Reset while EXPIREs wait on fills and commands are in flight, then a
+    command beat and a register read offered in the first cycle after it."""
+
+    watchdog_cycles = 600_000
+
+    async def body(self, bench):
+        await bench.bring_up(prescale=16, owners=[0, 1], quota=128, ring_log2=7)
+        geo = bench.geo
+        targets, first, _, deadline, resident, mark = await staged_expiry(bench, 4)
+        for block in targets:
+            arm_reads(bench, block, OKAY, delay=3000, count=4)
+        await bench.set_prescale(16)
+        await wait_tick(bench, deadline)
+        waiting = [block for block in targets
+                   if await wait_read(bench, block, mark, 200) is not None]
+        movers = [timer for timer in bench.model.live.values() if timer not in first][:8]
+        for index, timer in enumerate(movers):
+            bench.send(index % geo.ports, fmt.RESTART, timer.owner, timer.handle, LONG)
+        await bench.cycles(6)
+        old = [(timer.handle, timer.owner) for timer in first + movers]
+        report(bench, f"ResetParkedExpires: {len(waiting)} of {len(targets)} due blocks read "
+                      f"before the reset, {len(resident)} left resident, "
+                      f"{bench.in_flight()} commands in flight")
+
+        # reset, with every ready and valid output watched
+        failures = []
+        bench.dut.rst_n.value = 0
+        bench.streams.flush()
+        bench.model = None
+        bench.memory.clear_errors()
+        await SimTimer(1, unit="ns")
+        for name in RESET_LOW:
+            value = getattr(bench.dut, name).value
+            if value.is_resolvable and int(value):
+                failures.append(f"{name} {value} right after rst_n fell")
+        task = cocotb.start_soon(watch_reset(bench, failures))
+        await bench.cycles(6)
+        await SimTimer(3, unit="ns")
+
+        # a command and a register read offered in the first cycle after reset
+        bench.send(0, fmt.START, 0, 0, 20, 0x5A5)
+        bench.dut.s_axil_araddr.value = fmt.REG_ID
+        bench.dut.s_axil_arvalid.value = 1
+        bench.dut.rst_n.value = 1
+        await task
+        bench.check(not failures, f"outputs high in reset: {failures[:4]}")
+        first_cycle = bench.cycle
+        while True:
+            await RisingEdge(bench.dut.clk)
+            if int(bench.dut.s_axil_arready.value):
+                bench.dut.s_axil_arvalid.value = 0
+                break
+            bench.check(bench.cycle - first_cycle < 32, "first register read never accepted")
+        reply = await bench.axil.read_if.r_channel.recv()
+        bench.check(int(reply.rdata) == fmt.ID_VALUE and int(reply.rresp) == 0,
+                    f"first read after reset returned {int(reply.rdata):#x}")
+        bench.check(not int(bench.dut.s_cmd_tready.value), "command port ready before ENABLE")
+
+        # the offered START waits until ENABLE, then is answered
+        await bench.bring_up(prescale=16, owners=[0, 1], quota=128, ring_log2=7, reset=False)
+        await bench.drain()
+        for handle, owner in old[:6]:
+            await bench.expect(1 % geo.ports, fmt.STOP, fmt.STALE, owner, handle)
+        await bench.expire_all()
+        await bench.quiesce()
+        bench.check(bench.model.stats["events"] >= 1, "the START offered at reset never fired")
+
+
+# ----------------------------------------------------------------------------
+# Pop gate full of parked inserts
+# ----------------------------------------------------------------------------
+
+@pyuvm.test()
+class GateFullStart(UtmTest):
+    """64 inserts wait on delayed fills, then a START of duration 0 just
+    before a tick, while a timer of the next ticks sits in a resident block."""
+
+    watchdog_cycles = 800_000
+    period = 64
+
+    async def body(self, bench):
+        await bench.bring_up(prescale=16, owners=[0, 1], quota=256, ring_log2=8)
+        geo = bench.geo
+        blocks = await spread(bench, [0, 1], 20 + 2 * geo.cache_blocks, 4,
+                              min(geo.slots - geo.d, 640))
+        slow = pick_blocks(bench, blocks, 16, 4)
+        rest = [block for block in blocks if block not in slow]
+        bench.check(rest, "no block outside the slow ones")
+        near = blocks[rest[0]][0]
+        inserts = [timer for block in slow for timer in blocks[block][:4]]
+        while len(inserts) < 64:
+            inserts += inserts[:64 - len(inserts)]
+        now = await hold(bench)
+        deadline = (now + 8) & fmt.MASK32
+        await set_deadline(bench, near, deadline)
+        fillers = fillers_for(bench, blocks, slow + [rest[0]])
+        if geo.cache_blocks <= 8:
+            await push_out(bench, slow, fillers, bench.cycle, rounds=2)
+        for block in slow:
+            arm_reads(bench, block, OKAY, delay=4000, count=4)
+        events = []
+        bench.event_listeners.append(lambda owner, event, cycle: events.append((event, cycle)))
+        await bench.set_prescale(self.period)
+
+        # fill the gate two ticks ahead, then the START just before a tick
+        await wait_tick(bench, (deadline - 4) & fmt.MASK32)
+        ports = max(geo.ports - 1, 1)
+        for index, timer in enumerate(inserts[:64]):
+            bench.send(index % ports, fmt.RESTART, timer.owner, timer.handle,
+                       LONG + index)
+        await wait_tick(bench, (deadline - 2) & fmt.MASK32)
+        tick = bench.time.cycle_reaching((deadline - 1) & fmt.MASK32)
+        while bench.cycle < tick - 6:
+            await RisingEdge(bench.dut.clk)
+        start = bench.send(geo.ports - 1, fmt.START, 0, 0, 0, 0x123)
+        await bench.drain(limit=100_000)
+        port = geo.ports - 1
+        rsp, accepted, answered = None, None, None
+        for (key_port, cookie), value in bench.answers.items():
+            if key_port == port and cookie == start.cookie:
+                rsp, accepted, answered = value
+        report(bench, f"GateFullStart: START offered at cycle {tick - 6}, tick of "
+                      f"{(deadline - 1) & fmt.MASK32} at {tick}, accepted at {accepted}, "
+                      f"answered at {answered}; the near timer fired at "
+                      f"{near.end_cycle if near.state == 'fired' else 'not yet'}")
+        await bench.expire_all()
+        await bench.quiesce()
+
+
+# ----------------------------------------------------------------------------
+# Timeliness with every port saturated
+# ----------------------------------------------------------------------------
+
+@pyuvm.test()
+class SaturationTimeliness(UtmTest):
+    """Short timers at the full rate of all ports, with a 1 us tick: events
+    keep coming while the ports are full."""
+
+    watchdog_cycles = 2_000_000
+    commands = 1200
+
+    async def body(self, bench):
+        await bench.bring_up(prescale=0, quota=64, ring_log2=6)
+        geo = bench.geo
+        owners = list(range(geo.owners))
+        await spread(bench, owners, geo.blocks, 1, min(geo.slots // 4, 512))
+        await bench.quiesce(consume=False)
+        await bench.set_prescale(TICK)
+        events = []
+
+        def lateness(owner, event, cycle):
+            if event.status != fmt.EXPIRED or not bench.time.known or bench.prescale != TICK:
+                return
+            events.append((event.deadline, cycle - bench.time.cycle_reaching(event.deadline),
+                           cycle))
+
+        bench.event_listeners.append(lateness)
+        traffic = LiveTraffic(bench, (1, 8), guard_ticks=2)
+        window = await traffic.run(warmup=100, measured=self.commands)
+        first_tick = bench.time.now_range(window.start_cycle)[1]
+        last_tick = bench.time.now_range(window.end_cycle)[0]
+        await bench.cycles(8 * TICK)
+        bench.event_listeners.remove(lateness)
+        due = [(late, cycle) for deadline, late, cycle in events
+               if fmt.serial_diff(deadline, first_tick) >= 0
+               and fmt.serial_diff(last_tick, deadline) >= 0]
+        bench.check(due, "no event fell due while the ports were full")
+        late = [value for value, _ in due]
+        during = sum(1 for _, cycle in due if cycle <= window.end_cycle)
+        within = 100.0 * sum(1 for value in late if value <= 2 * TICK) / len(late)
+        report(bench, f"SaturationTimeliness: {window.commands} commands at one per "
+                      f"{window.per_command:.1f} cycles on {geo.ports} ports, "
+                      f"{window.fills:.3f} block reads per command, {len(due)} events due in "
+                      f"ticks {first_tick} to {last_tick}, {during} written before the window "
+                      f"closed")
+        report(bench, f"SaturationTimeliness: lateness in ticks: median "
+                      f"{quantile(late, 0.5) / TICK:.2f}, 90% {quantile(late, 0.9) / TICK:.2f}, "
+                      f"99% {quantile(late, 0.99) / TICK:.2f}, largest {max(late) / TICK:.2f}; "
+                      f"{within:.2f}% within 2 ticks (target 99.9% at half load)")
+        bench.check(during * 2 >= len(due),
+                    f"only {during} of {len(due)} events due in the window were written before "
+                    f"it closed")
+        await bench.quiesce(limit=600_000)
+
+
+# ----------------------------------------------------------------------------
+# Prefetched block moved out
+# ----------------------------------------------------------------------------
+
+@pyuvm.test()
+class PrefetchMovedOut(UtmTest):
+    """A block prefetched for its near deadline has its timers stopped or
+    moved out; four other blocks must then fit the cache again."""
+
+    watchdog_cycles = 600_000
+
+    async def body(self, bench):
+        await bench.bring_up(prescale=16, owners=[0, 1], quota=128, ring_log2=7)
+        geo = bench.geo
+        blocks = await spread(bench, [0, 1], 5 + geo.cache_blocks, 3,
+                              min(geo.slots - geo.d, 400))
+        block = pick_blocks(bench, blocks, 1, 3)[0]
+        hot = [other for other in pick_blocks(bench, blocks, 5, 2, avoid=[block])][:4]
+        timers = blocks[block]
+        now = await hold(bench)
+        deadline = (now + 3) & fmt.MASK32
+        for timer in timers:
+            await set_deadline(bench, timer, deadline)
+        resident = await push_out(bench, [block], hot, bench.cycle) \
+            if geo.cache_blocks <= 8 else {block}
+        mark = bench.cycle
+        await bench.set_prescale(TICK)
+        due = bench.time.cycle_reaching(deadline)
+        read = await wait_read(bench, block, mark, max(due - bench.cycle - 32, 1))
+        report(bench, f"PrefetchMovedOut: block {block} (resident {bool(resident)}) due at "
+                      f"cycle {due}, read at {read}")
+        bench.check(read is not None or resident,
+                    f"block {block} was not read in the tick before its deadline")
+
+        # stop one timer and move the others well out
+        bench.send(0, fmt.STOP, timers[0].owner, timers[0].handle)
+        later = (deadline + 20) & fmt.MASK32
+        for index, timer in enumerate(timers[1:]):
+            bench.send(0, fmt.RESTART, timer.owner, timer.handle, 20 + index)
+        await bench.drain()
+        await bench.cycles(bench.read_latency)
+
+        # four blocks round robin: a pinned line would make every pass miss
+        reads = dict((other, bench.leaf_reads.get(other, -1)) for other in hot)
+        start = bench.cycle
+        first_reads = bench.memory.counts["reads"]
+        commands = 160
+        for index in range(commands):
+            other = hot[index % len(hot)]
+            timer = next(item for item in blocks[other] if item.state == "live")
+            bench.send(index % geo.ports, fmt.RESTART, timer.owner, timer.handle,
+                       LONG + bench.random.randrange(1000))
+            if index % 8 == 7:
+                await bench.drain()
+        await bench.drain()
+        cycles = bench.cycle - start
+        hot_reads = sum(1 for other in hot if bench.leaf_reads.get(other, -1) > reads[other])
+        total = bench.memory.counts["reads"] - first_reads
+        report(bench, f"PrefetchMovedOut: {commands} RESTARTs over blocks {hot} in {cycles} "
+                      f"cycles, {total} block reads, {hot_reads} hot blocks read again")
+        bench.check(total <= len(hot) + 2,
+                    f"{total} block reads for {commands} RESTARTs over {len(hot)} blocks, at most "
+                    f"{len(hot) + 2} once the moved block's line is free")
+        await wait_tick(bench, (later + 24) & fmt.MASK32)
+        await bench.quiesce()
+        bench.check(timers[0].state == "stopped" and all(
+            timer.state == "fired" for timer in timers[1:]),
+            f"timers of block {block}: {[timer.state for timer in timers]}")
+
+
+# ----------------------------------------------------------------------------
+# Random short timers on every build
+# ----------------------------------------------------------------------------
+
+@pyuvm.test()
+class RandomShortTimers(UtmTest):
+    """Short timers on every port with misses, slow event write responses,
+    random memory ready and a ring write error of one owner."""
+
+    watchdog_cycles = 1_500_000
+    commands = 1200
+
+    async def body(self, bench):
+        owners = list(range(min(len(bench.dut.irq_event), 8)))
+        await errors_on(bench, owners=owners, quota=48, ring_log2=6, prescale=8)
+        geo = bench.geo
+        failing = owners[-1] if len(owners) > 1 else None
+        if failing is not None:
+            ring = RING_REGION + failing * RING_SPAN
+            bench.memory.inject("write", SLVERR, ring, ring + RING_SPAN, count=1, rate=0.2)
+        bench.memory.inject("write", OKAY, RING_REGION, RING_REGION + 64 * RING_SPAN,
+                            count=None, rate=0.3, delay=300)
+        bench.memory.ready_chance = 0.7
+        bench.memory.jitter = 40
+        mix = Mix(start=0.4, stop=0.25, restart=0.35, faults=0.02, stale=0.05, foreign=0.05,
+                  durations=(1, 120), short=0.6)
+        await Traffic(bench, mix, owners=owners).run(self.commands)
+        await bench.drain()
+        bench.memory.ready_chance = 1.0
+        failed = failing is not None and bench.model.owners[failing].failed_at is not None
+        if failed:
+            await bench.cycles(16)
+            await bench.confirm_disabled(failing)
+        await bench.quiesce(limit=600_000)
+        if failed:
+            bench.check(await bench.sweep(0x100 | failing), "flush of the failed owner refused")
+            await bench.wait_sweep()
+            await bench.consume_all()
+            await bench.quiesce()
+        stats = bench.model.stats
+        report(bench, f"RandomShortTimers: {stats['events']} events, {stats.get('lost', 0)} "
+                      f"LOST, largest lateness {stats['late_max']} cycles, ring of owner "
+                      f"{failing} failed {failed}, {bench.memory.counts['reads']} block reads")
