@@ -486,13 +486,22 @@ class FenceClearParkedExpire(UtmTest):
         await wait_tick(bench, deadline)
         reads = [await wait_read(bench, block, mark, 300) for block in (good, bad)]
         await bench.cycles(32)
-        for block in (good, bad):
+
+        # The clear of the failing block goes first, because the write of a
+        # second clear is answered only when the first has left the window.
+        answered = {}
+        for block in (bad, good):
             bench.check(bench.model.fence(block) is None, f"block {block} fenced too early")
             resp = await bench.write(fmt.REG_FENCE_CLEAR, block)
             bench.check(resp == OKAY, f"FENCE_CLEAR of block {block} answered {resp}")
-        cleared = bench.cycle
+            answered[block] = bench.cycle
+        fence = bench.model.fence(bad)
         report(bench, f"FenceClearParkedExpire: blocks {good} and {bad} (resident "
-                      f"{sorted(resident)}) read at {reads}, clears answered by cycle {cleared}")
+                      f"{sorted(resident)}) read at {reads}, clears answered at {answered}, "
+                      f"block {bad} fenced at {fence.start if fence else None}")
+        bench.check(fence is None or fence.start > answered[bad],
+                    f"block {bad} was fenced at cycle {fence and fence.start}, before its "
+                    f"clear was answered at {answered[bad]}")
 
         await wait_ended(bench, blocks[good][:2], 20_000, "due timers of the block that filled")
         bench.check(all(timer.state == "fired" for timer in blocks[good][:2]),
