@@ -189,7 +189,7 @@ async def staged_expiry(bench, blocks_wanted, later=0, owners=(0, 1)):
     per_block = 2 if later else 1
     wanted = min(blocks_wanted, geo.blocks)
     fill = wanted + (2 * geo.cache_blocks if geo.cache_blocks <= 8 else 0)
-    limit = min(geo.slots - geo.d, 64 * fill)
+    limit = geo.slots if wanted >= geo.blocks else min(geo.slots - geo.d, 64 * fill)
     blocks = await spread(bench, owners, fill, per_block, limit)
     targets = pick_blocks(bench, blocks, wanted, per_block)
     bench.check(len(targets) == wanted, f"only {len(targets)} blocks hold {per_block} timers")
