@@ -177,7 +177,7 @@ def quantile(values, share):
     return ordered[min(len(ordered) - 1, int(len(ordered) * share))]
 
 
-async def staged_expiry(bench, blocks_wanted, later=0, owners=(0, 1)):
+async def staged_expiry(bench, blocks_wanted, later=0, owners=(0, 1, 2, 3)):
     """Blocks with one timer due at T and, with later, one at T + later.
 
     Time is held while the deadlines are set and the blocks are pushed out
@@ -225,7 +225,7 @@ class BurstMisses(UtmTest):
     watchdog_cycles = 600_000
 
     async def body(self, bench):
-        await bench.bring_up(prescale=16, owners=[0, 1], quota=256, ring_log2=8)
+        await bench.bring_up(prescale=16, owners=[0, 1, 2, 3], quota=256, ring_log2=8)
         later = 3000
         targets, first, second, deadline, resident, mark = await staged_expiry(bench, 16, later)
         events = []
@@ -548,7 +548,7 @@ class ResetParkedExpires(UtmTest):
     watchdog_cycles = 600_000
 
     async def body(self, bench):
-        await bench.bring_up(prescale=16, owners=[0, 1], quota=128, ring_log2=7)
+        await bench.bring_up(prescale=16, owners=[0, 1, 2, 3], quota=128, ring_log2=7)
         geo = bench.geo
         targets, first, _, deadline, resident, mark = await staged_expiry(bench, 4)
         for block in targets:
@@ -601,7 +601,7 @@ class ResetParkedExpires(UtmTest):
         bench.check(not int(bench.dut.s_cmd_tready.value), "command port ready before ENABLE")
 
         # the offered START waits until ENABLE, then is answered
-        await bench.bring_up(prescale=16, owners=[0, 1], quota=128, ring_log2=7, reset=False)
+        await bench.bring_up(prescale=16, owners=[0, 1, 2, 3], quota=128, ring_log2=7, reset=False)
         await bench.drain()
         for handle, owner in old[:6]:
             await bench.expect(1 % geo.ports, fmt.STOP, fmt.STALE, owner, handle)
@@ -667,7 +667,10 @@ class GateFullStart(UtmTest):
                       f"{(deadline - 1) & fmt.MASK32} at {tick}, accepted at {accepted}, "
                       f"answered at {answered}; the near timer fired at "
                       f"{near.end_cycle if near.state == 'fired' else 'not yet'}")
-        await bench.expire_all()
+        ended = [near]
+        if rsp is not None and rsp.status == fmt.OK:
+            ended.append(bench.model.timers[rsp.handle])
+        await wait_ended(bench, ended, 100_000, "the near timer and the START")
         await bench.quiesce()
 
 

@@ -133,7 +133,7 @@ test-top-d4l2-expiry: export COCOTB_TEST_FILTER = BurstMisses|StartIntoParkedExp
 
 $(eval $(call cocotb_test,top-default-expiry,utm_top,dv/top,test_expiry,dv/top/sim_default.f,,))
 test-top-default-expiry: export UTM_GEOMETRY = 32,4,8,64,64
-test-top-default-expiry: export COCOTB_TEST_FILTER = BurstMisses|ParkedExpireFillError|FenceClearParkedExpire|ResetParkedExpires|RandomShortTimers
+test-top-default-expiry: export COCOTB_TEST_FILTER = BurstMisses|FlushParkedExpire|ResetParkedExpires|RandomShortTimers
 
 $(eval $(call cocotb_test,top-d64l3-expiry,utm_top,dv/top,test_expiry,dv/top/sim_d64l3.f,,))
 test-top-d64l3-expiry: export UTM_GEOMETRY = 64,3,8,64,64
