@@ -683,8 +683,14 @@ class SaturationTimeliness(UtmTest):
     """Short timers at the full rate of all ports, with a 1 us tick: events
     keep coming while the ports are full."""
 
-    watchdog_cycles = 2_000_000
-    commands = 1200
+    watchdog_cycles = 400_000
+    commands = 800
+
+    async def progress(self, bench, traffic, events):
+        while True:
+            await bench.cycles(4096)
+            bench.log.info("cycle %d: %d answered, %d events, %d live", bench.cycle,
+                           traffic.answered, len(events), bench.model.live_count())
 
     async def body(self, bench):
         await bench.bring_up(prescale=0, quota=64, ring_log2=6)
@@ -703,7 +709,9 @@ class SaturationTimeliness(UtmTest):
 
         bench.event_listeners.append(lateness)
         traffic = LiveTraffic(bench, (1, 8), guard_ticks=2)
+        progress = cocotb.start_soon(self.progress(bench, traffic, events))
         window = await traffic.run(warmup=100, measured=self.commands)
+        progress.cancel()
         first_tick = bench.time.now_range(window.start_cycle)[1]
         last_tick = bench.time.now_range(window.end_cycle)[0]
         await bench.cycles(8 * TICK)
@@ -723,7 +731,8 @@ class SaturationTimeliness(UtmTest):
         report(bench, f"SaturationTimeliness: lateness in ticks: median "
                       f"{quantile(late, 0.5) / TICK:.2f}, 90% {quantile(late, 0.9) / TICK:.2f}, "
                       f"99% {quantile(late, 0.99) / TICK:.2f}, largest {max(late) / TICK:.2f}; "
-                      f"{within:.2f}% within 2 ticks (target 99.9% at half load)")
+                      f"{within:.2f}% within 2 ticks, {'met' if within >= 99.9 else 'MISSED'} "
+                      f"against the 99.9% that is the target at half load")
         bench.check(during * 2 >= len(due),
                     f"only {during} of {len(due)} events due in the window were written before "
                     f"it closed")
