@@ -203,8 +203,7 @@ class Bench:
                        moderation=0, port_mask=0xFF, zero=True, enable=True, reset=True):
         """Reset, check identity, wait for init, program owners and enable.
 
-        With reset=False the block is taken as it is after a reset that the
-        test has already applied.
+        Without reset, the caller has already released it.
         """
         if reset:
             await self.reset()
@@ -374,7 +373,8 @@ class Bench:
 
     def _accepted(self, port, beat, cycle):
         if self.model is None:
-            self.fail(f"port {port}: command accepted at cycle {cycle} before ENABLE")
+            self.fail(f"port {port}: command accepted at cycle {cycle}, before ENABLE was set "
+                      f"after reset")
         self.model.accept(port, beat, cycle)
 
     def _answered(self, port, beat, cycle):
