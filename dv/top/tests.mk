@@ -100,14 +100,6 @@ test-top-p1o1: export UTM_GEOMETRY = 32,4,1,1,64
 test-top-p1o1: export COCOTB_TEST_FILTER = Statuses|RingToQuota|RandomTraffic
 
 # ----------------------------------------------------------------------------
-# Verilator
-# ----------------------------------------------------------------------------
-
-$(eval $(call cocotb_test_verilator,top-d4l2-verilator,utm_top,dv/top,test_top,dv/top/sim_d4l2.f,,))
-test-top-d4l2-verilator: export UTM_GEOMETRY = 4,2,8,64,64
-test-top-d4l2-verilator: export COCOTB_TEST_FILTER = Statuses|StaleAfterReuse|FailedInserts|RandomTraffic
-
-# ----------------------------------------------------------------------------
 # Expiry against misses, fences, flushes, resets and load
 # ----------------------------------------------------------------------------
 
@@ -146,3 +138,12 @@ test-top-p1o1-expiry: export COCOTB_TEST_FILTER = RandomShortTimers
 $(eval $(call cocotb_test,top-pnr-expiry,utm_top,dv/top,test_expiry,dv/top/sim_pnr.f,,))
 test-top-pnr-expiry: export UTM_GEOMETRY = 8,3,8,64,64
 test-top-pnr-expiry: export COCOTB_TEST_FILTER = RandomShortTimers
+
+# ----------------------------------------------------------------------------
+# Verilator
+# ----------------------------------------------------------------------------
+
+$(eval $(call cocotb_test_verilator,top-d4l2-verilator,utm_top,dv/top,test_top,dv/top/sim_d4l2.f,,))
+test-top-d4l2-verilator: export UTM_GEOMETRY = 4,2,8,64,64
+test-top-d4l2-verilator: export COCOTB_TEST_FILTER = Statuses|StaleAfterReuse|FailedInserts|RandomTraffic
+
