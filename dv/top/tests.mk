@@ -146,4 +146,3 @@ test-top-pnr-expiry: export COCOTB_TEST_FILTER = RandomShortTimers
 $(eval $(call cocotb_test_verilator,top-d4l2-verilator,utm_top,dv/top,test_top,dv/top/sim_d4l2.f,,))
 test-top-d4l2-verilator: export UTM_GEOMETRY = 4,2,8,64,64
 test-top-d4l2-verilator: export COCOTB_TEST_FILTER = Statuses|StaleAfterReuse|FailedInserts|RandomTraffic
-
