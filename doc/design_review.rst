@@ -198,7 +198,7 @@ clock miss or minor.
        starts a new group with an empty record, and the record filters only
        further EXPIREs of a group whose pops are outstanding. The root already
        decided so, and the unit rules now say it.
-     - test-root_* (test_pops_of_one_deadline, test_many_blocks_of_one_deadline); no test writes a timer of T into a block after its EXPIRE
+     - test-root_* (test_pops_of_one_deadline, test_many_blocks_of_one_deadline), test-top-measure-expiry (StartIntoParkedExpire: RESTARTs and STARTs of T into a block whose EXPIRE of T waits on its fill)
    * - R22
      - Two EXPIREs of one deadline are in the window. The first misses and
        parks, the second is offered and refused while the first counts as
@@ -218,7 +218,8 @@ clock miss or minor.
      - None in this release. A port must take its gate entry in the cycle of
        acceptance, which changes the ingress arbitration. Listed in the
        README's known issues.
-     - none
+     - test-top-measure-expiry-races (GateFullStart), which fails on this
+       release
    * - R24
      - The specification judged a fence clear's fence when its write was
        answered, which can be many cycles after the clear entered the window,

@@ -438,3 +438,152 @@ older one of its block is issued or parked, and an operation that reaches a
 line still waiting for parked replays is refused and issued again. In that
 run STOPs handed over 411 slots and 15 HARVESTs reserved 39, and the stash
 was never empty. Of the 455 STARTs, 77 parked on a miss.
+
+5 Expiry tests
+==============
+
+These tests run in ``test_expiry``. They stage an expiry that meets a miss,
+a fill error, a fence clear, a flush, a reset or a full pop gate, and they
+load the ports while events fall due. The model checks every response and
+event as in any other test. The figures and stage records of each run are
+printed and kept in ``expiry.txt`` in the run folder.
+
+5.1 Staging an EXPIRE that waits on a fill
+------------------------------------------
+
+Time is held (PRESCALE 0) while deadlines are set, so each RESTART gives its
+timer an exact deadline. On the measurement build the bench then restarts
+timers in eight other blocks until a leaf write of each target block has been
+seen after its last command, so the target is no longer held in the cache.
+The memory front end answers the next reads of a target block 1,500 to 4,000
+cycles late, with OKAY or SLVERR, and time is released. The EXPIRE of the
+block is then issued while its fill is outstanding, whether that fill was
+opened by the EXPIRE or by the prefetch walk, and each test checks from the
+read and response cycles that the case was reached. The model takes the
+delayed answer as the memory latency L of the lateness bound (interface
+specification, section 5.3). The builds with 64 cache lines cannot be made to
+miss from the ports without timers in more than 64 blocks, so there the same
+tests run with the blocks resident and check only the outcomes.
+
+5.2 Cases
+---------
+
+The cases and the make targets that run them are listed below. The states are
+those of the last run of each target at seed 1 on the committed RTL.
+
+=================================== ======================== ========================== =========
+Feature or corner case              Test                     Target                     State
+=================================== ======================== ========================== =========
+16 blocks due on one tick, all      BurstMisses              top-measure-expiry,        passing
+pushed out of the cache, then a                              top-d4l2-expiry,
+later timer in each block                                    top-default-expiry
+fill under a parked EXPIRE answers  ParkedExpireFillError    top-measure-expiry         passing
+SLVERR: FENCED, LOST only after the
+fence clear, other blocks in order
+RESTARTs and STARTs of deadline T   StartIntoParkedExpire    top-measure-expiry,        passing
+into a block whose EXPIRE of T                               top-d4l2-expiry
+waits on its fill
+prefetched block whose timers are   PrefetchMovedOut         top-measure-expiry         passing
+stopped or moved out, four other
+blocks then fit the cache
+owner flush while the owner's due   FlushParkedExpire        top-measure-expiry-races,  passing
+timers wait on a fill                                        top-d4l2-expiry,
+                                                             top-default-expiry
+FENCE_CLEAR while the EXPIRE waits  FenceClearParkedExpire   top-measure-expiry-races   passing
+on a fill that succeeds or fails
+reset while EXPIREs wait on fills,  ResetParkedExpires       top-measure-expiry-races,  passing
+outputs low in reset, a command                              top-d4l2-expiry,
+and a register read offered in the                           top-default-expiry
+first cycle after it
+pop gate full of parked inserts,    GateFullStart            top-measure-expiry-races   failing
+START of duration 0 just before a
+tick (R23)
+short timers at the full rate of    SaturationTimeliness     top-measure-expiry-load    passing
+every port, lateness of events
+random short timers with misses,    RandomShortTimers        top-measure-expiry-load,   passing
+slow event write responses, random                           top-d4l2-expiry,
+memory ready and a ring write error                          top-default-expiry,
+                                                             top-d64l3-expiry,
+                                                             top-p1o1-expiry,
+                                                             top-pnr-expiry
+=================================== ======================== ========================== =========
+
+BurstMisses restarts a first timer in each of 16 blocks to one deadline and a
+second timer 3,000 ticks later, pushes the blocks out, and releases time at
+PRESCALE 1. The pop rate is the time from the deadline to the last event of
+the burst, divided by the number of blocks. The d4l2 build has only four
+blocks, so the test uses all four there.
+
+StartIntoParkedExpire fills every slot of the heap first and stops three
+timers of the target block, so the STARTs sent in the tick of T can only take
+slots of that block. They are sent with two RESTARTs of the block's timers to
+durations 0 and 1, within the tick in which the EXPIRE of T waits on its
+fill. Every one of these timers must fire, in deadline order.
+
+PrefetchMovedOut sets the timers of one block three ticks out at PRESCALE
+384 and pushes the block out of the four-line cache. Once the prefetch walk
+has read the block, a STOP and RESTARTs move its timers 20 ticks out, and 160
+RESTARTs then go round four other blocks. With the moved block's line free,
+the four blocks fit the cache and at most one read each can follow (at most
+six reads are allowed). A line still protected would leave three lines to the
+four blocks, and about one read per command.
+
+FenceClearParkedExpire writes FENCE_CLEAR of the failing block first and of
+the other block second, while both EXPIREs wait. The second write is
+answered only when the first clear has left the window (interface
+specification, section 8.1), which is after the failing fill. The first
+clear entered the window before the fence, so it changes nothing and the
+block stays fenced until a later clear.
+
+GateFullStart sends 64 RESTARTs to timers of 16 blocks whose fills are held
+for 4,000 cycles, so that every pop-gate entry is held, then offers a START
+of duration 0 on the last port six cycles before a tick, two ticks before a
+timer of a resident block falls due. The model fails the run if the START's
+event follows the events of the later deadline.
+
+SaturationTimeliness starts 512 long timers, then offers the traffic of the
+timeliness measurement (section 4.1, STARTs and RESTARTs of 1 to 8 ticks,
+no target due within 2 ticks) at full rate on every port with PRESCALE 384.
+Lateness runs from the cycle in which now reaches the deadline to the
+address handshake of the event write. The test fails if fewer than half of
+the events due while the ports were full are written before the last
+response of the window, besides the model's bound on every event.
+
+RandomShortTimers runs 1,200 commands of durations 1 to 120 ticks (60% under
+64) at PRESCALE 8 over up to eight owners, with ready at 70% on every memory
+channel, 40 cycles of jitter, 300 extra cycles on 30% of event write
+responses, and one SLVERR on the event writes of the last owner. The failed
+owner is flushed at the end.
+
+5.3 Results
+-----------
+
+The figures of the last run at seed 1 are listed below.
+
+=================================== ============================================= ==========================
+Measure                             Result                                        Make target
+=================================== ============================================= ==========================
+pop rate, 16 missing blocks due     73.6 cycles per block, first event 233 and    test-top-measure-expiry
+on one tick                         last 1,177 cycles after the deadline
+events due while every port is      median 17.9 ticks late, 99th percentile 30.1, test-top-measure-expiry-load
+full (PRESCALE 384)                 largest 30.1, none within 2 ticks
+=================================== ============================================= ==========================
+
+In the saturation run 800 commands were answered at one per 12.9 cycles, at
+0.748 block reads per command, and 127 events fell due in 27 ticks (about
+4.7 per tick). Of those, 83 were written before the last response of the
+window. The model's bound held for every event, so expiry kept going under
+full load, but the lateness is far from the two ticks that the specification
+targets at half load. The 99.9% figure is printed as missed and does not
+fail the test, as in section 4.
+
+GateFullStart fails on this release. The START was accepted at tick T - 2
+and its event, of deadline T - 2, was written after the event of a resident
+timer of deadline T (design review R23). It is listed in
+``dv/known_failures.txt``.
+
+On a loaded machine the targets took about these wall times, compile
+included: test-top-measure-expiry 4 minutes, test-top-measure-expiry-races
+2 minutes, test-top-measure-expiry-load 3.5 minutes, test-top-default-expiry
+1.5 minutes, and test-top-d4l2-expiry, test-top-d64l3-expiry,
+test-top-p1o1-expiry and test-top-pnr-expiry about 1 minute each.

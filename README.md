@@ -206,4 +206,9 @@ Weaknesses found and not fixed:
   mutant ended in about a minute. The cause was not found. If it happens in
   CI, the mutant counts as not caught when the wall-clock limit ends it.
 
-No test case is listed in `dv/known_failures.txt` at this time.
+The failing test cases kept in the suite, also listed in
+`dv/known_failures.txt`, are these:
+
+- GateFullStart (`make test-top-measure-expiry-races`): the R23 case above.
+  A START of duration 0 accepted two ticks before a resident timer's deadline,
+  while 64 RESTARTs wait on held fills, is written after that timer's event.
