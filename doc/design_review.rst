@@ -218,8 +218,7 @@ clock miss or minor.
      - None in this release. A port must take its gate entry in the cycle of
        acceptance, which changes the ingress arbitration. Listed in the
        README's known issues.
-     - test-top-measure-expiry-races (GateFullStart), which fails on this
-       release
+     - none
    * - R24
      - The specification judged a fence clear's fence when its write was
        answered, which can be many cycles after the clear entered the window,
