@@ -538,7 +538,7 @@ block stays fenced until a later clear.
 GateFullStart sends 64 RESTARTs to timers of 16 blocks whose fills are held
 for 4,000 cycles, so that every pop-gate entry is held, then offers a START
 of duration 0 on the last port six cycles before a tick, two ticks before a
-timer of a resident block falls due. The model fails the run if the START's
+timer of another block falls due. The model fails the run if the START's
 event follows the events of the later deadline.
 
 SaturationTimeliness starts 512 long timers, then offers the traffic of the
