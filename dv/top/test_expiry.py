@@ -649,9 +649,10 @@ class GateFullStart(UtmTest):
         # fill the gate two ticks ahead, then the START just before a tick
         await wait_tick(bench, (deadline - 4) & fmt.MASK32)
         ports = max(geo.ports - 1, 1)
+        route = {}
         for index, timer in enumerate(inserts[:64]):
-            bench.send(index % ports, fmt.RESTART, timer.owner, timer.handle,
-                       LONG + index)
+            port = route.setdefault(timer.handle, index % ports)
+            bench.send(port, fmt.RESTART, timer.owner, timer.handle, LONG + index)
         await wait_tick(bench, (deadline - 2) & fmt.MASK32)
         tick = bench.time.cycle_reaching((deadline - 1) & fmt.MASK32)
         while bench.cycle < tick - 6:
