@@ -582,7 +582,7 @@ class ResetParkedExpires(UtmTest):
         await SimTimer(3, unit="ns")
 
         # a command and a register read offered in the first cycle after reset
-        bench.send(0, fmt.START, 0, 0, 20, 0x5A5)
+        offered = bench.send(0, fmt.START, 0, 0, 20, 0x5A5)
         bench.dut.s_axil_araddr.value = fmt.REG_ID
         bench.dut.s_axil_arvalid.value = 1
         bench.dut.rst_n.value = 1
@@ -602,12 +602,18 @@ class ResetParkedExpires(UtmTest):
 
         # the offered START waits until ENABLE, then is answered
         await bench.bring_up(prescale=16, owners=[0, 1, 2, 3], quota=128, ring_log2=7, reset=False)
+        enabled = bench.cycle
         await bench.drain()
+        rsp, accepted, _ = bench.answers[(0, offered.cookie)]
+        bench.check(rsp.status == fmt.OK and accepted >= enabled - 8,
+                    f"START offered at reset answered {fmt.STATUS_NAMES.get(rsp.status)}, "
+                    f"accepted at cycle {accepted}, ENABLE written by cycle {enabled}")
         for handle, owner in old[:6]:
             await bench.expect(1 % geo.ports, fmt.STOP, fmt.STALE, owner, handle)
         await bench.expire_all()
         await bench.quiesce()
-        bench.check(bench.model.stats["events"] >= 1, "the START offered at reset never fired")
+        bench.check(bench.model.timers[rsp.handle].state == "fired",
+                    "the START offered at reset never fired")
 
 
 # ----------------------------------------------------------------------------
@@ -617,7 +623,7 @@ class ResetParkedExpires(UtmTest):
 @pyuvm.test()
 class GateFullStart(UtmTest):
     """64 inserts wait on delayed fills, then a START of duration 0 just
-    before a tick, while a timer of the next ticks sits in a resident block."""
+    before a tick, two ticks before a timer of another block is due."""
 
     watchdog_cycles = 800_000
     period = 64
