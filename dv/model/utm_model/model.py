@@ -377,9 +377,10 @@ class UtmModel:
         now_lo, now_hi = self.time.now_range(cycle)
         entry = Pending(cmd=cmd, port=port, cycle=cycle, now_lo=now_lo, now_hi=now_hi)
         entry.ingress = self._ingress(port, cmd)
-        if entry.ingress is None:
+        if entry.ingress in (None, fmt.BAD_HANDLE, fmt.HORIZON):
             # the enable that a ring failure clears is seen at some cycle
-            # after the error response, and only a read of it fixes that cycle
+            # after the error response, and only a read of it fixes that
+            # cycle; its BAD_OWNER goes ahead of the later ingress checks
             state = self.owners[cmd.owner]
             if state.fail_disable_pending and cycle >= state.failed_at:
                 entry.maybe_bad_owner = True
@@ -469,6 +470,8 @@ class UtmModel:
         self.check(rsp.reserved == 0, f"{where}: reserved response bits {rsp.reserved:#x}")
 
         if entry.ingress is not None:
+            if entry.maybe_bad_owner and rsp.status == fmt.BAD_OWNER:
+                entry.ingress = fmt.BAD_OWNER
             self.check(rsp.status == entry.ingress,
                        f"{where}: status {fmt.STATUS_NAMES.get(rsp.status, rsp.status)}, "
                        f"expected {fmt.STATUS_NAMES[entry.ingress]}")
