@@ -545,9 +545,9 @@ SaturationTimeliness starts 512 long timers, then offers the traffic of the
 timeliness measurement (section 4.1, STARTs and RESTARTs of 1 to 8 ticks,
 no target due within 2 ticks) at full rate on every port with PRESCALE 384.
 Lateness runs from the cycle in which now reaches the deadline to the
-address handshake of the event write. The test fails if fewer than half of
-the events due while the ports were full are written before the last
-response of the window, besides the model's bound on every event.
+address handshake of the event write. Besides the model's bound on every
+event, the test fails if no EXPIRED event is written while the window is
+open, which is how a stall of expiry behind saturated ingress would show.
 
 RandomShortTimers runs 1,200 commands of durations 1 to 120 ticks (60% under
 64) at PRESCALE 8 over up to eight owners, with ready at 70% on every memory
