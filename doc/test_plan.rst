@@ -500,7 +500,7 @@ START of duration 0 just before a
 tick (R23)
 short timers at the full rate of    SaturationTimeliness     top-measure-expiry-load    passing
 every port, lateness of events
-random short timers with misses,    RandomShortTimers        top-measure-expiry-load,   passing
+random short timers with misses,    RandomShortTimers        top-measure-expiry-random, passing
 slow event write responses, random                           top-d4l2-expiry,
 memory ready and a ring write error                          top-default-expiry,
                                                              top-d64l3-expiry,
@@ -584,6 +584,7 @@ timer of deadline T (design review R23). It is listed in
 
 On a loaded machine the targets took about these wall times, compile
 included: test-top-measure-expiry 4 minutes, test-top-measure-expiry-races
-2 minutes, test-top-measure-expiry-load 3.5 minutes, test-top-default-expiry
-1.5 minutes, and test-top-d4l2-expiry, test-top-d64l3-expiry,
-test-top-p1o1-expiry and test-top-pnr-expiry about 1 minute each.
+2 minutes, test-top-measure-expiry-load 3 minutes, test-top-measure-expiry-random
+2 minutes, test-top-default-expiry 1.5 minutes, and test-top-d4l2-expiry,
+test-top-d64l3-expiry, test-top-p1o1-expiry and test-top-pnr-expiry about 1
+minute each.

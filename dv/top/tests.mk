@@ -103,21 +103,21 @@ test-top-p1o1: export COCOTB_TEST_FILTER = Statuses|RingToQuota|RandomTraffic
 # Expiry against misses, fences, flushes, resets and load
 # ----------------------------------------------------------------------------
 
-EXPIRY_MISSES := BurstMisses|ParkedExpireFillError|StartIntoParkedExpire|PrefetchMovedOut
-EXPIRY_RACES  := FlushParkedExpire|FenceClearParkedExpire|ResetParkedExpires|GateFullStart
-EXPIRY_LOAD   := SaturationTimeliness|RandomShortTimers
-
 $(eval $(call cocotb_test,top-measure-expiry,utm_top,dv/top,test_expiry,dv/top/sim_measure.f,,))
 test-top-measure-expiry: export UTM_GEOMETRY = 8,4,8,64,4
-test-top-measure-expiry: export COCOTB_TEST_FILTER = $(EXPIRY_MISSES)
+test-top-measure-expiry: export COCOTB_TEST_FILTER = BurstMisses|ParkedExpireFillError|StartIntoParkedExpire|PrefetchMovedOut
 
 $(eval $(call cocotb_test,top-measure-expiry-races,utm_top,dv/top,test_expiry,dv/top/sim_measure.f,,))
 test-top-measure-expiry-races: export UTM_GEOMETRY = 8,4,8,64,4
-test-top-measure-expiry-races: export COCOTB_TEST_FILTER = $(EXPIRY_RACES)
+test-top-measure-expiry-races: export COCOTB_TEST_FILTER = FlushParkedExpire|FenceClearParkedExpire|ResetParkedExpires|GateFullStart
 
 $(eval $(call cocotb_test,top-measure-expiry-load,utm_top,dv/top,test_expiry,dv/top/sim_measure.f,,))
 test-top-measure-expiry-load: export UTM_GEOMETRY = 8,4,8,64,4
-test-top-measure-expiry-load: export COCOTB_TEST_FILTER = $(EXPIRY_LOAD)
+test-top-measure-expiry-load: export COCOTB_TEST_FILTER = SaturationTimeliness
+
+$(eval $(call cocotb_test,top-measure-expiry-random,utm_top,dv/top,test_expiry,dv/top/sim_measure.f,,))
+test-top-measure-expiry-random: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-expiry-random: export COCOTB_TEST_FILTER = RandomShortTimers
 
 $(eval $(call cocotb_test,top-d4l2-expiry,utm_top,dv/top,test_expiry,dv/top/sim_d4l2.f,,))
 test-top-d4l2-expiry: export UTM_GEOMETRY = 4,2,8,64,64
