@@ -200,8 +200,9 @@ clock miss or minor.
        decided so, and the unit rules now say it.
      - test-root_* (test_pops_of_one_deadline, test_many_blocks_of_one_deadline);
        protocol model utm_pipeline, which reaches an insert of deadline T
-       behind a parked EXPIRE of T and passes; no test writes a timer of T
-       into a block after its EXPIRE
+       behind a parked EXPIRE of T and passes; test-top-measure-expiry
+       (StartIntoParkedExpire: RESTARTs and STARTs of T into a block whose
+       EXPIRE of T waits on its fill)
    * - R22
      - Two EXPIREs of one deadline are in the window. The first misses and
        parks, the second is offered and refused while the first counts as

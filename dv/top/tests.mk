@@ -100,6 +100,46 @@ test-top-p1o1: export UTM_GEOMETRY = 32,4,1,1,64
 test-top-p1o1: export COCOTB_TEST_FILTER = Statuses|RingToQuota|RandomTraffic
 
 # ----------------------------------------------------------------------------
+# Expiry against misses, fences, flushes, resets and load
+# ----------------------------------------------------------------------------
+
+$(eval $(call cocotb_test,top-measure-expiry,utm_top,dv/top,test_expiry,dv/top/sim_measure.f,,))
+test-top-measure-expiry: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-expiry: export COCOTB_TEST_FILTER = BurstMisses|ParkedExpireFillError|StartIntoParkedExpire|PrefetchMovedOut
+
+$(eval $(call cocotb_test,top-measure-expiry-races,utm_top,dv/top,test_expiry,dv/top/sim_measure.f,,))
+test-top-measure-expiry-races: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-expiry-races: export COCOTB_TEST_FILTER = FlushParkedExpire|FenceClearParkedExpire|ResetParkedExpires|GateFullStart
+
+$(eval $(call cocotb_test,top-measure-expiry-load,utm_top,dv/top,test_expiry,dv/top/sim_measure.f,,))
+test-top-measure-expiry-load: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-expiry-load: export COCOTB_TEST_FILTER = SaturationTimeliness
+
+$(eval $(call cocotb_test,top-measure-expiry-random,utm_top,dv/top,test_expiry,dv/top/sim_measure.f,,))
+test-top-measure-expiry-random: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-expiry-random: export COCOTB_TEST_FILTER = RandomShortTimers
+
+$(eval $(call cocotb_test,top-d4l2-expiry,utm_top,dv/top,test_expiry,dv/top/sim_d4l2.f,,))
+test-top-d4l2-expiry: export UTM_GEOMETRY = 4,2,8,64,64
+test-top-d4l2-expiry: export COCOTB_TEST_FILTER = BurstMisses|StartIntoParkedExpire|FlushParkedExpire|ResetParkedExpires|RandomShortTimers
+
+$(eval $(call cocotb_test,top-default-expiry,utm_top,dv/top,test_expiry,dv/top/sim_default.f,,))
+test-top-default-expiry: export UTM_GEOMETRY = 32,4,8,64,64
+test-top-default-expiry: export COCOTB_TEST_FILTER = BurstMisses|FlushParkedExpire|ResetParkedExpires|RandomShortTimers
+
+$(eval $(call cocotb_test,top-d64l3-expiry,utm_top,dv/top,test_expiry,dv/top/sim_d64l3.f,,))
+test-top-d64l3-expiry: export UTM_GEOMETRY = 64,3,8,64,64
+test-top-d64l3-expiry: export COCOTB_TEST_FILTER = RandomShortTimers
+
+$(eval $(call cocotb_test,top-p1o1-expiry,utm_top,dv/top,test_expiry,dv/top/sim_p1o1.f,,))
+test-top-p1o1-expiry: export UTM_GEOMETRY = 32,4,1,1,64
+test-top-p1o1-expiry: export COCOTB_TEST_FILTER = RandomShortTimers
+
+$(eval $(call cocotb_test,top-pnr-expiry,utm_top,dv/top,test_expiry,dv/top/sim_pnr.f,,))
+test-top-pnr-expiry: export UTM_GEOMETRY = 8,3,8,64,64
+test-top-pnr-expiry: export COCOTB_TEST_FILTER = RandomShortTimers
+
+# ----------------------------------------------------------------------------
 # Verilator
 # ----------------------------------------------------------------------------
 
