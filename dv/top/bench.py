@@ -200,9 +200,13 @@ class Bench:
             self.log.info("trace %d: reset released, irq_event %#x", self.cycle, int(self.dut.irq_event.value))
 
     async def bring_up(self, prescale=16, owners=None, quota=64, ring_log2=8,
-                       moderation=0, port_mask=0xFF, zero=True, enable=True):
-        """Reset, check identity, wait for init, program owners and enable."""
-        await self.reset()
+                       moderation=0, port_mask=0xFF, zero=True, enable=True, reset=True):
+        """Reset, check identity, wait for init, program owners and enable.
+
+        Without reset, the caller has already released it.
+        """
+        if reset:
+            await self.reset()
         geometry = await self.read_ok(fmt.REG_GEOMETRY)
         self.geo = Geometry.from_register(geometry)
         if zero:
@@ -368,6 +372,9 @@ class Bench:
         return cmd
 
     def _accepted(self, port, beat, cycle):
+        if self.model is None:
+            self.fail(f"port {port}: command accepted at cycle {cycle}, before ENABLE was set "
+                      f"after reset")
         self.model.accept(port, beat, cycle)
 
     def _answered(self, port, beat, cycle):
