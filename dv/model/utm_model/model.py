@@ -155,6 +155,7 @@ class Fence:
     entered: int = None       # FENCE_CLEAR write answered
     end: int = None           # the clear's read returned OKAY
     retries: int = 0
+    racing: bool = False      # a clear in flight at the error may act or not
 
 
 @dataclass
@@ -212,6 +213,7 @@ class UtmModel:
         self.fences = {}
         self.wb_failed = set()
         self.lost_order = {}
+        self.racing_clears = {}
         self.mem_errors = []
         self.irq_clears = []
         self.irq_enable = False
@@ -1071,6 +1073,11 @@ class UtmModel:
 
     def _fence(self, block, cycle, cause):
         fence = Fence(start=cycle, cause=cause)
+        issued = self.racing_clears.get(block)
+        if issued is not None:
+            # judged when it enters the window, which may follow this error
+            fence.issued = issued
+            fence.racing = True
         self.fences.setdefault(block, []).append(fence)
         for timer in list(self._block_timers(block)):
             if not timer.frozen:
@@ -1134,7 +1141,23 @@ class UtmModel:
             fence.issued = cycle
         return True
 
+    def fence_clear_racing(self, block, cycle):
+        """A FENCE_CLEAR issued while a fence of its block may be set
+        before the clear enters the window. Returns whether the block is
+        fenced already."""
+        self.racing_clears[block] = cycle
+        return self.fence_clear_issued(block, cycle)
+
+    def racing_clear_unused(self, block):
+        """The racing clear of a block fenced after its issue read nothing,
+        so it entered the window before the fence and the fence stays."""
+        fence = self.fence(block)
+        if fence is not None and fence.racing and fence.end is None:
+            fence.issued = fence.entered = None
+            fence.racing = False
+
     def fence_clear_entered(self, block, cycle):
+        self.racing_clears.pop(block, None)
         for fence in reversed(self.fences.get(block, [])):
             if fence.issued is not None and fence.entered is None:
                 fence.entered = cycle
