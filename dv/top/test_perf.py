@@ -9,6 +9,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
+from bench import LEAF_BASE
 from env import UtmTest
 from stimulus import HotBlocks, LiveTraffic
 from utm_model import formats as fmt
@@ -18,10 +19,8 @@ LONG = 1_000_000_000
 LONG_DURATIONS = (LONG, LONG + 1000)
 TICK = 384
 
-# Shares of RESTARTs and STOPs aimed at the hot blocks. Every STOP frees a
-# slot there, so that STARTs can stay in resident blocks, and the cold
-# RESTARTs bring the leaf-cache hit rate down to about 90%.
-HOT_SHARES = (0.98, 1.0)
+# Block reads per leaf operation that the hit-rate run steers to
+MISS_SHARE = 0.10
 
 # Timeliness run: durations in ticks of its STARTs and RESTARTs, and the
 # commands in its measured window
@@ -56,6 +55,25 @@ def memory_conditions(bench):
             f"{bench.write_latency}-cycle write responses, {memory.reads_in_flight} reads in flight")
 
 
+LEAF_STATUSES = (fmt.OK, fmt.STALE, fmt.NOT_OWNER, fmt.FENCED)
+
+
+def leaf_operations(window):
+    """Commands of the window that reached their leaf entry: every STOP and
+    RESTART answered with a leaf status, and every START answered OK, whose
+    leaf write follows its response."""
+    return sum(count for (opcode, status), count in window.statuses.items()
+               if status in LEAF_STATUSES and (opcode != fmt.START or status == fmt.OK))
+
+
+def hit_rate(window):
+    """Leaf-cache hits in percent, seen from the ports. Every block read of
+    the window counts as a miss, those of slot harvests included."""
+    operations = leaf_operations(window)
+    reads = window.end_reads - window.start_reads
+    return 100.0 * (1.0 - reads / operations) if operations else 0.0
+
+
 def throughput(bench, name, window, traffic, cycles_target):
     """A throughput figure with the status mix and hit rate it ran at."""
     met = window.per_command <= cycles_target
@@ -69,9 +87,11 @@ def throughput(bench, name, window, traffic, cycles_target):
     condition(bench, f"status mix: {window.status_mix()}")
     condition(bench, f"no command offered to a ready port in {window.starved} of "
                      f"{window.cycles} cycles")
-    condition(bench, f"{window.fills:.3f} block reads per command, hit rate "
-                     f"{100.0 * (1.0 - window.fills):.1f}%, a card held {traffic.held} cycles, "
-                     f"{traffic.reaimed} hot cards aimed at any timer")
+    reads = window.end_reads - window.start_reads
+    operations = leaf_operations(window)
+    condition(bench, f"hit rate {hit_rate(window):.1f}%: {reads} block reads against "
+                     f"{operations} leaf operations of commands, a card held {traffic.held} "
+                     f"cycles, {traffic.reaimed} hot cards aimed at any timer")
     condition(bench, memory_conditions(bench))
 
 
@@ -408,6 +428,124 @@ async def start_latency(bench, samples, duration, gap=24):
 
 
 # ----------------------------------------------------------------------------
+# Hit-rate steering
+# ----------------------------------------------------------------------------
+
+class ResidentHotBlocks(HotBlocks):
+    """Blocks of the latest STARTs, of which those still held in the cache
+    are preferred. A block counts as held from its read on the memory port
+    until its writeback, and only the latest CACHE_BLOCKS reads are kept,
+    because a clean victim leaves without a write."""
+
+    def __init__(self, bench, count):
+        super().__init__(bench, count)
+        self.resident = []
+        self.reads = 0
+        memory = bench.memory
+        self.chained = (memory.on_read, memory.on_write)
+        memory.on_read = self._read
+        memory.on_write = self._write
+
+    def close(self):
+        self.bench.memory.on_read, self.bench.memory.on_write = self.chained
+
+    def _block(self, address):
+        geo = self.bench.geo
+        offset = address - LEAF_BASE
+        if 0 <= offset < geo.leaf_bytes:
+            return offset // geo.block_bytes
+        return None
+
+    def _read(self, burst):
+        self.chained[0](burst)
+        block = self._block(burst.addr)
+        if block is None:
+            return
+        self.reads += 1
+        if block in self.resident:
+            self.resident.remove(block)
+        self.resident.insert(0, block)
+        del self.resident[self.bench.geo.cache_blocks:]
+
+    def _write(self, burst):
+        self.chained[1](burst)
+        block = self._block(burst.addr)
+        if block in self.resident:
+            self.resident.remove(block)
+
+    def _timers(self, blocks):
+        model = self.bench.model
+        d = self.bench.geo.d
+        for block in blocks:
+            for slot in range(block * d, block * d + d):
+                timer = model.timers.get(model.slot_handle.get(slot))
+                if timer is not None and timer.state == "live":
+                    yield timer
+
+    def groups(self):
+        """Held blocks of the latest STARTs, then the other held blocks."""
+        latest = [block for block in self.blocks if block in self.resident]
+        others = [block for block in self.resident if block not in latest]
+        return [list(self._timers(latest)), list(self._timers(others))]
+
+    def timers(self):
+        for group in self.groups():
+            yield from group
+
+
+class SteeredTraffic(LiveTraffic):
+    """The 40/30/30 traffic with its STOPs and RESTARTs aimed at the hot
+    blocks that the cache holds. A RESTART is aimed at any live timer instead whenever the block
+    reads since the window opened fall short of the miss share of the
+    commands offered since then, so that the window runs at the hit rate
+    that the target names whatever the seed."""
+
+    def __init__(self, bench, durations, miss_share):
+        self.resident = ResidentHotBlocks(bench, bench.geo.cache_blocks)
+        super().__init__(bench, durations, hot=self.resident, hot_shares=(1.0, 1.0))
+        self.miss_share = miss_share
+        self.offered = 0
+        self.base = (0, 0)
+        self.steered = False
+        self.cold = 0
+        self.cold_flight = set()
+
+    def _deal(self):
+        opcode, hot = super()._deal()
+        window = self.window
+        if not self.steered and window is not None and window.start_cycle is not None:
+            self.base = (self.resident.reads, self.offered)
+            self.steered = True
+        # a cold RESTART still in flight will read its block
+        reads = self.resident.reads - self.base[0] + len(self.cold_flight)
+        offered = self.offered - self.base[1]
+        if opcode == fmt.RESTART and reads < self.miss_share * (offered + 1):
+            return opcode, False
+        return opcode, hot
+
+    def _target(self, hot, port):
+        if not hot:
+            return super()._target(hot, port)
+        for group in self.resident.groups():
+            timers = [timer for timer in group if self._eligible(timer, port)]
+            if timers:
+                return self.random.choice(timers)
+        return None
+
+    def _send(self, port, card):
+        sent = super()._send(port, card)
+        self.offered += int(sent)
+        if sent and card == (fmt.RESTART, False):
+            self.cold += 1
+            self.cold_flight.add((port, self.bench.cookie))
+        return sent
+
+    def _answered(self, port, cmd, rsp, accepted, cycle):
+        self.cold_flight.discard((port, cmd.cookie))
+        super()._answered(port, cmd, rsp, accepted, cycle)
+
+
+# ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
 
@@ -426,10 +564,15 @@ class ThroughputHits(PerfTest):
         await self.setup(bench)
         await fill_to(bench, 512, LONG)
         await bench.quiesce(consume=False)
-        hot = HotBlocks(bench, bench.geo.cache_blocks)
-        traffic = LiveTraffic(bench, LONG_DURATIONS, hot=hot, hot_shares=HOT_SHARES)
+        traffic = SteeredTraffic(bench, LONG_DURATIONS, MISS_SHARE)
         window = await run_probed(bench, traffic, warmup=300, measured=1500)
+        traffic.resident.close()
         throughput(bench, "command throughput, 90% hits", window, traffic, 4)
+        rate = hit_rate(window)
+        bench.check(abs(rate - 100.0 * (1.0 - MISS_SHARE)) <= 1.0,
+                    f"hit rate {rate:.1f}% is more than one point from "
+                    f"{100.0 * (1.0 - MISS_SHARE):.0f}%, so the figure is not the target's")
+        condition(bench, f"{traffic.cold} RESTARTs aimed at any live timer to hold the hit rate")
         probe_report(bench, window)
         await bench.quiesce(consume=False, limit=600_000)
 
@@ -529,13 +672,15 @@ class RandomHandles(PerfTest):
         share = 100.0 * within / len(due)
         record(bench, "events within 2 ticks at half load", share, "percent", "99.9%",
                share >= 99.9)
+        for name, value in (("median", late[len(late) // 2]),
+                            ("99.9th percentile", late[min(len(late) * 999 // 1000, len(late) - 1)]),
+                            ("latest", late[-1])):
+            record(bench, f"  {name} lateness", value / TICK, "ticks", "2 ticks (99.9%)",
+                   value <= 2 * TICK)
         per_tick = len(due) / max(fmt.serial_diff(last_tick, first_tick), 1)
-        condition(bench, f"{len(due)} events due in ticks {first_tick} to {last_tick} "
-                         f"({per_tick:.1f} per tick, {unknown} written while time was "
-                         f"held and counted late), "
-                         f"median {late[len(late) // 2] / TICK:.2f} ticks late, "
-                         f"99.9th percentile {late[len(late) * 999 // 1000] / TICK:.2f}, "
-                         f"latest {late[-1] / TICK:.2f}")
+        condition(bench, f"{within} of {len(due)} events due in ticks {first_tick} to "
+                         f"{last_tick} within 2 ticks ({per_tick:.1f} per tick, {unknown} "
+                         f"written while time was held and counted late)")
         condition(bench, f"{window.commands} commands at one per {window.per_command:.1f} "
                          f"cycles (half load is one per 32), status mix: {window.status_mix()}")
         condition(bench, f"{window.fills:.3f} block reads per command, STARTs and RESTARTs "
