@@ -432,10 +432,10 @@ async def start_latency(bench, samples, duration, gap=24):
 # ----------------------------------------------------------------------------
 
 class ResidentHotBlocks(HotBlocks):
-    """Blocks of the latest STARTs, of which those still held in the cache
-    are preferred. A block counts as held from its read on the memory port
-    until its writeback, and only the latest CACHE_BLOCKS reads are kept,
-    because a clean victim leaves without a write."""
+    """Blocks held in the cache, those of the latest STARTs first. A block
+    counts as held from its read on the memory port until its writeback,
+    and only the latest CACHE_BLOCKS reads are kept, because a clean victim
+    leaves without a write."""
 
     def __init__(self, bench, count):
         super().__init__(bench, count)
@@ -494,11 +494,12 @@ class ResidentHotBlocks(HotBlocks):
 
 
 class SteeredTraffic(LiveTraffic):
-    """The 40/30/30 traffic with its STOPs and RESTARTs aimed at the hot
-    blocks that the cache holds. A RESTART is aimed at any live timer instead whenever the block
-    reads since the window opened fall short of the miss share of the
-    commands offered since then, so that the window runs at the hit rate
-    that the target names whatever the seed."""
+    """The 40/30/30 traffic with its STOPs and RESTARTs aimed at blocks that
+    the cache holds. A RESTART is aimed at any live timer instead whenever
+    the block reads since the window opened, with those of cold RESTARTs
+    still in flight, fall short of the miss share of the commands offered
+    since then, so that the window runs at the hit rate that the target
+    names whatever the seed."""
 
     def __init__(self, bench, durations, miss_share):
         self.resident = ResidentHotBlocks(bench, bench.geo.cache_blocks)
