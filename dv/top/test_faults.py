@@ -7,7 +7,7 @@ import os
 
 import cocotb
 import pyuvm
-from cocotb.triggers import RisingEdge, Timer as SimTimer
+from cocotb.triggers import FallingEdge, RisingEdge, Timer as SimTimer
 
 from bench import DECERR, LEAF_BASE, OKAY, PROD_REGION, RING_REGION, RING_SPAN, SLVERR
 from env import UtmTest
@@ -94,8 +94,9 @@ async def settle_lost(bench, limit=100_000):
         await bench.consume_all()
 
 
-async def errors_on(bench, owners=None, quota=128, ring_log2=7, prescale=16):
-    await bench.bring_up(prescale=prescale, owners=owners, quota=quota, ring_log2=ring_log2)
+async def errors_on(bench, owners=None, quota=128, ring_log2=7, prescale=16, reset=True):
+    await bench.bring_up(prescale=prescale, owners=owners, quota=quota, ring_log2=ring_log2,
+                         reset=reset)
     bench.check_counters = True
     await bench.write_ok(fmt.REG_IRQ_ENABLE, 1)
 
@@ -733,3 +734,395 @@ class NowWriteInFlight(UtmTest):
         await start_many(bench, 20, 0, 30, spread=40)
         await bench.expire_all()
         await bench.quiesce()
+
+
+# ----------------------------------------------------------------------------
+# STARTs that certainly land in a fenced block
+# ----------------------------------------------------------------------------
+
+# Slots freed in the chosen block of a full heap, one per owner
+FREED = 6
+
+# Offsets from the fill error response at which a fence clear and STARTs are
+# written in FenceClearRace, in cycles
+RACE_OFFSETS = (-16, -10, -6, -4, -2, -1, 0, 1, 2, 4, 8)
+
+
+async def fill_heap(bench):
+    """Every slot live with a long deadline, time held."""
+    from test_perf import fill_to
+    await fill_to(bench, bench.geo.slots, LONG)
+    await bench.quiesce(consume=False)
+
+
+def fresh_block(bench, used):
+    """A block full of live timers, not used before and not read lately."""
+    blocks = timers_by_block(bench)
+    recent = set(sorted(bench.leaf_reads, key=bench.leaf_reads.get)[-4 * bench.geo.cache_blocks:])
+    choices = [block for block, timers in blocks.items()
+               if len(timers) == bench.geo.d and block not in used and block not in recent]
+    return bench.random.choice(sorted(choices))
+
+
+async def free_slots(bench, block, count):
+    """STOP count timers of the block, so that its slots are the only free
+    ones of the heap and the allocator can hand out no other. Returns the
+    owners, each of which has one quota unit to spend."""
+    stopped = timers_by_block(bench)[block][:count]
+    for index, timer in enumerate(stopped):
+        bench.send(index % bench.geo.ports, fmt.STOP, timer.owner, timer.handle)
+    await bench.drain()
+    for timer in stopped:
+        bench.check(bench.model.timers[timer.handle].state == "stopped",
+                    f"STOP of {timer.handle:#010x} in block {block} did not succeed")
+    return [timer.owner for timer in stopped]
+
+
+async def evicted(bench, block):
+    """Write the block back and make sure nothing has read it since."""
+    for _ in range(4):
+        await evict(bench, block)
+        if bench.leaf_reads.get(block, 0) < bench.leaf_writes[block]:
+            return
+    bench.fail(f"block {block} kept coming back into the cache")
+
+
+def in_block(bench, handle, block):
+    return fmt.handle_slot(handle) // bench.geo.d == block
+
+
+async def wait_ended(bench, handles, limit=30_000):
+    start = bench.cycle
+    while any(bench.model.timers[handle].state == "live" for handle in handles):
+        bench.check(bench.cycle - start < limit,
+                    f"timers {[hex(h) for h in handles if bench.model.timers[h].state == 'live']} "
+                    f"did not end within {limit} cycles")
+        await bench.cycles(64)
+        await bench.consume_all()
+
+
+@pyuvm.test()
+class StartInFencedBlock(UtmTest):
+    """With every free slot of the heap in one block, a START must take a
+    slot there. Its leaf write meets a fill error and must end as a LOST
+    event. Then a fence clear answered while the block is open, a writeback
+    error that fences the block after it, and STARTs behind the clear that
+    again can only land in the block and must end LOST."""
+
+    watchdog_cycles = 2_000_000
+
+    async def body(self, bench):
+        await errors_on(bench, quota=64, ring_log2=6, prescale=0)
+        await fill_heap(bench)
+        geo = bench.geo
+
+        # leaf write of a START meets a fill error
+        block = fresh_block(bench, set())
+        owners = await free_slots(bench, block, 2)
+        await bench.quiesce(consume=False)
+        await evicted(bench, block)
+        bench.inject_block("read", block)
+        rsp = await bench.expect(0, fmt.START, fmt.OK, owners[0], 0, LONG, 0x3A5)
+        bench.check(in_block(bench, rsp.handle, block),
+                    f"START took slot {fmt.handle_slot(rsp.handle):#x}, outside block {block}, "
+                    f"the only one with free slots")
+        await wait_ended(bench, [rsp.handle])
+        state = bench.model.timers[rsp.handle].state
+        bench.check(state == "lost", f"START {rsp.handle:#010x} in fenced block ended {state}")
+        bench.check(bench.model.fence(block) is not None, f"block {block} not fenced")
+        await bench.quiesce()
+        await bench.fence_clear(block)
+        await settle_lost(bench)
+        await bench.quiesce()
+        await fill_heap(bench)
+
+        # STARTs ordered behind a clear that the block's writeback error overtakes
+        block = fresh_block(bench, {block})
+        owners = await free_slots(bench, block, 4)
+        await bench.quiesce(consume=False)
+        address = bench.block_address(block)
+        rule = bench.memory.inject("write", SLVERR, address, address + geo.block_bytes,
+                                   delay=6000)
+        old = [timer.handle for timer in timers_by_block(bench)[block]]
+        victim = timers_by_block(bench)[block][0]
+        await bench.expect(0, fmt.RESTART, fmt.OK, victim.owner, victim.handle, LONG)
+        for _ in range(12):
+            if any(burst.addr == address for burst in bench.memory.open_writes):
+                break
+            blocks = timers_by_block(bench)
+            others = [other for other in blocks if other != block]
+            bench.random.shuffle(others)
+            for index, other in enumerate(others[:3 * geo.cache_blocks]):
+                timer = blocks[other][0]
+                bench.send(index % geo.ports, fmt.RESTART, timer.owner, timer.handle,
+                           LONG + bench.random.randrange(1000))
+            await bench.drain()
+        bench.check(rule.hits, f"the writeback of block {block} was not issued")
+        stopped = timers_by_block(bench)[block][-1]
+        stop = bench.send(1 % geo.ports, fmt.STOP, stopped.owner, stopped.handle)
+        await bench.cycles(16)
+        resp = await bench.write(fmt.REG_FENCE_CLEAR, block)
+        bench.check(resp == OKAY, f"FENCE_CLEAR of open block {block} answered {resp}")
+        answered = bench.cycle
+        cookies = [(port % geo.ports, bench.send(port % geo.ports, fmt.START, owner, 0, LONG,
+                                                 port).cookie)
+                   for port, owner in enumerate(owners)]
+        await bench.drain()
+        handles = []
+        for port, cookie in cookies:
+            reply = bench.answers[(port, cookie)][0]
+            bench.check(reply.status == fmt.OK and in_block(bench, reply.handle, block),
+                        f"START behind the clear answered {fmt.STATUS_NAMES.get(reply.status)} "
+                        f"with slot {fmt.handle_slot(reply.handle):#x}, block {block} expected")
+            handles.append(reply.handle)
+        while bench.model.fence(block) is None:
+            bench.check(bench.cycle - answered < 20_000, f"block {block} never fenced")
+            await bench.cycles(64)
+        bench.check(bench.leaf_writes[block] > answered,
+                    f"block {block} fenced before the clear was answered")
+        await bench.drain()
+        status = bench.answers[(1 % geo.ports, stop.cookie)][0].status
+        bench.check(status == fmt.FENCED,
+                    f"STOP behind the failed writeback answered {fmt.STATUS_NAMES.get(status)}")
+        await settle_lost(bench)
+        await wait_ended(bench, handles)
+        ended = {hex(handle): bench.model.timers[handle].state for handle in old + handles
+                 if handle != stopped.handle}
+        bench.check(all(state == "lost" for state in ended.values()),
+                    f"timers of block {block} and STARTs behind the clear ended {ended}")
+        bench.log.info("%d STARTs behind the clear of block %d, all LOST", len(handles), block)
+        await bench.quiesce()
+        bench.zero_block(block)
+        bench.check(await bench.fence_clear(block), f"block {block} not fenced in the model")
+        await settle_lost(bench)
+        await bench.quiesce()
+
+
+async def racing_clear(bench, block, result):
+    """FENCE_CLEAR written while a fill error of the block may land before
+    the clear enters the window."""
+    issued = bench.cycle
+    bench.model.fence_clear_racing(block, issued)
+    resp = await bench.write(fmt.REG_FENCE_CLEAR, block)
+    bench.check(resp == OKAY, f"FENCE_CLEAR of block {block} answered {resp}")
+    bench.model.fence_clear_entered(block, bench.cycle)
+    result.extend((issued, bench.cycle))
+
+
+@pyuvm.test()
+class FenceClearRace(UtmTest):
+    """A fill error fences a block whose slots are all that the allocator
+    holds, while a fence clear of the block and STARTs are written in the
+    cycles around the error response (R25 of the design review). Each round
+    shifts the writes by a few cycles, so that the clear enters the window
+    before the fence, just after it while the block's reserved slots are
+    still in the allocator, and later. Every outcome is judged by the fence
+    rules of the model."""
+
+    watchdog_cycles = 4_000_000
+
+    async def body(self, bench):
+        await errors_on(bench, quota=64, ring_log2=6, prescale=0)
+        await fill_heap(bench)
+        geo = bench.geo
+        used = set()
+        judged = {"before": 0, "after": 0}
+        lost_starts = 0
+        for offset in RACE_OFFSETS:
+            block = fresh_block(bench, used)
+            used.add(block)
+            owners = await free_slots(bench, block, FREED)
+            await bench.quiesce(consume=False)
+            await evicted(bench, block)
+            mark = bench.leaf_reads.get(block, 0)
+            bench.inject_block("read", block)
+
+            # the first START's leaf write reads the block and gets the error
+            first = bench.send(0, fmt.START, owners[0], 0, LONG, 0x100 | offset & 0xFF)
+            while bench.leaf_reads.get(block, 0) <= mark:
+                await RisingEdge(bench.dut.clk)
+            error_at = bench.leaf_reads[block] + bench.read_latency
+            while bench.cycle < error_at + offset - 2:
+                await RisingEdge(bench.dut.clk)
+            cookies = []
+            result = []
+            clear = None
+            for index, owner in enumerate(owners[1:]):
+                if index == 2:
+                    clear = cocotb.start_soon(racing_clear(bench, block, result))
+                port = 1 + index % (geo.ports - 1)
+                cookies.append((port, bench.send(port, fmt.START, owner, 0, LONG, index).cookie))
+                await RisingEdge(bench.dut.clk)
+            await clear
+            await bench.drain()
+            while bench.cycle < error_at + 64:
+                await RisingEdge(bench.dut.clk)
+            last = bench.model._last_fence(block)
+            bench.check(last is not None and last.start >= error_at - 8,
+                        f"the read of block {block} at cycle {error_at - bench.read_latency} "
+                        f"fenced nothing")
+            fence = bench.model.fence(block)
+            fenced_at = last.start
+            await bench.cycles(1500)
+            if fence is not None and fence.racing and bench.leaf_reads[block] <= fenced_at:
+                bench.model.racing_clear_unused(block)
+            cleared = bench.model.fence(block) is None or bench.model.fence(block).issued is not None
+            judged["after" if cleared and fenced_at <= result[1] else "before"] += 1
+            statuses = []
+            handles = [bench.answers[(0, first.cookie)][0].handle]
+            for port, cookie in cookies:
+                reply = bench.answers[(port, cookie)][0]
+                statuses.append(fmt.STATUS_NAMES.get(reply.status, reply.status))
+                if reply.status == fmt.OK:
+                    handles.append(reply.handle)
+            await settle_lost(bench)
+            if bench.model.fence(block) is not None:
+                await bench.fence_clear(block)
+                await settle_lost(bench)
+            await bench.quiesce()
+            ends = [bench.model.timers[handle].state for handle in handles]
+            lost_starts += ends.count("lost")
+            bench.log.info("offset %+d: error at cycle %d, clear issued %d and answered %d, "
+                           "judged %s the fence; STARTs %s, ended %s", offset, fenced_at,
+                           result[0], result[1], "after" if cleared else "before", statuses, ends)
+            await fill_heap(bench)
+        bench.log.info("clears judged before the fence %d, after it %d; %d STARTs ended LOST",
+                       judged["before"], judged["after"], lost_starts)
+        bench.check(judged["before"] and judged["after"],
+                    f"the offsets did not straddle the fence: {judged}")
+
+
+# ----------------------------------------------------------------------------
+# Reset with the expiry pipeline full
+# ----------------------------------------------------------------------------
+
+# Handshake outputs that must stay low while reset is asserted
+RESET_QUIET = ("s_cmd_tready", "m_rsp_tvalid", "m_axi_awvalid", "m_axi_wvalid",
+               "m_axi_arvalid", "m_axi_bready", "m_axi_rready", "s_axil_awready",
+               "s_axil_wready", "s_axil_bvalid", "s_axil_arready", "s_axil_rvalid")
+
+
+async def reset_in_traffic(bench, hold=8):
+    """Assert reset with traffic in flight and offer a command on every port
+    and a register read and write while it is held, none of which may be
+    taken. In the first cycle after release, offer a register read, which
+    must be answered, and a START on port 0, which must wait for ENABLE.
+    Returns the START."""
+    dut = bench.dut
+    ports = len(dut.s_cmd_tvalid)
+    dut.rst_n.value = 0
+    bench.streams.flush()
+    bench.model = None
+    await FallingEdge(dut.clk)
+    dut.s_cmd_tvalid.value = (1 << ports) - 1
+    dut.s_axil_araddr.value = fmt.REG_NOW
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_awaddr.value = fmt.REG_CTRL
+    dut.s_axil_wdata.value = 1
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wvalid.value = 1
+    for index in range(hold):
+        await FallingEdge(dut.clk)
+        if index < 1:
+            continue
+        high = [name for name in RESET_QUIET if set(str(getattr(dut, name).value)) != {"0"}]
+        bench.check(not high, f"{', '.join(high)} not low in cycle {index + 1} of reset")
+
+    # release with a register read and one command beat offered
+    dut.s_axil_awvalid.value = 0
+    dut.s_axil_wvalid.value = 0
+    dut.s_cmd_tvalid.value = 0
+    dut.s_axil_araddr.value = fmt.REG_ID
+    await SimTimer(2, unit="ns")
+    dut.rst_n.value = 1
+    start = bench.send(0, fmt.START, 0, 0, 50, 0x7E1)
+    first = bench.cycle
+    while True:
+        await RisingEdge(dut.clk)
+        if int(dut.s_axil_arready.value):
+            dut.s_axil_arvalid.value = 0
+            break
+        bench.check(bench.cycle - first < 32, "register read after reset never accepted")
+    reply = await bench.axil.read_if.r_channel.recv()
+    bench.check(int(reply.rdata) == fmt.ID_VALUE and int(reply.rresp) == 0,
+                f"first read after reset returned {int(reply.rdata):#x}, response {int(reply.rresp)}")
+    bench.check(not int(dut.s_cmd_tready.value), "command port ready before ENABLE")
+    bench.check(bench.streams.queued(0) == 1, "START taken before ENABLE")
+    return start
+
+
+@pyuvm.test()
+class ResetExpiryFull(UtmTest):
+    """Reset while a crowd of deadlines in random blocks is being expired
+    through a four-block cache, so that many EXPIREs wait on fills and
+    prefetches are out, with back-to-back commands on one block beside
+    them. Then transfers in the first cycle after reset, a clean bring-up,
+    the old handles STALE, and traffic to quiescence."""
+
+    watchdog_cycles = 1_500_000
+
+    async def body(self, bench):
+        for round_number in range(2):
+            await errors_on(bench, quota=16, ring_log2=6, prescale=0)
+            geo = bench.geo
+            owners = list(range(geo.owners))
+            count = min(geo.slots // 2, 16 * geo.owners)
+            sent = 0
+            while sent < count:
+                for port in range(geo.ports):
+                    if sent < count and bench.streams.queued(port) < 4:
+                        bench.send(port, fmt.START, owners[sent % len(owners)], 0,
+                                   40 + bench.random.randrange(40), sent & 0xFFF)
+                        sent += 1
+                await RisingEdge(bench.dut.clk)
+            await bench.drain()
+            await bench.quiesce(consume=False)
+
+            # one block for back-to-back commands, with long deadlines
+            blocks = timers_by_block(bench)
+            block = max(blocks, key=lambda item: len(blocks[item]))
+            hot = blocks[block]
+            for timer in hot:
+                await bench.expect(0, fmt.RESTART, fmt.OK, timer.owner, timer.handle, LONG)
+            await bench.set_prescale(16)
+
+            # wait for the crowd to be expiring on misses
+            reads = bench.memory.counts["reads"]
+            events = bench.model.stats["events"]
+            start = bench.cycle
+            index = 0
+            while True:
+                open_reads = bench.memory.reads_open
+                late = bench.model.stats["events"] > events + 8 + 120 * round_number
+                if open_reads >= 6 and late:
+                    break
+                bench.check(bench.cycle - start < 60_000, "expiry never had reads in flight")
+                timer = hot[index % len(hot)]
+                index += 1
+                if bench.streams.queued(1 % geo.ports) < 2:
+                    bench.send(1 % geo.ports, fmt.RESTART, timer.owner, timer.handle,
+                               LONG + index)
+                    bench.send(1 % geo.ports, fmt.RESTART, timer.owner, timer.handle,
+                               LONG + index + 1)
+                await RisingEdge(bench.dut.clk)
+            await bench.cycles(bench.random.randrange(8))
+            bench.log.info("reset at cycle %d with %d reads open, %d reads and %d events since "
+                           "the crowd started, %d timers live", bench.cycle,
+                           bench.memory.reads_open, bench.memory.counts["reads"] - reads,
+                           bench.model.stats["events"] - events, bench.model.live_count())
+            old = [(handle, bench.model.timers[handle].owner)
+                   for handle in bench.live_handles()[:6]] + [(hot[0].handle, hot[0].owner)]
+
+            start_cmd = await reset_in_traffic(bench)
+            await errors_on(bench, quota=16, ring_log2=6, prescale=8, reset=False)
+            await bench.drain()
+            reply = bench.answers.get((0, start_cmd.cookie))
+            bench.check(reply is not None and reply[0].status == fmt.OK,
+                        f"START offered in the first cycle after reset answered "
+                        f"{reply and fmt.STATUS_NAMES.get(reply[0].status)}")
+            for handle, owner in old:
+                await bench.expect(1 % geo.ports, fmt.STOP, fmt.STALE, owner, handle)
+            await Traffic(bench, Mix(durations=(20, 400), short=0.3)).run(300)
+            await bench.drain()
+            await bench.expire_all()
+            await bench.quiesce()

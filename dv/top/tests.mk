@@ -106,3 +106,27 @@ test-top-p1o1: export COCOTB_TEST_FILTER = Statuses|RingToQuota|RandomTraffic
 $(eval $(call cocotb_test_verilator,top-d4l2-verilator,utm_top,dv/top,test_top,dv/top/sim_d4l2.f,,))
 test-top-d4l2-verilator: export UTM_GEOMETRY = 4,2,8,64,64
 test-top-d4l2-verilator: export COCOTB_TEST_FILTER = Statuses|StaleAfterReuse|FailedInserts|RandomTraffic
+
+# ----------------------------------------------------------------------------
+# Hot blocks, certain fences and resets with the expiry pipeline full
+# ----------------------------------------------------------------------------
+
+$(eval $(call cocotb_test,top-measure-hot,utm_top,dv/top,test_hot,dv/top/sim_measure.f,,))
+test-top-measure-hot: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-hot: export COCOTB_TEST_FILTER = HotBlocks|HotFillErrors|HotReset
+
+$(eval $(call cocotb_test,top-d4l2-hot,utm_top,dv/top,test_hot,dv/top/sim_d4l2.f,,))
+test-top-d4l2-hot: export UTM_GEOMETRY = 4,2,8,64,64
+test-top-d4l2-hot: export COCOTB_TEST_FILTER = HotBlocks|HotFillErrors|HotReset
+
+$(eval $(call cocotb_test,top-default-hot,utm_top,dv/top,test_hot,dv/top/sim_default.f,,))
+test-top-default-hot: export UTM_GEOMETRY = 32,4,8,64,64
+test-top-default-hot: export COCOTB_TEST_FILTER = HotBlocks|HotFillErrors|HotReset
+
+$(eval $(call cocotb_test,top-measure-fences,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
+test-top-measure-fences: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-fences: export COCOTB_TEST_FILTER = StartInFencedBlock|FenceClearRace
+
+$(eval $(call cocotb_test,top-measure-reset,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
+test-top-measure-reset: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-reset: export COCOTB_TEST_FILTER = ResetExpiryFull
