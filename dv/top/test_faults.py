@@ -804,19 +804,15 @@ async def wait_ended(bench, handles, limit=30_000):
 @pyuvm.test()
 class StartInFencedBlock(UtmTest):
     """With every free slot of the heap in one block, a START must take a
-    slot there. Its leaf write meets a fill error and must end as a LOST
-    event. Then a fence clear answered while the block is open, a writeback
-    error that fences the block after it, and STARTs behind the clear that
-    again can only land in the block and must end LOST."""
+    slot there. Its leaf write meets a fill error, so it must end as a LOST
+    event. After the fence clear the heap is filled again, which hands out
+    the START's slot once more, with the generation after the LOST one."""
 
     watchdog_cycles = 2_000_000
 
     async def body(self, bench):
         await errors_on(bench, quota=64, ring_log2=6, prescale=0)
         await fill_heap(bench)
-        geo = bench.geo
-
-        # leaf write of a START meets a fill error
         block = fresh_block(bench, set())
         owners = await free_slots(bench, block, 2)
         await bench.quiesce(consume=False)
@@ -836,8 +832,22 @@ class StartInFencedBlock(UtmTest):
         await bench.quiesce()
         await fill_heap(bench)
 
-        # STARTs ordered behind a clear that the block's writeback error overtakes
-        block = fresh_block(bench, {block})
+
+@pyuvm.test()
+class StartBehindClear(UtmTest):
+    """With every free slot of the heap in one block, a fence clear is
+    answered while the block is open, a writeback error fences the block
+    after it, and every START behind the clear must take a slot of the
+    block and end as a LOST event."""
+
+    watchdog_cycles = 2_000_000
+
+    async def body(self, bench):
+        await errors_on(bench, quota=64, ring_log2=6, prescale=0)
+        await fill_heap(bench)
+        geo = bench.geo
+
+        block = fresh_block(bench, set())
         owners = await free_slots(bench, block, 4)
         await bench.quiesce(consume=False)
         address = bench.block_address(block)
@@ -917,12 +927,18 @@ class FenceClearRace(UtmTest):
     shifts the writes by a few cycles, so that the clear enters the window
     before the fence, just after it while the block's reserved slots are
     still in the allocator, and later. Every outcome is judged by the fence
-    rules of the model."""
+    rules of the model.
+
+    Each round hands out the slots of its LOST STARTs again when it fills
+    the heap, which StartInFencedBlock checks on its own. The model records
+    its disagreements here instead of stopping at the first, so that every
+    round runs, and the test fails at its end if any was recorded."""
 
     watchdog_cycles = 4_000_000
 
     async def body(self, bench):
         await errors_on(bench, quota=64, ring_log2=6, prescale=0)
+        bench.model.strict = False
         await fill_heap(bench)
         geo = bench.geo
         used = set()
@@ -988,6 +1004,11 @@ class FenceClearRace(UtmTest):
             await fill_heap(bench)
         bench.log.info("clears judged before the fence %d, after it %d; %d STARTs ended LOST",
                        judged["before"], judged["after"], lost_starts)
+        kinds = {}
+        for message in bench.model.errors:
+            kind = "generation" if "generation" in message else "other"
+            kinds[kind] = kinds.get(kind, 0) + 1
+        bench.log.info("model disagreements by kind: %s", kinds)
         bench.check(judged["before"] and judged["after"],
                     f"the offsets did not straddle the fence: {judged}")
 

@@ -247,10 +247,12 @@ class HotFillErrors(HotTest):
             return (burst.addr - LEAF_BASE) // geo.block_bytes in traffic.blocks
 
         if geo.cache_blocks < geo.blocks:
-            # a large cache reads a hot block seldom, so each read is likelier to fail
-            rate = min(0.6, 0.1 * geo.cache_blocks / 4)
+            # A cache that holds the hot blocks for good never reads them
+            # again, so there any read may fail, and more often.
+            small = geo.cache_blocks <= 4
             rule = bench.memory.inject("read", SLVERR, LEAF_BASE, LEAF_BASE + geo.leaf_bytes,
-                                       count=size(2, 6), rate=rate, match=hot_block)
+                                       count=size(2, 6), rate=0.1 if small else 0.3,
+                                       match=hot_block if small else None)
         traffic.chooser = frozen_chooser(0.1)
         squeeze(bench, rsp_ready=0.7, mem_ready=0.7)
         await traffic.run(size(900, 5000))

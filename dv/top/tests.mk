@@ -125,7 +125,7 @@ test-top-default-hot: export COCOTB_TEST_FILTER = HotBlocks|HotFillErrors|HotRes
 
 $(eval $(call cocotb_test,top-measure-fences,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
 test-top-measure-fences: export UTM_GEOMETRY = 8,4,8,64,4
-test-top-measure-fences: export COCOTB_TEST_FILTER = StartInFencedBlock|FenceClearRace
+test-top-measure-fences: export COCOTB_TEST_FILTER = StartInFencedBlock|StartBehindClear|FenceClearRace
 
 $(eval $(call cocotb_test,top-measure-reset,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
 test-top-measure-reset: export UTM_GEOMETRY = 8,4,8,64,4
