@@ -483,10 +483,15 @@ class ResidentHotBlocks(HotBlocks):
                     yield timer
 
     def groups(self):
-        """Held blocks of the latest STARTs, then the other held blocks."""
+        """Held blocks of the latest STARTs, then the other held blocks, one
+        fewer in all than the cache holds. The way left over takes the
+        fills, so that a miss need not evict a block that traffic is aimed
+        at."""
         latest = [block for block in self.blocks if block in self.resident]
         others = [block for block in self.resident if block not in latest]
-        return [list(self._timers(latest)), list(self._timers(others))]
+        aimed = (latest + others)[:self.bench.geo.cache_blocks - 1]
+        return [list(self._timers([block for block in latest if block in aimed])),
+                list(self._timers([block for block in others if block in aimed]))]
 
     def timers(self):
         for group in self.groups():
