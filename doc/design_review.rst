@@ -227,7 +227,7 @@ clock miss or minor.
      - data corruption
      - The fence is judged when the clear enters the window, before the
        write response.
-     - test-lcache_* (test_fence_clear); the late fence itself is forced by no test
+     - test-lcache_* (test_fence_clear), test-top-measure-fences (StartBehindClear)
    * - R25
      - A fence clear enters the window two cycles after its block was fenced,
        before the allocator has dropped the block's stash slots, and a START
@@ -237,4 +237,6 @@ clock miss or minor.
      - data corruption
      - A START whose leaf write finds its slot no longer RESERVED writes
        nothing and is delivered as a LOST event.
-     - cover property c_start_freed of the leaf-cache checker; no test forces the case
+     - cover property c_start_freed of the leaf-cache checker; test-top-measure-fences
+       (FenceClearRace) places the clear and STARTs around the fill error cycle by cycle,
+       but the ports cannot show that a START fell in the gap

@@ -299,11 +299,24 @@ every START. A card aimed at the hot blocks that finds no target there for
 
 Throughput is measured over a window of answered commands that follows a
 warm-up. The window opens and closes at the handshakes of two responses, and
-every port is offered four commands deep until it closes. The block reads
-per command are the memory reads in that window, and the hit rate is one
-minus that figure, because every command makes one leaf access. The window
-also counts the cycles in which a port was ready and no port was offered a
-command, which shows whether the generator kept up.
+every port is offered four commands deep until it closes. The hit rate is
+one minus the block reads of the window over its leaf operations. The leaf
+operations are the STOPs and RESTARTs answered with a leaf status (OK,
+STALE, NOT_OWNER or FENCED) and the STARTs answered OK, whose leaf write
+follows the response. The reads of slot harvests cannot be told apart at
+the ports, so they count as misses. The window also counts the cycles in
+which a port was ready and no port was offered a command, which shows
+whether the generator kept up.
+
+ThroughputHits steers its traffic to the hit rate of the target. The bench
+takes a block as held in the cache from its read on the memory port until
+its writeback, keeping the latest CACHE_BLOCKS reads only, because a clean
+victim leaves without a write. STOPs and RESTARTs go to timers of three
+held blocks, those where the latest STARTs landed first, so that the fourth
+way takes the fills. A RESTART goes to any live timer instead while the
+block reads of the window, with those of such RESTARTs still in flight, are
+below 10% of the commands offered in it. The test fails when the window
+ends more than one point away from 90% hits.
 
 4.2 Conditions
 --------------
@@ -313,10 +326,10 @@ The conditions of each measurement are listed below.
 =================================== ============== ================================================
 Measure                             Test           Conditions
 =================================== ============== ================================================
-command throughput, 90% hits        ThroughputHits 512 timers. Every STOP and 98% of RESTARTs
-                                                   aimed at the 4 blocks where the latest STARTs
-                                                   landed, the other RESTARTs at any live timer.
-                                                   300 warm-up and 1,500 measured commands.
+command throughput, 90% hits        ThroughputHits 512 timers. STOPs and RESTARTs aimed at three
+                                                   blocks held in the cache, and RESTARTs at any
+                                                   live timer as needed for 90% hits (section
+                                                   4.1). 300 warm-up and 1,500 measured commands.
 command throughput, random handles  RandomHandles  1,024 timers. Targets drawn uniformly from the
                                                    live timers. 150 warm-up and 600 measured
                                                    commands.
@@ -359,33 +372,55 @@ test-top-measure-burst at seed 1 on the same RTL.
 =================================== ======================== ====================== =========
 Measure                             Result                   Target                 State
 =================================== ======================== ====================== =========
-command throughput, 90% hits        4.10 cycles (93.7 M/s)   4 cycles (96 M/s)      missed
+command throughput, 90% hits        4.90 cycles (78.4 M/s)   4 cycles (96 M/s)      missed
 command throughput, random handles  13.58 cycles (28.3 M/s)  16 cycles (24 M/s)     met
 start latency at 10% fill           9.00 cycles              reference
 start latency at 95% fill           9.00 cycles              11.2 cycles (1.25x)    met
 burst of 4,096 deadlines on a tick  10.94 cycles (35.1 M/s)  32 cycles (12 M/s)     met
 expiry timeliness at half load      1.21% within 2 ticks     99.9% within 2 ticks   missed
+median lateness at half load        49.39 ticks              2 ticks                missed
+99.9th percentile lateness          85.50 ticks              2 ticks                missed
+latest lateness                     85.50 ticks              2 ticks                missed
 pop loop on a cache hit             30 cycles                48 cycles (budget)     met
 =================================== ======================== ====================== =========
 
-The hit window ran at 0.121 block reads per command (87.9% hits) and the
-random-handle window at 0.848. The start latency samples saw 409 to 419 and
+The hit window ran at 162 block reads against 1,500 leaf operations (89.2%
+hits), 41 of its RESTARTs went to any live timer, and the random-handle
+window ran at 0.848 block reads per command. The start latency samples saw 409 to 419 and
 3,891 to 3,899 live timers. The first event of the burst was written 236
 cycles after its deadline and the last 44,812 cycles after it. The pop loop
 comes from test-top-measure-pop-loop (PRESCALE 1, the median of 21 pops that
 hit of 24).
 
 The timeliness window had 989 events due in 125 ticks (about 7.9 per tick,
-one per 48 cycles) at 1.345 block reads per command. Their median lateness
-was 49.4 ticks and the largest 85.5 ticks. Of the 592 pops while the traffic
+one per 48 cycles) at 1.345 block reads per command, and 12 of them were
+written within 2 ticks. With fewer than 1,000 events, the 99.9th percentile
+by nearest rank is the latest event. Of the 592 pops while the traffic
 ran, 503 overlapped another pop of the same deadline and 447 missed the leaf
 cache, and the walk sent 933 prefetches.
 
-The hit figure depends on the hit rate that the traffic reaches, which varies
-with the seed. ThroughputHits alone gave 4.10 cycles at 88.9% hits at seed 2
-and 4.30 cycles at 86.6% hits at seed 3.
+The figures at the three seeds are listed below. The hit figures come from
+ThroughputHits alone and the timeliness figures from RandomHandles alone,
+each with ``make test-top-measure-perf SEED=N``.
 
-test-top-measure-perf took 465 seconds of wall time on a loaded machine.
+==== ======================== ========= =========== ======= ============ =======
+Seed Throughput at 90% hits   Hit rate  Stash empty Within  Median late  Latest
+                                        (cycles)    2 ticks (ticks)      (ticks)
+==== ======================== ========= =========== ======= ============ =======
+1    4.90 cycles (78.4 M/s)   89.2%     5,753       1.21%   49.39        85.50
+2    5.18 cycles (74.1 M/s)   90.2%     7,350       0.50%   49.89        88.81
+3    4.14 cycles (92.8 M/s)   89.9%     13          1.61%   47.48        86.83
+==== ======================== ========= =========== ======= ============ =======
+
+At 90% hits the throughput follows the stash. At seed 3, STOPs handed 385
+slots to the allocator and the stash was empty in 13 cycles of the window.
+At seeds 1 and 2 they handed over 238 and 208, the stash was empty in most
+of the window, and a mean of 26 and 31 window entries held STARTs waiting
+for a slot. Before the traffic was steered, the same test ran at 87.9% hits
+and 4.10 cycles at seed 1, with 411 slots handed over.
+
+test-top-measure-perf took about 430 seconds of wall time on a loaded
+machine, of which RandomHandles took 345.
 
 The cost of an owner flush is measured in ``test-top-measure-flush``. Its
 figures at seed 1 are listed below.
@@ -423,18 +458,18 @@ below.
 ======================================================= ====== ===========
 Class                                                   Cycles Per command
 ======================================================= ====== ===========
-operation entered the leaf cache                        1,609  1.07
-fill installed                                          182    0.12
-operation waited for the other phase                    1,710  1.14
-operation refused (RES_RETRY)                           183    0.12
-only operations behind an issued one of their block     1,540  1.03
-only operations behind a parked one of their block      926    0.62
-STARTs waited for the stash                             0      0.00
+operation entered the leaf cache                        1,769  1.18
+fill installed                                          164    0.11
+operation waited for the other phase                    1,849  1.23
+operation refused (RES_RETRY)                           192    0.13
+only operations behind an issued one of their block     1,298  0.87
+only operations behind a parked one of their block      1,862  1.24
+STARTs waited for the stash                             218    0.15
 ======================================================= ====== ===========
 
 The leaf cache takes an item every other cycle, so an operation that is ready
 in the other phase waits one cycle. An operation waits in the window while an
 older one of its block is issued or parked, and an operation that reaches a
 line still waiting for parked replays is refused and issued again. In that
-run STOPs handed over 411 slots and 15 HARVESTs reserved 39, and the stash
-was never empty. Of the 455 STARTs, 77 parked on a miss.
+run STOPs handed over 238 slots and 51 HARVESTs reserved 170, and the stash
+was empty in 5,753 cycles. Of the 455 STARTs, 31 parked on a miss.

@@ -115,11 +115,11 @@ performance figures are taken at the measurement build at seed 1, with
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 4.10 cycles (93.7 M/s) at 87.9% hits, missed | `make test-top-measure-perf` |
+| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 4.90 cycles (78.4 M/s) at 89.2% hits, missed | `make test-top-measure-perf` |
 | Command throughput, random handles | 16 cycles per command (24 M/s) | 13.58 cycles (28.3 M/s), met | `make test-top-measure-perf` |
 | Start latency at 95% fill over 10% fill | at most 1.25 | 9.00 over 9.00 cycles, met | `make test-top-measure-burst` |
 | Burst of 4,096 deadlines on one tick | 12 M events per second | 10.94 cycles per event (35.1 M/s), met | `make test-top-measure-burst` |
-| Events within 2 ticks at half load | 99.9% | 1.21% (median 49.4 ticks late), missed | `make test-top-measure-perf` |
+| Events within 2 ticks at half load | 99.9% | 1.21% (median 49.4, 99.9th percentile and latest 85.5 ticks late), missed | `make test-top-measure-perf` |
 | Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
 | Random-handle throughput while one owner is flushed | none | 15.94 against 14.30 cycles per command without the flush (1.11 times) | `make test-top-measure-flush` |
 | Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,464 cycles | `make test-top-measure-flush` |
@@ -130,7 +130,7 @@ performance figures are taken at the measurement build at seed 1, with
 | Bounded proofs of window and allocator | pass | pass at depths 10, 16 and 12 (allocator with fence notices) | `make formal` |
 | Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | 302,098 cells routed, 0 router DRC errors, setup +315 ps, hold -4.9 ps at 16 endpoints, missed (run before the error, sweep and prefetch logic was added) | `make pnr` |
 
-At seeds 2 and 3 the throughput at 90% hits was 4.10 and 4.30 cycles per
+At seeds 2 and 3 the throughput at 90% hits was 5.18 and 4.14 cycles per
 command. `make synth`, `make pnr`, `make model` and `make formal` run outside
 CI. `make pnr` lays out the whole design at the reduced D = 8, LEVELS = 3
 geometry with the slow and fast corners, from one configuration and SDC in
@@ -140,18 +140,24 @@ geometry with the slow and fast corners, from one configuration and SDC in
 
 Targets missed:
 
-- Command throughput at 90% hits is 4.10, 4.10 and 4.30 cycles per command at
-  seeds 1 to 3 (ThroughputHits), at 87.9% to 88.9% hits. Two attempts were
-  made. STOPs that hand their slot to the stash keep the stash full, where it
-  was empty in most cycles before (4.89 cycles). The remaining cycles go to
-  the leaf cache's every-other-cycle slot, to operations behind an issued or
-  parked operation of their block, and to STARTs on handed-over slots whose
-  block has left the 4-block cache (Uglich-TMU Top-Level Test Plan, section
-  4). Without handover the same build gives 3.85, 5.63 and 5.48 cycles.
-- Events within 2 ticks at half the random-handle load: 1.21%, median 49.4
-  ticks late. Two attempts were made. The prefetch walk with overlapped pops
-  of one deadline brought the median from 235 ticks to 46 and the pop loop on
-  a hit to 30 cycles, but 447 of 592 EXPIREs still miss the 4-block cache,
+- Command throughput at 90% hits is 4.90, 5.18 and 4.14 cycles per command
+  at seeds 1 to 3 (ThroughputHits, steered to 89.2% to 90.2% hits). It
+  follows the slot stash. Where STOPs handed about 390 slots to the
+  allocator in the window the stash stayed full, and where they handed over
+  about 220 it was empty in most of the window and STARTs waited in the
+  window for a slot (Uglich-TMU Top-Level Test Plan, section 4.3). Two
+  attempts were made before the traffic was steered, when it ran at 86.6% to
+  88.9% hits. STOPs that hand their slot to the stash took the figure from
+  4.89 cycles to 4.10 to 4.30. The remaining cycles go to the leaf cache's
+  every-other-cycle slot, to operations behind an issued or parked operation
+  of their block, and to STARTs on handed-over slots whose block has left
+  the 4-block cache (Uglich-TMU Top-Level Test Plan, section 4.4). Without
+  handover the same build gave 3.85, 5.63 and 5.48 cycles.
+- Events within 2 ticks at half the random-handle load: 1.21%, 0.50% and
+  1.61% at seeds 1 to 3, median 47.5 to 49.9 ticks late and the latest 85.5
+  to 88.8. Two attempts were made. The prefetch walk with overlapped pops of
+  one deadline brought the median from 235 ticks to 46 and the pop loop on a
+  hit to 30 cycles, but 447 of 592 EXPIREs still miss the 4-block cache,
   which random command traffic shares. Holding prefetched fills in their miss
   registers until an EXPIRE joins them reached 1.71% and broke
   FlushUnderTraffic, so it is not in.
@@ -177,20 +183,21 @@ Weaknesses found and not fixed:
   event can follow the events of a later deadline (Uglich-TMU Design Review
   Record, R23). The same wait holds back every port behind it, STOPs
   included.
-- No test forces a fence that falls between a fence clear's window entry and
-  the allocator's drop of the block's stash slots (R25), nor a timer of
-  deadline T written into a block after its EXPIRE of T (R21).
+- No test writes a timer of deadline T into a block after its EXPIRE of T
+  (R21). FenceClearRace places a fence clear and STARTs around a fill error
+  cycle by cycle, but whether a START took a slot between the fence and the
+  drop of the block's reserved slots (R25) cannot be seen at the ports.
 - The protocol models do not include the STOP that hands a slot to the
   allocator, the 16-cycle hold of a line after its last parked replay, or
   overlapped pops. The new pop rule has no formal proof.
 - The window and allocator proofs are bounded (depths 10, 16 and 12). The
   allocator proof with fence notices runs only at depth 12. Coverage and the
   proofs are not yet part of CI.
-- Fault tests force the order of a late fence from the ports, but the block
-  chooses each START's slot, so a START in the fenced block is not certain at
-  every seed. Fault and sweep tests run on the measurement, d4l2, default
-  and d64l3 builds, and tests that need a forced eviction on the measurement
-  build only.
+- STARTs in a fenced block are made certain only by filling every other slot
+  of the heap (StartInFencedBlock, StartBehindClear, FenceClearRace), on the
+  measurement build. Fault and sweep tests run on the measurement, d4l2,
+  default and d64l3 builds, and tests that need a forced eviction on the
+  measurement build only.
 - The quiescence check of memory lets up to CACHE_BLOCKS blocks differ,
   because they may still be cached.
 - Verilator runs only the d4l2 top-level tests and one sweep target.
