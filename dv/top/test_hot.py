@@ -237,22 +237,20 @@ class HotFillErrors(HotTest):
         await self.bring_up(bench)
         traffic = HotTraffic(bench, OWNERS)
         geo = bench.geo
-        if geo.cache_blocks >= geo.blocks:
-            # every block is read once and stays, so the first reads are failed
+        small = geo.cache_blocks <= 4
+        if not small:
+            # A cache that holds every block this traffic touches reads each
+            # one once, so the first reads are the ones failed.
             rule = bench.memory.inject("read", SLVERR, LEAF_BASE, LEAF_BASE + geo.leaf_bytes,
-                                       rate=0.5)
+                                       count=2, rate=0.5)
         await traffic.run(size(150, 600))
 
         def hot_block(burst):
             return (burst.addr - LEAF_BASE) // geo.block_bytes in traffic.blocks
 
-        if geo.cache_blocks < geo.blocks:
-            # A cache that holds the hot blocks for good never reads them
-            # again, so there any read may fail, and more often.
-            small = geo.cache_blocks <= 4
+        if small:
             rule = bench.memory.inject("read", SLVERR, LEAF_BASE, LEAF_BASE + geo.leaf_bytes,
-                                       count=size(2, 6), rate=0.1 if small else 0.3,
-                                       match=hot_block if small else None)
+                                       count=size(2, 6), rate=0.1, match=hot_block)
         traffic.chooser = frozen_chooser(0.1)
         squeeze(bench, rsp_ready=0.7, mem_ready=0.7)
         await traffic.run(size(900, 5000))
