@@ -482,10 +482,13 @@ class ModelSelfTest(unittest.TestCase):
     # Fences, LOST events and fence clear
     # ------------------------------------------------------------------------
 
-    def fenced_model(self):
-        """Timers in slots 4, 5 and 9; block 1 (slots 4 to 7) fenced at cycle 100."""
+    def fenced_model(self, written=False):
+        """Timers in slots 4, 5 and 9; block 1 (slots 4 to 7) fenced at cycle 100.
+        With written, their ARMED entries were seen written to memory."""
         model = make_model()
         handles = [start(model, slot, 5000 + slot, 30) for slot in (4, 5, 9)]
+        for handle in handles:
+            model.timers[handle].armed_seen = written
         model.block_read(1, 90)
         model.block_read_done(1, 0x1000, False, 100)
         return model, handles
@@ -576,12 +579,21 @@ class ModelSelfTest(unittest.TestCase):
         model.block_read_done(1, 0x1000, True, 400)
         with self.assertRaises(ModelError):
             model.check_quiescent(500)
-        model, handles = self.fenced_model()
+        model, handles = self.fenced_model(written=True)
         model.fence_clear_issued(1, 200)
         model.block_read_done(1, 0x1000, True, 400)
         self.lost(model, handles[1], 430)
         with self.assertRaises(ModelError):
             self.lost(model, handles[0], 431)
+
+    def test_start_lost_outside_clear_order(self):
+        # the STARTs never reached memory, so their LOST events are their own
+        model, handles = self.fenced_model()
+        model.fence_clear_issued(1, 200)
+        model.block_read_done(1, 0x1000, True, 400)
+        self.lost(model, handles[1], 430)
+        self.lost(model, handles[0], 431)
+        self.assertFalse(model.errors)
 
     def test_failed_clear_keeps_fence(self):
         model, handles = self.fenced_model()

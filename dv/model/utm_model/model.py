@@ -858,13 +858,16 @@ class UtmModel:
         fence_lo, _ = self.time.now_range(fence.start)
         self.check(serial_diff(event.fire_tick, fence_lo) >= 0,
                    f"{where}: LOST fire tick {event.fire_tick} before the fence at now {fence_lo}")
-        if fence.end is not None and fence.end <= cycle:
+        timer = self.timers.get(event.handle)
+        # A START whose entry never reached memory as ARMED is lost by its
+        # own leaf write, not by the clear, so it is outside the clear's order.
+        by_clear = timer is None or timer.armed_seen
+        if fence.end is not None and fence.end <= cycle and by_clear:
             last = self.lost_order.get(block, -1)
             if fence.cause == "fill":
                 self.check(slot > last, f"{where}: LOST events of fence clear of block {block} "
                                         f"out of slot order (slot {slot:#x} after {last:#x})")
             self.lost_order[block] = slot
-        timer = self.timers.get(event.handle)
         if timer is not None and timer.state != "live":
             self.fail(f"{where}: LOST event for a timer that already ended ({timer.state})")
             return
