@@ -89,7 +89,15 @@ async def settle_lost(bench, limit=100_000):
     start = bench.cycle
     while clearing(bench) or any(timer.lost_due for timer in bench.model.frozen.values()
                                  if timer.state == "live"):
-        bench.check(bench.cycle - start < limit, "LOST events still missing")
+        if bench.cycle - start >= limit:
+            missing = [hex(timer.handle) for timer in bench.model.frozen.values()
+                       if timer.state == "live" and timer.lost_due]
+            open_clears = [(block, fence.start, fence.issued, fence.entered)
+                           for block, episodes in bench.model.fences.items()
+                           for fence in episodes if fence.issued is not None and fence.end is None]
+            bench.fail(f"LOST events still missing after {limit} cycles: timers {missing[:6]}, "
+                       f"clears without their read (block, fence, issued, answered) "
+                       f"{open_clears[:4]}")
         await bench.cycles(64)
         await bench.consume_all()
 
@@ -745,7 +753,7 @@ FREED = 6
 
 # Offsets from the fill error response at which a fence clear and STARTs are
 # written in FenceClearRace, in cycles
-RACE_OFFSETS = (-16, -10, -6, -4, -2, -1, 0, 1, 2, 4, 8)
+RACE_OFFSETS = (1, 2, 3, 4, 6, 8, 0, -2, -6)
 
 
 async def fill_heap(bench):
@@ -952,6 +960,15 @@ class FenceClearRace(UtmTest):
             await evicted(bench, block)
             mark = bench.leaf_reads.get(block, 0)
             bench.inject_block("read", block)
+            reads = []
+            chained = bench.memory.on_read
+
+            def note(burst, block=block, reads=reads, chained=chained):
+                chained(burst)
+                if burst.addr == bench.block_address(block):
+                    reads.append(burst.cycle)
+
+            bench.memory.on_read = note
 
             # the first START's leaf write reads the block and gets the error
             first = bench.send(0, fmt.START, owners[0], 0, LONG, 0x100 | offset & 0xFF)
@@ -980,7 +997,15 @@ class FenceClearRace(UtmTest):
             fence = bench.model.fence(block)
             fenced_at = last.start
             await bench.cycles(1500)
-            if fence is not None and fence.racing and bench.leaf_reads[block] <= fenced_at:
+            if fence is not None and fence.end is None and fence.issued is not None \
+                    and bench.leaf_reads[block] <= fenced_at:
+                if result[0] >= fenced_at:
+                    # The clear's write began after the error response, so it
+                    # entered the window after the fence took effect.
+                    bench.model.fail(f"FENCE_CLEAR of block {block} issued at cycle {result[0]}, "
+                                     f"not before its fill error at {fenced_at}, and answered at "
+                                     f"{result[1]}, never read the block, so the fence stayed")
+                fence.racing = True
                 bench.model.racing_clear_unused(block)
             cleared = bench.model.fence(block) is None or bench.model.fence(block).issued is not None
             judged["after" if cleared and fenced_at <= result[1] else "before"] += 1
@@ -991,22 +1016,27 @@ class FenceClearRace(UtmTest):
                 statuses.append(fmt.STATUS_NAMES.get(reply.status, reply.status))
                 if reply.status == fmt.OK:
                     handles.append(reply.handle)
+            bench.log.info("offset %+d: error at cycle %d, clear issued %d and answered %d, "
+                           "judged %s the fence, reads of the block at %s; STARTs %s",
+                           offset, fenced_at, result[0], result[1],
+                           "after" if cleared else "before", reads, statuses)
             await settle_lost(bench)
             if bench.model.fence(block) is not None:
                 await bench.fence_clear(block)
                 await settle_lost(bench)
             await bench.quiesce()
+            bench.memory.on_read = chained
             ends = [bench.model.timers[handle].state for handle in handles]
             lost_starts += ends.count("lost")
-            bench.log.info("offset %+d: error at cycle %d, clear issued %d and answered %d, "
-                           "judged %s the fence; STARTs %s, ended %s", offset, fenced_at,
-                           result[0], result[1], "after" if cleared else "before", statuses, ends)
+            bench.log.info("offset %+d: STARTs ended %s", offset, ends)
             await fill_heap(bench)
         bench.log.info("clears judged before the fence %d, after it %d; %d STARTs ended LOST",
                        judged["before"], judged["after"], lost_starts)
         kinds = {}
         for message in bench.model.errors:
-            kind = "generation" if "generation" in message else "other"
+            kind = ("generation" if "generation" in message
+                    else "clear after the error left the fence" if "fence stayed" in message
+                    else "other")
             kinds[kind] = kinds.get(kind, 0) + 1
         bench.log.info("model disagreements by kind: %s", kinds)
         bench.check(judged["before"] and judged["after"],
