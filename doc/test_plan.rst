@@ -255,11 +255,12 @@ response, so the memory latency forces the order. The STOP must answer
 FENCED, the block must stay fenced after the error, and it is cleared only
 after the bench zeroes it and writes FENCE_CLEAR again.
 
-The slot of a START is chosen by the block and cannot be forced from the
-ports. A START that took a slot of the fenced block must be delivered as a
-LOST event, and any other START is an ordinary timer. The model checks both.
-The test takes the block of the latest START, whose slots are the likeliest
-to be in the allocator, and at seed 1 two of the twelve STARTs took one.
+The slot of a START is chosen by the block. A START that took a slot of the
+fenced block must be delivered as a LOST event, and any other START is an
+ordinary timer. The model checks both. The test takes the block of the
+latest START, whose slots are the likeliest to be in the allocator, and at
+seed 1 two of the twelve STARTs took one. StartBehindClear makes every
+START behind the clear take one (section 5.3).
 
 3.5 Other geometries
 --------------------
@@ -473,3 +474,173 @@ older one of its block is issued or parked, and an operation that reaches a
 line still waiting for parked replays is refused and issued again. In that
 run STOPs handed over 238 slots and 51 HARVESTs reserved 170, and the stash
 was empty in 5,753 cycles. Of the 455 STARTs, 31 parked on a miss.
+
+5 Hot blocks, certain fences and resets
+=======================================
+
+5.1 Tests
+---------
+
+The tests below crowd the traffic onto a few leaf blocks, force the fence
+orders that a START could otherwise meet only by chance, and reset the block
+while expiry is busy. The states are those of the last run of each target at
+seed 1 on the committed RTL.
+
+=================================== ====================== ===================== =========
+Feature or corner case              Test                   Target                State
+=================================== ====================== ===================== =========
+hot blocks: runs of commands on one HotBlocks              top-measure-hot,      passing
+handle and pairs on one block,                             top-d4l2-hot,
+response and memory back-pressure                          top-default-hot
+hot blocks with fill errors,        HotFillErrors          top-measure-hot,      passing
+commands on frozen timers, fence                           top-d4l2-hot,
+clears                                                     top-default-hot
+reset with hot traffic in flight,   HotReset               top-measure-hot,      passing
+transfers during reset and in the                          top-d4l2-hot,
+first cycle after it                                       top-default-hot
+START whose leaf write meets a      StartInFencedBlock     top-measure-fences    failing
+fill error: LOST, then its slot
+handed out again
+STARTs ordered behind a clear of    StartBehindClear       top-measure-fences    passing
+an open block that a writeback
+error fences: every one LOST
+fence clear and STARTs around a     FenceClearRace         top-measure-fences    failing
+fill error (R25 of the design
+review)
+reset with EXPIREs waiting on       ResetExpiryFull        top-measure-reset     passing
+fills and back-to-back commands
+on one block, transfers during
+reset and in the first cycle after
+=================================== ====================== ===================== =========
+
+The two failing tests are listed in ``dv/known_failures.txt``, and sections
+5.3 and 5.4 give what they saw.
+
+The wall time of each target on a loaded machine is listed below.
+
+======================== =========
+Target                   Wall time
+======================== =========
+test-top-measure-hot     274 s
+test-top-d4l2-hot        128 s
+test-top-default-hot     175 s
+test-top-measure-fences  @FT s
+test-top-measure-reset   237 s
+======================== =========
+
+5.2 Hot-block traffic
+---------------------
+
+The generator aims 85% of its STOPs and RESTARTs at the three blocks that
+hold the most live timers, chosen again every 64 commands. A quarter of
+them come as runs of two or three commands on one handle, sent back to back
+on the handle's port (RESTART RESTART, RESTART STOP, STOP STOP, STOP
+RESTART, RESTART RESTART STOP), and 15% as pairs on two handles of one
+block, sent on two ports in the same cycle. Of the other commands, STARTs
+are 30%, and 4% go to ended handles and 3% come from another owner. Eight
+owners take part with a quota of 48 each. At PRESCALE 4, 60% of the
+durations are 0 to 60 ticks, so timers of the hot blocks fall due while
+commands on them are in flight.
+
+HotBlocks withholds ready on every response port in half of the cycles,
+and on the memory's address, write data and read address channels in half
+of the cycles with up to 40 cycles of added response delay, so event writes
+and fills wait as well. On the measurement build HotFillErrors fails a
+tenth of the reads of the hot blocks, up to two, while a tenth of the STOPs
+and RESTARTs go to frozen timers. The d4l2 and default builds hold every
+block that this traffic touches in their cache and read each block once, so
+there two of the first reads fail, and the fenced blocks hold no timer yet.
+Every fence is cleared at the end. HotReset runs the traffic
+with response and memory back-pressure and resets the block twice in the
+middle of it (section 5.5).
+
+5.3 STARTs that certainly meet a fence
+--------------------------------------
+
+The block chooses the slot of every START, so StartInFencedBlock,
+StartBehindClear and FenceClearRace first start a timer in every slot of
+the measurement build (4,096 timers, 64 per owner, time held) and then stop
+timers of one block. The slots of that block are then the only free ones,
+and every START must take one of them. The bench writes the block back by
+restarting timers of other blocks until its writeback is seen, so that its
+next access must read it.
+
+StartInFencedBlock fails that read. The START that issues it must answer OK
+with a slot of the block and then end as a LOST event with its deadline,
+owner and tag, before any fence clear. After the clear the heap is filled
+again, which hands out the START's slot once more, and the model requires
+the generation after the LOST one (section 3.4 of the interface
+specification). At seed 1 the START took slot 0x948 with generation 2 and
+ended LOST as required, but the refill handed slot 0x948 out again with
+generation 2, so the handle of the LOST timer named a new one. StartBehindClear repeats the late-fence order of section
+3.4 with four free slots in the block, and all four STARTs sent behind the
+clear must take one of them and end LOST.
+
+5.4 Fence clear around a fill error
+-----------------------------------
+
+FenceClearRace runs nine rounds, each on a fresh full block. A round frees
+six slots of the block, writes it back and fails its next read, which the
+first START's leaf write issues. The error response returns 200 cycles
+after the read address, so the bench can place its writes against it. It
+writes FENCE_CLEAR of the block at an offset from the error of -6 to +8
+cycles, and the five other STARTs one per cycle from two cycles before the
+write. A clear that enters the window before the fence changes nothing and
+the fence stays. A clear that enters after it must read the block again,
+deliver every ARMED entry as LOST and unfence the block, and a START that
+took one of the block's reserved slots before the allocator dropped them
+must end as a LOST event. The model accepts either judgement for a clear
+whose write was issued before the error response and answered after it,
+and takes the one that happened from whether the block was read again
+within 1,500 cycles. A clear whose write was issued in the cycle of the
+error response or later must read the block, because the fence takes
+effect at the error (section 11.1 of the interface specification, C12). The
+test requires both judgements among its rounds, so the offsets straddle
+the fence.
+
+The outcomes of the last run at seed 1 are listed below. The write of
+FENCE_CLEAR was answered five cycles after it was issued in every round.
+
+====== ============================= ========================= ================
+Offset Clear issued, from the error  Clear judged              STARTs
+====== ============================= ========================= ================
+-6     7 cycles before               before the fence          5 OK, all LOST
+-2     3 cycles before               before the fence          5 OK, all LOST
+0      1 cycle before                before the fence          5 OK, all LOST
++1     in the same cycle             before the fence (fault)  5 OK, all LOST
++2     1 cycle after                 before the fence (fault)  5 OK, all LOST
++3     2 cycles after                after the fence           5 OK, all LOST
++4     3 cycles after                after the fence           4 OK, 1 FULL
++6     5 cycles after                after the fence           2 OK, 3 FULL
++8     7 cycles after                after the fence           5 FULL
+====== ============================= ========================= ================
+
+The first START of every round ended LOST as well. Every START answered OK
+took a slot of the block and ended as a LOST event, also at +3, where the
+clear entered the window after the fence while the STARTs around it still
+took reserved slots of the block. Whether one of them took its slot in the
+cycles between the fence and the drop of the reserved slots cannot be seen
+at the ports, so the sweep makes the case of R25 likely but not certain.
+From +4 on, STARTs found the reserved slots dropped and no FREE entry left
+and answered FULL. Each round fills the heap again afterwards, which hands
+out the slots of its LOST STARTs with their own generation
+(section 5.3), so the model records its disagreements instead of stopping
+at the first, and the test fails at its end.
+
+5.5 Reset in mid-operation
+--------------------------
+
+ResetExpiryFull starts 1,024 timers (16 per owner) with time held, due
+over 40 ticks, and then runs time at PRESCALE 16 with the four-block cache,
+so most EXPIREs miss and the prefetch walk runs. Meanwhile RESTARTs go back
+to back, two at a time, to the block with the most timers. The block is
+reset once at least six leaf reads are open and events are being written,
+in the first round after 8 events and in the second after 128.
+
+While reset is held, the bench offers a command on every port and a
+register read and write. Every ready and valid output of the block must be
+low from the second cycle of reset. In the first cycle after release the
+bench offers a register read, which must return the ID, and a START on
+port 0, which must not be taken before ENABLE is set and must then answer
+OK. The handles of the old timers must answer STALE, and traffic then runs
+to quiescence. HotReset makes the same checks at its two resets.

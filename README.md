@@ -178,6 +178,15 @@ Targets missed:
 
 Weaknesses found and not fixed:
 
+- After a fence clear, the slot of a START that a fill error delivered as
+  LOST is handed out again with that START's generation, so the handle of
+  the LOST timer names the new one (interface specification, section 3.4).
+  StartInFencedBlock and FenceClearRace fail on it.
+- A FENCE_CLEAR whose write is issued in the cycle of a fill error response,
+  or one cycle after it, is judged as if the block were open, and the block
+  stays fenced, although the fence takes effect at the error (interface
+  specification, section 11.1, C12). From two cycles after the error the
+  clear acts. FenceClearRace fails on it.
 - With all 64 pop-gate entries held by parked inserts, a START of duration 0
   accepted just before a tick waits at ingress for a gate entry, and its
   event can follow the events of a later deadline (Uglich-TMU Design Review
@@ -213,4 +222,6 @@ Weaknesses found and not fixed:
   mutant ended in about a minute. The cause was not found. If it happens in
   CI, the mutant counts as not caught when the wall-clock limit ends it.
 
-No test case is listed in `dv/known_failures.txt` at this time.
+The test cases listed in `dv/known_failures.txt` are StartInFencedBlock and
+FenceClearRace of `test-top-measure-fences`, which fail on the first two
+weaknesses above.
