@@ -12,6 +12,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer as SimTimer
 from bench import DECERR, LEAF_BASE, OKAY, PROD_REGION, RING_REGION, RING_SPAN, SLVERR
 from env import UtmTest
 from stimulus import Mix, Traffic, start_many
+from test_perf import fill_to
 from utm_model import formats as fmt
 
 LONG = 1_000_000
@@ -758,7 +759,6 @@ RACE_OFFSETS = (1, 2, 3, 4, 6, 8, 0, -2, -6)
 
 async def fill_heap(bench):
     """Every slot live with a long deadline, time held."""
-    from test_perf import fill_to
     await fill_to(bench, bench.geo.slots, LONG)
     await bench.quiesce(consume=False)
 
