@@ -524,7 +524,7 @@ Target                   Wall time
 test-top-measure-hot     274 s
 test-top-d4l2-hot        128 s
 test-top-default-hot     175 s
-test-top-measure-fences  @FT s
+test-top-measure-fences  1,323 s
 test-top-measure-reset   237 s
 ======================== =========
 
