@@ -522,7 +522,7 @@ The wall time of each target on a loaded machine is listed below.
 Target                   Wall time
 ======================== =========
 test-top-measure-hot     274 s
-test-top-d4l2-hot        128 s
+test-top-d4l2-hot        212 s
 test-top-default-hot     175 s
 test-top-measure-fences  1,323 s
 test-top-measure-reset   237 s
