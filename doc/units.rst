@@ -125,7 +125,16 @@ after every EXPIRE of T has produced its events.
 --------------
 
 ``alloc_order_stash`` (``stash_slot_t``) is the head of the stash, valid on
-``alloc_order_stash_valid``. Its generation has already been bumped. The window
+``alloc_order_stash_valid``. Its generation has already been bumped. Every
+stash entry is marked resident when it is written, and follows the notices of
+its block on ``lcache_alloc_line`` after that (eviction clears the mark, an
+install or line change sets it). The head is the oldest entry marked
+resident, or the oldest entry when none is. A slot whose block has left the
+leaf cache is therefore not dropped. It stays RESERVED in its block and in the
+stash, is handed out after every resident slot, and becomes resident again
+if its block is installed again. The free counts do not change for it, as
+for any stash slot (rule O10). The leaf cache must send the install notice of
+a block no later than the first result with slots of that block. The window
 asserts ``order_alloc_stash_take`` for one cycle to take the head for a START,
 only while the head is valid. ``alloc_order_full`` is high while the stash is
 empty and the free-count root is zero. A START that finds the stash empty

@@ -42,7 +42,8 @@ module utm_alloc_props
     input logic        [     LEVELS-2:0][ ROOT_BITS-1:0] level_upd_after_s1,
     input logic        [  ROOT_BITS-1:0]                 root_count_q,
     input stash_slot_t [STASH_DEPTH-1:0]                 stash_q,
-    input logic        [ STASH_BITS-1:0]                 stash_head_q,
+    input logic        [STASH_DEPTH-1:0]                 stash_resident_q,
+    input logic        [ STASH_BITS-1:0]                 stash_pick,
     input logic        [   STASH_BITS:0]                 stash_count_q,
     input logic                                          req_valid_q,
     input logic                                          descent_busy_q,
@@ -57,8 +58,10 @@ module utm_alloc_props
   // its block, and may free any ARMED slot at any time (a STOP or expiry).
   // While a handover credit is out it may return it, reserving one ARMED slot
   // (a STOP that handed its own slot over) or none, and none from a fenced
-  // block. Fence notices come only with UTM_FORMAL_FENCES, in a job of its
-  // own at a smaller depth, because they slow the solver several times over.
+  // block. Line notices are free, except that a result with slots comes
+  // from a block that the notices show resident. Fence notices come only
+  // with UTM_FORMAL_FENCES, in a job of its own at a smaller depth, because
+  // they slow the solver several times over.
   localparam logic [1:0] FREE = 2'd0;
   localparam logic [1:0] ARMED = 2'd1;
   localparam logic [1:0] RESERVED = 2'd2;
@@ -70,9 +73,9 @@ module utm_alloc_props
     init_q <= 1'b0;
   end
 
-  // A count increase is a STOP or expiry of one ARMED slot. The proof keeps
-  // line notices off, so the offset of that slot is taken from the unused
-  // payload of the line notice, which is a free input.
+  // A count increase is a STOP or expiry of one ARMED slot. The offset of
+  // that slot is taken from the FREE count of the line notice, which the
+  // allocator uses only as a hint.
   logic                 stop_valid;
   logic [SLOT_BITS-1:0] stop_slot;
 
@@ -81,6 +84,7 @@ module utm_alloc_props
 
   logic [       SLOTS-1:0][          1:0] leaf_q;
   logic [      BLOCKS-1:0]                fenced_q;
+  logic [      BLOCKS-1:0]                resident_q;
   logic [      BLOCKS-1:0][          2:0] asked_q;
   logic [      BLOCKS-1:0][     D_BITS:0] free_ref;
   logic [   ROOT_BITS-1:0]                root_ref;
@@ -121,7 +125,6 @@ module utm_alloc_props
 
   always_comb begin
     assume (rst_n == !init_q);
-    assume (!lcache_alloc_line_valid);
     assume (!order_alloc_stash_take || alloc_order_stash_valid);
     if (!init_done) begin
       assume (!lcache_alloc_harvest_valid && !lcache_alloc_count_valid);
@@ -132,6 +135,12 @@ module utm_alloc_props
       assume (credits_q != '0);
       assume (lcache_alloc_harvest.valid[HARVEST_TAKE-1:1] == '0);
       assume (!lcache_alloc_harvest.valid[0] || leaf_q[harvest_slot[0]] == ARMED);
+    end
+
+    // slots come from a resident block
+    if (lcache_alloc_harvest_valid && lcache_alloc_harvest.valid != '0
+        && !(lcache_alloc_line_valid && lcache_alloc_line.block == lcache_alloc_harvest.block)) begin
+      assume (resident_q[lcache_alloc_harvest.block]);
     end
 
     // a harvest answers a request and takes distinct FREE entries
@@ -191,11 +200,15 @@ module utm_alloc_props
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      leaf_q    <= '0;
-      asked_q   <= '0;
-      fenced_q  <= '0;
-      credits_q <= '0;
+      leaf_q     <= '0;
+      asked_q    <= '0;
+      fenced_q   <= '0;
+      resident_q <= '0;
+      credits_q  <= '0;
     end else begin
+      if (lcache_alloc_line_valid) begin
+        resident_q[lcache_alloc_line.block] <= lcache_alloc_line.resident;
+      end
       credits_q <= credits_q + 3'(credit_fire) - 3'(handover);
       if (lcache_alloc_fence_valid) begin
         fenced_q[lcache_alloc_fence.block] <= lcache_alloc_fence.fenced;
@@ -226,6 +239,8 @@ module utm_alloc_props
   // --------------------------------------------------------------------------
 
   logic [STASH_DEPTH-1:0] live;
+  logic [STASH_DEPTH-1:0] resident_ref;
+  logic                   resident_wrong;
   logic                   duplicate;
   logic                   not_reserved;
   logic                   count_wrong;
@@ -237,9 +252,11 @@ module utm_alloc_props
     duplicate    = 1'b0;
     not_reserved = 1'b0;
     for (int e = 0; e < STASH_DEPTH; e++) begin
-      live[e] = 32'(STASH_BITS'(e - 32'(stash_head_q))) < 32'(stash_count_q) && stash_live_q[e];
+      live[e]         = stash_live_q[e];
+      resident_ref[e] = resident_q[stash_q[e].slot[SLOT_BITS-1:D_BITS]];
       if (live[e] && leaf_q[stash_q[e].slot] != RESERVED) not_reserved = 1'b1;
     end
+    resident_wrong = (live & (stash_resident_q ^ resident_ref)) != '0;
     stash_fenced = 1'b0;
     for (int e = 0; e < STASH_DEPTH; e++) begin
       if (live[e] && stash_live_q[e] && fenced_q[stash_q[e].slot[SLOT_BITS-1:D_BITS]]) begin
@@ -312,6 +329,11 @@ module utm_alloc_props
       a_sweep_answer : assert (alloc_sweep_rd_valid == sweep_read_q[1]);
       a_full : assert (!alloc_order_full || (root_ref == '0 && !alloc_order_stash_valid));
       a_stash_room : assert (32'(stash_count_q) <= STASH_DEPTH);
+      a_stash_residency : assert (!resident_wrong);
+      a_stash_resident_first :
+      assert (!alloc_order_stash_valid || resident_ref[stash_pick] || (live & resident_ref) == '0);
+      a_stash_offer : assert (alloc_order_stash_valid == (live != '0) && (!alloc_order_stash_valid
+                                                                         || live[stash_pick]));
       a_progress : assert (idle_q <= PROGRESS);
       a_quiet_before_enable : assert (!alloc_order_harvest_valid || enable_seen_q);
     end
@@ -342,7 +364,8 @@ bind utm_alloc utm_alloc_props u_props (
     .level_upd_after_s1        (level_upd_after_s1),
     .root_count_q              (root_count_q),
     .stash_q                   (stash_q),
-    .stash_head_q              (stash_head_q),
+    .stash_resident_q          (stash_resident_q),
+    .stash_pick                (stash_pick),
     .stash_count_q             (stash_count_q),
     .req_valid_q               (req_valid_q),
     .descent_busy_q            (descent_busy_q),

@@ -44,8 +44,11 @@ module utm_alloc_checker
     input logic        [  ROOT_BITS-1:0]                 root_count_q,
     input stash_slot_t [STASH_DEPTH-1:0]                 stash_q,
     input logic        [STASH_DEPTH-1:0]                 stash_live_q,
-    input logic        [ STASH_BITS-1:0]                 stash_head_q,
+    input logic        [STASH_DEPTH-1:0]                 stash_resident_q,
+    input logic        [ STASH_BITS-1:0]                 stash_pick,
     input logic        [   STASH_BITS:0]                 stash_count_q,
+    input logic                                          lcache_alloc_line_valid,
+    input line_notice_t                                  lcache_alloc_line,
     input logic        [   INFLIGHT-1:0]                 flight_match,
     input logic        [   INFLIGHT-1:0]                 flight_valid_q,
     input logic        [  CHANGE_BITS:0]                 change_count_q,
@@ -256,8 +259,7 @@ module utm_alloc_checker
       push_count += 4'(lcache_alloc_harvest_valid && lcache_alloc_harvest.valid[k]);
     end
     for (int e = 0; e < STASH_DEPTH; e++) begin
-      stash_live[e]   = 32'(STASH_BITS'(e - 32'(stash_head_q))) < 32'(stash_count_q)
-                        && stash_live_q[e];
+      stash_live[e]   = stash_live_q[e];
       stash_fenced[e] = stash_live[e] && fenced_raw_q[stash_q[e].slot[SLOT_BITS-1:D_BITS]];
     end
     stash_duplicate = 1'b0;
@@ -267,6 +269,26 @@ module utm_alloc_checker
           stash_duplicate = 1'b1;
         end
       end
+    end
+  end
+
+  // Residency of every block as the line notices tell it
+  logic [     BLOCKS-1:0] resident_raw_q;
+  logic [STASH_DEPTH-1:0] stash_resident_ref;
+  logic [STASH_DEPTH-1:0] stash_resident_wrong;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resident_raw_q <= '0;
+    end else if (lcache_alloc_line_valid) begin
+      resident_raw_q[lcache_alloc_line.block] <= lcache_alloc_line.resident;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < STASH_DEPTH; e++) begin
+      stash_resident_ref[e]   = resident_raw_q[stash_q[e].slot[SLOT_BITS-1:D_BITS]];
+      stash_resident_wrong[e] = stash_live_q[e] && stash_resident_q[e] != stash_resident_ref[e];
     end
   end
 
@@ -363,8 +385,17 @@ module utm_alloc_checker
   else $error("count change queue overflow");
 
   a_stash_bound :
-  assert property (32'(stash_count_q) + 32'(push_count) <= STASH_DEPTH + 32'(order_alloc_stash_take))
+  assert property (32'(stash_count_q) + 32'(push_count) <= STASH_DEPTH)
   else $error("stash overflow");
+
+  a_stash_residency :
+  assert property (stash_resident_wrong == '0)
+  else $error("stash residency differs from the line notices");
+
+  a_stash_resident_first :
+  assert property (alloc_order_stash_valid && !stash_resident_ref[stash_pick]
+                   |-> (stash_live_q & stash_resident_ref) == '0)
+  else $error("stash offers an evicted block's slot while a resident one waits");
 
   // Checked at every cycle rather than at the request, because the room taken
   // by a request stays held until its result or its fence notice.
@@ -384,7 +415,7 @@ module utm_alloc_checker
   else $error("stash holds a slot of a fenced block");
 
   a_head_live :
-  assert property (alloc_order_stash_valid |-> !fenced_raw_q[stash_q[stash_head_q].slot[SLOT_BITS-1:D_BITS]])
+  assert property (alloc_order_stash_valid |-> !fenced_raw_q[stash_q[stash_pick].slot[SLOT_BITS-1:D_BITS]])
   else $error("stash head offered from a fenced block");
 
   a_harvest_not_fenced :
@@ -477,6 +508,10 @@ module utm_alloc_checker
   c_fence_with_delta :
   cover property (lcache_alloc_fence_valid && lcache_alloc_count_valid);
 
+  c_stash_evicted_kept :
+  cover property (alloc_order_stash_valid && stash_resident_q[stash_pick]
+                  && (stash_live_q & ~stash_resident_q) != '0);
+
   c_stash_drop :
   cover property (lcache_alloc_fence_valid && lcache_alloc_fence.fenced && stash_count_q != '0);
 
@@ -522,8 +557,11 @@ bind utm_alloc utm_alloc_checker u_checker (
     .root_count_q              (root_count_q),
     .stash_q                   (stash_q),
     .stash_live_q              (stash_live_q),
-    .stash_head_q              (stash_head_q),
+    .stash_resident_q          (stash_resident_q),
+    .stash_pick                (stash_pick),
     .stash_count_q             (stash_count_q),
+    .lcache_alloc_line_valid   (lcache_alloc_line_valid),
+    .lcache_alloc_line         (lcache_alloc_line),
     .flight_match              (flight_match),
     .flight_valid_q            (flight_valid_q),
     .change_count_q            (change_count_q),

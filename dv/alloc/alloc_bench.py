@@ -48,6 +48,11 @@ class AllocBench:
         self.counts = deque()
         self.notices = deque()
         self.lines = {}
+        self.shown = {}
+        self.deferred = None
+        # a line brought in for a result leaves again at once unless a test
+        # keeps it
+        self.transient_lines = True
         self.harvest_start = 0
         self.in_flight = 0
         self.errors = []
@@ -116,6 +121,26 @@ class AllocBench:
     def evict(self, line):
         block = self.lines.pop(line)
         self.notices.append(dict(line=line, resident=0, block=block, free_count=0))
+
+    def bring_in(self, rsp):
+        """A result comes from a line that holds its block. Returns the notice
+        that installs the block in this cycle, or an eviction that makes room,
+        with the result held back to the next cycle."""
+        block = rsp["block"]
+        line = next((l for l, b in self.lines.items() if b == block), None)
+        if line is None:
+            free = [l for l in range(self.geometry.cache_blocks) if l not in self.lines]
+            line = free[0] if free else None
+        if line is not None:
+            self.lines[line] = block
+            if self.transient_lines:
+                self.evict(line)
+            return dict(line=line, resident=1, block=block,
+                        free_count=self.block_free(block)), rsp
+        victim = self.random.choice(sorted(self.lines))
+        old = self.lines.pop(victim)
+        self.deferred = rsp
+        return dict(line=victim, resident=0, block=old, free_count=0), None
 
     def occupy(self, slot, gen=0):
         """Arm a slot before the run, with its count taken from the tree."""
@@ -210,7 +235,9 @@ class AllocBench:
             dut.order_alloc_harvest_ready.value = harvest_ready
 
             rsp = None
-            if self.pending and self.pending[0][0] <= cycle:
+            if self.deferred is not None:
+                rsp, self.deferred = self.deferred, None
+            elif self.pending and self.pending[0][0] <= cycle:
                 _, block = self.pending.popleft()
                 rsp = self.execute_harvest(block)
             elif self.handovers:
@@ -218,6 +245,9 @@ class AllocBench:
             elif self.return_credits and self.credits and self.random.random() < 0.25:
                 self.credits -= 1
                 rsp = dict(handover=1, block=0, valid=0)
+            forced = None
+            if rsp is not None and rsp["valid"] and not self.shown.get(rsp["block"]):
+                forced, rsp = self.bring_in(rsp)
             if rsp is not None and rsp["valid"] and self.fence_on_harvest:
                 self.fence_on_harvest = False
                 self.same_cycle_fence = rsp["block"]
@@ -246,10 +276,14 @@ class AllocBench:
             if row is not None:
                 dut.sweep_alloc_rd_row.value = row
 
-            notice = self.notices.popleft() if self.notices else None
+            if forced is not None:
+                notice = forced
+            else:
+                notice = self.notices.popleft() if self.notices else None
             dut.lcache_alloc_line_valid.value = int(notice is not None)
             if notice is not None:
                 dut.lcache_alloc_line.value = f.line.pack(**notice)
+                self.shown[notice["block"]] = notice["resident"]
 
             # the stash head and full are registered, so they are read before the edge
             take = 0

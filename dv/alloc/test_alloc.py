@@ -597,3 +597,79 @@ async def test_stash_room(dut):
     assert not lost, f"slots RESERVED but never handed out: {lost[:16]}"
     assert int(dut.alloc_order_stash_valid.value) == 0
     check(bench)
+
+
+@cocotb.test()
+async def test_resident_handover_order(dut):
+    """Handed-over slots of a resident block leave the stash ahead of older ones
+    whose line was evicted. Those are kept RESERVED and handed out last, and a
+    block installed again is resident again."""
+    bench = await started(dut, seed=23)
+    bench.transient_lines = False
+    geometry = bench.geometry
+    evicted, kept = geometry.blocks - 1, geometry.blocks - 2
+    evicted_slots = [evicted * geometry.d + offset for offset in (0, 1)]
+    kept_slots = [kept * geometry.d + offset for offset in (0, 1)]
+    bench.harvest_ready_rate = 0.0
+    for slot in evicted_slots + kept_slots:
+        bench.occupy(slot, gen=7)
+    await wait_for(bench, lambda: not bench.counts)
+
+    # take every credit, then empty the stash of harvested slots
+    async def credits_back():
+        bench.harvest_ready_rate = 1.0
+        await wait_for(bench, lambda: bench.credits == HANDOVER_MAX)
+        bench.harvest_ready_rate = 0.0
+        await wait_for(bench, lambda: not bench.pending and not bench.counts
+                       and bench.deferred is None)
+        bench.take_rate = 1.0
+        await cycles(bench, 8)
+        await wait_for(bench, lambda: not int(dut.alloc_order_stash_valid.value))
+        bench.take_rate = 0.0
+        bench.taken.clear()
+
+    await credits_back()
+
+    async def drained():
+        await wait_for(bench, lambda: not bench.handovers and bench.deferred is None
+                       and not bench.notices)
+        await cycles(bench, 3)
+
+    # two slots of a block that then leaves the cache, two of one that stays
+    for slot in evicted_slots:
+        bench.hand_over(slot)
+    await drained()
+    line = next(l for l, b in bench.lines.items() if b == evicted)
+    bench.evict(line)
+    await drained()
+    for slot in kept_slots:
+        bench.hand_over(slot)
+    await drained()
+
+    bench.takes_wanted = 4
+    await wait_for(bench, lambda: bench.takes_wanted == 0)
+    order = [slot for _, slot, _ in bench.taken]
+    assert order == kept_slots + evicted_slots, \
+        f"stash order {order}, expected {kept_slots + evicted_slots}"
+    check(bench)
+    await cycles(bench, 4)
+    assert int(dut.root_count_q.value) == bench.total_free(), "a kept slot changed the free count"
+
+    # hand the same slots over again, evict and install the old block again
+    await credits_back()
+    for slot in evicted_slots:
+        bench.hand_over(slot)
+    await drained()
+    line = next(l for l, b in bench.lines.items() if b == evicted)
+    bench.evict(line)
+    await drained()
+    bench.hand_over(kept_slots[0])
+    await drained()
+    bench.install(line, evicted)
+    await drained()
+    bench.takes_wanted = 3
+    await wait_for(bench, lambda: bench.takes_wanted == 0)
+    order = [slot for _, slot, _ in bench.taken]
+    assert order == evicted_slots + kept_slots[:1], \
+        f"stash order {order}, expected {evicted_slots + kept_slots[:1]}"
+    check(bench)
