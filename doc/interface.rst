@@ -579,7 +579,10 @@ nothing else. START_COUNT counts STARTs answered OK and STOP_COUNT STOPs
 answered OK, each before the response leaves its port. EXPIRE_COUNT counts
 EXPIRED events of the owner whose event write received an OKAY response.
 ERROR_COUNT counts the owner's events that a failed ring discarded
-(section 12.3), EXPIRED and LOST alike.
+(section 12.3), EXPIRED and LOST alike. A read of a counter returns its value as
+of the cycle after the read address is accepted, and its response comes two
+cycles later than that of another register. In the first OWNERS cycles after
+reset a counter read waits for the counters to be cleared.
 
 9 Leaf region
 =============

@@ -514,6 +514,16 @@ ingress_csr_idle      logic          level, registered: no command is between
                                      its acceptance and its response
 ===================== ============== ============================================
 
+The registers keep the low 8 bits of START_COUNT, STOP_COUNT and
+EXPIRE_COUNT in flip-flops and the high 24 bits of all three in one RAM
+behind ``utm_ram_1r1w``, with one row per owner. A wrap of the low bits sets
+a carry, and each carry is added to the RAM by a read-modify-write that has
+the RAM read in a stage of its own, with back-to-back writes of one row
+forwarded. A register read goes ahead of the carries. A carry waits for at
+most 2 x OWNERS + 8 cycles, fewer than the 256 reports that the next wrap of
+the same counter needs, so no carry is lost. ERROR_COUNT adds whole batches
+of discarded events and stays in flip-flops (2,048 bits at 64 owners).
+
 The registers accept a write of NOW only while ``root_csr_idle`` and
 ``ingress_csr_idle`` are both high.
 

@@ -39,6 +39,10 @@ utm_evq_buffer.sv
 utm_evq_moderate.sv
 utm_evq_drain.sv
 utm_evq.sv
+utm_csr_pkg.sv
+utm_csr_owner.sv
+utm_csr_errors.sv
+utm_csr_counters.sv
 utm_csr.sv
 utm_sweep.sv
 

@@ -10,6 +10,7 @@ utm_lcache_checker.sv
 utm_level_checker.sv
 utm_root_checker.sv
 utm_csr_checker.sv
+utm_csr_counters_checker.sv
 utm_axim_checker.sv
 utm_evq_checker.sv
 utm_sweep_checker.sv

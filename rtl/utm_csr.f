@@ -1,2 +1,7 @@
 utm_pkg.sv
+-F utm_ram.f
+utm_csr_pkg.sv
+utm_csr_owner.sv
+utm_csr_errors.sv
+utm_csr_counters.sv
 utm_csr.sv

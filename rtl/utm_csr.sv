@@ -5,6 +5,7 @@
 
 module utm_csr
   import utm_pkg::*;
+  import utm_csr_pkg::*;
 (
     input logic                 clk,
     input logic                 rst_n,
@@ -84,122 +85,19 @@ module utm_csr
   // Register map
   // --------------------------------------------------------------------------
 
-  localparam logic [31:0] ID_VALUE = 32'h544D_5531;
   localparam int unsigned DATA_BITS = AXIL_DATA_BITS;
-
-  typedef enum logic [5:0] {
-    REG_UNMAPPED,
-    REG_ID,
-    REG_GEOMETRY,
-    REG_CTRL,
-    REG_STATUS,
-    REG_PRESCALE,
-    REG_NOW,
-    REG_ROOT_DL,
-    REG_ROOT_SLOT,
-    REG_LEAF_BASE_LO,
-    REG_LEAF_BASE_HI,
-    REG_WRR_WEIGHT,
-    REG_FENCE_CLEAR,
-    REG_SWEEP_CTRL,
-    REG_SWEEP_STATUS,
-    REG_IRQ_STATUS,
-    REG_IRQ_ENABLE,
-    REG_ERR_INFO,
-    REG_ERR_ADDR_LO,
-    REG_ERR_ADDR_HI,
-    REG_ERR_COUNT,
-    REG_OWNER_CTRL,
-    REG_QUOTA,
-    REG_RING_BASE_LO,
-    REG_RING_BASE_HI,
-    REG_RING_SIZE,
-    REG_PROD_ADDR_LO,
-    REG_PROD_ADDR_HI,
-    REG_MODERATION,
-    REG_PROD_INDEX,
-    REG_CONS_INDEX,
-    REG_COUNT,
-    REG_RING_STATUS,
-    REG_START_COUNT,
-    REG_STOP_COUNT,
-    REG_EXPIRE_COUNT,
-    REG_ERROR_COUNT
-  } reg_e;
-
-  typedef struct packed {
-    reg_e                  name;
-    logic [OWNER_BITS-1:0] owner;
-  } target_t;
-
-  function automatic target_t decode(logic [AXIL_ADDR_BITS-1:2] addr);
-    target_t target;
-    target.name  = REG_UNMAPPED;
-    target.owner = addr[6+:OWNER_BITS];
-    if (addr[15:12] == 4'h0) begin
-      case (addr[11:2])
-        10'h000: target.name = REG_ID;
-        10'h001: target.name = REG_GEOMETRY;
-        10'h002: target.name = REG_CTRL;
-        10'h003: target.name = REG_STATUS;
-        10'h004: target.name = REG_PRESCALE;
-        10'h005: target.name = REG_NOW;
-        10'h006: target.name = REG_ROOT_DL;
-        10'h007: target.name = REG_ROOT_SLOT;
-        10'h008: target.name = REG_LEAF_BASE_LO;
-        10'h009: target.name = REG_LEAF_BASE_HI;
-        10'h00A: target.name = REG_WRR_WEIGHT;
-        10'h00C: target.name = REG_FENCE_CLEAR;
-        10'h00D: target.name = REG_SWEEP_CTRL;
-        10'h00E: target.name = REG_SWEEP_STATUS;
-        10'h010: target.name = REG_IRQ_STATUS;
-        10'h011: target.name = REG_IRQ_ENABLE;
-        10'h014: target.name = REG_ERR_INFO;
-        10'h015: target.name = REG_ERR_ADDR_LO;
-        10'h016: target.name = REG_ERR_ADDR_HI;
-        10'h017: target.name = REG_ERR_COUNT;
-        default: target.name = REG_UNMAPPED;
-      endcase
-    end else if (addr[15:12] == 4'h1 && 32'(addr[11:6]) < OWNERS) begin
-      case (addr[5:2])
-        4'h0:    target.name = REG_OWNER_CTRL;
-        4'h1:    target.name = REG_QUOTA;
-        4'h2:    target.name = REG_RING_BASE_LO;
-        4'h3:    target.name = REG_RING_BASE_HI;
-        4'h4:    target.name = REG_RING_SIZE;
-        4'h5:    target.name = REG_PROD_ADDR_LO;
-        4'h6:    target.name = REG_PROD_ADDR_HI;
-        4'h7:    target.name = REG_MODERATION;
-        4'h8:    target.name = REG_PROD_INDEX;
-        4'h9:    target.name = REG_CONS_INDEX;
-        4'hA:    target.name = REG_COUNT;
-        4'hB:    target.name = REG_RING_STATUS;
-        4'hC:    target.name = REG_START_COUNT;
-        4'hD:    target.name = REG_STOP_COUNT;
-        4'hE:    target.name = REG_EXPIRE_COUNT;
-        default: target.name = REG_ERROR_COUNT;
-      endcase
-    end
-    return target;
-  endfunction
 
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
 
-  logic                                  enable_q;
-  logic [ TIME_BITS-1:0]                 prescaler_q;
-  logic [ADDR_BITS-1:12]                 leaf_base_q;
-  logic [     PORTS-1:0][           3:0] wrr_weight_q;
-
-  logic [    OWNERS-1:0]                 owner_enable_q;
-  logic [    OWNERS-1:0][           7:0] port_mask_q;
-  logic [    OWNERS-1:0][COUNT_BITS-1:0] quota_q;
-  logic [    OWNERS-1:0][ ADDR_BITS-1:4] ring_base_q;
-  logic [    OWNERS-1:0][           4:0] ring_log2_q;
-  logic [    OWNERS-1:0][ ADDR_BITS-1:2] prod_addr_q;
-  logic [    OWNERS-1:0][           7:0] mod_count_q;
-  logic [    OWNERS-1:0][          15:0] mod_ticks_q;
+  logic                             enable_q;
+  logic [TIME_BITS-1:0]             prescaler_q;
+  logic [ADDR_BITS-1:12]            leaf_base_q;
+  logic [    PORTS-1:0][       3:0] wrr_weight_q;
+  logic [   OWNERS-1:0]             owner_enable;
+  logic [   OWNERS-1:0][       4:0] ring_log2;
+  logic [   OWNERS-1:0][COUNT_BITS-1:0] quota;
 
   always_comb begin
     cfg.enable     = enable_q;
@@ -207,14 +105,9 @@ module utm_csr
     cfg.leaf_base  = {leaf_base_q, 12'h000};
     cfg.wrr_weight = wrr_weight_q;
     for (int o = 0; o < OWNERS; o++) begin
-      owner_cfg[o].enable    = owner_enable_q[o];
-      owner_cfg[o].port_mask = port_mask_q[o];
-      owner_cfg[o].quota     = quota_q[o];
-      owner_cfg[o].ring_base = {ring_base_q[o], 4'h0};
-      owner_cfg[o].ring_log2 = ring_log2_q[o];
-      owner_cfg[o].prod_addr = {prod_addr_q[o], 2'b00};
-      owner_cfg[o].mod_count = mod_count_q[o];
-      owner_cfg[o].mod_ticks = mod_ticks_q[o];
+      owner_enable[o] = owner_cfg[o].enable;
+      ring_log2[o]    = owner_cfg[o].ring_log2;
+      quota[o]        = owner_cfg[o].quota;
     end
   end
 
@@ -279,9 +172,9 @@ module utm_csr
     write_quota      = '0;
     for (int o = 0; o < OWNERS; o++) begin
       if (write_owner == OWNER_BITS'(o)) begin
-        write_owner_idle = !owner_enable_q[o] && owner_count[o] == '0;
-        write_ring_log2  = ring_log2_q[o];
-        write_quota      = quota_q[o];
+        write_owner_idle = !owner_enable[o] && owner_count[o] == '0;
+        write_ring_log2  = ring_log2[o];
+        write_quota      = quota[o];
       end
     end
   end
@@ -291,7 +184,7 @@ module utm_csr
     sweep_owner_enabled = 1'b0;
     for (int o = 0; o < OWNERS; o++) begin
       if (w_data_q[OWNER_BITS-1:0] == OWNER_BITS'(o)) begin
-        sweep_owner_enabled = owner_enable_q[o];
+        sweep_owner_enabled = owner_enable[o];
       end
     end
   end
@@ -443,45 +336,20 @@ module utm_csr
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      owner_enable_q <= '0;
-      port_mask_q    <= {OWNERS{8'hFF}};
-      quota_q        <= '0;
-      ring_base_q    <= '0;
-      ring_log2_q    <= {OWNERS{5'(RING_LOG_MIN)}};
-      prod_addr_q    <= '0;
-      mod_count_q    <= '0;
-      mod_ticks_q    <= '0;
-    end else begin
-      for (int o = 0; o < OWNERS; o++) begin
-        if (write_apply && write_owner == OWNER_BITS'(o)) begin
-          case (write_target.name)
-            REG_OWNER_CTRL: begin
-              owner_enable_q[o] <= w_data_q[0];
-              port_mask_q[o]    <= w_data_q[15:8];
-            end
-            REG_QUOTA:        quota_q[o] <= w_data_q[COUNT_BITS-1:0];
-            REG_RING_BASE_LO: ring_base_q[o][31:4] <= w_data_q[31:4];
-            REG_RING_BASE_HI: ring_base_q[o][ADDR_BITS-1:32] <= w_data_q[ADDR_BITS-33:0];
-            REG_RING_SIZE:    ring_log2_q[o] <= w_data_q[4:0];
-            REG_PROD_ADDR_LO: prod_addr_q[o][31:2] <= w_data_q[31:2];
-            REG_PROD_ADDR_HI: prod_addr_q[o][ADDR_BITS-1:32] <= w_data_q[ADDR_BITS-33:0];
-            REG_MODERATION: begin
-              mod_count_q[o] <= w_data_q[7:0];
-              mod_ticks_q[o] <= w_data_q[31:16];
-            end
-            default:          ;
-          endcase
-        end
+  reg_write_t register_write;
 
-        // a failed ring wins over an enable written in the same cycle
-        if (evq_csr_ring_fail[o]) begin
-          owner_enable_q[o] <= 1'b0;
-        end
-      end
-    end
-  end
+  assign register_write.name  = write_target.name;
+  assign register_write.owner = write_owner;
+  assign register_write.data  = w_data_q;
+
+  utm_csr_owner u_owner (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .write_valid      (write_apply),
+      .write            (register_write),
+      .evq_csr_ring_fail(evq_csr_ring_fail),
+      .owner_cfg        (owner_cfg)
+  );
 
   // --------------------------------------------------------------------------
   // Ring restart pulse
@@ -550,146 +418,26 @@ module utm_csr
   // Error interrupt and error log
   // --------------------------------------------------------------------------
 
-  logic                 irq_status_q;
-  logic                 irq_enable_q;
-  logic                 irq_clear;
-  logic                 error_any;
-  err_report_t          error_first;
-  logic [DATA_BITS:0]   error_sum;
-  logic [1:0]           error_new_q;
-  logic [DATA_BITS-1:0] error_count_q;
-  err_report_t          error_log_q;
+  logic                 irq_status;
+  logic                 irq_enable;
+  err_report_t          error_log;
+  logic [DATA_BITS-1:0] error_count;
 
-  assign irq_clear   = write_apply && write_target.name == REG_IRQ_STATUS && w_data_q[0];
-  assign error_any   = lcache_csr_err_valid || evq_csr_err_valid;
-  assign error_first = lcache_csr_err_valid ? lcache_csr_err : evq_csr_err;
-  assign error_sum   = {1'b0, error_count_q} + (DATA_BITS + 1)'(error_new_q);
-
-  // IRQ_STATUS[0] doubles as ERR_INFO.valid. An error in the cycle of a
-  // clear is the first error after it.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_status_q  <= 1'b0;
-      irq_enable_q  <= 1'b0;
-      error_new_q   <= '0;
-      error_count_q <= '0;
-      error_log_q   <= '0;
-    end else begin
-      if (error_any || irq_clear) begin
-        irq_status_q <= error_any;
-      end
-      if (write_apply && write_target.name == REG_IRQ_ENABLE) begin
-        irq_enable_q <= w_data_q[0];
-      end
-      // the count follows the reports one cycle later
-      error_new_q <= 2'({1'b0, lcache_csr_err_valid} + {1'b0, evq_csr_err_valid});
-      if (error_new_q != '0) begin
-        error_count_q <= error_sum[DATA_BITS] ? '1 : error_sum[DATA_BITS-1:0];
-      end
-      if (error_any && (!irq_status_q || irq_clear)) begin
-        error_log_q <= error_first;
-      end
-    end
-  end
-
-  assign irq_error = irq_status_q && irq_enable_q;
-
-  // --------------------------------------------------------------------------
-  // Owner counters
-  // --------------------------------------------------------------------------
-
-  // One report per source and cycle, so each counter array needs one adder
-  // behind a select of the owner's value. The reports are registered first,
-  // because the select and the add fill a cycle.
-  logic                             command_stat_valid_q;
-  logic                             command_start_q;
-  logic                             command_stop_q;
-  logic [OWNERS-1:0]                command_owner_q;
-  logic                             event_stat_valid_q;
-  logic                             event_expired_q;
-  logic [COUNT_BITS-1:0]            event_discarded_q;
-  logic [OWNERS-1:0]                event_owner_q;
-  logic [OWNERS-1:0][DATA_BITS-1:0] start_count_q;
-  logic [OWNERS-1:0][DATA_BITS-1:0] stop_count_q;
-  logic [OWNERS-1:0][DATA_BITS-1:0] expire_count_q;
-  logic [OWNERS-1:0][DATA_BITS-1:0] error_events_q;
-  logic [DATA_BITS-1:0]             start_next;
-  logic [DATA_BITS-1:0]             stop_next;
-  logic [DATA_BITS-1:0]             expire_next;
-  logic [DATA_BITS-1:0]             error_events_next;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      command_stat_valid_q <= 1'b0;
-      event_stat_valid_q   <= 1'b0;
-    end else begin
-      command_stat_valid_q <= ingress_csr_stat_valid;
-      event_stat_valid_q   <= evq_csr_stat_valid;
-    end
-  end
-
-  // the owner is decoded before the register, so the select is an AND-OR
-  always_ff @(posedge clk) begin
-    if (ingress_csr_stat_valid) begin
-      command_start_q <= ingress_csr_stat.start;
-      command_stop_q  <= ingress_csr_stat.stop;
-      for (int o = 0; o < OWNERS; o++) begin
-        command_owner_q[o] <= ingress_csr_stat.owner == OWNER_BITS'(o);
-      end
-    end
-    if (evq_csr_stat_valid) begin
-      event_expired_q   <= evq_csr_stat.expired;
-      event_discarded_q <= evq_csr_stat.discarded;
-      for (int o = 0; o < OWNERS; o++) begin
-        event_owner_q[o] <= evq_csr_stat.owner == OWNER_BITS'(o);
-      end
-    end
-  end
-
-  always_comb begin
-    start_next        = '0;
-    stop_next         = '0;
-    expire_next       = '0;
-    error_events_next = '0;
-    for (int o = 0; o < OWNERS; o++) begin
-      start_next        |= command_owner_q[o] ? start_count_q[o] : '0;
-      stop_next         |= command_owner_q[o] ? stop_count_q[o] : '0;
-      expire_next       |= event_owner_q[o] ? expire_count_q[o] : '0;
-      error_events_next |= event_owner_q[o] ? error_events_q[o] : '0;
-    end
-    start_next        = start_next + 1'b1;
-    stop_next         = stop_next + 1'b1;
-    expire_next       = expire_next + 1'b1;
-    error_events_next = error_events_next + DATA_BITS'(event_discarded_q);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_count_q  <= '0;
-      stop_count_q   <= '0;
-      expire_count_q <= '0;
-      error_events_q <= '0;
-    end else begin
-      for (int o = 0; o < OWNERS; o++) begin
-        if (command_stat_valid_q && command_owner_q[o]) begin
-          if (command_start_q) begin
-            start_count_q[o] <= start_next;
-          end
-          if (command_stop_q) begin
-            stop_count_q[o] <= stop_next;
-          end
-        end
-        if (event_stat_valid_q && event_owner_q[o]) begin
-          if (event_expired_q) begin
-            expire_count_q[o] <= expire_next;
-          end
-          if (event_discarded_q != '0) begin
-            error_events_q[o] <= error_events_next;
-          end
-        end
-      end
-    end
-  end
+  utm_csr_errors u_errors (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .write_valid         (write_apply),
+      .write               (register_write),
+      .lcache_csr_err_valid(lcache_csr_err_valid),
+      .lcache_csr_err      (lcache_csr_err),
+      .evq_csr_err_valid   (evq_csr_err_valid),
+      .evq_csr_err         (evq_csr_err),
+      .irq_status          (irq_status),
+      .irq_enable          (irq_enable),
+      .irq_error           (irq_error),
+      .error_log           (error_log),
+      .error_count         (error_count)
+  );
 
   // --------------------------------------------------------------------------
   // Time base write pulse
@@ -741,30 +489,39 @@ module utm_csr
   owner_cfg_t                   read_cfg;
   ring_state_t                  read_ring;
   logic        [COUNT_BITS-1:0] read_count;
-  logic        [ DATA_BITS-1:0] read_starts;
-  logic        [ DATA_BITS-1:0] read_stops;
-  logic        [ DATA_BITS-1:0] read_expires;
-  logic        [ DATA_BITS-1:0] read_errors;
+  logic                         read_counter;
+  logic                         read_ready;
+  logic                         counter_read_valid;
+  logic        [           1:0] counter_read_field;
+  logic                         counter_read_done;
+  logic        [ DATA_BITS-1:0] counter_read_data;
 
   always_comb begin
-    read_cfg     = '0;
-    read_ring    = '0;
-    read_count   = '0;
-    read_starts  = '0;
-    read_stops   = '0;
-    read_expires = '0;
-    read_errors  = '0;
+    read_cfg   = '0;
+    read_ring  = '0;
+    read_count = '0;
     for (int o = 0; o < OWNERS; o++) begin
       if (read_target.owner == OWNER_BITS'(o)) begin
-        read_cfg     = owner_cfg[o];
-        read_ring    = evq_csr_ring[o];
-        read_count   = owner_count[o];
-        read_starts  = start_count_q[o];
-        read_stops   = stop_count_q[o];
-        read_expires = expire_count_q[o];
-        read_errors  = error_events_q[o];
+        read_cfg   = owner_cfg[o];
+        read_ring  = evq_csr_ring[o];
+        read_count = owner_count[o];
       end
     end
+  end
+
+  // Counters sit in a RAM, so their reads wait for the counter pipeline.
+  assign read_counter       = read_target.name inside {REG_START_COUNT, REG_STOP_COUNT,
+                                                       REG_EXPIRE_COUNT, REG_ERROR_COUNT};
+  assign counter_read_valid = ar_full_q && read_counter;
+  assign read_ready         = !read_counter || counter_read_done;
+
+  always_comb begin
+    case (read_target.name)
+      REG_START_COUNT:  counter_read_field = 2'd0;
+      REG_STOP_COUNT:   counter_read_field = 2'd1;
+      REG_EXPIRE_COUNT: counter_read_field = 2'd2;
+      default:          counter_read_field = 2'd3;
+    endcase
   end
 
   always_comb begin
@@ -788,15 +545,15 @@ module utm_csr
       REG_SWEEP_STATUS: begin
         read_data = {sweep_csr_status.fenced, 7'h00, sweep_csr_status.busy || sweep_start_q};
       end
-      REG_IRQ_STATUS:   read_data = DATA_BITS'(irq_status_q);
-      REG_IRQ_ENABLE:   read_data = DATA_BITS'(irq_enable_q);
+      REG_IRQ_STATUS:   read_data = DATA_BITS'(irq_status);
+      REG_IRQ_ENABLE:   read_data = DATA_BITS'(irq_enable);
       REG_ERR_INFO: begin
-        read_data = {irq_status_q, 14'h0000, error_log_q.owner_known, 2'b00,
-                     error_log_q.owner, 4'h0, error_log_q.kind};
+        read_data = {irq_status, 14'h0000, error_log.owner_known, 2'b00,
+                     error_log.owner, 4'h0, error_log.kind};
       end
-      REG_ERR_ADDR_LO:  read_data = error_log_q.addr[31:0];
-      REG_ERR_ADDR_HI:  read_data = DATA_BITS'(error_log_q.addr[ADDR_BITS-1:32]);
-      REG_ERR_COUNT:    read_data = error_count_q;
+      REG_ERR_ADDR_LO:  read_data = error_log.addr[31:0];
+      REG_ERR_ADDR_HI:  read_data = DATA_BITS'(error_log.addr[ADDR_BITS-1:32]);
+      REG_ERR_COUNT:    read_data = error_count;
       REG_OWNER_CTRL:   read_data = {16'h0000, read_cfg.port_mask, 7'h00, read_cfg.enable};
       REG_QUOTA:        read_data = DATA_BITS'(read_cfg.quota);
       REG_RING_BASE_LO: read_data = read_cfg.ring_base[31:0];
@@ -809,10 +566,9 @@ module utm_csr
       REG_CONS_INDEX:   read_data = DATA_BITS'(read_ring.cons);
       REG_COUNT:        read_data = DATA_BITS'(read_count);
       REG_RING_STATUS:  read_data = DATA_BITS'(read_ring.failed);
-      REG_START_COUNT:  read_data = read_starts;
-      REG_STOP_COUNT:   read_data = read_stops;
-      REG_EXPIRE_COUNT: read_data = read_expires;
-      REG_ERROR_COUNT:  read_data = read_errors;
+      REG_START_COUNT, REG_STOP_COUNT, REG_EXPIRE_COUNT, REG_ERROR_COUNT: begin
+        read_data = counter_read_data;
+      end
       default:          read_data = '0;
     endcase
   end
@@ -825,11 +581,11 @@ module utm_csr
     end else begin
       if (s_axil_arvalid && s_axil_arready) begin
         ar_full_q <= 1'b1;
-      end else if (ar_full_q) begin
+      end else if (ar_full_q && read_ready) begin
         ar_full_q <= 1'b0;
       end
 
-      if (ar_full_q) begin
+      if (ar_full_q && read_ready) begin
         r_valid_q <= 1'b1;
         r_resp_q  <= read_target.name == REG_UNMAPPED ? RESP_SLVERR : RESP_OKAY;
       end else if (s_axil_rready) begin
@@ -842,9 +598,27 @@ module utm_csr
     if (s_axil_arvalid && s_axil_arready) begin
       ar_addr_q <= s_axil_araddr[AXIL_ADDR_BITS-1:2];
     end
-    if (ar_full_q) begin
+    if (ar_full_q && read_ready) begin
       r_data_q <= read_data;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Owner counters
+  // --------------------------------------------------------------------------
+
+  utm_csr_counters u_counters (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ingress_csr_stat_valid(ingress_csr_stat_valid),
+      .ingress_csr_stat      (ingress_csr_stat),
+      .evq_csr_stat_valid    (evq_csr_stat_valid),
+      .evq_csr_stat          (evq_csr_stat),
+      .read_valid            (counter_read_valid),
+      .read_owner            (read_target.owner),
+      .read_field            (counter_read_field),
+      .read_done             (counter_read_done),
+      .read_data             (counter_read_data)
+  );
 
 endmodule

@@ -242,8 +242,8 @@ bind utm_csr utm_csr_checker u_checker (
     .root_csr_idle     (root_csr_idle),
     .ingress_csr_idle  (ingress_csr_idle),
     .csr_root_now_valid(csr_root_now_valid),
-    .irq_status        (irq_status_q),
-    .irq_enable        (irq_enable_q),
+    .irq_status        (irq_status),
+    .irq_enable        (irq_enable),
     .csr_order_fence_valid(csr_order_fence_valid),
     .order_csr_fence_ready(order_csr_fence_ready),
     .csr_order_fence   (csr_order_fence),
@@ -255,5 +255,5 @@ bind utm_csr utm_csr_checker u_checker (
     .evq_csr_err_valid (evq_csr_err_valid),
     .evq_csr_err       (evq_csr_err),
     .evq_csr_ring_fail (evq_csr_ring_fail),
-    .owner_enable      (owner_enable_q)
+    .owner_enable      (owner_enable)
 );

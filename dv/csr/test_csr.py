@@ -39,6 +39,7 @@ class CsrTb:
         self.sweep_starts = []
         self.error_rate = 0.0
         self.stat_rate = 0.0
+        self.stat_owners = None
         self.clear_pending = False
         self.clears_seen = 0
         self.clear_with_error = 0
@@ -190,14 +191,14 @@ class CsrTb:
             # counter reports of this cycle
             dut.ingress_csr_stat_valid.value = 0
             dut.evq_csr_stat_valid.value = 0
-            owners = self.geometry.owners
+            owners = self.stat_owners or range(self.geometry.owners)
             if rnd.random() < self.stat_rate:
-                owner, start = rnd.randrange(owners), rnd.getrandbits(1)
+                owner, start = rnd.choice(owners), rnd.getrandbits(1)
                 dut.ingress_csr_stat.value = owner << 2 | start << 1 | (1 - start)
                 dut.ingress_csr_stat_valid.value = 1
                 self.model.command_stat(owner, start, 1 - start)
             if rnd.random() < self.stat_rate:
-                owner, expired = rnd.randrange(owners), rnd.getrandbits(1)
+                owner, expired = rnd.choice(owners), rnd.getrandbits(1)
                 discarded = rnd.choice([0, 0, 1, rnd.getrandbits(COUNT_BITS)])
                 if not expired and not discarded:
                     discarded = 1
@@ -689,7 +690,7 @@ async def test_error_count_saturates(dut):
     """ERR_COUNT stops at 2^32 - 1."""
     tb = CsrTb(dut, seed=22)
     await tb.start()
-    dut.error_count_q.value = 0xFFFFFFFD
+    dut.u_errors.error_count_q.value = 0xFFFFFFFD
     tb.model.err_count = 0xFFFFFFFD
     await cycles(dut, 1)
     tb.error_rate = 1.0
@@ -719,6 +720,34 @@ async def test_owner_counters(dut):
     for name in COUNTER_REGS:
         assert await tb.check_write(owner_address(0, name), 5) == SLVERR
     assert any(tb.model.counters[0].values())
+
+
+@cocotb.test()
+async def test_counter_reads_under_reports(dut):
+    """Reports in every cycle for two owners carry the low counter bits over
+    many times. A read made meanwhile returns a value between the counts
+    before and after it, and the counts are exact once the reports stop."""
+    tb = CsrTb(dut, seed=31)
+    await tb.start()
+    owners = sorted({0, tb.geometry.owners - 1})
+    tb.stat_owners = owners
+    tb.stat_rate = 1.0
+    rnd = tb.random
+    for _ in range(300):
+        owner = rnd.choice(owners)
+        name = rnd.choice(COUNTER_REGS[:3])
+        before = tb.model.counters[owner][name]
+        resp, data = await tb.read(owner_address(owner, name))
+        after = tb.model.counters[owner][name]
+        assert int(resp) == OKAY and before <= data <= after, \
+            f"owner {owner} {name}: read {data}, counts {before} to {after}"
+        await cycles(dut, rnd.randrange(4))
+    tb.stat_rate = 0.0
+    await cycles(dut, 4)
+    for owner in owners:
+        for name in COUNTER_REGS:
+            await tb.check_read(owner_address(owner, name))
+    assert tb.model.counters[0]["START_COUNT"] > 512, "too few reports to carry twice"
 
 
 @cocotb.test()
