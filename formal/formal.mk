@@ -3,7 +3,7 @@
 # Bounded proofs of the window and the allocator
 # ============================================================================
 
-FORMAL_JOBS := order alloc alloc_fence
+FORMAL_JOBS := order alloc alloc_fence alloc_resident
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
 

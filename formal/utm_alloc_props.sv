@@ -157,6 +157,13 @@ module utm_alloc_props
       end
     end
 
+    // The residency job reaches two harvests and an eviction only past
+    // depth 20, so it keeps sweep reads and STOPs off to stay tractable.
+`ifdef UTM_FORMAL_RESIDENT
+    assume (!sweep_alloc_rd_valid);
+    assume (!stop_valid);
+`endif
+
     // A fence notice fences a block, or unfences a fenced one after the fence
     // clear has freed its entries. Nothing else of a fenced block changes.
 `ifndef UTM_FORMAL_FENCES
