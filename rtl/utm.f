@@ -38,6 +38,9 @@ utm_axim.sv
 utm_evq_buffer.sv
 utm_evq_moderate.sv
 utm_evq_drain.sv
+utm_evq_prod.sv
+utm_evq_write.sv
+utm_evq_cons.sv
 utm_evq.sv
 utm_csr_pkg.sv
 utm_csr_owner.sv

@@ -294,8 +294,8 @@ bind utm_evq utm_evq_checker u_checker (
     .evq_axim_w               (evq_axim_w),
     .axim_evq_b_valid         (axim_evq_b_valid),
     .axim_evq_b               (axim_evq_b),
-    .event_wr_count_q         (event_wr_count_q),
-    .prod_wr_count_q          (prod_wr_count_q),
+    .event_wr_count_q         (u_write.event_wr_count_q),
+    .prod_wr_count_q          (u_write.prod_wr_count_q),
     .issue_q                  (issue_q),
     .done_q                   (done_q),
     .cons_q                   (cons_q),
@@ -317,5 +317,5 @@ bind utm_evq utm_evq_checker u_checker (
     .sweep_evq_flush          (sweep_evq_flush),
     .evq_sweep_flush_done     (evq_sweep_flush_done),
     .flush_active_q           (u_drain.flush_active_q),
-    .cons_release             (cons_release)
+    .cons_release             (u_cons.cons_release)
 );
