@@ -81,23 +81,19 @@ module utm_csr
     input  logic                        s_axil_rready
 );
 
-  // --------------------------------------------------------------------------
-  // Register map
-  // --------------------------------------------------------------------------
-
   localparam int unsigned DATA_BITS = AXIL_DATA_BITS;
 
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
 
-  logic                             enable_q;
-  logic [TIME_BITS-1:0]             prescaler_q;
-  logic [ADDR_BITS-1:12]            leaf_base_q;
-  logic [    PORTS-1:0][       3:0] wrr_weight_q;
-  logic [   OWNERS-1:0]             owner_enable;
-  logic [   OWNERS-1:0][       4:0] ring_log2;
-  logic [   OWNERS-1:0][COUNT_BITS-1:0] quota;
+  logic                                  enable_q;
+  logic [ TIME_BITS-1:0]                 prescaler_q;
+  logic [ADDR_BITS-1:12]                 leaf_base_q;
+  logic [     PORTS-1:0][           3:0] wrr_weight_q;
+  logic [    OWNERS-1:0]                 owner_enable;
+  logic [    OWNERS-1:0][           4:0] ring_log2;
+  logic [    OWNERS-1:0][COUNT_BITS-1:0] quota;
 
   always_comb begin
     cfg.enable     = enable_q;

@@ -40,6 +40,7 @@ class CsrTb:
         self.error_rate = 0.0
         self.stat_rate = 0.0
         self.stat_owners = None
+        self.start_burst = []
         self.clear_pending = False
         self.clears_seen = 0
         self.clear_with_error = 0
@@ -192,7 +193,12 @@ class CsrTb:
             dut.ingress_csr_stat_valid.value = 0
             dut.evq_csr_stat_valid.value = 0
             owners = self.stat_owners or range(self.geometry.owners)
-            if rnd.random() < self.stat_rate:
+            if self.start_burst:
+                owner = self.start_burst.pop()
+                dut.ingress_csr_stat.value = owner << 2 | 1 << 1
+                dut.ingress_csr_stat_valid.value = 1
+                self.model.command_stat(owner, 1, 0)
+            elif rnd.random() < self.stat_rate:
                 owner, start = rnd.choice(owners), rnd.getrandbits(1)
                 dut.ingress_csr_stat.value = owner << 2 | start << 1 | (1 - start)
                 dut.ingress_csr_stat_valid.value = 1
@@ -748,6 +754,39 @@ async def test_counter_reads_under_reports(dut):
         for name in COUNTER_REGS:
             await tb.check_read(owner_address(owner, name))
     assert tb.model.counters[0]["START_COUNT"] > 512, "too few reports to carry twice"
+
+
+@cocotb.test()
+async def test_counter_read_meets_carry(dut):
+    """A START that wraps the low bits of START_COUNT is reported at offsets
+    from six cycles after to seven cycles before a read of the same counter,
+    so the read meets the carry's read-modify-write at each stage. The read returns the count before or
+    after that START, never one a carry short."""
+    tb = CsrTb(dut, seed=32)
+    await tb.start()
+    owner = tb.geometry.owners - 1
+    address = owner_address(owner, "START_COUNT")
+    for offset in range(-6, 8):
+        count = tb.model.counters[owner]["START_COUNT"]
+        tb.start_burst = [owner] * ((255 - count) % 256)
+        while tb.start_burst:
+            await RisingEdge(dut.clk)
+        await cycles(dut, 4)
+        before = tb.model.counters[owner]["START_COUNT"]
+        assert before % 256 == 255
+        if offset < 0:
+            read = cocotb.start_soon(tb.read(address))
+            await cycles(dut, -offset)
+            tb.start_burst = [owner]
+        else:
+            tb.start_burst = [owner]
+            await cycles(dut, offset)
+            read = cocotb.start_soon(tb.read(address))
+        resp, data = await read
+        await cycles(dut, 4)
+        assert int(resp) == OKAY and data in (before, before + 1), \
+            f"offset {offset}: read {data}, counts {before} and {before + 1}"
+        await tb.check_read(address)
 
 
 @cocotb.test()

@@ -127,7 +127,7 @@ performance figures are taken at the measurement build at seed 1, with
 | Clock, default build with macros | 384 MHz (2,604 ps) | met by the synthesis layout estimate with 35 ps to spare; -144 ps worst path before repair, in the window's dependency and issue logic (-192 ps before this release's repairs of the event queue, levels and root) | `make synth` |
 | Mutants caught | every row, at most two waived | 41 of 42 caught, 1 waived as equivalent (M33) | `make mutants` |
 | Protocol models | pass | pass: 2,036,487 and 144,245 states | `make model` |
-| Bounded proofs of window and allocator | pass | pass at depths 10, 16 and 12 (allocator with fence notices) | `make formal` |
+| Bounded proofs of window and allocator | pass | pass at depths 10, 16, 12 (allocator with fence notices) and 21 (stash residency order) | `make formal` |
 | Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | 302,098 cells routed, 0 router DRC errors, setup +315 ps, hold -4.9 ps at 16 endpoints, missed (run before the error, sweep and prefetch logic was added) | `make pnr` |
 
 At seeds 2 and 3 the throughput at 90% hits was 4.10 and 4.30 cycles per
@@ -183,9 +183,10 @@ Weaknesses found and not fixed:
 - The protocol models do not include the STOP that hands a slot to the
   allocator, the 16-cycle hold of a line after its last parked replay, or
   overlapped pops. The new pop rule has no formal proof.
-- The window and allocator proofs are bounded (depths 10, 16 and 12). The
-  allocator proof with fence notices runs only at depth 12. Coverage and the
-  proofs are not yet part of CI.
+- The window and allocator proofs are bounded (depths 10, 16, 12 and 21).
+  The allocator proof with fence notices runs only at depth 12, and the proof
+  of the stash residency order runs at depth 21 with sweep reads and STOPs
+  off. Coverage and the proofs are not yet part of CI.
 - Fault tests force the order of a late fence from the ports, but the block
   chooses each START's slot, so a START in the fenced block is not certain at
   every seed. Fault and sweep tests run on the measurement, d4l2, default
@@ -197,7 +198,12 @@ Weaknesses found and not fixed:
 - A prefetch that the leaf cache cannot take holds the walk, so its later
   candidates go stale, and a walk that crosses a tick uses a horizon one tick
   short for its later rows.
-- The owner counters cost about 8,200 registers at 64 owners.
+- ERROR_COUNT stays in flip-flops, 2,048 bits at 64 owners, because it adds
+  whole batches of discarded events at once. START_COUNT, STOP_COUNT and
+  EXPIRE_COUNT keep their low 8 bits in flip-flops and the rest in a RAM.
+- A slot that a STOP handed over stays in the stash after its block leaves
+  the leaf cache, and is handed out only when no resident slot is left. Such
+  slots take stash room that harvests of resident blocks could use.
 - The equivalence check of the routed netlist and the gate-level simulation
   were not run.
 - In one full run under load, the simulator went on running after every
