@@ -115,8 +115,8 @@ performance figures are taken at the measurement build at seed 1, with
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 4.10 cycles (93.7 M/s) at 87.9% hits, missed | `make test-top-measure-perf` |
-| Command throughput, random handles | 16 cycles per command (24 M/s) | 13.58 cycles (28.3 M/s), met | `make test-top-measure-perf` |
+| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 3.42 cycles (112.2 M/s) at 88.9% hits, met | `make test-top-measure-perf` |
+| Command throughput, random handles | 16 cycles per command (24 M/s) | 14.09 cycles (27.3 M/s), met | `make test-top-measure-perf` |
 | Start latency at 95% fill over 10% fill | at most 1.25 | 9.00 over 9.00 cycles, met | `make test-top-measure-burst` |
 | Burst of 4,096 deadlines on one tick | 12 M events per second | 10.94 cycles per event (35.1 M/s), met | `make test-top-measure-burst` |
 | Events within 2 ticks at half load | 99.9% | 1.21% (median 49.4 ticks late), missed | `make test-top-measure-perf` |
@@ -130,8 +130,9 @@ performance figures are taken at the measurement build at seed 1, with
 | Bounded proofs of window and allocator | pass | pass at depths 10, 16, 12 (allocator with fence notices) and 21 (stash residency order) | `make formal` |
 | Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | 302,098 cells routed, 0 router DRC errors, setup +315 ps, hold -4.9 ps at 16 endpoints, missed (run before the error, sweep and prefetch logic was added) | `make pnr` |
 
-At seeds 2 and 3 the throughput at 90% hits was 4.10 and 4.30 cycles per
-command. `make synth`, `make pnr`, `make model` and `make formal` run outside
+At seeds 2 and 3 the throughput at 90% hits was 3.97 and 3.31 cycles per
+command (`make test-top-measure-perf SEED=2` and `SEED=3`, ThroughputHits
+only). `make synth`, `make pnr`, `make model` and `make formal` run outside
 CI. `make pnr` lays out the whole design at the reduced D = 8, LEVELS = 3
 geometry with the slow and fast corners, from one configuration and SDC in
 `syn/`.
@@ -140,14 +141,6 @@ geometry with the slow and fast corners, from one configuration and SDC in
 
 Targets missed:
 
-- Command throughput at 90% hits is 4.10, 4.10 and 4.30 cycles per command at
-  seeds 1 to 3 (ThroughputHits), at 87.9% to 88.9% hits. Two attempts were
-  made. STOPs that hand their slot to the stash keep the stash full, where it
-  was empty in most cycles before (4.89 cycles). The remaining cycles go to
-  the leaf cache's every-other-cycle slot, to operations behind an issued or
-  parked operation of their block, and to STARTs on handed-over slots whose
-  block has left the 4-block cache (Uglich-TMU Top-Level Test Plan, section
-  4). Without handover the same build gives 3.85, 5.63 and 5.48 cycles.
 - Events within 2 ticks at half the random-handle load: 1.21%, median 49.4
   ticks late. Two attempts were made. The prefetch walk with overlapped pops
   of one deadline brought the median from 235 ticks to 46 and the pop loop on
