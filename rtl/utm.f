@@ -20,6 +20,7 @@ utm_ingress.sv
 utm_order_deps.sv
 utm_order.sv
 utm_alloc_count.sv
+utm_alloc_stash.sv
 utm_alloc.sv
 utm_lcache_pkg.sv
 utm_lcache_tags.sv

@@ -1,4 +1,5 @@
 utm_pkg.sv
 -F utm_ram.f
 utm_alloc_count.sv
+utm_alloc_stash.sv
 utm_alloc.sv
