@@ -125,7 +125,16 @@ after every EXPIRE of T has produced its events.
 --------------
 
 ``alloc_order_stash`` (``stash_slot_t``) is the head of the stash, valid on
-``alloc_order_stash_valid``. Its generation has already been bumped. The window
+``alloc_order_stash_valid``. Its generation has already been bumped. Every
+stash entry is marked resident when it is written, and follows the notices of
+its block on ``lcache_alloc_line`` after that (eviction clears the mark, an
+install or line change sets it). The head is the oldest entry marked
+resident, or the oldest entry when none is. A slot whose block has left the
+leaf cache is therefore not dropped. It stays RESERVED in its block and in the
+stash, is handed out after every resident slot, and becomes resident again
+if its block is installed again. The free counts do not change for it, as
+for any stash slot (rule O10). The leaf cache must send the install notice of
+a block no later than the first result with slots of that block. The window
 asserts ``order_alloc_stash_take`` for one cycle to take the head for a START,
 only while the head is valid. ``alloc_order_full`` is high while the stash is
 empty and the free-count root is zero. A START that finds the stash empty
@@ -153,6 +162,10 @@ ready for one while it holds fewer. The allocator keeps at most HANDOVER_MAX
 credits out, counted from the request until the leaf cache returns them, and
 asks for one only while the stash has room for one slot beyond every HARVEST
 in flight and every credit out. Credit requests go ahead of HARVEST requests.
+Within 256 cycles of a returned credit the allocator asks for a HARVEST only
+while no other HARVEST is in flight. A second HARVEST would wait for a window
+entry behind a parked one, and the credits that share its request would stop
+for the length of a fill.
 
 The window attaches a credit to a STOP when it issues it
 (``leaf_op_t.handover``), and the leaf cache returns the credit with the
@@ -575,6 +588,16 @@ evq_csr_stat          event_stat_t   on an OKAY response of an EXPIRED event
 ingress_csr_idle      logic          level, registered: no command is between
                                      its acceptance and its response
 ===================== ============== ============================================
+
+The registers keep the low 8 bits of START_COUNT, STOP_COUNT and
+EXPIRE_COUNT in flip-flops and the high 24 bits of all three in one RAM
+behind ``utm_ram_1r1w``, with one row per owner. A wrap of the low bits sets
+a carry, and each carry is added to the RAM by a read-modify-write that has
+the RAM read in a stage of its own, with back-to-back writes of one row
+forwarded. A register read goes ahead of the carries. A carry waits for at
+most 2 x OWNERS + 8 cycles, fewer than the 256 reports that the next wrap of
+the same counter needs, so no carry is lost. ERROR_COUNT adds whole batches
+of discarded events and stays in flip-flops (2,048 bits at 64 owners).
 
 The registers accept a write of NOW only while ``root_csr_idle`` and
 ``ingress_csr_idle`` are both high.

@@ -20,6 +20,7 @@ utm_ingress.sv
 utm_order_deps.sv
 utm_order.sv
 utm_alloc_count.sv
+utm_alloc_stash.sv
 utm_alloc.sv
 utm_lcache_pkg.sv
 utm_lcache_tags.sv
@@ -40,7 +41,14 @@ utm_axim.sv
 utm_evq_buffer.sv
 utm_evq_moderate.sv
 utm_evq_drain.sv
+utm_evq_prod.sv
+utm_evq_write.sv
+utm_evq_cons.sv
 utm_evq.sv
+utm_csr_pkg.sv
+utm_csr_owner.sv
+utm_csr_errors.sv
+utm_csr_counters.sv
 utm_csr.sv
 utm_sweep.sv
 

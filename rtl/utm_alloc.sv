@@ -45,7 +45,6 @@ module utm_alloc
   localparam int unsigned INFLIGHT = STASH_DEPTH / HARVEST_TAKE;
   localparam int unsigned INFLIGHT_BITS = $clog2(INFLIGHT + 1);
   localparam int unsigned LEVEL_BITS = $clog2(LEVELS);
-  localparam int unsigned TAKE_BITS = $clog2(HARVEST_TAKE + 1);
   localparam int unsigned DELTA_BITS = D_BITS + 2;
   localparam int unsigned LAST = LEVELS - 1;
   localparam int unsigned CHANGE_DEPTH = 16;
@@ -276,90 +275,30 @@ module utm_alloc
   // Slot stash
   // --------------------------------------------------------------------------
 
-  stash_slot_t [ STASH_DEPTH-1:0] stash_q;
-  logic        [ STASH_DEPTH-1:0] stash_live_q;
-  logic        [ STASH_DEPTH-1:0] stash_fenced;
-  logic                           stash_skip;
-  logic        [  STASH_BITS-1:0] stash_head_q;
-  logic        [  STASH_BITS-1:0] stash_tail_q;
-  logic        [    STASH_BITS:0] stash_count_q;
-  logic        [HARVEST_TAKE-1:0] push_valid;
-  logic        [   TAKE_BITS-1:0] push_count;
-  logic                           stash_pop;
+  stash_slot_t [STASH_DEPTH-1:0] stash_q;
+  logic        [STASH_DEPTH-1:0] stash_live_q;
+  logic        [STASH_DEPTH-1:0] stash_resident_q;
+  logic        [ STASH_BITS-1:0] stash_pick;
+  logic        [   STASH_BITS:0] stash_count_q;
 
-  assign push_valid = lcache_alloc_harvest_valid ? lcache_alloc_harvest.valid : '0;
-
-  // A slot of a fenced block leaves the stash at once. Its entry stays in
-  // the queue as a dead one until it reaches the head and is skipped.
-  assign stash_skip = stash_count_q != '0 && !stash_live_q[stash_head_q];
-  assign stash_pop  = order_alloc_stash_take || stash_skip;
-
-  always_comb begin
-    for (int e = 0; e < STASH_DEPTH; e++) begin
-      stash_fenced[e] = fence_drop
-                        && stash_q[e].slot[SLOT_BITS-1:D_BITS] == lcache_alloc_fence.block;
-    end
-  end
-
-  always_comb begin
-    push_count = '0;
-    for (int k = 0; k < HARVEST_TAKE; k++) begin
-      push_count += TAKE_BITS'(push_valid[k]);
-    end
-  end
-
-  // Reserved slots are packed into consecutive stash entries with the
-  // generation of their next timer.
-  logic [HARVEST_TAKE-1:0][STASH_BITS-1:0] push_position;
-
-  always_comb begin
-    for (int k = 0; k < HARVEST_TAKE; k++) begin
-      push_position[k] = stash_tail_q;
-      for (int j = 0; j < k; j++) begin
-        push_position[k] += STASH_BITS'(push_valid[j]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < HARVEST_TAKE; k++) begin
-      if (push_valid[k]) begin
-        stash_q[push_position[k]].slot <= {
-          lcache_alloc_harvest.block, lcache_alloc_harvest.offset[k]
-        };
-        stash_q[push_position[k]].gen <= lcache_alloc_harvest.gen[k] + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stash_live_q <= '0;
-    end else begin
-      stash_live_q <= stash_live_q & ~stash_fenced;
-      for (int k = 0; k < HARVEST_TAKE; k++) begin
-        if (push_valid[k]) begin
-          stash_live_q[push_position[k]] <= !(fence_drop
-                                              && lcache_alloc_harvest.block == lcache_alloc_fence.block);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stash_head_q  <= '0;
-      stash_tail_q  <= '0;
-      stash_count_q <= '0;
-    end else begin
-      stash_tail_q <= stash_tail_q + STASH_BITS'(push_count);
-      stash_head_q <= stash_head_q + STASH_BITS'(stash_pop);
-      stash_count_q <= stash_count_q + (STASH_BITS + 1)'(push_count) - (STASH_BITS + 1)'(stash_pop);
-    end
-  end
-
-  assign alloc_order_stash_valid = stash_count_q != '0 && stash_live_q[stash_head_q];
-  assign alloc_order_stash       = stash_q[stash_head_q];
+  utm_alloc_stash u_stash (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .lcache_alloc_harvest_valid(lcache_alloc_harvest_valid),
+      .lcache_alloc_harvest      (lcache_alloc_harvest),
+      .lcache_alloc_line_valid   (lcache_alloc_line_valid),
+      .lcache_alloc_line         (lcache_alloc_line),
+      .fence_drop                (fence_drop),
+      .fence_block               (lcache_alloc_fence.block),
+      .alloc_order_stash_valid   (alloc_order_stash_valid),
+      .alloc_order_stash         (alloc_order_stash),
+      .order_alloc_stash_take    (order_alloc_stash_take),
+      .stash_q                   (stash_q),
+      .stash_live_q              (stash_live_q),
+      .stash_resident_q          (stash_resident_q),
+      .stash_pick                (stash_pick),
+      .stash_count_q             (stash_count_q)
+  );
 
   // --------------------------------------------------------------------------
   // Resident lines
@@ -484,6 +423,7 @@ module utm_alloc
   logic                     credit_return;
   logic                     room;
   logic                     credit_room;
+  logic                     harvest_hold;
 
   // Room for the next harvest beyond every one in flight, requested or in
   // descent, and one slot for every handover credit out, so the stash never
@@ -501,9 +441,9 @@ module utm_alloc
   assign credit_load = init_done_q && enable_seen_q && !req_valid_q && !descent_busy_q
                        && credit_count_q < CREDIT_BITS'(HANDOVER_MAX) && credit_room;
   assign line_load = init_done_q && enable_seen_q && !req_valid_q && !descent_busy_q && room
-                     && !credit_load && line_any;
+                     && !credit_load && !harvest_hold && line_any;
   assign descent_start = init_done_q && enable_seen_q && !req_valid_q && !descent_busy_q && room
-                         && !credit_load
+                         && !credit_load && !harvest_hold
                          && !line_any && root_count_q != '0;
   assign req_fire = req_valid_q && order_alloc_harvest_ready;
 
@@ -525,6 +465,22 @@ module utm_alloc
 
   // A credit is out from its request until the STOP that used it reports
   assign credit_return = lcache_alloc_harvest_valid && lcache_alloc_harvest.handover;
+
+  // While STOPs hand slots over, a second HARVEST is not asked for. It would
+  // wait for a window entry behind a parked HARVEST, and credits share its
+  // request, so the handovers would stop for a fill time and the stash run
+  // dry. A credit returned in the last 256 cycles marks STOPs as flowing.
+  logic [7:0] handover_recent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handover_recent_q <= '0;
+    end else if (credit_return || handover_recent_q != '0) begin
+      handover_recent_q <= credit_return ? '1 : handover_recent_q - 1'b1;
+    end
+  end
+
+  assign harvest_hold = handover_recent_q != '0 && inflight_count != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -92,7 +92,10 @@ async def test_generation_and_spread(dut):
     bench.take_rate = 0.0
     await cycles(bench, 60)
     check(bench)
+    # A block harvested again right after its own harvest came from its
+    # resident line, not from the descent, so it counts once.
     blocks = [block for _, block in bench.requests]
+    blocks = [b for i, b in enumerate(blocks) if i == 0 or b != blocks[i - 1]]
     sample = blocks[: min(len(blocks), geometry.blocks, 32)]
     assert len(sample) >= min(geometry.blocks, 8), f"only {len(blocks)} harvests"
     distinct = len(set(sample))
@@ -562,8 +565,10 @@ async def test_stash_room(dut):
     await wait_for(bench, lambda: not bench.counts)
 
     for round_number in range(3):
-        # stash, harvests in flight and credits all settle
-        await wait_for(bench, lambda: bench.credits == HANDOVER_MAX and not bench.pending)
+        # stash, harvests in flight and credits all settle, the harvests one
+        # at a time once credits have come back
+        await wait_for(bench, lambda: bench.credits == HANDOVER_MAX and not bench.pending
+                       and stash_load(bench)[1] > STASH_DEPTH - HARVEST_TAKE)
         await cycles(bench, 60)
         assert not bench.pending, "harvest asked for with no room left"
 
@@ -596,4 +601,121 @@ async def test_stash_room(dut):
     lost = sorted(s for s, e in bench.leaf.entries.items() if e.state == RESERVED)
     assert not lost, f"slots RESERVED but never handed out: {lost[:16]}"
     assert int(dut.alloc_order_stash_valid.value) == 0
+    check(bench)
+
+
+@cocotb.test()
+async def test_resident_handover_order(dut):
+    """Handed-over slots of a resident block leave the stash ahead of older ones
+    whose line was evicted. Those are kept RESERVED and handed out last, and a
+    block installed again is resident again."""
+    bench = await started(dut, seed=23)
+    bench.transient_lines = False
+    geometry = bench.geometry
+    evicted, kept = geometry.blocks - 1, geometry.blocks - 2
+    evicted_slots = [evicted * geometry.d + offset for offset in (0, 1)]
+    kept_slots = [kept * geometry.d + offset for offset in (0, 1)]
+    bench.harvest_ready_rate = 0.0
+    for slot in evicted_slots + kept_slots:
+        bench.occupy(slot, gen=7)
+    await wait_for(bench, lambda: not bench.counts)
+
+    # take every credit, then empty the stash of harvested slots
+    async def credits_back():
+        bench.harvest_ready_rate = 1.0
+        await wait_for(bench, lambda: bench.credits == HANDOVER_MAX)
+        bench.harvest_ready_rate = 0.0
+        await wait_for(bench, lambda: not bench.pending and not bench.counts
+                       and bench.deferred is None)
+        bench.take_rate = 1.0
+        await cycles(bench, 8)
+        await wait_for(bench, lambda: not int(dut.alloc_order_stash_valid.value))
+        bench.take_rate = 0.0
+        bench.taken.clear()
+
+    await credits_back()
+
+    async def drained():
+        await wait_for(bench, lambda: not bench.handovers and bench.deferred is None
+                       and not bench.notices)
+        await cycles(bench, 3)
+
+    # two slots of a block that then leaves the cache, two of one that stays
+    for slot in evicted_slots:
+        bench.hand_over(slot)
+    await drained()
+    line = next(l for l, b in bench.lines.items() if b == evicted)
+    bench.evict(line)
+    await drained()
+    for slot in kept_slots:
+        bench.hand_over(slot)
+    await drained()
+
+    bench.takes_wanted = 4
+    await wait_for(bench, lambda: bench.takes_wanted == 0)
+    order = [slot for _, slot, _ in bench.taken]
+    assert order == kept_slots + evicted_slots, \
+        f"stash order {order}, expected {kept_slots + evicted_slots}"
+    check(bench)
+    await cycles(bench, 4)
+    assert int(dut.root_count_q.value) == bench.total_free(), "a kept slot changed the free count"
+
+    # hand the same slots over again, evict and install the old block again
+    await credits_back()
+    for slot in evicted_slots:
+        bench.hand_over(slot)
+    await drained()
+    line = next(l for l, b in bench.lines.items() if b == evicted)
+    bench.evict(line)
+    await drained()
+    bench.hand_over(kept_slots[0])
+    await drained()
+    bench.install(line, evicted)
+    await drained()
+    bench.takes_wanted = 3
+    await wait_for(bench, lambda: bench.takes_wanted == 0)
+    order = [slot for _, slot, _ in bench.taken]
+    assert order == evicted_slots + kept_slots[:1], \
+        f"stash order {order}, expected {evicted_slots + kept_slots[:1]}"
+    check(bench)
+
+
+@cocotb.test()
+async def test_one_harvest_while_handing_over(dut):
+    """Within 256 cycles of a returned credit the allocator keeps at most one
+    HARVEST in flight, so a HARVEST waiting for a window entry cannot hold the
+    credits back. Without returned credits it asks for several at once."""
+    bench = await started(dut, seed=29)
+    geometry = bench.geometry
+    slot = (geometry.blocks - 1) * geometry.d
+    bench.occupy(slot, gen=3)
+    bench.harvest_latency = (150, 150)
+
+    async def most_in_flight(count):
+        most = 0
+        for _ in range(count):
+            await cycles(bench, 1)
+            most = max(most, len(bench.pending))
+        return most
+
+    # the first fill asks for several
+    await wait_for(bench, lambda: not bench.counts)
+    assert await most_in_flight(200) >= 2, "harvests asked for one at a time before any handover"
+    await wait_for(bench, lambda: bench.credits == HANDOVER_MAX and not bench.pending, limit=1000)
+    await cycles(bench, 20)
+
+    # a credit comes back with its slot, then room opens for two harvests
+    bench.hand_over(slot)
+    await wait_for(bench, lambda: not bench.handovers)
+    bench.takes_wanted = 2 * HARVEST_TAKE
+    most = await most_in_flight(230)
+    assert most == 1, f"{most} HARVESTs in flight after a handover"
+    await wait_for(bench, lambda: not bench.pending, limit=1000)
+
+    # long after the last handover, several again where free slots remain
+    await cycles(bench, 300)
+    if bench.total_free() >= 4 * STASH_DEPTH:
+        bench.takes_wanted = 2 * HARVEST_TAKE
+        assert await most_in_flight(200) >= 2, "harvests still one at a time long after a handover"
+        await wait_for(bench, lambda: not bench.pending, limit=1000)
     check(bench)

@@ -39,6 +39,8 @@ class CsrTb:
         self.sweep_starts = []
         self.error_rate = 0.0
         self.stat_rate = 0.0
+        self.stat_owners = None
+        self.start_burst = []
         self.clear_pending = False
         self.clears_seen = 0
         self.clear_with_error = 0
@@ -190,14 +192,19 @@ class CsrTb:
             # counter reports of this cycle
             dut.ingress_csr_stat_valid.value = 0
             dut.evq_csr_stat_valid.value = 0
-            owners = self.geometry.owners
-            if rnd.random() < self.stat_rate:
-                owner, start = rnd.randrange(owners), rnd.getrandbits(1)
+            owners = self.stat_owners or range(self.geometry.owners)
+            if self.start_burst:
+                owner = self.start_burst.pop()
+                dut.ingress_csr_stat.value = owner << 2 | 1 << 1
+                dut.ingress_csr_stat_valid.value = 1
+                self.model.command_stat(owner, 1, 0)
+            elif rnd.random() < self.stat_rate:
+                owner, start = rnd.choice(owners), rnd.getrandbits(1)
                 dut.ingress_csr_stat.value = owner << 2 | start << 1 | (1 - start)
                 dut.ingress_csr_stat_valid.value = 1
                 self.model.command_stat(owner, start, 1 - start)
             if rnd.random() < self.stat_rate:
-                owner, expired = rnd.randrange(owners), rnd.getrandbits(1)
+                owner, expired = rnd.choice(owners), rnd.getrandbits(1)
                 discarded = rnd.choice([0, 0, 1, rnd.getrandbits(COUNT_BITS)])
                 if not expired and not discarded:
                     discarded = 1
@@ -689,7 +696,7 @@ async def test_error_count_saturates(dut):
     """ERR_COUNT stops at 2^32 - 1."""
     tb = CsrTb(dut, seed=22)
     await tb.start()
-    dut.error_count_q.value = 0xFFFFFFFD
+    dut.u_errors.error_count_q.value = 0xFFFFFFFD
     tb.model.err_count = 0xFFFFFFFD
     await cycles(dut, 1)
     tb.error_rate = 1.0
@@ -719,6 +726,67 @@ async def test_owner_counters(dut):
     for name in COUNTER_REGS:
         assert await tb.check_write(owner_address(0, name), 5) == SLVERR
     assert any(tb.model.counters[0].values())
+
+
+@cocotb.test()
+async def test_counter_reads_under_reports(dut):
+    """Reports in every cycle for two owners carry the low counter bits over
+    many times. A read made meanwhile returns a value between the counts
+    before and after it, and the counts are exact once the reports stop."""
+    tb = CsrTb(dut, seed=31)
+    await tb.start()
+    owners = sorted({0, tb.geometry.owners - 1})
+    tb.stat_owners = owners
+    tb.stat_rate = 1.0
+    rnd = tb.random
+    for _ in range(300):
+        owner = rnd.choice(owners)
+        name = rnd.choice(COUNTER_REGS[:3])
+        before = tb.model.counters[owner][name]
+        resp, data = await tb.read(owner_address(owner, name))
+        after = tb.model.counters[owner][name]
+        assert int(resp) == OKAY and before <= data <= after, \
+            f"owner {owner} {name}: read {data}, counts {before} to {after}"
+        await cycles(dut, rnd.randrange(4))
+    tb.stat_rate = 0.0
+    await cycles(dut, 4)
+    for owner in owners:
+        for name in COUNTER_REGS:
+            await tb.check_read(owner_address(owner, name))
+    assert tb.model.counters[0]["START_COUNT"] > 512, "too few reports to carry twice"
+
+
+@cocotb.test()
+async def test_counter_read_meets_carry(dut):
+    """A START that wraps the low bits of START_COUNT is reported at offsets
+    from six cycles after to seven cycles before a read of the same counter,
+    so the read meets the carry's read-modify-write at each stage. The read returns the count before or
+    after that START, never one a carry short."""
+    tb = CsrTb(dut, seed=32)
+    await tb.start()
+    owner = tb.geometry.owners - 1
+    address = owner_address(owner, "START_COUNT")
+    for offset in range(-6, 8):
+        count = tb.model.counters[owner]["START_COUNT"]
+        tb.start_burst = [owner] * ((255 - count) % 256)
+        while tb.start_burst:
+            await RisingEdge(dut.clk)
+        await cycles(dut, 4)
+        before = tb.model.counters[owner]["START_COUNT"]
+        assert before % 256 == 255
+        if offset < 0:
+            read = cocotb.start_soon(tb.read(address))
+            await cycles(dut, -offset)
+            tb.start_burst = [owner]
+        else:
+            tb.start_burst = [owner]
+            await cycles(dut, offset)
+            read = cocotb.start_soon(tb.read(address))
+        resp, data = await read
+        await cycles(dut, 4)
+        assert int(resp) == OKAY and data in (before, before + 1), \
+            f"offset {offset}: read {data}, counts {before} and {before + 1}"
+        await tb.check_read(address)
 
 
 @cocotb.test()
