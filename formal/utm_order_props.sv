@@ -7,8 +7,9 @@ module utm_order_props
   import utm_pkg::*;
 #(
     parameter  int unsigned SHARED_ENTRIES = 2,
+    parameter  int unsigned EXPIRE_ENTRIES = 2,
     parameter  int unsigned ENTRY_BITS     = 64,
-    localparam int unsigned ENTRIES        = SHARED_ENTRIES + WIN_EXPIRE + WIN_HARVEST + WIN_FENCE
+    localparam int unsigned ENTRIES        = SHARED_ENTRIES + EXPIRE_ENTRIES + WIN_HARVEST + WIN_FENCE
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,7 +57,10 @@ module utm_order_props
     input logic [ ENTRIES-1:0]                 merge_kill,
     input logic [WIN_BITS-1:0]                 cmd_index,
     input logic [ ENTRIES-1:0]                 cpl_pend_q,
-    input logic [ ENTRIES-1:0]                 merge_pend_q
+    input logic [ ENTRIES-1:0]                 merge_pend_q,
+    input logic [ ENTRIES-1:0]                 retried_q,
+    input logic [ ENTRIES-1:0]                 result_parked,
+    input logic [ ENTRIES-1:0]                 result_retry
 );
 
   localparam logic [2:0] WS_IDLE = 3'd1;
@@ -69,7 +73,8 @@ module utm_order_props
   localparam int unsigned WAIT_BITS = 5;
   localparam int unsigned SLOTS_USED = 1 << SLOT_BITS;
   localparam int unsigned SOURCES = 6;
-  localparam int unsigned FENCE_HELD = SHARED_ENTRIES + WIN_EXPIRE + WIN_HARVEST;
+  localparam int unsigned EXPIRE_FIRST = SHARED_ENTRIES;
+  localparam int unsigned FENCE_HELD = SHARED_ENTRIES + EXPIRE_ENTRIES + WIN_HARVEST;
 
   logic init_q = 1'b1;
 
@@ -227,44 +232,60 @@ module utm_order_props
   logic [ENTRIES-1:0] past_kill;
   logic [ENTRIES-1:0] owed_q;
 
+  // W1: an entry issues behind older entries of its block only while they
+  // are in flight and none of them is answered RES_PARKED or RES_RETRY in
+  // that cycle. W2: a retried entry issues only with no entry of its block
+  // in flight.
+  logic [ENTRIES-1:0] retry_violation;
+
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       order_violation[i] = 1'b0;
+      retry_violation[i] = 1'b0;
       for (int j = 0; j < ENTRIES; j++) begin
         if (issue[i] && j != i && valid_q[j] && block_q[j] == block_q[i]
-            && (state_q[j] == WS_IDLE || state_q[j] == WS_ISSUED || state_q[j] == WS_PARKED)
+            && (state_q[j] == WS_IDLE || state_q[j] == WS_PARKED
+                || result_parked[j] || result_retry[j])
             && $signed(
                 seq_q[j] - seq_q[i]
             ) < 0) begin
           order_violation[i] = 1'b1;
         end
+        if (issue[i] && retried_q[i] && j != i && valid_q[j] && block_q[j] == block_q[i]
+            && state_q[j] == WS_ISSUED) begin
+          retry_violation[i] = 1'b1;
+        end
       end
     end
   end
 
-  // An operation is open in the leaf cache from its handshake to its RES_DONE.
+  // An operation is open in the leaf cache from its handshake to its result.
   logic [ENTRIES-1:0] leaf_open_q;
-  logic               leaf_block_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       leaf_open_q <= '0;
     end else begin
-      if (lcache_order_result_valid && lcache_order_result.result == RES_DONE) begin
+      if (lcache_order_result_valid) begin
         leaf_open_q[lcache_order_result.win] <= 1'b0;
       end
       if (op_fire) leaf_open_q[order_lcache_op.win] <= 1'b1;
     end
   end
 
+  // EXPIREs stay in their own entries, and the root is refused only while
+  // every one of them is taken.
+  logic [ENTRIES-1:0] expire_entry;
+  logic [ENTRIES-1:0] expire_mask;
+  logic               expire_all_busy;
+
+  assign expire_mask = ((ENTRIES'(1) << EXPIRE_ENTRIES) - 1'b1) << EXPIRE_FIRST;
+
   always_comb begin
-    leaf_block_busy = 1'b0;
-    for (int j = 0; j < ENTRIES; j++) begin
-      if (leaf_open_q[j] && WIN_BITS'(j) != order_lcache_op.win
-          && block_q[j] == order_lcache_op.block) begin
-        leaf_block_busy = 1'b1;
-      end
+    for (int i = 0; i < ENTRIES; i++) begin
+      expire_entry[i] = valid_q[i] && kind_q[i] == OP_EXPIRE;
     end
+    expire_all_busy = &valid_q[EXPIRE_FIRST+:EXPIRE_ENTRIES];
   end
 
   // A command entry owes its completion until one leaves with its port and
@@ -332,7 +353,11 @@ module utm_order_props
       a_marker_once : assert (!result_gate || gate_open_q[issued_gate_q[lcache_order_result.win]]);
       a_take_valid : assert (!order_alloc_stash_take || alloc_order_stash_valid);
       a_one_issue : assert ((issue & (issue - 1'b1)) == '0);
-      a_one_per_block : assert (!op_fire || !leaf_block_busy);
+      a_retry_alone : assert (retry_violation == '0);
+      a_open_once : assert (!op_fire || !leaf_open_q[order_lcache_op.win]);
+      a_expire_held : assert ((expire_entry & ~expire_mask) == '0
+                              && (valid_q & expire_mask & ~expire_entry) == '0);
+      a_expire_ready : assert (order_root_expire_ready == !expire_all_busy);
       a_not_lost : assert (lost == '0);
       a_op_stable :
       assert (!($past(
@@ -350,6 +375,7 @@ endmodule
 
 bind utm_order utm_order_props #(
     .SHARED_ENTRIES(SHARED_ENTRIES),
+    .EXPIRE_ENTRIES(EXPIRE_ENTRIES),
     .ENTRY_BITS    ($bits(win_entry_t))
 ) u_props (
     .clk                      (clk),
@@ -394,5 +420,8 @@ bind utm_order utm_order_props #(
     .merge_kill               (merge_kill),
     .cmd_index                (cmd_index),
     .cpl_pend_q               (cpl_pend_q),
-    .merge_pend_q             (merge_pend_q)
+    .merge_pend_q             (merge_pend_q),
+    .retried_q                (retried_q),
+    .result_parked            (result_parked),
+    .result_retry             (result_retry)
 );

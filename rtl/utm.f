@@ -17,7 +17,11 @@ utm_ingress_fifo.sv
 utm_ingress_wrr.sv
 utm_ingress_rob.sv
 utm_ingress.sv
+utm_order_pkg.sv
 utm_order_deps.sv
+utm_order_issue.sv
+utm_order_entries.sv
+utm_order_cpl.sv
 utm_order.sv
 utm_alloc_count.sv
 utm_alloc.sv

@@ -6,8 +6,9 @@
 module utm_order_checker
   import utm_pkg::*;
 #(
-    parameter int unsigned SHARED_ENTRIES = WINDOW - WIN_EXPIRE - WIN_HARVEST - WIN_FENCE,
-    localparam int unsigned ENTRIES = SHARED_ENTRIES + WIN_EXPIRE + WIN_HARVEST + WIN_FENCE,
+    parameter int unsigned SHARED_ENTRIES = WIN_COMMAND,
+    parameter int unsigned EXPIRE_ENTRIES = WIN_EXPIRE,
+    localparam int unsigned ENTRIES = SHARED_ENTRIES + EXPIRE_ENTRIES + WIN_HARVEST + WIN_FENCE,
     localparam int unsigned SOURCES = 6
 ) (
     input logic clk,
@@ -68,8 +69,8 @@ module utm_order_checker
   localparam int unsigned CPL_SLOTS = (1 << PORT_BITS) * RSP_DEPTH;
   localparam int unsigned CPL_BOUND = 2 * ENTRIES + 2;
   localparam int unsigned EXPIRE_FIRST = SHARED_ENTRIES;
-  localparam int unsigned HARVEST_HELD = SHARED_ENTRIES + WIN_EXPIRE;
-  localparam int unsigned FENCE_HELD = SHARED_ENTRIES + WIN_EXPIRE + WIN_HARVEST;
+  localparam int unsigned HARVEST_HELD = SHARED_ENTRIES + EXPIRE_ENTRIES;
+  localparam int unsigned FENCE_HELD = SHARED_ENTRIES + EXPIRE_ENTRIES + WIN_HARVEST;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -171,33 +172,45 @@ module utm_order_checker
   assign result_gate   = lcache_order_result_valid && lcache_order_result.result == RES_DONE
                          && issued_has_gate_q[lcache_order_result.win];
 
-  // An entry may issue only when every older entry of its block has
-  // finished at the leaf.
+  // An entry may issue while older entries of its block are in flight, but
+  // not while one of them is not yet issued or is parked (W1). A retried
+  // entry issues again only with no entry of its block in flight (W2).
+  logic [ENTRIES-1:0] retry_violation;
+
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       order_violation[i] = 1'b0;
+      retry_violation[i] = 1'b0;
       for (int j = 0; j < ENTRIES; j++) begin
         if (issue[i] && j != i && valid_q[j] && block_q[j] == block_q[i]
-            && (state_q[j] == WS_IDLE || state_q[j] == WS_ISSUED || state_q[j] == WS_PARKED)
+            && (state_q[j] == WS_IDLE || state_q[j] == WS_PARKED
+                || (lcache_order_result_valid && 32'(lcache_order_result.win) == j
+                    && lcache_order_result.result != RES_DONE))
             && $signed(
                 seq_q[j] - seq_q[i]
             ) < 0) begin
           order_violation[i] = 1'b1;
+        end
+        if (issue[i] && retried_q[i] && j != i && valid_q[j] && block_q[j] == block_q[i]
+            && state_q[j] == WS_ISSUED) begin
+          retry_violation[i] = 1'b1;
         end
       end
     end
   end
 
   // An operation is open in the leaf cache from its handshake to its
-  // RES_DONE, parked or not.
+  // result. One that reaches the leaf cache after an older operation of its
+  // block was parked or retried depends on the leaf cache to hold it back.
   logic [ENTRIES-1:0] leaf_open_q;
-  logic               leaf_block_busy;
+  logic               follow;
+  logic               late_follow;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       leaf_open_q <= '0;
     end else begin
-      if (lcache_order_result_valid && lcache_order_result.result == RES_DONE) begin
+      if (lcache_order_result_valid) begin
         leaf_open_q[lcache_order_result.win] <= 1'b0;
       end
       if (op_fire) begin
@@ -207,11 +220,20 @@ module utm_order_checker
   end
 
   always_comb begin
-    leaf_block_busy = 1'b0;
+    follow      = 1'b0;
+    late_follow = 1'b0;
     for (int j = 0; j < ENTRIES; j++) begin
-      if (leaf_open_q[j] && j != 32'(order_lcache_op.win)
+      if (op_fire && leaf_open_q[j] && j != 32'(order_lcache_op.win)
           && block_q[j] == order_lcache_op.block) begin
-        leaf_block_busy = 1'b1;
+        follow = 1'b1;
+      end
+      if (op_fire && !order_lcache_op.replay && j != 32'(order_lcache_op.win) && valid_q[j]
+          && block_q[j] == order_lcache_op.block
+          && (state_q[j] == WS_PARKED || (state_q[j] == WS_IDLE && retried_q[j]))
+          && $signed(
+              seq_q[j] - seq_q[order_lcache_op.win]
+          ) < 0) begin
+        late_follow = 1'b1;
       end
     end
   end
@@ -292,14 +314,13 @@ module utm_order_checker
   assert property (order_violation == '0)
   else $error("operation issued ahead of an older one of its block");
 
-  a_one_per_block :
-  assert property (op_fire |-> !leaf_block_busy)
-  else
-    $error(
-        "entry %0d sent to the leaf cache while another operation of block %0d is open",
-        order_lcache_op.win,
-        order_lcache_op.block
-    );
+  a_retry_alone :
+  assert property (retry_violation == '0)
+  else $error("retried operation issued while another of its block is in flight");
+
+  a_open_once :
+  assert property (op_fire |-> !leaf_open_q[order_lcache_op.win])
+  else $error("entry %0d sent to the leaf cache while it is open there", order_lcache_op.win);
 
   a_harvest_max :
   assert property (32'(harvest_count_q) <= HARVEST_MAX)
@@ -410,7 +431,7 @@ module utm_order_checker
   assert property (valid_q[HARVEST_HELD] |-> kind_q[HARVEST_HELD] == OP_HARVEST)
   else $error("held harvest entry taken by kind %0d", kind_q[HARVEST_HELD]);
 
-  for (genvar e = EXPIRE_FIRST; e < EXPIRE_FIRST + WIN_EXPIRE; e++) begin : g_expire_held
+  for (genvar e = EXPIRE_FIRST; e < EXPIRE_FIRST + EXPIRE_ENTRIES; e++) begin : g_expire_held
     a_expire_entry_kind :
     assert property (valid_q[e] |-> kind_q[e] == OP_EXPIRE)
     else $error("held expire entry %0d taken by kind %0d", e, kind_q[e]);
@@ -473,10 +494,20 @@ module utm_order_checker
   c_fence_busy :
   cover property (csr_order_fence_valid && !order_csr_fence_ready);
 
+  c_follow :
+  cover property (follow);
+
+  c_late_follow :
+  cover property (late_follow);
+
+  c_expire_full :
+  cover property (root_order_expire_valid && !order_root_expire_ready);
+
 endmodule
 
 bind utm_order utm_order_checker #(
-    .SHARED_ENTRIES(SHARED_ENTRIES)
+    .SHARED_ENTRIES(SHARED_ENTRIES),
+    .EXPIRE_ENTRIES(EXPIRE_ENTRIES)
 ) u_checker (
     .clk                      (clk),
     .rst_n                    (rst_n),

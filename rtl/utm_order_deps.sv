@@ -21,7 +21,12 @@ module utm_order_deps
 
     // issue
     input  logic [ENTRIES-1:0] issuable,
-    input  logic [ENTRIES-1:0] blocker,
+    input  logic [ENTRIES-1:0] waiting,
+    input  logic [ENTRIES-1:0] in_flight,
+    input  logic [ENTRIES-1:0] retried,
+    input  logic [ENTRIES-1:0] event_kind,
+    input  logic [ENTRIES-1:0] buffer_head,
+    input  logic [        1:0] buffer_count,
     output logic [ENTRIES-1:0] pick
 );
 
@@ -114,6 +119,10 @@ module utm_order_deps
   logic [ENTRIES-1:0][ENTRIES-1:0] older;
   logic [ENTRIES-1:0][ENTRIES-1:0] older_same;
   logic [ENTRIES-1:0]              blocked;
+  logic [ENTRIES-1:0]              older_busy;
+  logic [ENTRIES-1:0]              younger_busy;
+  logic [ENTRIES-1:0]              head_same;
+  logic [ENTRIES-1:0]              follow_ok;
   logic [ENTRIES-1:0]              ready;
 
   // older[i][j]: entry j is older than entry i
@@ -134,11 +143,31 @@ module utm_order_deps
     end
   end
 
+  // An entry may follow older operations of its block that are in flight,
+  // but never one that is not yet issued or is parked. A retried entry goes
+  // again only once no operation of its block is in flight, so none can
+  // meet it in the leaf cache.
+  //
+  // The leaf cache answers an operation that it receives behind a parked or
+  // retried one of its block in kind only if it receives it soon enough. An
+  // entry that follows one in flight therefore enters the issue buffer only
+  // when nothing of another block is ahead of it there, and never as an
+  // EXPIRE or FENCE_CLEAR, which the leaf cache may hold back for event room.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      blocked[i] = |(older_same[i] & blocker);
+      blocked[i]     = |(older_same[i] & waiting);
+      older_busy[i]  = |(older_same[i] & in_flight);
+      head_same[i]   = |(older_same[i] & buffer_head);
+      younger_busy[i] = 1'b0;
+      for (int j = 0; j < ENTRIES; j++) begin
+        younger_busy[i] |= older_same[j][i] & in_flight[j];
+      end
+      follow_ok[i] = !event_kind[i]
+                     && (buffer_count == 2'd0 || (buffer_count == 2'd1 && head_same[i]));
+      ready[i] = issuable[i] && !blocked[i]
+                 && (retried[i] ? !(older_busy[i] || younger_busy[i])
+                                : (!older_busy[i] || follow_ok[i]));
     end
-    ready = issuable & ~blocked;
     for (int i = 0; i < ENTRIES; i++) begin
       pick[i] = ready[i] && !(|(older[i] & ready));
     end

@@ -59,11 +59,12 @@ package utm_pkg;
   // Resource sizes
   // --------------------------------------------------------------------------
 
-  localparam int unsigned WINDOW       = 64;
-  localparam int unsigned WIN_BITS     = $clog2(WINDOW);
-  localparam int unsigned WIN_EXPIRE   = 2;
+  localparam int unsigned WIN_COMMAND  = 64;
+  localparam int unsigned WIN_EXPIRE   = 8;
   localparam int unsigned WIN_HARVEST  = 1;
   localparam int unsigned WIN_FENCE    = 1;
+  localparam int unsigned WINDOW       = WIN_COMMAND + WIN_EXPIRE + WIN_HARVEST + WIN_FENCE;
+  localparam int unsigned WIN_BITS     = $clog2(WINDOW);
   localparam int unsigned HARVEST_MAX  = 4;
   localparam int unsigned GATE_ENTRIES = 64;
   localparam int unsigned GATE_BITS    = $clog2(GATE_ENTRIES);

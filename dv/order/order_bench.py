@@ -63,22 +63,17 @@ class Responder:
         block, win = op["block"], op["win"]
         self.issued.append(op)
 
-        # one operation of a block in the leaf cache, from issue to RES_DONE
-        holder = self.open_blocks.get(block)
-        if holder is not None and holder != win:
-            self.bench.errors.append(f"cycle {cycle}: entry {win} issued on block {block} "
-                                     f"while entry {holder} is open there")
-        self.open_blocks[block] = win
-
-        # Retry shadow: an operation that the window picked before it saw a
-        # RES_RETRY of an older operation of its block is retried too, unless
-        # it is a replay. Retried operations are listed oldest first, and a
-        # reissue is held only by those ahead of it.
+        # Operations of one block may be open together. One that arrives
+        # behind a retried operation of its block is retried too, unless it
+        # is a replay, and a reissue is held only by those ahead of it.
+        opened = self.open_blocks.setdefault(block, [])
+        if win not in opened:
+            opened.append(win)
         waiting = self.retried.setdefault(block, [])
         self.position = next((k for k, (w, _) in enumerate(waiting) if w == win), None)
         if not op["replay"]:
             ahead = waiting if self.position is None else waiting[:self.position]
-            if any(v[0] is None or v[0] >= op["picked"] for _, v in ahead):
+            if ahead:
                 return self.retry(cycle, win, block)
             if self.position is not None:
                 del waiting[self.position]
@@ -148,8 +143,10 @@ class Responder:
             _, win, result, status, block, verdict = self.results.popleft()
             if result == RES_PARKED:
                 self.parked_unsent[block] -= 1
-            if result == RES_DONE and self.open_blocks.get(block) == win:
-                del self.open_blocks[block]
+            if result == RES_DONE and win in self.open_blocks.get(block, []):
+                self.open_blocks[block].remove(win)
+                if not self.open_blocks[block]:
+                    del self.open_blocks[block]
             if verdict is not None:
                 verdict[0] = cycle
             if not isinstance(status, tuple):
@@ -293,10 +290,14 @@ class OrderBench:
         return command
 
     def plug(self):
-        """Fill the issue register with a STOP of an unused slot on the last block,
-        so that later operations wait in the window while operations are held."""
-        block = self.geometry.blocks - 1
-        return self.send(Command(OPC_STOP, slot=block * self.geometry.d, gen=0, owner=0))
+        """Fill both places of the issue buffer with STOPs of unused slots on the
+        last two blocks, so that later operations wait in the window while
+        operations are held. They use the last ports, which tests fill last."""
+        blocks = self.geometry.blocks
+        ports = self.geometry.ports
+        return [self.send(Command(OPC_STOP, slot=(blocks - 1 - k) * self.geometry.d, gen=0,
+                                  owner=0, port=(ports - 1 - k) % ports))
+                for k in range(2)]
 
     # ------------------------------------------------------------------------
     # Cycle loop

@@ -14,6 +14,11 @@ FREE, ARMED, RESERVED = 0, 1, 2
 HARVEST_TAKE = 4
 GEN_MASK = 0xFFF
 
+# window entries: commands, EXPIREs, then the held HARVEST and FENCE_CLEAR
+WIN_COMMAND, WIN_EXPIRE = 64, 8
+WINDOW = WIN_COMMAND + WIN_EXPIRE + 2
+WIN_BITS = (WINDOW - 1).bit_length()
+
 
 class Geometry:
     def __init__(self):
@@ -63,10 +68,10 @@ class Formats:
         self.expire = Struct(("block", g.block_bits), ("deadline", 32))
         self.stash = Struct(("slot", g.slot_bits), ("gen", 12))
         self.harvest = Struct(("handover", 1), ("block", g.block_bits))
-        self.leaf_op = Struct(("handover", 1), ("kind", 4), ("win", 6), ("replay", 1), ("block", g.block_bits),
+        self.leaf_op = Struct(("handover", 1), ("kind", 4), ("win", WIN_BITS), ("replay", 1), ("block", g.block_bits),
                               ("offset", g.d_bits), ("gen", 12), ("owner", 6),
                               ("deadline", 32), ("tag", 12), ("gate", 1), ("gate_id", 6))
-        self.result = Struct(("win", 6), ("result", 2), ("status", 8), ("freed", g.d_bits + 1))
+        self.result = Struct(("win", WIN_BITS), ("result", 2), ("status", 8), ("freed", g.d_bits + 1))
         self.fill = Struct(("block", g.block_bits))
         self.harvest_rsp = Struct(("handover", 1), ("block", g.block_bits), ("valid", HARVEST_TAKE),
                                   *[(f"offset{k}", g.d_bits) for k in reversed(range(HARVEST_TAKE))],

@@ -9,7 +9,7 @@ from cocotb.triggers import RisingEdge, Timer
 from order_bench import Command, OrderBench
 from order_model import (OP_EXPIRE, OP_FENCE_CLEAR, OP_REBUILD, OP_RESTART, OP_STOP, OP_SWEEP,
                          OPC_RESTART, OPC_START, OPC_STOP, ST_FENCED, ST_FULL, ST_OK, ST_STALE,
-                         handle_of)
+                         WIN_COMMAND, handle_of)
 
 
 async def cycles(bench, count):
@@ -99,8 +99,9 @@ async def test_retry_under_backpressure(dut):
 
 @cocotb.test()
 async def test_issue_rate(dut):
-    """Operations of different blocks issue in consecutive cycles, while those of
-    one block wait for the RES_DONE of the one before."""
+    """Operations issue in consecutive cycles, of different blocks and of one
+    block alike, while the leaf cache answers none of them RES_PARKED or
+    RES_RETRY."""
     bench = OrderBench(dut, seed=29)
     bench.responder.latency = (3, 3)
     await bench.start()
@@ -122,11 +123,7 @@ async def test_issue_rate(dut):
         issued = [op["cycle"] for op in bench.issue_log[first:]]
         gaps = [later - earlier for earlier, later in zip(issued, issued[1:])]
         assert len(issued) == len(group), issued
-        if group is spread:
-            assert all(gap == 1 for gap in gaps), f"different blocks issued at {issued}"
-        else:
-            latency = bench.responder.latency[1]
-            assert all(gap > latency for gap in gaps), f"one block issued at {issued}"
+        assert all(gap == 1 for gap in gaps), f"issued at {issued}"
 
 
 # ----------------------------------------------------------------------------
@@ -191,7 +188,7 @@ async def test_restart_expire_restart(dut):
     slot = slot_in(bench, block, 0)
     bench.arm(slot, gen=3, owner=1, deadline=100)
     bench.ops_held = True
-    bench.plug()
+    plugs = bench.plug()
     first = bench.send(Command(OPC_RESTART, slot=slot, gen=3, owner=1, deadline=150))
     await wait_for(bench, lambda: first.accept_cycle is not None)
     bench.expires.append((block, 150))
@@ -203,7 +200,7 @@ async def test_restart_expire_restart(dut):
     bench.ops_held = False
     await bench.drain()
     bench.check()
-    kinds = [op["kind"] for op in bench.issue_log[1:]]
+    kinds = [op["kind"] for op in bench.issue_log[len(plugs):]]
     assert kinds == [OP_RESTART, OP_EXPIRE, OP_RESTART], kinds
     assert first.completion[0] == ST_OK and second.completion[0] == ST_STALE
 
@@ -279,7 +276,7 @@ async def test_restart_no_merge(dut):
     bench.arm(first_slot, gen=1, owner=1, deadline=100)
     bench.arm(other_slot, gen=1, owner=1, deadline=100)
     bench.ops_held = True
-    bench.plug()
+    plugs = bench.plug()
     plan = [
         Command(OPC_RESTART, slot=first_slot, gen=1, owner=1, deadline=200),
         Command(OPC_RESTART, slot=other_slot, gen=1, owner=1, deadline=210),
@@ -296,7 +293,7 @@ async def test_restart_no_merge(dut):
     bench.ops_held = False
     await bench.drain()
     bench.check()
-    assert len(bench.issue_log) == len(plan) + 1
+    assert len(bench.issue_log) == len(plan) + len(plugs)
 
 
 @cocotb.test()
@@ -331,9 +328,9 @@ async def test_window_full_of_starts(dut):
     await bench.start()
     starts = [bench.send(Command(OPC_START, owner=1, deadline=5000 + k, tag=k,
                                  port=k % bench.geometry.ports)) for k in range(70)]
-    await wait_for(bench, lambda: len(bench.accepted) == 60)
+    await wait_for(bench, lambda: len(bench.accepted) == WIN_COMMAND)
     await cycles(bench, 10)
-    assert len(bench.accepted) == 60, "more than 60 commands in the window"
+    assert len(bench.accepted) == WIN_COMMAND, "more commands than command entries"
     assert int(dut.order_ingress_cmd_ready.value) == 0
     bench.harvests.append(4 % bench.geometry.blocks)
     bench.expires.append((5 % bench.geometry.blocks, 77))
@@ -414,9 +411,9 @@ async def test_fence_entry_held(dut):
     for k in range(70):
         slot = slot_in(bench, k % bench.geometry.blocks, k % bench.geometry.d)
         bench.send(Command(OPC_STOP, slot=slot, gen=1, owner=0, port=k % ports))
-    await wait_for(bench, lambda: len(bench.accepted) == 60)
+    await wait_for(bench, lambda: len(bench.accepted) == WIN_COMMAND)
     await cycles(bench, 10)
-    assert len(bench.accepted) == 60, f"{len(bench.accepted)} commands in the window"
+    assert len(bench.accepted) == WIN_COMMAND, f"{len(bench.accepted)} commands in the window"
     assert int(dut.order_csr_fence_ready.value) == 1, "held fence entry not free"
     bench.fence_clears.extend([block, block])
     await wait_for(bench, lambda: len(bench.fence_clears) == 1, limit=20)

@@ -143,6 +143,8 @@ class OrderBench:
         self.fill_offer = None
         self.result_offer = None
         self.op_ready = 1
+        self.picked = {}
+        self.arrivals = 0
         self.full_driven = 0
         self.live = []
         self.ended = []
@@ -276,6 +278,12 @@ class OrderBench:
             self.takes.append((slot, gen, self.cycle))
             self.note(f"stash take slot {slot} gen {gen}")
 
+        # The window commits an operation to the leaf cache when it enters the
+        # issue buffer, which may be some cycles before its handshake.
+        picked = int(dut.issue.value)
+        if picked:
+            self.picked[picked.bit_length() - 1] = self.cycle
+
         if int(dut.order_lcache_op_valid.value):
             payload = self._value(dut.order_lcache_op, "leaf op")
             if self.op_held is not None:
@@ -394,7 +402,7 @@ class OrderBench:
             if starts:
                 self._place_start(starts[0], slot, op["gen"])
         self.note(f"issue {op_text(op)}")
-        group = self.ref.match_issue(op)
+        group = self.ref.match_issue(op, self.picked.get(op["win"], self.cycle))
         head, last = group[0], group[-1]
         if len(group) == 1 and head.retired:
             raise AssertionError(f"{head} issued on its own after its gate entry was retired")
@@ -423,17 +431,21 @@ class OrderBench:
             assert self.replays.get(block, 0) > 0, f"{o}: replay without a pending fill"
             self.replays[block] -= 1
             return RES_DONE
-        # The leaf cache cannot see window age, so this one uses the model's:
-        # an operation retries while an older one of its block awaits its
-        # reissue, because executing it would overtake that one.
+        # The leaf cache sees operations in the order they arrive: one retries
+        # while an operation of its block that arrived before it awaits its
+        # reissue, because executing it would overtake that one. A reissue
+        # keeps the place of its first arrival.
         retried = self.retried.setdefault(block, {})
-        retried.pop(op["win"], None)
-        if any(seq < o.seq for seq in retried.values()):
-            retried[op["win"]] = o.seq
+        rank = retried.pop(op["win"], None)
+        if rank is None:
+            rank = self.arrivals
+            self.arrivals += 1
+        if any(earlier < rank for earlier in retried.values()):
+            retried[op["win"]] = rank
             return RES_RETRY
         verdict = self._verdict(block)
         if verdict == RES_RETRY:
-            retried[op["win"]] = o.seq
+            retried[op["win"]] = rank
         return verdict
 
     def _verdict(self, block):

@@ -17,6 +17,9 @@ ST_OK, ST_STALE, ST_NOT_OWNER, ST_FULL, ST_FENCED = 0x00, 0x06, 0x07, 0x08, 0x09
 WIN_SWEEP = 4
 FREE, ARMED, RESERVED = 0, 1, 2
 GEN_MASK = 0xFFF
+# window entries: commands, EXPIREs, then the held HARVEST and FENCE_CLEAR
+WIN_COMMAND, WIN_EXPIRE = 64, 8
+WIN_BITS = (WIN_COMMAND + WIN_EXPIRE + 2 - 1).bit_length()
 HARVEST_TAKE = 4
 
 
@@ -61,11 +64,11 @@ class OrderGeometry:
         self.expire = Struct(("block", self.block_bits), ("deadline", 32))
         self.stash = Struct(("slot", self.slot_bits), ("gen", 12))
         self.harvest = Struct(("handover", 1), ("block", self.block_bits))
-        self.leaf_op = Struct(("handover", 1), ("kind", 4), ("win", 6), ("replay", 1),
+        self.leaf_op = Struct(("handover", 1), ("kind", 4), ("win", WIN_BITS), ("replay", 1),
                               ("block", self.block_bits), ("offset", self.d_bits), ("gen", 12),
                               ("owner", 6), ("deadline", 32), ("tag", 12), ("gate", 1),
                               ("gate_id", 6))
-        self.result = Struct(("win", 6), ("result", 2), ("status", 8), ("freed", self.d_bits + 1))
+        self.result = Struct(("win", WIN_BITS), ("result", 2), ("status", 8), ("freed", self.d_bits + 1))
         self.fill = Struct(("block", self.block_bits))
         self.fence_clear = Struct(("block", self.block_bits))
         self.sweep_op = Struct(("kind", 4), ("block", self.block_bits), ("owner", 6))
@@ -194,30 +197,42 @@ class WindowRef:
             return [first]
         return [o for o in ops if not o.fixed and o.stamp[:2] == first.stamp[:2]]
 
-    def match_issue(self, op):
+    def match_issue(self, op, picked):
         """The window operation that an issued leaf_op_t stands for, with the
-        older RESTARTs merged into it. Only the oldest open operation of a
-        block may issue, and only while no operation of the block is in the
-        leaf cache."""
+        older RESTARTs merged into it. An operation may issue behind older
+        ones of its block that were in the leaf cache when the window picked
+        it (cycle picked), but not behind one that was then parked, retried or
+        not yet issued. A retried operation issues again only while no
+        operation of its block is in the leaf cache."""
         block = op["block"]
         queue = self.pending(block)
         assert queue, f"issue of {op_text(op)}: no operation of block {block} waits"
-        busy = [o for o in queue if o.state in ("inflight", "parked")]
-        assert not busy, (f"issued {op_text(op)} while {busy[0]} ({busy[0].state}) of its "
-                          f"block is in the leaf cache")
+        lead = 0
+        while lead < len(queue) and (queue[lead].state == "inflight"
+                                     or (queue[lead].state in ("retry", "parked")
+                                         and queue[lead].state_cycle > picked)):
+            lead += 1
+        rest = queue[lead:]
+        assert rest, f"issued {op_text(op)} while every operation of block {block} is issued"
         group = None
-        for candidate in self._leading(queue):
-            group = self._merge_group(candidate, queue, op)
+        for candidate in self._leading(rest):
+            if candidate.state == "parked":
+                continue
+            group = self._merge_group(candidate, rest, op)
             if group is not None:
                 break
         if group is None:
             raise AssertionError(
-                f"issued {op_text(op)}, but the oldest operation of block {block} is "
-                f"{queue[0]} ({queue[0].state}); open: "
+                f"issued {op_text(op)}, but the oldest waiting operation of block {block} is "
+                f"{rest[0]} ({rest[0].state}); open: "
                 f"{[f'{o} {o.state}' for o in queue[:4]]}")
         for member in group:
             self._fix(member)
         head = group[0]
+        if head.state == "retry":
+            busy = [o for o in queue if o.state == "inflight"]
+            assert not busy, (f"retried {head} issued again while {busy[0]} of its block is "
+                              f"in the leaf cache")
         want_replay = int(head.state == "notified")
         assert op["replay"] == want_replay, \
             f"{head} issued with replay {op['replay']}, expected {want_replay}"

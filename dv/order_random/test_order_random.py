@@ -8,7 +8,7 @@ import pyuvm
 from pyuvm import uvm_test
 
 from order_env import OrderEnv, coverage_holes
-from order_ref import OPC_RESTART, OPC_START, OPC_STOP
+from order_ref import OPC_RESTART, OPC_START, OPC_STOP, WIN_COMMAND
 
 
 class OrderTest(uvm_test):
@@ -92,12 +92,15 @@ class RestartMerging(OrderTest):
 
 @pyuvm.test()
 class WindowFullOfStarts(OrderTest):
-    """STARTs fill the window while the stash is empty; a HARVEST must still
-    enter, and the STARTs then complete from its slots."""
+    """STARTs fill the window while the stash is empty, holding every gate
+    entry, and STOPs wait behind them; a HARVEST must still enter, and the
+    STARTs then complete from its slots."""
 
     async def scenario(self, bench):
         bench.set_knobs(harvest=False, expire=0.0)
-        bench.queue_random(70, mix=(1.0, 0.0, 0.0))
+        bench.queue_random(WIN_COMMAND, mix=(1.0, 0.0, 0.0))
+        for slot in range(16):
+            bench.commands.append({"opcode": OPC_STOP, "handle": (1 << 20) | slot, "owner": 0})
         await bench.run(300)
         bench.set_knobs(harvest=True, expire=0.0)
         await bench.run(3000)

@@ -1,0 +1,134 @@
+// ============================================================================
+// utm_order_issue.sv
+// Window issue buffer towards the leaf cache
+// ============================================================================
+
+module utm_order_issue
+  import utm_pkg::*;
+  import utm_order_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 74
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // pick from the window
+    input  logic       [ENTRIES-1:0]                 pick,
+    input  win_entry_t [ENTRIES-1:0]                 entry,
+    input  logic       [ENTRIES-1:0][BLOCK_BITS-1:0] entry_block,
+    input  logic       [ENTRIES-1:0]                 replay,
+    input  logic       [$clog2(HANDOVER_MAX+1)-1:0]  credit_count,
+    output logic       [ENTRIES-1:0]                 issue,
+    output logic                                     credit_use,
+    output logic       [ENTRIES-1:0]                 buffer_head,
+    output logic       [        1:0]                 buffer_count,
+
+    // leaf cache
+    output logic     order_lcache_op_valid,
+    input  logic     lcache_order_op_ready,
+    output leaf_op_t order_lcache_op
+);
+
+  localparam int unsigned OP_BITS = $bits(leaf_op_t);
+
+  logic                           issue_load;
+  logic                           issue_push;
+  leaf_op_t [ENTRIES-1:0]         op_entry;
+  logic     [OP_BITS-1:0]         op_bits;
+  leaf_op_t                       op_d;
+  leaf_op_t [        1:0]         op_buffer_q;
+  logic     [        1:0][ENTRIES-1:0] op_vector_q;
+  logic     [        1:0]         op_count_q;
+  logic                           op_write_q;
+  logic                           op_read_q;
+  logic                           op_pop;
+
+  // --------------------------------------------------------------------------
+  // Operation select
+  // --------------------------------------------------------------------------
+
+  // The pick is one-hot, so it selects the operation with one AND-OR level
+  // rather than through an encoded index.
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      op_entry[i].handover = 1'b0;
+      op_entry[i].kind     = entry[i].kind;
+      op_entry[i].win      = WIN_BITS'(i);
+      op_entry[i].replay   = replay[i];
+      op_entry[i].block    = entry_block[i];
+      op_entry[i].offset   = entry[i].offset;
+      op_entry[i].gen      = entry[i].gen;
+      op_entry[i].owner    = entry[i].owner;
+      op_entry[i].deadline = entry[i].deadline;
+      op_entry[i].tag      = entry[i].tag;
+      op_entry[i].gate     = entry[i].kind == OP_START || entry[i].kind == OP_RESTART;
+      op_entry[i].gate_id  = entry[i].gate_id;
+    end
+    op_bits = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (pick[i]) op_bits |= op_entry[i];
+    end
+  end
+
+  // A STOP takes a handover credit each time it is issued, while the window
+  // holds one. The leaf cache returns the credit with the result of that
+  // issue, so a parked or retried STOP holds none while it waits.
+  always_comb begin
+    op_d          = leaf_op_t'(op_bits);
+    op_d.handover = op_d.kind == OP_STOP && credit_count != '0;
+  end
+
+  // --------------------------------------------------------------------------
+  // Issue buffer
+  // --------------------------------------------------------------------------
+
+  // The leaf cache decides its ready late in the cycle, so it moves only the
+  // pointers of a two-entry buffer. The window issues while the buffer held
+  // room at the start of the cycle, which keeps one operation a cycle
+  // flowing to a leaf cache that takes one every cycle.
+  assign issue_load = op_count_q != 2'd2;
+  assign issue      = issue_load ? pick : '0;
+  assign issue_push = issue_load && |pick;
+  assign credit_use = issue_push && op_d.handover;
+
+  assign op_pop          = order_lcache_op_valid && lcache_order_op_ready;
+  assign order_lcache_op = op_buffer_q[op_read_q];
+  assign buffer_head     = op_count_q != '0 ? op_vector_q[op_read_q] : '0;
+  assign buffer_count    = op_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_lcache_op_valid <= 1'b0;
+    end else if (op_count_q == '0) begin
+      order_lcache_op_valid <= issue_push;
+    end else begin
+      order_lcache_op_valid <= op_count_q == 2'd2 || issue_push || !op_pop;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_count_q <= '0;
+      op_write_q <= 1'b0;
+      op_read_q  <= 1'b0;
+    end else begin
+      if (issue_push) begin
+        op_write_q <= !op_write_q;
+      end
+      if (op_pop) begin
+        op_read_q <= !op_read_q;
+      end
+      if (issue_push != op_pop) begin
+        op_count_q <= issue_push ? op_count_q + 1'b1 : op_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_push) begin
+      op_buffer_q[op_write_q] <= op_d;
+      op_vector_q[op_write_q] <= pick;
+    end
+  end
+
+endmodule
