@@ -148,16 +148,18 @@ module utm_order_deps
   // again only once no operation of its block is in flight, so none can
   // meet it in the leaf cache.
   //
-  // The leaf cache answers an operation that it receives behind a parked or
-  // retried one of its block in kind only if it receives it soon enough. An
-  // entry that follows one in flight therefore enters the issue buffer only
-  // when nothing of another block is ahead of it there, and never as an
-  // EXPIRE or FENCE_CLEAR, which the leaf cache may hold back for event room.
+  // The leaf cache keeps a retry record of its block until it has checked
+  // the first operation handed over after the RES_RETRY, so at most one
+  // follower may wait in the issue buffer when the answer comes. A follower
+  // therefore enters only an empty buffer, or one whose sole entry is the
+  // only operation of its block in flight. It is never an EXPIRE or
+  // FENCE_CLEAR, which the leaf cache may hold back for event room.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       blocked[i]     = |(older_same[i] & waiting);
       older_busy[i]  = |(older_same[i] & in_flight);
-      head_same[i]   = |(older_same[i] & buffer_head);
+      head_same[i]   = |(older_same[i] & buffer_head)
+                       && !(|(older_same[i] & in_flight & ~buffer_head));
       younger_busy[i] = 1'b0;
       for (int j = 0; j < ENTRIES; j++) begin
         younger_busy[i] |= older_same[j][i] & in_flight[j];

@@ -50,10 +50,9 @@ class Responder:
         self.parked = {}
         self.parked_unsent = {}
         self.replays = {}
-        self.retried = {}
+        self.records = []
         self.results = deque()
         self.fills = deque()
-        self.position = None
         self.executed = []
         self.issued = []
         self.open_blocks = {}
@@ -63,20 +62,21 @@ class Responder:
         block, win = op["block"], op["win"]
         self.issued.append(op)
 
-        # Operations of one block may be open together. One that arrives
-        # behind a retried operation of its block is retried too, unless it
-        # is a replay, and a reissue is held only by those ahead of it.
+        # Operations of one block may be open together. A RES_RETRY leaves a
+        # record of its block, which retries every later operation of the
+        # block but replays and the retried one itself, until it has been
+        # checked against the first operation handed over after the cycle in
+        # which the window saw that result. A retry by a record leaves none.
         opened = self.open_blocks.setdefault(block, [])
         if win not in opened:
             opened.append(win)
-        waiting = self.retried.setdefault(block, [])
-        self.position = next((k for k, (w, _) in enumerate(waiting) if w == win), None)
-        if not op["replay"]:
-            ahead = waiting if self.position is None else waiting[:self.position]
-            if ahead:
-                return self.retry(cycle, win, block)
-            if self.position is not None:
-                del waiting[self.position]
+        shadow = not op["replay"] and any(b == block and w != win
+                                          for b, w, _ in self.records)
+        self.records = [(b, w, v) for b, w, v in self.records
+                        if v[0] is None or v[0] >= cycle]
+        if shadow:
+            self.retries += 1
+            return self.respond(cycle, win, RES_RETRY, block=block)
         if block in self.mshr:
             self.parked[block] = self.parked.get(block, 0) + 1
             self.parked_unsent[block] = self.parked_unsent.get(block, 0) + 1
@@ -124,13 +124,7 @@ class Responder:
     def retry(self, cycle, win, block):
         self.retries += 1
         verdict = [None]
-        waiting = self.retried[block]
-        if self.position is None:
-            waiting.append((win, verdict))
-        elif self.position < len(waiting) and waiting[self.position][0] == win:
-            waiting[self.position] = (win, verdict)
-        else:
-            waiting.insert(self.position, (win, verdict))
+        self.records.append((block, win, verdict))
         self.respond(cycle, win, RES_RETRY, block=block, verdict=verdict)
 
     def respond(self, cycle, win, result, status=0, block=None, verdict=None):
@@ -536,7 +530,7 @@ class OrderBench:
         if self.open:
             errors.append(f"{len(self.open)} commands never completed; last issues "
                           f"{[(op['cycle'], op['win'], op['kind'], op['block'], op['replay']) for op in self.issue_log[-6:]]}, "
-                          f"retried {[(b, v) for b, v in self.responder.retried.items() if v]}")
+                          f"retry records {self.responder.records}")
         for command in self.accepted:
             if command.completion is None:
                 errors.append(f"no completion for {command.opcode:#x} port {command.port} "

@@ -99,9 +99,9 @@ async def test_retry_under_backpressure(dut):
 
 @cocotb.test()
 async def test_issue_rate(dut):
-    """Operations issue in consecutive cycles, of different blocks and of one
-    block alike, while the leaf cache answers none of them RES_PARKED or
-    RES_RETRY."""
+    """Operations of different blocks issue in consecutive cycles, and those of
+    one block at least every other cycle, without waiting for results, while
+    the leaf cache answers none of them RES_PARKED or RES_RETRY."""
     bench = OrderBench(dut, seed=29)
     bench.responder.latency = (3, 3)
     await bench.start()
@@ -123,7 +123,8 @@ async def test_issue_rate(dut):
         issued = [op["cycle"] for op in bench.issue_log[first:]]
         gaps = [later - earlier for earlier, later in zip(issued, issued[1:])]
         assert len(issued) == len(group), issued
-        assert all(gap == 1 for gap in gaps), f"issued at {issued}"
+        limit = 1 if group is spread else 2
+        assert all(gap <= limit for gap in gaps), f"issued at {issued}"
 
 
 # ----------------------------------------------------------------------------
