@@ -75,6 +75,27 @@ it accepts. ``handle`` in a completion is the handle of the timer, which for a
 START is the new handle built from the stash slot. Ingress releases the quota
 unit itself when a completion reports a successful STOP or a failed START.
 
+The window holds the entries listed below. Commands never take the held
+entries, so a window full of commands still admits every EXPIRE, HARVEST and
+fence clear that has an entry free.
+
+================ ========================= ======================================
+Entries          Number                    Taken by
+================ ========================= ======================================
+command          WIN_COMMAND (64)          commands, sweep operations (WIN_SWEEP
+                                           at most) and a HARVEST that finds its
+                                           held entry busy
+EXPIRE           WIN_EXPIRE (8)            EXPIREs only
+HARVEST          WIN_HARVEST (1)           a HARVEST
+FENCE_CLEAR      WIN_FENCE (1)             a fence clear
+================ ========================= ======================================
+
+The window chooses the command entry for the next command or sweep
+operation, and the one for a HARVEST that finds its held entry busy, a cycle
+ahead from registered state. ``order_ingress_cmd_ready`` is therefore decoded
+from registers, and an entry that leaves the window can take a new operation
+two cycles later.
+
 3.2 Pop gate
 ------------
 
@@ -103,13 +124,14 @@ root counts them. Every pop decided from the root register while no pop is
 outstanding starts a group, under the pop gate, whatever its deadline, and
 the group's deadline T is the root deadline of that decision. While pops of
 the group are outstanding, the root may ask for EXPIREs of T for further
-blocks, named by the root register or by the last prefetch walk. At most two
-pops are outstanding, and within a group none of the last eight blocks
-popped is asked for again. A timer of deadline T written into such a block
-after its EXPIRE ran is not lost by this filter, because the group's last
-marker returns, and the next decision from the root register pops the block
-again. The window admits each EXPIRE into one of its two
-held entries, so ``order_root_expire_ready`` never depends on commands.
+blocks, named by the root register or by the last prefetch walk. At most
+WIN_EXPIRE (8) pops are outstanding, and within a group none of the last
+eight blocks popped is asked for again. A timer of deadline T written into
+such a block after its EXPIRE ran is not lost by this filter, because the
+group's last marker returns, and the next decision from the root register
+pops the block again. The window admits each EXPIRE into one of its
+WIN_EXPIRE EXPIRE entries, and ``order_root_expire_ready`` is high exactly
+while one of them is free. It depends on no command, sweep or leaf state.
 When an EXPIRE and a command reach the window in the same cycle, the EXPIRE is
 ordered first.
 
@@ -170,20 +192,47 @@ filled without a HARVEST.
 --------------------
 
 ``order_lcache_op`` (``leaf_op_t``, handshake) issues one operation on one
-block. An operation counts as issued from the cycle it enters the window's
-issue register. The window keeps these rules for the operations of one
-block:
+block. The window picks the oldest ready entry each cycle into a two-entry
+issue buffer, whose head drives ``order_lcache_op``. An operation counts as
+issued from the cycle it enters the buffer. The window picks while the buffer
+held fewer than two operations at the start of the cycle, so
+``lcache_order_op_ready`` moves only the buffer, and an operation picked into
+an empty buffer is offered in the next cycle.
 
-* It issues them in window order, and may issue one while older ones are
-  issued and have no result yet.
-* It issues none while an older one is parked or waits to be issued again
-  after RES_RETRY.
-* It issues an operation answered RES_RETRY again only after every operation
-  of its block issued after it has returned its result.
-* After a fill notice it replays the parked operations in window order, with
-  ``replay`` set, before any other operation of that block.
+The window keeps these rules for the operations of one block:
 
-Operations of different blocks follow each other every cycle.
+* W1. It issues them in window order. It may issue one while older ones are
+  issued and have no result yet. It issues none while an older one is not
+  yet issued, is parked, waits to be issued again after RES_RETRY or a fill
+  notice, or is answered RES_PARKED or RES_RETRY in that cycle.
+* W2. It issues an operation answered RES_RETRY again only once no operation
+  of its block is issued and without a result, so every operation of the
+  block issued after it has returned its result.
+* W3. After a fill notice it replays the parked operations in window order,
+  with ``replay`` set, before any other operation of that block.
+
+An operation issued while an older one of its block has no result yet is a
+follower. A retry record of the leaf cache ends at the first handshake after
+its RES_RETRY, so a follower is held back only if it is the first operation
+handed over after that answer. The window keeps to two rules for this:
+
+* A follower enters only an empty buffer, or a buffer whose one entry is the
+  only operation of its block in flight. At most one follower of a block
+  therefore waits in the buffer, always at its head or behind the older
+  operation of its own block.
+* An EXPIRE or FENCE_CLEAR is never a follower, because the leaf cache may
+  hold it back for event room. It waits for the results of the older
+  operations of its block.
+
+With one operation a cycle and one block, followers issue every other cycle,
+which matches the leaf cache's rate. Operations of different blocks follow
+each other every cycle.
+
+A RESTART merges only into an older RESTART that is not yet issued (C8 of the
+interface specification), so a RESTART behind an issued one of its handle
+becomes its follower and keeps its own result. Stop against expiry and the
+order of one handle follow from W1, because every operation on a handle is
+an operation on its block.
 
 ``lcache_order_result`` (``leaf_result_t``, valid only) returns exactly one
 result for every issued operation, in issue order:

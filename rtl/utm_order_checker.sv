@@ -437,6 +437,25 @@ module utm_order_checker
     else $error("held expire entry %0d taken by kind %0d", e, kind_q[e]);
   end
 
+  logic [ENTRIES-1:0] is_expire;
+  logic [ENTRIES-1:0] expire_mask;
+
+  assign expire_mask = ((ENTRIES'(1) << EXPIRE_ENTRIES) - 1'b1) << EXPIRE_FIRST;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      is_expire[i] = valid_q[i] && kind_q[i] == OP_EXPIRE;
+    end
+  end
+
+  a_expire_held_only :
+  assert property ((is_expire & ~expire_mask) == '0)
+  else $error("EXPIRE outside the EXPIRE entries");
+
+  a_expire_ready :
+  assert property (order_root_expire_ready == ((valid_q & expire_mask) != expire_mask))
+  else $error("EXPIRE refused with an EXPIRE entry free, or admitted with none");
+
   a_sweep_shared :
   assert property ((is_sweep >> SHARED_ENTRIES) == '0)
   else $error("sweep operation in a held entry");

@@ -143,17 +143,10 @@ module utm_order_deps
     end
   end
 
-  // An entry may follow older operations of its block that are in flight,
-  // but never one that is not yet issued or is parked. A retried entry goes
-  // again only once no operation of its block is in flight, so none can
-  // meet it in the leaf cache.
-  //
-  // The leaf cache keeps a retry record of its block until it has checked
-  // the first operation handed over after the RES_RETRY, so at most one
-  // follower may wait in the issue buffer when the answer comes. A follower
-  // therefore enters only an empty buffer, or one whose sole entry is the
-  // only operation of its block in flight. It is never an EXPIRE or
-  // FENCE_CLEAR, which the leaf cache may hold back for event room.
+  // A follower enters only an empty issue buffer, or one that holds the
+  // sole operation of its block in flight, because the leaf cache's retry
+  // record covers one late handshake only. EXPIRE and FENCE_CLEAR never
+  // follow, since the leaf cache may hold them back for event room.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       blocked[i]     = |(older_same[i] & waiting);

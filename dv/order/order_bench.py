@@ -51,6 +51,7 @@ class Responder:
         self.parked_unsent = {}
         self.replays = {}
         self.records = []
+        self.result_log = []
         self.results = deque()
         self.fills = deque()
         self.executed = []
@@ -135,6 +136,7 @@ class Responder:
     def result_due(self, cycle):
         if self.results and self.results[0][0] <= cycle:
             _, win, result, status, block, verdict = self.results.popleft()
+            self.result_log.append((cycle, win, result))
             if result == RES_PARKED:
                 self.parked_unsent[block] -= 1
             if result == RES_DONE and win in self.open_blocks.get(block, []):

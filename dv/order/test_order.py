@@ -8,8 +8,8 @@ from cocotb.triggers import RisingEdge, Timer
 
 from order_bench import Command, OrderBench
 from order_model import (OP_EXPIRE, OP_FENCE_CLEAR, OP_REBUILD, OP_RESTART, OP_STOP, OP_SWEEP,
-                         OPC_RESTART, OPC_START, OPC_STOP, ST_FENCED, ST_FULL, ST_OK, ST_STALE,
-                         WIN_COMMAND, handle_of)
+                         OPC_RESTART, OPC_START, OPC_STOP, RES_PARKED, RES_RETRY, ST_FENCED,
+                         ST_FULL, ST_OK, ST_STALE, WIN_COMMAND, WIN_EXPIRE, handle_of)
 
 
 async def cycles(bench, count):
@@ -661,3 +661,205 @@ async def test_handover_credits(dut):
     assert len(stops) >= 6
     assert len(handed) == 6, f"{len(handed)} issues carried a credit, 6 were given"
     assert bench.credits_held == 0 and bench.credit_offers == 0
+
+
+# ----------------------------------------------------------------------------
+# Operations of one block in flight together
+# ----------------------------------------------------------------------------
+
+def issues_of(bench, win):
+    return [op["cycle"] for op in bench.issue_log if op["win"] == win]
+
+
+def results_of(bench, win):
+    return [(cycle, result) for cycle, w, result in bench.responder.result_log if w == win]
+
+
+def issued_entry(bench, kind, block, nth=0):
+    ops = [op for op in bench.issue_log if op["kind"] == kind and op["block"] == block]
+    return ops[nth]
+
+
+@cocotb.test()
+async def test_follow_parked(dut):
+    """A younger operation sent after an older one of its block was parked
+    waits for the fill notice and issues after the older one's replay."""
+    bench = OrderBench(dut, seed=41)
+    resp = bench.responder
+    block = 3 % bench.geometry.blocks
+    resp.resident.discard(block)
+    resp.fill_latency = (40, 40)
+    await bench.start()
+    older_slot = slot_in(bench, block, 0)
+    younger_slot = slot_in(bench, block, 1)
+    bench.arm(older_slot, gen=1, owner=0, deadline=100)
+    bench.arm(younger_slot, gen=1, owner=0, deadline=100)
+    older = bench.send(Command(OPC_RESTART, slot=older_slot, gen=1, owner=0, deadline=300))
+    await wait_for(bench, lambda: any(r == RES_PARKED for _, _, r in resp.result_log))
+    younger = bench.send(Command(OPC_STOP, slot=younger_slot, gen=1, owner=0, port=1))
+    await bench.drain()
+    bench.check()
+    first = issued_entry(bench, OP_RESTART, block)
+    replay = [op for op in bench.issue_log if op["win"] == first["win"] and op["replay"]]
+    stop = issued_entry(bench, OP_STOP, block)
+    assert replay, "the parked RESTART never replayed"
+    assert stop["cycle"] > replay[0]["cycle"], \
+        f"STOP issued at {stop['cycle']}, RESTART replayed at {replay[0]['cycle']}"
+    assert older.completion[0] == ST_OK and younger.completion[0] == ST_OK
+
+
+@cocotb.test()
+async def test_follow_miss_after_issue(dut):
+    """A younger operation issued behind an older one that then misses parks
+    behind it, and both replay in window order."""
+    bench = OrderBench(dut, seed=43)
+    resp = bench.responder
+    resp.latency = (4, 4)
+    resp.fill_latency = (30, 30)
+    block = 2 % bench.geometry.blocks
+    resp.resident.discard(block)
+    await bench.start()
+    slots = [slot_in(bench, block, k) for k in range(2)]
+    for slot in slots:
+        bench.arm(slot, gen=2, owner=1, deadline=500)
+    bench.ops_held = True
+    first = bench.send(Command(OPC_RESTART, slot=slots[0], gen=2, owner=1, deadline=900))
+    second = bench.send(Command(OPC_STOP, slot=slots[1], gen=2, owner=1, port=1))
+    await wait_for(bench, lambda: second.accept_cycle is not None)
+    await cycles(bench, 2)
+    bench.ops_held = False
+    await bench.drain()
+    bench.check()
+    restart = issued_entry(bench, OP_RESTART, block)
+    stop = issued_entry(bench, OP_STOP, block)
+    parked_at = [c for c, r in results_of(bench, restart["win"]) if r == RES_PARKED]
+    assert parked_at and stop["cycle"] < parked_at[0], \
+        f"STOP issued at {stop['cycle']}, RESTART parked at {parked_at}"
+    assert [r for _, r in results_of(bench, stop["win"])][0] == RES_PARKED
+    replays = [op for op in bench.issue_log if op["replay"]]
+    assert [op["kind"] for op in replays] == [OP_RESTART, OP_STOP], replays
+    assert first.completion[0] == ST_OK and second.completion[0] == ST_OK
+
+
+@cocotb.test()
+async def test_follow_retried(dut):
+    """A younger operation issued behind an older one that is then retried is
+    retried too, and the older one goes again only after the younger one's
+    result, ahead of it."""
+    bench = OrderBench(dut, seed=47)
+    resp = bench.responder
+    resp.latency = (4, 4)
+    resp.mshrs = 0
+    block = 1 % bench.geometry.blocks
+    resp.resident.discard(block)
+    await bench.start()
+    slot = slot_in(bench, block, 0)
+    bench.arm(slot, gen=5, owner=2, deadline=400)
+    bench.ops_held = True
+    restart = bench.send(Command(OPC_RESTART, slot=slot, gen=5, owner=2, deadline=800))
+    stop = bench.send(Command(OPC_STOP, slot=slot, gen=5, owner=2, port=1))
+    await wait_for(bench, lambda: stop.accept_cycle is not None)
+    await cycles(bench, 2)
+    bench.ops_held = False
+    await cycles(bench, 60)
+    resp.mshrs = 2
+    await bench.drain()
+    bench.check()
+    first = issued_entry(bench, OP_RESTART, block)
+    second = issued_entry(bench, OP_STOP, block)
+    first_results = results_of(bench, first["win"])
+    assert second["cycle"] < first_results[0][0], "the STOP did not follow the RESTART"
+    assert first_results[0][1] == RES_RETRY
+    second_done = results_of(bench, second["win"])[0][0]
+    reissues = issues_of(bench, first["win"])[1:]
+    assert reissues and reissues[0] > second_done, \
+        f"RESTART reissued at {reissues[:1]} before the STOP's result at {second_done}"
+    assert restart.completion[0] == ST_OK and stop.completion[0] == ST_OK
+
+
+@cocotb.test()
+async def test_follow_expire(dut):
+    """A STOP may follow an EXPIRE of its block in flight, while an EXPIRE
+    never follows an operation in flight."""
+    bench = OrderBench(dut, seed=53)
+    resp = bench.responder
+    resp.latency = (5, 5)
+    await bench.start()
+    block = 2 % bench.geometry.blocks
+    slots = [slot_in(bench, block, k) for k in range(2)]
+    bench.arm(slots[0], gen=1, owner=0, deadline=200)
+    bench.arm(slots[1], gen=1, owner=0, deadline=300)
+    bench.ops_held = True
+    bench.expires.append((block, 200))
+    await wait_for(bench, lambda: not bench.expires)
+    stop = bench.send(Command(OPC_STOP, slot=slots[1], gen=1, owner=0))
+    await wait_for(bench, lambda: stop.accept_cycle is not None)
+    bench.expires.append((block, 300))
+    await wait_for(bench, lambda: not bench.expires)
+    await cycles(bench, 2)
+    bench.ops_held = False
+    await bench.drain()
+    bench.check()
+    kinds = [op["kind"] for op in bench.issue_log if op["block"] == block]
+    assert kinds == [OP_EXPIRE, OP_STOP, OP_EXPIRE], kinds
+    expire, follower, last = [op for op in bench.issue_log if op["block"] == block]
+    assert follower["cycle"] < results_of(bench, expire["win"])[0][0], \
+        "the STOP waited for the EXPIRE's result"
+    assert last["cycle"] > results_of(bench, follower["win"])[0][0], \
+        "the second EXPIRE followed the STOP in flight"
+    assert stop.completion[0] == ST_OK
+    assert len(resp.leaf.events) == 1
+
+
+@cocotb.test()
+async def test_restart_behind_issued_restart(dut):
+    """A RESTART never merges into an older one of its handle that is already
+    issued. It follows it in flight, and each keeps its own outcome."""
+    bench = OrderBench(dut, seed=59)
+    resp = bench.responder
+    resp.latency = (6, 6)
+    await bench.start()
+    block = 1
+    slot = slot_in(bench, block, 3 % bench.geometry.d)
+    bench.arm(slot, gen=4, owner=3, deadline=100)
+    first = bench.send(Command(OPC_RESTART, slot=slot, gen=4, owner=3, deadline=500))
+    await wait_for(bench, lambda: any(op["kind"] == OP_RESTART for op in bench.issue_log))
+    second = bench.send(Command(OPC_RESTART, slot=slot, gen=4, owner=3, deadline=600, port=1))
+    await bench.drain()
+    bench.check()
+    assert not bench.retired, f"merge retired gate entries {bench.retired}"
+    restarts = [op for op in bench.issue_log if op["kind"] == OP_RESTART]
+    assert [op["deadline"] for op in restarts] == [500, 600], restarts
+    assert restarts[1]["cycle"] < results_of(bench, restarts[0]["win"])[0][0], \
+        "the second RESTART waited for the first one's result"
+    assert first.completion[0] == ST_OK and second.completion[0] == ST_OK
+    assert resp.leaf.entry(slot).deadline == 600
+
+
+@cocotb.test()
+async def test_expires_with_full_window(dut):
+    """With every command entry taken and the leaf cache taking nothing, the
+    window still admits WIN_EXPIRE EXPIREs, and the next one waits."""
+    bench = OrderBench(dut, seed=61)
+    await bench.start()
+    bench.ops_held = True
+    bench.plug()
+    ports = bench.geometry.ports
+    blocks = bench.geometry.blocks
+    for k in range(WIN_COMMAND + 6):
+        slot = slot_in(bench, (k + 3) % blocks, k % bench.geometry.d)
+        bench.send(Command(OPC_STOP, slot=slot, gen=1, owner=0, port=k % ports))
+    await wait_for(bench, lambda: len(bench.accepted) == WIN_COMMAND)
+    await cycles(bench, 4)
+    assert int(dut.order_ingress_cmd_ready.value) == 0
+    for k in range(WIN_EXPIRE + 1):
+        bench.expires.append(((k * 5 + 1) % blocks, 1000 + k))
+    await wait_for(bench, lambda: len(bench.expires) == 1, limit=40)
+    await cycles(bench, 20)
+    assert len(bench.expires) == 1, f"{len(bench.expires)} EXPIREs still offered"
+    assert int(dut.order_root_expire_ready.value) == 0
+    assert len(bench.accepted) == WIN_COMMAND
+    bench.ops_held = False
+    await bench.drain()
+    bench.check()
+    assert not bench.expires
