@@ -22,6 +22,7 @@ utm_order_deps.sv
 utm_order_issue.sv
 utm_order_entries.sv
 utm_order_cpl.sv
+utm_order_merge.sv
 utm_order.sv
 utm_alloc_count.sv
 utm_alloc.sv

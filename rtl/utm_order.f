@@ -5,4 +5,5 @@ utm_order_deps.sv
 utm_order_issue.sv
 utm_order_entries.sv
 utm_order_cpl.sv
+utm_order_merge.sv
 utm_order.sv

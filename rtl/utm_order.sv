@@ -132,7 +132,6 @@ module utm_order
   logic         [ENTRIES-1:0]                 replay_q;
   logic         [ENTRIES-1:0]                 retried_q;
   logic         [ENTRIES-1:0]                 merged_q;
-  logic         [ENTRIES-1:0]                 tail_q;
   logic         [ENTRIES-1:0]                 cpl_pend_q;
   logic         [ENTRIES-1:0]                 merge_pend_q;
   win_entry_t   [ENTRIES-1:0]                 entry_q;
@@ -323,7 +322,6 @@ module utm_order
   logic [SOURCES-1:0][BLOCK_BITS-1:0] enter_block;
   logic [SOURCES-1:0][   ENTRIES-1:0] enter_same;
   logic [SOURCES-1:0][   SOURCES-1:0] enter_cross;
-  logic [SOURCES-1:0]                 enter_any;
   logic [ENTRIES-1:0]                 take_hit;
   logic [ENTRIES-1:0]                 full_hit;
 
@@ -345,131 +343,52 @@ module utm_order
   assign enter_block[SRC_FENCE] = csr_order_fence.block;
   assign enter_block[SRC_SWEEP] = sweep_order_op.block;
 
-  always_comb begin
-    for (int s = 0; s < SOURCES; s++) begin
-      enter_any[s] = |enter[s];
-    end
-  end
-
-  // The youngest entry of each block holds the tail mark. A joining entry
-  // takes it unless a later source joins the same block in the same cycle.
-  logic [ENTRIES-1:0] tail_d;
-
-  always_comb begin
-    tail_d = tail_q;
-    for (int s = 0; s < SOURCES; s++) begin
-      if (enter_any[s]) begin
-        tail_d &= ~enter_same[s];
-      end
-    end
-    for (int s = 0; s < SOURCES; s++) begin
-      for (int i = 0; i < ENTRIES; i++) begin
-        if (enter[s][i]) begin
-          tail_d[i] = 1'b1;
-          for (int t = s + 1; t < SOURCES; t++) begin
-            if (enter_any[t] && enter_cross[s][t]) begin
-              tail_d[i] = 1'b0;
-            end
-          end
-        end
-      end
-    end
-    if (cmd_wait) begin
-      tail_d &= ~cmd_vector;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tail_q <= '0;
-    end else begin
-      tail_q <= tail_d;
-    end
-  end
-
   // --------------------------------------------------------------------------
-  // RESTART merge
+  // RESTART merge and gate retirement
   // --------------------------------------------------------------------------
 
-  // A RESTART finds the tail of its block at entry and merges one cycle later,
-  // after the handle and owner compare. Both entries sit out issue for that
-  // cycle and block their block, so nothing younger overtakes them. The
-  // younger entry survives, so it keeps its deadline and gate entry.
-  logic          [   ENTRIES-1:0] fresh;
-  logic          [   ENTRIES-1:0] cand_vector;
-  logic                           cand_load;
-  logic          [   ENTRIES-1:0] cand_s1;
-  index_t                         cand_index_s1;
-  index_t                         new_s1;
-  logic          [  GEN_BITS-1:0] new_gen_s1;
-  logic          [    D_BITS-1:0] new_offset_s1;
-  logic          [OWNER_BITS-1:0] new_owner_s1;
-  logic          [ GATE_BITS-1:0] cand_gate_id;
-  win_cpl_slot_t                  cand_slot;
-  logic                           merge_s1;
-  logic          [   ENTRIES-1:0] merge_kill;
-  logic          [   ENTRIES-1:0] merge_new;
-  logic          [   ENTRIES-1:0] hold_s1;
+  logic          [ENTRIES-1:0] cand_s1;
+  logic          [ENTRIES-1:0] merge_kill;
+  logic          [ENTRIES-1:0] merge_new;
+  logic          [ENTRIES-1:0] hold_s1;
+  win_cpl_slot_t               cand_slot;
 
-  always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      fresh[i] = valid_q[i] && state_q[i] == WS_IDLE && entry_q[i].kind == OP_RESTART
-                 && !replay_q[i] && !retried_q[i] && !merged_q[i];
-    end
-  end
-
-  assign cand_vector = tail_q & fresh & enter_same[SRC_CMD];
-  assign cand_load   = cmd_fire && cmd_restart && |cand_vector
-                       && !(enter_any[SRC_EXPIRE] && enter_cross[SRC_CMD][SRC_EXPIRE]);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_s1     <= '0;
-      cand_any_s1 <= 1'b0;
-    end else begin
-      cand_s1     <= cand_load ? cand_vector : '0;
-      cand_any_s1 <= cand_load;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cand_load) begin
-      cand_index_s1 <= encode(cand_vector);
-      new_s1        <= cmd_index;
-      new_gen_s1    <= ingress_order_cmd.handle.gen;
-      new_offset_s1 <= cmd_slot[D_BITS-1:0];
-      new_owner_s1  <= ingress_order_cmd.owner;
-    end
-  end
-
-  assign cand_gate_id = entry_q[cand_index_s1].gate_id;
-  assign cand_slot = '{port: entry_q[cand_index_s1].port, rob: entry_q[cand_index_s1].rob};
-
-  assign merge_s1   = cand_any_s1 && fresh[cand_index_s1]
-                      && entry_q[cand_index_s1].gen == new_gen_s1
-                      && entry_q[cand_index_s1].offset == new_offset_s1
-                      && entry_q[cand_index_s1].owner == new_owner_s1;
-  assign merge_kill = merge_s1 ? cand_s1 : '0;
-  assign merge_new  = merge_s1 ? one_hot(new_s1) : '0;
-  assign hold_s1    = cand_any_s1 ? (cand_s1 | one_hot(new_s1)) : '0;
-
-  // --------------------------------------------------------------------------
-  // Gate retirement
-  // --------------------------------------------------------------------------
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      order_root_retire_valid <= 1'b0;
-    end else begin
-      order_root_retire_valid <= merge_s1 || full_fire;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (merge_s1 || full_fire) begin
-      order_root_retire.gate_id <= merge_s1 ? cand_gate_id : entry_q[wait_head].gate_id;
-    end
-  end
+  utm_order_merge #(
+      .ENTRIES   (ENTRIES),
+      .SOURCES   (SOURCES),
+      .SRC_EXPIRE(SRC_EXPIRE),
+      .SRC_CMD   (SRC_CMD)
+  ) u_merge (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .enter                  (enter),
+      .enter_same             (enter_same),
+      .enter_cross            (enter_cross),
+      .cmd_fire               (cmd_fire),
+      .cmd_restart            (cmd_restart),
+      .cmd_wait               (cmd_wait),
+      .cmd_vector             (cmd_vector),
+      .cmd_index              (cmd_index),
+      .cmd_gen                (ingress_order_cmd.handle.gen),
+      .cmd_offset             (cmd_slot[D_BITS-1:0]),
+      .cmd_owner              (ingress_order_cmd.owner),
+      .full_fire              (full_fire),
+      .full_gate_id           (entry_q[wait_head].gate_id),
+      .valid                  (valid_q),
+      .state                  (state_q),
+      .replay                 (replay_q),
+      .retried                (retried_q),
+      .merged                 (merged_q),
+      .entry                  (entry_q),
+      .cand_s1                (cand_s1),
+      .cand_any_s1            (cand_any_s1),
+      .cand_slot              (cand_slot),
+      .merge_kill             (merge_kill),
+      .merge_new              (merge_new),
+      .hold_s1                (hold_s1),
+      .order_root_retire_valid(order_root_retire_valid),
+      .order_root_retire      (order_root_retire)
+  );
 
   // --------------------------------------------------------------------------
   // Results and fill notices
