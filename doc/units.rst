@@ -221,12 +221,12 @@ handed over after that answer. The window keeps to two rules for this:
   therefore waits in the buffer, always at its head or behind the older
   operation of its own block.
 * An EXPIRE or FENCE_CLEAR is never a follower, because the leaf cache may
-  hold it back for event room. It waits for the results of the older
-  operations of its block.
+  hold it back for event room for any number of cycles. It waits for the
+  results of the older operations of its block.
 
-With one operation a cycle and one block, followers issue every other cycle,
-which matches the leaf cache's rate. Operations of different blocks follow
-each other every cycle.
+A run of operations on one block therefore issues every other cycle, the
+leaf cache's own rate, while operations of different blocks issue every
+cycle.
 
 A RESTART merges only into an older RESTART that is not yet issued (C8 of the
 interface specification), so a RESTART behind an issued one of its handle
