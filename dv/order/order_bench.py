@@ -50,10 +50,10 @@ class Responder:
         self.parked = {}
         self.parked_unsent = {}
         self.replays = {}
-        self.retried = {}
+        self.records = []
+        self.result_log = []
         self.results = deque()
         self.fills = deque()
-        self.position = None
         self.executed = []
         self.issued = []
         self.open_blocks = {}
@@ -63,25 +63,21 @@ class Responder:
         block, win = op["block"], op["win"]
         self.issued.append(op)
 
-        # one operation of a block in the leaf cache, from issue to RES_DONE
-        holder = self.open_blocks.get(block)
-        if holder is not None and holder != win:
-            self.bench.errors.append(f"cycle {cycle}: entry {win} issued on block {block} "
-                                     f"while entry {holder} is open there")
-        self.open_blocks[block] = win
-
-        # Retry shadow: an operation that the window picked before it saw a
-        # RES_RETRY of an older operation of its block is retried too, unless
-        # it is a replay. Retried operations are listed oldest first, and a
-        # reissue is held only by those ahead of it.
-        waiting = self.retried.setdefault(block, [])
-        self.position = next((k for k, (w, _) in enumerate(waiting) if w == win), None)
-        if not op["replay"]:
-            ahead = waiting if self.position is None else waiting[:self.position]
-            if any(v[0] is None or v[0] >= op["picked"] for _, v in ahead):
-                return self.retry(cycle, win, block)
-            if self.position is not None:
-                del waiting[self.position]
+        # Operations of one block may be open together. A RES_RETRY leaves a
+        # record of its block, which retries every later operation of the
+        # block but replays and the retried one itself, until it has been
+        # checked against the first operation handed over after the cycle in
+        # which the window saw that result. A retry by a record leaves none.
+        opened = self.open_blocks.setdefault(block, [])
+        if win not in opened:
+            opened.append(win)
+        shadow = not op["replay"] and any(b == block and w != win
+                                          for b, w, _ in self.records)
+        self.records = [(b, w, v) for b, w, v in self.records
+                        if v[0] is None or v[0] >= cycle]
+        if shadow:
+            self.retries += 1
+            return self.respond(cycle, win, RES_RETRY, block=block)
         if block in self.mshr:
             self.parked[block] = self.parked.get(block, 0) + 1
             self.parked_unsent[block] = self.parked_unsent.get(block, 0) + 1
@@ -129,13 +125,7 @@ class Responder:
     def retry(self, cycle, win, block):
         self.retries += 1
         verdict = [None]
-        waiting = self.retried[block]
-        if self.position is None:
-            waiting.append((win, verdict))
-        elif self.position < len(waiting) and waiting[self.position][0] == win:
-            waiting[self.position] = (win, verdict)
-        else:
-            waiting.insert(self.position, (win, verdict))
+        self.records.append((block, win, verdict))
         self.respond(cycle, win, RES_RETRY, block=block, verdict=verdict)
 
     def respond(self, cycle, win, result, status=0, block=None, verdict=None):
@@ -146,10 +136,13 @@ class Responder:
     def result_due(self, cycle):
         if self.results and self.results[0][0] <= cycle:
             _, win, result, status, block, verdict = self.results.popleft()
+            self.result_log.append((cycle, win, result))
             if result == RES_PARKED:
                 self.parked_unsent[block] -= 1
-            if result == RES_DONE and self.open_blocks.get(block) == win:
-                del self.open_blocks[block]
+            if result == RES_DONE and win in self.open_blocks.get(block, []):
+                self.open_blocks[block].remove(win)
+                if not self.open_blocks[block]:
+                    del self.open_blocks[block]
             if verdict is not None:
                 verdict[0] = cycle
             if not isinstance(status, tuple):
@@ -293,10 +286,14 @@ class OrderBench:
         return command
 
     def plug(self):
-        """Fill the issue register with a STOP of an unused slot on the last block,
-        so that later operations wait in the window while operations are held."""
-        block = self.geometry.blocks - 1
-        return self.send(Command(OPC_STOP, slot=block * self.geometry.d, gen=0, owner=0))
+        """Fill both places of the issue buffer with STOPs of unused slots on the
+        last two blocks, so that later operations wait in the window while
+        operations are held. They use the last ports, which tests fill last."""
+        blocks = self.geometry.blocks
+        ports = self.geometry.ports
+        return [self.send(Command(OPC_STOP, slot=(blocks - 1 - k) * self.geometry.d, gen=0,
+                                  owner=0, port=(ports - 1 - k) % ports))
+                for k in range(2)]
 
     # ------------------------------------------------------------------------
     # Cycle loop
@@ -535,7 +532,7 @@ class OrderBench:
         if self.open:
             errors.append(f"{len(self.open)} commands never completed; last issues "
                           f"{[(op['cycle'], op['win'], op['kind'], op['block'], op['replay']) for op in self.issue_log[-6:]]}, "
-                          f"retried {[(b, v) for b, v in self.responder.retried.items() if v]}")
+                          f"retry records {self.responder.records}")
         for command in self.accepted:
             if command.completion is None:
                 errors.append(f"no completion for {command.opcode:#x} port {command.port} "
