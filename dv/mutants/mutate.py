@@ -44,6 +44,7 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
@@ -390,10 +391,15 @@ def run_mutant(row, wall_seconds, waivers):
     build = subprocess.run(make + [f"compile-{target}"], capture_output=True, text=True)
     if build.returncode != 0:
         return f"FAIL {name}: does not build, remove the row ({folder}/test/{target}/compile.log)"
+    # The test runs in a process group of its own, so that a time-out ends
+    # the simulator too and not only make.
+    test = subprocess.Popen(make + [f"test-{target}"], stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        test = subprocess.run(make + [f"test-{target}"], capture_output=True, text=True,
-                              timeout=wall_seconds)
+        test.communicate(timeout=wall_seconds)
     except subprocess.TimeoutExpired:
+        os.killpg(test.pid, signal.SIGKILL)
+        test.communicate()
         return f"FAIL {name}: test-{target} ran past {wall_seconds} s, not a kill"
     if test.returncode != 0:
         return f"PASS {name}: killed by test-{target}"
