@@ -2,3 +2,4 @@
 -F ../../rtl/build_measure.f
 -F ../../rtl/utm_checkers.f
 utm_perf_probe.sv
+utm_lcache_view.sv
