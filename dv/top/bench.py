@@ -532,6 +532,27 @@ class Bench:
     def read_leaf_block(self, block):
         return self.memory.read(LEAF_BASE + block * self.geo.block_bytes, self.geo.block_bytes)
 
+    def cached_lines(self):
+        """{block: image} of the valid leaf cache lines, read through the
+        simulation-only view bound into utm_top (utm_lcache_view)."""
+        geo = self.geo
+        view = self.dut.u_lcache_view
+        block_bits = (geo.levels - 1) * (geo.d.bit_length() - 1)
+        row_bits = 64 * geo.d
+        valid = str(view.view_line_valid.value)[::-1]
+        blocks = str(view.view_line_block.value)[::-1]
+        rows = str(view.view_line_data.value)[::-1]
+        lines = {}
+        for line in range(geo.cache_blocks):
+            if valid[line] != "1":
+                continue
+            block = int(blocks[line * block_bits:(line + 1) * block_bits][::-1], 2)
+            row = rows[line * row_bits:(line + 1) * row_bits][::-1]
+            self.check(set(row) <= {"0", "1"}, f"cache line {line} of block {block} holds {row[:16]}...")
+            self.check(block not in lines, f"block {block} valid in two cache lines")
+            lines[block] = int(row, 2).to_bytes(geo.block_bytes, "little")
+        return lines
+
     # ------------------------------------------------------------------------
     # Software side of the rings
     # ------------------------------------------------------------------------
@@ -779,12 +800,19 @@ class Bench:
                 blocks.update(range(first, first + max(4096 // geo.block_bytes, 1)))
         for slot in self.model.slot_gen:
             blocks.add(slot // geo.d)
-        bad = self.model.leaf_mismatches(self.read_leaf_block, sorted(blocks))
+
+        # a valid cache line holds the block as the design sees it
+        cached = self.cached_lines()
+        blocks.update(cached)
+
+        def read_block(block):
+            return cached[block] if block in cached else self.read_leaf_block(block)
+
+        bad = self.model.leaf_mismatches(read_block, sorted(blocks))
         for block, problems in bad[:4]:
-            self.log.info("leaf block %d differs (cached?): %s", block, "; ".join(problems[:3]))
-        self.check(len(bad) <= geo.cache_blocks,
-                   f"{len(bad)} leaf blocks disagree with the model, at most "
-                   f"{geo.cache_blocks} can be cached: {bad[:2]}")
+            where = "cached" if block in cached else "memory"
+            self.log.info("leaf block %d differs (%s): %s", block, where, "; ".join(problems[:3]))
+        self.check(not bad, f"{len(bad)} leaf blocks disagree with the model: {bad[:2]}")
 
     def finish(self):
         if self.model is not None:
