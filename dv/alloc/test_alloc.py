@@ -8,6 +8,9 @@ from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from alloc_bench import AllocBench
 from order_model import ARMED, FREE, HARVEST_TAKE, RESERVED
+import watchdog
+
+WATCHDOG_CYCLES = 1_000_000
 
 STASH_DEPTH = 16
 HANDOVER_MAX = 4
@@ -49,7 +52,7 @@ def check(bench):
 # Tests
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_last_free_slot(dut):
     """STARTs back to back at the last free slot get it once, then see FULL."""
     bench = await started(dut, seed=1)
@@ -73,7 +76,7 @@ async def test_last_free_slot(dut):
     assert all(full == 0 for cycle, full in bench.full_seen if cycle < mark)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_generation_and_spread(dut):
     """Slots come back with the generation bumped, and harvests spread over blocks."""
     bench = await started(dut, seed=2)
@@ -114,7 +117,7 @@ async def test_generation_and_spread(dut):
         assert any(gen > 1 for _, _, gen in bench.taken), "no slot was reused"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_resident_first(dut):
     """A resident block with FREE entries is harvested before any descent."""
     bench = await started(dut, seed=3)
@@ -136,7 +139,7 @@ async def test_resident_first(dut):
     check(bench)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_full_occupancy(dut):
     """Every slot is handed out once at 100% occupancy, FULL holds, a STOP refills."""
     bench = await started(dut, seed=4)
@@ -158,7 +161,7 @@ async def test_full_occupancy(dut):
     assert int(dut.alloc_order_full.value) == 1
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_quiet_before_enable(dut):
     """No harvest is asked for before ENABLE is first set, and one pulse of it is
     enough to start harvesting."""
@@ -178,7 +181,7 @@ async def test_quiet_before_enable(dut):
     check(bench)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_back_pressure_and_reset(dut):
     """Harvests under window back-pressure, then a reset in mid-traffic."""
     bench = await started(dut, seed=5)
@@ -211,7 +214,7 @@ async def quiet(bench, count=12):
     await cycles(bench, count)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fenced_only_free_is_full(dut):
     """With free slots left only in a fenced block, FULL rises and the stash drops
     that block's slots, so a START answers FULL rather than waiting."""
@@ -244,7 +247,7 @@ async def test_fenced_only_free_is_full(dut):
     check(bench)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fence_drops_stash(dut):
     """A fence notice drops every stash slot of its block, also those of a harvest
     result that arrives in the same cycle, and the other slots stay."""
@@ -286,7 +289,7 @@ async def test_fence_drops_stash(dut):
     check(bench)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fence_storm(dut):
     """Fences, fence clears, stops and harvests at random, fence notices in the
     same cycle as count changes. The checker compares every count, and no slot of
@@ -318,7 +321,7 @@ async def test_fence_storm(dut):
     assert bench.total_free() >= 0
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_sweep_reads(dut):
     """Sweep reads of every row answer, in order, which blocks hold fewer than D
     FREE entries or are fenced."""
@@ -346,7 +349,7 @@ async def test_sweep_reads(dut):
     assert all(a[0] > r[0] for r, a in zip(bench.sweep_reads, bench.sweep_answers))
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_sweep_reads_under_traffic(dut):
     """Sweep reads compete with descents and count changes and are still served;
     answers after the traffic stops match the leaf."""
@@ -380,7 +383,7 @@ async def test_sweep_reads_under_traffic(dut):
     check(bench)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fenced_line_skipped(dut):
     """A resident line whose block is fenced is never harvested, although its
     notice shows FREE entries. After the fence clear the block is harvested first."""
@@ -409,7 +412,7 @@ async def test_fenced_line_skipped(dut):
     check(bench)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fenced_harvest_silent(dut):
     """A harvest in flight to a block that is then fenced may bring no result.
     The allocator stops waiting for it, so FULL still rises when the only free
@@ -443,7 +446,7 @@ async def test_fenced_harvest_silent(dut):
 # Handover
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_handover(dut):
     """Slots handed over by STOPs reach the stash with the generation bumped,
     change no count, and credits stay within HANDOVER_MAX."""
@@ -478,7 +481,7 @@ async def test_handover(dut):
             assert gen == 42, f"slot {slot} handed out with generation {gen}, expected 42"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_handover_fenced(dut):
     """A fence drops the handed-over slots of its block from the stash, also one
     that arrives in the same cycle as the fence notice. A STOP of the fenced
@@ -544,7 +547,7 @@ async def watch_stash(bench, record):
         await RisingEdge(bench.dut.clk)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_stash_room(dut):
     """With the window taking nothing, harvests answered with four slots each
     and the handover credits returned with slots, the stash fills to its depth

@@ -13,6 +13,9 @@ from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotbext.axi import AxiBus, AxiRam
 
 from axim_slave import DECERR, OKAY, SLVERR, ReorderMemory
+import watchdog
+
+WATCHDOG_CYCLES = 1_000_000
 
 D = int(os.environ.get("UTM_D", "32"))
 BEAT = 64
@@ -229,7 +232,7 @@ def block_address(index):
 # Tests
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_bursts_on_ram(dut):
     """Writebacks, event and producer writes, then fills, on AxiRam with pauses."""
     tb = Tb(dut, 1)
@@ -271,7 +274,7 @@ async def test_bursts_on_ram(dut):
         tb.check_fill(grouped[index], block_address(index))
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_reads_out_of_order(dut):
     """16 fills in flight, answered out of order across IDs."""
     tb = Tb(dut, 2)
@@ -295,7 +298,7 @@ async def test_reads_out_of_order(dut):
     assert mem.max_reads == 16, f"only {mem.max_reads} reads were in flight at once"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_interleaved_writers(dut):
     """Both write clients at once with back-pressure: no interleaved bursts, fair grants."""
     tb = Tb(dut, 3)
@@ -321,7 +324,7 @@ async def test_interleaved_writers(dut):
     assert sources[:8].count("lc") >= 3, f"grants not shared at the start: {sources[:8]}"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_error_responses(dut):
     """SLVERR and DECERR reach the client that made the transfer."""
     tb = Tb(dut, 4)
@@ -351,7 +354,7 @@ async def test_error_responses(dut):
     assert got == want, f"event queue responses {got}"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_reset_in_traffic(dut):
     """Reset in mid-burst, then a clean run from the first cycle after it."""
     tb = Tb(dut, 5)

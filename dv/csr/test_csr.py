@@ -13,6 +13,9 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 from csr_model import (COUNT_BITS, COUNTER_REGS, ERR_EVENT, ERR_FILL, ERR_PROD, ERR_WRITEBACK,
                        GLOBAL_REGS, OKAY, OWNER_REGS, RING_IDX_BITS, RING_REGS, SLVERR, UNMAPPED,
                        CsrModel, Geometry, global_address, owner_address)
+import watchdog
+
+WATCHDOG_CYCLES = 1_000_000
 
 RING_STATE_BITS = 2 * RING_IDX_BITS + 1
 OWNER_BITS = 6
@@ -359,7 +362,7 @@ async def cycles(dut, count):
 # Tests
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_reset_values(dut):
     """Every register reads its reset value, and the outputs match."""
     tb = CsrTb(dut, seed=1)
@@ -374,7 +377,7 @@ async def test_reset_values(dut):
     assert not tb.ring_resets, f"ring restart pulses after reset: {tb.ring_resets}"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_ring_restart(dut):
     """Every accepted ring register write pulses its owner's restart, also
     when it writes the value already held."""
@@ -397,7 +400,7 @@ async def test_ring_restart(dut):
     tb.check_outputs()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_read_write(dut):
     """Every writable register takes random values, reads them back and drives its output."""
     tb = CsrTb(dut, seed=2)
@@ -424,7 +427,7 @@ async def test_read_write(dut):
         tb.check_outputs()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_refusals(dut):
     """Refused writes answer SLVERR and change nothing."""
     tb = CsrTb(dut, seed=3)
@@ -474,7 +477,7 @@ async def test_refusals(dut):
     tb.check_outputs()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_now_write(dut):
     """NOW takes a write only while ENABLE is clear and the root is idle, and
     passes the value to the root once."""
@@ -514,7 +517,7 @@ async def test_now_write(dut):
     assert int(result.resp) == SLVERR and not tb.now_writes
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_unmapped(dut):
     """Unmapped addresses answer SLVERR to reads and writes."""
     tb = CsrTb(dut, seed=4)
@@ -530,7 +533,7 @@ async def test_unmapped(dut):
     tb.check_outputs()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_live_values(dut):
     """Time base, root, init state, counts and ring indices read from their inputs."""
     tb = CsrTb(dut, seed=5)
@@ -555,7 +558,7 @@ async def test_live_values(dut):
                 await tb.check_read(owner_address(owner, name))
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_cons_index(dut):
     """Consumer-index writes are forwarded, and refusals answer SLVERR."""
     tb = CsrTb(dut, seed=6)
@@ -588,7 +591,7 @@ async def test_cons_index(dut):
     assert await tb.check_write(owner_address(0, "CONS_INDEX"), 9) == OKAY
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_first_cycle(dut):
     """Ready is low in reset, and accesses from the first cycle after reset are answered."""
     tb = CsrTb(dut, seed=7)
@@ -636,7 +639,7 @@ async def check_error_log(tb):
     assert int(tb.dut.irq_error.value) == want, f"irq_error {int(tb.dut.irq_error.value)}"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_error_log(dut):
     """Errors of both sources, also in one cycle and in the cycle of a clear:
     the log holds the first since the last clear, the count every one."""
@@ -684,7 +687,7 @@ async def test_error_log(dut):
     assert int(dut.irq_error.value) == 0
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_error_count_saturates(dut):
     """ERR_COUNT stops at 2^32 - 1."""
     tb = CsrTb(dut, seed=22)
@@ -700,7 +703,7 @@ async def test_error_count_saturates(dut):
     assert tb.model.err_count == 0xFFFFFFFF
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_owner_counters(dut):
     """Reports of STARTs, STOPs, EXPIRED events and discarded events reach
     the owner's four counters, with reports from both sources in one cycle."""
@@ -721,7 +724,7 @@ async def test_owner_counters(dut):
     assert any(tb.model.counters[0].values())
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fence_clear(dut):
     """A FENCE_CLEAR write goes to the window, answered only after the
     handshake, with block bits at and above BLOCK_BITS dropped."""
@@ -741,7 +744,7 @@ async def test_fence_clear(dut):
         assert await tb.check_write(address, index) == OKAY
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_sweep_ctrl(dut):
     """SWEEP_CTRL refusals, the start pulse and SWEEP_STATUS."""
     tb = CsrTb(dut, seed=25)
@@ -782,7 +785,7 @@ async def test_sweep_ctrl(dut):
     await tb.check_read(address)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_sweep_back_to_back(dut):
     """A second SWEEP_CTRL write right after the first response is refused
     while the sweep shows busy from the cycle after the start pulse."""
@@ -803,7 +806,7 @@ async def test_sweep_back_to_back(dut):
     assert int((await second).resp) == SLVERR
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_ring_fail(dut):
     """A failed ring clears its owner's enable and shows in RING_STATUS."""
     tb = CsrTb(dut, seed=27)
@@ -827,7 +830,7 @@ async def test_ring_fail(dut):
     tb.check_outputs()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_now_ingress_busy(dut):
     """A NOW write is refused while a command is inside ingress and accepted
     once every response has left."""

@@ -9,6 +9,9 @@ from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 from csr_model import OKAY, SLVERR, Geometry, global_address, owner_address
+import watchdog
+
+WATCHDOG_CYCLES = 1_000_000
 
 OPC_STOP = 0x02
 ST_STALE = 0x06
@@ -94,7 +97,7 @@ async def cycles(dut, count):
         await RisingEdge(dut.clk)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_now_while_command_inside(dut):
     """A NOW write is refused while a command is inside ingress, in the
     window or held at its port, and accepted once every response has left."""

@@ -13,6 +13,9 @@ from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
 from evq_model import (COUNT_BITS, EXPIRED, LOST, RING_IDX_BITS, Owner, cons_write,
                        event_bytes)
+import watchdog
+
+WATCHDOG_CYCLES = 1_000_000
 
 D = int(os.environ.get("UTM_D", "32"))
 OWNERS = int(os.environ.get("UTM_OWNERS", "64"))
@@ -463,7 +466,7 @@ async def new_tb(dut, seed):
 # Tests
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_many_owners(dut):
     """Events of every owner with rings wrapping, memory back-pressure and
     skewed responses; consumption keeps each ring within its size."""
@@ -488,7 +491,7 @@ async def test_many_owners(dut):
         await tb.consume(index)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fill_to_quota(dut):
     """A ring filled exactly to its size, with indices modulo twice the size."""
     tb = Tb(dut, 2)
@@ -517,7 +520,7 @@ async def test_fill_to_quota(dut):
     assert not await tb.consume(0, 0), "an unchanged index must be accepted"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_room(dut):
     """Room means D more events can be taken while memory is stalled."""
     tb = Tb(dut, 3)
@@ -548,7 +551,7 @@ async def test_room(dut):
     assert int(dut.evq_lcache_room.value), "room did not return"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_moderation_count(dut):
     """The interrupt rises when the counted events reach the moderation count."""
     tb = Tb(dut, 4)
@@ -577,7 +580,7 @@ async def test_moderation_count(dut):
     tb.check_quiet()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_moderation_timeout(dut):
     """One counted event raises the interrupt after the moderation ticks."""
     tb = Tb(dut, 5)
@@ -603,7 +606,7 @@ async def test_moderation_timeout(dut):
     tb.check_quiet()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_write_errors(dut):
     """An error on an event write marks the ring failed, discards its
     events and traffic of the other owners goes on."""
@@ -621,7 +624,7 @@ async def test_write_errors(dut):
     assert bad.discarded() == 3
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_ring_change(dut):
     """The restart pulse zeroes the owner's indices and interrupt count, for
     new ring registers and for a rewrite of the same values."""
@@ -669,7 +672,7 @@ async def test_ring_change(dut):
     assert tb.memory.read(again.base, 32) == b"".join(again.sent), "rewrite did not restart at slot 0"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_ring_change_clears_count(dut):
     """Events consumed before their writeback is answered are counted after
     the consumer-index write, and the restart pulse must clear that count."""
@@ -699,7 +702,7 @@ async def test_ring_change_clears_count(dut):
     tb.check_quiet()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_reset_in_traffic(dut):
     """Reset with events in every stage, then a clean run."""
     tb = await new_tb(dut, 8)
@@ -730,7 +733,7 @@ async def test_reset_in_traffic(dut):
     tb.check_quiet()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_reset_with_interrupts(dut):
     """Reset in mid-traffic with interrupts raised, counts and ages running and
     writebacks in flight, and random inputs while in reset. No interrupt rises
@@ -860,7 +863,7 @@ def flushed_owner(tb, index):
     return unconsumed
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fail_after_writeback(dut):
     """An event write fails after an OKAY writeback: PROD_INDEX stays at that
     writeback, every later event is discarded with its quota, and a ring
@@ -907,7 +910,7 @@ async def test_fail_after_writeback(dut):
     tb.check_quiet()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fail_on_writeback(dut):
     """A producer-index write fails: kind 4 with PROD_ADDR, and every event
     of the owner is discarded, written or not."""
@@ -928,7 +931,7 @@ async def test_fail_on_writeback(dut):
     assert tb.ring_state(index)["prod"] == 0
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fail_while_others_flow(dut):
     """A failed ring waits for a slow response before its discard, and the
     events of other owners, LOST ones too, are written meanwhile."""
@@ -956,7 +959,7 @@ async def test_fail_while_others_flow(dut):
     assert bad.discarded() == 21 if other == 0 else 11
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_flush(dut):
     """A flush drains the owner's events, waits for every response, zeroes
     the indices and releases the unconsumed events once."""
@@ -1003,7 +1006,7 @@ async def test_flush(dut):
     tb.check_quiet()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_flush_failed(dut):
     """A flush of a failed ring releases the events below PROD_INDEX, and the
     discard comes first."""
@@ -1028,7 +1031,7 @@ async def test_flush_failed(dut):
     assert discarded == 8 - covered
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_random_failures(dut):
     """Random event and writeback errors on some owners under traffic of all,
     then a flush of every owner."""
@@ -1069,7 +1072,7 @@ async def test_random_failures(dut):
         assert tb.ring_state(index)["prod"] == 0 and tb.ring_state(index)["cons"] == 0
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_reset_in_flush(dut):
     """Reset while a flush waits for slow responses and a failed ring waits
     for its discard; a flush asked in the first cycle after reset is taken."""
@@ -1121,7 +1124,7 @@ async def test_reset_in_flush(dut):
     tb.check_quiet()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_late_discards(dut):
     """Events that reach a failed ring while its discard reports are held
     back by a consumer-index write and by EXPIRED responses of another owner
@@ -1155,7 +1158,7 @@ async def test_late_discards(dut):
     assert grouped, "late events were never counted together"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_flush_behind_stall(dut):
     """Events of the owner still buffered behind another owner's stalled
     write are drained before the flush ends."""

@@ -10,6 +10,9 @@ from ingress_model import (OPC_RESTART, OPC_START, OPC_STOP, ST_BAD_HANDLE, ST_B
                            ST_BAD_OWNER, ST_FENCED, ST_FULL, ST_HORIZON, ST_NOT_OWNER, ST_OK,
                            ST_QUOTA, ST_STALE, Command)
 from ingress_tb import IngressTb
+import watchdog
+
+WATCHDOG_CYCLES = 1_000_000
 
 
 async def cycles(tb, count):
@@ -30,7 +33,7 @@ def open_owners(tb):
 # Statuses
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_statuses(dut):
     """Every ingress status and the order of the checks."""
     tb = IngressTb(dut, seed=11)
@@ -82,7 +85,7 @@ async def test_statuses(dut):
     assert tb.responses[0] == len(plan)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_window_statuses(dut):
     """Completion statuses and handles, out of order, with the releases of STOP and FULL."""
     tb = IngressTb(dut, seed=12)
@@ -158,7 +161,7 @@ async def random_traffic(tb, per_port, seed_statuses=True):
             tb.send[port].append(random_command(tb, rnd, port, index))
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_all_ports(dut):
     """Random traffic on all ports, back-pressure everywhere, out-of-order completions."""
     tb = IngressTb(dut, seed=21)
@@ -172,7 +175,7 @@ async def test_all_ports(dut):
     assert sum(tb.responses) == per_port * tb.ports
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_response_backpressure(dut):
     """A stalled response stream fills its reorder buffer and stops only its own port."""
     tb = IngressTb(dut, seed=22)
@@ -195,7 +198,7 @@ async def test_response_backpressure(dut):
     assert tb.responses == [60] * tb.ports
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_wrr_weights(dut):
     """Grant shares follow the weights over a long saturated run at one command per cycle."""
     tb = IngressTb(dut, seed=31)
@@ -230,7 +233,7 @@ async def test_wrr_weights(dut):
 # Quota
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_quota(dut):
     """Quota taken back to back and released by completions and the event queue at once."""
     tb = IngressTb(dut, seed=41)
@@ -284,7 +287,7 @@ async def test_quota(dut):
     assert tb.model.count[0] == 2
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_quota_shared_owner(dut):
     """All ports start timers of one owner back to back, and exactly the quota passes."""
     tb = IngressTb(dut, seed=42)
@@ -310,7 +313,7 @@ async def test_quota_shared_owner(dut):
 # Gate entries
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_gate(dut):
     """Inserts wait for a gate entry, and failed inserts take none."""
     tb = IngressTb(dut, seed=51)
@@ -339,7 +342,7 @@ async def test_gate(dut):
 # Ready gating and reset
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_ready_gating(dut):
     """Ready stays low before init and while disabled, and buffered commands still finish."""
     tb = IngressTb(dut, seed=61)
@@ -378,7 +381,7 @@ async def test_ready_gating(dut):
     tb.finish()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_reset_in_traffic(dut):
     """Reset in mid-traffic clears everything, and a command in the first cycle is served."""
     tb = IngressTb(dut, seed=71)
@@ -409,7 +412,7 @@ async def test_reset_in_traffic(dut):
 # Commands in flight, counter reports and sweep releases
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_flight_levels(dut):
     """Idle and per-owner busy follow every command from acceptance to its
     response, including one held by a stalled response stream."""
@@ -457,7 +460,7 @@ async def test_flight_levels(dut):
     assert tb.idle_low_seen and 0 in tb.busy_seen
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_counter_reports(dut):
     """One report for each START or STOP that completes OK, none for others."""
     tb = IngressTb(dut, seed=82)
@@ -471,7 +474,7 @@ async def test_counter_reports(dut):
     assert starts and stops, f"{starts} STARTs and {stops} STOPs reported"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_sweep_release(dut):
     """Releases from the sweep meet those of the event queue and of
     completions in one cycle, for one owner and for two."""

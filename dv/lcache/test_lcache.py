@@ -11,6 +11,9 @@ from lcache_model import (ENT_ARMED, ENT_FREE, ENT_RESERVED, ENT_UNWRITTEN, ERR_
                           EV_LOST, Entry, OP_EXPIRE, OP_FENCE_CLEAR, OP_HARVEST, OP_REBUILD,
                           OP_RESTART, OP_START, OP_STOP, OP_SWEEP, RES_DONE, RES_PARKED,
                           RES_RETRY, ST_FENCED, ST_OK, ST_STALE)
+import watchdog
+
+WATCHDOG_CYCLES = 1_000_000
 
 OWNER = 3
 GEN = 5
@@ -75,7 +78,7 @@ async def started(dut, **options):
 # ----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_hits(dut):
     env = await started(dut)
     block = 1
@@ -116,7 +119,7 @@ async def test_hits(dut):
     assert len(starts) == 1, "hits caused reads"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_handover(dut):
     """A STOP with handover reserves its own slot or a FREE one of its block and
     sends no count change. A miss, a stale handle or a retry returns the credit
@@ -147,7 +150,7 @@ async def test_handover(dut):
     assert any(chosen != own for _, chosen, own in env.handed), "never handed a FREE slot"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_hit_rate(dut):
     env = await started(dut)
     block = 2
@@ -170,7 +173,7 @@ async def test_hit_rate(dut):
 # ----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_miss_merge_replay(dut):
     env = await started(dut, read_latency=80)
     block = 3
@@ -199,7 +202,7 @@ async def test_miss_merge_replay(dut):
         assert results_of(env, op) == [RES_PARKED, RES_DONE]
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_mshr_limits(dut):
     env = await started(dut, read_latency=30)
     blocks = [10 + n for n in range(18)]
@@ -232,7 +235,7 @@ async def test_mshr_limits(dut):
     assert blocks[16] in [item[2] for item in env.events("ar")], "prefetch not read"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_retry_shadow(dut):
     env = await started(dut, read_latency=30)
     fillers = [40 + n for n in range(14)]
@@ -265,7 +268,7 @@ async def test_retry_shadow(dut):
     assert finished[id(older)][1] == ST_OK and finished[id(younger)][1] == ST_OK
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_retry_shadow_pinned(dut):
     env = await started(dut, read_latency=30)
     block = 7
@@ -311,7 +314,7 @@ async def pin(env, blocks):
         await env.wait_until(lambda: is_resident(env, block), 400)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_protect_limit(dut):
     env = await started(dut, read_latency=30)
     blocks = same_set(env, 2, 5)
@@ -333,7 +336,7 @@ async def test_protect_limit(dut):
     await env.drain()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_protect_release(dut):
     env = await started(dut, read_latency=30)
     blocks = same_set(env, 3, 9)
@@ -384,7 +387,7 @@ async def test_protect_release(dut):
     await env.drain()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_prefetch_after_hit(dut):
     env = await started(dut, read_latency=15)
     blocks = same_set(env, 1, 4)
@@ -416,7 +419,7 @@ async def test_prefetch_after_hit(dut):
 # ----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_evictions(dut):
     env = await started(dut, read_latency=25, write_latency=40)
     env.w_ready_chance = 0.6
@@ -456,12 +459,12 @@ async def test_evictions(dut):
             assert (strb >> first) & 0xFF == 0, f"strobes {strb:#x} cover entry 0"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_writeback_outstanding(dut):
     await writeback_outstanding(dut, error=False)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_writeback_outstanding_slverr(dut):
     await writeback_outstanding(dut, error=True)
 
@@ -519,7 +522,7 @@ async def writeback_outstanding(dut, error):
 # ----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_event_backpressure(dut):
     env = await started(dut, read_latency=20)
     block = 5
@@ -589,7 +592,7 @@ async def random_traffic(env, blocks, count):
             await RisingEdge(env.dut.clk)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_random(dut):
     env = await started(dut, read_latency=60, write_latency=90)
     env.event_ready_chance = 0.7
@@ -602,7 +605,7 @@ async def test_random(dut):
     env.check_memory(blocks)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_reset_mid_traffic(dut):
     env = await started(dut, read_latency=40, write_latency=40)
     blocks = list(range(env.geo.cache_blocks + 4))
@@ -621,7 +624,7 @@ async def test_reset_mid_traffic(dut):
     env.check_memory(blocks)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_miss_throughput(dut):
     env = await started(dut, read_latency=200, write_latency=200)
     rng = env.rng
@@ -665,7 +668,7 @@ async def fenced_block(env, block, entries):
     assert block in env.model.fenced
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fill_error_fence(dut):
     env = await started(dut, read_latency=30)
     block = 6
@@ -705,7 +708,7 @@ async def test_fill_error_fence(dut):
     assert results_of(env, stop) == [RES_DONE] and statuses_of(env, stop) == [ST_FENCED]
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_handover_fenced(dut):
     """A STOP with handover of a fenced block answers FENCED and returns its
     credit with no slot, whether it parked on the failed fill or came later.
@@ -740,7 +743,7 @@ async def test_handover_fenced(dut):
     assert len(env.handed) == 1 and env.handed[0][0] == block, f"handed {env.handed}"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fence_clear(dut):
     env = await started(dut, read_latency=30)
 
@@ -793,7 +796,7 @@ async def test_fence_clear(dut):
     env.check_memory([block])
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_sweep_rebuild(dut):
     env = await started(dut, read_latency=30)
     block = 4
@@ -830,7 +833,7 @@ async def test_sweep_rebuild(dut):
     assert env.outcomes[id(rebuild)].update["valid"] == 0
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_lost_start_backpressure(dut):
     """STARTs into a fenced block while the event queue stalls: each leaves
     as one LOST event and none is retried."""
@@ -848,7 +851,7 @@ async def test_lost_start_backpressure(dut):
     assert len(lost) == env.geo.d
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_reset_clears_fences(dut):
     """A reset clears every fence. An operation offered in the first cycle
     after reset waits for the walk and then reads its block."""

@@ -11,6 +11,7 @@ from lcache_env import COMMAND_MSHRS, NOW, LcacheEnv, coverage_holes
 from lcache_ref import (ARMED, ERR_FILL, ERR_WRITEBACK, FREE, OP_EXPIRE, OP_FENCE_CLEAR,
                         OP_HARVEST, OP_RESTART, OP_START, OP_STOP, RES_DONE, RES_PARKED,
                         RES_RETRY, RESERVED, ST_FENCED, ST_OK, ST_STALE, entry_fields)
+import watchdog
 
 # A fill that waits this long behind retried operations is starved. The bound
 # is several times the depth of the pipeline and far below a memory latency.
@@ -29,6 +30,7 @@ class LcacheTest(uvm_test):
         bench.limit = 150_000
         bench.plant()
         await bench.start()
+        watchdog.start(bench.dut.clk, bench.limit, type(self).__name__)
         bench.dut._log.info("%s, %d hot blocks", bench.g, len(bench.hot))
         await self.scenario(bench)
         await bench.drain()

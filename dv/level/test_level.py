@@ -8,6 +8,9 @@ import random
 import cocotb
 
 from level_bench import LevelBench
+import watchdog
+
+WATCHDOG_CYCLES = 1_000_000
 
 HORIZON = (1 << 31) - 1
 
@@ -29,7 +32,7 @@ def some_rows(bench, count):
 # ----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_init_clears_rows(dut):
     """Every row is invalid after reset, even when it held entries before."""
     bench = await bench_for(dut)
@@ -63,7 +66,7 @@ async def test_init_clears_rows(dut):
 # ----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_same_row_back_to_back(dut):
     """Pairs of updates to one row at every spacing through the pipeline."""
     bench = await bench_for(dut)
@@ -102,7 +105,7 @@ async def test_same_row_back_to_back(dut):
         await bench.drain()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_same_entry_every_cycle(dut):
     """One entry rewritten every cycle, alone and next to a fixed minimum."""
     bench = await bench_for(dut)
@@ -135,7 +138,7 @@ async def test_same_entry_every_cycle(dut):
 # ----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_invalid_entries(dut):
     """Invalid entries lose every compare, and an empty row sends invalid."""
     bench = await bench_for(dut)
@@ -156,7 +159,7 @@ async def test_invalid_entries(dut):
     assert bench.received == 7
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_ties(dut):
     """Equal deadlines go to the lower position, and a new index on the same
     entry changes the slot."""
@@ -178,7 +181,7 @@ async def test_ties(dut):
     assert bench.received == (4 if g.d == 4 else 6)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_time_wrap(dut):
     """Keys stay ordered while now crosses the 32-bit wrap."""
     bench = await bench_for(dut)
@@ -204,7 +207,7 @@ async def test_time_wrap(dut):
 # ----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_markers(dut):
     """Pop and gate markers leave in arrival order, alone or with updates."""
     bench = await bench_for(dut)
@@ -228,7 +231,7 @@ async def test_markers(dut):
     assert bench.markers_in == bench.markers_out
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_sustained_rate(dut):
     """One message every cycle, every answer at the fixed latency."""
     bench = await bench_for(dut)
@@ -253,7 +256,7 @@ async def test_sustained_rate(dut):
 # ----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_reset_mid_traffic(dut):
     """A reset drops every message in flight and clears the rows."""
     bench = await bench_for(dut)
@@ -273,7 +276,7 @@ async def test_reset_mid_traffic(dut):
     await bench.drain()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_prefetch_reads(dut):
     """Reads return stored rows with full slots and take only idle cycles."""
     bench = await bench_for(dut)

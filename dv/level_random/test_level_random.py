@@ -9,6 +9,7 @@ from pyuvm import uvm_test
 
 from level_env import LevelEnv, coverage_holes
 from level_ref import LevelGeometry
+import watchdog
 
 
 def knobs(bench, **changes):
@@ -44,6 +45,7 @@ class LevelTest(uvm_test):
         bench.limit = 200_000
         bench.now = self.now_start
         await bench.start()
+        watchdog.start(bench.dut.clk, bench.limit, type(self).__name__)
         bench.dut._log.info("%s, seed %d", bench.g, cocotb.RANDOM_SEED)
         await self.scenario(bench)
         rows = await bench.check_quiescent()

@@ -10,6 +10,9 @@ from order_bench import Command, OrderBench
 from order_model import (OP_EXPIRE, OP_FENCE_CLEAR, OP_REBUILD, OP_RESTART, OP_STOP, OP_SWEEP,
                          OPC_RESTART, OPC_START, OPC_STOP, ST_FENCED, ST_FULL, ST_OK, ST_STALE,
                          handle_of)
+import watchdog
+
+WATCHDOG_CYCLES = 1_000_000
 
 
 async def cycles(bench, count):
@@ -33,7 +36,7 @@ def slot_in(bench, block, offset):
 # Per-block order
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_block_order_with_parks(dut):
     """Commands on a few blocks that miss, park, replay and retry keep block order."""
     bench = OrderBench(dut, seed=3)
@@ -63,7 +66,7 @@ async def test_block_order_with_parks(dut):
     assert any(op["replay"] for op in bench.issue_log), "no replay was issued"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_retry_under_backpressure(dut):
     """A retried operation is never overtaken by a younger one of its block that
     waited in the issue register while the leaf cache held ready low."""
@@ -97,7 +100,7 @@ async def test_retry_under_backpressure(dut):
     bench.check()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_issue_rate(dut):
     """Operations of different blocks issue in consecutive cycles, while those of
     one block wait for the RES_DONE of the one before."""
@@ -157,7 +160,7 @@ async def expire_race(bench, opcode, command_first, same_cycle):
     return command
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_expire_against_stop_and_restart(dut):
     """EXPIRE meets STOP or RESTART in one cycle and in either order, on a hit and
     on a miss."""
@@ -182,7 +185,7 @@ async def test_expire_against_stop_and_restart(dut):
         await cycles(bench, 2)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_restart_expire_restart(dut):
     """RESTART, EXPIRE, RESTART on one block never merge across the EXPIRE."""
     bench = OrderBench(dut, seed=7)
@@ -208,7 +211,7 @@ async def test_restart_expire_restart(dut):
     assert first.completion[0] == ST_OK and second.completion[0] == ST_STALE
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_restart_expire_restart_same_cycle(dut):
     """An EXPIRE entering with the younger RESTART sits between the two RESTARTs."""
     bench = OrderBench(dut, seed=8)
@@ -238,7 +241,7 @@ async def test_restart_expire_restart_same_cycle(dut):
 # RESTART coalescing
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_restart_merge(dut):
     """Adjacent RESTARTs merge: one leaf write, two completions, the older gate retired."""
     bench = OrderBench(dut, seed=9)
@@ -268,7 +271,7 @@ async def test_restart_merge(dut):
     assert bench.responder.leaf.entry(slot).deadline == 600
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_restart_no_merge(dut):
     """RESTARTs of another handle, another owner or with an operation between stay apart."""
     bench = OrderBench(dut, seed=11)
@@ -299,7 +302,7 @@ async def test_restart_no_merge(dut):
     assert len(bench.issue_log) == len(plan) + 1
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_merge_chain(dut):
     """Three adjacent RESTARTs: the first pair merges, the third stays apart."""
     bench = OrderBench(dut, seed=13)
@@ -324,7 +327,7 @@ async def test_merge_chain(dut):
 # Full window
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_window_full_of_starts(dut):
     """STARTs waiting for slots fill the window, and HARVEST and EXPIRE still enter."""
     bench = OrderBench(dut, seed=15)
@@ -352,7 +355,7 @@ async def test_window_full_of_starts(dut):
     assert sum(s.completion[0] == ST_OK for s in starts) == slots
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_starts_full(dut):
     """With the stash empty and no free slot, waiting STARTs complete FULL and retire."""
     bench = OrderBench(dut, seed=17)
@@ -372,7 +375,7 @@ async def test_starts_full(dut):
 # Fences and fence clear
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fence_clear_order(dut):
     """STOP, FENCE_CLEAR, STOP on one fenced block: the first answers FENCED, the
     clear runs in block order and delivers the timer LOST, the second answers STALE."""
@@ -400,7 +403,7 @@ async def test_fence_clear_order(dut):
     assert sorted(bench.responder.leaf.lost) == [(slot, 5, 300), (other, 6, 310)]
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fence_entry_held(dut):
     """A full window still admits a fence clear into its held entry. Commands never
     take that entry, and a second fence clear waits until the first has run."""
@@ -430,7 +433,7 @@ async def test_fence_entry_held(dut):
     assert len(clears) == 2 and all(op["block"] == block for op in clears)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fenced_start_completes(dut):
     """A START whose slot lies in a fenced block completes OK at window entry, and
     its leaf write goes to the leaf cache, which turns it into a LOST event."""
@@ -452,7 +455,7 @@ async def test_fenced_start_completes(dut):
 # Sweeps
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_sweep_limit_and_done(dut):
     """At most four sweep operations sit in the window. Each completes once on
     the done port with the freed count, and fenced for a fenced block."""
@@ -481,7 +484,7 @@ async def test_sweep_limit_and_done(dut):
     assert any(freed > 0 for _, freed in bench.sweep_done), "no ARMED entry freed"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_sweep_block_order(dut):
     """A sweep is ordered with the commands of its block: a STOP before it stops
     the timer, a STOP after it finds the slot freed and answers STALE."""
@@ -506,7 +509,7 @@ async def test_sweep_block_order(dut):
     assert kinds[-2:] == [OP_SWEEP, 1] or kinds == [1, OP_SWEEP, 1], f"block order {kinds}"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_sweep_and_commands_share(dut):
     """A steady sweep stream and a steady command stream both progress, and an
     EXPIRE still enters while sweeps fill their share."""
@@ -568,7 +571,7 @@ async def random_stream(bench, count, blocks):
         raise
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_random_hits(dut):
     """Random commands, expiries and harvests with back-pressure and no misses."""
     bench = OrderBench(dut, seed=19)
@@ -580,7 +583,7 @@ async def test_random_hits(dut):
     bench.check()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_random_misses(dut):
     """Random commands on blocks that miss, park, fill and retry."""
     bench = OrderBench(dut, seed=21)
@@ -602,7 +605,7 @@ async def test_random_misses(dut):
 # Reset
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_reset_in_traffic(dut):
     """A reset in mid-traffic empties the window, and a command in the first cycle works."""
     bench = OrderBench(dut, seed=23)
@@ -632,7 +635,7 @@ async def test_reset_in_traffic(dut):
 # Handover credits
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_handover_credits(dut):
     """The window holds at most HANDOVER_MAX credits and attaches one to each
     STOP it issues while it holds any, and to nothing else."""

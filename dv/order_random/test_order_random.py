@@ -9,6 +9,7 @@ from pyuvm import uvm_test
 
 from order_env import OrderEnv, coverage_holes
 from order_ref import OPC_RESTART, OPC_START, OPC_STOP
+import watchdog
 
 
 class OrderTest(uvm_test):
@@ -22,6 +23,7 @@ class OrderTest(uvm_test):
         bench = self.env.bench
         bench.limit = 120_000
         await bench.start()
+        watchdog.start(bench.dut.clk, bench.limit, type(self).__name__)
         bench.dut._log.info("%s, hot blocks %s", bench.g, bench.hot_blocks)
         await self.scenario(bench)
         await bench.drain()

@@ -142,4 +142,13 @@ module tb_utm_ram_1rw;
     $finish;
   end
 
+  // --------------------------------------------------------------------------
+  // Watchdog
+  // --------------------------------------------------------------------------
+
+  initial begin
+    repeat (2 * (CYCLES + DEPTH) + 100) @(posedge clk);
+    $fatal(1, "watchdog: still running after %0d cycles", 2 * (CYCLES + DEPTH) + 100);
+  end
+
 endmodule

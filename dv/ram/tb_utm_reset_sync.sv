@@ -93,4 +93,13 @@ module tb_utm_reset_sync;
     $finish;
   end
 
+  // --------------------------------------------------------------------------
+  // Watchdog
+  // --------------------------------------------------------------------------
+
+  initial begin
+    repeat (PULSES * (STAGES + 8) + 100) @(posedge clk);
+    $fatal(1, "watchdog: still running after %0d cycles", PULSES * (STAGES + 8) + 100);
+  end
+
 endmodule

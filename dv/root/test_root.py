@@ -9,6 +9,9 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from root_bench import GATE_ENTRIES, TIME_MASK, RootBench, key
+import watchdog
+
+WATCHDOG_CYCLES = 1_000_000
 
 
 async def bench_for(dut, prescaler=0):
@@ -60,7 +63,7 @@ async def wait_tick(bench, limit=100):
 # ----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_prescaler(dut):
     """A tick every N cycles, none at 0, and now steps with every tick."""
     bench = await bench_for(dut, prescaler=0)
@@ -73,7 +76,7 @@ async def test_prescaler(dut):
         check_ticks(await trace_time(bench, 6 * max(period, 1) + 4), period)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_prescaler_restart(dut):
     """A new prescaler value restarts the count towards the next tick."""
     bench = await bench_for(dut, prescaler=9)
@@ -86,7 +89,7 @@ async def test_prescaler_restart(dut):
         check_ticks(seen, period)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_time_wrap(dut):
     """now wraps from 2^32-1 to 0 on a tick."""
     bench = await bench_for(dut)
@@ -97,7 +100,7 @@ async def test_time_wrap(dut):
     assert any(n == 0 for n, _ in seen) and seen[-1][0] < 0x20
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_now_write(dut):
     """A write sets now at once, hides a tick of the same cycle and restarts
     the count: the value shows for N cycles, then a tick every N."""
@@ -126,7 +129,7 @@ async def test_now_write(dut):
     assert seen == [(0x200, 0), (0x201, 1), (0x202, 1), (0x203, 1)], f"{seen}"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_idle_flag(dut):
     """The idle flag drops for a valid root, a gate entry or a pop in flight."""
     bench = await bench_for(dut, prescaler=1)
@@ -153,7 +156,7 @@ async def test_idle_flag(dut):
 # ----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_due_across_wrap(dut):
     """A deadline just past the wrap is not due before now reaches it."""
     bench = await bench_for(dut)
@@ -176,7 +179,7 @@ async def test_due_across_wrap(dut):
     assert len(bench.requests) == 2 and bench.requests[1][1] == (bench.block(5), 0xFFFFFFFE)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_wrap_after_write(dut):
     """After a write of 0xFFFFFF00, a root past the wrap waits for its
     deadline, and gate entries on either side of the wrap hold it."""
@@ -217,7 +220,7 @@ async def test_wrap_after_write(dut):
     assert not bench.model.gate
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_pop_marker_protocol(dut):
     """No second EXPIRE before the marker, and the next one after it."""
     bench = await bench_for(dut, prescaler=1)
@@ -258,7 +261,7 @@ async def test_pop_marker_protocol(dut):
 # ----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_gate_retire(dut):
     """Inserts earlier than the root hold the pop until each is retired, by
     marker or by the window, and the root then fires."""
@@ -288,7 +291,7 @@ async def test_gate_retire(dut):
     assert not bench.model.gate
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_gate_equal_and_later(dut):
     """An insert equal to the root deadline does not hold it."""
     bench = await bench_for(dut, prescaler=2)
@@ -302,7 +305,7 @@ async def test_gate_equal_and_later(dut):
     assert len(bench.requests) == 2
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_gate_full(dut):
     """All entries taken: no offer until one is retired."""
     bench = await bench_for(dut)
@@ -328,7 +331,7 @@ async def test_gate_full(dut):
 # ----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_reset_mid_operation(dut):
     """Reset with a pop outstanding and the gate in use clears everything."""
     bench = await bench_for(dut, prescaler=1)
@@ -356,7 +359,7 @@ async def test_reset_mid_operation(dut):
     assert bench.requests and bench.requests[0][1] == (bench.block(8), now + 6)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_random_traffic(dut):
     """Random root changes, inserts, retirements, markers and writes of now
     against the model."""
@@ -444,7 +447,7 @@ async def prefetch_round(bench, minima, now, cycles):
     return [block for _, block in bench.prefetches[first:]]
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_prefetch_earliest_blocks(dut):
     """With time held, the walk prefetches the four earliest due blocks,
     earliest first, through refused reads and a slow prefetch handshake."""
@@ -491,7 +494,7 @@ async def test_prefetch_earliest_blocks(dut):
     assert bench.refused > 20
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_prefetch_no_answer(dut):
     """Reads that are never served are asked again and nothing is sent."""
     bench = await bench_for(dut, prescaler=0)
@@ -505,7 +508,7 @@ async def test_prefetch_no_answer(dut):
     assert [block for _, block in bench.prefetches] == [bench.block(3)]
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_prefetch_horizon(dut):
     """A block is prefetched no earlier than one tick plus 256 cycles before
     now reaches its deadline, and soon after that point."""
@@ -537,7 +540,7 @@ async def test_prefetch_horizon(dut):
         await bench.idle(300)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_prefetch_after_pop(dut):
     """A block just popped is not prefetched again from a stale level entry,
     and is prefetched for its next timer."""
@@ -565,7 +568,7 @@ async def test_prefetch_after_pop(dut):
     await bench.pop_marker()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_prefetch_with_random_rows(dut):
     """Random answers, refusals and a random prefetch handshake beside root
     traffic: rows stay in range and the request is held until taken."""
@@ -598,7 +601,7 @@ async def test_prefetch_with_random_rows(dut):
 # ----------------------------------------------------------------------------
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_pops_of_one_deadline(dut):
     """While a pop is outstanding, a second block of the same deadline found
     by the walk is popped too, never a later deadline or a block popped in
@@ -636,7 +639,7 @@ async def test_pops_of_one_deadline(dut):
     assert len(bench.requests) == 4 and bench.overlapped == 2
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_many_blocks_of_one_deadline(dut):
     """Every block of one deadline is popped exactly once, two at a time,
     with markers that carry the next root."""

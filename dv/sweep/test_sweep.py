@@ -6,6 +6,9 @@
 import cocotb
 
 from sweep_bench import OP_SWEEP, WIN_SWEEP, SweepBench, check_walk
+import watchdog
+
+WATCHDOG_CYCLES = 1_000_000
 
 
 async def started(dut, seed):
@@ -39,7 +42,7 @@ def density(bench, most=1500):
 # Walks
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_walk_flush(dut):
     """A flush walks every used block once under back-pressure, releases what
     it freed, drains after the last done and reports the fenced count."""
@@ -62,7 +65,7 @@ async def test_walk_flush(dut):
     assert not log["releases"], "second flush released quota"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_walk_rebuild(dut):
     """A rebuild walks the same blocks with OP_REBUILD, frees nothing and asks
     for no drain."""
@@ -79,7 +82,7 @@ async def test_walk_rebuild(dut):
     assert not log["releases"] and not log["drain_valid"]
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_walk_waits_for_commands(dut):
     """A flush issues nothing while the owner has a command in flight, whatever
     the other owners do, and starts soon after."""
@@ -97,7 +100,7 @@ async def test_walk_waits_for_commands(dut):
         f"first read at {first}, owner quiet from {log['quiet']}"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_walk_empty_heap(dut):
     """With no used block, a flush goes straight to the drain and a rebuild
     ends at once."""
@@ -113,7 +116,7 @@ async def test_walk_empty_heap(dut):
     assert not log["ops"]
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_walk_full_heap(dut):
     """Every block used and full of one owner's timers, with a window that
     never refuses, so the unit alone must keep WIN_SWEEP operations."""
@@ -128,7 +131,7 @@ async def test_walk_full_heap(dut):
     assert len(log["ops"]) == bench.geometry.blocks
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_walk_back_to_back(dut):
     """Walks of several owners, each started in the first cycle after busy
     clears, alternate flush and rebuild."""
@@ -150,7 +153,7 @@ async def test_walk_back_to_back(dut):
 # Reset
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_reset_mid_walk(dut):
     """A reset in every phase of a walk returns to idle with the status
     cleared, and a walk asked in the first cycle after it runs normally."""
@@ -199,7 +202,7 @@ async def test_reset_mid_walk(dut):
 # Measurement
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_measure_full_heap(dut):
     """Cycles of a walk over a full heap with the window answering after a
     fixed latency, the allocator after 2 cycles and the drain after 1."""
