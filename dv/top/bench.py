@@ -368,13 +368,15 @@ class Bench:
         return cmd
 
     def _accepted(self, port, beat, cycle):
-        self.model.accept(port, beat, cycle)
+        entry = self.model.accept(port, beat, cycle)
+        coverage.corners.accepted(self, entry)
 
     def _answered(self, port, beat, cycle):
         entry = self.model.pending[port][0] if self.model.pending[port] else None
         rsp = self.model.response(port, beat, cycle)
         if entry is not None and rsp is not None:
             coverage.sample_response(entry.cmd.opcode, rsp.status, port)
+            coverage.corners.answered(self, entry, rsp)
             self.answers[(port, rsp.cookie)] = (rsp, entry.cycle, cycle)
             for listener in self.response_listeners:
                 listener(port, entry.cmd, rsp, entry.cycle, cycle)
@@ -454,6 +456,7 @@ class Bench:
         block = self._leaf_block(burst, "read")
         self.check(block is not None, f"read outside the leaf region at {burst.addr:#x}")
         self.leaf_reads[block] = burst.cycle
+        coverage.corners.read_started(block)
         self.model.block_read(block, burst.cycle)
 
     def _memory_rresp(self, burst, cycle):
@@ -462,6 +465,7 @@ class Bench:
         block = self._leaf_block(burst, "read")
         if block is not None:
             self.model.block_read_done(block, burst.addr, burst.resp == OKAY, cycle)
+            coverage.corners.read_done(self, block, burst.resp == OKAY)
 
     def _memory_write(self, burst):
         if self.model is None:
@@ -498,6 +502,7 @@ class Bench:
             for listener in self.event_listeners:
                 listener(owner, fmt.Event.decode(payload), cycle)
             coverage.sample_event(owner, self.model.lateness[-1] if self.model.lateness else 0)
+            coverage.corners.event(fmt.Event.decode(payload))
             return
         owner = self._prod_owner(burst.addr)
         if owner is not None:
