@@ -1,6 +1,6 @@
 # ============================================================================
 # Makefile
-# Lint, test, elaboration and model targets
+# Lint, test, elaboration, coverage and proof targets
 # ============================================================================
 
 include tools/sim.mk
@@ -10,9 +10,10 @@ include tools/synth.mk
 # every testbench folder adds its own targets
 include $(wildcard dv/*/tests.mk)
 
-# the protocol models and the proofs add their own targets
+# the protocol models, the proofs and the coverage run add their own targets
 -include model/model.mk
 include formal/formal.mk
+include dv/coverage/coverage.mk
 
 # ----------------------------------------------------------------------------
 # Builds
@@ -41,7 +42,20 @@ endef
 
 all: lint test elab
 
-ci: lint test elab mutants
+# Each check of the CI runs in turn and is timed into build/ci_times.txt
+CI_CHECKS := lint test elab coverage formal mutants
+
+ci:
+	@mkdir -p $(BUILD)
+	@: > $(BUILD)/ci_times.txt; status=0; \
+	for check in $(CI_CHECKS); do \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -k $$check || status=1; \
+	  printf '%-9s %5d s\n' $$check $$(( $$(date +%s) - start )) >> $(BUILD)/ci_times.txt; \
+	done; \
+	cat $(BUILD)/ci_times.txt; \
+	awk '{sum += $$2} END {printf "total     %5d s\n", sum}' $(BUILD)/ci_times.txt; \
+	exit $$status
 
 test: $(TESTS)
 
