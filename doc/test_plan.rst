@@ -23,7 +23,9 @@ The model checks every response in port order (status, cookie, handle),
 every event (content, ring position, deadline order, never before the
 deadline, within the latency bound after it), each START's single end, the
 producer-index writeback rule, the interrupt level, and at quiescence the
-quota counts, producer indices, root registers and the leaf region in memory.
+quota counts, producer indices, root registers and every block of the leaf
+region, read from memory or, where the block is cached, from its cache line
+(section 5.3).
 The memory front end checks the AXI handshakes, burst shapes and that no
 block is read while a write of it awaits its response. Every test has a
 cycle watchdog. The model has its own self-tests, which feed it a serial
@@ -438,3 +440,102 @@ older one of its block is issued or parked, and an operation that reaches a
 line still waiting for parked replays is refused and issued again. In that
 run STOPs handed over 411 slots and 15 HARVESTs reserved 39, and the stash
 was never empty. Of the 455 STARTs, 77 parked on a miss.
+
+5 Coverage
+==========
+
+5.1 Line and branch coverage
+----------------------------
+
+``make coverage`` runs every test target of the unit and top-level benches on
+Verilator with line and branch coverage, merges the runs and writes the
+figures per unit and the uncovered lines of each unit to
+``build/coverage/report.txt``. Branches are the if, else, case and ternary
+points that Verilator counts. The bound checkers are left out, and every
+other exclusion is listed with its reason in ``dv/coverage/exclusions.csv``.
+The target fails below 90% of lines or of branches, and fails when any run
+fails, because a failed run leaves a partial count. The figures are given in
+the README.
+
+The reference model self-test (test-top-model) runs no RTL, and
+test-top-d4l2-verilator and test-sweep_d8_l3_verilator repeat tests that the
+run already holds, so these three are left out.
+
+5.2 Cover points
+----------------
+
+The top-level bench samples the cover points below with cocotb-coverage and
+writes their hits into each run folder. ``make coverage`` adds them up over
+every top-level run into ``build/coverage/cover_points.txt`` and fails when a
+corner case of the table is not hit, unless ``dv/coverage/unhit.csv`` lists it
+with its reason.
+
+============================== ==================================================
+Point                          Bins
+============================== ==================================================
+top.rsp.opcode                 START, STOP, RESTART and an unknown opcode
+top.rsp.status                 every response status
+top.rsp.port                   every command port
+top.rsp.opcode_x_status        every legal pair of opcode and status
+top.event.owner_low            owners 0 to 7 and 8 or above
+top.event.lateness             under 64, 512 and 4,096 cycles late, and later
+top.corner                     the corner cases of the table below
+============================== ==================================================
+
+The corner cases are recognized from the ports and the model as follows.
+
+======================================================= ================================================
+Bin of top.corner                                       Sampled when
+======================================================= ================================================
+stop (restart) at root match, stop (restart) won        a STOP (RESTART) accepted within one tick of its
+                                                        timer's deadline is answered OK
+stop (restart) at root match, expiry won                the same command is answered STALE
+restart raising a block minimum during a sibling fill   a RESTART that moves the earliest timer of its
+                                                        block later is accepted while a read of another
+                                                        block of the same parent row is open, and is
+                                                        answered OK
+stale handle after slot reuse                           a STOP or RESTART is answered STALE while its
+                                                        slot holds a newer handle
+stop (restart) from a non-owner                         a STOP (RESTART) is answered NOT_OWNER
+insert across the tick wrap                             a START or RESTART whose deadline passes 2^32 is
+                                                        answered OK
+event of a timer inserted across the tick wrap          such a timer's EXPIRED event is written
+START answered FULL                                     a START is answered FULL
+START answered QUOTA with every slot live               a START is answered QUOTA with every slot live
+fill error under load                                   a leaf read is answered SLVERR or DECERR with 8
+                                                        or more commands in flight
+======================================================= ================================================
+
+5.3 Leaf cache view
+-------------------
+
+The quiescence check reads the cached leaf lines through
+``dv/top/utm_lcache_view.sv``, which is bound into ``utm_top`` for simulation
+only and shows the signals below as ``u_lcache_view.NAME``. Where a line is
+valid, its row replaces the block's memory image before the comparison with
+the model.
+
+======================= =================================== ==========================================
+Signal                  Width                               Contents
+======================= =================================== ==========================================
+view_line_valid         CACHE_BLOCKS                        line holds a block
+view_line_block         CACHE_BLOCKS x BLOCK_BITS           block number of each line
+view_line_dirty         CACHE_BLOCKS x D                    entries written since the fill
+view_line_data          CACHE_BLOCKS x 64 D                 row of each line, entry i in bits 64i up
+======================= =================================== ==========================================
+
+The view reads ``u_lcache.u_tags.line_valid_q``, ``line_block_q`` and
+``line_dirty_q``, and the array ``mem`` of the data RAM's register model
+(``u_lcache.u_exec.u_data_ram.g_registers``). A renamed one breaks the
+simulation build, not the check.
+
+5.4 Watchdogs
+-------------
+
+Every test ends by a cycle watchdog of its own bench, whatever the RTL does.
+The unit tests take theirs from ``dv/common/watchdog.py``: the cocotb test
+fails once the clock has run the test file's WATCHDOG_CYCLES, and the random
+benches start the same watchdog with their cycle limit. The top-level bench
+counts cycles in its clock loop. The SystemVerilog RAM and reset benches end
+in ``$fatal`` after twice their stimulus length.
+
