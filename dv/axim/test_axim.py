@@ -137,6 +137,11 @@ class Tb:
         await Timer(1, unit="ns")
         await self.reset()
 
+        # the clock's first edge comes before the reset and may sample the
+        # random start state as a handshake
+        for sink in (self.r, self.lc_b, self.ev_b):
+            sink.items.clear()
+
     async def reset(self, cycles=3):
         self.dut.rst_n.value = 0
         await ClockCycles(self.dut.clk, cycles)
