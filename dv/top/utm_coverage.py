@@ -181,7 +181,8 @@ def report(log, path="cover_points.json"):
         item = coverage_db[name]
         log.info("coverage %-28s %4d of %4d (%5.1f%%)", name, item.coverage, item.size,
                  item.cover_percentage)
-        hits[name] = {str(key): value for key, value in item.detailed_coverage.items()}
+        if isinstance(item, (CoverPoint, CoverCross)):
+            hits[name] = {str(key): int(value) for key, value in item.detailed_coverage.items()}
     if path:
         with open(path, "w") as handle:
             json.dump(hits, handle, indent=1, sort_keys=True)
