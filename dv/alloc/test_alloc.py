@@ -10,7 +10,7 @@ from alloc_bench import AllocBench
 from order_model import ARMED, FREE, HARVEST_TAKE, RESERVED
 import watchdog
 
-WATCHDOG_CYCLES = 1_000_000
+WATCHDOG_CYCLES = 200_000
 
 STASH_DEPTH = 16
 HANDOVER_MAX = 4

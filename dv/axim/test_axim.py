@@ -15,7 +15,7 @@ from cocotbext.axi import AxiBus, AxiRam
 from axim_slave import DECERR, OKAY, SLVERR, ReorderMemory
 import watchdog
 
-WATCHDOG_CYCLES = 1_000_000
+WATCHDOG_CYCLES = 200_000
 
 D = int(os.environ.get("UTM_D", "32"))
 BEAT = 64

@@ -15,7 +15,7 @@ from csr_model import (COUNT_BITS, COUNTER_REGS, ERR_EVENT, ERR_FILL, ERR_PROD, 
                        CsrModel, Geometry, global_address, owner_address)
 import watchdog
 
-WATCHDOG_CYCLES = 1_000_000
+WATCHDOG_CYCLES = 200_000
 
 RING_STATE_BITS = 2 * RING_IDX_BITS + 1
 OWNER_BITS = 6

@@ -11,7 +11,7 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 from csr_model import OKAY, SLVERR, Geometry, global_address, owner_address
 import watchdog
 
-WATCHDOG_CYCLES = 1_000_000
+WATCHDOG_CYCLES = 200_000
 
 OPC_STOP = 0x02
 ST_STALE = 0x06

@@ -15,7 +15,7 @@ from evq_model import (COUNT_BITS, EXPIRED, LOST, RING_IDX_BITS, Owner, cons_wri
                        event_bytes)
 import watchdog
 
-WATCHDOG_CYCLES = 1_000_000
+WATCHDOG_CYCLES = 200_000
 
 D = int(os.environ.get("UTM_D", "32"))
 OWNERS = int(os.environ.get("UTM_OWNERS", "64"))

@@ -12,7 +12,7 @@ from ingress_model import (OPC_RESTART, OPC_START, OPC_STOP, ST_BAD_HANDLE, ST_B
 from ingress_tb import IngressTb
 import watchdog
 
-WATCHDOG_CYCLES = 1_000_000
+WATCHDOG_CYCLES = 200_000
 
 
 async def cycles(tb, count):

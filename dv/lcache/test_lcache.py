@@ -13,7 +13,7 @@ from lcache_model import (ENT_ARMED, ENT_FREE, ENT_RESERVED, ENT_UNWRITTEN, ERR_
                           RES_RETRY, ST_FENCED, ST_OK, ST_STALE)
 import watchdog
 
-WATCHDOG_CYCLES = 1_000_000
+WATCHDOG_CYCLES = 200_000
 
 OWNER = 3
 GEN = 5

@@ -10,7 +10,7 @@ import cocotb
 from level_bench import LevelBench
 import watchdog
 
-WATCHDOG_CYCLES = 1_000_000
+WATCHDOG_CYCLES = 200_000
 
 HORIZON = (1 << 31) - 1
 

@@ -11,7 +11,7 @@ from cocotb.triggers import FallingEdge
 from root_bench import GATE_ENTRIES, TIME_MASK, RootBench, key
 import watchdog
 
-WATCHDOG_CYCLES = 1_000_000
+WATCHDOG_CYCLES = 200_000
 
 
 async def bench_for(dut, prescaler=0):
