@@ -487,7 +487,7 @@ The corner cases are recognized from the ports and the model as follows.
 ======================================================= ================================================
 Bin of top.corner                                       Sampled when
 ======================================================= ================================================
-stop (restart) at root match, stop (restart) won        a STOP (RESTART) accepted within one tick of its
+stop (restart) at root match, stop (restart) won        a STOP (RESTART) accepted within two ticks of its
                                                         timer's deadline is answered OK
 stop (restart) at root match, expiry won                the same command is answered STALE
 restart raising a block minimum during a sibling fill   a RESTART that moves the earliest timer of its

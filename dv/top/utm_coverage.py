@@ -103,7 +103,7 @@ class Corners:
         timer = entry.timer
         if cmd.opcode in (fmt.STOP, fmt.RESTART) and timer is not None:
             distance = _signed(timer.dl_lo - entry.now_lo)
-            entry.corner_due = -1 <= distance <= 1
+            entry.corner_due = -2 <= distance <= 2
         if cmd.opcode == fmt.RESTART and timer is not None:
             block = fmt.handle_slot(cmd.handle) // geo.d
             old = timer.dl_lo
