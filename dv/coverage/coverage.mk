@@ -10,11 +10,32 @@
 COVERAGE_BUILD  := $(BUILD)/coverage
 COVERAGE_JOBS   ?= $(shell nproc)
 
-# Targets left out, each with its reason. The reference model self-test runs
-# no RTL, and the two Verilator targets repeat tests that run in the list.
-COVERAGE_SKIP   := test-top-model test-top-d4l2-verilator test-sweep_d8_l3_verilator
+# Every unit bench runs at its smallest geometry and at the geometry of its
+# mutant runs, and the RAM benches on the register model and on the tiled
+# macro models. Every top-level target of the measurement, default and d4l2
+# builds runs. Left out, because each would add a model build of about the
+# cost of the whole unit list: the other unit geometries, the d64l3 and p1o1
+# top-level targets, and test-top-d4l2-verilator, which repeats tests of
+# test-top-d4l2. The reference model self-test runs no RTL.
+COVERAGE_UNITS := \
+  alloc_d4_l2 alloc_d8_l3 alloc_d32_l4 \
+  axim_d4 axim_d32 \
+  csr_p1_o1 csr_p8_o64 csr_ingress_p3_o5 \
+  evq_d4_o1 evq_d8_o5 \
+  ingress_p1_o1 ingress_p8_o64 \
+  lcache_d4_c4 lcache_d8_c4 \
+  lcache_random_d4_c4 lcache_random_d8_c4 \
+  level_d4_l2_1 level_d8_l4_3 \
+  level_random_d4_l2_1 level_random_d8_l4_3 \
+  order_d4_l2 order_d8_l3 \
+  order_random_d4_l2 order_random_d8_l4 \
+  root_d4_l2 root_d8_l4 \
+  sweep_d4_l2 sweep_d8_l4 sweep_measure_d8_l4 \
+  ram_1rw_w8_d16 ram_1r1w_w8_d4 ram_1rw_w300_d100_tiled ram_1r1w_w100_d200_tiled \
+  reset_sync_2
 
-COVERAGE_TESTS   = $(filter-out $(COVERAGE_SKIP),$(TESTS))
+COVERAGE_TESTS   = $(addprefix test-,$(COVERAGE_UNITS)) \
+                   $(filter test-top-measure-% test-top-default% test-top-d4l2 test-top-d4l2-faults,$(TESTS))
 
 .PHONY: coverage coverage-runs
 
