@@ -80,18 +80,21 @@ rings.
 
 ## Running the tests
 
-The command below runs lint, every test, the elaboration check and the
-mutant runs. The CI script `.ci/run` installs the Python packages and runs the
-same command.
+The command below runs, in turn, lint, every test, the elaboration check, the
+coverage run, the proofs and the mutant runs, and writes the time of each to
+`build/ci_times.txt`. The CI script `.ci/run` installs the Python packages and
+runs the same command.
 
 ```
 make ci
 ```
 
-Other targets are `make lint`, `make test`, `make elab`, `make mutants`,
-`make model` (protocol models), `make formal` (bounded proofs of the window
-and the allocator), `make synth` (the default build with memory macros) and
-`make pnr` (place and route of the D = 8, LEVELS = 3 build). The tools that
+Other targets are `make lint`, `make test`, `make elab`, `make coverage`
+(every test on Verilator with line and branch coverage and the cover points,
+reported in `build/coverage/`), `make formal` (proofs of the window and the
+allocator), `make mutants`, `make model` (protocol models), `make synth`
+(the default build with memory macros) and `make pnr` (place and route of the
+D = 8, LEVELS = 3 build). The tools that
 run each step and their versions are listed in `tools/README.rst`. Failing
 test cases that are kept in the suite are listed in
 `dv/known_failures.txt`, which the result check reads, and below.
@@ -191,19 +194,19 @@ Weaknesses found and not fixed:
   every seed. Fault and sweep tests run on the measurement, d4l2, default
   and d64l3 builds, and tests that need a forced eviction on the measurement
   build only.
-- The quiescence check of memory lets up to CACHE_BLOCKS blocks differ,
-  because they may still be cached.
-- Verilator runs only the d4l2 top-level tests and one sweep target.
 - A prefetch that the leaf cache cannot take holds the walk, so its later
   candidates go stale, and a walk that crosses a tick uses a horizon one tick
   short for its later rows.
 - The owner counters cost about 8,200 registers at 64 owners.
 - The equivalence check of the routed netlist and the gate-level simulation
   were not run.
-- In one full run under load, the simulator went on running after every
-  test of mutant M36 (test-evq_d8_o5) had finished and failed, printing a
-  checker error every cycle, until it was stopped by hand. Run alone, the same
-  mutant ended in about a minute. The cause was not found. If it happens in
-  CI, the mutant counts as not caught when the wall-clock limit ends it.
+- Mutant M36 once ran until it was stopped by hand, with a checker error
+  every cycle. M36 keeps the event queue's flush flag set, so the flush
+  handshake is never offered, and the flush helper of test_evq.py then waited
+  for it without a bound (bounded since). With that older bench the run was
+  still in test_flush, the 14th of 19 tests, after 300 seconds. The mutant
+  runner also ended only make at its wall-clock limit and left the simulator
+  running. Every unit test now has a cycle watchdog, and the runner ends the
+  whole process group.
 
 No test case is listed in `dv/known_failures.txt` at this time.
