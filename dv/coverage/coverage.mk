@@ -56,7 +56,7 @@ coverage:
 	  > $(COVERAGE_BUILD)/merge.log 2>&1 && \
 	verilator_coverage --write-info $(COVERAGE_BUILD)/merged.info $(COVERAGE_BUILD)/merged.dat \
 	  >> $(COVERAGE_BUILD)/merge.log 2>&1 || { echo "FAIL coverage: merge, see $(COVERAGE_BUILD)/merge.log"; exit 1; }; \
-	$(PYTHON) dv/coverage/report.py $(COVERAGE_BUILD)/merged.info \
+	$(PYTHON) dv/coverage/report.py $(COVERAGE_BUILD)/merged.info $(COVERAGE_BUILD)/merged.dat \
 	  --report $(COVERAGE_BUILD)/report.txt || status=1; \
 	$(PYTHON) dv/coverage/cover_points.py $(COVERAGE_BUILD) \
 	  --report $(COVERAGE_BUILD)/cover_points.txt || status=1; \

@@ -2,11 +2,14 @@
 # report.py
 # Line and branch coverage of the RTL per unit
 # ============================================================================
-"""Reads the merged coverage of every run (lcov info written by
-verilator_coverage), drops the exclusions of exclusions.csv, and writes a
-table per unit and the uncovered lines of each unit. Exits 1 when the total
-line or branch coverage is below the target, or when an exclusion no longer
-matches any line."""
+"""Reads the merged coverage of every run, drops the exclusions of
+exclusions.csv, and writes a table per unit and the uncovered lines and
+branches of each unit. Lines come from the lcov file that verilator_coverage
+writes. Branches come from its data file, where one source branch has a
+point per instance of its module, so the points of one file, line, column
+and kind are merged and the branch counts as taken when any instance took
+it. Exits 1 when the total line or branch coverage is below the target, or
+when an exclusion no longer matches any line."""
 
 import argparse
 import csv
@@ -34,28 +37,43 @@ def unit_of(path):
     return name
 
 
+def relative(path):
+    source = pathlib.Path(path).resolve()
+    try:
+        return str(source.relative_to(ROOT))
+    except ValueError:
+        return str(source)
+
+
 def read_info(path):
-    """{file: ({line: count}, [(line, kind, taken)])} of rtl/ files."""
+    """{file: {line: count}} from an lcov file."""
     files = {}
     current = None
     for text in pathlib.Path(path).read_text().splitlines():
         if text.startswith("SF:"):
-            source = pathlib.Path(text[3:]).resolve()
-            try:
-                relative = source.relative_to(ROOT)
-            except ValueError:
-                relative = source
-            current = files.setdefault(str(relative), ({}, []))
+            current = files.setdefault(relative(text[3:]), {})
         elif text.startswith("DA:") and current is not None:
             line, count = text[3:].split(",")[:2]
-            lines = current[0]
-            lines[int(line)] = lines.get(int(line), 0) + int(count)
-        elif text.startswith("BRDA:") and current is not None:
-            line, _block, kind, taken = text[5:].split(",")
-            if kind not in NOT_BRANCH:
-                current[1].append((int(line), kind, 0 if taken == "-" else int(taken)))
+            current[int(line)] = current.get(int(line), 0) + int(count)
         elif text == "end_of_record":
             current = None
+    return files
+
+
+def read_branches(path):
+    """{file: {(line, column, kind): count}} of the branch points of a
+    verilator_coverage data file, merged over instances."""
+    files = {}
+    for text in pathlib.Path(path).read_text(encoding="latin-1").splitlines():
+        if not text.startswith("C '"):
+            continue
+        body, count = text[3:].rsplit("' ", 1)
+        fields = dict(item.split("\x02", 1) for item in body.split("\x01")[1:])
+        if not fields.get("page", "").startswith("v_branch/") or fields.get("o") in NOT_BRANCH:
+            continue
+        points = files.setdefault(relative(fields["f"]), {})
+        key = (int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""))
+        points[key] = points.get(key, 0) + int(count)
     return files
 
 
@@ -82,6 +100,7 @@ def excluded(rows, file, text, used):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("info", help="merged lcov info file")
+    parser.add_argument("data", help="merged verilator_coverage data file")
     parser.add_argument("--report", required=True, help="report file to write")
     parser.add_argument("--target", type=float, default=90.0, help="percent of lines and branches")
     args = parser.parse_args()
@@ -90,9 +109,14 @@ def main():
     used = set()
     totals = defaultdict(lambda: [0, 0, 0, 0])
     holes = defaultdict(list)
-    for file, (lines, branches) in sorted(read_info(args.info).items()):
+    line_files = read_info(args.info)
+    branch_files = read_branches(args.data)
+    for file in sorted(set(line_files) | set(branch_files)):
         if not file.startswith("rtl/"):
             continue
+        lines = line_files.get(file, {})
+        branches = sorted((line, kind, taken)
+                          for (line, _column, kind), taken in branch_files.get(file, {}).items())
         source = (ROOT / file).read_text().splitlines()
         unit = unit_of(pathlib.Path(file))
         entry = totals[unit]
