@@ -3,8 +3,10 @@
 # Hits of the top-level cover points over every run
 # ============================================================================
 """Adds up the cover_points.json files that the top-level bench writes into
-each run folder and reports every bin. Exits 1 when a bin of the corner-case
-point is unhit and not listed in unhit.csv, or when no run wrote hits."""
+each run folder and reports every bin, and lists the cover properties of the
+bound checkers from the merged coverage data. Exits 1 when a bin of the
+corner-case point is unhit and not listed in unhit.csv, or when no run wrote
+hits."""
 
 import argparse
 import csv
@@ -56,6 +58,20 @@ def main():
                 if point == CORNER and note is None:
                     failed = 1
         out.append("")
+    checker = defaultdict(int)
+    data = pathlib.Path(args.build) / "merged.dat"
+    if data.exists():
+        for text in data.read_text(encoding="latin-1").splitlines():
+            if not text.startswith("C '"):
+                continue
+            body, count = text[3:].rsplit("' ", 1)
+            fields = dict(item.split("\x02", 1) for item in body.split("\x01")[1:])
+            if fields.get("page", "").startswith("v_user/"):
+                name = f"{pathlib.Path(fields['f']).stem}.{fields.get('o', '')}"
+                checker[name] += int(count)
+    covered = sum(1 for count in checker.values() if count)
+    out.append(f"Cover properties of the bound checkers: {covered} of {len(checker)} hit")
+    out.extend(f"  {'hit  ' if count else 'UNHIT'} {count:>9}  {name}" for name, count in sorted(checker.items()))
     pathlib.Path(args.report).write_text("\n".join(out) + "\n")
     corner = hits.get(CORNER, {})
     unhit = [name for name, count in corner.items() if not count]
