@@ -93,6 +93,7 @@ class Corners:
     def __init__(self):
         self.reads = {}
         self.wrapped = set()
+        self.raising = []
 
     def accepted(self, bench, entry):
         if entry is None or entry.ingress is not None:
@@ -115,9 +116,14 @@ class Corners:
                     others.append(_signed(other.dl_lo - entry.now_lo))
             minimum = not others or _signed(old - entry.now_lo) <= min(others)
             raised = _signed(new - old) > 0
-            sibling = any(other != block and other // geo.d == block // geo.d
-                          for other in self.reads)
-            entry.corner_raise = minimum and raised and sibling
+            entry.corner_block = block
+            entry.corner_d = geo.d
+            entry.corner_raise = minimum and raised and any(
+                other != block and other // geo.d == block // geo.d for other in self.reads)
+            if minimum and raised and not entry.corner_raise:
+                # a sibling read that starts before the answer counts too
+                # (entries lost to a reset age out)
+                self.raising = self.raising[-63:] + [entry]
         if cmd.opcode in (fmt.START, fmt.RESTART) and entry.now_lo + cmd.duration > MASK32:
             entry.corner_wrap = True
 
@@ -132,6 +138,7 @@ class Corners:
                 sample_corner(f"{name} at root match, {name} won")
             elif status == fmt.STALE:
                 sample_corner(f"{name} at root match, expiry won")
+        self.raising = [other for other in self.raising if other is not entry]
         if getattr(entry, "corner_raise", False) and status == fmt.OK:
             sample_corner("restart raising a block minimum during a sibling fill")
         if status == fmt.STALE and opcode in (fmt.STOP, fmt.RESTART):
@@ -150,6 +157,10 @@ class Corners:
 
     def read_started(self, block):
         self.reads[block] = self.reads.get(block, 0) + 1
+        for entry in self.raising:
+            d = entry.corner_d
+            if block != entry.corner_block and block // d == entry.corner_block // d:
+                entry.corner_raise = True
 
     def read_done(self, bench, block, ok):
         count = self.reads.get(block, 0) - 1
