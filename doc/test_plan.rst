@@ -491,9 +491,9 @@ stop (restart) at root match, stop (restart) won        a STOP (RESTART) accepte
                                                         timer's deadline is answered OK
 stop (restart) at root match, expiry won                the same command is answered STALE
 restart raising a block minimum during a sibling fill   a RESTART that moves the earliest timer of its
-                                                        block later is accepted while a read of another
-                                                        block of the same parent row is open, and is
-                                                        answered OK
+                                                        block later is answered OK, and a read of another
+                                                        block of the same parent row was open at its
+                                                        acceptance or started before its answer
 stale handle after slot reuse                           a STOP or RESTART is answered STALE while its
                                                         slot holds a newer handle
 stop (restart) from a non-owner                         a STOP (RESTART) is answered NOT_OWNER

@@ -130,7 +130,7 @@ performance figures are taken at the measurement build at seed 1, with
 | Clock, default build with macros | 384 MHz (2,604 ps) | met by the synthesis layout estimate with 35 ps to spare; -144 ps worst path before repair, in the window's dependency and issue logic (-192 ps before this release's repairs of the event queue, levels and root) | `make synth` |
 | Mutants caught | every row, at most two waived | 41 of 42 caught, 1 waived as equivalent (M33) | `make mutants` |
 | Protocol models | pass | pass: 2,036,487 and 144,245 states | `make model` |
-| Bounded proofs of window and allocator | pass | pass at depths 10, 16 and 12 (allocator with fence notices) | `make formal` |
+| Proofs of window and allocator | pass | bounded, pass at depths 10, 16 and 12 (allocator with fence notices); none closed unbounded | `make formal` |
 | Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | 302,098 cells routed, 0 router DRC errors, setup +315 ps, hold -4.9 ps at 16 endpoints, missed (run before the error, sweep and prefetch logic was added) | `make pnr` |
 
 At seeds 2 and 3 the throughput at 90% hits was 4.10 and 4.30 cycles per
@@ -186,9 +186,17 @@ Weaknesses found and not fixed:
 - The protocol models do not include the STOP that hands a slot to the
   allocator, the 16-cycle hold of a line after its last parked replay, or
   overlapped pops. The new pop rule has no formal proof.
-- The window and allocator proofs are bounded (depths 10, 16 and 12). The
-  allocator proof with fence notices runs only at depth 12. Coverage and the
-  proofs are not yet part of CI.
+- The window and allocator proofs are bounded, at depths 10, 16 and 12 (the
+  allocator with fence notices). Unbounded proofs were tried on each. abc pdr
+  closed none of the three in 10 minutes. k-induction (smtbmc with yices)
+  found an induction counterexample for the allocator at depth 16 (a_counts),
+  and did not finish the base case of the window within 7 minutes.
+- Three proof properties have no concurrent SVA in the bound checkers: the
+  window's a_not_lost (an entry that leaves the window owes no completion,
+  merged RESTARTs apart), and the allocator's a_stash_reserved (every stash
+  slot is RESERVED in its leaf block) and a_progress (a harvest is asked for
+  within 2 LEVELS + 4 cycles of an empty stash with free slots). The
+  allocator's a_full is in the checker only in part (a_full_empty).
 - Fault tests force the order of a late fence from the ports, but the block
   chooses each START's slot, so a START in the fenced block is not certain at
   every seed. Fault and sweep tests run on the measurement, d4l2, default
