@@ -189,8 +189,9 @@ Weaknesses found and not fixed:
 - The window and allocator proofs are bounded, at depths 10, 16 and 12 (the
   allocator with fence notices). Unbounded proofs were tried on each. abc pdr
   closed none of the three in 10 minutes. k-induction (smtbmc with yices)
-  found an induction counterexample for the allocator at depth 16 (a_counts),
-  and did not finish the base case of the window within 7 minutes.
+  failed its induction step on every one, at the proofs' own depths: the
+  window on a_sweep_done_once and both allocator proofs on a_counts. These
+  properties need supporting invariants before they can be proved unbounded.
 - Three proof properties have no concurrent SVA in the bound checkers: the
   window's a_not_lost (an entry that leaves the window owes no completion,
   merged RESTARTs apart), and the allocator's a_stash_reserved (every stash
