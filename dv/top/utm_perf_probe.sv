@@ -10,7 +10,7 @@
 module utm_perf_probe
   import utm_pkg::*;
 #(
-    localparam int unsigned ENTRIES = WINDOW - WIN_FENCE
+    localparam int unsigned ENTRIES = WINDOW
 ) (
     input logic clk,
     input logic rst_n,
