@@ -1,0 +1,13 @@
+// ============================================================================
+// verilator_public.vlt
+// Internal signals that the benches read through VPI
+// ============================================================================
+
+`verilator_config
+
+// Verilator makes only the top level public. The leaf cache tests and the
+// performance tests watch pipeline signals of these modules, and the perf
+// probe holds the counters that the performance tests read.
+public_flat_rd -module "utm_lcache" -var "*"
+public_flat_rd -module "utm_root" -var "*"
+public_flat_rd -module "utm_perf_probe" -var "*"
