@@ -134,8 +134,7 @@ performance figures are taken at the measurement build at seed 1, with
 | Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | 302,098 cells routed, 0 router DRC errors, setup +315 ps, hold -4.9 ps at 16 endpoints, missed (run before the error, sweep and prefetch logic was added) | `make pnr` |
 
 At seeds 2 and 3 the throughput at 90% hits was 4.10 and 4.30 cycles per
-command. `make synth`, `make pnr`, `make model` and `make formal` run outside
-CI. `make pnr` lays out the whole design at the reduced D = 8, LEVELS = 3
+command. `make synth`, `make pnr` and `make model` run outside CI. `make pnr` lays out the whole design at the reduced D = 8, LEVELS = 3
 geometry with the slow and fast corners, from one configuration and SDC in
 `syn/`.
 
