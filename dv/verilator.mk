@@ -19,14 +19,14 @@ COCOTB_LIBS     = $(eval COCOTB_LIBS := $$(shell $(PYTHON) -m cocotb_tools.confi
 # +verilator+rand+reset+2) from VERILATOR_SEED, in place of the simulator's
 # random two-state start. Only the top level is made public, because the
 # benches drive and read its ports alone and a fully public model has 70%
-# more C++ to compile, and dv/verilator_public.vlt opens the few modules whose
+# more C++ to compile, and dv/public_signals.vlt opens the few modules whose
 # internal signals a bench reads. UNOPTFLAT is waived because the comparator trees keep
 # their nodes in one array, which Verilator takes for a loop. The
 # elaboration check still refuses real combinational loops. Code that runs
 # once at start-up is compiled without optimization, because with coverage
 # its largest files take minutes each at -O1.
 VERILATOR_FLAGS = --timing --assert --x-assign unique --x-initial unique -Wno-UNOPTFLAT \
-  --timescale 1ns/1ps $(CURDIR)/rtl/utm_waivers.vlt $(CURDIR)/dv/verilator_public.vlt \
+  --timescale 1ns/1ps $(CURDIR)/rtl/utm_waivers.vlt $(CURDIR)/dv/public_signals.vlt \
   -MAKEFLAGS "OPT_FAST=$(VERILATOR_OPT) OPT_SLOW=$(VERILATOR_SLOW) OPT_GLOBAL=$(VERILATOR_OPT)"
 
 # ----------------------------------------------------------------------------

@@ -1,11 +1,11 @@
 // ============================================================================
-// verilator_public.vlt
+// public_signals.vlt
 // Internal signals that the benches read through VPI
 // ============================================================================
 
 `verilator_config
 
-// Verilator makes only the top level public. The leaf cache tests and the
+// Only the top level is made public by default. The leaf cache tests and the
 // performance tests watch pipeline signals of these modules, and the perf
 // probe holds the counters that the performance tests read.
 public_flat_rd -module "utm_lcache" -var "*"
