@@ -86,12 +86,15 @@ endef
 #   $(1) name   $(2) top   $(3) file list   $(4) defines
 # ----------------------------------------------------------------------------
 
+# The RAM and reset benches were written for the simulator and carry width
+# and delay warnings of their own, so warnings do not stop their build here.
+# The RTL is linted with every warning by make lint.
 define sv_test_verilator
 TESTS += test-$(1)
 .PHONY: test-$(1) compile-$(1)
 compile-$(1):
 	@mkdir -p $(BUILD)/test/$(1)/obj
-	@$(VERILATOR) --binary -j $(VERILATOR_JOBS) $(VERILATOR_FLAGS) $(COVERAGE_FLAGS) \
+	@$(VERILATOR) --binary -j $(VERILATOR_JOBS) $(VERILATOR_FLAGS) $(COVERAGE_FLAGS) -Wno-fatal \
 	    -o Vtop -Mdir $(BUILD)/test/$(1)/obj --top-module $(2) \
 	    -F $(call sim_list,$(3)) $(addprefix +define+,$(4)) \
 	    > $(BUILD)/test/$(1)/build.log 2>&1 \
