@@ -130,11 +130,37 @@ performance figures are taken at the measurement build at seed 1, with
 | Clock, default build with macros | 384 MHz (2,604 ps) | met by the synthesis layout estimate with 35 ps to spare; -144 ps worst path before repair, in the window's dependency and issue logic (-192 ps before this release's repairs of the event queue, levels and root) | `make synth` |
 | Mutants caught | every row, at most two waived | 41 of 42 caught, 1 waived as equivalent (M33) | `make mutants` |
 | Protocol models | pass | pass: 2,036,487 and 144,245 states | `make model` |
+| Line and branch coverage of the RTL, bound checkers excluded | 90% of lines and 90% of branches | 99.7% of lines, 99.3% of branches, from a partial run (known issues) | `make coverage` |
+| Corner cases of the specification as cover points | every bin hit | 9 of 13 bins hit in the same partial run, and each of the other 4 in a simulator run (known issues) | `make coverage` |
 | Proofs of window and allocator | pass | bounded, pass at depths 10, 16 and 12 (allocator with fence notices); none closed unbounded | `make formal` |
 | Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | 302,098 cells routed, 0 router DRC errors, setup +315 ps, hold -4.9 ps at 16 endpoints, missed (run before the error, sweep and prefetch logic was added) | `make pnr` |
 
 At seeds 2 and 3 the throughput at 90% hits was 4.10 and 4.30 cycles per
-command. `make synth`, `make pnr` and `make model` run outside CI. `make pnr` lays out the whole design at the reduced D = 8, LEVELS = 3
+command. `make synth`, `make pnr` and `make model` run outside CI.
+
+The coverage of each unit in the same partial run of `make coverage` is
+listed below. A unit's files are `rtl/utm_UNIT*.sv`, and `pkg` holds the
+functions of `utm_pkg`. The bound checkers and the RAM macro size functions
+are left out, each with its reason in `dv/coverage/exclusions.csv`.
+
+| Unit | Lines | Line % | Branches | Branch % |
+|---|---|---|---|---|
+| ingress | 315/315 | 100.0 | 115/116 | 99.1 |
+| order | 363/363 | 100.0 | 185/186 | 99.5 |
+| alloc | 327/327 | 100.0 | 137/138 | 99.3 |
+| lcache | 796/797 | 99.9 | 297/300 | 99.0 |
+| axim | 75/75 | 100.0 | 46/46 | 100.0 |
+| level | 130/130 | 100.0 | 68/68 | 100.0 |
+| root | 347/356 | 97.5 | 112/114 | 98.2 |
+| evq | 447/447 | 100.0 | 201/202 | 99.5 |
+| sweep | 125/126 | 99.2 | 61/62 | 98.4 |
+| csr | 358/358 | 100.0 | 100/100 | 100.0 |
+| ram | 23/23 | 100.0 | 14/14 | 100.0 |
+| reset_sync | 7/7 | 100.0 | 2/2 | 100.0 |
+| pkg | 10/10 | 100.0 | 0/0 | 100.0 |
+| total | 3323/3334 | 99.7 | 1338/1348 | 99.3 |
+| total | 3323/3334 | 99.7 | 1338/1348 | 99.3 |
+ `make pnr` lays out the whole design at the reduced D = 8, LEVELS = 3
 geometry with the slow and fast corners, from one configuration and SDC in
 `syn/`.
 
@@ -173,6 +199,23 @@ Targets missed:
   traffic in its own test, close to the 16-cycle budget.
 
 Weaknesses found and not fixed:
+
+- The coverage figures come from a partial run of `make coverage` on a
+  shared, fully loaded machine: 33 Verilator runs of every unit bench but the root bench, at one or more geometries (the sweep bench at D = 8, LEVELS = 3 only), and of test-top-d4l2 and test-top-d4l2-faults. In two of those runs some tests failed on Verilator alone, since fixed (the axim bench sampled its random start state, and the leaf cache tests read signals that Verilator had not made public), so those tests added only part of their coverage. The measurement and default top-level
+  targets were not run on Verilator in it, because one top-level Verilator
+  build with coverage took about 30 minutes there. The RAM wrapper's tiled
+  macro models, which only the RAM benches run, are among the uncovered
+  lines for that reason.
+- Of the corner cases, four bins (restart at root match with either outcome, restart raising a block minimum during a sibling fill, and fill error under load) were not hit in that run. Each was hit in a
+  simulator run: the first three in test-top-measure-races, the last in
+  test-top-measure-faults. `dv/coverage/unhit.csv` lists none of them, so a
+  full coverage run fails if one stays unhit.
+- The time of a full CI run was not measured. One run of `.ci/run` on a clean
+  clone of this release, on the same machine, passed lint in 626 seconds,
+  every target of the test step in 4,137 seconds and the elaboration check in
+  9 seconds, with no failure, and was then stopped in the coverage step.
+  `make formal` alone passed its three bounded proofs in 4 minutes 48 seconds. The coverage and mutant steps were not timed. Nothing here gives
+  the time on 8 free cores, and the half-hour aim is likely missed.
 
 - With all 64 pop-gate entries held by parked inserts, a START of duration 0
   accepted just before a tick waits at ingress for a gate entry, and its
