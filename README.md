@@ -201,22 +201,28 @@ Targets missed:
 Weaknesses found and not fixed:
 
 - The coverage figures come from a partial run of `make coverage` on a
-  shared, fully loaded machine: 33 Verilator runs of every unit bench but the root bench, at one or more geometries (the sweep bench at D = 8, LEVELS = 3 only), and of test-top-d4l2 and test-top-d4l2-faults. In two of those runs some tests failed on Verilator alone, since fixed (the axim bench sampled its random start state, and the leaf cache tests read signals that Verilator had not made public), so those tests added only part of their coverage. The measurement and default top-level
-  targets were not run on Verilator in it, because one top-level Verilator
-  build with coverage took about 30 minutes there. The RAM wrapper's tiled
-  macro models, which only the RAM benches run, are among the uncovered
-  lines for that reason.
-- Of the corner cases, four bins (restart at root match with either outcome, restart raising a block minimum during a sibling fill, and fill error under load) were not hit in that run. Each was hit in a
-  simulator run: the first three in test-top-measure-races, the last in
-  test-top-measure-faults. `dv/coverage/unhit.csv` lists none of them, so a
-  full coverage run fails if one stays unhit.
+  shared, fully loaded machine: 33 Verilator runs of every unit bench but the
+  root bench, at one or more geometries (the sweep bench at D = 8, LEVELS = 3
+  only), and of test-top-d4l2 and test-top-d4l2-faults. The measurement and
+  default top-level targets were not run on Verilator, because one top-level
+  Verilator build with coverage took about 30 minutes there. In three of the
+  runs some tests failed on Verilator alone and added only part of their
+  coverage: the axim bench sampled its random start state before the first
+  reset, and two leaf cache tests read signals that Verilator had not made
+  public. Both causes are fixed, and neither rerun was made.
+- Four corner-case bins were not hit in that run: restart at root match with
+  either outcome, restart raising a block minimum during a sibling fill, and
+  fill error under load. Each was hit in a simulator run, the first three in
+  test-top-measure-races and the last in test-top-measure-faults.
+  `dv/coverage/unhit.csv` lists none of them, so a full coverage run fails
+  if one stays unhit.
 - The time of a full CI run was not measured. One run of `.ci/run` on a clean
   clone of this release, on the same machine, passed lint in 626 seconds,
   every target of the test step in 4,137 seconds and the elaboration check in
-  9 seconds, with no failure, and was then stopped in the coverage step.
-  `make formal` alone passed its three bounded proofs in 4 minutes 48 seconds. The coverage and mutant steps were not timed. Nothing here gives
-  the time on 8 free cores, and the half-hour aim is likely missed.
-
+  9 seconds, and was then stopped in the coverage step. `make formal` alone
+  passed its three bounded proofs in 4 minutes 48 seconds. The coverage and
+  mutant steps were not timed. These times do not give the time on 8 free
+  cores, and the half-hour aim is likely missed.
 - With all 64 pop-gate entries held by parked inserts, a START of duration 0
   accepted just before a tick waits at ingress for a gate entry, and its
   event can follow the events of a later deadline (Uglich-TMU Design Review
