@@ -205,7 +205,7 @@ Weaknesses found and not fixed:
   root bench, at one or more geometries (the sweep bench at D = 8, LEVELS = 3
   only), and of test-top-d4l2 and test-top-d4l2-faults. The measurement and
   default top-level targets were not run on Verilator, because one top-level
-  Verilator build with coverage took about 30 minutes there. In three of the
+  Verilator build with coverage took about 30 minutes there. In four of the
   runs some tests failed on Verilator alone and added only part of their
   coverage: the axim bench sampled its random start state before the first
   reset, and two leaf cache tests read signals that Verilator had not made
