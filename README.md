@@ -217,9 +217,10 @@ Weaknesses found and not fixed:
   `dv/coverage/unhit.csv` lists none of them, so a full coverage run fails
   if one stays unhit.
 - The time of a full CI run was not measured. One run of `.ci/run` on a clean
-  clone of this release, on the same machine, passed lint in 626 seconds,
-  every target of the test step in 4,137 seconds and the elaboration check in
-  9 seconds, and was then stopped in the coverage step. `make formal` alone
+  clone of this branch, brought up to date three times while it ran, on the
+  same machine, passed lint in 626 seconds, all 101 targets of the test step
+  in 4,137 seconds and the elaboration check in 9 seconds, and was then
+  stopped in the coverage step. `make formal` alone
   passed its three bounded proofs in 4 minutes 48 seconds. The coverage and
   mutant steps were not timed. These times do not give the time on 8 free
   cores, and the half-hour aim is likely missed.
