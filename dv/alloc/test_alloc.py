@@ -8,6 +8,9 @@ from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from alloc_bench import AllocBench
 from order_model import ARMED, FREE, HARVEST_TAKE, RESERVED
+import watchdog
+
+WATCHDOG_CYCLES = 200_000
 
 STASH_DEPTH = 16
 HANDOVER_MAX = 4
@@ -49,7 +52,7 @@ def check(bench):
 # Tests
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_last_free_slot(dut):
     """STARTs back to back at the last free slot get it once, then see FULL."""
     bench = await started(dut, seed=1)
@@ -73,7 +76,7 @@ async def test_last_free_slot(dut):
     assert all(full == 0 for cycle, full in bench.full_seen if cycle < mark)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_generation_and_spread(dut):
     """Slots come back with the generation bumped, and harvests spread over blocks."""
     bench = await started(dut, seed=2)
@@ -117,7 +120,7 @@ async def test_generation_and_spread(dut):
         assert any(gen > 1 for _, _, gen in bench.taken), "no slot was reused"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_resident_first(dut):
     """A resident block with FREE entries is harvested before any descent."""
     bench = await started(dut, seed=3)
@@ -139,7 +142,7 @@ async def test_resident_first(dut):
     check(bench)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_full_occupancy(dut):
     """Every slot is handed out once at 100% occupancy, FULL holds, a STOP refills."""
     bench = await started(dut, seed=4)
@@ -161,7 +164,7 @@ async def test_full_occupancy(dut):
     assert int(dut.alloc_order_full.value) == 1
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_quiet_before_enable(dut):
     """No harvest is asked for before ENABLE is first set, and one pulse of it is
     enough to start harvesting."""
@@ -181,7 +184,7 @@ async def test_quiet_before_enable(dut):
     check(bench)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_back_pressure_and_reset(dut):
     """Harvests under window back-pressure, then a reset in mid-traffic."""
     bench = await started(dut, seed=5)
@@ -214,7 +217,7 @@ async def quiet(bench, count=12):
     await cycles(bench, count)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fenced_only_free_is_full(dut):
     """With free slots left only in a fenced block, FULL rises and the stash drops
     that block's slots, so a START answers FULL rather than waiting."""
@@ -247,7 +250,7 @@ async def test_fenced_only_free_is_full(dut):
     check(bench)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fence_drops_stash(dut):
     """A fence notice drops every stash slot of its block, also those of a harvest
     result that arrives in the same cycle, and the other slots stay."""
@@ -289,7 +292,7 @@ async def test_fence_drops_stash(dut):
     check(bench)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fence_storm(dut):
     """Fences, fence clears, stops and harvests at random, fence notices in the
     same cycle as count changes. The checker compares every count, and no slot of
@@ -321,7 +324,7 @@ async def test_fence_storm(dut):
     assert bench.total_free() >= 0
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_sweep_reads(dut):
     """Sweep reads of every row answer, in order, which blocks hold fewer than D
     FREE entries or are fenced."""
@@ -349,7 +352,7 @@ async def test_sweep_reads(dut):
     assert all(a[0] > r[0] for r, a in zip(bench.sweep_reads, bench.sweep_answers))
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_sweep_reads_under_traffic(dut):
     """Sweep reads compete with descents and count changes and are still served;
     answers after the traffic stops match the leaf."""
@@ -383,7 +386,7 @@ async def test_sweep_reads_under_traffic(dut):
     check(bench)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fenced_line_skipped(dut):
     """A resident line whose block is fenced is never harvested, although its
     notice shows FREE entries. After the fence clear the block is harvested first."""
@@ -412,7 +415,7 @@ async def test_fenced_line_skipped(dut):
     check(bench)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fenced_harvest_silent(dut):
     """A harvest in flight to a block that is then fenced may bring no result.
     The allocator stops waiting for it, so FULL still rises when the only free
@@ -446,7 +449,7 @@ async def test_fenced_harvest_silent(dut):
 # Handover
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_handover(dut):
     """Slots handed over by STOPs reach the stash with the generation bumped,
     change no count, and credits stay within HANDOVER_MAX."""
@@ -481,7 +484,7 @@ async def test_handover(dut):
             assert gen == 42, f"slot {slot} handed out with generation {gen}, expected 42"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_handover_fenced(dut):
     """A fence drops the handed-over slots of its block from the stash, also one
     that arrives in the same cycle as the fence notice. A STOP of the fenced
@@ -547,7 +550,7 @@ async def watch_stash(bench, record):
         await RisingEdge(bench.dut.clk)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_stash_room(dut):
     """With the window taking nothing, harvests answered with four slots each
     and the handover credits returned with slots, the stash fills to its depth
@@ -604,7 +607,7 @@ async def test_stash_room(dut):
     check(bench)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_resident_handover_order(dut):
     """Handed-over slots of a resident block leave the stash ahead of older ones
     whose line was evicted. Those are kept RESERVED and handed out last, and a
@@ -680,7 +683,7 @@ async def test_resident_handover_order(dut):
     check(bench)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_one_harvest_while_handing_over(dut):
     """Within 256 cycles of a returned credit the allocator keeps at most one
     HARVEST in flight, so a HARVEST waiting for a window entry cannot hold the

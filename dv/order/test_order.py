@@ -10,6 +10,9 @@ from order_bench import Command, OrderBench
 from order_model import (OP_EXPIRE, OP_FENCE_CLEAR, OP_REBUILD, OP_RESTART, OP_STOP, OP_SWEEP,
                          OPC_RESTART, OPC_START, OPC_STOP, RES_PARKED, RES_RETRY, ST_FENCED,
                          ST_FULL, ST_OK, ST_STALE, WIN_COMMAND, WIN_EXPIRE, handle_of)
+import watchdog
+
+WATCHDOG_CYCLES = 200_000
 
 
 async def cycles(bench, count):
@@ -33,7 +36,7 @@ def slot_in(bench, block, offset):
 # Per-block order
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_block_order_with_parks(dut):
     """Commands on a few blocks that miss, park, replay and retry keep block order."""
     bench = OrderBench(dut, seed=3)
@@ -63,7 +66,7 @@ async def test_block_order_with_parks(dut):
     assert any(op["replay"] for op in bench.issue_log), "no replay was issued"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_retry_under_backpressure(dut):
     """A retried operation is never overtaken by a younger one of its block that
     waited in the issue register while the leaf cache held ready low."""
@@ -97,7 +100,7 @@ async def test_retry_under_backpressure(dut):
     bench.check()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_issue_rate(dut):
     """Operations of different blocks issue in consecutive cycles, and those of
     one block at least every other cycle, without waiting for results, while
@@ -155,7 +158,7 @@ async def expire_race(bench, opcode, command_first, same_cycle):
     return command
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_expire_against_stop_and_restart(dut):
     """EXPIRE meets STOP or RESTART in one cycle and in either order, on a hit and
     on a miss."""
@@ -180,7 +183,7 @@ async def test_expire_against_stop_and_restart(dut):
         await cycles(bench, 2)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_restart_expire_restart(dut):
     """RESTART, EXPIRE, RESTART on one block never merge across the EXPIRE."""
     bench = OrderBench(dut, seed=7)
@@ -206,7 +209,7 @@ async def test_restart_expire_restart(dut):
     assert first.completion[0] == ST_OK and second.completion[0] == ST_STALE
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_restart_expire_restart_same_cycle(dut):
     """An EXPIRE entering with the younger RESTART sits between the two RESTARTs."""
     bench = OrderBench(dut, seed=8)
@@ -236,7 +239,7 @@ async def test_restart_expire_restart_same_cycle(dut):
 # RESTART coalescing
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_restart_merge(dut):
     """Adjacent RESTARTs merge: one leaf write, two completions, the older gate retired."""
     bench = OrderBench(dut, seed=9)
@@ -266,7 +269,7 @@ async def test_restart_merge(dut):
     assert bench.responder.leaf.entry(slot).deadline == 600
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_restart_no_merge(dut):
     """RESTARTs of another handle, another owner or with an operation between stay apart."""
     bench = OrderBench(dut, seed=11)
@@ -297,7 +300,7 @@ async def test_restart_no_merge(dut):
     assert len(bench.issue_log) == len(plan) + len(plugs)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_merge_chain(dut):
     """Three adjacent RESTARTs: the first pair merges, the third stays apart."""
     bench = OrderBench(dut, seed=13)
@@ -322,7 +325,7 @@ async def test_merge_chain(dut):
 # Full window
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_window_full_of_starts(dut):
     """STARTs waiting for slots fill the window, and HARVEST and EXPIRE still enter."""
     bench = OrderBench(dut, seed=15)
@@ -350,7 +353,7 @@ async def test_window_full_of_starts(dut):
     assert sum(s.completion[0] == ST_OK for s in starts) == slots
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_starts_full(dut):
     """With the stash empty and no free slot, waiting STARTs complete FULL and retire."""
     bench = OrderBench(dut, seed=17)
@@ -370,7 +373,7 @@ async def test_starts_full(dut):
 # Fences and fence clear
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fence_clear_order(dut):
     """STOP, FENCE_CLEAR, STOP on one fenced block: the first answers FENCED, the
     clear runs in block order and delivers the timer LOST, the second answers STALE."""
@@ -398,7 +401,7 @@ async def test_fence_clear_order(dut):
     assert sorted(bench.responder.leaf.lost) == [(slot, 5, 300), (other, 6, 310)]
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fence_entry_held(dut):
     """A full window still admits a fence clear into its held entry. Commands never
     take that entry, and a second fence clear waits until the first has run."""
@@ -428,7 +431,7 @@ async def test_fence_entry_held(dut):
     assert len(clears) == 2 and all(op["block"] == block for op in clears)
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_fenced_start_completes(dut):
     """A START whose slot lies in a fenced block completes OK at window entry, and
     its leaf write goes to the leaf cache, which turns it into a LOST event."""
@@ -450,7 +453,7 @@ async def test_fenced_start_completes(dut):
 # Sweeps
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_sweep_limit_and_done(dut):
     """At most four sweep operations sit in the window. Each completes once on
     the done port with the freed count, and fenced for a fenced block."""
@@ -479,7 +482,7 @@ async def test_sweep_limit_and_done(dut):
     assert any(freed > 0 for _, freed in bench.sweep_done), "no ARMED entry freed"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_sweep_block_order(dut):
     """A sweep is ordered with the commands of its block: a STOP before it stops
     the timer, a STOP after it finds the slot freed and answers STALE."""
@@ -504,7 +507,7 @@ async def test_sweep_block_order(dut):
     assert kinds[-2:] == [OP_SWEEP, 1] or kinds == [1, OP_SWEEP, 1], f"block order {kinds}"
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_sweep_and_commands_share(dut):
     """A steady sweep stream and a steady command stream both progress, and an
     EXPIRE still enters while sweeps fill their share."""
@@ -566,7 +569,7 @@ async def random_stream(bench, count, blocks):
         raise
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_random_hits(dut):
     """Random commands, expiries and harvests with back-pressure and no misses."""
     bench = OrderBench(dut, seed=19)
@@ -578,7 +581,7 @@ async def test_random_hits(dut):
     bench.check()
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_random_misses(dut):
     """Random commands on blocks that miss, park, fill and retry."""
     bench = OrderBench(dut, seed=21)
@@ -600,7 +603,7 @@ async def test_random_misses(dut):
 # Reset
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_reset_in_traffic(dut):
     """A reset in mid-traffic empties the window, and a command in the first cycle works."""
     bench = OrderBench(dut, seed=23)
@@ -630,7 +633,7 @@ async def test_reset_in_traffic(dut):
 # Handover credits
 # ----------------------------------------------------------------------------
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_handover_credits(dut):
     """The window holds at most HANDOVER_MAX credits and attaches one to each
     STOP it issues while it holds any, and to nothing else."""
@@ -680,7 +683,7 @@ def issued_entry(bench, kind, block, nth=0):
     return ops[nth]
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_follow_parked(dut):
     """A younger operation sent after an older one of its block was parked
     waits for the fill notice and issues after the older one's replay."""
@@ -708,7 +711,7 @@ async def test_follow_parked(dut):
     assert older.completion[0] == ST_OK and younger.completion[0] == ST_OK
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_follow_miss_after_issue(dut):
     """A younger operation issued behind an older one that then misses parks
     behind it, and both replay in window order."""
@@ -741,7 +744,7 @@ async def test_follow_miss_after_issue(dut):
     assert first.completion[0] == ST_OK and second.completion[0] == ST_OK
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_follow_retried(dut):
     """A younger operation issued behind an older one that is then retried is
     retried too, and the older one goes again only after the younger one's
@@ -777,7 +780,7 @@ async def test_follow_retried(dut):
     assert restart.completion[0] == ST_OK and stop.completion[0] == ST_OK
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_follow_expire(dut):
     """A STOP may follow an EXPIRE of its block in flight, while an EXPIRE
     never follows an operation in flight."""
@@ -811,7 +814,7 @@ async def test_follow_expire(dut):
     assert len(resp.leaf.events) == 1
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_restart_behind_issued_restart(dut):
     """A RESTART never merges into an older one of its handle that is already
     issued. It follows it in flight, and each keeps its own outcome."""
@@ -836,7 +839,7 @@ async def test_restart_behind_issued_restart(dut):
     assert resp.leaf.entry(slot).deadline == 600
 
 
-@cocotb.test()
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_expires_with_full_window(dut):
     """With every command entry taken and the leaf cache taking nothing, the
     window still admits WIN_EXPIRE EXPIREs, and the next one waits."""

@@ -1,0 +1,63 @@
+# ============================================================================
+# coverage.mk
+# Line and branch coverage of every test on Verilator
+# ============================================================================
+
+# The coverage run builds every test target of the tests.mk files on
+# Verilator (CODE_COVERAGE=1, see dv/verilator.mk) under build/coverage,
+# merges the coverage of the runs and reports it per unit.
+
+COVERAGE_BUILD  := $(BUILD)/coverage
+COVERAGE_JOBS   ?= $(shell nproc)
+
+# Every unit bench runs at its smallest geometry and at the geometry of its
+# mutant runs, and the RAM benches on the register model and on the tiled
+# macro models. Every top-level target of the measurement, default and d4l2
+# builds runs. Left out, because each would add a model build of about the
+# cost of the whole unit list: the other unit geometries, the d64l3 and p1o1
+# top-level targets, and test-top-d4l2-verilator, which repeats tests of
+# test-top-d4l2. The reference model self-test runs no RTL.
+COVERAGE_UNITS := \
+  alloc_d4_l2 alloc_d8_l3 alloc_d32_l4 \
+  axim_d4 axim_d32 \
+  csr_p1_o1 csr_p8_o64 csr_ingress_p3_o5 \
+  evq_d4_o1 evq_d8_o5 \
+  ingress_p1_o1 ingress_p8_o64 \
+  lcache_d4_c4 lcache_d8_c4 \
+  lcache_random_d4_c4 lcache_random_d8_c4 \
+  level_d4_l2_1 level_d8_l4_3 \
+  level_random_d4_l2_1 level_random_d8_l4_3 \
+  order_d4_l2 order_d8_l3 \
+  order_random_d4_l2 order_random_d8_l4 \
+  root_d4_l2 root_d8_l4 \
+  sweep_d4_l2 sweep_d8_l4 sweep_measure_d8_l4 \
+  ram_1rw_w8_d16 ram_1r1w_w8_d4 ram_1rw_w300_d100_tiled ram_1r1w_w100_d200_tiled \
+  reset_sync_2
+
+COVERAGE_TESTS   = $(addprefix test-,$(COVERAGE_UNITS)) \
+                   $(filter test-top-measure-% test-top-default% test-top-d4l2 test-top-d4l2-faults,$(TESTS))
+
+.PHONY: coverage coverage-runs
+
+coverage-runs: $(COVERAGE_TESTS)
+
+# Every run must pass, because a failed run leaves a partial count.
+coverage:
+	@rm -rf $(COVERAGE_BUILD)
+	@mkdir -p $(COVERAGE_BUILD)
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j $(COVERAGE_JOBS) --output-sync=target \
+	  CODE_COVERAGE=1 BUILD=$(COVERAGE_BUILD) VERILATOR_JOBS=2 coverage-runs \
+	  > $(COVERAGE_BUILD)/runs.log 2>&1 || status=$$?; \
+	grep -E '^(PASS|FAIL|KNOWN) ' $(COVERAGE_BUILD)/runs.log | sed 's/^/  /'; \
+	runs=$$(ls $(COVERAGE_BUILD)/test/*/coverage.dat 2>/dev/null | wc -l); \
+	if [ "$$runs" -eq 0 ]; then echo "FAIL coverage: no run wrote coverage"; exit 1; fi; \
+	verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_BUILD)/test/*/coverage.dat \
+	  > $(COVERAGE_BUILD)/merge.log 2>&1 && \
+	verilator_coverage --write-info $(COVERAGE_BUILD)/merged.info $(COVERAGE_BUILD)/merged.dat \
+	  >> $(COVERAGE_BUILD)/merge.log 2>&1 || { echo "FAIL coverage: merge, see $(COVERAGE_BUILD)/merge.log"; exit 1; }; \
+	$(PYTHON) dv/coverage/report.py $(COVERAGE_BUILD)/merged.info $(COVERAGE_BUILD)/merged.dat \
+	  --report $(COVERAGE_BUILD)/report.txt || status=1; \
+	$(PYTHON) dv/coverage/cover_points.py $(COVERAGE_BUILD) \
+	  --report $(COVERAGE_BUILD)/cover_points.txt || status=1; \
+	if [ $$status -ne 0 ]; then echo "FAIL coverage: see $(COVERAGE_BUILD)/runs.log"; exit 1; fi
