@@ -224,11 +224,16 @@ class LiveTraffic:
     be sent on any port with room is held, and the cycles spent holding are
     counted. A hot card held for HOLD_LIMIT cycles is aimed at any live timer
     instead, so that an emptied hot set cannot stop the STARTs that refill
-    it. Commands on one handle stay on one port while any is in flight, so
-    that they take effect in port order.
+    it. A STOP or RESTART card still held after STALL_LIMIT cycles, when no
+    live timer is eligible (every one overdue, inside the guard or with a
+    STOP in flight), is replaced by a START, so that the run cannot stop
+    while the block catches up with its expiries. Commands on one handle
+    stay on one port while any is in flight, so that they take effect in
+    port order.
     """
 
     HOLD_LIMIT = 64
+    STALL_LIMIT = 1024
 
     def __init__(self, bench, durations, shares=(4, 3, 3), hot=None, hot_shares=(0.0, 0.0),
                  depth=4, guard_ticks=0):
@@ -248,6 +253,7 @@ class LiveTraffic:
         self.held = 0
         self.waited = 0
         self.reaimed = 0
+        self.replaced = 0
         self.window = None
         bench.response_listeners.append(self._answered)
 
@@ -371,6 +377,9 @@ class LiveTraffic:
                 if self.card[1] and self.waited >= self.HOLD_LIMIT:
                     self.card = (self.card[0], False)
                     self.reaimed += 1
+                elif self.waited >= self.STALL_LIMIT:
+                    self.card = (fmt.START, False)
+                    self.replaced += 1
         await bench.drain()
         bench.response_listeners.remove(self._answered)
         return self.window

@@ -91,7 +91,8 @@ def throughput(bench, name, window, traffic, cycles_target):
     operations = leaf_operations(window)
     condition(bench, f"hit rate {hit_rate(window):.1f}%: {reads} block reads against "
                      f"{operations} leaf operations of commands, a card held {traffic.held} "
-                     f"cycles, {traffic.reaimed} hot cards aimed at any timer")
+                     f"cycles, {traffic.reaimed} hot cards aimed at any timer, "
+                     f"{traffic.replaced} held cards replaced by a START")
     condition(bench, memory_conditions(bench))
 
 
@@ -688,7 +689,8 @@ class RandomHandles(PerfTest):
                          f"{last_tick} within 2 ticks ({per_tick:.1f} per tick, {unknown} "
                          f"written while time was held and counted late)")
         condition(bench, f"{window.commands} commands at one per {window.per_command:.1f} "
-                         f"cycles (half load is one per 32), status mix: {window.status_mix()}")
+                         f"cycles (half load is one per 32), status mix: {window.status_mix()}, "
+                         f"{traffic.replaced} held cards replaced by a START")
         condition(bench, f"{window.fills:.3f} block reads per command, STARTs and RESTARTs "
                          f"of {TIMELY_DURATIONS[0]} to {TIMELY_DURATIONS[1]} ticks, "
                          f"PRESCALE {TICK}")
