@@ -60,6 +60,22 @@ test-top-measure-order: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-order: export COCOTB_TEST_FILTER = CrossPortHandles|ProducerBound|NowWriteInFlight
 
 # ----------------------------------------------------------------------------
+# Protocol model counterexamples and expiry review cases
+# ----------------------------------------------------------------------------
+
+$(eval $(call cocotb_test,top-measure-models,utm_top,dv/top,test_models,dv/top/sim_measure.f,,))
+test-top-measure-models: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-models: export COCOTB_TEST_FILTER = StopRetryAtExpiry|ZeroDurationAtTick|RestartAtMissedPop
+
+$(eval $(call cocotb_test,top-measure-expiry-review,utm_top,dv/top,test_models,dv/top/sim_measure.f,,))
+test-top-measure-expiry-review: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-expiry-review: export COCOTB_TEST_FILTER = ExpiryUnderCommandMisses|StopOfPrefetchedBlock|ExpireFillError
+
+$(eval $(call cocotb_test,top-d4l2-models,utm_top,dv/top,test_models,dv/top/sim_d4l2.f,,))
+test-top-d4l2-models: export UTM_GEOMETRY = 4,2,8,64,64
+test-top-d4l2-models: export COCOTB_TEST_FILTER = ZeroDurationAtTick
+
+# ----------------------------------------------------------------------------
 # Other builds
 # ----------------------------------------------------------------------------
 
