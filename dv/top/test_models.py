@@ -207,7 +207,8 @@ def lateness_bound(bench):
 # ----------------------------------------------------------------------------
 
 PM17_PRESCALE = 128
-PM17_OFFSETS = range(-8, 9)
+# every cycle around the tick, then coarse steps to where the EXPIRE comes first
+PM17_OFFSETS = list(range(-8, 9)) + list(range(16, 97, 16))
 
 
 @watchdog.test(1_600_000)
@@ -336,7 +337,7 @@ async def ZeroDurationAtTick(dut):
 # ----------------------------------------------------------------------------
 
 PM19_PRESCALE = 128
-PM19_OFFSETS = range(-4, 5)
+PM19_OFFSETS = list(range(-4, 5)) + list(range(16, 97, 16))
 
 
 @watchdog.test(1_200_000)
@@ -397,15 +398,12 @@ async def RestartAtMissedPop(dut):
 
 R28_PRESCALE = 384
 R28_TICKS = 16
-R28_RATE = 16
+# the rated miss throughput, then twice it
+R28_RATES = (16, 8)
 
 
-@watchdog.test(1_200_000)
-async def ExpiryUnderCommandMisses(dut):
-    """R28: time from a due tick to its events while command misses take the shared registers."""
-    probe = Probe(dut, "ExpiryUnderCommandMisses")
+async def expiry_under_load(probe, rate):
     bench = probe.bench
-    await probe.bring_up(R28_PRESCALE, 800)
 
     # two blocks due on each of R28_TICKS consecutive ticks
     blocks = probe.blocks()
@@ -427,7 +425,7 @@ async def ExpiryUnderCommandMisses(dut):
     bench.check(bench.cycle < probe.tick_cycle(first) - R28_PRESCALE - 256,
                 "R28: set-up ended after the first prefetch horizon")
 
-    # random-handle RESTARTs at the rated miss throughput until the last deadline
+    # random-handle RESTARTs, one per rate cycles, until the last deadline
     end = probe.tick_cycle(max((timer.dl_hi for timer in watched),
                                key=lambda dl: (dl - first) & fmt.MASK32))
     spare = [block for block in sorted(probe.blocks()) if block not in chosen]
@@ -442,7 +440,7 @@ async def ExpiryUnderCommandMisses(dut):
             if timers and bench.streams.queued(port) < 2:
                 probe.send(port, fmt.RESTART, timers[0], LONG + bench.random.randrange(1000))
                 sent += 1
-                next_send += R28_RATE
+                next_send += rate
         await bench.cycles(4)
         if bench.cycle % 512 < 4:
             await bench.consume_all()
@@ -468,8 +466,18 @@ async def ExpiryUnderCommandMisses(dut):
     late.sort()
     probe.log.info("R28: %d commands under load, one per %d cycles; event cycles after the due "
                    "tick: max %d, median %d, first %d, within 2 ticks %d of %d",
-                   sent, R28_RATE, late[-1], late[len(late) // 2], written[0][1] - written[0][0],
+                   sent, rate, late[-1], late[len(late) // 2], written[0][1] - written[0][0],
                    sum(1 for value in late if value <= 2 * R28_PRESCALE), len(late))
+
+
+@watchdog.test(1_200_000)
+async def ExpiryUnderCommandMisses(dut):
+    """R28: time from a due tick to its events while command misses take the shared registers."""
+    probe = Probe(dut, "ExpiryUnderCommandMisses")
+    await probe.bring_up(R28_PRESCALE, 800)
+    for rate in R28_RATES:
+        await expiry_under_load(probe, rate)
+        await probe.bench.drain()
     await probe.close()
 
 
