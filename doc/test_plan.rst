@@ -539,3 +539,120 @@ benches start the same watchdog with their cycle limit. The top-level bench
 counts cycles in its clock loop. The SystemVerilog RAM and reset benches end
 in ``$fatal`` after twice their stimulus length.
 
+
+6 Protocol model and expiry review cases
+========================================
+
+These tests turn the pipeline model's counterexamples (Uglich-TMU Protocol
+Models, cases PM-17 to PM-19) and the findings R28 to R30 of the Uglich-TMU
+Design Review Record into top-level runs. They are in ``test_models`` and
+run on the measurement build, and ZeroDurationAtTick on the d4l2 build as
+well. The model judges every response and event as in any other test, and
+each test adds the checks listed below.
+
+6.1 Placing a cold due block
+----------------------------
+
+The slot of a START is chosen by the block, so the tests take timers that
+are already live. A due block is made by a RESTART of one of its timers to
+a deadline 24 ticks ahead, placed at least 64 cycles from a tick so that
+the model knows it exactly. The bench then restarts timers in twelve other
+blocks until the block has left the cache (read through the cache view).
+The prefetch walk would fetch the block again one tick plus 256 cycles
+before its deadline. To take that chance away, two blocks of lower number
+get the same deadline, because ties are broken by the lower position. Their
+prefetches take the two held miss registers. At 200 cycles before that
+horizon the memory's read latency is raised to 1,200 cycles and twenty
+RESTARTs of other cold blocks are sent on ports 1 to 7, so every command
+miss register stays open over the tick. The command under test is sent on
+port 0.
+
+The acceptance cycle of a command relative to a tick is known only to
+within the width of the time-base calibration (9 cycles at PRESCALE 128).
+Each run logs the cycle that it reached. PM-18 measures the error of its
+aim from the deadline that its first run's event shows, and then sends the
+START in every cycle from 3 ticks before the root's deadline to 1 tick
+after it, one run per cycle. PM-18 restarts a timer of a block
+whose every slot is live, so the START lands in another block, and starts
+one timer after each run to keep the heap filled. The d4l2 build has no
+full block at that fill, so there the START may share the block.
+
+6.2 Cases
+---------
+
+The cases, the checks that each test adds and the state of a run at seed 1
+on the committed RTL are listed below.
+
+========================== ==================================== ========================== =========
+Case                       Test and added checks                Target                     State
+========================== ==================================== ========================== =========
+PM-17 (R26)                StopRetryAtExpiry. The timer ends    top-measure-models         passing
+                           once, by a successful STOP and no
+                           event or by a STALE STOP and one
+                           event. Every run ends.
+PM-18 (R27)                ZeroDurationAtTick. The event of     top-measure-models,        failing
+                           the earlier deadline is written      top-d4l2-models
+                           first, and one run puts the START
+                           one tick before the root.
+PM-19                      RestartAtMissedPop. One event, at    top-measure-models         passing
+                           T + 5 after a successful RESTART
+                           and at T after a STALE one, and at
+                           least one RESTART succeeds.
+R28                        ExpiryUnderCommandMisses. Two        top-measure-expiry-review  passing
+                           blocks due on each of 16 ticks
+                           under RESTARTs of other blocks,
+                           once at one per 16 cycles and
+                           once at one per 8. Each event
+                           within the bound of section 5.3 of
+                           the interface specification, with
+                           its backlog.
+R29                        StopOfPrefetchedBlock. A STOP sent   top-measure-expiry-review  passing
+                           when the prefetch read of its
+                           block starts is answered within
+                           the read latency plus 200 cycles.
+R30                        ExpireFillError. SLVERR on the fill  top-measure-expiry-review  passing
+                           under the EXPIRE, answered after
+                           the tick. The block is fenced, its
+                           timer has no EXPIRED event, the
+                           next deadline's event meets the
+                           bound, and fence clear delivers
+                           the timer as LOST.
+========================== ==================================== ========================== =========
+
+6.3 Results
+-----------
+
+The figures below are from the runs of the table above. PM-17 and PM-19 log
+the acceptance cycle of each run relative to the latest cycle at which the
+tick can fall.
+
+========================== ====================================================
+Run                        Result
+========================== ====================================================
+PM-17                      STOP answered OK in all 23 runs, from 7 cycles
+                           before the tick to 97 after it
+PM-18                      at PRESCALE 1 the first run put the START 3 ticks
+                           before the root (deadline 6580 against 6583), and
+                           its event was written after the root's
+PM-19                      RESTART OK in all 15 runs, event at T + 5
+R28 at one per 16 cycles   events at most 28 cycles after their tick, all 32
+                           within 2 ticks
+R28 at one per 8 cycles    median 1,351 and maximum 2,192 cycles after the
+                           tick, 8 of 32 events within 2 ticks
+R29                        STOP answered 224 cycles after acceptance in each
+                           of 3 runs, the tick 1,246 or more cycles away
+R30                        fill error answered after the pop of T, next
+                           event 14 cycles after its tick
+========================== ====================================================
+
+Whether a PM-17 run met the exact order of case 6.9 (STOP retried while the
+EXPIRE of its block takes a held miss register) cannot be seen from the
+ports, and the window's bound checker judges the order of each run. Every
+STOP up to 97 cycles after the tick took effect before the EXPIRE of its
+block, so the sweep did not reach the cycle at which the EXPIRE is ordered
+first.
+
+A run of test-top-measure-models took about 14 minutes on the simulator
+(235,000 cycles), test-top-measure-expiry-review about 4 minutes and
+test-top-d4l2-models under a minute, each with one other simulation
+running on the machine.

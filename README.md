@@ -179,6 +179,12 @@ Weaknesses found and not fixed:
   event can follow the events of a later deadline (Uglich-TMU Design Review
   Record, R23). The same wait holds back every port behind it, STOPs
   included.
+- At twice the rated miss throughput (one RESTART per 8 cycles), expiry
+  falls behind the commands. In ExpiryUnderCommandMisses 8 of 32 events
+  were written within 2 ticks, with a median of 1,351 cycles after the
+  tick. The bound of the interface specification, which grows with the
+  backlog, was met. At the rated throughput every event was within 2 ticks
+  (Uglich-TMU Design Review Record, R28).
 - No test forces a fence that falls between a fence clear's window entry and
   the allocator's drop of the block's stash slots (R25), nor a timer of
   deadline T written into a block after its EXPIRE of T (R21).
@@ -217,4 +223,9 @@ Weaknesses found and not fixed:
   running. Every unit test now has a cycle watchdog, and the runner ends the
   whole process group.
 
-No test case is listed in `dv/known_failures.txt` at this time.
+Test cases listed in `dv/known_failures.txt`:
+
+- ZeroDurationAtTick in test-top-measure-models and test-top-d4l2-models. At
+  PRESCALE 1 a START of duration 0 accepted 3 ticks before the root's
+  deadline has its event written after the root's event, against the
+  deadline order (Uglich-TMU Design Review Record, R27).
