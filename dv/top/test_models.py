@@ -254,8 +254,9 @@ async def StopRetryAtExpiry(dut):
 # PM-18: START of duration 0 in the cycle before a tick
 # ----------------------------------------------------------------------------
 
-PM18_WANTED = (-3, -2, -1, 0, 1)
-PM18_RUNS = 10
+# START aims in ticks from the root's deadline, swept cycle by cycle
+PM18_FIRST = -3
+PM18_LAST = 1
 
 
 def full_block_timer(probe, used):
@@ -268,21 +269,19 @@ def full_block_timer(probe, used):
 
 
 async def zero_duration_race(probe, prescale):
-    """Aim the START at each wanted distance from the root's deadline.
+    """START of duration 0 at each cycle from PM18_FIRST to PM18_LAST ticks
+    around the root's deadline.
 
-    The tick is known to within a few cycles only, so the aim is corrected
-    from the deadline that each run's event shows.
+    The tick is known to within a few cycles only, so a first run measures
+    the error of the aim from the deadline that its event shows.
     """
     bench = probe.bench
     await bench.set_prescale(prescale)
     seen = []
     used = set()
-    correction = 0
-    wanted = list(PM18_WANTED)
-    for _ in range(PM18_RUNS):
-        if not wanted:
-            break
-        want = wanted[0]
+    correction = None
+    aims = [-1 * prescale] + list(range(PM18_FIRST * prescale, PM18_LAST * prescale + 1))
+    for aim in aims:
         later = full_block_timer(probe, used)
         if later is None:
             # a small heap has no full block; the START may then share it
@@ -293,7 +292,7 @@ async def zero_duration_race(probe, prescale):
         bench.check(rsp.status == fmt.OK, f"RESTART answered {fmt.STATUS_NAMES.get(rsp.status)}")
 
         tick = probe.tick_cycle(later.dl_hi)
-        await probe.until(tick + want * prescale - correction - 1)
+        await probe.until(tick + aim - (correction or 0) - 1)
         cmd = probe.send(0, fmt.START, duration=0)
         rsp, _, _ = await probe.answer(0, cmd)
         bench.check(rsp.status == fmt.OK, f"START answered {fmt.STATUS_NAMES.get(rsp.status)}")
@@ -308,10 +307,12 @@ async def zero_duration_race(probe, prescale):
                         f"prescale {prescale}: event of deadline {first[0].deadline:#x} written at "
                         f"cycle {first[1]}, after the event of {second[0].deadline:#x} at {second[1]}")
         seen.append(distance)
-        if distance in wanted:
-            wanted.remove(distance)
-        correction += (distance - want) * prescale
+        if correction is None:
+            correction = distance * prescale - aim
         await bench.consume_all()
+
+        # keep the heap's fill for the next run
+        await start_many(bench, 1, owner=0, duration=LONG)
     probe.log.info("PM-18 prescale %d: START deadline minus root deadline per run %s",
                    prescale, seen)
     bench.check(-1 in seen, f"prescale {prescale}: no run put the START's deadline one tick "
