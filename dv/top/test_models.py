@@ -257,6 +257,7 @@ async def StopRetryAtExpiry(dut):
 # START aims in ticks from the root's deadline, swept cycle by cycle
 PM18_FIRST = -3
 PM18_LAST = 1
+PM18_RETRIES = 6
 
 
 def full_block_timer(probe, used):
@@ -281,13 +282,18 @@ async def zero_duration_race(probe, prescale):
     used = set()
     correction = None
     aims = [-1 * prescale] + list(range(PM18_FIRST * prescale, PM18_LAST * prescale + 1))
-    for aim in aims:
+    retries = 0
+    while aims:
+        aim = aims.pop(0)
         later = full_block_timer(probe, used)
         if later is None:
             # a small heap has no full block; the START may then share it
             later = sorted(bench.model.live.values(), key=lambda timer: timer.slot)[-1]
         used.add(later.slot // bench.geo.d)
-        cmd = probe.send(0, fmt.RESTART, later, 3000 // prescale)
+        # the duration alternates in parity, because a port can accept on
+        # every other cycle only, and then a fixed duration would keep the
+        # START's distance from the root's deadline even
+        cmd = probe.send(0, fmt.RESTART, later, 3000 // prescale + len(seen) % 2)
         rsp, _, _ = await probe.answer(0, cmd)
         bench.check(rsp.status == fmt.OK, f"RESTART answered {fmt.STATUS_NAMES.get(rsp.status)}")
 
@@ -313,6 +319,11 @@ async def zero_duration_race(probe, prescale):
 
         # keep the heap's fill for the next run
         await start_many(bench, 1, owner=0, duration=LONG)
+
+        # acceptance can slip a cycle, so the key cycle is tried again
+        if not aims and -1 not in seen and retries < PM18_RETRIES:
+            aims.append(-prescale + retries % 3 - 1)
+            retries += 1
     probe.log.info("PM-18 prescale %d: START deadline minus root deadline per run %s",
                    prescale, seen)
     bench.check(-1 in seen, f"prescale {prescale}: no run put the START's deadline one tick "
