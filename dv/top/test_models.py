@@ -9,7 +9,7 @@ import os
 from cocotb.triggers import ClockCycles, RisingEdge
 
 import watchdog
-from bench import OKAY, SLVERR, Bench
+from bench import SLVERR, Bench
 from stimulus import start_many
 from utm_model import formats as fmt
 
@@ -258,6 +258,7 @@ async def StopRetryAtExpiry(dut):
 PM18_FIRST = -3
 PM18_LAST = 1
 PM18_RETRIES = 6
+PM18_RUNS = 24
 
 
 def full_block_timer(probe, used):
@@ -273,12 +274,15 @@ async def zero_duration_race(probe, prescale):
     """START of duration 0 at each cycle from PM18_FIRST to PM18_LAST ticks
     around the root's deadline.
 
-    The tick is known to within a few cycles only, so a first run measures
-    the error of the aim from the deadline that its event shows.
+    The tick is known to within a few cycles only, and the deadline may be
+    fixed some cycles after acceptance, so the aim is corrected from the
+    deadline that a run's event shows whenever it misses by more than two
+    ticks.
     """
     bench = probe.bench
     await bench.set_prescale(prescale)
     seen = []
+    waits = []
     used = set()
     correction = None
     aims = [-1 * prescale] + list(range(PM18_FIRST * prescale, PM18_LAST * prescale + 1))
@@ -299,8 +303,10 @@ async def zero_duration_race(probe, prescale):
 
         tick = probe.tick_cycle(later.dl_hi)
         await probe.until(tick + aim - (correction or 0) - 1)
+        offered = bench.cycle
         cmd = probe.send(0, fmt.START, duration=0)
-        rsp, _, _ = await probe.answer(0, cmd)
+        rsp, accepted, _ = await probe.answer(0, cmd)
+        waits.append(accepted - offered)
         bench.check(rsp.status == fmt.OK, f"START answered {fmt.STATUS_NAMES.get(rsp.status)}")
         early = bench.model.timers[rsp.handle]
         await probe.wait_end([later, early])
@@ -313,19 +319,24 @@ async def zero_duration_race(probe, prescale):
                         f"prescale {prescale}: event of deadline {first[0].deadline:#x} written at "
                         f"cycle {first[1]}, after the event of {second[0].deadline:#x} at {second[1]}")
         seen.append(distance)
-        if correction is None:
-            correction = distance * prescale - aim
+        error = distance * prescale - aim
+        if correction is None or abs(error) > 2 * prescale:
+            # a deadline fixed later than the acceptance moves the aim
+            correction = (correction or 0) + error
+            if len(seen) < PM18_RUNS:
+                aims.insert(0, aim)
         await bench.consume_all()
 
-        # keep the heap's fill for the next run
-        await start_many(bench, 1, owner=0, duration=LONG)
+        # keep a small heap's fill for the next run
+        if len(bench.model.live) < bench.geo.slots // 2:
+            await start_many(bench, 1, owner=0, duration=LONG)
 
         # acceptance can slip a cycle, so the key cycle is tried again
-        if not aims and -1 not in seen and retries < PM18_RETRIES:
+        if not aims and -1 not in seen and retries < PM18_RETRIES and len(seen) < PM18_RUNS:
             aims.append(-prescale + retries % 3 - 1)
             retries += 1
-    probe.log.info("PM-18 prescale %d: START deadline minus root deadline per run %s",
-                   prescale, seen)
+    probe.log.info("PM-18 prescale %d: START deadline minus root deadline per run %s, "
+                   "cycles from offer to acceptance %s", prescale, seen, waits)
     bench.check(-1 in seen, f"prescale {prescale}: no run put the START's deadline one tick "
                             f"before the root's ({seen})")
 
