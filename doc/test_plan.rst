@@ -569,10 +569,13 @@ port 0.
 
 The acceptance cycle of a command relative to a tick is known only to
 within the width of the time-base calibration (9 cycles at PRESCALE 128).
-Each run logs the cycle that it reached. PM-18 measures the error of its
-aim from the deadline that its first run's event shows, and then sends the
-START in every cycle from 3 ticks before the root's deadline to 1 tick
-after it, one run per cycle. PM-18 restarts a timer of a block
+Each run logs the cycle that it reached. PM-18 sends the START in every
+cycle from 3 ticks before the root's deadline to 1 tick after it, one run
+per cycle, and tries the cycle before the tick again, up to 24 runs at each
+PRESCALE. A run whose START deadline, read from its event, misses the aim
+by more than two ticks corrects the aim and is repeated. The root's
+deadline alternates in parity from run to run, so that a port that accepts
+on every other cycle still reaches odd distances. PM-18 restarts a timer of a block
 whose every slot is live, so the START lands in another block, and starts
 one timer after each run to keep the heap filled. The d4l2 build has no
 full block at that fill, so there the START may share the block.
