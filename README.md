@@ -180,7 +180,8 @@ Weaknesses found and not fixed:
   Record, R23). The same wait holds back every port behind it, STOPs
   included.
 - At twice the rated miss throughput (one RESTART per 8 cycles), expiry
-  falls behind the commands. In ExpiryUnderCommandMisses 8 of 32 events
+  falls behind the commands. In ExpiryUnderCommandMisses
+  (test-top-measure-expiry-review) 8 of 32 events
   were written within 2 ticks, with a median of 1,351 cycles after the
   tick. The bound of the interface specification, which grows with the
   backlog, was met. At the rated throughput every event was within 2 ticks
