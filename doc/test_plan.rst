@@ -634,9 +634,11 @@ Run                        Result
 ========================== ====================================================
 PM-17                      STOP answered OK in all 23 runs, from 7 cycles
                            before the tick to 97 after it
-PM-18                      at PRESCALE 1 the first run put the START 3 ticks
-                           before the root (deadline 6580 against 6583), and
-                           its event was written after the root's
+PM-18                      at PRESCALE 1 the first run put the START 1 tick
+                           before the root (deadline 6602 against 6603), and
+                           its event was written after the root's. An earlier
+                           version of the test failed the same way at 3 ticks
+                           (6580 against 6583)
 PM-19                      RESTART OK in all 15 runs, event at T + 5
 R28 at one per 16 cycles   events at most 28 cycles after their tick, all 32
                            within 2 ticks

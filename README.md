@@ -227,6 +227,6 @@ Weaknesses found and not fixed:
 Test cases listed in `dv/known_failures.txt`:
 
 - ZeroDurationAtTick in test-top-measure-models and test-top-d4l2-models. At
-  PRESCALE 1 a START of duration 0 accepted 3 ticks before the root's
+  PRESCALE 1 a START of duration 0 accepted 1 to 3 ticks before the root's
   deadline has its event written after the root's event, against the
   deadline order (Uglich-TMU Design Review Record, R27).
