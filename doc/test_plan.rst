@@ -657,7 +657,7 @@ STOP up to 97 cycles after the tick took effect before the EXPIRE of its
 block, so the sweep did not reach the cycle at which the EXPIRE is ordered
 first.
 
-A run of test-top-measure-models took about 14 minutes on the simulator
-(235,000 cycles), test-top-measure-expiry-review about 4 minutes and
-test-top-d4l2-models under a minute, each with one other simulation
-running on the machine.
+A run of test-top-measure-models (235,000 simulated cycles) took 4 minutes
+with one other simulation running on the machine and up to 14 minutes on a
+busier one. test-top-measure-expiry-review took 3 minutes and
+test-top-d4l2-models under a minute, where its test fails early.
