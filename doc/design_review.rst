@@ -215,10 +215,13 @@ clock miss or minor.
        decides T, and the START's event of deadline T - 2 is written after the
        events of T.
      - order violation
-     - None in this release. A port must take its gate entry in the cycle of
-       acceptance, which changes the ingress arbitration. Listed in the
-       README's known issues.
-     - none
+     - Ingress fixes an insert's deadline from ``now`` in the cycle in which
+       it takes its gate entry, and fixes none while the gate is full, so no
+       insert with a deadline is outside the gate. The root never waits on
+       ingress, so saturated command traffic cannot hold back expiry.
+     - test-ingress_p8_o64 (test_gate_full_deadline, and the bench's check
+       of every gate and window deadline against ``now`` at the gate
+       handshake), ingress assertions a_gate_hold and a_gate_deadline_kept
    * - R24
      - The specification judged a fence clear's fence when its write was
        answered, which can be many cycles after the clear entered the window,

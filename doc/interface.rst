@@ -110,7 +110,7 @@ Word   Bits      Field      Meaning
 0      [31:16]   cookie     returned unchanged in the response
 1      [31:20]   generation handle generation (STOP, RESTART)
 1      [19:0]    slot       handle slot (STOP, RESTART)
-2      [31:0]    duration   ticks from acceptance to the deadline
+2      [31:0]    duration   ticks from ``now`` to the deadline (section 4.1)
 3      [11:0]    tag        user tag stored with the timer (START)
 3      [31:12]   reserved   ignored
 ====== ========= ========== ===================================================
@@ -212,9 +212,15 @@ generation, and the other fields of a FREE or RESERVED entry have no meaning.
 ---------------------------------
 
 A command port accepts beats only while INIT_DONE and ENABLE are both set
-(section 10). The time of acceptance is the cycle of the handshake, and the
-deadline of a START or RESTART is the value of ``now`` in that cycle plus the
-duration, modulo 2^32.
+(section 10). The time of acceptance is the cycle of the handshake. The
+deadline of a START or RESTART is the value of ``now`` plus the duration,
+modulo 2^32, with ``now`` taken in one cycle between acceptance and the
+response. That cycle is the one in which the command takes its hold on expiry
+(C7). The block holds at most 64 such inserts at once, and while all 64 are
+held a START or RESTART that has passed the checks below waits at ingress
+with no deadline yet, and the commands of every port behind it wait too. Its
+deadline is then fixed when a hold becomes free, so it is never earlier than
+the deadline of an expiry that was decided while it waited.
 
 Ingress checks every command in the order below, and the first check that
 fails gives the status. A command that fails here is answered without

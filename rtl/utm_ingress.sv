@@ -105,7 +105,6 @@ module utm_ingress
     assign entry.handle    = beat.handle;
     assign entry.duration  = beat.duration;
     assign entry.tag       = beat.tag;
-    assign entry.now       = now;
     assign s_cmd_tready[p] = queue_room[p] && accept_enable;
 
     utm_ingress_fifo #(
@@ -253,7 +252,7 @@ module utm_ingress
       commit_q.handle    <= decode_entry.handle;
       commit_q.cookie    <= decode_entry.cookie;
       commit_q.tag       <= decode_entry.tag;
-      commit_q.deadline  <= decode_entry.now + decode_entry.duration;
+      commit_q.duration  <= decode_entry.duration;
       commit_q.quota     <= decode_quota;
       commit_q.status    <= decode_status;
     end
@@ -272,6 +271,8 @@ module utm_ingress
   logic                                      commit_needs_gate;
   logic                                      gate_taken_q;
   logic     [ GATE_BITS-1:0]                 gate_id_q;
+  logic     [ TIME_BITS-1:0]                 gate_deadline_q;
+  logic     [ TIME_BITS-1:0]                 commit_deadline;
   logic                                      gate_fire;
   logic                                      window_room;
   logic                                      window_push;
@@ -298,9 +299,13 @@ module utm_ingress
   assign commit_fire       = commit_valid_q && window_room &&
                              (!commit_needs_gate || gate_taken_q || root_ingress_gate_ready);
 
+  // The deadline is fixed from now in the cycle that takes the gate entry,
+  // and held from then on. An insert whose deadline was fixed while the gate
+  // was full could fall due before a pop that the gate did not hold back.
+  assign commit_deadline            = now + commit_q.duration;
   assign ingress_root_gate_valid    = commit_valid_q && commit_needs_gate &&
                                       !commit_quota_fail && !gate_taken_q;
-  assign ingress_root_gate_deadline = commit_q.deadline;
+  assign ingress_root_gate_deadline = commit_deadline;
   assign gate_fire = ingress_root_gate_valid && root_ingress_gate_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -315,7 +320,8 @@ module utm_ingress
 
   always_ff @(posedge clk) begin
     if (gate_fire) begin
-      gate_id_q <= root_ingress_gate_id;
+      gate_id_q       <= root_ingress_gate_id;
+      gate_deadline_q <= commit_deadline;
     end
   end
 
@@ -329,7 +335,7 @@ module utm_ingress
     window_cmd.rob      = commit_q.rob;
     window_cmd.owner    = commit_q.owner;
     window_cmd.handle   = commit_q.is_start ? '0 : commit_q.handle;
-    window_cmd.deadline = commit_q.deadline;
+    window_cmd.deadline = gate_taken_q ? gate_deadline_q : commit_deadline;
     window_cmd.tag      = commit_q.is_start ? commit_q.tag : '0;
     window_cmd.gate_id  = gate_taken_q ? gate_id_q : root_ingress_gate_id;
   end

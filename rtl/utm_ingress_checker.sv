@@ -10,6 +10,7 @@ module utm_ingress_checker
     input logic                                     rst_n,
     input logic                                     enable,
     input logic                                     init_done,
+    input logic     [TIME_BITS-1:0]                 now,
     input logic     [    PORTS-1:0]                 s_cmd_tvalid,
     input logic     [    PORTS-1:0]                 s_cmd_tready,
     input logic     [    PORTS-1:0]                 m_rsp_tvalid,
@@ -27,6 +28,7 @@ module utm_ingress_checker
     input logic     [    PORTS-1:0]                 grant,
     input logic     [    PORTS-1:0]                 rob_full,
     input logic                                     gate_taken_q,
+    input logic     [TIME_BITS-1:0]                 gate_deadline_q,
     input logic     [   OWNERS-1:0][COUNT_BITS-1:0] count_q,
     input logic     [   OWNERS-1:0]                 count_take,
     input logic     [   OWNERS-1:0][COUNT_BITS-1:0] count_release,
@@ -92,13 +94,20 @@ module utm_ingress_checker
   ))
   else $error("window command changed while stalled");
 
+  // the deadline of a waiting insert moves with now until a gate entry is taken
   a_gate_hold :
   assert property (
     ingress_root_gate_valid && !root_ingress_gate_ready |=>
-      ingress_root_gate_valid && $stable(
-      ingress_root_gate_deadline
-  ))
+      ingress_root_gate_valid &&
+      ingress_root_gate_deadline - $past(ingress_root_gate_deadline) == now - $past(now))
   else $error("gate request changed while stalled");
+
+  // once the entry is taken the deadline no longer moves
+  a_gate_deadline_kept :
+  assert property (
+    gate_taken_q |-> gate_deadline_q == ($past(gate_taken_q) ? $past(gate_deadline_q)
+                                                               : $past(ingress_root_gate_deadline)))
+  else $error("deadline changed after its gate entry was taken");
 
   a_known :
   assert property (!$isunknown({ingress_order_cmd_valid, ingress_root_gate_valid, s_cmd_tready}))
@@ -201,6 +210,7 @@ bind utm_ingress utm_ingress_checker u_checker (
     .rst_n                     (rst_n),
     .enable                    (cfg.enable),
     .init_done                 (init_done),
+    .now                       (now),
     .s_cmd_tvalid              (s_cmd_tvalid),
     .s_cmd_tready              (s_cmd_tready),
     .m_rsp_tvalid              (m_rsp_tvalid),
@@ -218,6 +228,7 @@ bind utm_ingress utm_ingress_checker u_checker (
     .grant                     (grant),
     .rob_full                  (rob_full),
     .gate_taken_q              (gate_taken_q),
+    .gate_deadline_q           (gate_deadline_q),
     .count_q                   (count_q),
     .count_take                (count_take),
     .count_release             (count_release),

@@ -11,8 +11,8 @@ package utm_ingress_pkg;
   // Port queue entry
   // --------------------------------------------------------------------------
 
-  // The time base and the owner check are captured with the beat, so both
-  // keep their values at acceptance while the beat waits for arbitration.
+  // The owner check is captured with the beat, so it keeps its value at
+  // acceptance while the beat waits for arbitration.
   typedef struct packed {
     logic                   owner_ok;
     logic [7:0]             opcode;
@@ -21,7 +21,6 @@ package utm_ingress_pkg;
     handle_t                handle;
     logic [TIME_BITS-1:0]   duration;
     logic [TAG_BITS-1:0]    tag;
-    logic [TIME_BITS-1:0]   now;
   } port_entry_t;
 
   // --------------------------------------------------------------------------
@@ -48,7 +47,7 @@ package utm_ingress_pkg;
     handle_t                handle;
     logic [COOKIE_BITS-1:0] cookie;
     logic [TAG_BITS-1:0]    tag;
-    logic [TIME_BITS-1:0]   deadline;
+    logic [TIME_BITS-1:0]   duration;
     logic [COUNT_BITS-1:0]  quota;
     status_e                status;
   } commit_t;

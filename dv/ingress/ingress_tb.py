@@ -193,9 +193,9 @@ class IngressTb:
                 if command.owner < self.geometry.owners:
                     self.flight[command.owner] += 1
 
-        # gate entries
+        # gate entries, with the time base of the cycle that takes them
         if gate_valid and self.gate_ready:
-            self.gates.append((self.gate_id, int(dut.ingress_root_gate_deadline.value)))
+            self.gates.append((self.gate_id, int(dut.ingress_root_gate_deadline.value), self.now))
 
         # window commands
         if cmd_valid and self.cmd_ready:
@@ -261,8 +261,6 @@ class IngressTb:
         expected = {"opcode": command.opcode, "owner": command.owner,
                     "handle": 0 if command.opcode == OPC_START else command.handle,
                     "tag": command.tag if command.opcode == OPC_START else 0}
-        if command.is_insert:
-            expected["deadline"] = record.deadline
         for name, value in expected.items():
             if fields[name] != value:
                 self.error(f"window {name} {fields[name]:#x}, expected {value:#x}")
@@ -270,10 +268,14 @@ class IngressTb:
             if not self.gates:
                 self.error("insert sent to the window without a gate entry")
             else:
-                gate_id, gate_deadline = self.gates.popleft()
-                if gate_id != fields["gate_id"] or gate_deadline != record.deadline:
-                    self.error(f"gate {gate_id}/{gate_deadline:#x} against window "
-                               f"{fields['gate_id']}/{record.deadline:#x}")
+                # the deadline is fixed in the cycle that takes the gate entry
+                gate_id, gate_deadline, gate_now = self.gates.popleft()
+                record.deadline = (gate_now + command.duration) & 0xFFFFFFFF
+                if gate_id != fields["gate_id"] or gate_deadline != record.deadline \
+                        or fields["deadline"] != record.deadline:
+                    self.error(f"gate {gate_id}/{gate_deadline:#x} and window "
+                               f"{fields['gate_id']}/{fields['deadline']:#x}, expected deadline "
+                               f"{record.deadline:#x} from now {gate_now:#x}")
         record.rob = fields["rob"]
         record.ready_cycle = self.cycle + self.cpl_delay
         self.window.append(record)

@@ -335,6 +335,35 @@ async def test_gate(dut):
     assert tb.status_tally.get(ST_QUOTA) == 2
 
 
+@cocotb.test()
+async def test_gate_full_deadline(dut):
+    """An insert that waits for a gate entry has its deadline fixed from now
+    in the cycle that takes the entry, never from now at acceptance."""
+    tb = IngressTb(dut, seed=53)
+    await tb.start()
+    open_owners(tb)
+    tb.gate_ready_rate = 0.0
+    accepted_now = tb.now
+    tb.send[0].extend([
+        Command(OPC_START, 0, cookie=1, duration=0),
+        Command(OPC_RESTART, 0, cookie=2, handle=handle_of(tb, 3, 5), duration=2),
+        Command(OPC_STOP, 0, cookie=3, handle=handle_of(tb, 3, 6)),
+    ])
+    await cycles(tb, 60)
+    assert tb.window_grants[0] == 0, "an insert passed without a gate entry"
+    assert int(dut.ingress_root_gate_valid.value) == 1
+    waited = int(dut.ingress_root_gate_deadline.value) - accepted_now
+    assert waited >= 50, f"offered deadline moved {waited} ticks, expected it to follow now"
+    tb.gate_ready_rate = 1.0
+    await cycles(tb, 20)
+    assert tb.window_grants[0] == 3
+    tb.gate_ready_rate = 0.5
+    tb.send[0].extend([Command(OPC_START, 0, cookie=4 + i, duration=i) for i in range(8)])
+    await tb.drain()
+    tb.check_counts()
+    tb.finish()
+
+
 # ----------------------------------------------------------------------------
 # Ready gating and reset
 # ----------------------------------------------------------------------------

@@ -485,6 +485,10 @@ class UtmModel:
             if cmd.opcode == fmt.START:
                 self._quota_changed(cmd.owner)
             return rsp
+        # an insert's deadline is fixed from now at some cycle between its
+        # acceptance and its response (when it takes its pop-gate entry)
+        if cmd.opcode in (fmt.START, fmt.RESTART):
+            entry.now_hi = self.time.now_range(cycle)[1]
         if cmd.opcode == fmt.START:
             self._start_response(entry, rsp, cycle, where)
         else:

@@ -172,11 +172,11 @@ Targets missed:
 
 Weaknesses found and not fixed:
 
-- With all 64 pop-gate entries held by parked inserts, a START of duration 0
-  accepted just before a tick waits at ingress for a gate entry, and its
-  event can follow the events of a later deadline (Uglich-TMU Design Review
-  Record, R23). The same wait holds back every port behind it, STOPs
-  included.
+- With all 64 pop-gate entries held by parked inserts, an insert waits at
+  ingress for a gate entry and holds back every port behind it, STOPs
+  included. Its deadline is fixed only when it takes the entry, so the
+  event order holds (Uglich-TMU Design Review Record, R23), and no top-level
+  test fills the gate.
 - No test forces a fence that falls between a fence clear's window entry and
   the allocator's drop of the block's stash slots (R25), nor a timer of
   deadline T written into a block after its EXPIRE of T (R21).
