@@ -33,6 +33,7 @@ utm_lcache.sv
 utm_level_tree.sv
 utm_level.sv
 utm_root.sv
+utm_root_walk.sv
 utm_axim_slice.sv
 utm_axim.sv
 utm_evq_buffer.sv

@@ -1,3 +1,4 @@
 // Root, time base and pop gate
 utm_pkg.sv
 utm_root.sv
+utm_root_walk.sv

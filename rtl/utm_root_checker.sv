@@ -32,11 +32,12 @@ module utm_root_checker
   input logic         [      LEVELS-2:0] root_level_rd_valid,
   input logic         [LEVELS-2:0][BLOCK_BITS-1:0] root_level_rd_row,
   input logic         [      LEVELS-2:0] level_root_rd_valid,
-  input logic         [      LEVELS-2:0] rd_valid_q,
   input logic         [GATE_ENTRIES-1:0] gate_valid_q,
   input logic                            pop_pending_q,
-  input logic         [  POP_BITS-1:0] pop_count_q,
-  input logic         [   TIME_BITS-1:0] group_deadline_q
+  input logic         [    POP_BITS-1:0] pop_count_q,
+  input logic         [   TIME_BITS-1:0] group_deadline_q,
+  input logic                            pop_raise,
+  input logic         [   TIME_BITS-1:0] raise_deadline
 );
 
   default clocking cb @(posedge clk);
@@ -139,7 +140,18 @@ module utm_root_checker
       |-> root_order_expire.deadline == group_deadline_q
   ) else $error("a second pop outstanding with another deadline");
 
+  a_raise_room : assert property (pop_raise |-> pop_count_q < POP_BITS'(WIN_EXPIRE))
+    else $error("pop raised with %0d outstanding", pop_count_q);
+
+  // a later deadline waits for the last marker of the group
+  a_group_serial : assert property (
+    pop_raise && pop_count_q != '0 |-> raise_deadline == group_deadline_q
+  ) else $error("pop of %0d raised while %0d pops of %0d are outstanding", raise_deadline,
+                pop_count_q, group_deadline_q);
+
   c_pops_overlap : cover property (pop_count_q == POP_BITS'(WIN_EXPIRE));
+  c_group_limit : cover property (pop_count_q == POP_BITS'(WIN_EXPIRE) && !pop_raise
+                                  && $past(pop_raise));
 
   a_message_known : assert property (
     level_root_upd_valid |-> !$isunknown({level_root_upd.upd, level_root_upd.pop,
@@ -168,7 +180,9 @@ module utm_root_checker
 
   // a level answers only the read of two cycles before
   for (genvar l = 0; l < LEVELS - 1; l++) begin : g_read
-    a_answer_asked : assert property (level_root_rd_valid[l] |-> $past(rd_valid_q[l], 2))
+    a_answer_asked : assert property (
+      level_root_rd_valid[l] |-> $past(root_level_rd_valid[l], 2)
+    )
       else $error("answer of level %0d with no read two cycles before", l + 1);
 
     if (l * D_BITS < BLOCK_BITS) begin : g_row_range
@@ -177,7 +191,7 @@ module utm_root_checker
       ) else $error("row %0d read beyond level %0d", root_level_rd_row[l], l + 1);
     end
 
-    c_read_refused : cover property (rd_valid_q[l] ##2 !level_root_rd_valid[l]);
+    c_read_refused : cover property (root_level_rd_valid[l] ##2 !level_root_rd_valid[l]);
   end
 
   c_prefetch_sent : cover property (root_lcache_prefetch_valid && lcache_root_prefetch_ready);
@@ -212,9 +226,10 @@ bind utm_root utm_root_checker u_checker (
   .root_level_rd_valid       (root_level_rd_valid),
   .root_level_rd_row         (root_level_rd_row),
   .level_root_rd_valid       (level_root_rd_valid),
-  .rd_valid_q                (rd_valid_q),
   .gate_valid_q              (gate_valid_q),
   .pop_pending_q             (pop_pending_q),
   .pop_count_q               (pop_count_q),
-  .group_deadline_q          (group_deadline_q)
+  .group_deadline_q          (group_deadline_q),
+  .pop_raise                 (pop_raise),
+  .raise_deadline            (raise_deadline)
 );

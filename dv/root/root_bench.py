@@ -23,10 +23,10 @@ READ_LATENCY = 2
 # Prefetch horizon beyond one tick, in cycles
 HORIZON_CYCLES = 256
 
-# Pops outstanding at once (the window's held EXPIRE entries), and the blocks
-# last popped for one deadline that are not popped again
-POPS_MAX = 2
-RECENT_BLOCKS = 8
+# Pops outstanding at once (the window's held EXPIRE entries, read from the
+# design at start). The blocks last popped for one deadline, twice as many,
+# are not popped again.
+POPS_MAX = None
 
 
 def key(deadline, now):
@@ -64,7 +64,7 @@ class RootModel:
         """A pop while others are outstanding: the deadline of the group, a
         block not among the last popped for it, and a free window entry."""
         return (0 < self.pending < POPS_MAX and deadline == self.group_deadline
-                and block not in self.group[-RECENT_BLOCKS:])
+                and block not in self.group[-2 * POPS_MAX:])
 
 
 def horizon_bound(prescaler, to_next_tick):
@@ -139,6 +139,9 @@ class RootBench:
         self.d_bits = self.block_bits // (self.levels - 1)
         self.slot_bits = self.block_bits + self.d_bits
         self.ports = (len(dut.cfg) - 73) // 4
+        global POPS_MAX
+        POPS_MAX = int(dut.POPS_MAX.value)
+        self.pops_max = POPS_MAX
         self.model = RootModel(self.d_bits)
         self.cycle = 0
         self.prescaler = 0
@@ -431,3 +434,135 @@ class RootBench:
     async def pop_marker(self, **fields):
         """Return the pop marker of the last EXPIRE, with an optional root update."""
         await self.step(upd=dict(pop=1, **fields))
+
+
+class HeapDriver:
+    """Leaf blocks behind the levels. The walk reads their minima, the root
+    gets every change of the global minimum from level 1, and every EXPIRE
+    that the root asks for runs after a hit or a miss latency. A missing
+    EXPIRE hides its block (an update with the entry not valid) until it
+    runs, and its run sends the block's true minimum with the pop marker."""
+
+    def __init__(self, bench, hit=25, miss=220, hide=10, miss_blocks=(), miss_share=0.0,
+                 seed=1):
+        self.bench = bench
+        self.hit = hit
+        self.miss = miss
+        self.hide = hide
+        self.miss_blocks = set(miss_blocks)
+        self.miss_share = miss_share
+        self.rng = random.Random(seed)
+        self.timers = {}
+        self.hidden = set()
+        self.actions = []
+        self.sequence = 0
+        self.seen = len(bench.accepted)
+        self.first = len(bench.requests)
+        self.root = (0, 0, 0)
+        self.events = []
+        self.runs = []
+        self.max_pending = 0
+        self.busy_prefetches = []
+
+    def add(self, block, deadline, offset):
+        self.timers.setdefault(block, []).append((deadline & TIME_MASK, offset))
+
+    def minima(self, now):
+        out = {}
+        for block, timers in self.timers.items():
+            if timers and block not in self.hidden:
+                out[block] = min(timers, key=lambda t: (key(t[0], now), t[1]))
+        return out
+
+    def global_min(self, now):
+        minima = self.minima(now)
+        if not minima:
+            return (0, 0, 0)
+        block = min(minima, key=lambda b: (key(minima[b][0], now), b))
+        deadline, offset = minima[block]
+        return (1, deadline, (block << self.bench.d_bits) | offset)
+
+    def _message(self, now, pop=0):
+        """The level 1 output for the state just changed, or None."""
+        new = self.global_min(now)
+        upd = dict(pop=1) if pop else {}
+        if new != self.root:
+            upd.update(upd=1, valid=new[0], deadline=new[1], slot=new[2])
+            self.root = new
+        return upd or None
+
+    async def publish(self):
+        now = int(self.bench.dut.now.value)
+        self.bench.heap.set_blocks(self.minima(now), now)
+        await self.bench.step(upd=self._message(now))
+
+    async def step(self):
+        bench = self.bench
+        now = int(bench.dut.now.value)
+        while self.seen < len(bench.accepted):
+            _, (block, deadline) = bench.requests[self.seen]
+            miss = block in self.miss_blocks or self.rng.random() < self.miss_share
+            if miss:
+                self._schedule(self.hide, "hide", block, deadline)
+                self._schedule(self.miss, "run", block, deadline)
+            else:
+                self._schedule(self.hit, "run", block, deadline)
+            self.seen += 1
+        upd = None
+        due = [a for a in self.actions if a[0] <= bench.cycle]
+        if due:
+            action = min(due)
+            self.actions.remove(action)
+            _, _, kind, block, deadline = action
+            if kind == "hide":
+                self.hidden.add(block)
+                upd = self._message(now)
+            else:
+                self.hidden.discard(block)
+                timers = self.timers.get(block, [])
+                taken = sorted(t for t in timers if t[0] == deadline)
+                self.timers[block] = [t for t in timers if t[0] != deadline]
+                for _, offset in taken:
+                    self.events.append((bench.cycle, now, block, deadline, offset))
+                self.runs.append((bench.cycle, block, deadline))
+                upd = self._message(now, pop=1)
+        bench.heap.set_blocks(self.minima(now), now)
+        before = len(bench.prefetches)
+        await bench.step(upd=upd)
+        if bench.model.pending:
+            self.busy_prefetches += [b for _, b in bench.prefetches[before:]]
+        self.max_pending = max(self.max_pending, bench.model.pending)
+
+    def _schedule(self, delay, kind, block, deadline):
+        self.sequence += 1
+        self.actions.append((self.bench.cycle + delay, self.sequence, kind, block, deadline))
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    def pops(self, deadline=None):
+        """(cycle, block) of every EXPIRE asked for since the driver began."""
+        return [(cycle, req[0]) for cycle, req in self.bench.requests[self.first:]
+                if deadline is None or req[1] == deadline]
+
+    async def drain(self, limit=20000, everything=False):
+        """Run until every due timer (or every timer) has expired and nothing
+        is outstanding."""
+        for _ in range(limit):
+            now = int(self.bench.dut.now.value)
+            left = any((everything or key(d, now) <= 0)
+                       for timers in self.timers.values() for d, _ in timers)
+            if not left and not self.actions and not self.bench.model.pending:
+                return
+            await self.step()
+        raise AssertionError(f"timers left after {limit} cycles: {self.timers}")
+
+    def check_events(self):
+        """Events in nondecreasing deadline order, none before its deadline."""
+        for cycle, now, block, deadline, offset in self.events:
+            assert key(deadline, now) <= 0, \
+                f"cycle {cycle}: event of block {block} before its deadline {deadline}"
+        for first, second in zip(self.events, self.events[1:]):
+            assert key(second[3], second[1]) >= key(first[3], second[1]), \
+                f"event {second} after event {first} of a later deadline"

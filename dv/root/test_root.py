@@ -8,7 +8,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from root_bench import GATE_ENTRIES, TIME_MASK, RootBench, key
+from root_bench import GATE_ENTRIES, TIME_MASK, HeapDriver, RootBench, key
 
 
 async def bench_for(dut, prescaler=0):
@@ -599,76 +599,219 @@ async def test_prefetch_with_random_rows(dut):
 
 
 @cocotb.test()
-async def test_pops_of_one_deadline(dut):
-    """While a pop is outstanding, a second block of the same deadline found
-    by the walk is popped too, never a later deadline or a block popped in
-    the group, and never more than two at once."""
+async def test_hidden_root_block(dut):
+    """The root's block misses and is hidden: the root takes the next block
+    of the deadline, or nothing, and gets the block back with its true
+    minimum when the EXPIRE runs. No later deadline is popped meanwhile."""
     bench = await bench_for(dut, prescaler=0)
     bench.level_answers = True
     bench.prefetch_ready_share = 1.0
     await set_now(bench, 1000)
-    first, second, third, later = (bench.block(n) for n in (1, 2, 3, 0))
-    bench.heap.set_blocks({first: (998, 0), second: (998, 1), later: (999, 2)}, 1000)
-    await bench.idle(60)
-    await bench.step(upd=bench.root_update(998, block=first))
-    await bench.idle(150)
-    popped = [req for _, req in bench.requests]
-    assert popped == [(first, 998), (second, 998)], f"pops {popped}"
+    first, second, later = bench.block(4), bench.block(1), bench.block(2)
 
-    # one marker back: a third block of the deadline may follow, the later one not
-    bench.heap.set_blocks({second: (998, 1), third: (998, 3), later: (999, 2)}, 1000)
-    await bench.pop_marker()
-    await bench.idle(150)
-    popped = [req for _, req in bench.requests]
-    assert popped[2:] == [(third, 998)], f"pops {popped}"
+    # the hidden block was the only one due: the root shows a later timer
+    driver = HeapDriver(bench, miss=200, miss_blocks=[first])
+    driver.add(first, 990, 1)
+    driver.add(first, 1003, 2)
+    driver.add(later, 995, 0)
+    await driver.publish()
+    await driver.run(60)
+    assert driver.pops() == [(driver.pops()[0][0], first)], f"pops {bench.requests}"
+    assert driver.root[1] == 995 and bench.model.pending == 1, \
+        "the hidden block is still the root"
+    await driver.drain()
+    assert [(r[1], r[2]) for r in driver.runs] == [(first, 990), (later, 995)]
+    run_first = driver.runs[0][0]
+    assert driver.pops(995)[0][0] > run_first, "later deadline popped before the marker"
+    assert driver.root == (1, 1003, (first << bench.d_bits) | 2), f"root {driver.root}"
 
-    # both markers back: the root decides the later deadline on its own
-    bench.heap.set_blocks({later: (999, 2)}, 1000)
-    await bench.pop_marker()
-    await bench.idle(20)
-    assert len(bench.requests) == 3, "pop before the last marker of the group"
-    await bench.pop_marker(**bench.root_update(999, block=later, offset=2))
-    await bench.idle(40)
-    popped = [req for _, req in bench.requests]
-    assert popped[3:] == [(later, 999)], f"pops {popped}"
-    await bench.pop_marker(**bench.root_update(0, block=0, valid=0))
-    await bench.idle(100)
-    assert len(bench.requests) == 4 and bench.overlapped == 2
+    # the hidden block was the last valid one: the root goes invalid
+    await bench.reset()
+    await set_now(bench, 1000)
+    driver = HeapDriver(bench, miss=150, miss_blocks=[first])
+    driver.add(first, 990, 1)
+    await driver.publish()
+    invalid_seen = False
+    for _ in range(120):
+        await driver.step()
+        invalid_seen |= bench.model.pending == 1 and not int(dut.root_min.value.to_unsigned()
+                                                             >> (bench.slot_bits + 32))
+    assert invalid_seen, "hiding the only block left the root valid"
+    await driver.drain()
+    assert len(driver.pops()) == 1 and driver.root == (0, 0, 0)
+
+    # a second block of the deadline is popped while the first is hidden
+    await bench.reset()
+    await set_now(bench, 1000)
+    driver = HeapDriver(bench, miss=200, miss_blocks=[first])
+    driver.add(first, 990, 1)
+    driver.add(second, 990, 3)
+    driver.add(later, 995, 0)
+    await driver.publish()
+    await driver.drain()
+    driver.check_events()
+    runs = [(r[1], r[2]) for r in driver.runs]
+    assert runs == [(second, 990), (first, 990), (later, 995)], f"runs {runs}"
+    second_pop = [c for c, b in driver.pops() if b == second][0]
+    assert second_pop < driver.runs[1][0], "second block waited for the hidden one"
 
 
 @cocotb.test()
-async def test_many_blocks_of_one_deadline(dut):
-    """Every block of one deadline is popped exactly once, two at a time,
-    with markers that carry the next root."""
+async def test_outstanding_limit(dut):
+    """Many missing blocks of one deadline: exactly the window's limit of
+    pops is outstanding, each block is popped once, and every timer ends."""
     bench = await bench_for(dut, prescaler=0)
     bench.level_answers = True
     bench.prefetch_ready_share = 1.0
-    await set_now(bench, 1000)
-    count = min(7, 1 << bench.block_bits)
-    blocks = [bench.block(n) for n in range(count)]
-    heap = {block: (990, block % (1 << bench.d_bits)) for block in blocks}
-    bench.heap.set_blocks(heap, 1000)
-    await bench.idle(60)
-    first = min(heap)
-    await bench.step(upd=bench.root_update(990, block=first, offset=heap[first][1]))
-    markers = []
-    seen = 0
-    for _ in range(1500):
-        while seen < len(bench.accepted):
-            markers.append((bench.cycle + 25, bench.requests[seen][1][0]))
-            seen += 1
-        if markers and bench.cycle >= markers[0][0]:
-            _, block = markers.pop(0)
-            heap.pop(block, None)
-            bench.heap.set_blocks(heap, 1000)
-            if heap:
-                nxt = min(heap)
-                await bench.pop_marker(**bench.root_update(990, block=nxt, offset=heap[nxt][1]))
-            else:
-                await bench.pop_marker(**bench.root_update(0, block=0, valid=0))
-            continue
-        await bench.step()
-    popped = [req[0] for _, req in bench.requests]
+    await set_now(bench, 5000)
+    count = min(bench.pops_max + 5, 1 << bench.block_bits)
+    blocks = [bench.block(7 * n + 3) for n in range(count)]
+    driver = HeapDriver(bench, miss=300, miss_share=1.0)
+    for index, block in enumerate(blocks):
+        driver.add(block, 4990, index % (1 << bench.d_bits))
+        driver.add(block, 6000 + index, (index + 1) % (1 << bench.d_bits))
+    await driver.publish()
+    await driver.drain()
+    driver.check_events()
+    popped = [b for _, b in driver.pops()]
     assert sorted(popped) == sorted(blocks), f"popped {popped}, blocks {blocks}"
-    assert all(req[1] == 990 for _, req in bench.requests)
-    assert bench.overlapped >= count // 2, f"only {bench.overlapped} pops overlapped"
+    assert driver.max_pending == min(bench.pops_max, count), \
+        f"at most {driver.max_pending} pops outstanding, limit {bench.pops_max}"
+    # the first pops go out together, without waiting for markers
+    first_run = driver.runs[0][0]
+    early = [c for c, _ in driver.pops() if c < first_run]
+    assert len(early) == min(bench.pops_max, count), f"{len(early)} pops before the first marker"
+
+
+@cocotb.test()
+async def test_recent_filter(dut):
+    """Hitting EXPIREs whose updates are slow: a block still shown at the
+    group's deadline is not asked for again while its pop is outstanding,
+    and is popped again when it shows the deadline after its marker."""
+    bench = await bench_for(dut, prescaler=0)
+    bench.level_answers = True
+    bench.prefetch_ready_share = 1.0
+    await set_now(bench, 2000)
+    blocks = [bench.block(n) for n in range(min(6, 1 << bench.block_bits))]
+    driver = HeapDriver(bench, hit=60)
+    for block in blocks:
+        driver.add(block, 1990, 0)
+    await driver.publish()
+    await driver.drain()
+    popped = [b for _, b in driver.pops()]
+    assert sorted(popped) == sorted(blocks), f"popped {popped}"
+
+    # a timer of the deadline written after the EXPIRE ran is popped again
+    driver.add(blocks[0], 1990, 5 % (1 << bench.d_bits))
+    await driver.publish()
+    await driver.drain()
+    assert [b for _, b in driver.pops()][len(blocks):] == [blocks[0]], f"pops {driver.pops()}"
+
+    driver.check_events()
+
+
+@cocotb.test()
+async def test_groups_serialized(dut):
+    """Blocks of two due deadlines, with misses: the later deadline is
+    popped only after the last marker of the earlier one, and its own
+    blocks then go out together."""
+    bench = await bench_for(dut, prescaler=0)
+    bench.level_answers = True
+    bench.prefetch_ready_share = 1.0
+    await set_now(bench, 3000)
+    blocks = [bench.block(3 * n + 1) for n in range(min(8, 1 << bench.block_bits))]
+    early, late = blocks[::2], blocks[1::2]
+    driver = HeapDriver(bench, hit=25, miss=180, miss_blocks=early[:2] + late[:1])
+    for block in early:
+        driver.add(block, 2990, 1)
+    for block in late:
+        driver.add(block, 2995, 2)
+    await driver.publish()
+    await driver.drain()
+    driver.check_events()
+    last_early = max(c for c, _, d in driver.runs if d == 2990)
+    first_late = min(c for c, _ in driver.pops(2995))
+    assert first_late > last_early, \
+        f"deadline 2995 popped at {first_late}, last marker of 2990 at {last_early}"
+    assert sorted(b for _, b in driver.pops(2990)) == sorted(early)
+    assert sorted(b for _, b in driver.pops(2995)) == sorted(late)
+
+
+@cocotb.test()
+async def test_tick_within_group(dut):
+    """Groups that last several ticks, with blocks of the next deadlines
+    falling due meanwhile: events keep the deadline order, the walk's list
+    is used across ticks and every timer ends."""
+    bench = await bench_for(dut, prescaler=0)
+    bench.level_answers = True
+    bench.prefetch_ready_share = 1.0
+    await set_now(bench, 100)
+    bench.set_prescaler(24)
+    rng = random.Random(5)
+    blocks = 1 << bench.block_bits
+    driver = HeapDriver(bench, hit=25, miss=120, miss_share=0.5, seed=9)
+    for index in range(min(40, blocks)):
+        block = rng.randrange(blocks)
+        driver.add(block, 102 + index // 6, rng.randrange(1 << bench.d_bits))
+    await driver.publish()
+    await driver.drain(limit=30000, everything=True)
+    driver.check_events()
+    ticks_in_groups = sum(1 for (c0, _, d0), (c1, _, d1) in zip(driver.runs, driver.runs[1:])
+                          if d0 == d1 and c1 - c0 > 24)
+    dut._log.info("%d pops, %d runs, %d long gaps within a group", len(bench.requests),
+                  len(driver.runs), ticks_in_groups)
+    assert not driver.timers or not any(driver.timers.values())
+    assert bench.overlapped > 5, f"only {bench.overlapped} pops overlapped"
+
+
+@cocotb.test()
+async def test_prefetch_next_group(dut):
+    """While every block of the group is hidden behind its miss, the walk
+    reads past the hidden entries and prefetches the blocks of the next
+    deadline."""
+    bench = await bench_for(dut, prescaler=0)
+    bench.level_answers = True
+    bench.prefetch_ready_share = 1.0
+    await set_now(bench, 700)
+    bench.set_prescaler(100)
+    await bench.idle(5)
+    now = int(dut.now.value)
+    group = [bench.block(n) for n in (1, 2)]
+    following = [bench.block(n) for n in (5, 6)]
+    driver = HeapDriver(bench, miss=300, miss_blocks=group)
+    for block in group:
+        driver.add(block, now, 0)
+    for block in following:
+        driver.add(block, now + 1, 1)
+    await driver.publish()
+    await driver.run(250)
+    assert bench.model.pending == len(group), "the group's pops are not all outstanding"
+    assert set(following) <= set(driver.busy_prefetches), \
+        f"prefetched {driver.busy_prefetches} during the group, expected {following}"
+    await driver.drain()
+    driver.check_events()
+
+
+@cocotb.test()
+async def test_random_groups(dut):
+    """Random deadlines and misses over many ticks, with updates of the
+    walk's rows at random: order, limit and group rules hold."""
+    bench = await bench_for(dut, prescaler=0)
+    bench.level_answers = True
+    bench.refuse_share = 0.2
+    bench.prefetch_ready_share = 0.7
+    await set_now(bench, 0xFFFFFF00)
+    bench.set_prescaler(10)
+    rng = random.Random(21)
+    blocks = 1 << bench.block_bits
+    driver = HeapDriver(bench, hit=20, miss=90, miss_share=0.4, seed=22)
+    for _ in range(8):
+        now = int(dut.now.value)
+        for _ in range(rng.randrange(5, 25)):
+            driver.add(rng.randrange(blocks), now + rng.randrange(0, 30),
+                       rng.randrange(1 << bench.d_bits))
+        await driver.publish()
+        await driver.run(rng.randrange(50, 400))
+    await driver.drain(limit=40000, everything=True)
+    driver.check_events()
+    assert driver.max_pending == min(bench.pops_max, blocks) or blocks < 4
