@@ -83,7 +83,10 @@ number on ``root_ingress_gate_id``. Ingress raises ``ingress_root_gate_valid``
 with the deadline for a START or RESTART, and the entry is inserted in the
 cycle where valid and ready are both high. Ingress places the number taken in
 ``win_cmd_t.gate_id`` and never passes a START or RESTART to the window
-without a gate entry.
+without a gate entry. The deadline offered is ``now`` of the same cycle plus
+the duration, so it follows ``now`` while the gate is full, and it is held
+from the insertion on. No insert has a fixed deadline outside the gate, and
+the root never waits on ingress.
 
 Every gate entry is retired exactly once, by one of two means. A leaf
 operation returns it as a gate marker in its update message, which the root
@@ -102,24 +105,43 @@ until its pop marker has reached the root, and markers carry no block, so the
 root counts them. Every pop decided from the root register while no pop is
 outstanding starts a group, under the pop gate, whatever its deadline, and
 the group's deadline T is the root deadline of that decision. While pops of
-the group are outstanding, the root may ask for EXPIREs of T for further
-blocks, named by the root register or by the last prefetch walk. At most two
-pops are outstanding, and within a group none of the last eight blocks
-popped is asked for again. A timer of deadline T written into such a block
-after its EXPIRE ran is not lost by this filter, because the group's last
-marker returns, and the next decision from the root register pops the block
-again. The window admits each EXPIRE into one of its two
-held entries, so ``order_root_expire_ready`` never depends on commands.
-When an EXPIRE and a command reach the window in the same cycle, the EXPIRE is
-ordered first.
+the group are outstanding, the root asks for EXPIREs of T for further blocks
+as soon as they show deadline T, in the root register or in the list of the
+last prefetch walk, without waiting for earlier markers. At most WIN_EXPIRE
+(8) pops are outstanding, and the root raises at most one request every
+3 cycles. A pop raised in the cycle in which the last marker of T arrives
+still belongs to the group.
+
+Within a group, none of the last 2 x WIN_EXPIRE blocks popped is asked for
+again, and a block leaves the walk list when it is popped. The filter is
+twice the outstanding limit because a walk can read a block's row before its
+EXPIRE runs and deliver its list after that EXPIRE's marker and further
+pops. A timer of deadline T written into a block after its EXPIRE ran is not
+lost by the filter, because the group's last marker returns and the next
+decision from the root register pops the block again. A block popped twice
+costs one EXPIRE that finds nothing. The window admits each EXPIRE into one
+of its WIN_EXPIRE held entries, so ``order_root_expire_ready`` never depends
+on commands. When an EXPIRE and a command reach the window in the same
+cycle, the EXPIRE is ordered first.
+
+An EXPIRE that misses the leaf cache hides its block. When it parks, the
+leaf cache sends an update that makes the block's entry at the last on-chip
+level not valid, and the next block of T rises to the root within one heap
+latency. When it runs, its update carries the block's true minimum with
+``upd`` set, even when that equals the stored minimum, together with its pop
+marker. A hidden entry therefore exists only while its EXPIRE is parked, and
+once the last marker of T has returned every hidden block has its minimum
+back.
 
 Events keep their nondecreasing deadline order under this rule. When T is
 decided, no live timer and no insert held by the pop gate is earlier than T.
-Every insert accepted later has a deadline no earlier than ``now``, which has
-reached T, so every EXPIRE of the group expires timers of deadline T only, and
+Every insert that takes a gate entry later has a deadline no earlier than
+``now`` of that cycle, which has reached T, so every EXPIRE of the group expires timers of deadline T only, and
 events of different blocks with one deadline may leave in any order. A later
 deadline is decided only after the last marker of T has returned, and so
-after every EXPIRE of T has produced its events.
+after every EXPIRE of T has produced its events. Groups never overlap,
+because the next minimum of a hidden block is unknown until its EXPIRE runs
+and may lie between T and the next deadline of the root.
 
 3.4 Slot stash
 --------------
@@ -283,6 +305,13 @@ cache. Every executed EXPIRE returns one pop marker, and every executed START
 or RESTART returns one gate marker, whatever its status. Markers ride in the
 message of the same operation's update, or alone with ``upd`` low.
 
+An EXPIRE is the exception to the rule of changed minima. When it parks on a
+miss, the leaf cache sends an update of the block with ``min.valid`` clear
+and no marker, and when it executes it sends the block's true minimum with
+``upd`` set and its pop marker, whether or not that differs from the stored
+minimum. A level treats both as ordinary updates, so an entry made not valid
+loses every compare and is restored by the later message.
+
 A level applies messages in arrival order. It forwards a message when the row
 minimum (valid, deadline or slot) changed or when the message holds a marker,
 with ``node`` shifted right by log2 D. Level 1 forwards to the root, which takes
@@ -374,9 +403,16 @@ exceptions. A block asked for within the last 255 cycles is skipped unless
 the root has decided a pop since, so a resident block does not take leaf
 cache slots on every walk, and a line installed without protection can gain
 it once an EXPIRE has freed a protected way. A block whose entry is not later
-than a deadline that the root popped from it in one of its last four pops is
-skipped, because the level can still show that deadline until the EXPIRE's
-update passes it. A walk ends at the first level where nothing lies within
+than a deadline that the root popped from it in one of its last
+2 x WIN_EXPIRE pops is skipped, because the level can still show that
+deadline until the EXPIRE's update passes it.
+
+The entry of a block whose EXPIRE is parked is not valid in the levels, so
+the walk reads past it. While the group of T waits for its misses, the walk
+therefore finds the blocks of T that are not yet popped and then those of the
+next deadline, and prefetches the latter within the horizon. The four blocks
+of each finished walk, less those skipped as popped, form the list from
+which the root takes further pops of T (section 3.3). A walk ends at the first level where nothing lies within
 the horizon. Without refused reads a walk of the measurement build takes about 30 cycles when
 every level holds one entry within the horizon.
 

@@ -292,7 +292,9 @@ module utm_root
   logic        [          NEXT-1:0][BLOCK_BITS-1:0] next_block;
   logic        [          NEXT-1:0][ TIME_BITS-1:0] next_deadline;
   logic        [          NEXT-1:0]                 next_match_q;
+  logic        [          NEXT-1:0][BLOCK_BITS-1:0] next_match_block_q;
   logic                                             root_match_q;
+  logic        [    BLOCK_BITS-1:0]                 root_match_block_q;
   logic        [     NEXT_BITS-1:0]                 next_pick;
 
   assign pop_marker = level_root_upd_valid && level_root_upd.pop;
@@ -308,7 +310,8 @@ module utm_root
     return 1'b0;
   endfunction
 
-  // candidates of the group
+  // Candidates of the group are registered with their blocks, because the
+  // root and the walk list can move on in the cycle after the match.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_match_q <= '0;
@@ -321,6 +324,11 @@ module utm_root
       root_match_q <= snap_root_q.valid && snap_root_q.deadline == group_deadline_q
                       && !in_group(decide_block, recent_valid_q, recent_block_q);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    next_match_block_q <= next_block;
+    root_match_block_q <= decide_block;
   end
 
   always_comb begin
@@ -338,11 +346,14 @@ module utm_root
 
   // the root block first, so a group of one block never needs the walk
   always_comb begin
-    if (pop_decide || root_match_q) begin
+    if (pop_decide) begin
       raise_block    = decide_block;
       raise_deadline = snap_root_q.deadline;
+    end else if (root_match_q) begin
+      raise_block    = root_match_block_q;
+      raise_deadline = group_deadline_q;
     end else begin
-      raise_block    = next_block[next_pick];
+      raise_block    = next_match_block_q[next_pick];
       raise_deadline = group_deadline_q;
     end
   end

@@ -199,6 +199,47 @@ async def test_time_wrap(dut):
     assert bench.now < 0x1000, "now did not wrap"
 
 
+@cocotb.test()
+async def test_hide_and_restore(dut):
+    """An entry made invalid while its EXPIRE waits for a fill, then given
+    back its block's true minimum with the pop marker, at every spacing: the
+    row minimum moves to the next entry or goes invalid, and comes back."""
+    bench = await bench_for(dut)
+    g = bench.g
+    rows = some_rows(bench, 3)
+    t = bench.now + 500
+    for gap in range(g.latency + 3):
+        for row in rows:
+            base = row * g.d
+            hidden, other = random.sample(range(g.d), 2)
+
+            # the hidden entry is the row minimum and another entry is later
+            await bench.step(bench.entry(base + hidden, t))
+            await bench.step(bench.entry(base + other, t + 7))
+            await bench.idle(g.latency)
+            await bench.step(bench.entry(base + hidden, 0, valid=0))
+            await bench.idle(gap)
+            await bench.step(bench.entry(base + hidden, t + 3, pop=1))
+            await bench.idle(g.latency)
+
+            # the only valid entry of the row is hidden and comes back unchanged
+            await bench.step(bench.entry(base + other, 0, valid=0))
+            await bench.step(bench.entry(base + hidden, 0, valid=0))
+            await bench.idle(gap)
+            await bench.step(bench.entry(base + hidden, t + 3, pop=1))
+            await bench.idle(g.latency)
+
+            # a hidden entry that is not the row minimum: only the marker moves
+            await bench.step(bench.entry(base + other, t))
+            await bench.step(bench.entry(base + hidden, 0, valid=0))
+            await bench.idle(gap)
+            await bench.step(bench.entry(base + hidden, t + 3, pop=1))
+            await bench.step(bench.entry(base + other, 0, valid=0))
+            await bench.step(bench.entry(base + hidden, 0, valid=0))
+            await bench.drain()
+    assert bench.markers_in == bench.markers_out
+
+
 # ----------------------------------------------------------------------------
 # Markers and throughput
 # ----------------------------------------------------------------------------

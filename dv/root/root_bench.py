@@ -60,10 +60,10 @@ class RootModel:
             return False
         return all(key(g, now) >= key(deadline, now) for g in self.gate.values())
 
-    def further_allowed(self, block, deadline):
+    def further_allowed(self, block, deadline, pending):
         """A pop while others are outstanding: the deadline of the group, a
         block not among the last popped for it, and a free window entry."""
-        return (0 < self.pending < POPS_MAX and deadline == self.group_deadline
+        return (0 < pending < POPS_MAX and deadline == self.group_deadline
                 and block not in self.group[-2 * POPS_MAX:])
 
 
@@ -149,6 +149,8 @@ class RootBench:
         self.expire_ready = 1
         self.requests = []
         self.accepted = []
+        self.markers = []
+        self.last_marker = None
         self.last_valid = 0
         self.valid = 0
         self.taken = 0
@@ -260,10 +262,14 @@ class RootBench:
         if valid and not self.last_valid:
             req = (int(dut.root_order_expire.value) >> 32, int(dut.root_order_expire.value) & TIME_MASK)
             window = self.history[:-1]
-            if model.pending:
-                ok = model.further_allowed(*req)
+            # a pop raised in the cycle in which the last marker arrived still
+            # belongs to the group
+            grace = not model.pending and self.last_marker == self.cycle - 1
+            if model.pending or grace:
+                ok = model.further_allowed(*req, pending=max(model.pending, 1))
                 assert ok, f"cycle {self.cycle}: EXPIRE {req} with {model.pending} pops of " \
-                           f"{model.group_deadline} outstanding for blocks {model.group}"
+                           f"{model.group_deadline} outstanding for blocks {model.group}, " \
+                           f"last requests {self.requests[-6:]}, markers {self.markers[-6:]}"
                 self.overlapped += 1
             else:
                 ok = any(a and (r[2] >> self.d_bits, r[1]) == req for a, r, _ in window)
@@ -330,6 +336,8 @@ class RootBench:
                 assert model.pending and self.taken, "test sent a pop marker with no EXPIRE taken"
                 model.pending -= 1
                 self.taken -= 1
+                self.last_marker = self.cycle
+                self.markers.append(self.cycle)
             if upd.get("gate"):
                 del model.gate[upd["gate_id"]]
             if upd.get("upd"):

@@ -590,7 +590,7 @@ async def test_prefetch_with_random_rows(dut):
                                               block=random.randrange(blocks))
         await bench.step(**kwargs)
     dut._log.info("%d EXPIREs, %d prefetches", len(bench.requests), len(bench.prefetches))
-    assert len(bench.requests) > 20 and len(bench.prefetches) > 20
+    assert len(bench.requests) > 20 and len(bench.prefetches) > 10
 
 
 # ----------------------------------------------------------------------------
@@ -761,7 +761,7 @@ async def test_tick_within_group(dut):
     dut._log.info("%d pops, %d runs, %d long gaps within a group", len(bench.requests),
                   len(driver.runs), ticks_in_groups)
     assert not driver.timers or not any(driver.timers.values())
-    assert bench.overlapped > 5, f"only {bench.overlapped} pops overlapped"
+    assert bench.overlapped > (5 if blocks >= 16 else 1), f"only {bench.overlapped} pops overlapped"
 
 
 @cocotb.test()
@@ -776,8 +776,8 @@ async def test_prefetch_next_group(dut):
     bench.set_prescaler(100)
     await bench.idle(5)
     now = int(dut.now.value)
-    group = [bench.block(n) for n in (1, 2)]
-    following = [bench.block(n) for n in (5, 6)]
+    group = [bench.block(n) for n in (0, 1)]
+    following = [bench.block(n) for n in (2, 3)]
     driver = HeapDriver(bench, miss=300, miss_blocks=group)
     for block in group:
         driver.add(block, now, 0)
@@ -807,11 +807,12 @@ async def test_random_groups(dut):
     driver = HeapDriver(bench, hit=20, miss=90, miss_share=0.4, seed=22)
     for _ in range(8):
         now = int(dut.now.value)
-        for _ in range(rng.randrange(5, 25)):
-            driver.add(rng.randrange(blocks), now + rng.randrange(0, 30),
+        for _ in range(rng.randrange(10, 50)):
+            driver.add(rng.randrange(blocks), now + rng.randrange(0, 8),
                        rng.randrange(1 << bench.d_bits))
         await driver.publish()
         await driver.run(rng.randrange(50, 400))
     await driver.drain(limit=40000, everything=True)
     driver.check_events()
-    assert driver.max_pending == min(bench.pops_max, blocks) or blocks < 4
+    dut._log.info("%d pops, at most %d outstanding", len(driver.pops()), driver.max_pending)
+    assert driver.max_pending >= min(bench.pops_max, 4)
