@@ -253,20 +253,17 @@ module utm_root
   // Pops of one deadline
   // --------------------------------------------------------------------------
 
-  // A pop of deadline T is decided from the root only when no pop is
-  // outstanding. Until every marker of T has returned, further pops of T
-  // follow for other blocks, from the root or from the list of the last walk,
-  // up to WIN_EXPIRE at once. That is safe: when T was decided nothing
-  // earlier was live or held by the gate, and every insert accepted since is
-  // not earlier than T, so all events of the group share one deadline. The
-  // next group waits for the last marker, because the next minimum of a block
-  // whose EXPIRE missed is unknown until that EXPIRE runs. A block among the
-  // last RECENT popped for T is not asked for again, since its EXPIRE has
-  // taken or will take every timer of T in it. RECENT covers twice the
-  // outstanding pops, because a walk list can be read before the EXPIRE of
-  // a block ran and arrive after its marker and further pops. Matches are
-  // registered, and a raise holds the next for two cycles so that no match
-  // can name a block just popped.
+  // A group of deadline T starts only with no pop outstanding. Further pops
+  // of T for other blocks, from the root or the walk list, follow without
+  // waiting for markers, up to WIN_EXPIRE at once. Every insert that takes a
+  // gate entry after the decision has a deadline no earlier than T, so the
+  // group expires timers of T only. The next group waits for the last marker,
+  // because the next minimum of a hidden block is unknown until its EXPIRE
+  // runs.
+  //
+  // The recent filter covers twice the outstanding pops. A walk list can be
+  // read before a block's EXPIRE ran and arrive after its marker and a few
+  // further pops, and a block popped again costs an EXPIRE that finds nothing.
   localparam int unsigned POPS_MAX       = WIN_EXPIRE;
   localparam int unsigned POP_COUNT_BITS = $clog2(POPS_MAX + 1);
   localparam int unsigned RECENT         = 2 * POPS_MAX;
@@ -358,6 +355,7 @@ module utm_root
     end
   end
 
+  // a raise holds the next two cycles, until the registered matches see it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       raise_recent_q <= '0;

@@ -88,6 +88,7 @@ class LevelBench:
         self.in_reset = False
         self.reset_cycles = 0
         self.gate_id = 0
+        self.hidden = []
         self.sent = 0
         self.forwarded = 0
         self.limit = 0
@@ -207,6 +208,7 @@ class LevelBench:
                 break
             waited += 1
             assert waited < self.g.rows + 64, "initialization walk did not end"
+        self.hidden = []
         sample_reset(busy)
 
     # ------------------------------------------------------------------------
@@ -230,10 +232,37 @@ class LevelBench:
             return (self.now + rng.randint(0, 1 << 30)) & TIME_MASK, False
         return (self.now - rng.randint(0, 1 << 29)) & TIME_MASK, False
 
+    def hide_or_restore(self, knobs):
+        """The update of an EXPIRE that parks on a miss (the row winner made
+        not valid, no marker), or of one that runs later (its block minimum
+        given back, often unchanged, with the pop marker)."""
+        rng = self.rng
+        g = self.g
+        if self.hidden and rng.random() < knobs.get("restore", 0.0):
+            node, minimum = self.hidden.pop(rng.randrange(len(self.hidden)))
+            message = Message(upd=1, node=node, pop=1, gate_id=rng.randrange(64))
+            message.valid, message.deadline, message.slot = minimum
+            if rng.random() < 0.4:
+                message.deadline, _ = self.pick_deadline(node >> g.d_bits)
+            return message
+        if rng.random() < knobs.get("hide", 0.0):
+            row = rng.choice(knobs["rows"])
+            node = row * g.d + self.model.winner(row, self.now)
+            minimum = self.model.row(row)[node & (g.d - 1)]
+            if minimum[0] and all(item[0] != node for item in self.hidden):
+                self.hidden.append((node, minimum))
+            return Message(upd=1, node=node, gate_id=rng.randrange(64))
+        return None
+
     def make_message(self, knobs):
         rng = self.rng
         g = self.g
         history = self.history
+        special = self.hide_or_restore(knobs)
+        if special is not None:
+            self._sample(special, False)
+            history.append(special.node)
+            return special
         roll = rng.random()
         if history and roll < knobs["same_entry"]:
             node = history[-rng.choice([1, 1, 2]) if len(history) > 1 else -1]

@@ -114,6 +114,16 @@ class ResetInTraffic(LevelTest):
         await bench.traffic(400, knobs(bench))
 
 
+@pyuvm.test()
+class HideAndRestore(LevelTest):
+    """Row winners made not valid by parked EXPIREs and given back with
+    their pop markers, mixed with ordinary traffic on a few rows."""
+
+    async def scenario(self, bench):
+        await bench.traffic(self.messages, knobs(bench, hide=0.2, restore=0.25, same_row=0.2))
+        await bench.traffic(200, knobs(bench, hide=0.0, restore=1.0))
+
+
 @cocotb.test()
 async def coverage_closed(dut):
     """Every cover point of the cases above was hit by this run."""
