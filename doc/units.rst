@@ -365,17 +365,12 @@ Reset                    The initialization walk clears every level row and
                          every tag.
 ======================== ====================================================
 
-An EXPIRE is the exception to the rule of changed minima. When it parks on a
-miss, the leaf cache sends an update of the block with ``min.valid`` clear
-and no marker, and when it executes it sends the block's true minimum with
-``upd`` set and its pop marker, whether or not that differs from the stored
-minimum. A level treats both as ordinary updates, so an entry made not valid
-loses every compare and is restored by the later message.
-
 A level applies messages in arrival order. It forwards a message when the row
 minimum (valid, deadline or slot) changed or when the message holds a marker,
-with ``node`` shifted right by log2 D. Level 1 forwards to the root, which takes
-``min`` as the new root register. Every level has the same fixed latency of
+with ``node`` shifted right by log2 D. The message that hides a block and
+the one that restores it are ordinary updates to a level, so a hidden entry
+loses every compare until it is restored. Level 1 forwards to the root, which
+takes ``min`` as the new root register. Every level has the same fixed latency of
 ceil(log2 D / 2) + 3 cycles from its input to its output (5 cycles at D = 8,
 6 at D = 32), and the root issues the next EXPIRE 3 cycles after a pop marker
 arrives, so the heap's share of the pop loop is 18 cycles at D = 8 with
