@@ -84,6 +84,13 @@ UPDATE_POP_BIT = 7
 RESULT_PARKED = 1
 
 
+def window_bits(bench):
+    """Width of a window entry number, from the width of a leaf operation:
+    handover, kind (4), entry, replay, slot, generation (12), owner (6),
+    deadline (32), tag (12), gate (1) and gate entry (6)."""
+    return len(bench.dut.order_lcache_op) - 75 - bench.geo.slot_bits
+
+
 class PopProbe:
     """Cycle of every step of each pop, read from the nets between units.
 
@@ -99,6 +106,7 @@ class PopProbe:
         self.update_bits = len(dut.upd) // self.levels
         # the handover bit leads the operation, so fields count from below it
         self.op_bits = len(dut.order_lcache_op) - 1
+        self.win_bits = window_bits(bench)
         self.pops = []
         self.prefetches = []
         self.expires = []
@@ -141,16 +149,17 @@ class PopProbe:
             op_go = int(dut.order_lcache_op_valid.value) and int(dut.lcache_order_op_ready.value)
             if op_go:
                 op = int(dut.order_lcache_op.value)
-                replay = (op >> (self.op_bits - 11)) & 1
+                replay = (op >> (self.op_bits - 5 - self.win_bits)) & 1
                 if (op >> (self.op_bits - 4)) & 0xF == OP_EXPIRE and not replay:
-                    in_cache[(op >> (self.op_bits - 10)) & 0x3F] = current
+                    win = (op >> (self.op_bits - 4 - self.win_bits)) & ((1 << self.win_bits) - 1)
+                    in_cache[win] = current
                     if current is not None:
                         current.setdefault("cache", cycle)
             if int(dut.lcache_order_result_valid.value):
                 value = int(dut.lcache_order_result.value)
-                pop = in_cache.pop(value >> (result_bits - 6), False)
+                pop = in_cache.pop(value >> (result_bits - self.win_bits), False)
                 if pop is not False:
-                    parked = (value >> (result_bits - 8)) & 3 == RESULT_PARKED
+                    parked = (value >> (result_bits - self.win_bits - 2)) & 3 == RESULT_PARKED
                     self.expires.append(parked)
                     if pop is not None:
                         pop["parked"] = pop["parked"] or parked
@@ -213,7 +222,7 @@ class LeafProbe:
         return blocks
 
     def _block(self, value):
-        shift = self.op_bits - 4 - 6 - 1 - self.block_bits
+        shift = self.op_bits - 4 - window_bits(self.bench) - 1 - self.block_bits
         return (value >> shift) & ((1 << self.block_bits) - 1)
 
     async def _watch(self):
