@@ -241,3 +241,25 @@ clock miss or minor.
      - A START whose leaf write finds its slot no longer RESERVED writes
        nothing and is delivered as a LOST event.
      - cover property c_start_freed of the leaf-cache checker; no test forces the case
+   * - E1
+     - A first fix of R23 let the root decide no new group while ingress
+       held an accepted START or RESTART without a gate entry. Under
+       saturation ingress nearly always holds one, so expiry stops for as
+       long as the load lasts.
+     - hang
+     - Ingress takes the gate entry in the cycle that fixes the deadline
+       (R23), and the root never waits on ingress.
+     - test-ingress_p8_o64 (test_gate_full_deadline); no top-level
+       saturation test checks timeliness meanwhile
+   * - E2
+     - With groups serialized and at most two pops outstanding, 7 missing
+       blocks per tick take longer than a tick, so the backlog grows.
+       Overlapping groups would break the event order, because a hidden
+       block's next minimum may lie between T and the next deadline.
+     - target miss
+     - Groups stay serialized. The root asks for every listed block of T at
+       once, up to 8 pops outstanding, a parked EXPIRE hides its block, and
+       the walk reads past hidden entries to prefetch the next deadline.
+     - test-root_* (test_outstanding_limit, test_hidden_root_block,
+       test_groups_serialized, test_prefetch_next_group), root assertions
+       a_raise_room and a_group_serial, test-top-measure-perf at seed 1
