@@ -143,21 +143,16 @@ module utm_order_deps
     end
   end
 
-  // An entry may follow older operations of its block that are in flight,
-  // but never one that is not yet issued or is parked. A retried entry goes
-  // again only once no operation of its block is in flight, so none can
-  // meet it in the leaf cache.
-  //
-  // The leaf cache answers an operation that it receives behind a parked or
-  // retried one of its block in kind only if it receives it soon enough. An
-  // entry that follows one in flight therefore enters the issue buffer only
-  // when nothing of another block is ahead of it there, and never as an
-  // EXPIRE or FENCE_CLEAR, which the leaf cache may hold back for event room.
+  // A follower enters only an empty issue buffer, or one that holds the
+  // sole operation of its block in flight, because the leaf cache's retry
+  // record covers one late handshake only. EXPIRE and FENCE_CLEAR never
+  // follow, since the leaf cache may hold them back for event room.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       blocked[i]     = |(older_same[i] & waiting);
       older_busy[i]  = |(older_same[i] & in_flight);
-      head_same[i]   = |(older_same[i] & buffer_head);
+      head_same[i]   = |(older_same[i] & buffer_head)
+                       && !(|(older_same[i] & in_flight & ~buffer_head));
       younger_busy[i] = 1'b0;
       for (int j = 0; j < ENTRIES; j++) begin
         younger_busy[i] |= older_same[j][i] & in_flight[j];
