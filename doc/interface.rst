@@ -317,8 +317,11 @@ every EXPIRED event:
 * The event is never written before ``now`` reaches its deadline, and its
   fire tick lies between the deadline and ``now`` at the event write.
 * EXPIRED events are written to memory in nondecreasing deadline order, over
-  all owners. Events of one block with the same deadline leave in slot order.
-  Events of different blocks with the same deadline leave in any order.
+  all owners. Events of one block with the same deadline leave in slot order,
+  except that a timer written at the leaf after such an event (for example a
+  new timer in the slot that the event freed) follows it at any slot, because
+  its block is expired again. Events of different blocks with the same
+  deadline leave in any order.
 * While memory answers every read and write within L cycles, an EXPIRED event
   is written no later than 1,024 + 4L cycles after ``now`` reaches its
   deadline, plus L + 64 cycles for each EXPIRED event that was due and not

@@ -203,6 +203,7 @@ class UtmModel:
         self.pending = [deque() for _ in range(self.geo.ports)]
         self.unclaimed = {}
         self.last_event = None
+        self.last_event_cycle = 0
         self.expired_cycles = []
         self.stats = {"responses": 0, "events": 0, "started": 0, "stopped": 0,
                       "restarted": 0, "late_max": 0}
@@ -826,10 +827,17 @@ class UtmModel:
                        f"of event {last.handle:#010x}")
             same_block = (fmt.handle_slot(event.handle) // self.geo.d
                           == fmt.handle_slot(last.handle) // self.geo.d)
-            if order == 0 and same_block:
+            # A timer set after the last event was written, or one in the
+            # slot that event freed, was written after that EXPIRE ran and is
+            # expired again later.
+            timer = self.timers.get(event.handle)
+            set_later = (timer is not None and timer.set_cycle > self.last_event_cycle) \
+                or fmt.handle_slot(event.handle) == fmt.handle_slot(last.handle)
+            if order == 0 and same_block and not set_later:
                 self.check(fmt.handle_slot(event.handle) > fmt.handle_slot(last.handle),
                            f"{where}: ties of one block out of slot order")
         self.last_event = event
+        self.last_event_cycle = cycle
         self.expired_cycles.append(cycle)
 
         timer = self.timers.get(event.handle)
