@@ -115,11 +115,11 @@ performance figures are taken at the measurement build at seed 1, with
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 4.57 cycles (83.9 M/s) at 85.4% hits, missed | `make test-top-measure-perf` |
-| Command throughput, random handles | 16 cycles per command (24 M/s) | 14.36 cycles (26.7 M/s), met | `make test-top-measure-perf` |
-| Start latency at 95% fill over 10% fill | at most 1.25 | 9.02 over 9.02 cycles, met | `make test-top-measure-burst` |
-| Burst of 4,096 deadlines on one tick | 12 M events per second | 6.81 cycles per event (56.4 M/s), met | `make test-top-measure-burst` |
-| Events within 2 ticks at half load | 99.9% | 54.81% (median 1.83 ticks late, latest 4.47), missed | `make test-top-measure-perf` |
+| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 4.02 cycles (95.5 M/s) at 87.5% hits, missed | `make test-top-measure-perf` |
+| Command throughput, random handles | 16 cycles per command (24 M/s) | 13.54 cycles (28.4 M/s), met | `make test-top-measure-perf` |
+| Start latency at 95% fill over 10% fill | at most 1.25 | 9.01 over 9.02 cycles, met | `make test-top-measure-burst` |
+| Burst of 4,096 deadlines on one tick | 12 M events per second | 6.69 cycles per event (57.4 M/s), met | `make test-top-measure-burst` |
+| Events within 2 ticks at half load | 99.9% | 89.63% (median 1.24 ticks late, latest 2.99), missed | `make test-top-measure-perf` |
 | Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
 | Random-handle throughput while one owner is flushed | none | 15.94 against 14.30 cycles per command without the flush (1.11 times) | `make test-top-measure-flush` |
 | Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,464 cycles | `make test-top-measure-flush` |
@@ -130,7 +130,7 @@ performance figures are taken at the measurement build at seed 1, with
 | Bounded proofs of window and allocator | pass | pass at depths 10, 16 and 12 (allocator with fence notices) | `make formal` |
 | Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | 302,098 cells routed, 0 router DRC errors, setup +315 ps, hold -4.9 ps at 16 endpoints, missed (run before the error, sweep and prefetch logic was added) | `make pnr` |
 
-At seeds 2 and 3 the throughput at 90% hits was 4.31 and 4.06 cycles per
+At seeds 2 and 3 the throughput at 90% hits was 4.80 and 2.96 cycles per
 command. `make synth`, `make pnr`, `make model` and `make formal` run outside
 CI. `make pnr` lays out the whole design at the reduced D = 8, LEVELS = 3
 geometry with the slow and fast corners, from one configuration and SDC in
@@ -140,8 +140,8 @@ geometry with the slow and fast corners, from one configuration and SDC in
 
 Targets missed:
 
-- Command throughput at 90% hits is 4.57, 4.31 and 4.06 cycles per command at
-  seeds 1 to 3 (ThroughputHits), at 85.4% to 89.8% hits, with the window's
+- Command throughput at 90% hits is 4.02, 4.80 and 2.96 cycles per command at
+  seeds 1 to 3 (ThroughputHits), at 87.5% to 92.4% hits, with the window's
   issue buffer and back-to-back operations of one block in the leaf cache.
   The release before them gave 4.10, 4.10 and 4.30 cycles. Two attempts were
   made. STOPs that hand their slot to the stash keep the stash full, where it
@@ -150,17 +150,17 @@ Targets missed:
   parked operation of their block, and to STARTs on handed-over slots whose
   block has left the 4-block cache (Uglich-TMU Top-Level Test Plan, section
   4). Without handover the same build gives 3.85, 5.63 and 5.48 cycles.
-- Events within 2 ticks at half the random-handle load: 54.81%, 86.91% and
-  51.27% at seeds 1 to 3 (medians 1.83, 1.41 and 1.98 ticks late, latest
-  4.47, 2.92 and 3.90). Up to 8 pops of one deadline are outstanding and a
-  missing EXPIRE hides its block, but a group still lasts about as long as a
-  tick, so expiry runs behind the due rate. The root was due with a group
-  outstanding in 99% of the cycles of the seed 1 run. The first 4 blocks of a
-  deadline come from the walk list at once and hit when prefetched, the
-  others show at the root one at a time, about 35 cycles apart, as the
-  earlier pops' updates pass the levels. They were never among the walk's 4
-  earliest entries, so they were not prefetched, and they miss (716 of 994
-  EXPIREs at seed 1, 711 of 1005 and 736 of 1000 at seeds 2 and 3).
+- Events within 2 ticks at half the random-handle load: 89.63% and 88.50% at
+  seeds 1 and 2 (medians 1.24 and 1.20 ticks late, latest 2.99 and 3.33).
+  Up to 8 pops of one deadline are outstanding, a missing EXPIRE hides its
+  block and prefetched fills wait in their miss registers, but a group still
+  lasts about as long as a tick. A trace of seed 1 taken before prefetched
+  fills were held showed the root due with a group outstanding in 99% of the
+  cycles. The first 4 blocks of a deadline come from the walk list at once,
+  and the others show at the root one at a time, about 35 cycles apart, as
+  the earlier pops' updates pass the levels. Those were never among the
+  walk's 4 earliest entries, so they were not prefetched and wait for a fill
+  (799 of 1010 EXPIREs parked at seed 2).
 - The layout build missed hold by 4.9 ps at 16 endpoints after routing, with
   setup met by 315 ps and no router DRC error. Two attempts were made. It has
   not been run again on this release.
