@@ -160,7 +160,11 @@ Targets missed:
   and the others show at the root one at a time, about 35 cycles apart, as
   the earlier pops' updates pass the levels. Those were never among the
   walk's 4 earliest entries, so they were not prefetched and wait for a fill
-  (799 of 1010 EXPIREs parked at seed 2).
+  (799 of 1010 EXPIREs parked at seed 2). At seed 3 the timeliness part of
+  test-top-measure-perf wrote no output for 24 minutes of wall time after
+  the time base started at PRESCALE 384, and it was stopped, so that seed
+  has no figure. The cause was not found. A hang that only the quiescence
+  limit of 600,000 cycles ends cannot be ruled out.
 - The layout build missed hold by 4.9 ps at 16 endpoints after routing, with
   setup met by 315 ps and no router DRC error. Two attempts were made. It has
   not been run again on this release.
