@@ -219,10 +219,14 @@ clock miss or minor.
        decides T, and the START's event of deadline T - 2 is written after the
        events of T.
      - order violation
-     - Ingress fixes an insert's deadline and takes its gate entry in the
-       same cycle, and fixes no deadline while the gate is full (E1).
-     - top-level test of this case (gate full, START of duration 0 just
-       before a tick), listed under E1
+     - Ingress fixes an insert's deadline from ``now`` in the cycle in which
+       it takes its gate entry, and fixes none while the gate is full, so no
+       insert with a deadline is outside the gate. The root never waits on
+       ingress, so saturated command traffic cannot hold back expiry.
+     - test-ingress_p8_o64 (test_gate_full_deadline, and the bench's check
+       of every gate and window deadline against ``now`` at the gate
+       handshake), ingress assertions a_gate_hold and a_gate_deadline_kept,
+       test-top-measure-expiry-races (GateFullStart)
    * - R24
      - The specification judged a fence clear's fence when its write was
        answered, which can be many cycles after the clear entered the window,
@@ -253,9 +257,10 @@ clock miss or minor.
      - Ingress fixes an insert's deadline and takes its gate entry in the
        same cycle, and fixes none while the gate is full. The root never
        waits on ingress.
-     - top-level test of the R23 case (gate full, START of duration 0 just
-       before a tick) and a saturation run on all ports that checks the
-       timeliness of the events written meanwhile
+     - test-ingress_p8_o64 (test_gate_full_deadline),
+       test-top-measure-expiry-races (GateFullStart),
+       test-top-measure-expiry-load (SaturationTimeliness, which checks the
+       lateness bound of the specification while all ports are full)
    * - E2
      - With groups serialized, 7 missing blocks in a tick take about
        6 x 25 + 220 + 20 = 390 cycles against a 384-cycle tick, so the
@@ -267,8 +272,10 @@ clock miss or minor.
        block of T in the walk's list, the walk reads past hidden entries and
        prefetches the next group's blocks, and a prefetched fill can be held
        in its MSHR until its EXPIRE joins it.
-     - make test-top-measure-perf at seeds 1 to 3, reporting the pop, miss
-       and prefetch counts
+     - test-root_* (test_outstanding_limit, test_hidden_root_block,
+       test_groups_serialized, test_prefetch_next_group), root assertions
+       a_raise_room and a_group_serial, make test-top-measure-perf at seeds
+       1 to 3 with the pop, miss and prefetch counts
    * - E3
      - The window row of the plan read as if HARVEST had no entry of its
        own, so STARTs that wait on an empty stash could take every entry and
