@@ -54,12 +54,13 @@ class CacheGeometry:
         self.line_bits = len(dut.lcache_alloc_line) - 1 - self.block_bits - self.d_bits - 1
         self.cache_blocks = 1 << self.line_bits
         b, d = self.block_bits, self.d_bits
+        win = len(dut.lcache_order_result) - 2 - 8 - (d + 1)
         self.cfg = Struct(("enable", 1), ("prescaler", 32), ("leaf_base", 40),
                           ("wrr", 4 * self.ports))
-        self.op = Struct(("kind", 4), ("win", 6), ("replay", 1), ("block", b), ("offset", d),
+        self.op = Struct(("kind", 4), ("win", win), ("replay", 1), ("block", b), ("offset", d),
                          ("gen", 12), ("owner", 6), ("deadline", 32), ("tag", 12), ("gate", 1),
                          ("gate_id", 6))
-        self.result = Struct(("win", 6), ("result", 2), ("status", 8), ("freed", self.d_bits + 1))
+        self.result = Struct(("win", win), ("result", 2), ("status", 8), ("freed", self.d_bits + 1))
         self.fill = Struct(("block", b))
         self.update = Struct(("upd", 1), ("node", b), ("valid", 1), ("deadline", 32),
                              ("slot", self.slot_bits), ("pop", 1), ("gate", 1), ("gate_id", 6))
