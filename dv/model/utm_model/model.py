@@ -108,6 +108,7 @@ class Timer:
     dl_hi: int
     set_cycle: int
     state: str = "live"
+    set_answer: int = 0       # cycle of the answer of the START or RESTART that set it
     pending: int = 0          # STOP or RESTART accepted and not answered
     must_end: bool = False    # its slot was reused or a STOP found it expired
     created_cycle: int = 0
@@ -552,7 +553,7 @@ class UtmModel:
         dl_lo = (entry.now_lo + cmd.duration) & MASK32
         dl_hi = (entry.now_hi + cmd.duration) & MASK32
         timer = Timer(handle=handle, owner=cmd.owner, tag=cmd.tag, dl_lo=dl_lo, dl_hi=dl_hi,
-                      set_cycle=entry.cycle, created_cycle=cycle)
+                      set_cycle=entry.cycle, created_cycle=cycle, set_answer=cycle)
         self.timers[handle] = timer
         self.slot_handle[slot] = handle
         self.slot_gen[slot] = gen
@@ -666,6 +667,7 @@ class UtmModel:
         timer.dl_lo = (entry.now_lo + cmd.duration) & MASK32
         timer.dl_hi = (entry.now_hi + cmd.duration) & MASK32
         timer.set_cycle = entry.cycle
+        timer.set_answer = cycle
         if not timer.frozen:
             self._follow(cycle)
             self._insert(timer)
@@ -836,8 +838,12 @@ class UtmModel:
             # slot that event freed, was written after that EXPIRE ran and is
             # expired again later.
             timer = self.timers.get(event.handle)
+            # A timer already due when its insert was answered can be written
+            # after the EXPIRE of its deadline ran, as above.
             set_later = (timer is not None and timer.set_cycle > self.last_event_cycle) \
-                or fmt.handle_slot(event.handle) == fmt.handle_slot(last.handle)
+                or fmt.handle_slot(event.handle) == fmt.handle_slot(last.handle) \
+                or (timer is not None and serial_diff(
+                    event.deadline, self.time.now_range(timer.set_answer)[1]) <= 0)
             if order == 0 and same_block and not set_later:
                 self.check(fmt.handle_slot(event.handle) > fmt.handle_slot(last.handle),
                            f"{where}: ties of one block out of slot order")
