@@ -297,6 +297,8 @@ class LeafModel:
             for offset, item in enumerate(entries):
                 if item.state == ENT_ARMED:
                     outcome.events.append(self.event(block, offset, item, EV_LOST, now))
+                if item.state == ENT_RESERVED:
+                    item.gen = (item.gen + 1) & 0xFFF
                 if item.state in (ENT_ARMED, ENT_RESERVED):
                     item.state = ENT_FREE
                     outcome.written.add(offset)

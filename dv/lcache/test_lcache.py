@@ -804,9 +804,9 @@ async def test_fence_clear(dut):
     assert env.errors_seen.count((ERR_FILL, block)) == 2
     assert block in env.model.fenced
 
-    # fenced, and memory answers: every ARMED entry leaves as LOST, ARMED and
-    # RESERVED entries turn FREE with their generations, and the block is
-    # unfenced with its recount
+    # fenced, and memory answers: every ARMED entry leaves as LOST, ARMED
+    # entries turn FREE with their generations and RESERVED ones with the
+    # next, and the block is unfenced with its recount
     entries = mixed_block(env, 40)
     entries[1] = Entry(state=ENT_RESERVED, gen=31)
     env.model.blocks[block][1] = entries[1].copy()
@@ -888,6 +888,39 @@ async def test_lost_start_backpressure(dut):
         assert results_of(env, op) == [RES_DONE]
     lost = [item for item in env.log if item[0] == "lost"]
     assert len(lost) == env.geo.d
+
+
+@cocotb.test()
+async def test_lost_start_generation(dut):
+    """A START lost at the fence used the generation after its RESERVED
+    entry's. The fence clear frees that entry with the START's generation,
+    so the next harvest reports it and the allocator never hands the LOST
+    handle out again."""
+    env = await started(dut, read_latency=30)
+    block = 11
+    entries = mixed_block(env, 40)
+    entries[1] = Entry(state=ENT_RESERVED, gen=40)
+    entries[3] = Entry(state=ENT_RESERVED, gen=4095)
+    await fenced_block(env, block, entries)
+    start = env.issue(OP_START, block, offset=1, gen=41, owner=OWNER, deadline=env.now + 500,
+                      tag=0x77, gate=1, gate_id=3)
+    await env.drain()
+    assert results_of(env, start) == [RES_DONE]
+    lost = [item for item in env.log if item[0] == "lost"]
+    assert [item[2] for item in lost] == [block * env.geo.d + 1], f"LOST events {lost}"
+
+    env.fill_errors.discard(block)
+    clear = env.issue(OP_FENCE_CLEAR, block)
+    await env.drain()
+    assert block not in env.model.fenced
+    env.harvested.clear()
+    for _ in range(env.geo.d // 4 + 1):
+        env.issue(OP_HARVEST, block)
+        await env.drain()
+    reported = {offset: gen for item, offset, gen in env.harvested if item == block}
+    assert reported.get(1) == 41, f"slot 1 harvested with generation {reported.get(1)}, 41 expected"
+    assert reported.get(3) == 0, f"slot 3 harvested with generation {reported.get(3)}, 0 expected"
+    assert statuses_of(env, clear)[-1] == ST_OK
 
 
 @cocotb.test()
