@@ -308,7 +308,9 @@ write and sends an update with ``upd`` set only when the result differs from
 the line's stored minimum. On a fill the computed minimum becomes the stored
 one and nothing is sent, because every change to a block passes through the
 cache. An executed EXPIRE and a REBUILD send the minimum with ``upd`` set even
-when it is unchanged. Every executed EXPIRE returns one pop marker, and every
+when it is unchanged. An EXPIRE that completes FENCED is not executed. It
+sends its pop marker alone with ``upd`` low and leaves the block's entry
+invalid, also when it parked and hid the block before its fill failed. Every executed EXPIRE returns one pop marker, and every
 executed START or RESTART returns one gate marker, whatever its status.
 Markers ride in the message of the same operation's update, or alone with
 ``upd`` low.
@@ -543,10 +545,10 @@ same invalidating update as a failed fill, so the root never pops a due
 entry of a fenced block. Lost STARTs wait in a queue of four, and the leaf
 cache holds ``lcache_order_op_ready`` low for a START while that queue and
 the pipeline could hold four, so a START that meets a fence is never
-retried. A FENCE_CLEAR that is not a replay is answered RES_RETRY while a
-failed writeback of its block still waits to deliver its LOST events. The
-install of a fence clear's fill reports a FREE count of zero on
-``lcache_alloc_line``, and the unfence notice then sets the count.
+retried. A FENCE_CLEAR is answered RES_RETRY while a failed writeback of its
+block still waits to deliver its LOST events. The install of a fence clear's
+fill reports a FREE count of zero on ``lcache_alloc_line``, and the unfence
+notice then sets the count.
 
 A write of FENCE_CLEAR reaches the window on ``csr_order_fence``
 (``fence_clear_t``, handshake ``csr_order_fence_valid`` and
@@ -556,9 +558,24 @@ window places it in its held FENCE_CLEAR entry and issues it as
 even though it is fenced, delivers LOST events under the same event-buffer
 rule as an EXPIRE, writes the cleared block into its line and sends the
 unfence notice. A FENCE_CLEAR of a block without a fence completes at once.
-The leaf cache observes the handshake on ``csr_order_fence`` and voids the
-clear when a fence of its block is set after that handshake, because the
-specification judges the fence when the write is answered.
+The specification judges a fence against the clear when the clear's write
+is answered, and the fence takes effect at its error response. The leaf
+cache therefore observes the handshake on ``csr_order_fence`` and judges
+every fill or writeback error response of the clear's block as it arrives,
+whether or not its fence bit is set yet. An error response that reaches the
+leaf cache three or more cycles after the handshake voids the clear, so its
+fence survives. An earlier one is cleared. Both error paths take two cycles
+from the memory port to this judgement, and the write response leaves the
+registers one cycle after the handshake, so the three cycles must change
+with those registers. Only the first error beat of a fill counts.
+
+A fence clear that parked on a fill opened by another operation (a prefetch,
+because the window issues nothing behind a parked operation) refills the
+block itself when that fill fails. Its replay is answered RES_PARKED on the
+new miss, and only a failure of its own refill completes it with ST_FENCED
+and the fence in place. While a failed writeback of its block still holds
+LOST events, a fence clear is answered RES_RETRY, replay or not. These are
+the only cases in which a replay is not answered RES_DONE.
 
 9 Counters
 ==========

@@ -144,6 +144,9 @@ module utm_lcache
   logic                                         wb_release_valid;
   logic         [   WB_BITS-1:0]                wb_release_index;
   logic                                         wb_release_error;
+  logic         [BLOCK_BITS-1:0]                wb_release_block;
+  logic                                         mshr_error_valid;
+  logic         [BLOCK_BITS-1:0]                mshr_error_block;
   logic                                         wb_lost_valid;
   logic         [   WB_BITS-1:0]                wb_lost_index;
   logic         [BLOCK_BITS-1:0]                wb_lost_block;
@@ -399,26 +402,62 @@ module utm_lcache
   // Fence state at fence clear entry
   // --------------------------------------------------------------------------
 
-  // A fence clear acts only on a fence that was set when it entered the
-  // window. A fence set later (a writeback of the block failing while the
-  // clear waits) must survive, because software has not yet zeroed the
-  // block. At most one fence clear is in the window, so one record is enough.
+  // A fence clear acts on every fence whose error response reached the
+  // memory port no later than the clear's write response, and on no later
+  // one, which must survive because software has not yet zeroed the block.
+  // The fence bit itself is set several cycles after its error arrives, so
+  // the record judges the error responses as they arrive. Both reach this
+  // point two cycles after the port, and the write response leaves the
+  // registers one cycle after the handshake, so errors of the first
+  // CLEAR_GRACE cycles after the handshake still count as earlier. At most
+  // one fence clear is in the window, so one record is enough.
+  localparam logic [1:0] CLEAR_GRACE = 2'd3;
+
   logic                  clear_entry;
   logic [BLOCK_BITS-1:0] clear_block_q;
   logic                  clear_void_q;
+  logic [           1:0] clear_grace_q;
+  logic                  clear_error_late;
   logic                  clear_void_s0;
+  logic                  wb_error_valid_q;
+  logic [BLOCK_BITS-1:0] wb_error_block_q;
 
   assign clear_entry = csr_order_fence_valid && order_csr_fence_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wb_error_valid_q <= 1'b0;
+    end else begin
+      wb_error_valid_q <= wb_release_valid && wb_release_error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wb_release_valid) begin
+      wb_error_block_q <= wb_release_block;
+    end
+  end
+
+  assign clear_error_late = clear_grace_q == '0
+                            && ((mshr_error_valid && mshr_error_block == clear_block_q)
+                                || (wb_error_valid_q && wb_error_block_q == clear_block_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       clear_block_q <= '0;
       clear_void_q  <= 1'b0;
+      clear_grace_q <= '0;
     end else if (clear_entry) begin
       clear_block_q <= csr_order_fence.block;
       clear_void_q  <= 1'b0;
-    end else if (s0_fence_set && s0_op_q.block == clear_block_q) begin
-      clear_void_q <= 1'b1;
+      clear_grace_q <= CLEAR_GRACE;
+    end else begin
+      if (clear_grace_q != '0) begin
+        clear_grace_q <= clear_grace_q - 1'b1;
+      end
+      if (clear_error_late) begin
+        clear_void_q <= 1'b1;
+      end
     end
   end
 
@@ -449,6 +488,10 @@ module utm_lcache
   logic       s0_victim_read;
   op_result_e s0_result;
   pipe_item_t s0_item;
+
+  logic                  clear_failed_q;
+  logic [BLOCK_BITS-1:0] clear_failed_block_q;
+  logic                  clear_failed_s0;
 
   assign s0_is_op       = s0_valid_q && s0_kind_q == S0_OP;
   assign s0_is_prefetch = s0_valid_q && s0_kind_q == S0_PREFETCH;
@@ -484,13 +527,16 @@ module utm_lcache
   // of its block that still waits on a miss register or on the replays of
   // its line, it parks or retries like any other instead, so it cannot pass
   // that operation. A fence clear refills its block regardless of the fence,
-  // except on a replay whose fill failed again.
+  // except on a replay whose own refill failed. It waits, replay or not,
+  // while a failed writeback of its block still holds LOST events.
   assign s0_behind      = s0_live && !s0_op_q.replay
                           && (mshr_s0_match || (tags_s0_hit && tags_s0_pinned));
   assign s0_no_effect   = s0_live && s0_is_clear && (!s0_fenced || clear_void_s0) && !s0_behind;
   assign s0_fenced_done = s0_live && s0_fenced && !s0_is_clear && !s0_behind;
-  assign s0_clear_again = s0_live && s0_is_clear && s0_fenced && !tags_s0_hit && s0_op_q.replay;
-  assign s0_clear_wait  = s0_live && s0_is_clear && wb_s0_match_error && !s0_op_q.replay;
+  assign s0_clear_again = s0_live && s0_is_clear && s0_fenced && !tags_s0_hit && s0_op_q.replay
+                          && clear_failed_s0 && !clear_void_s0;
+  assign s0_clear_wait  = s0_live && s0_is_clear && wb_s0_match_error && !s0_no_effect
+                          && !s0_clear_again;
 
   // Operations that need the block's row
   assign s0_row_op = s0_live && !s0_no_effect && !s0_fenced_done && !s0_clear_again
@@ -520,6 +566,23 @@ module utm_lcache
   // its row resets it
   assign s0_fence_set   = (s0_is_drop && mshr_stage_error) || s0_is_lost;
   assign s0_fence_clear = s0_exec && s0_is_clear;
+
+  // A fence clear parked on a fill that another operation opened, and that
+  // failed, refills the block itself on its replay. Only a failure of its
+  // own refill ends it with the fence in place.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_failed_q       <= 1'b0;
+      clear_failed_block_q <= '0;
+    end else if (s0_is_drop && mshr_stage_error && mshr_stage_clear) begin
+      clear_failed_q       <= 1'b1;
+      clear_failed_block_q <= s0_op_q.block;
+    end else if (s0_open_op && s0_is_clear) begin
+      clear_failed_q <= 1'b0;
+    end
+  end
+
+  assign clear_failed_s0 = clear_failed_q && clear_failed_block_q == s0_op_q.block;
 
   always_comb begin
     s0_item             = '0;
@@ -620,6 +683,8 @@ module utm_lcache
       .s1_fill_read        (exec_fill_read),
       .s1_fill_index       (exec_fill_index),
       .s2_fill_row         (mshr_fill_row),
+      .error_valid         (mshr_error_valid),
+      .error_block         (mshr_error_block),
       .lcache_axim_ar_valid(lcache_axim_ar_valid),
       .axim_lcache_ar_ready(axim_lcache_ar_ready),
       .lcache_axim_ar      (lcache_axim_ar),
@@ -650,6 +715,7 @@ module utm_lcache
       .release_valid       (wb_release_valid),
       .release_index       (wb_release_index),
       .release_error       (wb_release_error),
+      .release_block       (wb_release_block),
       .lost_valid          (wb_lost_valid),
       .lost_index          (wb_lost_index),
       .lost_block          (wb_lost_block),

@@ -57,6 +57,13 @@ module utm_lcache_mshr
     output logic [  ROW_BITS-1:0] s2_fill_row,
 
     // --------------------------------------------------------------------------
+    // Error beats as they arrive
+    // --------------------------------------------------------------------------
+
+    output logic                  error_valid,
+    output logic [BLOCK_BITS-1:0] error_block,
+
+    // --------------------------------------------------------------------------
     // Memory reads
     // --------------------------------------------------------------------------
 
@@ -221,6 +228,10 @@ module utm_lcache_mshr
   end
 
   assign unused_last = axim_lcache_r.last;
+
+  // Only the first error beat of a burst is reported
+  assign error_valid = beat_valid_q && beat_error_q && !error_q[beat_index_q];
+  assign error_block = block_q[beat_index_q];
 
   // --------------------------------------------------------------------------
   // Next install

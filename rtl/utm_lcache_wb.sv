@@ -38,9 +38,10 @@ module utm_lcache_wb
     // Release to waiting misses
     // --------------------------------------------------------------------------
 
-    output logic               release_valid,
-    output logic [WB_BITS-1:0] release_index,
-    output logic               release_error,
+    output logic                  release_valid,
+    output logic [   WB_BITS-1:0] release_index,
+    output logic                  release_error,
+    output logic [BLOCK_BITS-1:0] release_block,
 
     // --------------------------------------------------------------------------
     // Entries whose write failed, delivered as LOST events
@@ -128,6 +129,7 @@ module utm_lcache_wb
   assign release_valid  = axim_lcache_b_valid;
   assign release_index  = WB_BITS'(axim_lcache_b.id);
   assign release_error  = axim_lcache_b.resp inside {RESP_SLVERR, RESP_DECERR};
+  assign release_block  = block_q[release_index];
 
   assign lost_valid     = |waiting_lost;
   assign lost_index     = first_set(waiting_lost);

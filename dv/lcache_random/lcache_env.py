@@ -143,6 +143,9 @@ class LcacheBench:
         self.evicted_rows = {}
         self.fences = []
         self.unfence = deque()
+        self.fence_entry = None
+        self.error_beats = {}
+        self.error_sent = set()
         self.prefetch_offer = None
         self.last_progress = self.cycle
         self.trace = deque(maxlen=40)
@@ -345,7 +348,8 @@ class LcacheBench:
         choices = self._eligible()
         if choices:
             op = self.rng.choice(choices)
-            op["replay"] = int(op["state"] == "notified")
+            # a retried replay keeps its flag, as in the window
+            op["replay"] = int(op["state"] == "notified" or (op["state"] == "retry" and op["replay"]))
             if "win" not in op:
                 op["win"] = self.win_free.pop(self.rng.randrange(len(self.win_free)))
             self._issue_allowed(op)
@@ -447,7 +451,7 @@ class LcacheBench:
         if op["kind"] < len(COVERED_KINDS):
             sample_result(OP_NAMES[op["kind"]], kind, op["replay"])
         assert kind in (RES_DONE, RES_PARKED, RES_RETRY), f"result code {kind}"
-        if op["replay"]:
+        if op["replay"] and op["kind"] != OP_FENCE_CLEAR:
             assert kind == RES_DONE, f"replay of {self._text(op)} answered {kind}"
         self._sample_mshrs(op, kind)
         if kind == RES_PARKED:
@@ -470,6 +474,12 @@ class LcacheBench:
                     self._text(other) for other in older)
         queue.remove(op)
         self.win_free.append(op["win"])
+        if op.get("void"):
+            # a fence set after the clear's handshake survives it
+            assert result["status"] == ST_OK, f"{self._text(op)}: {result['status']:#x}"
+            assert op["block"] in self.ref.fenced, f"{self._text(op)}: block not fenced"
+            op["status"] = ST_OK
+            return
         if op["kind"] == OP_FENCE_CLEAR and op["block"] in self.ref.fenced \
                 and op["block"] in self.read_errors:
             # the refill failed again and fenced the block once more
@@ -535,7 +545,9 @@ class LcacheBench:
             f"error report {err} for block {block}"
         row = None
         if err["kind"] == ERR_FILL:
-            assert block in self.read_errors, f"fill error reported for block {block}"
+            assert block in self.read_errors or block in self.error_sent, \
+                f"fill error reported for block {block}"
+            self.error_sent.discard(block)
             sample_case("fence_fill")
         else:
             assert err["kind"] == ERR_WRITEBACK and block in self.write_errors, \
@@ -733,6 +745,10 @@ class LcacheBench:
         self._next_offer()
         self.offer_driven = self.offer is not None and self.cycle >= self.offer_from
         dut.order_lcache_op_valid.value = int(self.offer_driven)
+        entry = self.fence_entry is not None and self.fence_entry[0] == self.cycle
+        dut.csr_order_fence_valid.value = int(entry)
+        dut.order_csr_fence_ready.value = int(entry)
+        dut.csr_order_fence.value = self.fence_entry[1] if entry else 0
         if self.offer is not None:
             dut.order_lcache_op.value = g.op.pack(**self.offer)
         dut.root_lcache_prefetch_valid.value = int(self.prefetch_offer is not None)
@@ -778,6 +794,9 @@ class LcacheBench:
         beat = self.r_beats.popleft() if self.r_beats else None
         if beat is not None:
             dut.axim_lcache_r.value = g.rbeat.pack(**beat)
+            if beat["resp"]:
+                self.error_beats.setdefault(beat["block"], self.cycle)
+                self.error_sent.add(beat["block"])
             if beat["last"]:
                 self.fills_sent.append((self.cycle + 1, beat["block"]))
         dut.axim_lcache_r_valid.value = int(beat is not None)

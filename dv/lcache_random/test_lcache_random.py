@@ -941,6 +941,77 @@ class SeveralParkedExpires(LcacheTest):
         assert bench.room_waits, "no EXPIRE waited for event room"
 
 
+# Error beat minus fence clear handshake, in cycles, for FenceClearRace, and
+# what opened the failing fill. An error that reaches the leaf cache at most
+# two cycles after the handshake left the memory port no later than the
+# clear's write response.
+RACE_ROUNDS = ((-4, "stop"), (-1, "stop"), (0, "stop"), (1, "stop"), (2, "stop"), (3, "stop"),
+               (4, "stop"), (7, "stop"), (1, "prefetch"), (2, "prefetch"), (4, "prefetch"))
+RACE_BEFORE = 2
+
+
+@pyuvm.test()
+class FenceClearRace(LcacheTest):
+    """A fill error fences a block while a fence clear of it enters the
+    window in the cycles around the error beat. A clear whose write was
+    answered after the error response clears the fence, and a clear
+    answered before it leaves the fence. A clear that parked on a failing
+    prefetch fill refills the block itself on its replay."""
+
+    async def scenario(self, bench):
+        bench.set_knobs(issue=1.0, ar_ready=1.0, read_latency=(5, 10))
+        cold = bench.cold_blocks()
+        judged = {"before": 0, "after": 0}
+        for index, (delta, opener) in enumerate(RACE_ROUNDS):
+            block = cold[index]
+            bench.plant_for(OP_STOP, block)
+            bench.hold(block)
+            bench.read_errors.add(block)
+            stop = None
+            if opener == "stop":
+                stop = bench.command(OP_STOP, block)
+                assert await bench.settle(stop) == RES_PARKED
+            else:
+                bench.prefetch_offer = block
+                await bench.wait_for(lambda: bench.prefetch_offer is None, 200,
+                                     f"prefetch of {block} taken")
+            await bench.run(20)
+
+            # the held read is answered in the cycle after its release, and
+            # the window may issue the clear in the cycle after its entry
+            release_at = bench.cycle + 8
+            entry_at = release_at + 1 - delta
+            bench.fence_entry = (entry_at, block)
+            clear = None
+            while clear is None or bench.cycle <= release_at:
+                if bench.cycle == release_at:
+                    bench.release(block)
+                if bench.cycle == entry_at:
+                    clear = bench.add(OP_FENCE_CLEAR, block)
+                await bench.step()
+            await bench.wait_for(lambda: block in bench.error_beats, 100, "the error beat")
+            bench.read_errors.discard(block)
+            actual = bench.error_beats[block] - entry_at
+            after = actual <= RACE_BEFORE
+            clear["void"] = not after
+            judged["after" if after else "before"] += 1
+            await quiet(bench, [block])
+            bench.fence_entry = None
+            bench.dut._log.info("%s fill, error %+d cycles from the handshake: clear %s, "
+                                "results %s", opener, actual, "acted" if after else "void",
+                                clear["results"])
+            if stop is not None:
+                assert stop["status"] == ST_FENCED, f"STOP of the failed fill: {stop['results']}"
+            assert (block in bench.ref.fenced) != after, \
+                f"error beat {actual} cycles after the clear's handshake: block " \
+                f"{'still' if block in bench.ref.fenced else 'not'} fenced, clear {clear['results']}"
+            if opener == "prefetch" and after:
+                assert clear["results"] == [RES_PARKED, RES_PARKED, RES_DONE], \
+                    f"clear on the failing prefetch fill answered {clear['results']}"
+            await level_settled(bench)
+        assert judged["before"] and judged["after"], f"the rounds did not straddle: {judged}"
+
+
 # ----------------------------------------------------------------------------
 # Coverage
 # ----------------------------------------------------------------------------
