@@ -453,6 +453,13 @@ restarts that count. Prefetch MSHRs never count against the 14 of commands.
 A prefetched fill that arrives while two are held, or that parked an
 operation, is installed at once and protected as described next.
 
+A held fill gives up its MSHR to an EXPIRE. When an EXPIRE misses and finds
+all 16 MSHRs busy, it is answered RES_RETRY, and the lowest held fill is
+released to the normal install as if an operation had joined it. Until an
+EXPIRE is next taken in any way other than RES_RETRY, no prefetch is
+accepted, so the MSHR freed by the install is left to the EXPIRE. Commands
+cannot take it while the 14 shared MSHRs are open.
+
 A prefetched line stays protected until an EXPIRE executes on it. Any other
 operation that changes the line's minimum ends the protection, and a line
 whose EXPIRE never comes is released at the third 1,024-cycle epoch boundary

@@ -223,6 +223,8 @@ module utm_lcache
   logic op_go;
   logic op_reserves;
   logic prefetch_can;
+  logic expire_starved;
+  logic expire_wait_q;
   logic prefetch_turn_q;
   logic prefetch_go;
   logic events_busy_q;
@@ -254,13 +256,14 @@ module utm_lcache
   assign op_reserves   = order_lcache_op.kind inside {OP_EXPIRE, OP_FENCE_CLEAR};
   assign op_acceptable = fence_op_read && (!op_reserves || events_ok)
                          && (order_lcache_op.kind != OP_START || start_room);
-  assign prefetch_can  = root_lcache_prefetch_valid && mshr_free_valid && !mshr_stage_valid;
+  assign prefetch_can  = root_lcache_prefetch_valid && mshr_free_valid && !mshr_stage_valid
+                         && !expire_wait_q;
 
   assign lcache_order_op_ready      = slot && !side_go && op_acceptable
                                       && !(prefetch_turn_q && prefetch_can);
   assign op_go = lcache_order_op_ready && order_lcache_op_valid;
   assign lcache_root_prefetch_ready = slot && !side_go && mshr_free_valid && !mshr_stage_valid
-                                      && !op_go;
+                                      && !op_go && !expire_wait_q;
   assign prefetch_go = lcache_root_prefetch_ready && root_lcache_prefetch_valid;
 
   // Commands and prefetches take turns when both wait
@@ -562,6 +565,24 @@ module utm_lcache
     end
   end
 
+  // An EXPIRE miss that finds every MSHR busy makes a held prefetch fill
+  // give up its MSHR, and holds off new prefetches until an EXPIRE is taken
+  // in any other way, so the freed MSHR goes to the EXPIRE when it is
+  // issued again. Only EXPIREs and prefetches can take it, because the
+  // shared MSHRs are all open.
+  assign expire_starved = s0_live && s0_op_q.kind == OP_EXPIRE && s0_miss && !mshr_s0_match
+                          && !mshr_free_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expire_wait_q <= 1'b0;
+    end else if (expire_starved) begin
+      expire_wait_q <= 1'b1;
+    end else if (s0_is_op && s0_op_q.kind == OP_EXPIRE && s0_result != RES_RETRY) begin
+      expire_wait_q <= 1'b0;
+    end
+  end
+
   // A failed fill or writeback sets the fence, and a fence clear that found
   // its row resets it
   assign s0_fence_set   = (s0_is_drop && mshr_stage_error) || s0_is_lost;
@@ -669,6 +690,7 @@ module utm_lcache
       .s0_prefetch_mark    (s0_is_prefetch && !s0_fenced && !tags_s0_hit && mshr_s0_match),
       .s0_install          (s0_is_install || s0_is_drop),
       .epoch_end           (tags_epoch_end),
+      .hold_yield          (expire_starved && !expire_wait_q),
       .wb_release_valid    (wb_release_valid),
       .wb_release_index    (wb_release_index),
       .wb_release_error    (wb_release_error),

@@ -31,6 +31,7 @@ module utm_lcache_mshr
     input logic               s0_prefetch_mark,
     input logic               s0_install,
     input logic               epoch_end,
+    input logic               hold_yield,
 
     // --------------------------------------------------------------------------
     // Writeback release (O4)
@@ -289,6 +290,7 @@ module utm_lcache_mshr
   logic [MSHRS-1:0] hold_start;
   logic [MSHRS-1:0] hold_join;
   logic [MSHRS-1:0] hold_expire;
+  logic [MSHRS-1:0] hold_give;
   int unsigned      held_count;
 
   always_comb begin
@@ -310,6 +312,15 @@ module utm_lcache_mshr
                            && held_count < HOLD_MAX;
       hold_join[index]   = held[index] && parked_q[index] != '0;
       hold_expire[index] = held[index] && epoch_end && hold_age_q[index] == AGE_LAST;
+    end
+  end
+
+  // An EXPIRE that found every MSHR busy takes the lowest held one, which is
+  // installed like an ordinary prefetch to free it
+  always_comb begin
+    hold_give = '0;
+    if (hold_yield && |held) begin
+      hold_give[first_set(held)] = 1'b1;
     end
   end
 
@@ -409,9 +420,9 @@ module utm_lcache_mshr
         end
         if (hold_start[index]) begin
           hold_age_q[index] <= '0;
-        end else if (hold_join[index] || hold_expire[index]) begin
+        end else if (hold_join[index] || hold_expire[index] || hold_give[index]) begin
           state_q[index]   <= MS_FILLED;
-          expired_q[index] <= hold_expire[index] && !hold_join[index];
+          expired_q[index] <= hold_expire[index] && !hold_join[index] && !hold_give[index];
         end else if (held[index] && epoch_end) begin
           hold_age_q[index] <= hold_age_q[index] + 1'b1;
         end

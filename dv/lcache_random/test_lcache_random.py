@@ -941,6 +941,41 @@ class SeveralParkedExpires(LcacheTest):
         assert bench.room_waits, "no EXPIRE waited for event room"
 
 
+@pyuvm.test()
+class HeldPrefetchYields(LcacheTest):
+    """R28. Both reserved MSHRs hold prefetch fills that wait for their
+    EXPIREs and every shared MSHR is open for a command miss whose fill is
+    held. An EXPIRE miss must park once a held prefetch has given up its
+    MSHR, without any command fill completing."""
+
+    async def scenario(self, bench):
+        bench.set_knobs(issue=1.0, ar_ready=1.0, read_latency=(5, 20))
+        cold = bench.cold_blocks()
+        prefetches = cold[COMMAND_MSHRS:COMMAND_MSHRS + HOLD_MAX]
+        for block in prefetches:
+            bench.plant_block(block, [ARMED] * bench.g.d, deadline=NOW + 100)
+            await prefetched(bench, block)
+        assert not set(prefetches) & bench.resident(), "prefetch fills were not held"
+        commands = await fill_command_mshrs(bench, cold[:COMMAND_MSHRS])
+
+        target = cold[COMMAND_MSHRS + HOLD_MAX]
+        bench.plant_block(target, [ARMED] * bench.g.d, deadline=NOW)
+        expire = bench.add(OP_EXPIRE, target, deadline=NOW)
+        await bench.wait_for(lambda: RES_PARKED in expire["results"], 400,
+                             "the EXPIRE parked with the command fills held")
+        assert all(op["results"] == [RES_PARKED] for op in commands), \
+            "a command completed while its fill was held"
+        assert set(prefetches) & bench.resident(), \
+            f"no held prefetch was installed, resident {sorted(bench.resident())}"
+        await done(bench, expire)
+        await level_settled(bench)
+
+        for block in cold[:COMMAND_MSHRS]:
+            bench.release(block)
+        for op in commands:
+            await done(bench, op, limit=6000)
+
+
 # Error beat minus fence clear handshake, in cycles, for FenceClearRace, and
 # what opened the failing fill. An error that reaches the leaf cache at most
 # two cycles after the handshake left the memory port no later than the
