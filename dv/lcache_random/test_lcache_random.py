@@ -1012,6 +1012,11 @@ class FenceClearRace(LcacheTest):
                                      f"prefetch of {block} taken")
             await bench.run(20)
 
+            # the LOST events of the last round leave first, so that the
+            # clear is not held back for event room
+            await bench.wait_for(lambda: bench.buffer == 0 and not bench.expect["event"], 3000,
+                                 "the event buffer drained")
+
             # the held read is answered in the cycle after its release, and
             # the window may issue the clear in the cycle after its entry
             release_at = bench.cycle + 8
