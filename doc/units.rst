@@ -539,10 +539,7 @@ sets the block's count to zero through the tree and drops every stash slot
 of the block, whether harvested or handed over by a STOP, also one that
 arrives on ``lcache_alloc_harvest`` in the same cycle. With ``fenced`` clear,
 it sets the count to ``free_count``. A fence clear turns the RESERVED entries
-of dropped slots FREE again and steps their generation by one. A RESERVED
-entry may belong to a START that was lost at the fence with the next
-generation, and that handle must not be given out again. A slot that was
-only dropped from the stash therefore skips one generation.
+of dropped slots FREE again.
 
 Every operation of a fenced block completes RES_DONE with ST_FENCED, and
 the window reads that status only for STOP, RESTART and the sweep. An EXPIRE

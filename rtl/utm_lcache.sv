@@ -417,6 +417,7 @@ module utm_lcache
   localparam logic [1:0] CLEAR_GRACE = 2'd3;
 
   logic                  clear_entry;
+  logic                  clear_seen_q;
   logic [BLOCK_BITS-1:0] clear_block_q;
   logic                  clear_void_q;
   logic [           1:0] clear_grace_q;
@@ -441,16 +442,18 @@ module utm_lcache
     end
   end
 
-  assign clear_error_late = clear_grace_q == '0
+  assign clear_error_late = clear_seen_q && clear_grace_q == '0
                             && ((mshr_error_valid && mshr_error_block == clear_block_q)
                                 || (wb_error_valid_q && wb_error_block_q == clear_block_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      clear_seen_q  <= 1'b0;
       clear_block_q <= '0;
       clear_void_q  <= 1'b0;
       clear_grace_q <= '0;
     end else if (clear_entry) begin
+      clear_seen_q  <= 1'b1;
       clear_block_q <= csr_order_fence.block;
       clear_void_q  <= 1'b0;
       clear_grace_q <= CLEAR_GRACE;

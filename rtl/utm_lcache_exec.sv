@@ -346,12 +346,6 @@ module utm_lcache_exec
             row_s2[index].state = ENT_FREE;
             change_s2[index]    = 1'b1;
           end
-          // A RESERVED slot may have gone to a START that was lost at the
-          // fence, so its generation is used up. Step it before the slot is
-          // harvested again.
-          if (row_s2_q[index].state == ENT_RESERVED) begin
-            row_s2[index].gen = row_s2_q[index].gen + 1'b1;
-          end
         end
         default: begin
         end

@@ -212,6 +212,8 @@ class LeafModel:
                                        fire_tick=now, deadline=op["deadline"], gen=op["gen"],
                                        slot=(op["block"] << self.geo.d_bits) | op["offset"],
                                        reserved=0))
+            # the lost timer's generation is used, and the slot keeps it
+            self.entries(op["block"])[op["offset"]].gen = op["gen"]
         pop = kind == OP_EXPIRE
         gate = kind in (OP_START, OP_RESTART) and op["gate"] == 1
         if pop or gate:
@@ -297,8 +299,6 @@ class LeafModel:
             for offset, item in enumerate(entries):
                 if item.state == ENT_ARMED:
                     outcome.events.append(self.event(block, offset, item, EV_LOST, now))
-                if item.state == ENT_RESERVED:
-                    item.gen = (item.gen + 1) & 0xFFF
                 if item.state in (ENT_ARMED, ENT_RESERVED):
                     item.state = ENT_FREE
                     outcome.written.add(offset)

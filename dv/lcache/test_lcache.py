@@ -804,9 +804,9 @@ async def test_fence_clear(dut):
     assert env.errors_seen.count((ERR_FILL, block)) == 2
     assert block in env.model.fenced
 
-    # fenced, and memory answers: every ARMED entry leaves as LOST, ARMED
-    # entries turn FREE with their generations and RESERVED ones with the
-    # next, and the block is unfenced with its recount
+    # fenced, and memory answers: every ARMED entry leaves as LOST, ARMED and
+    # RESERVED entries turn FREE with their generations, and the block is
+    # unfenced with its recount
     entries = mixed_block(env, 40)
     entries[1] = Entry(state=ENT_RESERVED, gen=31)
     env.model.blocks[block][1] = entries[1].copy()
@@ -893,9 +893,9 @@ async def test_lost_start_backpressure(dut):
 @cocotb.test()
 async def test_lost_start_generation(dut):
     """A START lost at the fence used the generation after its RESERVED
-    entry's. The fence clear frees that entry with the START's generation,
-    so the next harvest reports it and the allocator never hands the LOST
-    handle out again."""
+    entry's. After the fence clear the next harvest must report the START's
+    generation for its slot, so the allocator never hands the LOST handle
+    out again, and the old generation for a slot that was only reserved."""
     env = await started(dut, read_latency=30)
     block = 11
     entries = mixed_block(env, 40)
@@ -919,7 +919,8 @@ async def test_lost_start_generation(dut):
         await env.drain()
     reported = {offset: gen for item, offset, gen in env.harvested if item == block}
     assert reported.get(1) == 41, f"slot 1 harvested with generation {reported.get(1)}, 41 expected"
-    assert reported.get(3) == 0, f"slot 3 harvested with generation {reported.get(3)}, 0 expected"
+    assert reported.get(3) == 4095, \
+        f"slot 3 harvested with generation {reported.get(3)}, 4095 expected"
     assert statuses_of(env, clear)[-1] == ST_OK
 
 

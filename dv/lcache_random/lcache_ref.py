@@ -234,9 +234,8 @@ class LeafRef:
 
     def _clear(self, op):
         """A fence clear that read its block: every ARMED entry leaves as a
-        LOST event in slot order, ARMED entries turn FREE with their
-        generations and RESERVED ones with the next, and the block is
-        unfenced. A fence clear of a
+        LOST event in slot order, ARMED and RESERVED entries turn FREE with
+        their generations, and the block is unfenced. A fence clear of a
         block without a fence changes nothing."""
         g = self.g
         block = op["block"]
@@ -249,8 +248,6 @@ class LeafRef:
                 events.append({"handle": (gen << 20) | each, "deadline": deadline,
                                "fire_tick": self.now, "owner": owner, "tag": tag,
                                "status": EV_LOST})
-            if state == RESERVED:
-                gen = (gen + 1) & GEN_MASK
             if state in (ARMED, RESERVED):
                 self.words[each] = entry_word(FREE, gen)
                 self.written.add(each)

@@ -206,4 +206,16 @@ Weaknesses found and not fixed:
   mutant ended in about a minute. The cause was not found. If it happens in
   CI, the mutant counts as not caught when the wall-clock limit ends it.
 
-No test case is listed in `dv/known_failures.txt` at this time.
+- A START whose leaf write meets a fenced block is delivered as a LOST
+  event, but its slot keeps the generation before the LOST one in memory. A
+  fence clear frees the slot with that generation, and the next harvest hands
+  the slot out again with the LOST timer's generation, so the LOST handle
+  names a new timer. Stepping every RESERVED entry at the clear fixes this
+  but skips a generation on slots that were only dropped from the stash,
+  against the handle rule of the interface specification (section 3.4), and
+  fails FenceReserved of test-top-measure-faults, so it is not in.
+
+The leaf-cache test case `test_lost_start_generation` (targets
+test-lcache_d8_c4, test-lcache_d4_c4, test-lcache_d32_c64 and
+test-lcache_d64_c64) is listed in `dv/known_failures.txt` for the first
+item above.
