@@ -894,6 +894,40 @@ async def test_lost_start_backpressure(dut):
 
 
 @watchdog.test(WATCHDOG_CYCLES)
+async def test_lost_start_generation(dut):
+    """A START lost at the fence used the generation after its RESERVED
+    entry's. After the fence clear the next harvest must report the START's
+    generation for its slot, so the allocator never hands the LOST handle
+    out again, and the old generation for a slot that was only reserved."""
+    env = await started(dut, read_latency=30)
+    block = 11
+    entries = mixed_block(env, 40)
+    entries[1] = Entry(state=ENT_RESERVED, gen=40)
+    entries[3] = Entry(state=ENT_RESERVED, gen=4095)
+    await fenced_block(env, block, entries)
+    start = env.issue(OP_START, block, offset=1, gen=41, owner=OWNER, deadline=env.now + 500,
+                      tag=0x77, gate=1, gate_id=3)
+    await env.drain()
+    assert results_of(env, start) == [RES_DONE]
+    lost = [item for item in env.log if item[0] == "lost"]
+    assert [item[2] for item in lost] == [block * env.geo.d + 1], f"LOST events {lost}"
+
+    env.fill_errors.discard(block)
+    clear = env.issue(OP_FENCE_CLEAR, block)
+    await env.drain()
+    assert block not in env.model.fenced
+    env.harvested.clear()
+    for _ in range(env.geo.d // 4 + 1):
+        env.issue(OP_HARVEST, block)
+        await env.drain()
+    reported = {offset: gen for item, offset, gen in env.harvested if item == block}
+    assert reported.get(1) == 41, f"slot 1 harvested with generation {reported.get(1)}, 41 expected"
+    assert reported.get(3) == 4095, \
+        f"slot 3 harvested with generation {reported.get(3)}, 4095 expected"
+    assert statuses_of(env, clear)[-1] == ST_OK
+
+
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_reset_clears_fences(dut):
     """A reset clears every fence. An operation offered in the first cycle
     after reset waits for the walk and then reads its block."""
