@@ -207,10 +207,6 @@ ready for one while it holds fewer. The allocator keeps at most HANDOVER_MAX
 credits out, counted from the request until the leaf cache returns them, and
 asks for one only while the stash has room for one slot beyond every HARVEST
 in flight and every credit out. Credit requests go ahead of HARVEST requests.
-Within 256 cycles of a returned credit the allocator asks for a HARVEST only
-while no other HARVEST is in flight. A second HARVEST would wait for a window
-entry behind a parked one, and the credits that share its request would stop
-for the length of a fill.
 
 The window attaches a credit to a STOP when it issues it
 (``leaf_op_t.handover``), and the leaf cache returns the credit with the

@@ -423,7 +423,6 @@ module utm_alloc
   logic                     credit_return;
   logic                     room;
   logic                     credit_room;
-  logic                     harvest_hold;
 
   // Room for the next harvest beyond every one in flight, requested or in
   // descent, and one slot for every handover credit out, so the stash never
@@ -441,9 +440,9 @@ module utm_alloc
   assign credit_load = init_done_q && enable_seen_q && !req_valid_q && !descent_busy_q
                        && credit_count_q < CREDIT_BITS'(HANDOVER_MAX) && credit_room;
   assign line_load = init_done_q && enable_seen_q && !req_valid_q && !descent_busy_q && room
-                     && !credit_load && !harvest_hold && line_any;
+                     && !credit_load && line_any;
   assign descent_start = init_done_q && enable_seen_q && !req_valid_q && !descent_busy_q && room
-                         && !credit_load && !harvest_hold
+                         && !credit_load
                          && !line_any && root_count_q != '0;
   assign req_fire = req_valid_q && order_alloc_harvest_ready;
 
@@ -465,22 +464,6 @@ module utm_alloc
 
   // A credit is out from its request until the STOP that used it reports
   assign credit_return = lcache_alloc_harvest_valid && lcache_alloc_harvest.handover;
-
-  // While STOPs hand slots over, a second HARVEST is not asked for. It would
-  // wait for a window entry behind a parked HARVEST, and credits share its
-  // request, so the handovers would stop for a fill time and the stash run
-  // dry. A credit returned in the last 256 cycles marks STOPs as flowing.
-  logic [7:0] handover_recent_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      handover_recent_q <= '0;
-    end else if (credit_return || handover_recent_q != '0) begin
-      handover_recent_q <= credit_return ? '1 : handover_recent_q - 1'b1;
-    end
-  end
-
-  assign harvest_hold = handover_recent_q != '0 && inflight_count != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

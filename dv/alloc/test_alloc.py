@@ -568,10 +568,8 @@ async def test_stash_room(dut):
     await wait_for(bench, lambda: not bench.counts)
 
     for round_number in range(3):
-        # stash, harvests in flight and credits all settle, the harvests one
-        # at a time once credits have come back
-        await wait_for(bench, lambda: bench.credits == HANDOVER_MAX and not bench.pending
-                       and stash_load(bench)[1] > STASH_DEPTH - HARVEST_TAKE)
+        # stash, harvests in flight and credits all settle
+        await wait_for(bench, lambda: bench.credits == HANDOVER_MAX and not bench.pending)
         await cycles(bench, 60)
         assert not bench.pending, "harvest asked for with no room left"
 
@@ -680,45 +678,4 @@ async def test_resident_handover_order(dut):
     order = [slot for _, slot, _ in bench.taken]
     assert order == evicted_slots + kept_slots[:1], \
         f"stash order {order}, expected {evicted_slots + kept_slots[:1]}"
-    check(bench)
-
-
-@watchdog.test(WATCHDOG_CYCLES)
-async def test_one_harvest_while_handing_over(dut):
-    """Within 256 cycles of a returned credit the allocator keeps at most one
-    HARVEST in flight, so a HARVEST waiting for a window entry cannot hold the
-    credits back. Without returned credits it asks for several at once."""
-    bench = await started(dut, seed=29)
-    geometry = bench.geometry
-    slot = (geometry.blocks - 1) * geometry.d
-    bench.occupy(slot, gen=3)
-    bench.harvest_latency = (150, 150)
-
-    async def most_in_flight(count):
-        most = 0
-        for _ in range(count):
-            await cycles(bench, 1)
-            most = max(most, len(bench.pending))
-        return most
-
-    # the first fill asks for several
-    await wait_for(bench, lambda: not bench.counts)
-    assert await most_in_flight(200) >= 2, "harvests asked for one at a time before any handover"
-    await wait_for(bench, lambda: bench.credits == HANDOVER_MAX and not bench.pending, limit=1000)
-    await cycles(bench, 20)
-
-    # a credit comes back with its slot, then room opens for two harvests
-    bench.hand_over(slot)
-    await wait_for(bench, lambda: not bench.handovers)
-    bench.takes_wanted = 2 * HARVEST_TAKE
-    most = await most_in_flight(230)
-    assert most == 1, f"{most} HARVESTs in flight after a handover"
-    await wait_for(bench, lambda: not bench.pending, limit=1000)
-
-    # long after the last handover, several again where free slots remain
-    await cycles(bench, 300)
-    if bench.total_free() >= 4 * STASH_DEPTH:
-        bench.takes_wanted = 2 * HARVEST_TAKE
-        assert await most_in_flight(200) >= 2, "harvests still one at a time long after a handover"
-        await wait_for(bench, lambda: not bench.pending, limit=1000)
     check(bench)
