@@ -42,8 +42,10 @@ endef
 
 all: lint test elab
 
-# Each check of the CI runs in turn and is timed into build/ci_times.txt
-CI_CHECKS := lint test elab coverage formal mutants
+# Each check of the CI runs in turn and is timed into build/ci_times.txt.
+# The coverage run is left out: its Verilator builds of the top level take
+# over an hour on the CI machine, so it runs by hand (make coverage).
+CI_CHECKS := lint test elab formal mutants
 
 ci:
 	@mkdir -p $(BUILD)
