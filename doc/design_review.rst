@@ -83,7 +83,9 @@ clock miss or minor.
      - hang
      - Every write response is accepted at once. LOST events wait in their
        writeback entry or fence-clear operation.
-     - test-axim_* (test_error_responses) for the response path. LOST events are not implemented in this release, so the full case has no test yet
+     - test-axim_* (test_error_responses) for the response path,
+       test-top-measure-faults (WritebackError) for LOST events behind a
+       back-pressured event path
    * - R8
      - A fenced block's timers return to the heap at fence clear with old
        deadlines, break the event order, and wrap their keys after 2^31 ticks.
@@ -91,14 +93,15 @@ clock miss or minor.
      - Fence clear delivers every ARMED entry as a LOST event and never returns
        timers to the heap. A flush keeps only fenced timers in the owner's
        count and reports them.
-     - not implemented in this release (fencing), no test yet
+     - test-top-measure-faults (FenceClearCases, FillErrorLoad),
+       test-top-measure-sweep (FlushFenced)
    * - R9
      - After an event write error the owner is disabled, but its undelivered
        events keep quota that no consumer-index write releases.
      - hang
      - A failed ring discards and counts its events and returns their quota. A
        flush resets the ring indices and releases unconsumed quota.
-     - not implemented in this release (ring error handling), no test yet
+     - test-top-measure-faults (RingWriteErrors)
    * - R10
      - In a 4-line cache a prefetched line is evicted after about 183 cycles,
        so over half of EXPIREs miss and about 1% of events are later than 2
@@ -283,7 +286,8 @@ clock miss or minor.
      - hang
      - The specification already holds entries for HARVEST and FENCE_CLEAR
        (R15), and the plan now says so.
-     - the HARVEST lockout tests of R15
+     - test-order_* (test_window_full_of_starts), test-order_random_*
+       (WindowFullOfStarts)
    * - E4
      - If the younger gate entry of a merged RESTART were retired, a merge
        whose younger deadline is the earlier one would leave the gate
@@ -291,8 +295,8 @@ clock miss or minor.
      - order violation
      - The specification already keeps the younger entry (R17), and the plan
        now says so.
-     - order test: a long RESTART and a RESTART of duration 0 merged behind
-       a parked miss, then a due timer of another block
+     - test-order_* (test_restart_merge), test-order_random_* (RestartMerging),
+       which merge RESTARTs of both orders of deadline
    * - E5
      - A prefetched line whose timers are moved far out by STOP or RESTART
        would stay protected and hold half of a 4-way set.
@@ -300,8 +304,8 @@ clock miss or minor.
      - The specification already ends the protection on any other change of
        the line's minimum and after three epochs, and the plan now says so.
        Held prefetch fills are bounded in number and time.
-     - prefetch tests: PrefetchEvicted, and a test that moves the timers of
-       a prefetched block out
+     - test-top-measure-prefetch (PrefetchEvicted), test-top-measure-expiry
+       (PrefetchMovedOut), test-lcache_random_* (PrefetchHeldExpires)
    * - R26
      - Back-to-back issue with only the pipeline rule of L2. A STOP of a due
        timer in block B misses while every command MSHR is open and is
@@ -322,7 +326,10 @@ clock miss or minor.
        issue that has seen the result (3 cycles in the pipeline model). The
        count must come from the RTL's own latency from verdict to issue.
      - protocol model utm_pipeline with SHADOW = 0 (counterexample 6.9);
-       top-level test PM-17 of doc/protocol_models.rst, not written yet
+       test-lcache_random_* (RetryThenHeldIssue), test-top-measure-models
+       (StopRetryAtExpiry, PM-17). The leaf cache keeps a retry record that
+       ends after the first handshake following the RES_RETRY result, and
+       the window keeps at most one follower of a block in its issue buffer
    * - R27
      - PRESCALE is 1. Block 1 holds a timer of deadline n + 1 at the root. A
        START of duration 0 is accepted into block 0 at now = n, in the cycle
@@ -338,7 +345,9 @@ clock miss or minor.
        before when the gate lags by one cycle. The unit rules must state the
        alignment of the two paths.
      - protocol model utm_pipeline with GATE_LAG = 1 (counterexample 6.10);
-       top-level test PM-18 of doc/protocol_models.rst, not written yet
+       test-top-measure-models and test-top-d4l2-models
+       (ZeroDurationAtTick, PM-18), which pass. The unit rules do not yet
+       state the alignment, so the row stays open
    * - R28
      - Under command load the 14 shared MSHRs are open for command misses.
        The walk prefetches two blocks of T + 1 into the two reserved MSHRs,
@@ -351,9 +360,8 @@ clock miss or minor.
      - A held prefetch fill gives up its MSHR to an EXPIRE miss that finds
        none free. The fill is then installed as an ordinary prefetch or
        dropped.
-     - no test yet. Needed: a leaf-cache test with both reserved MSHRs
-       holding prefetch fills and every shared MSHR open, in which an
-       EXPIRE miss must park rather than be retried
+     - test-lcache_random_* (HeldPrefetchYields), test-top-measure-expiry-review
+       (ExpiryUnderCommandMisses)
    * - R29
      - A STOP misses on a block whose prefetch fill is held in its MSHR for
        the block's EXPIRE. The plan releases the fill only when that EXPIRE
@@ -364,8 +372,8 @@ clock miss or minor.
      - target miss
      - A held fill is installed as soon as any operation parks on it. Only a
        fill with nothing parked is held.
-     - no test yet. Needed: a prefetch test in which a STOP of a block
-       whose fill is held completes within one miss latency
+     - test-lcache_random_* (PrefetchHeldJoinedByExpire),
+       test-top-measure-expiry-review (StopOfPrefetchedBlock)
    * - R30
      - An EXPIRE of T parks and hides its block, the fill returns SLVERR and
        fences the block, and the EXPIRE's replay completes FENCED. The change
@@ -377,9 +385,9 @@ clock miss or minor.
      - An EXPIRE that completes FENCED returns its pop marker and leaves the
        entry not valid, as every operation of a fenced block does. The unit
        rules must say so next to the always-send rule.
-     - no test yet. Needed: test PM-14 extended with an EXPIRE that parked
-       before the fill error, after which the block's level entry must stay
-       not valid and a later deadline must be popped
+     - test-lcache_random_* (HiddenExpireEndings, failed fill case),
+       test-top-measure-expiry-review (ExpireFillError),
+       test-top-measure-expiry (ParkedExpireFillError)
    * - R31
      - The timeliness budget counts about 25 cycles from one hidden pop to
        the next. The unit rules give 30 cycles for the pop loop on a hit at

@@ -61,40 +61,48 @@ rings.
 - 32-bit handles with a 12-bit generation, so a stale handle is refused
 - 1 to 64 owners with quotas, per-owner event rings and interrupt moderation
 - 4-way write-back leaf cache with 16 MSHRs, two of them held for expiry and
-  prefetch, and a 16-entry writeback buffer
-- 64-entry ordering window with per-block order and restart coalescing
+  prefetch, a 16-entry writeback buffer, and back-to-back operations on one
+  block with the row forwarded from the write stage
+- Ordering window of 64 command entries and 8 EXPIRE entries, with per-block
+  order, younger operations of a block issued behind older ones in flight,
+  and restart coalescing
 - Slot stash filled by STOPs that hand their slot over, and by harvests of
-  resident blocks first, over a free-count tree
+  resident blocks first, over a free-count tree, with slots of resident
+  blocks handed out first
 - Events in nondecreasing deadline order, and each START ends in exactly one
   event or one successful STOP
 - AXI4 memory master (512-bit data, 40-bit address) and AXI4-Lite registers
-
 - Fencing of a leaf block on a fill or writeback error, FENCED answers, LOST
   events and fence clear through a held window entry
 - Error handling of event rings (owner disabled, events discarded and
   counted, quota returned), an error log, an error interrupt and per-owner
   START, STOP, EXPIRE and ERROR counters
 - Owner flush and minimum rebuild walks that run beside live traffic
-- A prefetch walk of the root that fills the blocks due next, and overlapped
-  pops of one deadline
+- Up to 8 pops of one deadline in flight together, EXPIRE misses hidden from
+  the heap while they wait for their fill, and a prefetch walk that fills the
+  blocks of the next deadline and may hold a prefetched fill for its EXPIRE
 
 ## Running the tests
 
-The command below runs lint, every test, the elaboration check and the
-mutant runs. The CI script `.ci/run` installs the Python packages and runs the
-same command.
+The command below runs, in turn, lint, every test, the elaboration check, the
+proofs and the mutant runs, and writes the time of each to
+`build/ci_times.txt`. The CI script `.ci/run` installs the Python packages and
+runs the same command.
 
 ```
 make ci
 ```
 
-Other targets are `make lint`, `make test`, `make elab`, `make mutants`,
-`make model` (protocol models), `make formal` (bounded proofs of the window
-and the allocator), `make synth` (the default build with memory macros) and
-`make pnr` (place and route of the D = 8, LEVELS = 3 build). The tools that
-run each step and their versions are listed in `tools/README.rst`. Failing
-test cases that are kept in the suite are listed in
-`dv/known_failures.txt`, which the result check reads, and below.
+Other targets are `make lint`, `make test`, `make elab`, `make formal`
+(bounded proofs of the window and the allocator), `make mutants`,
+`make coverage` (every test on Verilator with line and branch coverage and
+the cover points, reported in `build/coverage/`), `make model` (protocol
+models), `make synth` (the default build with memory macros) and `make pnr`
+(place and route of the D = 8, LEVELS = 3 build). `make coverage`,
+`make model`, `make synth` and `make pnr` run outside CI. The tools that run
+each step and their versions are listed in `tools/README.rst`. Failing test
+cases that are kept in the suite are listed in `dv/known_failures.txt`, which
+the result check reads, and below.
 
 The shipped builds are listed in `rtl/build_*.f`.
 
@@ -111,28 +119,29 @@ The shipped builds are listed in `rtl/build_*.f`.
 
 The table below gives each figure with the make target that measured it. The
 performance figures are taken at the measurement build at seed 1, with
-200-cycle reads and write responses and 16 reads in flight.
+200-cycle reads and write responses and 16 reads in flight, from the last
+full run of `make ci` before this release.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 4.90 cycles (78.4 M/s) at 89.2% hits, missed | `make test-top-measure-perf` |
-| Command throughput, random handles | 16 cycles per command (24 M/s) | 13.58 cycles (28.3 M/s), met | `make test-top-measure-perf` |
-| Start latency at 95% fill over 10% fill | at most 1.25 | 9.00 over 9.00 cycles, met | `make test-top-measure-burst` |
-| Burst of 4,096 deadlines on one tick | 12 M events per second | 10.94 cycles per event (35.1 M/s), met | `make test-top-measure-burst` |
-| Events within 2 ticks at half load | 99.9% | 1.21% (median 49.4, 99.9th percentile and latest 85.5 ticks late), missed | `make test-top-measure-perf` |
-| Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
-| Random-handle throughput while one owner is flushed | none | 15.94 against 14.30 cycles per command without the flush (1.11 times) | `make test-top-measure-flush` |
-| Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,464 cycles | `make test-top-measure-flush` |
-| Cells and area, default build with macros | none | 613,591 cells (129,677 registers), 182,760 µm² | `make synth` |
-| Clock, default build with macros | 384 MHz (2,604 ps) | met by the synthesis layout estimate with 35 ps to spare; -144 ps worst path before repair, in the window's dependency and issue logic (-192 ps before this release's repairs of the event queue, levels and root) | `make synth` |
-| Mutants caught | every row, at most two waived | 41 of 42 caught, 1 waived as equivalent (M33) | `make mutants` |
-| Protocol models | pass | pass: 2,036,487 and 144,245 states | `make model` |
-| Bounded proofs of window and allocator | pass | pass at depths 10, 16 and 12 (allocator with fence notices) | `make formal` |
-| Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | 302,098 cells routed, 0 router DRC errors, setup +315 ps, hold -4.9 ps at 16 endpoints, missed (run before the error, sweep and prefetch logic was added) | `make pnr` |
+| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | @HITS@ | `make test-top-measure-perf` |
+| Command throughput, random handles | 16 cycles per command (24 M/s) | @RANDOM@ | `make test-top-measure-perf` |
+| Start latency at 95% fill over 10% fill | at most 1.25 | @START@ | `make test-top-measure-burst` |
+| Burst of 4,096 deadlines on one tick | 12 M events per second | @BURST@ | `make test-top-measure-burst` |
+| Events within 2 ticks at half load | 99.9% | @TIMELY@ | `make test-top-measure-perf` |
+| Pop loop on a cache hit | none (48-cycle budget) | @POPLOOP@ | `make test-top-measure-pop-loop` |
+| Random-handle throughput while one owner is flushed | none | @FLUSHLOAD@ | `make test-top-measure-flush` |
+| Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | @FLUSH@ | `make test-top-measure-flush` |
+| Cells and registers, default build with macros | none | @CELLS@ | `make synth` |
+| Clock, default build with macros | 384 MHz (2,604 ps) | @CLOCK@ | `make synth` |
+| Mutants caught | every row, at most two waived | @MUTANTS@ | `make mutants` |
+| Protocol models | pass | pass: utm_message 2,036,487 states, utm_pipeline 383,905 states | `make model` |
+| Proofs of window and allocator | pass | bounded, pass at depths 10 (window), 16, 12 (allocator with fence notices) and 21 (stash residency order); none closed unbounded | `make formal` |
+| Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 99.7% of lines, 99.3% of branches, from a partial run of the unit benches and the d4l2 top-level targets before this release's last changes (known issues) | `make coverage` |
+| Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | 302,098 cells routed, 0 router DRC errors, setup +315 ps, hold -4.9 ps at 16 endpoints, missed (an earlier release, not run again) | `make pnr` |
+| CI time on 8 cores | about half an hour | @CITIME@ | `make ci` |
 
-At seeds 2 and 3 the throughput at 90% hits was 5.18 and 4.14 cycles per
-command. `make synth`, `make pnr`, `make model` and `make formal` run outside
-CI. `make pnr` lays out the whole design at the reduced D = 8, LEVELS = 3
+`make pnr` lays out the whole design at the reduced D = 8, LEVELS = 3
 geometry with the slow and fast corners, from one configuration and SDC in
 `syn/`.
 
@@ -140,94 +149,92 @@ geometry with the slow and fast corners, from one configuration and SDC in
 
 Targets missed:
 
-- Command throughput at 90% hits is 4.90, 5.18 and 4.14 cycles per command
-  at seeds 1 to 3 (ThroughputHits, steered to 89.2% to 90.2% hits). It
-  follows the slot stash. Where STOPs handed about 390 slots to the
-  allocator in the window the stash stayed full, and where they handed over
-  about 220 it was empty in most of the window and STARTs waited in the
-  window for a slot (Uglich-TMU Top-Level Test Plan, section 4.3). Two
-  attempts were made before the traffic was steered, when it ran at 86.6% to
-  88.9% hits. STOPs that hand their slot to the stash took the figure from
-  4.89 cycles to 4.10 to 4.30. The remaining cycles go to the leaf cache's
-  every-other-cycle slot, to operations behind an issued or parked operation
-  of their block, and to STARTs on handed-over slots whose block has left
-  the 4-block cache (Uglich-TMU Top-Level Test Plan, section 4.4). Without
-  handover the same build gave 3.85, 5.63 and 5.48 cycles.
-- Events within 2 ticks at half the random-handle load: 1.21%, 0.50% and
-  1.61% at seeds 1 to 3, median 47.5 to 49.9 ticks late and the latest 85.5
-  to 88.8. Two attempts were made. The prefetch walk with overlapped pops of
-  one deadline brought the median from 235 ticks to 46 and the pop loop on a
-  hit to 30 cycles, but 447 of 592 EXPIREs still miss the 4-block cache,
-  which random command traffic shares. Holding prefetched fills in their miss
-  registers until an EXPIRE joins them reached 1.71% and broke
-  FlushUnderTraffic, so it is not in.
-- The layout build missed hold by 4.9 ps at 16 endpoints after routing, with
-  setup met by 315 ps and no router DRC error. Two attempts were made. It has
-  not been run again on this release.
-- Synthesis of the default build shows a -144 ps worst path before repair,
-  about 500 failing endpoints before repair, most in the window (free-entry
-  search, dependency matrix, and the leaf cache's late operation ready, which
-  enables about 300 window registers), and some in the root's prefetch
-  record, which the layout estimate closes by buffering. A repair of the
-  window (free entries chosen a cycle ahead, a registered stash head and a
-  two-entry issue buffer) cleared the window's paths, but with it the
-  half-load timeliness run of test-top-measure-perf never ended, so it is not
-  in.
+- Events within 2 ticks at half the random-handle load: @TIMELY@ at seed 1.
+  Two attempts were made in this release, after two in the last. Pops of one
+  deadline now go out together (up to 8), a missed EXPIRE hides its block so
+  the next block of the deadline reaches the root within one heap latency,
+  and the walk prefetches the next deadline's blocks. The median went from
+  49.4 ticks late to about 1.5. The rest is set by the groups, which stay
+  serialized: the blocks of a deadline that were not among the walk's four
+  earliest entries reach the root one at a time, about 35 cycles apart, and
+  most of them miss the 4-block cache and wait about 220 cycles for a fill,
+  so a group of 7 or 8 blocks takes about a tick (Uglich-TMU Design Review
+  Record, E2 and R31).
+- With all 8 ports saturated by short timers (SaturationTimeliness in
+  test-top-measure-expiry-load), and at twice the rated miss throughput
+  (ExpiryUnderCommandMisses in test-top-measure-expiry-review), expiry falls
+  behind the commands. No event and 8 of 32 events were written within 2
+  ticks. The lateness bound of the interface specification, which grows with
+  the backlog, held in both. The requirement sets the 2-tick figure at half
+  load only.
+- Synthesis of the default build: @CLOCK@.
+- The layout build missed hold by 4.9 ps at 16 endpoints after routing, on
+  an earlier release. It has not been run again.
 - The leaf cache alone takes 16.9 cycles per miss end to end on all-miss
   traffic in its own test, close to the 16-cycle budget.
 
-Weaknesses found and not fixed:
+Faults found and not fixed:
 
 - After a fence clear, the slot of a START that a fill error delivered as
-  LOST is handed out again with that START's generation, so the handle of
-  the LOST timer names the new one (interface specification, section 3.4).
-  StartInFencedBlock and FenceClearRace fail on it.
-- A FENCE_CLEAR whose write is issued in the cycle of a fill error response,
-  or one cycle after it, is judged as if the block were open, and the block
-  stays fenced, although the fence takes effect at the error (interface
-  specification, section 11.1, C12). From two cycles after the error the
-  clear acts. FenceClearRace fails on it.
-- With all 64 pop-gate entries held by parked inserts, a START of duration 0
-  accepted just before a tick waits at ingress for a gate entry, and its
-  event can follow the events of a later deadline (Uglich-TMU Design Review
-  Record, R23). The same wait holds back every port behind it, STOPs
-  included.
-- No test writes a timer of deadline T into a block after its EXPIRE of T
-  (R21). FenceClearRace places a fence clear and STARTs around a fill error
-  cycle by cycle, but whether a START took a slot between the fence and the
-  drop of the block's reserved slots (R25) cannot be seen at the ports.
-- The protocol models do not include the STOP that hands a slot to the
-  allocator, the 16-cycle hold of a line after its last parked replay, or
-  overlapped pops. The new pop rule has no formal proof.
-- The window and allocator proofs are bounded (depths 10, 16 and 12). The
-  allocator proof with fence notices runs only at depth 12. Coverage and the
-  proofs are not yet part of CI.
-- STARTs in a fenced block are made certain only by filling every other slot
-  of the heap (StartInFencedBlock, StartBehindClear, FenceClearRace), on the
-  measurement build. Fault and sweep tests run on the measurement, d4l2,
-  default and d64l3 builds, and tests that need a forced eviction on the
-  measurement build only.
-- The quiescence check of memory lets up to CACHE_BLOCKS blocks differ,
-  because they may still be cached.
-- Verilator runs only the d4l2 top-level tests and one sweep target.
+  LOST is handed out again with that START's generation, so a late STOP or
+  RESTART of the LOST handle can act on the new timer (interface
+  specification, section 3.4). StartInFencedBlock and FenceClearRace
+  (test-top-measure-fences) and test_lost_start_generation (leaf cache
+  benches) fail on it. Stepping the generation of every RESERVED entry at the
+  clear was tried and taken back, because it also skips a generation on
+  slots that were only dropped from the stash, against the same section. The
+  fix that fits the specification writes the lost START's own entry, with its
+  generation, through a writeback buffer entry.
+- A rule that held the allocator to one HARVEST in flight after a returned
+  handover credit raised the 90%-hit throughput (3.42 cycles at seed 1), but
+  with it a START was answered FULL while a slot was free (test-top-d4l2,
+  RandomTraffic, seeds 1 and 2), so it was taken back. The way the rule let
+  FULL through was not found.
+
+Weaknesses found and not fixed:
+
+- R27 of the design review record: the pop gate may act a cycle late, and
+  the unit rules do not state how the root's due check lines up with the
+  gate's view of inserts. ZeroDurationAtTick (test-top-measure-models,
+  test-top-d4l2-models) sweeps a START of duration 0 around the tick at
+  PRESCALE 1 and 2 and passes on this release.
+- The window keeps at most one follower of a block in its issue buffer,
+  because the leaf cache's retry record covers one handshake after a
+  RES_RETRY. The proofs cover the window side only, and the message model's
+  back-to-back form passed its safety checks but its progress pass did not
+  finish in 5 minutes.
+- The filter of recently popped blocks holds twice the outstanding limit
+  (16), because a walk can read a block's row before its EXPIRE runs.
+- A slot that a STOP handed over stays in the stash after its block leaves
+  the leaf cache, and is handed out only when no resident slot is left. Such
+  slots take stash room that harvests of resident blocks could use.
+- The proofs are bounded. abc pdr closed none in 10 minutes, and k-induction
+  failed its induction step on the window (a_sweep_done_once) and on the
+  allocator (a_counts). Three proof properties have no concurrent SVA in the
+  bound checkers: the window's a_not_lost and the allocator's
+  a_stash_reserved and a_progress. The allocator's a_full is there in part
+  (a_full_empty).
+- `make coverage` is not part of CI, because its Verilator builds of the
+  top level took over an hour on this machine. Its figures come from a
+  partial run of the unit benches (all but the root bench) and the d4l2
+  top-level targets, made before the last merges of this release. The
+  measurement and default top-level targets have not run on Verilator. Four
+  corner-case bins were not hit in that run (restart at root match with
+  either outcome, restart raising a block minimum during a sibling fill, fill
+  error under load); each was hit in a simulator run.
+- The builds with 64 cache lines cannot be made to miss from the ports
+  without timers in more than 64 blocks, so the expiry tests that need a
+  parked EXPIRE run on the measurement build only, and elsewhere check
+  outcomes only. The hit rate of ThroughputHits counts harvest reads as
+  misses.
+- ERROR_COUNT stays in flip-flops (2,048 bits at 64 owners), because it adds
+  whole batches of discarded events at once.
 - A prefetch that the leaf cache cannot take holds the walk, so its later
   candidates go stale, and a walk that crosses a tick uses a horizon one tick
   short for its later rows.
-- The owner counters cost about 8,200 registers at 64 owners.
 - The equivalence check of the routed netlist and the gate-level simulation
   were not run.
-- In one full run under load, the simulator went on running after every
-  test of mutant M36 (test-evq_d8_o5) had finished and failed, printing a
-  checker error every cycle, until it was stopped by hand. Run alone, the same
-  mutant ended in about a minute. The cause was not found. If it happens in
-  CI, the mutant counts as not caught when the wall-clock limit ends it.
 
-The failing test cases kept in the suite, also listed in
-`dv/known_failures.txt`, are these:
-
-- GateFullStart (`make test-top-measure-expiry-races`): the R23 case above.
-  A START of duration 0 accepted two ticks before a resident timer's deadline,
-  while 64 RESTARTs wait on held fills, is written after that timer's event.
 The test cases listed in `dv/known_failures.txt` are StartInFencedBlock and
-FenceClearRace of `test-top-measure-fences`, which fail on the first two
-weaknesses above.
+FenceClearRace of test-top-measure-fences and test_lost_start_generation of
+the four leaf cache benches, all of which fail on the first fault above.
