@@ -296,7 +296,8 @@ clock miss or minor.
      - The specification already keeps the younger entry (R17), and the plan
        now says so.
      - test-order_* (test_restart_merge), test-order_random_* (RestartMerging),
-       which merge RESTARTs of both orders of deadline
+       where the younger RESTART has the earlier deadline and keeps its gate
+       entry
    * - E5
      - A prefetched line whose timers are moved far out by STOP or RESTART
        would stay protected and hold half of a 4-way set.
