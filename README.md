@@ -132,9 +132,9 @@ full run of `make ci` before this release.
 | Pop loop on a cache hit | none (48-cycle budget) | @POPLOOP@ | `make test-top-measure-pop-loop` |
 | Random-handle throughput while one owner is flushed | none | @FLUSHLOAD@ | `make test-top-measure-flush` |
 | Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | @FLUSH@ | `make test-top-measure-flush` |
-| Cells and registers, default build with macros | none | @CELLS@ | `make synth` |
-| Clock, default build with macros | 384 MHz (2,604 ps) | @CLOCK@ | `make synth` |
-| Mutants caught | every row, at most two waived | @MUTANTS@ | `make mutants` |
+| Cells and registers, default build with macros | none | 633,451 cells (128,780 registers), 185,224 µm² | `make synth` |
+| Clock, default build with macros | 384 MHz (2,604 ps) | met by the synthesis layout estimate with 2 ps to spare; -676 ps worst path before repair, at 243 endpoints, every one in the allocator's slot stash; none in the window, whose paths this release repaired, missed | `make synth` |
+| Mutants caught | every row, at most two waived | 55 of 56 caught, 1 waived as equivalent (M33); 20 rows drawn from the logic added in this release, 6 rows dropped whose lines are gone | `make mutants` |
 | Protocol models | pass | pass: utm_message 2,036,487 states, utm_pipeline 383,905 states | `make model` |
 | Proofs of window and allocator | pass | bounded, pass at depths 10 (window), 16, 12 (allocator with fence notices) and 21 (stash residency order); none closed unbounded | `make formal` |
 | Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 99.7% of lines, 99.3% of branches, from a partial run of the unit benches and the d4l2 top-level targets before this release's last changes (known issues) | `make coverage` |
@@ -167,7 +167,16 @@ Targets missed:
   ticks. The lateness bound of the interface specification, which grows with
   the backlog, held in both. The requirement sets the 2-tick figure at half
   load only.
-- Synthesis of the default build: @CLOCK@.
+- Synthesis of the default build shows a -676 ps worst path before repair
+  at 243 endpoints, every one in the allocator's slot stash. The path runs
+  from the leaf cache's harvest notice register through the residency order
+  of a new slot against every slot held, into the stash registers, in one
+  cycle. The layout estimate meets the clock with 2 ps to spare. The window,
+  whose free-entry search, dependency and issue paths failed before, has no
+  failing path (the repair of the last release, with a two-entry issue
+  buffer, now lands). The stash needs a register stage for the notice, which
+  moves the moment a harvest stops counting as in flight and so the FULL
+  rule, and was not made in this release.
 - The layout build missed hold by 4.9 ps at 16 endpoints after routing, on
   an earlier release. It has not been run again.
 - The leaf cache alone takes 16.9 cycles per miss end to end on all-miss
