@@ -124,14 +124,14 @@ full run of `make ci` before this release.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | @HITS@ | `make test-top-measure-perf` |
-| Command throughput, random handles | 16 cycles per command (24 M/s) | @RANDOM@ | `make test-top-measure-perf` |
-| Start latency at 95% fill over 10% fill | at most 1.25 | @START@ | `make test-top-measure-burst` |
-| Burst of 4,096 deadlines on one tick | 12 M events per second | @BURST@ | `make test-top-measure-burst` |
-| Events within 2 ticks at half load | 99.9% | @TIMELY@ | `make test-top-measure-perf` |
-| Pop loop on a cache hit | none (48-cycle budget) | @POPLOOP@ | `make test-top-measure-pop-loop` |
-| Random-handle throughput while one owner is flushed | none | @FLUSHLOAD@ | `make test-top-measure-flush` |
-| Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | @FLUSH@ | `make test-top-measure-flush` |
+| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 3.82 cycles (100.6 M/s) at 89.8% hits, met | `make test-top-measure-perf` |
+| Command throughput, random handles | 16 cycles per command (24 M/s) | 15.30 cycles (25.1 M/s), met | `make test-top-measure-perf` |
+| Start latency at 95% fill over 10% fill | at most 1.25 | 9.00 over 9.00 cycles, met | `make test-top-measure-burst` |
+| Burst of 4,096 deadlines on one tick | 12 M events per second | 6.71 cycles per event (57.2 M/s), met | `make test-top-measure-burst` |
+| Events within 2 ticks at half load | 99.9% | 97.90% (median 0.95, 99.9th percentile and latest 2.49 ticks late), missed | `make test-top-measure-perf` |
+| Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
+| Random-handle throughput while one owner is flushed | none | 15.11 against 14.70 cycles per command without the flush (1.03 times) | `make test-top-measure-flush` |
+| Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,464 cycles | `make test-top-measure-flush` |
 | Cells and registers, default build with macros | none | 633,451 cells (128,780 registers), 185,224 µm² | `make synth` |
 | Clock, default build with macros | 384 MHz (2,604 ps) | met by the synthesis layout estimate with 2 ps to spare; -676 ps worst path before repair, at 243 endpoints, every one in the allocator's slot stash; none in the window, whose paths this release repaired, missed | `make synth` |
 | Mutants caught | every row, at most two waived | 55 of 56 caught, 1 waived as equivalent (M33); 20 rows drawn from the logic added in this release, 6 rows dropped whose lines are gone | `make mutants` |
@@ -149,17 +149,18 @@ geometry with the slow and fast corners, from one configuration and SDC in
 
 Targets missed:
 
-- Events within 2 ticks at half the random-handle load: @TIMELY@ at seed 1.
-  Two attempts were made in this release, after two in the last. Pops of one
-  deadline now go out together (up to 8), a missed EXPIRE hides its block so
-  the next block of the deadline reaches the root within one heap latency,
-  and the walk prefetches the next deadline's blocks. The median went from
-  49.4 ticks late to about 1.5. The rest is set by the groups, which stay
-  serialized: the blocks of a deadline that were not among the walk's four
+- Events within 2 ticks at half the random-handle load: 97.90% at seed 1,
+  the latest 2.49 ticks late. This release redesigned the pop path after two
+  attempts in the last. Pops of one deadline now go out together (up to 8), a
+  missed EXPIRE hides its block so that the next block of the deadline
+  reaches the root within one heap latency, and the walk prefetches the next
+  deadline's blocks. The share went from 1.21% to 97.90% and the median from
+  49.4 ticks late to 0.95. The rest is set by the groups, which stay
+  serialized. The blocks of a deadline that were not among the walk's four
   earliest entries reach the root one at a time, about 35 cycles apart, and
   most of them miss the 4-block cache and wait about 220 cycles for a fill,
   so a group of 7 or 8 blocks takes about a tick (Uglich-TMU Design Review
-  Record, E2 and R31).
+  Record, E2 and R31). Seeds 2 and 3 were not run on the final design.
 - With all 8 ports saturated by short timers (SaturationTimeliness in
   test-top-measure-expiry-load), and at twice the rated miss throughput
   (ExpiryUnderCommandMisses in test-top-measure-expiry-review), expiry falls
