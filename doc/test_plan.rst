@@ -366,41 +366,37 @@ owner flush over a full heap        FlushCost      Every slot of the 512 blocks 
 4.3 Results
 -----------
 
-The figures of one run at seed 1 are listed below. In that run every STOP
-and RESTART of the throughput windows was answered OK, the generator never
-left the ports idle while one was ready, and the memory answered every read
-in 200 or 201 cycles. The start latency and burst figures come from
-test-top-measure-burst at seed 1 on the same RTL.
+The figures of one run at seed 1 on the RTL of this release are listed
+below, from ``make ci``. In that run every STOP and RESTART of the
+throughput windows was answered OK, and the memory answered every read in
+200 or 201 cycles. The start latency and burst figures come from
+test-top-measure-burst and the pop loop from test-top-measure-pop-loop, at
+seed 1 in the same run.
 
 =================================== ======================== ====================== =========
 Measure                             Result                   Target                 State
 =================================== ======================== ====================== =========
-command throughput, 90% hits        4.90 cycles (78.4 M/s)   4 cycles (96 M/s)      missed
-command throughput, random handles  13.58 cycles (28.3 M/s)  16 cycles (24 M/s)     met
+command throughput, 90% hits        3.82 cycles (100.6 M/s)  4 cycles (96 M/s)      met
+command throughput, random handles  15.30 cycles (25.1 M/s)  16 cycles (24 M/s)     met
 start latency at 10% fill           9.00 cycles              reference
 start latency at 95% fill           9.00 cycles              11.2 cycles (1.25x)    met
-burst of 4,096 deadlines on a tick  10.94 cycles (35.1 M/s)  32 cycles (12 M/s)     met
-expiry timeliness at half load      1.21% within 2 ticks     99.9% within 2 ticks   missed
-median lateness at half load        49.39 ticks              2 ticks                missed
-99.9th percentile lateness          85.50 ticks              2 ticks                missed
-latest lateness                     85.50 ticks              2 ticks                missed
+burst of 4,096 deadlines on a tick  6.71 cycles (57.2 M/s)   32 cycles (12 M/s)     met
+expiry timeliness at half load      97.90% within 2 ticks    99.9% within 2 ticks   missed
+median lateness at half load        0.95 ticks               2 ticks                met
+99.9th percentile lateness          2.49 ticks               2 ticks                missed
+latest lateness                     2.49 ticks               2 ticks                missed
 pop loop on a cache hit             30 cycles                48 cycles (budget)     met
 =================================== ======================== ====================== =========
 
-The hit window ran at 162 block reads against 1,500 leaf operations (89.2%
-hits), 41 of its RESTARTs went to any live timer, and the random-handle
-window ran at 0.848 block reads per command. The start latency samples saw 409 to 419 and
-3,891 to 3,899 live timers. The first event of the burst was written 236
-cycles after its deadline and the last 44,812 cycles after it. The pop loop
-comes from test-top-measure-pop-loop (PRESCALE 1, the median of 21 pops that
-hit of 24).
+The hit window ran at 153 block reads against 1,500 leaf operations (89.8%
+hits), and 45 of its RESTARTs went to any live timer. Of the 1,007 EXPIREs
+while the timeliness traffic ran, 786 missed the leaf cache. There were
+1,002 pops, 863 of them beside another of the same deadline, and the walk
+sent 1,257 prefetches. The first event of the burst was written 208 cycles
+after its deadline and the last 27,482 cycles after it.
 
-The timeliness window had 989 events due in 125 ticks (about 7.9 per tick,
-one per 48 cycles) at 1.345 block reads per command, and 12 of them were
-written within 2 ticks. With fewer than 1,000 events, the 99.9th percentile
-by nearest rank is the latest event. Of the 592 pops while the traffic
-ran, 503 overlapped another pop of the same deadline and 447 missed the leaf
-cache, and the walk sent 933 prefetches.
+The table that follows was measured on the RTL of the last release, before
+the expiry pipeline and back-to-back changes, and is kept for comparison.
 
 The figures at the three seeds are listed below. The hit figures come from
 ThroughputHits alone and the timeliness figures from RandomHandles alone,
@@ -431,9 +427,9 @@ figures at seed 1 are listed below.
 =================================== ======================== ======================
 Measure                             Result                   Target
 =================================== ======================== ======================
-random handles, other owners alone  14.30 cycles (26.9 M/s)  16 cycles (24 M/s)
-same, beside an owner flush         15.94 cycles (24.1 M/s)  reference
-ratio beside a flush to alone       1.11                     reference
+random handles, other owners alone  14.70 cycles (26.1 M/s)  16 cycles (24 M/s)
+same, beside an owner flush         15.11 cycles (25.4 M/s)  reference
+ratio beside a flush to alone       1.03                     reference
 owner flush over a full heap        29,464 cycles            reference
 =================================== ======================== ======================
 
