@@ -433,12 +433,12 @@ ratio beside a flush to alone       1.03                     reference
 owner flush over a full heap        29,464 cycles            reference
 =================================== ======================== ======================
 
-Both throughput windows were all OK, at 0.863 and 0.938 block reads per
-command. The flushed owner held 248 of 993 live timers. Its flush was written
-3,334 cycles before the second window opened, was still running when the
-window closed and was seen idle 1,580 cycles later. The full-heap flush
-covered 4,096 timers in all 512 blocks, 3,349 of them of the flushed owner. It
-read each block once, and 747 timers of the other owners stayed live. The
+Both throughput windows were all OK, at 0.893 and 0.938 block reads per
+command. The flushed owner held 248 of 991 live timers. Its flush was written
+2,425 cycles before the second window opened, was still running when the
+window closed and was seen idle 7,228 cycles later. The full-heap flush
+covered 4,096 timers in all 512 blocks, 3,355 of them of the flushed owner. It
+read each block once, and 741 timers of the other owners stayed live. The
 SWEEP_STATUS reads were issued back to back and each was answered in about 4
 cycles, which bounds the error of the figure. The target took 166 seconds of
 wall time on a loaded machine, of which most is spent filling the heap.
