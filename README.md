@@ -189,8 +189,8 @@ Faults found and not fixed:
   LOST is handed out again with that START's generation, so a late STOP or
   RESTART of the LOST handle can act on the new timer (interface
   specification, section 3.4). StartInFencedBlock and FenceClearRace
-  (test-top-measure-fences) and test_lost_start_generation (leaf cache
-  benches) fail on it. Stepping the generation of every RESERVED entry at the
+  (test-top-measure-fences), HotFillErrors (test-top-measure-hot) and
+  test_lost_start_generation (leaf cache benches) fail on it. Stepping the generation of every RESERVED entry at the
   clear was tried and taken back, because it also skips a generation on
   slots that were only dropped from the stash, against the same section. The
   fix that fits the specification writes the lost START's own entry, with its
@@ -246,5 +246,6 @@ Weaknesses found and not fixed:
   were not run.
 
 The test cases listed in `dv/known_failures.txt` are StartInFencedBlock and
-FenceClearRace of test-top-measure-fences and test_lost_start_generation of
-the four leaf cache benches, all of which fail on the first fault above.
+FenceClearRace of test-top-measure-fences, HotFillErrors of
+test-top-measure-hot and test_lost_start_generation of the four leaf cache
+benches, all of which fail on the first fault above.
