@@ -141,6 +141,10 @@ full run of `make ci` before this release.
 | Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | 302,098 cells routed, 0 router DRC errors, setup +315 ps, hold -4.9 ps at 16 endpoints, missed (an earlier release, not run again) | `make pnr` |
 | CI time on 8 cores | about half an hour | @CITIME@ | `make ci` |
 
+At seeds 2 and 3 the throughput at 90% hits was 3.66 cycles at 88.9% hits
+and 3.85 cycles at 89.6% hits. At seed 2 the steering of the traffic missed
+90% by more than one point, so ThroughputHits fails its own check there.
+
 `make pnr` lays out the whole design at the reduced D = 8, LEVELS = 3
 geometry with the slow and fast corners, from one configuration and SDC in
 `syn/`.
@@ -160,7 +164,9 @@ Targets missed:
   earliest entries reach the root one at a time, about 35 cycles apart, and
   most of them miss the 4-block cache and wait about 220 cycles for a fill,
   so a group of 7 or 8 blocks takes about a tick (Uglich-TMU Design Review
-  Record, E2 and R31). Seeds 2 and 3 were not run on the final design.
+  Record, E2 and R31). At seeds 2 and 3 the share was 93.20% and 65.66%,
+  the latest event 2.61 and 3.99 ticks late (`make test-top-measure-perf
+  SEED=2` and `SEED=3`).
 - With all 8 ports saturated by short timers (SaturationTimeliness in
   test-top-measure-expiry-load), and at twice the rated miss throughput
   (ExpiryUnderCommandMisses in test-top-measure-expiry-review), expiry falls
