@@ -139,7 +139,7 @@ full run of `make ci` before this release.
 | Proofs of window and allocator | pass | bounded, pass at depths 10 (window), 16, 12 (allocator with fence notices) and 21 (stash residency order); none closed unbounded | `make formal` |
 | Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 99.7% of lines, 99.3% of branches, from a partial run of the unit benches and the d4l2 top-level targets before this release's last changes (known issues) | `make coverage` |
 | Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | 302,098 cells routed, 0 router DRC errors, setup +315 ps, hold -4.9 ps at 16 endpoints, missed (an earlier release, not run again) | `make pnr` |
-| CI time on 8 cores | about half an hour | @CITIME@ | `make ci` |
+| CI time on 8 cores | about half an hour | 2,365 s (39 minutes): lint 175 s, test 1,455 s, elab 6 s, formal 108 s, mutants 621 s, with other simulations sharing the cores for part of the run | `make ci` |
 
 At seeds 2 and 3 the throughput at 90% hits was 3.66 cycles at 88.9% hits
 and 3.85 cycles at 89.6% hits. At seed 2 the steering of the traffic missed
