@@ -188,6 +188,9 @@ Targets missed:
   an earlier release. It has not been run again.
 - The leaf cache alone takes 16.9 cycles per miss end to end on all-miss
   traffic in its own test, close to the 16-cycle budget.
+- The last full run of `make ci` took 39 minutes against the half hour
+  that the CI aims at, with other simulations sharing the cores for part of
+  it. The test step took 24 minutes of it.
 
 Faults found and not fixed:
 
