@@ -347,8 +347,8 @@ clock miss or minor.
        alignment of the two paths.
      - protocol model utm_pipeline with GATE_LAG = 1 (counterexample 6.10);
        test-top-measure-models and test-top-d4l2-models
-       (ZeroDurationAtTick, PM-18), which pass. The unit rules do not yet
-       state the alignment, so the row stays open
+       (ZeroDurationAtTick, PM-18), which pass. The alignment is stated in
+       the unit rules, section 3.2
    * - R28
      - Under command load the 14 shared MSHRs are open for command misses.
        The walk prefetches two blocks of T + 1 into the two reserved MSHRs,

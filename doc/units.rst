@@ -109,6 +109,15 @@ the duration, so it follows ``now`` while the gate is full, and it is held
 from the insertion on. No insert has a fixed deadline outside the gate, and
 the root never waits on ingress.
 
+The root decides from a snapshot of the root register, the gate and ``now``,
+all taken in one cycle, and compares the snapshot's keys in the next cycle.
+An insert accepted in the snapshot cycle is missing from the snapshot's gate,
+but its deadline was formed from that ``now`` or a later one. A root that the
+snapshot finds due has a deadline at or before that ``now``, so the missing
+insert is never earlier than the root, even at a duration of 0. A gate that
+lagged the snapshot by one more cycle would break this (Uglich-TMU Design
+Review Record, R27).
+
 Every gate entry is retired exactly once, by one of two means. A leaf
 operation returns it as a gate marker in its update message, which the root
 sees after the message has passed level 1. The window retires it directly on
