@@ -64,7 +64,10 @@ module utm_alloc_checker
     input logic                                          req_valid_q,
     input logic                                          req_handover_q,
     input logic                                          descent_busy_q,
-    input logic        [$clog2(HANDOVER_MAX+1)-1:0]      credit_count_q
+    input logic        [$clog2(HANDOVER_MAX+1)-1:0]      credit_count_q,
+
+    // stash head
+    input stash_slot_t                                   alloc_order_stash
 );
 
   localparam int unsigned LAST = LEVELS - 1;
@@ -526,6 +529,77 @@ module utm_alloc_checker
   cover property (lcache_alloc_harvest_valid && lcache_alloc_harvest.handover
                   && fenced_raw_q[lcache_alloc_harvest.block]);
 
+  // --------------------------------------------------------------------------
+  // Reserved slots, full and progress
+  // --------------------------------------------------------------------------
+
+  // Every slot that a harvest result names is RESERVED in the leaf, until a
+  // START takes it or the fence clear of its block frees the whole block. A
+  // slot dropped from the stash at a fence stays RESERVED until that clear.
+  logic [D-1:0] reserved_q[BLOCKS];
+  logic [STASH_DEPTH-1:0] stash_unreserved;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < BLOCKS; b++) begin
+        reserved_q[b] <= '0;
+      end
+    end else begin
+      if (lcache_alloc_fence_valid && !lcache_alloc_fence.fenced) begin
+        reserved_q[lcache_alloc_fence.block] <= '0;
+      end
+      if (lcache_alloc_harvest_valid) begin
+        for (int k = 0; k < HARVEST_TAKE; k++) begin
+          if (lcache_alloc_harvest.valid[k]) begin
+            reserved_q[lcache_alloc_harvest.block][lcache_alloc_harvest.offset[k]] <= 1'b1;
+          end
+        end
+      end
+      if (order_alloc_stash_take) begin
+        reserved_q[alloc_order_stash.slot[SLOT_BITS-1:D_BITS]][alloc_order_stash.slot[D_BITS-1:0]]
+            <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < STASH_DEPTH; e++) begin
+      stash_unreserved[e] = stash_live_q[e]
+                            && !reserved_q[stash_q[e].slot[SLOT_BITS-1:D_BITS]][stash_q[e].slot[D_BITS-1:0]];
+    end
+  end
+
+  // Cycles in a row with free slots, an empty stash, no harvest asked for
+  // or in flight and no leaf result. The bound covers a descent through
+  // every level behind a count change still on its way to the root.
+  localparam int unsigned PROGRESS = 2 * LEVELS + 4;
+
+  logic [7:0] idle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= '0;
+    end else if (!init_done || !enable_seen_q || root_count_q == '0 || alloc_order_stash_valid
+                 || alloc_order_harvest_valid || flight_valid_q != '0 || lcache_alloc_count_valid
+                 || lcache_alloc_fence_valid || stash_count_q != '0) begin
+      idle_q <= '0;
+    end else if (idle_q != '1) begin
+      idle_q <= idle_q + 1'b1;
+    end
+  end
+
+  a_stash_reserved :
+  assert property (stash_unreserved == '0)
+  else $error("stash holds a slot that is not RESERVED (entries %b)", stash_unreserved);
+
+  a_full :
+  assert property (alloc_order_full |-> root_raw_q == '0 && !alloc_order_stash_valid)
+  else $error("FULL while %0d slots outside fenced blocks are free", root_raw_q);
+
+  a_progress :
+  assert property (32'(idle_q) <= PROGRESS)
+  else $error("no harvest asked for in %0d cycles with free slots and an empty stash", idle_q);
+
 endmodule
 
 bind utm_alloc utm_alloc_checker u_checker (
@@ -577,5 +651,6 @@ bind utm_alloc utm_alloc_checker u_checker (
     .req_valid_q               (req_valid_q),
     .req_handover_q            (req_handover_q),
     .descent_busy_q            (descent_busy_q),
-    .credit_count_q            (credit_count_q)
+    .credit_count_q            (credit_count_q),
+    .alloc_order_stash         (alloc_order_stash)
 );

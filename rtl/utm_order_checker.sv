@@ -58,7 +58,11 @@ module utm_order_checker
     input logic [              ENTRIES-1:0]                 replay_q,
     input logic [              ENTRIES-1:0]                 retried_q,
     input logic [$clog2(HARVEST_MAX+1)-1:0]                 harvest_count_q,
-    input logic [  $clog2(WIN_SWEEP+1)-1:0]                 sweep_count_q
+    input logic [  $clog2(WIN_SWEEP+1)-1:0]                 sweep_count_q,
+
+    // admission and merge
+    input logic [             WIN_BITS-1:0]                 cmd_index,
+    input logic [              ENTRIES-1:0]                 merge_kill
 );
 
   localparam logic [2:0] WS_WAIT = 3'd0;
@@ -522,6 +526,53 @@ module utm_order_checker
   c_expire_full :
   cover property (root_order_expire_valid && !order_root_expire_ready);
 
+  // --------------------------------------------------------------------------
+  // Completions owed
+  // --------------------------------------------------------------------------
+
+  // A command entry owes one completion for the port and response slot it
+  // entered with. It may leave the window only after that completion, or
+  // when a merge removes it, because the younger RESTART then answers for it.
+  logic [ENTRIES-1:0][$clog2(CPL_SLOTS)-1:0] owed_slot_q;
+  logic [ENTRIES-1:0]                        owed_q;
+  logic [ENTRIES-1:0]                        owed_valid_q;
+  logic [ENTRIES-1:0]                        owed_kill_q;
+  logic [ENTRIES-1:0]                        owed_lost;
+
+  always_ff @(posedge clk) begin
+    if (cmd_fire) begin
+      owed_slot_q[cmd_index] <= cmd_slot;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q       <= '0;
+      owed_valid_q <= '0;
+      owed_kill_q  <= '0;
+    end else begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        owed_valid_q[i] <= valid_q[i] && owed_q[i];
+        owed_kill_q[i]  <= merge_kill[i];
+        if (cmd_fire && 32'(cmd_index) == i) begin
+          owed_q[i] <= 1'b1;
+        end else if (order_ingress_cpl_valid && valid_q[i] && owed_slot_q[i] == cpl_slot) begin
+          owed_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      owed_lost[i] = owed_valid_q[i] && !valid_q[i] && !owed_kill_q[i] && owed_q[i];
+    end
+  end
+
+  a_not_lost :
+  assert property (owed_lost == '0)
+  else $error("entry left the window owing its completion (entries %b)", owed_lost);
+
 endmodule
 
 bind utm_order utm_order_checker #(
@@ -569,5 +620,7 @@ bind utm_order utm_order_checker #(
     .replay_q                 (replay_q),
     .retried_q                (retried_q),
     .harvest_count_q          (harvest_count_q),
-    .sweep_count_q            (sweep_count_q)
+    .sweep_count_q            (sweep_count_q),
+    .cmd_index                (cmd_index),
+    .merge_kill               (merge_kill)
 );
