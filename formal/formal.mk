@@ -1,9 +1,9 @@
 # ============================================================================
 # formal.mk
-# Bounded proofs of the window and the allocator
+# Proofs of the window and the allocator
 # ============================================================================
 
-FORMAL_JOBS := order alloc alloc_fence alloc_resident
+FORMAL_JOBS := order alloc_resident order_prove alloc_prove alloc alloc_fence
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
 
