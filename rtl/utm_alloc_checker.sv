@@ -530,14 +530,20 @@ module utm_alloc_checker
                   && fenced_raw_q[lcache_alloc_harvest.block]);
 
   // --------------------------------------------------------------------------
-  // Reserved slots, full and progress
+  // Reserved slots, stash offer, full and progress
   // --------------------------------------------------------------------------
 
   // Every slot that a harvest result names is RESERVED in the leaf, until a
   // START takes it or the fence clear of its block frees the whole block. A
   // slot dropped from the stash at a fence stays RESERVED until that clear.
-  logic [D-1:0] reserved_q[BLOCKS];
+  logic [          D-1:0] reserved_q       [BLOCKS];
   logic [STASH_DEPTH-1:0] stash_unreserved;
+
+  logic [BLOCK_BITS-1:0] take_block;
+  logic [    D_BITS-1:0] take_offset;
+
+  assign take_block  = alloc_order_stash.slot[SLOT_BITS-1:D_BITS];
+  assign take_offset = alloc_order_stash.slot[D_BITS-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -556,16 +562,58 @@ module utm_alloc_checker
         end
       end
       if (order_alloc_stash_take) begin
-        reserved_q[alloc_order_stash.slot[SLOT_BITS-1:D_BITS]][alloc_order_stash.slot[D_BITS-1:0]]
-            <= 1'b0;
+        reserved_q[take_block][take_offset] <= 1'b0;
       end
     end
   end
 
   always_comb begin
     for (int e = 0; e < STASH_DEPTH; e++) begin
-      stash_unreserved[e] = stash_live_q[e]
-                            && !reserved_q[stash_q[e].slot[SLOT_BITS-1:D_BITS]][stash_q[e].slot[D_BITS-1:0]];
+      logic [BLOCK_BITS-1:0] block;
+      logic [    D_BITS-1:0] offset;
+      block               = stash_q[e].slot[SLOT_BITS-1:D_BITS];
+      offset              = stash_q[e].slot[D_BITS-1:0];
+      stash_unreserved[e] = stash_live_q[e] && !reserved_q[block][offset];
+    end
+  end
+
+  // RESERVED slots outside fenced blocks. A fence notice takes its block's
+  // slots out of the count, whether it fences the block or frees it, and
+  // slots that join a block fenced in the same cycle are not counted.
+  logic [SLOT_BITS:0] open_q;
+  logic [SLOT_BITS:0] open_next;
+
+  always_comb begin
+    logic fence_block;
+    logic fence_next;
+    open_next = open_q;
+    if (lcache_alloc_fence_valid && !fenced_raw_q[lcache_alloc_fence.block]) begin
+      open_next -= (SLOT_BITS + 1)'($countones(reserved_q[lcache_alloc_fence.block]));
+    end
+    fence_block = lcache_alloc_fence_valid
+                  && lcache_alloc_fence.block == lcache_alloc_harvest.block;
+    fence_next  = fence_block ? lcache_alloc_fence.fenced
+                              : fenced_raw_q[lcache_alloc_harvest.block];
+    if (lcache_alloc_harvest_valid && !fence_next) begin
+      for (int k = 0; k < HARVEST_TAKE; k++) begin
+        if (lcache_alloc_harvest.valid[k]
+            && !reserved_q[lcache_alloc_harvest.block][lcache_alloc_harvest.offset[k]]) begin
+          open_next += 1'b1;
+        end
+      end
+    end
+    fence_block = lcache_alloc_fence_valid && lcache_alloc_fence.block == take_block;
+    if (order_alloc_stash_take && !fence_block && !fenced_raw_q[take_block]
+        && reserved_q[take_block][take_offset]) begin
+      open_next -= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= '0;
+    end else begin
+      open_q <= open_next;
     end
   end
 
@@ -592,9 +640,20 @@ module utm_alloc_checker
   assert property (stash_unreserved == '0)
   else $error("stash holds a slot that is not RESERVED (entries %b)", stash_unreserved);
 
+  a_stash_offer :
+  assert property (alloc_order_stash_valid == (stash_live_q != '0)
+                   && (!alloc_order_stash_valid || stash_live_q[stash_pick]))
+  else $error("stash offer differs from its live entries");
+
   a_full :
-  assert property (alloc_order_full |-> root_raw_q == '0 && !alloc_order_stash_valid)
-  else $error("FULL while %0d slots outside fenced blocks are free", root_raw_q);
+  assert property (alloc_order_full |-> root_raw_q == '0 && open_q == '0
+                                       && !alloc_order_stash_valid)
+  else
+    $error(
+        "FULL while %0d slots outside fenced blocks are free and %0d RESERVED",
+        root_raw_q,
+        open_q
+    );
 
   a_progress :
   assert property (32'(idle_q) <= PROGRESS)
