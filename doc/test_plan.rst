@@ -1013,3 +1013,144 @@ A run of test-top-measure-models (235,000 simulated cycles) took 4 minutes
 with one other simulation running on the machine and up to 14 minutes on a
 busier one. test-top-measure-expiry-review took 3 minutes and
 test-top-d4l2-models under a minute, where its test fails early.
+
+9 Proofs
+========
+
+``make formal`` runs SymbiYosys on the window and the allocator at D = 4 and
+LEVELS = 2. The harnesses ``formal/utm_order_props.sv`` and
+``formal/utm_alloc_props.sv`` are bound into the units. The window is cut to
+2 shared and 2 EXPIRE entries, and its environment answers leaf operations
+in issue order and holds at zero the payload that the window only copies.
+The allocator's environment is a model of every leaf slot (FREE, ARMED or
+RESERVED) from which harvest results, STOPs and expiries are drawn. Fence
+notices slow the solver several times over, so one allocator job leaves
+them out and another keeps them at a smaller depth. A third job, without
+sweep reads and STOPs, reaches two harvests and an eviction.
+
+9.1 Jobs
+--------
+
+The jobs and their engines are listed below. A bounded job checks every
+property of its harness from reset to its depth. A prove job runs abc pdr on
+each of its properties alone and fails when any of them is left undecided
+within 300 seconds.
+
+================ ================================ ===================== ==========
+Job              Environment                      Engine                Depth
+================ ================================ ===================== ==========
+order            window                           abc bmc3              10
+order_prove      window                           abc pdr               unbounded
+alloc            allocator, no fence notices      abc bmc3              16
+alloc_fence      allocator with fence notices     abc bmc3              12
+alloc_resident   allocator, no sweep reads or     abc bmc3              21
+                 STOPs
+alloc_prove      allocator with fence notices     abc pdr               unbounded
+================ ================================ ===================== ==========
+
+9.2 Properties
+--------------
+
+Every proof property is also a concurrent assertion in the unit's bound
+checker (``rtl/utm_order_checker.sv`` and ``rtl/utm_alloc_checker.sv``),
+which is on in the unit benches and the top-level tests. Where a proof reads
+its environment model, the checker keeps the same reference, built from the
+unit's ports. The window's checker records the response slot of each command
+entry and whether its completion is still owed. The allocator's checker keeps
+the RESERVED slots of every block (set by harvest results, cleared by a
+START's take and by the fence clear of the block), the free count outside
+fenced blocks from count deltas and fence notices, and a count of idle
+cycles.
+
+The properties, their assertions in the checkers and their results are
+listed below. Proved means closed by abc pdr in ``order_prove`` or
+``alloc_prove``. A depth is that of the bounded jobs named in section 9.1.
+
+====================== ================================ ============================ ==============
+Property               Statement                        Checker assertion            Result
+====================== ================================ ============================ ==============
+a_block_order          an entry issues behind an older  a_block_order                depth 10
+                       entry of its block only while
+                       that one is in flight and not
+                       answered PARKED or RETRY
+a_retry_alone          a retried entry issues with no   a_retry_alone                depth 10
+                       entry of its block in flight
+a_open_once            no second handshake of an entry  a_open_once                  depth 10
+                       open in the leaf cache
+a_one_issue            at most one issue a cycle        a_one_issue                  proved
+a_op_stable            a stalled leaf operation holds   a_op_stable                  proved
+a_take_valid           the stash is taken only when     a_take_valid                 proved
+                       offered
+a_cpl_once             a completion only for an open    a_cpl_once                   depth 10
+                       response slot
+a_not_lost             a command entry leaves only      a_not_lost                   depth 10
+                       after its completion, or merged
+a_cpl_progress         a pending completion leaves      a_cpl_progress               depth 10
+                       within twice the entries
+a_retire_once          a gate entry is retired once     a_retire_once                depth 10
+a_marker_once          a gate marker is returned once   a_marker_once                depth 10
+a_expire_held          EXPIREs only in their own        a_expire_held_only,          proved
+                       entries, which hold nothing else a_expire_entry_kind
+a_expire_ready         the root is refused only with    a_expire_ready               proved
+                       every EXPIRE entry taken
+a_fence_held           the held fence entry holds only  a_fence_entry_kind           proved
+                       FENCE_CLEAR
+a_fence_only_held      FENCE_CLEAR only in its held     a_fence_held_only            proved
+                       entry
+a_sweep_shared         sweep operations only in shared  a_sweep_shared               proved
+                       entries
+a_sweep_max            at most WIN_SWEEP sweep entries, a_sweep_max, a_sweep_count   depth 10
+                       matching the sweep count
+a_sweep_done_once      sweep done only for an open      a_sweep_done_once            depth 10
+                       sweep operation
+a_stash_unique         no slot twice in the stash       a_stash_unique               depths 16, 12,
+                                                                                     21
+a_stash_reserved       every slot in the stash is       a_stash_reserved             depths 16, 12,
+                       RESERVED in the leaf                                          21
+a_counts               free counts exact at the last    a_counts_exact,              depths 16, 12,
+                       level and in range at all        a_count_range                21
+a_root                 idle tree: root count equals the a_root_raw                   depths 16, 12,
+                       free slots outside fenced blocks                              21
+a_stash_not_fenced     no stash slot of a fenced block  a_stash_not_fenced           proved
+a_sweep_answer         a sweep read is answered two     a_sweep_rd_answer            proved
+                       cycles later
+a_full                 FULL only with no free slot      a_full                       depths 16, 12,
+                       outside fenced blocks and an                                  21
+                       empty stash
+a_stash_room           the stash never overflows        a_stash_bound                proved
+a_stash_residency      residency of each stash slot     a_stash_residency            proved
+                       follows the line notices
+a_stash_resident_first a resident slot is offered ahead a_stash_resident_first       depths 16, 12,
+                       of an evicted one                                             21
+a_stash_offer          the offer follows the live       a_stash_offer                depths 16, 12,
+                       entries                                                       21
+a_progress             a harvest is asked for within    a_progress                   depths 16, 12,
+                       2 x LEVELS + 4 idle cycles                                    21
+a_quiet_before_enable  no harvest before ENABLE         a_quiet_before_enable        proved
+====================== ================================ ============================ ==============
+
+The checker's a_full also requires that no RESERVED slot lies outside a
+fenced block, which it counts from the same reference as a_stash_reserved.
+
+The bounded properties were also tried unbounded. abc pdr, given 10
+minutes on the window and on the allocator without fence notices, left them
+undecided. k-induction (smtbmc with yices) failed its induction step on the
+window's a_cpl_once at depth 10, and on the allocator's a_counts at depth 12
+with fence notices and, with a_counts left out, on a_root.
+
+9.3 Checker assertions seen to fire
+-----------------------------------
+
+Each assertion added to the checkers for a proof property was seen to fire
+in a unit bench on a copy of the RTL with one planted fault. The faults are
+listed below. None of them is part of the mutant table.
+
+=================== ================== =================================================
+Assertion           Bench              Fault in the copy
+=================== ================== =================================================
+a_not_lost          test-order_d4_l2   a STOP or RESTART answered DONE owes no completion
+a_stash_reserved    test-alloc_d4_l2   a taken stash entry stays live
+a_stash_offer       test-alloc_d4_l2   the stash is offered only when entry 0 is live
+a_full              test-alloc_d4_l2   FULL ignores the root count
+a_progress          test-alloc_d4_l2   a descent starts only when the root count is zero
+=================== ================== =================================================

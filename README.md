@@ -94,7 +94,7 @@ make ci
 ```
 
 Other targets are `make lint`, `make test`, `make elab`, `make formal`
-(bounded proofs of the window and the allocator), `make mutants`,
+(proofs of the window and the allocator), `make mutants`,
 `make coverage` (every test on Verilator with line and branch coverage and
 the cover points, reported in `build/coverage/`), `make model` (protocol
 models), `make synth` (the default build with memory macros) and `make pnr`
@@ -136,7 +136,7 @@ full run of `make ci` before this release.
 | Clock, default build with macros | 384 MHz (2,604 ps) | met by the synthesis layout estimate with 2 ps to spare; -676 ps worst path before repair, at 243 endpoints, every one in the allocator's slot stash; none in the window, whose paths this release repaired, missed | `make synth` |
 | Mutants caught | every row, at most two waived | 55 of 56 caught, 1 waived as equivalent (M33); 20 rows drawn from the logic added in this release, 6 rows dropped whose lines are gone | `make mutants` |
 | Protocol models | pass | pass: utm_message 2,036,487 states, utm_pipeline 383,905 states | `make model` |
-| Proofs of window and allocator | pass | bounded, pass at depths 10 (window), 16, 12 (allocator with fence notices) and 21 (stash residency order); none closed unbounded | `make formal` |
+| Proofs of window and allocator | pass | pass: 13 of 31 properties proved (8 of the window's, 5 of the allocator's), 18 bounded at depths 10 (window), 16, 12 (allocator with fence notices) and 21 (stash residency order), listed in known issues | `make formal` |
 | Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 99.7% of lines, 99.3% of branches, from a partial run of the unit benches and the d4l2 top-level targets before this release's last changes (known issues) | `make coverage` |
 | Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | 302,098 cells routed, 0 router DRC errors, setup +315 ps, hold -4.9 ps at 16 endpoints, missed (an earlier release, not run again) | `make pnr` |
 | CI time on 8 cores | about half an hour | 2,365 s (39 minutes): lint 175 s, test 1,455 s, elab 6 s, formal 108 s, mutants 621 s, with other simulations sharing the cores for part of the run | `make ci` |
@@ -227,12 +227,16 @@ Weaknesses found and not fixed:
 - A slot that a STOP handed over stays in the stash after its block leaves
   the leaf cache, and is handed out only when no resident slot is left. Such
   slots take stash room that harvests of resident blocks could use.
-- The proofs are bounded. abc pdr closed none in 10 minutes, and k-induction
-  failed its induction step on the window (a_sweep_done_once) and on the
-  allocator (a_counts). Three proof properties have no concurrent SVA in the
-  bound checkers: the window's a_not_lost and the allocator's
-  a_stash_reserved and a_progress. The allocator's a_full is there in part
-  (a_full_empty).
+- 18 of the 31 proof properties are proved only to a bound. They are the
+  window's a_block_order, a_retry_alone, a_open_once, a_cpl_once,
+  a_not_lost, a_cpl_progress, a_retire_once, a_marker_once, a_sweep_max and
+  a_sweep_done_once at depth 10, and the allocator's a_stash_unique,
+  a_stash_reserved, a_counts, a_root, a_full, a_stash_resident_first,
+  a_stash_offer and a_progress at depths 16, 12 (with fence notices) and 21
+  (stash residency order). abc pdr left them undecided in 10 minutes, and
+  k-induction failed its induction step on the window's a_cpl_once and on
+  the allocator's a_counts and a_root. The other 13 are proved by abc pdr
+  (`doc/test_plan.rst`, section 9).
 - `make coverage` is not part of CI, because its Verilator builds of the
   top level took over an hour on this machine. Its figures come from a
   partial run of the unit benches (all but the root bench) and the d4l2
