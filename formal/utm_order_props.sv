@@ -290,7 +290,8 @@ module utm_order_props
 
   // A command entry owes its completion until one leaves with its port and
   // slot. An entry that leaves the window, other than a merged RESTART, owes
-  // nothing.
+  // nothing. A merge ends the debt, so that a HARVEST or sweep operation
+  // that takes the entry next does not inherit it.
   always_ff @(posedge clk) begin
     for (int i = 0; i < ENTRIES; i++) begin
       was_command[i] <= valid_q[i] && owed_q[i];
@@ -299,8 +300,8 @@ module utm_order_props
         owed_q[i] <= 1'b0;
       end else if (cmd_fire && cmd_index == WIN_BITS'(i)) begin
         owed_q[i] <= 1'b1;
-      end else if (order_ingress_cpl_valid && valid_q[i]
-                   && SLOT_IDX'(entry_q[i][PORT_BITS+ROB_BITS-1:0]) == cpl_slot) begin
+      end else if (merge_kill[i] || (order_ingress_cpl_valid && valid_q[i]
+                   && SLOT_IDX'(entry_q[i][PORT_BITS+ROB_BITS-1:0]) == cpl_slot)) begin
         owed_q[i] <= 1'b0;
       end
     end

@@ -533,6 +533,8 @@ module utm_order_checker
   // A command entry owes one completion for the port and response slot it
   // entered with. It may leave the window only after that completion, or
   // when a merge removes it, because the younger RESTART then answers for it.
+  // The debt ends at the merge, so that the entry's next occupant (a HARVEST
+  // or a sweep operation) does not inherit it.
   logic [ENTRIES-1:0][$clog2(CPL_SLOTS)-1:0] owed_slot_q;
   logic [ENTRIES-1:0]                        owed_q;
   logic [ENTRIES-1:0]                        owed_valid_q;
@@ -556,7 +558,8 @@ module utm_order_checker
         owed_kill_q[i]  <= merge_kill[i];
         if (cmd_fire && 32'(cmd_index) == i) begin
           owed_q[i] <= 1'b1;
-        end else if (order_ingress_cpl_valid && valid_q[i] && owed_slot_q[i] == cpl_slot) begin
+        end else if (merge_kill[i]
+                     || (order_ingress_cpl_valid && valid_q[i] && owed_slot_q[i] == cpl_slot)) begin
           owed_q[i] <= 1'b0;
         end
       end
