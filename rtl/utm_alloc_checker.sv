@@ -638,7 +638,7 @@ module utm_alloc_checker
 
   a_stash_reserved :
   assert property (stash_unreserved == '0)
-  else $error("stash holds a slot that is not RESERVED (entries %b)", stash_unreserved);
+  else $error("stash holds a slot that is not RESERVED (entries %b)", $sampled(stash_unreserved));
 
   a_stash_offer :
   assert property (alloc_order_stash_valid == (stash_live_q != '0)

@@ -574,7 +574,7 @@ module utm_order_checker
 
   a_not_lost :
   assert property (owed_lost == '0)
-  else $error("entry left the window owing its completion (entries %b)", owed_lost);
+  else $error("entry left the window owing its completion (entries %b)", $sampled(owed_lost));
 
 endmodule
 
