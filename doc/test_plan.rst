@@ -1048,8 +1048,8 @@ alloc_resident   allocator, no sweep reads or     abc bmc3              21
 alloc_prove      allocator with fence notices     abc pdr               unbounded
 ================ ================================ ===================== ==========
 
-``make -j4 formal`` took 277 seconds while other simulations shared the
-machine, with order at 275 seconds. On a quieter machine order took 103
+``make -j4 formal`` took 242 seconds while other simulations shared the
+machine, with order at 241 seconds. On a quieter machine order took 103
 seconds and each prove job about 30 seconds alone.
 
 9.2 Properties
