@@ -46,6 +46,7 @@ endef
 
 synth:
 	$(call synth_build,rtl/build_default.f,$(BUILD)/synth)
+	@cat $(BUILD)/synth/units.rpt
 
 # ----------------------------------------------------------------------------
 # Layout of the layout build under the stock flow

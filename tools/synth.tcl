@@ -66,6 +66,11 @@ if {[info exists ::env(SYNTH_DONT_USE)]} {
   set_dont_use $::env(SYNTH_DONT_USE)
 }
 
+# Units stay modules so that the hierarchy report can count each one
+set units {utm_ingress utm_order utm_alloc utm_lcache utm_axim utm_level utm_root
+           utm_evq utm_sweep utm_csr}
+set_keep_hierarchy {*}$units
+
 read_rtl -top $top
 foreach define $defines {
   read_rtl -define $define
@@ -90,4 +95,91 @@ report_tns                              > $out_dir/tns.rpt
 report_cell_usage                       > $out_dir/cells.rpt
 report_memories                         > $out_dir/memories.rpt
 report_estimate                         > $out_dir/estimate.rpt
+report_cell_usage                       > $out_dir/hierarchy.rpt
+write_register_record -declared $out_dir/registers.txt
+
+# ----------------------------------------------------------------------------
+# Unit table from the hierarchy report
+# ----------------------------------------------------------------------------
+
+# Each module section gives its own cells with their areas and the modules
+# kept below it. Flip-flops and latches count as registers.
+proc read_hierarchy {path} {
+  set channel [open $path r]
+  set module ""
+  while {[gets $channel line] >= 0} {
+    if {[regexp {^=== (.+) ===$} $line -> module]} {
+      if {$module eq "design hierarchy"} {
+        break
+      }
+      set ::unit_cells($module)     0
+      set ::unit_area($module)      0.0
+      set ::unit_registers($module) 0
+      set ::unit_macros($module)    0
+      set ::unit_below($module)     {}
+    } elseif {$module eq ""} {
+      continue
+    } elseif {[regexp {^\s+(\d+)\s+([0-9.]+)\s+cells$} $line -> count area]} {
+      set ::unit_cells($module) $count
+      set ::unit_area($module)  $area
+    } elseif {[regexp {^\s+(\d+)\s+[0-9.]+\s+(\S+)$} $line -> count cell]} {
+      if {[regexp {^(DFF|SDF|DHL|DLL|ASYNC_DFF)} $cell]} {
+        incr ::unit_registers($module) $count
+      } elseif {[string match fake* $cell]} {
+        incr ::unit_macros($module) $count
+      }
+    } elseif {[regexp {^\s+(\d+)\s+-\s{3}(\S+)$} $line -> count below]} {
+      lappend ::unit_below($module) $below $count
+    }
+  }
+  close $channel
+}
+
+proc unit_sum {module field} {
+  set total [set ::unit_${field}($module)]
+  foreach {below count} $::unit_below($module) {
+    set total [expr {$total + $count * [unit_sum $below $field]}]
+  }
+  return $total
+}
+
+read_hierarchy $out_dir/hierarchy.rpt
+
+# level variants are named after their instance in the netlist
+set level_of [dict create]
+catch {
+  foreach line [split [exec grep -E {^ +utm_level__[^ ]+ .g_level\[} $out_dir/$top.v] \n] {
+    regexp {^ +(\S+) .g_level\[(\d+)\]} $line -> module level
+    dict set level_of $module $level
+  }
+}
+
+set rows {}
+foreach {module count} $::unit_below($top) {
+  set name $module
+  if {[dict exists $level_of $module]} {
+    set name "utm_level [dict get $level_of $module]"
+  }
+  lappend rows [list $name $count $module]
+}
+lappend rows [list "$top own logic" 1 {}]
+
+set channel [open $out_dir/units.rpt w]
+puts $channel [format "%-22s %9s %12s %10s %7s" unit cells "area (um2)" registers macros]
+foreach row [lsort -index 0 $rows] {
+  lassign $row name count module
+  if {$module eq ""} {
+    set values [list $::unit_cells($top) $::unit_area($top) $::unit_registers($top) $::unit_macros($top)]
+  } else {
+    set values {}
+    foreach field {cells area registers macros} {
+      lappend values [expr {$count * [unit_sum $module $field]}]
+    }
+  }
+  puts $channel [format "%-22s %9d %12.1f %10d %7d" $name {*}$values]
+}
+puts $channel [format "%-22s %9d %12.1f %10d %7d" total [unit_sum $top cells] [unit_sum $top area] \
+  [unit_sum $top registers] [unit_sum $top macros]]
+close $channel
+
 report_results
