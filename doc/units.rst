@@ -569,6 +569,13 @@ write-data beats of each client in the order of its addresses, takes every read
 beat and write response at once, and returns them on the valid-only nets
 ``axim_lcache_r``, ``axim_lcache_b`` and ``axim_evq_b``, routed by ID.
 
+Responses of one ID return in issue order, so the event queue matches each
+response to the oldest write of its ID. It keeps up to 32 event writes in
+flip-flops and up to OWNERS producer-index writes (owner, count, value and
+address) in a RAM behind ``utm_ram_1r1w``. That RAM reads its queue head
+again in every cycle, so a response can be taken in any cycle after the
+cycle of its write.
+
 6 Registers to units
 ====================
 

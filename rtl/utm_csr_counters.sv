@@ -239,9 +239,6 @@ module utm_csr_counters
   logic      [OWNER_BITS-1:0] s1_owner_q;
   logic      [    FIELDS-1:0] s1_add_q;
   logic      [           1:0] s1_field_q;
-  logic      [  LOW_BITS-1:0] s1_low_q;
-  logic                       s1_carry_q;
-  logic      [ DATA_BITS-1:0] s1_error_q;
   logic                       s1_forward_q;
   high_row_t                  s1_forward_row_q;
   high_row_t                  s1_ram_row;
@@ -272,15 +269,18 @@ module utm_csr_counters
     end
   end
 
+  // The low part, carry and ERROR count are taken in s1, so the wide owner
+  // select starts from registers. No carry issues in the cycle of a read, so
+  // the high part read at the issue and the carries seen in s1 still agree.
   always_comb begin
     read_low   = '0;
     read_carry = 1'b0;
     read_error = '0;
     for (int o = 0; o < OWNERS; o++) begin
-      if (read_owner == OWNER_BITS'(o)) begin
+      if (s1_owner_q == OWNER_BITS'(o)) begin
         read_error = error_events_q[o];
         for (int f = 0; f < FIELDS; f++) begin
-          if (read_field == 2'(f)) begin
+          if (s1_field_q == 2'(f)) begin
             read_low   = low_q[o][f];
             read_carry = carry_q[o][f];
           end
@@ -305,9 +305,6 @@ module utm_csr_counters
       s1_owner_q       <= issue_owner;
       s1_add_q         <= issue_carry ? carry_q[carry_pick] : '0;
       s1_field_q       <= read_field;
-      s1_low_q         <= read_low;
-      s1_carry_q       <= read_carry;
-      s1_error_q       <= read_error;
       s1_forward_q     <= issue_hits_s2;
       s1_forward_row_q <= s2_row_new;
     end
@@ -316,9 +313,9 @@ module utm_csr_counters
       s2_owner_q  <= s1_owner_q;
       s2_add_q    <= s1_add_q;
       s2_field_q  <= s1_field_q;
-      s2_low_q    <= s1_low_q;
-      s2_carry_q  <= s1_carry_q;
-      s2_error_q  <= s1_error_q;
+      s2_low_q    <= read_low;
+      s2_carry_q  <= read_carry;
+      s2_error_q  <= read_error;
       s2_row_q    <= s1_hits_s2 ? s2_row_new : s1_forward_q ? s1_forward_row_q : s1_ram_row;
     end
   end
@@ -341,7 +338,7 @@ module utm_csr_counters
   // --------------------------------------------------------------------------
 
   // A read returns the high part with the carry still waiting for it, so it
-  // counts every report registered before its issue.
+  // counts every report registered before its s1 cycle.
   logic [HIGH_BITS-1:0] read_high;
 
   always_comb begin

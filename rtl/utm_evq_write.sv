@@ -69,6 +69,8 @@ module utm_evq_write
     logic [ADDR_BITS-1:2] addr;
   } prod_write_t;
 
+  localparam int unsigned PROD_WRITE_BITS = $bits(prod_write_t);
+
   typedef struct packed {
     owner_idx_t           owner;
     logic                 expired;
@@ -164,9 +166,10 @@ module utm_evq_write
   logic        [EVENT_WR_BITS-1:0] event_wr_write_q;
   logic        [EVENT_WR_BITS-1:0] event_wr_read_q;
   logic        [  EVENT_WR_BITS:0] event_wr_count_q;
-  prod_write_t                     prod_wr_q        [ PROD_WRITES];
   logic        [ PROD_WR_BITS-1:0] prod_wr_write_q;
   logic        [ PROD_WR_BITS-1:0] prod_wr_read_q;
+  logic        [ PROD_WR_BITS-1:0] prod_wr_read_next;
+  logic        [ PROD_WR_BITS-1:0] prod_wr_read_addr;
   logic        [   PROD_WR_BITS:0] prod_wr_count_q;
   logic                            b_event;
   logic                            b_prod;
@@ -209,8 +212,7 @@ module utm_evq_write
                                                                              : prod_wr_write_q + 1'b1;
       end
       if (b_prod) begin
-        prod_wr_read_q <= prod_wr_read_q == PROD_WR_BITS'(PROD_WRITES - 1) ? '0
-                                                                           : prod_wr_read_q + 1'b1;
+        prod_wr_read_q <= prod_wr_read_next;
       end
       if (prod_go != b_prod) begin
         prod_wr_count_q <= prod_go ? prod_wr_count_q + 1'b1 : prod_wr_count_q - 1'b1;
@@ -222,12 +224,34 @@ module utm_evq_write
     if (event_go) begin
       event_wr_q[event_wr_write_q] <= event_wr_in;
     end
-    for (int i = 0; i < PROD_WRITES; i++) begin
-      if (prod_go && prod_wr_write_q == PROD_WR_BITS'(i)) begin
-        prod_wr_q[i] <= prod_wr_in;
-      end
-    end
   end
+
+  // --------------------------------------------------------------------------
+  // Producer-index queue
+  // --------------------------------------------------------------------------
+
+  // The queue head is read again in every cycle, so the RAM output holds it
+  // whenever a response arrives. A write to the head address collides with
+  // that read only in its own cycle, and its response cannot return before
+  // the next read.
+  logic [PROD_WRITE_BITS-1:0] prod_ram_rd_data;
+
+  assign prod_wr_read_next = prod_wr_read_q == PROD_WR_BITS'(PROD_WRITES - 1) ? '0
+                                                                               : prod_wr_read_q + 1'b1;
+  assign prod_wr_read_addr = b_prod ? prod_wr_read_next : prod_wr_read_q;
+
+  utm_ram_1r1w #(
+      .WIDTH(PROD_WRITE_BITS),
+      .DEPTH(PROD_WRITES)
+  ) u_prod_ram (
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(prod_wr_read_addr),
+      .rd_data(prod_ram_rd_data),
+      .wr_en  (prod_go),
+      .wr_addr(prod_wr_write_q),
+      .wr_data(prod_wr_in)
+  );
 
   // --------------------------------------------------------------------------
   // Write responses
@@ -245,15 +269,7 @@ module utm_evq_write
   event_write_t               event_wr_head;
 
   assign event_wr_head = event_wr_q[event_wr_read_q];
-
-  always_comb begin
-    prod_wr_head = '0;
-    for (int i = 0; i < PROD_WRITES; i++) begin
-      if (prod_wr_read_q == PROD_WR_BITS'(i)) begin
-        prod_wr_head = prod_wr_q[i];
-      end
-    end
-  end
+  assign prod_wr_head  = prod_write_t'(prod_ram_rd_data);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
