@@ -66,10 +66,9 @@ if {[info exists ::env(SYNTH_DONT_USE)]} {
   set_dont_use $::env(SYNTH_DONT_USE)
 }
 
-# Units stay modules so that the hierarchy report can count each one
-set units {utm_ingress utm_order utm_alloc utm_lcache utm_axim utm_level utm_root
-           utm_evq utm_sweep utm_csr}
-set_keep_hierarchy {*}$units
+# Every module is kept for the hierarchy report, with logic still optimized
+# across the borders, so the netlist is that of a flat synthesis.
+set_keep_hierarchy -all -across
 
 read_rtl -top $top
 foreach define $defines {
@@ -147,12 +146,13 @@ read_hierarchy $out_dir/hierarchy.rpt
 
 # level variants are named after their instance in the netlist
 set level_of [dict create]
-catch {
-  foreach line [split [exec grep -E {^ +utm_level__[^ ]+ .g_level\[} $out_dir/$top.v] \n] {
-    regexp {^ +(\S+) .g_level\[(\d+)\]} $line -> module level
-    dict set level_of $module $level
-  }
+set channel [open $out_dir/$top.v r]
+set netlist [read $channel]
+close $channel
+foreach {-> module level} [regexp -all -inline -line {^ +(utm_level__\S+) .g_level\[(\d+)\]} $netlist] {
+  dict set level_of $module $level
 }
+unset netlist
 
 set rows {}
 foreach {module count} $::unit_below($top) {
