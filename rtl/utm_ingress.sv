@@ -187,7 +187,6 @@ module utm_ingress
   logic                         decode_is_start;
   logic                         decode_is_stop;
   logic                         decode_is_restart;
-  logic        [COUNT_BITS-1:0] decode_quota;
   logic                         decode_handle_ok;
   logic                         decode_horizon_ok;
   status_e                      decode_status;
@@ -196,15 +195,6 @@ module utm_ingress
   assign decode_is_start   = decode_entry.opcode == OPC_START;
   assign decode_is_stop    = decode_entry.opcode == OPC_STOP;
   assign decode_is_restart = decode_entry.opcode == OPC_RESTART;
-
-  always_comb begin
-    decode_quota = '0;
-    for (int o = 0; o < OWNERS; o++) begin
-      if (decode_entry.owner[OWNER_BITS-1:0] == OWNER_BITS'(o)) begin
-        decode_quota = owner_cfg[o].quota;
-      end
-    end
-  end
 
   // the slot field is 20 bits wide at every geometry
   if (SLOT_BITS < HSLOT_BITS) begin : g_slot_range
@@ -253,7 +243,6 @@ module utm_ingress
       commit_q.cookie    <= decode_entry.cookie;
       commit_q.tag       <= decode_entry.tag;
       commit_q.duration  <= decode_entry.duration;
-      commit_q.quota     <= decode_quota;
       commit_q.status    <= decode_status;
     end
   end
@@ -263,7 +252,9 @@ module utm_ingress
   // --------------------------------------------------------------------------
 
   logic     [    OWNERS-1:0][COUNT_BITS-1:0] count_q;
-  logic     [COUNT_BITS-1:0]                 commit_count;
+  logic     [    OWNERS-1:0]                 below_quota_q;
+  logic                                      quota_fresh_q;
+  logic                                      commit_below_quota;
   logic                                      commit_checks_ok;
   logic                                      commit_quota_fail;
   status_e                                   commit_status;
@@ -279,17 +270,19 @@ module utm_ingress
   win_cmd_t                                  window_cmd;
   logic                                      commit_take;
 
+  // In the first cycle after reset every count is zero, and the flags have
+  // not yet seen the quotas.
   always_comb begin
-    commit_count = '0;
+    commit_below_quota = 1'b0;
     for (int o = 0; o < OWNERS; o++) begin
       if (commit_q.owner == OWNER_BITS'(o)) begin
-        commit_count = count_q[o];
+        commit_below_quota = below_quota_q[o] || quota_fresh_q && owner_cfg[o].quota != '0;
       end
     end
   end
 
   assign commit_checks_ok = commit_q.status == ST_OK;
-  assign commit_quota_fail = commit_q.is_start && commit_count >= commit_q.quota;
+  assign commit_quota_fail = commit_q.is_start && !commit_below_quota;
   assign commit_status = !commit_checks_ok ? commit_q.status : commit_quota_fail ? ST_QUOTA : ST_OK;
   assign commit_pass = commit_checks_ok && !commit_quota_fail;
 
@@ -593,6 +586,31 @@ module utm_ingress
           count_q[o] <= count_take[o] ? count_base[o] + 1'b1 : count_base[o];
         end
       end
+    end
+  end
+
+  // Quota headroom
+  // Every owner compares its next count with its quota a cycle ahead, so the
+  // commit selects a flag instead of comparing a selected count. Both
+  // outcomes of a take are compared, and the late take only picks one.
+  logic [OWNERS-1:0] below_quota_next;
+
+  always_comb begin
+    for (int o = 0; o < OWNERS; o++) begin
+      logic [COUNT_BITS-1:0] quota_less_one;
+      quota_less_one      = owner_cfg[o].quota - 1'b1;
+      below_quota_next[o] = count_take[o] ? owner_cfg[o].quota != '0 && count_base[o] < quota_less_one
+                                          : count_base[o] < owner_cfg[o].quota;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      below_quota_q <= '0;
+      quota_fresh_q <= 1'b1;
+    end else begin
+      below_quota_q <= below_quota_next;
+      quota_fresh_q <= 1'b0;
     end
   end
 

@@ -32,6 +32,9 @@ module utm_ingress_checker
     input logic     [   OWNERS-1:0][COUNT_BITS-1:0] count_q,
     input logic     [   OWNERS-1:0]                 count_take,
     input logic     [   OWNERS-1:0][COUNT_BITS-1:0] count_release,
+    input owner_cfg_t [ OWNERS-1:0]                 owner_cfg,
+    input logic     [   OWNERS-1:0]                 below_quota_q,
+    input logic                                     quota_fresh_q,
     input logic                                     release_a_valid_q,
     input logic                                     release_cpl_valid_q,
     input logic                                     release_b_valid_q,
@@ -165,6 +168,12 @@ module utm_ingress_checker
     else $error("quota count of owner %0d underflows", o);
   end
 
+  for (genvar o = 0; o < OWNERS; o++) begin : g_headroom
+    a_below_quota :
+    assert property (!quota_fresh_q |-> below_quota_q[o] == (count_q[o] < $past(owner_cfg[o].quota)))
+    else $error("quota headroom flag of owner %0d disagrees with its count", o);
+  end
+
   a_sweep_release_owner :
   assert property (sweep_ingress_release_valid |-> 32'(sweep_ingress_release.owner) < OWNERS)
   else $error("sweep release for owner %0d beyond OWNERS", sweep_ingress_release.owner);
@@ -232,6 +241,9 @@ bind utm_ingress utm_ingress_checker u_checker (
     .count_q                   (count_q),
     .count_take                (count_take),
     .count_release             (count_release),
+    .owner_cfg                 (owner_cfg),
+    .below_quota_q             (below_quota_q),
+    .quota_fresh_q             (quota_fresh_q),
     .release_a_valid_q         (release_a_valid_q),
     .release_cpl_valid_q       (release_cpl_valid_q),
     .release_b_valid_q         (release_b_valid_q),

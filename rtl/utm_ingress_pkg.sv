@@ -48,7 +48,6 @@ package utm_ingress_pkg;
     logic [COOKIE_BITS-1:0] cookie;
     logic [TAG_BITS-1:0]    tag;
     logic [TIME_BITS-1:0]   duration;
-    logic [COUNT_BITS-1:0]  quota;
     status_e                status;
   } commit_t;
 
