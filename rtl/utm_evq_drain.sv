@@ -193,6 +193,7 @@ module utm_evq_drain
   logic                     flush_accept;
   logic                     flush_ready;
   ring_idx_t                flush_amount;
+  logic                     flush_some;
   logic                     flush_go;
   logic                     cons_quiet;
 
@@ -258,6 +259,10 @@ module utm_evq_drain
 
   assign flush_amount = (flush_prod - flush_cons) & index_mask(flush_log2);
 
+  // The amount is zero exactly when the indices agree under the mask, which
+  // keeps the subtract off the release valid.
+  assign flush_some = ((flush_prod ^ flush_cons) & index_mask(flush_log2)) != '0;
+
   // The indices are cleared only while no consumer-index write is checked
   // and no event of the owner is about to take an index.
   assign cons_quiet = !cons_busy && !cons_valid;
@@ -310,7 +315,7 @@ module utm_evq_drain
       flush_done_q          <= 1'b0;
       stat_valid_q          <= 1'b0;
     end else begin
-      drain_release_valid_q <= (flush_go && flush_amount != '0) || (fail_take && fail_amount_s1 != '0)
+      drain_release_valid_q <= (flush_go && flush_some) || (fail_take && fail_amount_s1 != '0)
                                || late_go;
       flush_done_q          <= flush_go;
       stat_valid_q          <= expired_now || (fail_take && fail_amount_s1 != '0) || late_go;
