@@ -269,22 +269,30 @@ module utm_csr_counters
     end
   end
 
-  // The low part, carry and ERROR count are taken in s1, so the wide owner
-  // select starts from registers. No carry issues in the cycle of a read, so
-  // the high part read at the issue and the carries seen in s1 still agree.
+  // The low part, carry and ERROR count are taken in s1 from the registered
+  // owner and field, the owner row first and the field after it. No carry
+  // issues in the cycle of a read, so the high part read at the issue and the
+  // carries seen in s1 still agree.
+  logic [FIELDS-1:0][LOW_BITS-1:0] row_low;
+  logic [FIELDS-1:0]               row_carry;
+
   always_comb begin
-    read_low   = '0;
-    read_carry = 1'b0;
+    row_low    = '0;
+    row_carry  = '0;
     read_error = '0;
     for (int o = 0; o < OWNERS; o++) begin
       if (s1_owner_q == OWNER_BITS'(o)) begin
-        read_error = error_events_q[o];
-        for (int f = 0; f < FIELDS; f++) begin
-          if (s1_field_q == 2'(f)) begin
-            read_low   = low_q[o][f];
-            read_carry = carry_q[o][f];
-          end
-        end
+        row_low    |= low_q[o];
+        row_carry  |= carry_q[o];
+        read_error |= error_events_q[o];
+      end
+    end
+    read_low   = '0;
+    read_carry = 1'b0;
+    for (int f = 0; f < FIELDS; f++) begin
+      if (s1_field_q == 2'(f)) begin
+        read_low   |= row_low[f];
+        read_carry |= row_carry[f];
       end
     end
   end
