@@ -284,7 +284,6 @@ module utm_order
   assign wait_push  = cmd_wait;
   assign wait_pop   = take_fire || full_fire;
   assign wait_empty = wait_count_q == '0;
-  assign wait_head  = wait_fifo_q[wait_head_q];
 
   function automatic logic [WAIT_BITS-1:0] wait_next(logic [WAIT_BITS-1:0] pointer);
     return (pointer == WAIT_BITS'(SHARED_ENTRIES - 1)) ? '0 : pointer + 1'b1;
@@ -314,6 +313,32 @@ module utm_order
     end
   end
 
+  // The head entry and its one-hot vector are kept in registers, because a
+  // take enters the block order and the tail marks in its own cycle.
+  index_t               wait_head_index_q;
+  logic   [ENTRIES-1:0] wait_head_vector_q;
+  index_t               wait_second;
+  logic                 wait_load_second;
+  logic                 wait_load_cmd;
+
+  assign wait_second      = wait_fifo_q[wait_next(wait_head_q)];
+  assign wait_load_second = wait_pop && wait_count_q > WAIT_BITS'(1);
+  assign wait_load_cmd    = wait_push && (wait_empty || wait_pop && wait_count_q == WAIT_BITS'(1));
+  assign wait_head        = wait_head_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_head_index_q  <= '0;
+      wait_head_vector_q <= '0;
+    end else if (wait_load_second) begin
+      wait_head_index_q  <= wait_second;
+      wait_head_vector_q <= one_hot(wait_second);
+    end else if (wait_load_cmd) begin
+      wait_head_index_q  <= cmd_index;
+      wait_head_vector_q <= cmd_vector;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Block order
   // --------------------------------------------------------------------------
@@ -325,8 +350,8 @@ module utm_order
   logic [ENTRIES-1:0]                 take_hit;
   logic [ENTRIES-1:0]                 full_hit;
 
-  assign take_hit = take_fire ? one_hot(wait_head) : '0;
-  assign full_hit = full_fire ? one_hot(wait_head) : '0;
+  assign take_hit = take_fire ? wait_head_vector_q : '0;
+  assign full_hit = full_fire ? wait_head_vector_q : '0;
 
   assign enter[SRC_EXPIRE] = expire_fire ? expire_vector : '0;
   assign enter[SRC_CMD] = (cmd_fire && !cmd_wait) ? cmd_vector : '0;
