@@ -154,11 +154,13 @@ module utm_root_walk
   logic        [     TIME_BITS-1:0] pick_deadline_q;
   logic                             cand_valid_q;
   logic        [     TIME_BITS-1:0] cand_key_q;
+  logic        [     TIME_BITS-1:0] cand_deadline_q;
   logic        [    BLOCK_BITS-1:0] cand_node_q;
 
   // four earliest entries of the level, earliest first
   logic        [         PICKS-1:0] list_valid_q;
   logic        [     TIME_BITS-1:0] list_key_q        [PICKS];
+  logic        [     TIME_BITS-1:0] list_deadline_q   [PICKS];
   logic        [    BLOCK_BITS-1:0] list_node_q       [PICKS];
   logic                             list_clear;
 
@@ -357,8 +359,9 @@ module utm_root_walk
   // subtract of now
   always_ff @(posedge clk) begin
     if (pick_valid_q) begin
-      cand_key_q  <= key_of(pick_deadline_q, walk_now_q);
-      cand_node_q <= BLOCK_BITS'({pick_row_q, pick_index_q});
+      cand_key_q      <= key_of(pick_deadline_q, walk_now_q);
+      cand_deadline_q <= pick_deadline_q;
+      cand_node_q     <= BLOCK_BITS'({pick_row_q, pick_index_q});
     end
   end
 
@@ -399,11 +402,13 @@ module utm_root_walk
     if (cand_valid_q) begin
       for (int j = 0; j < PICKS; j++) begin
         if (cand_place[j]) begin
-          list_key_q[j]  <= cand_key_q;
-          list_node_q[j] <= cand_node_q;
+          list_key_q[j]      <= cand_key_q;
+          list_deadline_q[j] <= cand_deadline_q;
+          list_node_q[j]     <= cand_node_q;
         end else if (j > 0 && cand_before[j-1]) begin
-          list_key_q[j]  <= list_key_q[j-1];
-          list_node_q[j] <= list_node_q[j-1];
+          list_key_q[j]      <= list_key_q[j-1];
+          list_deadline_q[j] <= list_deadline_q[j-1];
+          list_node_q[j]     <= list_node_q[j-1];
         end
       end
     end
@@ -563,7 +568,7 @@ module utm_root_walk
     if (walk_state_q == WALK_FILTER) begin
       for (int j = 0; j < PICKS; j++) begin
         next_block_q[j]    <= list_node_q[j];
-        next_deadline_q[j] <= list_key_q[j] + walk_now_q;
+        next_deadline_q[j] <= list_deadline_q[j];
       end
     end
   end
