@@ -132,8 +132,8 @@ full run of `make ci` before this release.
 | Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
 | Random-handle throughput while one owner is flushed | none | 15.11 against 14.70 cycles per command without the flush (1.03 times) | `make test-top-measure-flush` |
 | Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,464 cycles | `make test-top-measure-flush` |
-| Cells and registers, default build with macros | none | 633,451 cells (128,780 registers), 185,224 µm² | `make synth` |
-| Clock, default build with macros | 384 MHz (2,604 ps) | met by the synthesis layout estimate with 2 ps to spare; -676 ps worst path before repair, at 243 endpoints, every one in the allocator's slot stash; none in the window, whose paths this release repaired, missed | `make synth` |
+| Cells and registers, default build with macros | none | 620,271 cells (124,520 registers), 183,936 µm², by unit below | `make synth` |
+| Clock, default build with macros | 384 MHz (2,604 ps) | met by the synthesis layout estimate with 4 ps to spare; -131 ps worst path before repair, at 201 endpoints, 189 of them in the pin counts of the leaf cache's tags, 10 in the window and 2 more in the leaf cache, missed | `make synth` |
 | Mutants caught | every row, at most two waived | 55 of 56 caught, 1 waived as equivalent (M33); 20 rows drawn from the logic added in this release, 6 rows dropped whose lines are gone | `make mutants` |
 | Protocol models | pass | pass: utm_message 2,036,487 states, utm_pipeline 383,905 states | `make model` |
 | Proofs of window and allocator | pass | bounded, pass at depths 10 (window), 16, 12 (allocator with fence notices) and 21 (stash residency order); none closed unbounded | `make formal` |
@@ -144,6 +144,76 @@ full run of `make ci` before this release.
 At seeds 2 and 3 the throughput at 90% hits was 3.66 cycles at 88.9% hits
 and 3.85 cycles at 89.6% hits. At seed 2 the steering of the traffic missed
 90% by more than one point, so ThroughputHits fails its own check there.
+
+### Synthesis by unit
+
+The table below gives the default build by unit, as `make synth` writes it to
+`build/synth/units.rpt` from the hierarchy report of the synthesis. Every
+module is kept as a module, but logic is still optimized across the borders,
+so the rows add up to the netlist of a flat synthesis. The row of `utm_top`
+holds the cells that synthesis left between the modules after optimizing
+across their borders, most of them inverters.
+
+| Unit | Cells | Area (µm²) | Registers | Macros |
+|---|---:|---:|---:|---:|
+| utm_alloc | 25,241 | 11,529.4 | 5,018 | 30 |
+| utm_axim | 5,334 | 940.9 | 1,890 | 0 |
+| utm_csr | 55,242 | 9,615.8 | 13,102 | 2 |
+| utm_evq | 61,437 | 10,677.9 | 12,760 | 4 |
+| utm_ingress | 65,817 | 9,487.9 | 13,107 | 0 |
+| utm_lcache | 101,973 | 47,928.4 | 21,630 | 52 |
+| utm_level 1 | 46,203 | 8,193.0 | 14,707 | 0 |
+| utm_level 2 | 42,794 | 11,775.6 | 10,653 | 23 |
+| utm_level 3 | 44,200 | 50,772.3 | 9,781 | 160 |
+| utm_order | 116,329 | 16,001.4 | 14,691 | 0 |
+| utm_reset_sync | 3 | 0.8 | 2 | 0 |
+| utm_root | 38,421 | 5,676.6 | 6,881 | 0 |
+| utm_sweep | 2,065 | 286.6 | 298 | 0 |
+| utm_top (own logic) | 15,212 | 1,049.9 | 0 | 0 |
+| total | 620,271 | 183,936.3 | 124,520 | 271 |
+
+### Register groups
+
+The table below lists the largest register groups of the default build, read
+from the register record that `make synth` writes (`build/synth/registers.txt`).
+Groups that repeat per port are added up. A group is kept in flip-flops when it
+is below the 4,096 bits of the smallest array that goes to the memory macros,
+or for the reason given.
+
+| Unit | Group | Bits | Contents | Reason for flip-flops |
+|---|---|---|---|---|
+| utm_level (levels 1, 2, 3) | `stage_entry_q` | 7,680, 6,880, 6,080 | the merged row of each update from s2 to the echo stage | pipeline register: the write stage writes the row from it, and younger updates of the row are forwarded from every stage |
+| utm_level (each) | `key_s2`, `root_rd_data` | 1,024 and 1,056 each | row keys into the comparator tree, row read for the prefetch walk | pipeline registers |
+| utm_level 1 | `rows_q` and its read register | 1,589 and 1,589 | the one row of level 1 | below 4,096 bits, and level 1 is registers by design |
+| utm_order | `entry_q` | 5,568 | 74 window entries: kind, slot, owner, deadline, tag, gate entry, response slot | written by up to four sources in one cycle (command, EXPIRE, HARVEST or fence clear, sweep) and by the stash take, read through the one-hot pick in the cycle of the pick, with kind, slot and owner compared in all entries at once for merging |
+| utm_order | `age_q`, `match_q` | 2,701 each | age and same-block matrices | read in full every cycle |
+| utm_order | `block_q` | 1,110 | block of each entry | compared in all entries at once |
+| utm_evq | producer-index queue | 4,672 before, 0 now | owner, count, value and address of up to 64 producer-index writes | moved behind `utm_ram_1r1w` in this release |
+| utm_evq | ring indices (six arrays) | 6 x 1,344 | issue, done, consumer, sent, written and acknowledged index of each ring | each below 4,096 bits, read and written for different owners by several stages in one cycle, and shown to the registers in full |
+| utm_evq | `event_wr_q`, moderation counts | 1,376 and 1,536 | event writes awaiting their response, interrupt moderation | below 4,096 bits |
+| utm_csr | owner table | 8,128 in six arrays | ring base, producer-index address, quota, moderation, port mask | each below 4,096 bits, and driven to the units as plain registers |
+| utm_csr | `error_events_q`, `low_q` | 2,048 and 1,536 | ERROR_COUNT, low bits of the other counters | below 4,096 bits, and ERROR_COUNT adds whole batches at once |
+| utm_ingress | reorder buffers | 8 x 912 | response metadata, 16 entries per port | each below 4,096 bits and shallower than the smallest macro |
+| utm_ingress | port queues, `count_q` | 1,744 and 1,344 | command queues, quota counts | below 4,096 bits, and every count is compared every cycle |
+| utm_root | `gate_deadline_q`, `snap_gate_key_q` | 2,048 each | the 64 entries of the pop gate | compared in all entries at once |
+| utm_lcache | `line_min_q` | 3,392 | minimum of each line | below 4,096 bits |
+| utm_lcache | `leaf_q`, `row_s2_q`, `row_s3_q`, `line_dirty_q` | 2,080, 2,048, 2,048, 2,048 | reduction input, pipeline rows, dirty masks | pipeline registers, and the dirty masks are read for several lines in one cycle |
+| utm_alloc | `line_block_q`, free-count rows, `stash_q` | 960, 1,536, 512 | resident blocks, level-1 free counts and their read stage, stash | below 4,096 bits |
+
+The producer-index queue of the event queue moved to two 64 x 64
+register-file macros in this release, which took 4,672 flip-flops out of the
+128,780 registers of the last release. The levels hold 35,141 of the
+registers, and 20,640 of those are the copies of rows in flight. A level could write its merged entries at s2 and only the row
+minimum at the write stage, keeping the minima in an array of their own with
+their own forwarding. One copy of the row would then be left in flight per
+level, about 16,000 fewer flip-flops at the default build. Of the window
+entries, only deadline and tag (3,256 bits) are read by the pick alone. A RAM
+for them would need a write port for commands and one for EXPIREs, and a read
+stage in the issue path, which adds a cycle of issue latency. Neither change
+was made in this release. The leaf cache and the allocator hold no array over
+4,096 bits. Their owners could still move `line_min_q` of the leaf cache into a
+64 x 64 register-file macro, because it is written and read for one line a
+cycle, if its read is issued a cycle earlier.
 
 `make pnr` lays out the whole design at the reduced D = 8, LEVELS = 3
 geometry with the slow and fast corners, from one configuration and SDC in
@@ -174,16 +244,21 @@ Targets missed:
   ticks. The lateness bound of the interface specification, which grows with
   the backlog, held in both. The requirement sets the 2-tick figure at half
   load only.
-- Synthesis of the default build shows a -676 ps worst path before repair
-  at 243 endpoints, every one in the allocator's slot stash. The path runs
-  from the leaf cache's harvest notice register through the residency order
-  of a new slot against every slot held, into the stash registers, in one
-  cycle. The layout estimate meets the clock with 2 ps to spare. The window,
-  whose free-entry search, dependency and issue paths failed before, has no
-  failing path (the repair of the last release, with a two-entry issue
-  buffer, now lands). The stash needs a register stage for the notice, which
-  moves the moment a harvest stops counting as in flight and so the FULL
-  rule, and was not made in this release.
+- Synthesis of the default build shows a -131 ps worst path before repair,
+  at 201 endpoints, and the layout estimate meets the clock with 4 ps to
+  spare. 189 endpoints lie in the pin counts of the leaf cache's tags, from
+  the registered operation of stage s0 (-131 ps), and 2 more in the leaf
+  cache (-29 ps at the result row, -3 ps at the retry record). Of the 10 in
+  the window, 2 end in the block-order matrix and start at the allocator's
+  live stash entries (-39 ps), through the stash's one-hot head select. The
+  other 8 start at the issue buffer's count and end in the issue buffer and
+  the handover credit count (-16 ps). From one synthesis to the next, after
+  small changes elsewhere in the design, paths of 40 to 210 ps before repair
+  came and went in other units, and those in the quota compare of ingress,
+  the counter read of the registers, the waiting STARTs of the window, the
+  flush release of the event queue and the deadline list of the prefetch walk
+  were shortened in the RTL. The slot stash's own paths (-676 ps in the last
+  release) no longer fail since its harvest results are staged for a cycle.
 - The layout build missed hold by 4.9 ps at 16 endpoints after routing, on
   an earlier release. It has not been run again.
 - The leaf cache alone takes 16.9 cycles per miss end to end on all-miss
