@@ -136,8 +136,7 @@ module utm_lcache
   logic         [  ROW_BITS-1:0]                mshr_fill_row;
 
   // writeback
-  logic                                         wb_s0_match;
-  logic         [   WB_BITS-1:0]                wb_s0_match_index;
+  logic         [WB_ENTRIES-1:0]                wb_s0_match_mask;
   logic                                         wb_s0_match_error;
   logic                                         wb_free_valid;
   logic         [   WB_BITS-1:0]                wb_free_index;
@@ -481,6 +480,9 @@ module utm_lcache
   logic       s0_fenced;
   logic       s0_is_clear;
   logic       s0_no_effect;
+  logic       s0_fenced_op;
+  logic       s0_lost_write;
+  logic       s0_lost_full;
   logic       s0_fenced_done;
   logic       s0_clear_again;
   logic       s0_clear_wait;
@@ -492,6 +494,7 @@ module utm_lcache
   logic       s0_open_op;
   logic       s0_open_prefetch;
   logic       s0_victim_read;
+  logic       s0_wb_alloc;
   op_result_e s0_result;
   pipe_item_t s0_item;
 
@@ -538,14 +541,23 @@ module utm_lcache
   assign s0_behind      = s0_live && !s0_op_q.replay
                           && (mshr_s0_match || (tags_s0_hit && tags_s0_pinned));
   assign s0_no_effect   = s0_live && s0_is_clear && (!s0_fenced || clear_void_s0) && !s0_behind;
-  assign s0_fenced_done = s0_live && s0_fenced && !s0_is_clear && !s0_behind;
+  assign s0_fenced_op   = s0_live && s0_fenced && !s0_is_clear && !s0_behind;
+  assign s0_fenced_done = s0_fenced_op && !s0_lost_full;
   assign s0_clear_again = s0_live && s0_is_clear && s0_fenced && !tags_s0_hit && s0_op_q.replay
                           && clear_failed_s0 && !clear_void_s0;
   assign s0_clear_wait  = s0_live && s0_is_clear && wb_s0_match_error && !s0_no_effect
                           && !s0_clear_again;
 
+  // A START that meets a fence has already answered with its generation, so
+  // it writes its entry (RESERVED, that generation) to memory through a
+  // writeback entry. The refill of the fence clear waits for that write and
+  // frees the slot with the new generation. With the buffer full the START
+  // is retried, and it waits only for write responses.
+  assign s0_lost_write = s0_fenced_op && s0_op_q.kind == OP_START;
+  assign s0_lost_full  = s0_lost_write && !wb_free_valid;
+
   // Operations that need the block's row
-  assign s0_row_op = s0_live && !s0_no_effect && !s0_fenced_done && !s0_clear_again
+  assign s0_row_op = s0_live && !s0_no_effect && !s0_fenced_op && !s0_clear_again
                      && !s0_clear_wait;
 
   assign s0_blocked = tags_s0_pinned && !s0_op_q.replay;
@@ -557,6 +569,7 @@ module utm_lcache
   assign s0_open_prefetch = s0_is_prefetch && !s0_fenced && !tags_s0_hit && !mshr_s0_match
                             && mshr_free_valid;
   assign s0_victim_read = s0_is_install && s0_victim_dirty_q;
+  assign s0_wb_alloc    = s0_victim_read || (s0_lost_write && !s0_lost_full);
 
   always_comb begin
     if (s0_no_effect || s0_fenced_done || s0_clear_again || s0_exec) begin
@@ -619,6 +632,7 @@ module utm_lcache
     s0_item.clear_fill  = s0_is_install && mshr_stage_clear;
     s0_item.reserve     = s0_is_lost || (s0_is_op && s0_op_q.kind inside {OP_EXPIRE, OP_FENCE_CLEAR});
     s0_item.victim_read = s0_victim_read;
+    s0_item.start_write = s0_lost_write && !s0_lost_full;
     s0_item.wb          = s0_is_lost ? s0_lost_index_q : wb_free_index;
     s0_item.mshr        = mshr_stage_index;
     s0_item.evict       = s0_is_install && s0_victim_valid_q;
@@ -687,8 +701,7 @@ module utm_lcache
       .s0_open_parked      (s0_open_op),
       .s0_open_prefetch    (s0_open_prefetch),
       .s0_open_clear       (s0_open_op && s0_is_clear),
-      .s0_open_wait        (wb_s0_match),
-      .s0_open_wb          (wb_s0_match_index),
+      .s0_open_wait        (wb_s0_match_mask),
       .s0_merge            (s0_merge),
       .s0_prefetch_mark    (s0_is_prefetch && !s0_fenced && !tags_s0_hit && mshr_s0_match),
       .s0_install          (s0_is_install || s0_is_drop),
@@ -726,14 +739,13 @@ module utm_lcache
       .rst_n               (rst_n),
       .leaf_base           (cfg.leaf_base),
       .s0_block            (s0_op_q.block),
-      .s0_match            (wb_s0_match),
-      .s0_match_index      (wb_s0_match_index),
+      .s0_match_mask       (wb_s0_match_mask),
       .s0_match_error      (wb_s0_match_error),
       .free_valid          (wb_free_valid),
       .free_index          (wb_free_index),
-      .s0_alloc            (s0_victim_read),
-      .s0_alloc_block      (s0_victim_block_q),
-      .s0_alloc_dirty      (tags_s0_dirty_mask),
+      .s0_alloc            (s0_wb_alloc),
+      .s0_alloc_block      (s0_is_install ? s0_victim_block_q : s0_op_q.block),
+      .s0_alloc_dirty      (s0_is_install ? tags_s0_dirty_mask : D'(1) << s0_op_q.offset),
       .s2_write            (exec_wb_write),
       .s2_index            (exec_wb_write_index),
       .s2_row              (exec_wb_write_row),

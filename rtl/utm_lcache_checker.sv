@@ -67,6 +67,9 @@ module utm_lcache_checker
     input logic                                           beat_pending,
     input logic        [   MSHR_BITS-1:0]                 beat_pending_index,
     input logic        [  WB_ENTRIES-1:0][           2:0] wb_state,
+    input logic        [  WB_ENTRIES-1:0][  BLOCK_BITS-1:0] wb_block,
+    input logic                                           start_write,
+    input logic                                           start_write_full,
     input logic                                           entry_check,
     input leaf_entry_t                                    entry,
     input logic                                           fill_read,
@@ -98,6 +101,7 @@ module utm_lcache_checker
 
   localparam int unsigned RESULT_LATENCY = 5;
   localparam logic [2:0] MS_FREE = 3'd0;
+  localparam logic [2:0] WB_LOAD = 3'd1;
   localparam logic [2:0] MS_READ = 3'd3;
   localparam logic [2:0] WB_RESP = 3'd4;
   localparam logic [2:0] WB_ERROR = 3'd5;
@@ -308,6 +312,24 @@ module utm_lcache_checker
   assert property (reduce_valid |=> !reduce_valid)
   else $error("two block minima in a row, so the stored minimum is read stale");
 
+  // A fill is read only after the write response of every writeback of its
+  // block, LOST START entries included (O4)
+  logic ar_block_writing;
+
+  always_comb begin
+    ar_block_writing = 1'b0;
+    for (int index = 0; index < WB_ENTRIES; index++) begin
+      if (wb_state[index] inside {[WB_LOAD : WB_RESP]}
+          && wb_block[index] == mshr_block[MSHR_BITS'(lcache_axim_ar.id)]) begin
+        ar_block_writing = 1'b1;
+      end
+    end
+  end
+
+  a_fill_after_writes :
+  assert property (lcache_axim_ar_valid |-> !ar_block_writing)
+  else $error("a fill was read while a writeback of its block awaited its response");
+
   a_bresp_expected :
   assert property (axim_lcache_b_valid |-> wb_state[WB_BITS'(axim_lcache_b.id)] == WB_RESP)
   else $error("write response for an entry that sent nothing");
@@ -427,6 +449,10 @@ module utm_lcache_checker
   cover property (lcache_csr_err_valid && lcache_csr_err.kind == ERR_WRITEBACK);
   c_lost_start :
   cover property (lost_push);
+  c_lost_start_write :
+  cover property (start_write);
+  c_lost_start_write_full :
+  cover property (start_write_full);
 
   c_exec :
   cover property (s0_exec);
@@ -508,6 +534,9 @@ bind utm_lcache utm_lcache_checker u_checker (
     .beat_pending(u_mshr.beat_valid_q),
     .beat_pending_index(u_mshr.beat_index_q),
     .wb_state(u_wb.state_q),
+    .wb_block(u_wb.block_q),
+    .start_write(s0_item.start_write && s0_valid_q),
+    .start_write_full(s0_lost_full),
     .entry_check(u_exec.s1_valid_q && u_exec.s1_q.exec && u_exec.s1_q.op.kind == utm_pkg::OP_START),
     .entry(u_exec.entry_s1),
     .fill_read(exec_fill_read),

@@ -127,7 +127,7 @@ module utm_lcache_exec
   logic s3_write;
   logic unused_s3;
 
-  assign unused_s3     = ^{s3_q.victim_read, s3_q.wb, s3_q.mshr, s3_q.evict, s3_q.evict_block,
+  assign unused_s3     = ^{s3_q.victim_read, s3_q.start_write, s3_q.wb, s3_q.mshr, s3_q.evict, s3_q.evict_block,
                           s3_q.op.replay, s3_q.op.win};
 
   assign s1_row = s1_valid_q && (s1_q.exec || s1_q.victim_read);
@@ -306,6 +306,14 @@ module utm_lcache_exec
             row_s2[index].tag      = s2_q.op.tag;
             change_s2[index]       = 1'b1;
           end
+          // A LOST START keeps its generation in the slot that a fence clear
+          // freed, so the next handle of the slot is a new one
+          if (s2_q.op.offset == D_BITS'(index) && start_lost_s2_q
+              && is_free(row_s2_q[index].state)) begin
+            row_s2[index].gen   = s2_q.op.gen;
+            row_s2[index].state = ENT_FREE;
+            change_s2[index]    = 1'b1;
+          end
         end
         OP_STOP: begin
           if (s2_q.op.offset == D_BITS'(index) && status_s2_q == ST_OK) begin
@@ -399,9 +407,24 @@ module utm_lcache_exec
     end
   end
 
-  assign wb_write       = s2_valid_q && s2_q.install && s2_q.victim_read && s2_q.evict;
+  // The entry of a START that met a fence fills every place of its row, and
+  // the strobes of its writeback entry select its own
+  leaf_entry_t [D-1:0] start_row_s2;
+
+  always_comb begin
+    for (int index = 0; index < D; index++) begin
+      start_row_s2[index].deadline = s2_q.op.deadline;
+      start_row_s2[index].gen      = s2_q.op.gen;
+      start_row_s2[index].owner    = s2_q.op.owner;
+      start_row_s2[index].state    = ENT_RESERVED;
+      start_row_s2[index].tag      = s2_q.op.tag;
+    end
+  end
+
+  assign wb_write       = s2_valid_q && ((s2_q.install && s2_q.victim_read && s2_q.evict)
+                                         || s2_q.start_write);
   assign wb_write_index = s2_q.wb;
-  assign wb_write_row   = row_s2_q;
+  assign wb_write_row   = s2_q.start_write ? start_row_s2 : row_s2_q;
 
   // --------------------------------------------------------------------------
   // s3: write, counts and notices
@@ -487,8 +510,7 @@ module utm_lcache_exec
   assign dirty_line = s3_q.line;
   assign dirty_set = change_s3_q;
 
-  // A START delivered as LOST, by a fence or by a slot that a fence clear
-  // freed, writes nothing
+  // START delivered as LOST, by a fence or by a slot a fence clear freed
   assign single_push = s3_start && (s3_fenced || (s3_exec && start_lost_s3_q));
   assign start_leave = s3_start && !single_push;
 

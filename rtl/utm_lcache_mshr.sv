@@ -25,8 +25,7 @@ module utm_lcache_mshr
     input logic               s0_open_parked,
     input logic               s0_open_prefetch,
     input logic               s0_open_clear,
-    input logic               s0_open_wait,
-    input logic [WB_BITS-1:0] s0_open_wb,
+    input logic [WB_ENTRIES-1:0] s0_open_wait,
     input logic               s0_merge,
     input logic               s0_prefetch_mark,
     input logic               s0_install,
@@ -94,7 +93,7 @@ module utm_lcache_mshr
   logic        [    MSHRS-1:0]                 shared_q;
   logic        [    MSHRS-1:0]                 prefetch_q;
   logic        [    MSHRS-1:0][  PIN_BITS-1:0] parked_q;
-  logic        [    MSHRS-1:0][   WB_BITS-1:0] wb_q;
+  logic        [    MSHRS-1:0][WB_ENTRIES-1:0] wait_q;
   logic        [    MSHRS-1:0][ BEAT_BITS-1:0] beats_q;
   logic        [    MSHRS-1:0]                 error_q;
   logic        [    MSHRS-1:0]                 drop_q;
@@ -362,8 +361,9 @@ module utm_lcache_mshr
   // --------------------------------------------------------------------------
 
   // SLVERR or DECERR on any beat fences the block when the fill is staged. A
-  // miss that waits on a writeback whose write failed is dropped without a
-  // read, because that write fenced its block.
+  // miss waits for every writeback of its block that was open when it opened,
+  // since a block can hold several (LOST STARTs). The first that fails drops
+  // the miss without a read, because that write fenced its block.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q    <= '{default: MS_FREE};
@@ -371,7 +371,7 @@ module utm_lcache_mshr
       shared_q   <= '0;
       prefetch_q <= '0;
       parked_q   <= '0;
-      wb_q       <= '0;
+      wait_q     <= '0;
       beats_q    <= '0;
       error_q    <= '0;
       drop_q     <= '0;
@@ -380,12 +380,12 @@ module utm_lcache_mshr
       hold_age_q <= '0;
     end else begin
       if (s0_open) begin
-        state_q[free_index]    <= s0_open_wait ? MS_WAIT : MS_ISSUE;
+        state_q[free_index]    <= (s0_open_wait != '0) ? MS_WAIT : MS_ISSUE;
         block_q[free_index]    <= s0_block;
         shared_q[free_index]   <= s0_open_shared;
         prefetch_q[free_index] <= s0_open_prefetch;
         parked_q[free_index]   <= PIN_BITS'(s0_open_parked);
-        wb_q[free_index]       <= s0_open_wb;
+        wait_q[free_index]     <= s0_open_wait;
         beats_q[free_index]    <= '0;
         error_q[free_index]    <= 1'b0;
         drop_q[free_index]     <= 1'b0;
@@ -429,9 +429,14 @@ module utm_lcache_mshr
       end
       if (wb_release_valid) begin
         for (int index = 0; index < MSHRS; index++) begin
-          if (state_q[index] == MS_WAIT && wb_q[index] == wb_release_index) begin
-            state_q[index] <= wb_release_error ? MS_FILLED : MS_ISSUE;
-            drop_q[index]  <= wb_release_error;
+          if (state_q[index] == MS_WAIT && wait_q[index][wb_release_index]) begin
+            wait_q[index][wb_release_index] <= 1'b0;
+            if (wb_release_error) begin
+              state_q[index] <= MS_FILLED;
+              drop_q[index]  <= 1'b1;
+            end else if (wait_q[index] == (WB_ENTRIES'(1) << wb_release_index)) begin
+              state_q[index] <= MS_ISSUE;
+            end
           end
         end
       end

@@ -45,6 +45,7 @@ package utm_lcache_pkg;
     logic                  clear_fill;
     logic                  reserve;
     logic                  victim_read;
+    logic                  start_write;
     logic [WB_BITS-1:0]    wb;
     logic [MSHR_BITS-1:0]  mshr;
     logic                  evict;

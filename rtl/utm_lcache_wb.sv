@@ -16,8 +16,7 @@ module utm_lcache_wb
     // --------------------------------------------------------------------------
 
     input  logic [BLOCK_BITS-1:0] s0_block,
-    output logic                  s0_match,
-    output logic [   WB_BITS-1:0] s0_match_index,
+    output logic [WB_ENTRIES-1:0] s0_match_mask,
     output logic                  s0_match_error,
     output logic                  free_valid,
     output logic [   WB_BITS-1:0] free_index,
@@ -27,7 +26,7 @@ module utm_lcache_wb
     input logic [         D-1:0] s0_alloc_dirty,
 
     // --------------------------------------------------------------------------
-    // Victim row from s2
+    // Row from s2, a victim or the entry of a LOST START
     // --------------------------------------------------------------------------
 
     input logic                s2_write,
@@ -120,8 +119,7 @@ module utm_lcache_wb
     return index;
   endfunction
 
-  assign s0_match       = |match;
-  assign s0_match_index = first_set(match);
+  assign s0_match_mask  = match;
   assign s0_match_error = |(match & failed);
   assign free_valid     = !(&busy);
   assign free_index     = first_set(~busy);

@@ -11,9 +11,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.axi import AxiBus, AxiRam
 
-from lcache_model import (ERR_FILL, ERR_WRITEBACK, EV_LOST, Entry, Geometry, LeafModel, OP_EXPIRE,
-                          OP_FENCE_CLEAR, OP_HARVEST, OP_STOP, Outcome, RES_DONE, RES_PARKED,
-                          RES_RETRY, ST_FENCED)
+from lcache_model import (ENT_RESERVED, ERR_FILL, ERR_WRITEBACK, EV_LOST, Entry, Geometry,
+                          LeafModel, OP_EXPIRE, OP_FENCE_CLEAR, OP_HARVEST, OP_START, OP_STOP,
+                          Outcome, RES_DONE, RES_PARKED, RES_RETRY, ST_FENCED)
 
 LEAF_BASE = 0x10000
 MSHRS = 16
@@ -69,8 +69,10 @@ class Env:
         self.b_queue = deque()
         self.read_block = {}
         self.write_block = {}
-        self.wb_rows = {}
+        self.write_row = {}
+        self.failed_rows = {}
         self.evicted_rows = {}
+        self.start_writes = []
         self.outcomes = {}
         self.fences = []
         self.errors_seen = []
@@ -294,7 +296,7 @@ class Env:
             self.write_block[addr["id"]] = block
             self.log.append(("aw", self.cycle, block))
             self.mem_aw.append((self.cycle + self.write_latency, addr))
-            self.expect_burst(block)
+            self.expect_burst(block, addr["id"])
         if fire("w_valid", "w_ready"):
             beat = geo.wbeat.unpack(int(dut.w.value))
             self.log.append(("w", self.cycle, beat["strb"]))
@@ -320,6 +322,9 @@ class Env:
             ident = int(dut.mem_bid.value)
             block = self.write_block[ident]
             resp = 2 if block in self.wb_errors else int(dut.mem_bresp.value)
+            row = self.write_row.pop(ident)
+            if resp != 0:
+                self.failed_rows.setdefault(block, deque()).append(row)
             self.log.append(("b", self.cycle, block))
             self.b_queue.append((self.cycle, dict(id=ident, resp=resp)))
 
@@ -373,11 +378,15 @@ class Env:
         assert addr["size"] == (5 if geo.d == 4 else 6), "burst size"
         return offset // geo.block_bytes
 
-    def expect_burst(self, block):
-        """Beats of a writeback: strobes on exactly the entries written while
-        the block was resident, carrying the values they had at eviction."""
-        assert block in self.wb_expect, f"writeback of block {block}, which was not changed"
-        written, entries = self.wb_expect.pop(block)
+    def expect_burst(self, block, ident):
+        """A writeback address. Its beats are matched at the end of the burst
+        against the writes the model expects of the block, because entries of
+        one block may be sent in any order."""
+        self.expect_w.append(dict(block=block, ident=ident, beats=[]))
+
+    def burst_beats(self, block, written, entries):
+        """Beats with strobes on exactly the written entries, carrying their
+        values."""
         lane = self.block_address(block) % 64
         beats = [dict(strb=0, data=0, last=int(n == self.geo.beats - 1))
                  for n in range(self.geo.beats)]
@@ -387,22 +396,42 @@ class Env:
             byte = position % 64
             beat["strb"] |= 0xFF << byte
             beat["data"] |= entries[offset].encode() << (8 * byte)
-        for number, beat in enumerate(beats):
-            beat.update(block=block, number=number)
-            self.expect_w.append(beat)
+        return beats
+
+    def beats_match(self, expect, actual):
+        for want, got in zip(expect, actual):
+            if got["strb"] != want["strb"] or got["last"] != want["last"]:
+                return False
+            mask = 0
+            for byte in range(64):
+                if want["strb"] >> byte & 1:
+                    mask |= 0xFF << (8 * byte)
+            if got["data"] & mask != want["data"]:
+                return False
+        return True
 
     def check_beat(self, beat):
+        """Beats of a writeback: strobes on exactly the entries written while
+        the block was resident, with the values they had at eviction, or on
+        the one entry of a START delivered LOST at a fence."""
         assert self.expect_w, "write beat without a writeback address"
-        expect = self.expect_w.popleft()
-        where = f"block {expect['block']} beat {expect['number']}"
-        assert beat["strb"] == expect["strb"], \
-            f"{where}: strobes {beat['strb']:#x}, expected {expect['strb']:#x}"
-        mask = 0
-        for byte in range(64):
-            if expect["strb"] >> byte & 1:
-                mask |= 0xFF << (8 * byte)
-        assert beat["data"] & mask == expect["data"], f"{where}: data under the strobes"
-        assert beat["last"] == expect["last"], f"{where}: last"
+        burst = self.expect_w[0]
+        burst["beats"].append(beat)
+        if len(burst["beats"]) < self.geo.beats:
+            assert beat["last"] == 0, f"block {burst['block']}: early last beat"
+            return
+        self.expect_w.popleft()
+        block = burst["block"]
+        candidates = self.wb_expect.get(block, [])
+        assert candidates, f"writeback of block {block}, which was not changed"
+        for index, (written, entries, row) in enumerate(candidates):
+            if self.beats_match(self.burst_beats(block, written, entries), burst["beats"]):
+                del candidates[index]
+                self.write_row[burst["ident"]] = row
+                return
+        strobes = [f"{item['strb']:#x}" for item in burst["beats"]]
+        raise AssertionError(f"writeback of block {block} with strobes {strobes} matches none "
+                             f"of the {len(candidates)} writes expected")
 
     def on_result(self):
         dut = self.dut
@@ -469,7 +498,15 @@ class Env:
         assert result["status"] == expect_status, \
             f"status {result['status']:#x}, expected {expect_status:#x} for {op}"
         self.expect_events.extend(outcome.events)
-        self.dirty.setdefault(op["block"], set()).update(outcome.written)
+        if fenced and op["kind"] == OP_START:
+            # the entry goes to memory, RESERVED with the START's generation
+            entries = [Entry() for _ in range(self.geo.d)]
+            entries[op["offset"]] = Entry(op["deadline"], op["gen"], op["owner"], ENT_RESERVED,
+                                          op["tag"])
+            self.wb_expect.setdefault(op["block"], []).append(({op["offset"]}, entries, None))
+            self.start_writes.append((op["block"], op["offset"], op["gen"]))
+        else:
+            self.dirty.setdefault(op["block"], set()).update(outcome.written)
         if outcome.update is not None:
             self.expect_updates.append(outcome.update)
         if outcome.count is None:
@@ -511,7 +548,8 @@ class Env:
         else:
             assert err["kind"] == ERR_WRITEBACK, f"error kind {err['kind']}"
             assert block in self.wb_errors, f"writeback error reported for block {block}"
-            row = self.wb_rows.pop(block)
+            assert self.failed_rows.get(block), f"writeback error of block {block} without a failed write"
+            row = self.failed_rows[block].popleft()
         update, events = self.model.fence(block, self.now, row)
         self.expect_updates.append(update)
         self.expect_events.extend(events)
@@ -528,8 +566,7 @@ class Env:
             written = self.dirty.pop(block, set())
             if written:
                 entries = [entry.copy() for entry in self.model.entries(block)]
-                self.wb_expect[block] = (written, entries)
-                self.wb_rows[block] = entries
+                self.wb_expect.setdefault(block, []).append((written, entries, entries))
                 self.evicted_rows[block] = entries
             return
         if outcome is not None and outcome[0]["block"] == block:

@@ -202,18 +202,22 @@ class LeafModel:
         update = dict(upd=1, node=block, valid=0, deadline=0, slot=0, pop=0, gate=0, gate_id=None)
         return update, events
 
+    def lost_start(self, op, now):
+        return dict(tag=op["tag"], owner=op["owner"], status=EV_LOST, fire_tick=now,
+                    deadline=op["deadline"], gen=op["gen"],
+                    slot=(op["block"] << self.geo.d_bits) | op["offset"], reserved=0)
+
     def apply_fenced(self, op, now):
         """An operation of a fenced block touches nothing. A START is
         delivered as a LOST event, and markers are still returned."""
         outcome = Outcome(status=ST_FENCED)
         kind = op["kind"]
         if kind == OP_START:
-            outcome.events.append(dict(tag=op["tag"], owner=op["owner"], status=EV_LOST,
-                                       fire_tick=now, deadline=op["deadline"], gen=op["gen"],
-                                       slot=(op["block"] << self.geo.d_bits) | op["offset"],
-                                       reserved=0))
-            # the lost timer's generation is used, and the slot keeps it
-            self.entries(op["block"])[op["offset"]].gen = op["gen"]
+            outcome.events.append(self.lost_start(op, now))
+            # the entry is written to memory, RESERVED with the START's generation
+            entry = self.entries(op["block"])[op["offset"]]
+            entry.gen = op["gen"]
+            entry.state = ENT_RESERVED
         pop = kind == OP_EXPIRE
         gate = kind in (OP_START, OP_RESTART) and op["gate"] == 1
         if pop or gate:
@@ -258,6 +262,13 @@ class LeafModel:
             else:
                 entry.deadline = op["deadline"]
                 outcome.written.add(op["offset"])
+        elif kind == OP_START and entry.state in (ENT_FREE, ENT_UNWRITTEN):
+            # a fence clear ordered ahead freed the slot: the START is LOST,
+            # and the FREE slot keeps the START's generation
+            outcome.events.append(self.lost_start(op, now))
+            entry.gen = op["gen"]
+            entry.state = ENT_FREE
+            outcome.written.add(op["offset"])
         elif kind == OP_START:
             assert entry.state == ENT_RESERVED, "test issued a START into a slot it did not reserve"
             entries[op["offset"]] = Entry(op["deadline"], op["gen"], op["owner"], ENT_ARMED, op["tag"])
