@@ -752,7 +752,20 @@ so that a START answers FULL rather than waiting for a slot of a fenced
 block, and its reserved slots leave the allocator. A START that has already
 taken a slot of the block and whose leaf write meets the fence is delivered
 as a LOST event with the START's deadline, owner, tag and handle, because its
-response has already been sent.
+response has already been sent. Its entry is still written to memory,
+RESERVED with the handle's generation and under the byte strobes of that
+entry alone, so the fence clear frees the slot with that generation and the
+next handle of the slot is a new one (section 3.4). A LOST START in a block
+fenced by a write error (section 12.3) writes its entry in the same way. The
+zeroing that software then owes the block may land before or after that
+write, and the clear frees the entry in either case.
+
+A write error on the entry of a LOST START is logged and fences the block
+like the error of any writeback. The entry in memory may then keep the
+generation before the LOST one, so software must zero the block before it
+clears the fence, as section 12.3 requires, and the slot starts again from
+generation 0 like every other slot of the block. A fence clear whose write
+was answered before that error arrived keeps the fence (section 12.2).
 
 Fences are kept for every block, so a block stays fenced until a fence clear
 or a reset, whether or not it is held in the cache.
@@ -761,7 +774,9 @@ or a reset, whether or not it is held in the cache.
 ----------------
 
 A write of the block number to FENCE_CLEAR reads the block again and
-delivers each ARMED entry as a LOST event, in slot order. The fire tick of a
+delivers each ARMED entry as a LOST event, in slot order. The read waits for
+the write responses of every earlier write of the block (C4), those of LOST
+STARTs included, so it finds the generations that they wrote. The fire tick of a
 LOST event is ``now`` at delivery. The quota unit of each such timer moves to
 its event. It then turns every ARMED and RESERVED entry of the block to
 FREE, keeping each generation, recounts the block's FREE entries into the
@@ -775,9 +790,10 @@ operations of the block, keeps its fence, and a START ordered behind the
 clear meets the fence and is delivered as a LOST event. A START whose slot
 was taken from the allocator and then turned FREE by a fence clear ordered
 ahead of it is delivered as a LOST event too, so every START still ends
-exactly once. A FENCE_CLEAR
-whose read fails again keeps the block fenced, and that error is logged like
-any other.
+exactly once. That entry stays FREE and takes the START's generation, so the
+FREE counts do not change and the next handle of the slot is again a new
+one. A FENCE_CLEAR whose read fails again keeps the block fenced, and that
+error is logged like any other.
 
 12.3 Write errors
 -----------------

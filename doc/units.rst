@@ -298,7 +298,8 @@ An operation is answered RES_RETRY in three cases: it misses and no MSHR may
 be opened for it, it reaches a line that still waits for parked replays and
 is not itself a replay, or it is shadowed by a retry record. A fence clear
 that meets a failed writeback of its block is also retried, until the LOST
-events of that writeback have been taken. Every RES_RETRY that a record did
+events of that writeback have been taken, and so is a START of a fenced
+block while no writeback entry is free (section 8). Every RES_RETRY that a record did
 not give leaves a record of its block and window entry.
 The record shadows every later operation of the block that is not a replay
 and not the retried operation itself. It ends once it has been checked
@@ -639,10 +640,30 @@ same invalidating update as a failed fill, so the root never pops a due
 entry of a fenced block. Lost STARTs wait in a queue of four, and the leaf
 cache holds ``lcache_order_op_ready`` low for a START while that queue and
 the pipeline could hold four, so a START that meets a fence is never
-retried. A FENCE_CLEAR is answered RES_RETRY while a failed writeback of its
+retried for room in that queue. A FENCE_CLEAR is answered RES_RETRY while a failed writeback of its
 block still waits to deliver its LOST events. The install of a fence clear's
 fill reports a FREE count of zero on ``lcache_alloc_line``, and the unfence
 notice then sets the count.
+
+A START of a fenced block writes its entry to memory, RESERVED with the
+START's generation, through a writeback entry whose dirty mask holds that
+entry alone, so the burst carries the 8 byte strobes of one entry. The START
+is answered RES_RETRY while no writeback entry is free, which waits only on
+write responses. A block can therefore have several writeback entries open,
+and a miss waits for the write response of every entry of its block that
+was open when the miss opened (C4 of the interface specification). The
+refill of a fence clear therefore reads every generation that LOST STARTs
+wrote. The first of those writes to fail drops the miss as a failed
+writeback does. A failed entry of a LOST START holds no
+ARMED entry and delivers no event, but it logs the error, sends the fence
+notice and invalidates the block's last-level entry, all of which the fence
+has already done.
+
+A START that executes on its line and finds its entry FREE or never written,
+because a fence clear ordered ahead of it freed the entry, is delivered as a
+LOST event as well. It writes its generation into the entry and leaves it
+FREE, and the entry is marked dirty, so neither the FREE count nor the line
+notices change.
 
 A write of FENCE_CLEAR reaches the window on ``csr_order_fence``
 (``fence_clear_t``, handshake ``csr_order_fence_valid`` and

@@ -73,6 +73,7 @@ class Env:
         self.failed_rows = {}
         self.evicted_rows = {}
         self.start_writes = []
+        self.single_ids = set()
         self.outcomes = {}
         self.fences = []
         self.errors_seen = []
@@ -360,10 +361,15 @@ class Env:
             self.updates_seen += 1
         if fire("event_valid", "event_ready"):
             actual = geo.event.unpack(int(dut.event_data.value))
-            # LOST events lie outside the deadline order and may pass others
+            # LOST events lie outside the deadline order and may pass others,
+            # and those of STARTs may pass those of a block
             same = [e for e in self.expect_events if e["status"] == actual["status"]]
             assert same, f"unexpected event {actual}"
-            expect = same[0]
+            singles = [e for e in same if id(e) in self.single_ids]
+            blocks = [e for e in same if id(e) not in self.single_ids]
+            heads = singles[:1] + blocks[:1] if actual["status"] == EV_LOST else same[:1]
+            expect = next((e for e in heads if e == actual), heads[0])
+            self.single_ids.discard(id(expect))
             self.expect_events.remove(expect)
             assert actual == expect, f"event {actual}, expected {expect}"
             self.events_seen += 1
@@ -498,6 +504,8 @@ class Env:
         assert result["status"] == expect_status, \
             f"status {result['status']:#x}, expected {expect_status:#x} for {op}"
         self.expect_events.extend(outcome.events)
+        if op["kind"] == OP_START:
+            self.single_ids.update(id(event) for event in outcome.events)
         if fenced and op["kind"] == OP_START:
             # the entry goes to memory, RESERVED with the START's generation
             entries = [Entry() for _ in range(self.geo.d)]

@@ -6,7 +6,7 @@
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from lcache_env import CheckError, Env
+from lcache_env import CheckError, Env, WB_ENTRIES
 from lcache_model import (ENT_ARMED, ENT_FREE, ENT_RESERVED, ENT_UNWRITTEN, ERR_FILL, ERR_WRITEBACK,
                           EV_LOST, Entry, OP_EXPIRE, OP_FENCE_CLEAR, OP_HARVEST, OP_REBUILD,
                           OP_RESTART, OP_START, OP_STOP, OP_SWEEP, RES_DONE, RES_PARKED,
@@ -878,27 +878,54 @@ async def test_sweep_rebuild(dut):
 @watchdog.test(WATCHDOG_CYCLES)
 async def test_lost_start_backpressure(dut):
     """STARTs into a fenced block while the event queue stalls: each leaves
-    as one LOST event and none is retried."""
+    as one LOST event and none is retried. Their number stays within the
+    writeback buffer, whose room alone may retry a LOST START."""
     env = await started(dut, read_latency=30)
     block = 10
     await fenced_block(env, block, mixed_block(env, 40))
     env.event_ready_chance = 0.05
     starts = [env.issue(OP_START, block, offset=offset, gen=100 + offset, owner=OWNER,
                         deadline=env.now + 500 + offset, tag=offset, gate=1, gate_id=offset)
-              for offset in range(env.geo.d)]
+              for offset in range(min(env.geo.d, WB_ENTRIES))]
     await env.drain(20000)
     for op in starts:
         assert results_of(env, op) == [RES_DONE]
     lost = [item for item in env.log if item[0] == "lost"]
-    assert len(lost) == env.geo.d
+    assert len(lost) == len(starts)
+
+
+def lost_slots(env):
+    return [item[2] for item in env.log if item[0] == "lost"]
+
+
+async def harvest_all(env, block):
+    """Harvests until every FREE entry of the block is reserved, and returns
+    the generation reported for each slot."""
+    env.harvested.clear()
+    for _ in range(env.geo.d // 4 + 1):
+        env.issue(OP_HARVEST, block)
+        await env.drain()
+    return {offset: gen for item, offset, gen in env.harvested if item == block}
+
+
+async def clear_fence(env, block):
+    env.fill_errors.discard(block)
+    env.wb_errors.discard(block)
+    clear = env.issue(OP_FENCE_CLEAR, block)
+    await env.drain()
+    assert statuses_of(env, clear)[-1] == ST_OK
+    assert block not in env.model.fenced
+    return clear
 
 
 @watchdog.test(WATCHDOG_CYCLES)
 async def test_lost_start_generation(dut):
-    """A START lost at the fence used the generation after its RESERVED
-    entry's. After the fence clear the next harvest must report the START's
-    generation for its slot, so the allocator never hands the LOST handle
-    out again, and the old generation for a slot that was only reserved."""
+    """A START lost at a fill fence took the generation after its RESERVED
+    entry's. Its entry goes to memory, RESERVED with that generation, under
+    the strobes of that entry alone. After the fence clear the harvest
+    reports the START's generation, so the allocator's next handle of the
+    slot is one beyond the LOST one, and a slot that was only reserved keeps
+    its old generation."""
     env = await started(dut, read_latency=30)
     block = 11
     entries = mixed_block(env, 40)
@@ -909,22 +936,148 @@ async def test_lost_start_generation(dut):
                       tag=0x77, gate=1, gate_id=3)
     await env.drain()
     assert results_of(env, start) == [RES_DONE]
-    lost = [item for item in env.log if item[0] == "lost"]
-    assert [item[2] for item in lost] == [block * env.geo.d + 1], f"LOST events {lost}"
+    assert lost_slots(env) == [block * env.geo.d + 1], f"LOST events {lost_slots(env)}"
+    memory = env.memory_entries(block)
+    assert (memory[1].state, memory[1].gen) == (ENT_RESERVED, 41), f"slot 1 in memory {memory[1]}"
+    assert (memory[3].state, memory[3].gen) == (ENT_RESERVED, 4095), "slot 3 was written"
 
-    env.fill_errors.discard(block)
-    clear = env.issue(OP_FENCE_CLEAR, block)
-    await env.drain()
-    assert block not in env.model.fenced
-    env.harvested.clear()
-    for _ in range(env.geo.d // 4 + 1):
-        env.issue(OP_HARVEST, block)
-        await env.drain()
-    reported = {offset: gen for item, offset, gen in env.harvested if item == block}
+    await clear_fence(env, block)
+    reported = await harvest_all(env, block)
     assert reported.get(1) == 41, f"slot 1 harvested with generation {reported.get(1)}, 41 expected"
     assert reported.get(3) == 4095, \
         f"slot 3 harvested with generation {reported.get(3)}, 4095 expected"
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_lost_start_two_in_block(dut):
+    """Two STARTs lost at one fenced block, with the fence clear right behind
+    them and slow write responses. The refill must wait for both writes, not
+    only the first, and then frees both slots with the STARTs' generations."""
+    env = await started(dut, read_latency=30)
+    block = 13
+    entries = mixed_block(env, 40)
+    entries[1] = Entry(state=ENT_RESERVED, gen=7)
+    entries[2] = Entry(state=ENT_RESERVED, gen=300)
+    await fenced_block(env, block, entries)
+    env.write_latency = 300
+    env.fill_errors.discard(block)
+    first = env.issue(OP_START, block, offset=1, gen=8, owner=OWNER, deadline=env.now + 400, tag=1)
+    second = env.issue(OP_START, block, offset=2, gen=301, owner=OWNER + 1,
+                       deadline=env.now + 900, tag=2)
+    clear = env.issue(OP_FENCE_CLEAR, block)
+    await env.drain()
+    assert results_of(env, first) == [RES_DONE] and results_of(env, second) == [RES_DONE]
+    assert results_of(env, clear) == [RES_PARKED, RES_DONE]
+    ours = [slot for slot in lost_slots(env) if slot in (block * env.geo.d + 1, block * env.geo.d + 2)]
+    assert sorted(ours) == [block * env.geo.d + 1, block * env.geo.d + 2], f"LOST events {ours}"
+    assert env.start_writes == [(block, 1, 8), (block, 2, 301)]
+    responses = [item[1] for item in env.events("b") if item[2] == block]
+    assert len(responses) == 2, f"{len(responses)} writes of the block"
+    refill = reads_of(env, block)[-1]
+    assert refill > max(responses), \
+        f"refill read at {refill} before the write responses at {responses}"
+    reported = await harvest_all(env, block)
+    assert (reported.get(1), reported.get(2)) == (8, 301), f"harvested {reported}"
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_lost_start_writeback_full(dut):
+    """A START lost at a fence while every writeback entry waits for a slow
+    write response is retried, and runs once a response frees an entry."""
+    env = await started(dut, read_latency=20)
+    block = 3
+    entries = mixed_block(env, 40)
+    entries[1] = Entry(state=ENT_RESERVED, gen=500)
+    await fenced_block(env, block, entries)
+
+    # dirty victims fill the writeback buffer
+    env.write_latency = 3000
+    others = same_set(env, block, 4 + WB_ENTRIES + 2)
+    for other in others:
+        env.load_block(other, mixed_block(env, 600))
+    for other in others:
+        env.issue(OP_RESTART, other, offset=0, gen=GEN, owner=OWNER, deadline=env.now + 700)
+    await env.wait_until(lambda: len(env.events("evict")) >= WB_ENTRIES, 4000)
+    await env.wait_until(lambda: len(env.events("aw")) >= WB_ENTRIES, 1000)
+
+    start = env.issue(OP_START, block, offset=1, gen=501, owner=OWNER, deadline=env.now + 800,
+                      tag=9)
+    await env.wait_until(lambda: RES_RETRY in results_of(env, start), 500)
+    env.write_latency = 20
+    await env.drain(10000)
+    codes = results_of(env, start)
+    assert codes[0] == RES_RETRY and codes[-1] == RES_DONE, f"START answered {codes}"
+    assert lost_slots(env) == [block * env.geo.d + 1]
+    first_response = min(item[1] for item in env.events("b"))
+    assert result_cycles(env, start)[-1] > first_response, "the START ran on a full buffer"
+    await clear_fence(env, block)
+    reported = await harvest_all(env, block)
+    assert reported.get(1) == 501, f"slot 1 harvested with generation {reported.get(1)}"
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_lost_start_write_error(dut):
+    """The write of a LOST START's entry gets SLVERR. The block, fenced
+    already, is reported for a writeback error and stays fenced, no further
+    event is sent, and after software zeroes the block the clear works."""
+    env = await started(dut, read_latency=30)
+    block = 14
+    entries = mixed_block(env, 40)
+    entries[1] = Entry(state=ENT_RESERVED, gen=60)
+    await fenced_block(env, block, entries)
+    env.wb_errors.add(block)
+    start = env.issue(OP_START, block, offset=1, gen=61, owner=OWNER, deadline=env.now + 500,
+                      tag=4, gate=1, gate_id=5)
+    await env.drain()
+    assert results_of(env, start) == [RES_DONE]
+    assert lost_slots(env) == [block * env.geo.d + 1], f"LOST events {lost_slots(env)}"
+    assert (ERR_WRITEBACK, block) in env.errors_seen
+    assert block in env.model.fenced
+    stop = env.issue(OP_STOP, block, offset=0, gen=GEN, owner=OWNER)
+    await env.drain()
+    assert statuses_of(env, stop) == [ST_FENCED]
+
+    env.load_block(block, [Entry() for _ in range(env.geo.d)])
+    await clear_fence(env, block)
+    reported = await harvest_all(env, block)
+    assert reported and set(reported.values()) == {0}, f"harvested {reported}"
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_lost_start_clear_ahead(dut):
+    """A fence clear ordered ahead of a START frees the START's RESERVED
+    slot. The START is delivered LOST and writes its generation into the
+    FREE entry of the line, with no change of the free count, and the entry
+    reaches memory at eviction."""
+    env = await started(dut, read_latency=30)
+    block = 15
+    entries = mixed_block(env, 40)
+    entries[1] = Entry(state=ENT_RESERVED, gen=90)
+    await fenced_block(env, block, entries)
+    env.fill_errors.discard(block)
+    clear = env.issue(OP_FENCE_CLEAR, block)
+    start = env.issue(OP_START, block, offset=1, gen=91, owner=OWNER, deadline=env.now + 500,
+                      tag=6, gate=1, gate_id=7)
+    await env.drain()
+    assert results_of(env, clear) == [RES_PARKED, RES_DONE]
     assert statuses_of(env, clear)[-1] == ST_OK
+    assert results_of(env, start)[-1] == RES_DONE
+    assert block * env.geo.d + 1 in lost_slots(env), f"LOST events {lost_slots(env)}"
+    assert not env.start_writes, "a START of an unfenced block was written through the buffer"
+    assert env.outcomes[id(start)].count is None, "a LOST START changed the free count"
+    entry = env.model.entries(block)[1]
+    assert (entry.state, entry.gen) == (ENT_FREE, 91)
+
+    for other in same_set(env, block, 4):
+        env.load_block(other, mixed_block(env, 70))
+        stale_stop(env, other)
+    await env.drain()
+    assert not is_resident(env, block), "block not evicted"
+    env.check_memory([block])
+    memory = env.memory_entries(block)
+    assert (memory[1].state, memory[1].gen) == (ENT_FREE, 91), f"slot 1 in memory {memory[1]}"
+    reported = await harvest_all(env, block)
+    assert reported.get(1) == 91, f"slot 1 harvested with generation {reported.get(1)}"
 
 
 @watchdog.test(WATCHDOG_CYCLES)
