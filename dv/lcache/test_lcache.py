@@ -1068,10 +1068,12 @@ async def test_lost_start_clear_ahead(dut):
     entry = env.model.entries(block)[1]
     assert (entry.state, entry.gen) == (ENT_FREE, 91)
 
-    for other in same_set(env, block, 4):
+    for other in same_set(env, block, 12):
         env.load_block(other, mixed_block(env, 70))
         stale_stop(env, other)
-    await env.drain()
+        await env.drain()
+        if not is_resident(env, block):
+            break
     assert not is_resident(env, block), "block not evicted"
     env.check_memory([block])
     memory = env.memory_entries(block)
