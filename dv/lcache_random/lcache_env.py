@@ -716,16 +716,22 @@ class LcacheBench:
                 chunk = data[8 * entry + lane_base:8 * entry + lane_base + 8]
                 self.memory.write(base + offset * 8, chunk)
                 written.add(slot)
-        if any(not entry_agrees(self._read_entry(slot), self.ref.word(slot))
-               for slot in range(block * g.d, (block + 1) * g.d)):
+        # entries of LOST STARTs whose own writes are still to come
+        pending = dirty - written if block in self.ref.fenced else set()
+        checked = [slot for slot in range(block * g.d, (block + 1) * g.d) if slot not in pending]
+        if any(not entry_agrees(self._read_entry(slot), self.ref.word(slot)) for slot in checked):
             self.dut._log.error(f"operations on block {block}:\n  " +
                                 "\n  ".join(self.history.get(block, [])[-12:]))
-        for slot in range(block * g.d, (block + 1) * g.d):
+        for slot in checked:
             assert entry_agrees(self._read_entry(slot), self.ref.word(slot)), \
                 f"after the writeback of block {block}, slot {slot} holds " \
                 f"{self._read_entry(slot):#x}, expected {self.ref.word(slot):#x} " \
                 f"(strobed {slot in written}, written since the fill {slot in dirty})"
-        self.dirty[block] = set()
+        # a fenced block may have several LOST START entries in flight
+        if block in self.ref.fenced:
+            self.dirty[block] -= written
+        else:
+            self.dirty[block] = set()
         sample_case("writeback_dirty")
         self.written.add(block)
         low, high = self.knobs["write_latency"]

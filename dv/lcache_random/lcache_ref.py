@@ -164,11 +164,16 @@ class LeafRef:
                 "gate": 0, "gate_id": 0}
 
     def _fenced(self, op):
-        """An operation of a fenced block changes nothing. A START leaves as
-        a LOST event, and markers still return."""
+        """An operation of a fenced block changes nothing in its entries but
+        one. A START leaves as a LOST event and writes its entry to memory,
+        RESERVED with its own generation. Markers still return."""
         kind = op["kind"]
         events = []
         if kind == OP_START:
+            slot = op["block"] * self.g.d + op["offset"]
+            self.words[slot] = entry_word(RESERVED, op["gen"], op["owner"], op["deadline"],
+                                          op["tag"])
+            self.written.add(slot)
             events.append({"handle": (op["gen"] << 20) | (op["block"] * self.g.d + op["offset"]),
                            "deadline": op["deadline"], "fire_tick": self.now,
                            "owner": op["owner"], "tag": op["tag"], "status": EV_LOST})
