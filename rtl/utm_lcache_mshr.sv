@@ -434,10 +434,16 @@ module utm_lcache_mshr
             if (wb_release_error) begin
               state_q[index] <= MS_FILLED;
               drop_q[index]  <= 1'b1;
-            end else if (wait_q[index] == (WB_ENTRIES'(1) << wb_release_index)) begin
-              state_q[index] <= MS_ISSUE;
             end
           end
+        end
+      end
+
+      // The read is issued a cycle after the last response, which keeps the
+      // response off the compare of the whole wait mask
+      for (int index = 0; index < MSHRS; index++) begin
+        if (state_q[index] == MS_WAIT && wait_q[index] == '0) begin
+          state_q[index] <= MS_ISSUE;
         end
       end
     end
