@@ -194,16 +194,6 @@ Targets missed:
 
 Faults found and not fixed:
 
-- After a fence clear, the slot of a START that a fill error delivered as
-  LOST is handed out again with that START's generation, so a late STOP or
-  RESTART of the LOST handle can act on the new timer (interface
-  specification, section 3.4). StartInFencedBlock and FenceClearRace
-  (test-top-measure-fences), HotFillErrors (test-top-measure-hot) and
-  test_lost_start_generation (leaf cache benches) fail on it. Stepping the generation of every RESERVED entry at the
-  clear was tried and taken back, because it also skips a generation on
-  slots that were only dropped from the stash, against the same section. The
-  fix that fits the specification writes the lost START's own entry, with its
-  generation, through a writeback buffer entry.
 - A rule that held the allocator to one HARVEST in flight after a returned
   handover credit raised the 90%-hit throughput (3.42 cycles at seed 1), but
   with it a START was answered FULL while a slot was free (test-top-d4l2,
@@ -212,6 +202,20 @@ Faults found and not fixed:
 
 Weaknesses found and not fixed:
 
+- A START delivered LOST at a fenced block writes its entry to memory so
+  that its slot keeps the LOST handle's generation. If that write fails, the
+  entry may keep the generation before it. The failure is logged as a
+  writeback error of the block, for which software must zero the block
+  before the fence clear (interface specification, sections 12.1 and 12.3).
+  A clear without that zeroing hands the slot out again with the LOST
+  handle's generation.
+- Found by reasoning and not tested: a fence clear, a HARVEST and a START
+  of one block that all enter the window, in that order, in the few cycles
+  between a fill error and the allocator's fence notice. The HARVEST can
+  reserve the START's slot again after the clear has freed it, with the same
+  generation. The START then arms the slot, and the stash hands the same
+  slot and generation to a later START, whose leaf write is delivered LOST
+  with the handle of the live timer.
 - R27 of the design review record: the pop gate may act a cycle late, and
   the unit rules do not state how the root's due check lines up with the
   gate's view of inserts. ZeroDurationAtTick (test-top-measure-models,
@@ -254,7 +258,4 @@ Weaknesses found and not fixed:
 - The equivalence check of the routed netlist and the gate-level simulation
   were not run.
 
-The test cases listed in `dv/known_failures.txt` are StartInFencedBlock and
-FenceClearRace of test-top-measure-fences, HotFillErrors of
-test-top-measure-hot and test_lost_start_generation of the four leaf cache
-benches, all of which fail on the first fault above.
+`dv/known_failures.txt` lists no failing test case in this release.
