@@ -67,7 +67,7 @@ module utm_lcache_checker
     input logic                                           beat_pending,
     input logic        [   MSHR_BITS-1:0]                 beat_pending_index,
     input logic        [  WB_ENTRIES-1:0][           2:0] wb_state,
-    input logic        [  WB_ENTRIES-1:0][  BLOCK_BITS-1:0] wb_block,
+    input logic        [  WB_ENTRIES-1:0][BLOCK_BITS-1:0] wb_block,
     input logic                                           start_write,
     input logic                                           start_write_full,
     input logic                                           entry_check,

@@ -127,8 +127,8 @@ module utm_lcache_exec
   logic s3_write;
   logic unused_s3;
 
-  assign unused_s3     = ^{s3_q.victim_read, s3_q.start_write, s3_q.wb, s3_q.mshr, s3_q.evict, s3_q.evict_block,
-                          s3_q.op.replay, s3_q.op.win};
+  assign unused_s3     = ^{s3_q.victim_read, s3_q.start_write, s3_q.wb, s3_q.mshr, s3_q.evict,
+                          s3_q.evict_block, s3_q.op.replay, s3_q.op.win};
 
   assign s1_row = s1_valid_q && (s1_q.exec || s1_q.victim_read);
   assign s3_write = s3_valid_q && (s3_q.exec || s3_q.install);

@@ -20,17 +20,17 @@ module utm_lcache_mshr
     output logic                  free_valid,
     output logic                  shared_full,
 
-    input logic               s0_open,
-    input logic               s0_open_shared,
-    input logic               s0_open_parked,
-    input logic               s0_open_prefetch,
-    input logic               s0_open_clear,
+    input logic                  s0_open,
+    input logic                  s0_open_shared,
+    input logic                  s0_open_parked,
+    input logic                  s0_open_prefetch,
+    input logic                  s0_open_clear,
     input logic [WB_ENTRIES-1:0] s0_open_wait,
-    input logic               s0_merge,
-    input logic               s0_prefetch_mark,
-    input logic               s0_install,
-    input logic               epoch_end,
-    input logic               hold_yield,
+    input logic                  s0_merge,
+    input logic                  s0_prefetch_mark,
+    input logic                  s0_install,
+    input logic                  epoch_end,
+    input logic                  hold_yield,
 
     // --------------------------------------------------------------------------
     // Writeback release (O4)
@@ -362,7 +362,7 @@ module utm_lcache_mshr
 
   // SLVERR or DECERR on any beat fences the block when the fill is staged. A
   // miss waits for every writeback of its block that was open when it opened,
-  // since a block can hold several (LOST STARTs). The first that fails drops
+  // because LOST STARTs can give a block several. The first that fails drops
   // the miss without a read, because that write fenced its block.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
