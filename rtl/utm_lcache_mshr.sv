@@ -385,12 +385,16 @@ module utm_lcache_mshr
         shared_q[free_index]   <= s0_open_shared;
         prefetch_q[free_index] <= s0_open_prefetch;
         parked_q[free_index]   <= PIN_BITS'(s0_open_parked);
-        wait_q[free_index]     <= s0_open_wait;
         beats_q[free_index]    <= '0;
         error_q[free_index]    <= 1'b0;
         drop_q[free_index]     <= 1'b0;
         clear_q[free_index]    <= s0_open_clear;
         expired_q[free_index]  <= 1'b0;
+      end
+      // A free entry's wait mask means nothing until it opens, so it is
+      // written without the open decision, which is late in the cycle
+      if (free_valid) begin
+        wait_q[free_index] <= s0_open_wait;
       end
       if (s0_merge) begin
         parked_q[s0_match_index] <= parked_q[s0_match_index] + 1'b1;

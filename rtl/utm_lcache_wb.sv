@@ -305,10 +305,14 @@ module utm_lcache_wb
       block_q <= '0;
       dirty_q <= '0;
     end else begin
-      if (s0_alloc) begin
-        state_q[free_index] <= WB_LOAD;
+      // A free entry's block and mask mean nothing until it is taken, so
+      // they are written without the allocation decision
+      if (free_valid) begin
         block_q[free_index] <= s0_alloc_block;
         dirty_q[free_index] <= s0_alloc_dirty;
+      end
+      if (s0_alloc) begin
+        state_q[free_index] <= WB_LOAD;
       end
       if (s2_write) begin
         state_q[s2_index] <= WB_READY;
