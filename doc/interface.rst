@@ -756,16 +756,12 @@ response has already been sent. Its entry is still written to memory,
 RESERVED with the handle's generation and under the byte strobes of that
 entry alone, so the fence clear frees the slot with that generation and the
 next handle of the slot is a new one (section 3.4). A LOST START in a block
-fenced by a write error (section 12.3) writes its entry in the same way. The
-zeroing that software then owes the block may land before or after that
-write, and the clear frees the entry in either case.
+fenced by a write error (section 12.3) writes its entry in the same way.
 
-A write error on the entry of a LOST START is logged and fences the block
-like the error of any writeback. The entry in memory may then keep the
-generation before the LOST one, so software must zero the block before it
-clears the fence, as section 12.3 requires, and the slot starts again from
-generation 0 like every other slot of the block. A fence clear whose write
-was answered before that error arrived keeps the fence (section 12.2).
+A write error on the entry of a LOST START is logged like that of any
+writeback. The entry may then keep the generation before the LOST one, so
+software must zero the block before it clears the fence, as section 12.3
+requires.
 
 Fences are kept for every block, so a block stays fenced until a fence clear
 or a reset, whether or not it is held in the cache.
@@ -776,8 +772,8 @@ or a reset, whether or not it is held in the cache.
 A write of the block number to FENCE_CLEAR reads the block again and
 delivers each ARMED entry as a LOST event, in slot order. The read waits for
 the write responses of every earlier write of the block (C4), those of LOST
-STARTs included, so it finds the generations that they wrote. The fire tick of a
-LOST event is ``now`` at delivery. The quota unit of each such timer moves to
+STARTs included, so it finds the generations that they wrote. The fire tick
+of a LOST event is ``now`` at delivery. The quota unit of each such timer moves to
 its event. It then turns every ARMED and RESERVED entry of the block to
 FREE, keeping each generation, recounts the block's FREE entries into the
 free-count tree and unfences the block. Fenced timers never return to the
