@@ -181,12 +181,32 @@ if its block is installed again. The free counts do not change for it, as
 for any stash slot (rule O10). The leaf cache must send the install notice of
 a block no later than the first result with slots of that block. The window
 asserts ``order_alloc_stash_take`` for one cycle to take the head for a START,
-only while the head is valid. ``alloc_order_full`` is high while the stash is
-empty and the free-count root is zero. A START that finds the stash empty
-waits in the window, unless ``alloc_order_full`` is high, when it completes
-FULL. A START joins its block's order when it takes its slot, not when it
-enters the window. An operation that joins the same block in the same cycle
-may be ordered on either side of it.
+only while the head is valid. A START that finds the stash empty waits in the
+window, unless ``alloc_order_full`` is high, when it completes FULL. A START
+joins its block's order when it takes its slot, not when it enters the
+window. An operation that joins the same block in the same cycle may be
+ordered on either side of it.
+
+The slots of a result on ``lcache_alloc_harvest``, harvested or handed over,
+wait one cycle in a notice stage and enter the stash in the cycle after the
+notice, so they can be offered from the second cycle after it. The HARVEST
+stops counting as in flight, or the handover credit as out, in the cycle of
+the notice, and its slots count as held from the next cycle on, first in the
+stage and then in the stash. A line notice of the result's cycle or of the
+next one sets the residency of its slots. ``alloc_order_full`` is registered
+and high exactly while all of the following hold:
+
+- the stash and its notice stage hold no slot,
+- the free-count root is zero,
+- no HARVEST is requested, in descent or in flight,
+- no count change waits in the queue or is being applied to the levels.
+
+A slot therefore never leaves the count of held slots between its result and
+its START, and FULL rises at the earliest two cycles after the last result
+that brought slots. A fence notice of a block drops its slots from the stash
+and from the notice stage, and the slots of a result of that block in the
+same cycle. No slot of a block is offered after the cycle of its fence
+notice, and FULL may stay low in that cycle for the slots being dropped.
 
 ``alloc_order_harvest`` (``harvest_req_t``, handshake) asks for one HARVEST of
 a block when ``handover`` is clear. The allocator asks only while its stash has
@@ -627,7 +647,8 @@ effect (HARVEST, SWEEP, REBUILD) without a fill, and a START is delivered as
 a LOST event. On ``lcache_alloc_fence`` with ``fenced`` set, the allocator
 sets the block's count to zero through the tree and drops every stash slot
 of the block, whether harvested or handed over by a STOP, also one that
-arrives on ``lcache_alloc_harvest`` in the same cycle. With ``fenced`` clear,
+arrives on ``lcache_alloc_harvest`` in the same cycle or waits in the notice
+stage (section 3.4). With ``fenced`` clear,
 it sets the count to ``free_count``. A fence clear turns the RESERVED entries
 of dropped slots FREE again.
 

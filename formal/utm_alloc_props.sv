@@ -9,7 +9,8 @@ module utm_alloc_props
     localparam int unsigned ROOT_BITS  = SLOT_BITS + 1,
     localparam int unsigned SLOTS      = 1 << SLOT_BITS,
     localparam int unsigned STASH_BITS = $clog2(STASH_DEPTH),
-    localparam int unsigned INFLIGHT   = STASH_DEPTH / HARVEST_TAKE
+    localparam int unsigned INFLIGHT   = STASH_DEPTH / HARVEST_TAKE,
+    localparam int unsigned TAKE_BITS  = $clog2(HARVEST_TAKE + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -45,6 +46,8 @@ module utm_alloc_props
     input logic        [STASH_DEPTH-1:0]                 stash_resident_q,
     input logic        [ STASH_BITS-1:0]                 stash_pick,
     input logic        [   STASH_BITS:0]                 stash_count_q,
+    input logic        [   TAKE_BITS-1:0]                stage_count_q,
+    input stash_slot_t [HARVEST_TAKE-1:0]                stage_slot_q,
     input logic                                          req_valid_q,
     input logic                                          descent_busy_q,
     input logic        [   INFLIGHT-1:0]                 flight_valid_q,
@@ -165,7 +168,8 @@ module utm_alloc_props
 `endif
 
     // A fence notice fences a block, or unfences a fenced one after the fence
-    // clear has freed its entries. Nothing else of a fenced block changes.
+    // clear has freed its entries. Nothing else of a fenced block changes,
+    // but a result with slots may arrive in the cycle of its fence.
 `ifndef UTM_FORMAL_FENCES
     assume (!lcache_alloc_fence_valid);
 `endif
@@ -178,10 +182,11 @@ module utm_alloc_props
         assume (lcache_alloc_fence.free_count == (D_BITS + 1)'(D));
       end
       assume (!lcache_alloc_count_valid
-              || lcache_alloc_count.block != lcache_alloc_fence.block);
+              || lcache_alloc_count.block != lcache_alloc_fence.block
+              || (lcache_alloc_fence.fenced && !stop_valid));
       assume (!lcache_alloc_harvest_valid
               || lcache_alloc_harvest.block != lcache_alloc_fence.block
-              || harvest_count == '0);
+              || harvest_count == '0 || lcache_alloc_fence.fenced);
     end
     if (lcache_alloc_harvest_valid && fenced_q[lcache_alloc_harvest.block]) begin
       assume (harvest_count == '0);
@@ -254,6 +259,9 @@ module utm_alloc_props
   logic                   stash_fenced;
   logic                   tree_idle;
   logic [            7:0] idle_q;
+  logic [      SLOTS-1:0] held;
+  logic                   reserved_open;
+  logic                   reserved_lost;
 
   always_comb begin
     duplicate    = 1'b0;
@@ -273,6 +281,22 @@ module utm_alloc_props
     for (int a = 0; a < STASH_DEPTH; a++) begin
       for (int b = a + 1; b < STASH_DEPTH; b++) begin
         if (live[a] && live[b] && stash_q[a].slot == stash_q[b].slot) duplicate = 1'b1;
+      end
+    end
+    // every RESERVED slot of an unfenced block is in the stash or its stage
+    held = '0;
+    for (int e = 0; e < STASH_DEPTH; e++) begin
+      if (live[e]) held[stash_q[e].slot] = 1'b1;
+    end
+    for (int r = 0; r < HARVEST_TAKE; r++) begin
+      if (TAKE_BITS'(r) < stage_count_q) held[stage_slot_q[r].slot] = 1'b1;
+    end
+    reserved_open = 1'b0;
+    reserved_lost = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (leaf_q[s] == RESERVED && !fenced_q[s/D]) begin
+        reserved_open = 1'b1;
+        if (!held[s]) reserved_lost = 1'b1;
       end
     end
     count_wrong = 1'b0;
@@ -334,8 +358,9 @@ module utm_alloc_props
       a_root : assert (!init_done || !tree_idle || root_count_q == root_ref);
       a_stash_not_fenced : assert (!stash_fenced);
       a_sweep_answer : assert (alloc_sweep_rd_valid == sweep_read_q[1]);
-      a_full : assert (!alloc_order_full || (root_ref == '0 && !alloc_order_stash_valid));
-      a_stash_room : assert (32'(stash_count_q) <= STASH_DEPTH);
+      a_full : assert (!alloc_order_full || (root_ref == '0 && !reserved_open));
+      a_stash_room : assert (32'(stash_count_q) + 32'(stage_count_q) <= STASH_DEPTH);
+      a_reserved_kept : assert (!reserved_lost);
       a_stash_residency : assert (!resident_wrong);
       a_stash_resident_first :
       assert (!alloc_order_stash_valid || resident_ref[stash_pick] || (live & resident_ref) == '0);
@@ -374,6 +399,8 @@ bind utm_alloc utm_alloc_props u_props (
     .stash_resident_q          (stash_resident_q),
     .stash_pick                (stash_pick),
     .stash_count_q             (stash_count_q),
+    .stage_count_q             (stage_count_q),
+    .stage_slot_q              (stage_slot_q),
     .req_valid_q               (req_valid_q),
     .descent_busy_q            (descent_busy_q),
     .flight_valid_q            (flight_valid_q),

@@ -42,6 +42,7 @@ module utm_alloc
   localparam int unsigned INIT_ROWS = 1 << ((LEVELS - 2) * D_BITS);
   localparam int unsigned INIT_BITS = (LEVELS > 2) ? (LEVELS - 2) * D_BITS : 1;
   localparam int unsigned STASH_BITS = $clog2(STASH_DEPTH);
+  localparam int unsigned TAKE_BITS = $clog2(HARVEST_TAKE + 1);
   localparam int unsigned INFLIGHT = STASH_DEPTH / HARVEST_TAKE;
   localparam int unsigned INFLIGHT_BITS = $clog2(INFLIGHT + 1);
   localparam int unsigned LEVEL_BITS = $clog2(LEVELS);
@@ -280,6 +281,12 @@ module utm_alloc
   logic        [STASH_DEPTH-1:0] stash_resident_q;
   logic        [ STASH_BITS-1:0] stash_pick;
   logic        [   STASH_BITS:0] stash_count_q;
+  logic        [   TAKE_BITS-1:0] stage_count_q;
+  // staged slots, read by the proofs only
+  /* verilator lint_off UNUSEDSIGNAL */
+  stash_slot_t [HARVEST_TAKE-1:0] stage_slot_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [   STASH_BITS:0] stash_held;
 
   utm_alloc_stash u_stash (
       .clk                       (clk),
@@ -297,8 +304,14 @@ module utm_alloc
       .stash_live_q              (stash_live_q),
       .stash_resident_q          (stash_resident_q),
       .stash_pick                (stash_pick),
-      .stash_count_q             (stash_count_q)
+      .stash_count_q             (stash_count_q),
+      .stage_count_q             (stage_count_q),
+      .stage_slot_q              (stage_slot_q)
   );
+
+  // Slots of a result wait one cycle in the stash's notice stage, and count
+  // as held from the cycle after their notice.
+  assign stash_held = stash_count_q + (STASH_BITS + 1)'(stage_count_q);
 
   // --------------------------------------------------------------------------
   // Resident lines
@@ -430,9 +443,9 @@ module utm_alloc
   assign outstanding = (INFLIGHT_BITS + 1)'(inflight_count)
                        + (INFLIGHT_BITS + 1)'(req_valid_q && !req_handover_q)
                        + (INFLIGHT_BITS + 1)'(descent_busy_q);
-  assign room = 32'(stash_count_q) + HARVEST_TAKE * (32'(outstanding) + 1) + 32'(credit_count_q)
+  assign room = 32'(stash_held) + HARVEST_TAKE * (32'(outstanding) + 1) + 32'(credit_count_q)
                 <= STASH_DEPTH;
-  assign credit_room = 32'(stash_count_q) + HARVEST_TAKE * 32'(outstanding) + 32'(credit_count_q)
+  assign credit_room = 32'(stash_held) + HARVEST_TAKE * 32'(outstanding) + 32'(credit_count_q)
                        < STASH_DEPTH;
 
   // Credits go first, because a STOP that hands over its slot saves a
@@ -746,8 +759,9 @@ module utm_alloc
   // --------------------------------------------------------------------------
 
   // A harvest in flight may still bring slots, so it keeps STARTs waiting.
-  // FULL also waits for the count changes under way, which can raise the root.
-  assign alloc_order_full = stash_count_q == '0 && root_count_q == '0 && flight_valid_q == '0
+  // FULL also waits for the count changes under way, which can raise the root,
+  // and for slots in the notice stage, which left the flight a cycle earlier.
+  assign alloc_order_full = stash_count_q == '0 && stage_count_q == '0 && root_count_q == '0 && flight_valid_q == '0
                             && !(req_valid_q && !req_handover_q) && !descent_busy_q
                             && !change_valid && !level_upd_valid_s1[LAST-1] && !applied_valid_q;
 

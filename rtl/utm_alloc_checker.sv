@@ -47,6 +47,7 @@ module utm_alloc_checker
     input logic        [STASH_DEPTH-1:0]                 stash_resident_q,
     input logic        [ STASH_BITS-1:0]                 stash_pick,
     input logic        [   STASH_BITS:0]                 stash_count_q,
+    input logic        [ $clog2(HARVEST_TAKE+1)-1:0]     stage_count_q,
     input logic                                          lcache_alloc_line_valid,
     input line_notice_t                                  lcache_alloc_line,
     input logic        [   INFLIGHT-1:0]                 flight_match,
@@ -251,13 +252,8 @@ module utm_alloc_checker
   logic [STASH_DEPTH-1:0] stash_live;
   logic [STASH_DEPTH-1:0] stash_fenced;
   logic                   stash_duplicate;
-  logic [            3:0] push_count;
 
   always_comb begin
-    push_count = '0;
-    for (int k = 0; k < HARVEST_TAKE; k++) begin
-      push_count += 4'(lcache_alloc_harvest_valid && lcache_alloc_harvest.valid[k]);
-    end
     for (int e = 0; e < STASH_DEPTH; e++) begin
       stash_live[e]   = stash_live_q[e];
       stash_fenced[e] = stash_live[e] && fenced_raw_q[stash_q[e].slot[SLOT_BITS-1:D_BITS]];
@@ -385,7 +381,7 @@ module utm_alloc_checker
   else $error("count change queue overflow");
 
   a_stash_bound :
-  assert property (32'(stash_count_q) + 32'(push_count) <= STASH_DEPTH)
+  assert property (32'(stash_count_q) + 32'(stage_count_q) <= STASH_DEPTH)
   else $error("stash overflow");
 
   a_stash_residency :
@@ -400,7 +396,7 @@ module utm_alloc_checker
   // Checked at every cycle rather than at the request, because the room taken
   // by a request stays held until its result or its fence notice.
   a_harvest_room :
-  assert property (32'(stash_count_q) + 32'(credit_count_q)
+  assert property (32'(stash_count_q) + 32'(stage_count_q) + 32'(credit_count_q)
                    + HARVEST_TAKE * (32'($countones(flight_valid_q))
                                      + 32'(req_valid_q && !req_handover_q)
                                      + 32'(descent_busy_q)) <= STASH_DEPTH)
@@ -423,7 +419,7 @@ module utm_alloc_checker
   else $error("harvest picked fenced block %0d", descent_block);
 
   a_full_when_fenced :
-  assert property (tree_idle && root_raw_q == '0 && stash_count_q == '0
+  assert property (tree_idle && root_raw_q == '0 && stash_count_q == '0 && stage_count_q == '0
                    && !(req_valid_q && !req_handover_q) && !descent_busy_q && flight_valid_q == '0
                    |-> alloc_order_full)
   else $error("no free slot outside fenced blocks, and FULL is low");
@@ -560,6 +556,7 @@ bind utm_alloc utm_alloc_checker u_checker (
     .stash_resident_q          (stash_resident_q),
     .stash_pick                (stash_pick),
     .stash_count_q             (stash_count_q),
+    .stage_count_q             (stage_count_q),
     .lcache_alloc_line_valid   (lcache_alloc_line_valid),
     .lcache_alloc_line         (lcache_alloc_line),
     .flight_match              (flight_match),

@@ -33,7 +33,9 @@ module utm_alloc_stash
     output logic        [STASH_DEPTH-1:0] stash_live_q,
     output logic        [STASH_DEPTH-1:0] stash_resident_q,
     output logic        [ STASH_BITS-1:0] stash_pick,
-    output logic        [   STASH_BITS:0] stash_count_q
+    output logic        [   STASH_BITS:0] stash_count_q,
+    output logic        [  TAKE_BITS-1:0] stage_count_q,
+    output stash_slot_t [HARVEST_TAKE-1:0] stage_slot_q
 );
 
   // Entries sit in fixed places. Each one knows whether its block is in the
@@ -41,55 +43,122 @@ module utm_alloc_stash
   // oldest entry when none is resident. A slot whose line was evicted is
   // kept RESERVED and handed out last, so its START pays the miss only when
   // no resident slot is left.
-  logic        [ STASH_DEPTH-1:0][STASH_DEPTH-1:0] stash_older_q;
-  logic        [ STASH_DEPTH-1:0]                  stash_fenced;
-  logic        [ STASH_DEPTH-1:0]                  stash_candidate;
-  logic        [ STASH_DEPTH-1:0]                  stash_pick_onehot;
-  logic        [ STASH_DEPTH-1:0]                  stash_taken;
-  logic        [ STASH_DEPTH-1:0]                  stash_live_d;
-  logic        [HARVEST_TAKE-1:0]                  push_valid;
-  logic        [   TAKE_BITS-1:0]                  push_count;
-  logic        [ STASH_DEPTH-1:0]                  push_onehot;
-  logic        [ STASH_DEPTH-1:0][ TAKE_BITS-1:0]  push_rank;
-  logic        [ STASH_DEPTH-1:0][SOURCE_BITS-1:0] push_source;
-  logic                                            notice_evict;
-  logic        [ STASH_DEPTH-1:0]                  notice_match;
-  logic                                            push_evicted;
 
-  assign push_valid   = lcache_alloc_harvest_valid ? lcache_alloc_harvest.valid : '0;
-  assign notice_evict = lcache_alloc_line_valid && !lcache_alloc_line.resident;
+  // --------------------------------------------------------------------------
+  // Notice stage
+  // --------------------------------------------------------------------------
+
+  // The slots of a result wait here one cycle, packed in slot order, so that
+  // the free-entry rank and the bump of their generation start from flops.
+  // A fence of their block drops them in the cycle of the notice or the next,
+  // and a line notice of either cycle sets their residency.
+  logic [      BLOCK_BITS-1:0]             stage_block_q;
+  logic                                    stage_resident_q;
+  logic [    HARVEST_TAKE-1:0]             notice_valid;
+  logic [       TAKE_BITS-1:0]             notice_count;
+  stash_slot_t [HARVEST_TAKE-1:0]          notice_slot;
+  logic                                    notice_fenced;
+  logic                                    notice_line_match;
+  logic                                    notice_load;
+
+  assign notice_fenced     = fence_drop && lcache_alloc_harvest.block == fence_block;
+  assign notice_line_match = lcache_alloc_line_valid
+                             && lcache_alloc_line.block == lcache_alloc_harvest.block;
+  assign notice_valid      = lcache_alloc_harvest_valid ? lcache_alloc_harvest.valid : '0;
+  assign notice_load       = lcache_alloc_harvest_valid;
 
   always_comb begin
-    push_count = '0;
+    logic [TAKE_BITS-1:0] rank;
+    rank        = '0;
+    notice_slot = '0;
     for (int k = 0; k < HARVEST_TAKE; k++) begin
-      push_count += TAKE_BITS'(push_valid[k]);
+      if (notice_valid[k]) begin
+        notice_slot[rank[SOURCE_BITS-1:0]].slot = {lcache_alloc_harvest.block,
+                                                   lcache_alloc_harvest.offset[k]};
+        notice_slot[rank[SOURCE_BITS-1:0]].gen  = lcache_alloc_harvest.gen[k];
+      end
+      rank += TAKE_BITS'(notice_valid[k]);
+    end
+    notice_count = notice_fenced ? '0 : rank;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_count_q <= '0;
+    end else begin
+      stage_count_q <= notice_count;
     end
   end
 
-  // free entries take the valid slots of a result in slot order
-  always_comb begin
-    logic [TAKE_BITS-1:0] free_rank;
-    logic [TAKE_BITS-1:0] valid_rank;
-    free_rank   = '0;
-    valid_rank  = '0;
-    push_onehot = '0;
-    push_rank   = '0;
-    push_source = '0;
-    for (int e = 0; e < STASH_DEPTH; e++) begin
-      if (!stash_live_q[e] && free_rank < push_count) begin
-        push_onehot[e] = 1'b1;
-        push_rank[e]   = free_rank;
-        valid_rank     = '0;
-        for (int k = 0; k < HARVEST_TAKE; k++) begin
-          if (push_valid[k]) begin
-            if (valid_rank == free_rank) push_source[e] = SOURCE_BITS'(k);
-            valid_rank += 1'b1;
-          end
-        end
-      end
-      free_rank += TAKE_BITS'(!stash_live_q[e] && free_rank < push_count);
+  always_ff @(posedge clk) begin
+    if (notice_load) begin
+      stage_block_q    <= lcache_alloc_harvest.block;
+      stage_slot_q     <= notice_slot;
+      stage_resident_q <= notice_line_match ? lcache_alloc_line.resident : 1'b1;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Push
+  // --------------------------------------------------------------------------
+
+  // The entries that take the next staged slots are chosen a cycle ahead,
+  // from the entries that stay free through this cycle, so the rank count
+  // starts from flops and never waits for a take. An entry freed by a take
+  // is chosen a cycle later. The stash room counts the slots of every result
+  // from its request on, so the entries chosen always cover the next stage.
+  logic [ STASH_DEPTH-1:0]                  target_valid_q;
+  logic [ STASH_DEPTH-1:0][SOURCE_BITS-1:0] target_rank_q;
+  logic [ STASH_DEPTH-1:0]                  free_next;
+  logic [ STASH_DEPTH-1:0][ STASH_BITS:0]   free_below;
+  logic [ STASH_DEPTH-1:0]                  push_onehot;
+  logic [ STASH_DEPTH-1:0][SOURCE_BITS-1:0] push_rank;
+  logic [HARVEST_TAKE-1:0][   GEN_BITS-1:0] stage_gen_next;
+  logic                                     stage_fenced;
+  logic                                     stage_line_match;
+  logic                                     push_resident;
+
+  always_comb begin
+    for (int e = 0; e < STASH_DEPTH; e++) begin
+      push_onehot[e] = target_valid_q[e] && TAKE_BITS'(target_rank_q[e]) < stage_count_q;
+      push_rank[e]   = target_rank_q[e];
+    end
+    free_next = ~stash_live_q & ~push_onehot;
+    for (int e = 0; e < STASH_DEPTH; e++) begin
+      free_below[e] = (STASH_BITS + 1)'($countones(free_next & STASH_DEPTH'((1 << e) - 1)));
+    end
+    for (int k = 0; k < HARVEST_TAKE; k++) begin
+      stage_gen_next[k] = stage_slot_q[k].gen + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_valid_q <= '0;
+      target_rank_q  <= '0;
+    end else begin
+      for (int e = 0; e < STASH_DEPTH; e++) begin
+        target_valid_q[e] <= free_next[e] && free_below[e] < (STASH_BITS + 1)'(HARVEST_TAKE);
+        target_rank_q[e]  <= free_below[e][SOURCE_BITS-1:0];
+      end
+    end
+  end
+
+  assign stage_fenced     = fence_drop && stage_block_q == fence_block;
+  assign stage_line_match = lcache_alloc_line_valid && lcache_alloc_line.block == stage_block_q;
+  assign push_resident    = stage_line_match ? lcache_alloc_line.resident : stage_resident_q;
+
+  // --------------------------------------------------------------------------
+  // Head
+  // --------------------------------------------------------------------------
+
+  logic [STASH_DEPTH-1:0][STASH_DEPTH-1:0] stash_older_q;
+  logic [STASH_DEPTH-1:0]                  stash_fenced;
+  logic [STASH_DEPTH-1:0]                  stash_candidate;
+  logic [STASH_DEPTH-1:0]                  stash_pick_onehot;
+  logic [STASH_DEPTH-1:0]                  stash_taken;
+  logic [STASH_DEPTH-1:0]                  stash_live_d;
+  logic [STASH_DEPTH-1:0]                  notice_match;
 
   always_comb begin
     for (int e = 0; e < STASH_DEPTH; e++) begin
@@ -99,8 +168,6 @@ module utm_alloc_stash
                         && stash_q[e].slot[SLOT_BITS-1:D_BITS] == lcache_alloc_line.block;
     end
   end
-
-  assign push_evicted = notice_evict && lcache_alloc_harvest.block == lcache_alloc_line.block;
 
   // oldest resident entry first, else the oldest entry
   always_comb begin
@@ -118,15 +185,18 @@ module utm_alloc_stash
 
   assign stash_taken  = order_alloc_stash_take ? stash_pick_onehot : '0;
   assign stash_live_d = (stash_live_q & ~stash_taken & ~stash_fenced)
-                        | (push_onehot & {STASH_DEPTH{!(fence_drop
-                                          && lcache_alloc_harvest.block == fence_block)}});
+                        | (push_onehot & {STASH_DEPTH{!stage_fenced}});
+
+  // --------------------------------------------------------------------------
+  // Entries
+  // --------------------------------------------------------------------------
 
   // Reserved slots are written with the generation of their next timer.
   always_ff @(posedge clk) begin
     for (int e = 0; e < STASH_DEPTH; e++) begin
       if (push_onehot[e]) begin
-        stash_q[e].slot <= {lcache_alloc_harvest.block, lcache_alloc_harvest.offset[push_source[e]]};
-        stash_q[e].gen  <= lcache_alloc_harvest.gen[push_source[e]] + 1'b1;
+        stash_q[e].slot <= stage_slot_q[push_rank[e]].slot;
+        stash_q[e].gen  <= stage_gen_next[push_rank[e]];
       end
     end
   end
@@ -143,14 +213,14 @@ module utm_alloc_stash
   end
 
   // A result comes from a line that holds its block, so a new entry is
-  // resident unless the eviction of that block is reported in its cycle.
+  // resident unless an eviction of that block was reported since its notice.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stash_resident_q <= '0;
     end else begin
       for (int e = 0; e < STASH_DEPTH; e++) begin
         if (push_onehot[e]) begin
-          stash_resident_q[e] <= !push_evicted;
+          stash_resident_q[e] <= push_resident;
         end else if (notice_match[e]) begin
           stash_resident_q[e] <= lcache_alloc_line.resident;
         end

@@ -69,6 +69,19 @@ class AllocBench:
         self.same_cycle_fence = None
         self.silent_fenced = False
 
+        # results held back, and released one at a time in the cycle that
+        # the window takes the last slot held, or a fence one cycle after
+        # the next result with slots
+        self.hold_results = False
+        self.release_on_last_take = False
+        self.fence_after_harvest = False
+        self.late_fence = None
+        self.next_late_fence = None
+
+        # slots the allocator has been told of, free or held, at the end of
+        # each cycle; FULL in the next cycle needs none
+        self.available_before = 0
+
     async def start(self, clock=True):
         dut = self.dut
         if clock:
@@ -106,6 +119,25 @@ class AllocBench:
         d = self.geometry.d
         occupied = sum(1 for e in self.leaf.entries.values() if e.state != FREE)
         return self.geometry.blocks * d - occupied
+
+    def held(self):
+        """RESERVED slots of unfenced blocks whose result has been sent."""
+        d = self.geometry.d
+        fenced = self.fenced | {f["block"] for f in self.fences}
+        unsent = {h["block"] * d + h["offset0"] for h in self.handovers if h["valid"]}
+        return sum(1 for slot, e in self.leaf.entries.items()
+                   if e.state == RESERVED and slot // d not in fenced and slot not in unsent)
+
+    def available(self):
+        """FREE slots whose count change has been sent, and slots held, outside
+        fenced blocks and blocks with a fence notice still to send."""
+        d = self.geometry.d
+        fenced = self.fenced | {f["block"] for f in self.fences}
+        busy = sum(1 for slot, e in self.leaf.entries.items()
+                   if e.state != FREE and slot // d not in fenced)
+        free = (self.geometry.blocks - len(fenced)) * d - busy
+        unsent = sum(c["amount"] for c in self.counts if not c["dec"] and c["block"] not in fenced)
+        return free - unsent + self.held()
 
     def notify_line(self, block):
         for line, resident_block in self.lines.items():
@@ -234,13 +266,20 @@ class AllocBench:
             harvest_ready = int(self.random.random() < self.harvest_ready_rate)
             dut.order_alloc_harvest_ready.value = harvest_ready
 
+            # a held result goes out with the take that empties the stash
+            release = not self.hold_results
+            if self.hold_results and self.release_on_last_take and self.takes_wanted \
+                    and int(dut.alloc_order_stash_valid.value) and self.held() == 1:
+                release = True
+                self.release_on_last_take = False
+
             rsp = None
             if self.deferred is not None:
                 rsp, self.deferred = self.deferred, None
-            elif self.pending and self.pending[0][0] <= cycle:
+            elif release and self.pending and (self.pending[0][0] <= cycle or self.hold_results):
                 _, block = self.pending.popleft()
                 rsp = self.execute_harvest(block)
-            elif self.handovers:
+            elif release and self.handovers:
                 rsp = self.handovers.popleft()
             elif self.return_credits and self.credits and self.random.random() < 0.25:
                 self.credits -= 1
@@ -253,6 +292,9 @@ class AllocBench:
                 self.same_cycle_fence = rsp["block"]
                 self.fenced.add(rsp["block"])
                 self.fences.appendleft(dict(block=rsp["block"], fenced=1, free_count=0))
+            if rsp is not None and rsp["valid"] and self.fence_after_harvest:
+                self.fence_after_harvest = False
+                self.next_late_fence = (cycle + 1, rsp["block"])
             dut.lcache_alloc_harvest_valid.value = int(rsp is not None)
             if rsp is not None:
                 dut.lcache_alloc_harvest.value = f.harvest_rsp.pack(**rsp)
@@ -262,6 +304,12 @@ class AllocBench:
             if count is not None:
                 dut.lcache_alloc_count.value = f.count.pack(**count)
 
+            if self.next_late_fence is not None and self.next_late_fence[0] == cycle:
+                _, block = self.next_late_fence
+                self.next_late_fence = None
+                self.late_fence = block
+                self.fenced.add(block)
+                self.fences.appendleft(dict(block=block, fenced=1, free_count=0))
             fence = self.fences.popleft() if self.fences else None
             dut.lcache_alloc_fence_valid.value = int(fence is not None)
             if fence is not None:
@@ -293,14 +341,20 @@ class AllocBench:
                     stash = f.stash.unpack(int(dut.alloc_order_stash.value))
                     self.take(cycle, stash["slot"], stash["gen"])
             dut.order_alloc_stash_take.value = take
+            available = self.available()
 
             await ReadOnly()
+            full = int(dut.alloc_order_full.value)
+            if full and self.available_before:
+                self.errors.append(f"cycle {cycle}: FULL with {self.available_before} slots "
+                                   f"free or held")
+            self.available_before = available
             if row is not None and int(dut.alloc_sweep_rd_ready.value):
                 self.sweep_rows.popleft()
                 self.sweep_reads.append((cycle, row))
             if int(dut.alloc_sweep_rd_valid.value):
                 self.sweep_answers.append((cycle, int(dut.alloc_sweep_rd_used.value)))
-            self.full_seen.append((cycle, int(dut.alloc_order_full.value)))
+            self.full_seen.append((cycle, full))
             if int(dut.alloc_order_harvest_valid.value):
                 self.harvest_asked.append(cycle)
             if int(dut.alloc_order_harvest_valid.value) and harvest_ready:

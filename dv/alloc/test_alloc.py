@@ -679,3 +679,186 @@ async def test_resident_handover_order(dut):
     assert order == evicted_slots + kept_slots[:1], \
         f"stash order {order}, expected {evicted_slots + kept_slots[:1]}"
     check(bench)
+
+
+# ----------------------------------------------------------------------------
+# Notice stage
+# ----------------------------------------------------------------------------
+
+async def settle_five_free(bench):
+    """Every slot armed but four of the last block and one of the block before
+    it, which all reach the stash. Returns the five free slots."""
+    geometry = bench.geometry
+    d = geometry.d
+    last, before = geometry.blocks - 1, geometry.blocks - 2
+    free = [last * d + offset for offset in range(HARVEST_TAKE)] + [before * d]
+    for slot in range(geometry.blocks * d):
+        if slot not in free:
+            bench.occupy(slot, gen=3)
+    await wait_for(bench, lambda: not bench.counts, limit=geometry.blocks * d + 1000)
+    await wait_for(bench, lambda: bench.held() == len(free) and bench.credits == HANDOVER_MAX)
+    await quiet(bench, 30)
+    assert int(dut_value(bench, "root_count_q")) == 0
+    return free
+
+
+def dut_value(bench, name):
+    return int(getattr(bench.dut, name).value)
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_stage_meets_last_take(dut):
+    """A harvest result, then a handed-over slot, arrive in the cycle a START
+    takes the last slot held. FULL stays low while the new slot waits, and the
+    slot is handed out next with its generation bumped."""
+    bench = await started(dut, seed=31)
+    d = bench.geometry.d
+    free = await settle_five_free(bench)
+
+    # a STOP frees one slot, whose harvest is held until the last take
+    victim = (bench.geometry.blocks - 3) * d + 1
+    bench.hold_results = True
+    bench.stop(victim)
+    await wait_for(bench, lambda: bench.pending)
+    bench.release_on_last_take = True
+    bench.takes_wanted = len(free)
+    await wait_for(bench, lambda: not bench.takes_wanted, limit=400)
+    assert not bench.release_on_last_take, "the harvest result did not meet the last take"
+
+    # a second descent may have asked for the same block, which finds nothing
+    bench.hold_results = False
+    await wait_for(bench, lambda: not bench.pending and not bench.counts, limit=100)
+    bench.takes_wanted = 1
+    await wait_for(bench, lambda: not bench.takes_wanted, limit=100)
+    assert bench.taken[-1][1] == victim and bench.taken[-1][2] == 4, \
+        f"harvested slot handed out as {bench.taken[-1]}"
+    await cycles(bench, 20)
+    assert dut_value(bench, "alloc_order_full") == 1, "FULL not raised with nothing free"
+
+    # a STOP frees one more slot for the stash, and a STOP of another hands
+    # its own slot over in the cycle that this one is taken
+    spare = (bench.geometry.blocks - 3) * d + 2
+    bench.stop(spare)
+    await wait_for(bench, lambda: bench.held() == 1 and not bench.counts)
+    await quiet(bench, 20)
+    handed = (bench.geometry.blocks - 3) * d
+    bench.hold_results = True
+    bench.hand_over(handed)
+    bench.release_on_last_take = True
+    bench.takes_wanted = 1
+    await wait_for(bench, lambda: not bench.handovers, limit=100)
+    assert not bench.release_on_last_take, "the handover did not meet the last take"
+    bench.hold_results = False
+    assert bench.taken[-1][1] == spare
+    bench.takes_wanted = 1
+    await wait_for(bench, lambda: not bench.takes_wanted, limit=100)
+    assert bench.taken[-1][1] == handed and bench.taken[-1][2] == 4, \
+        f"handed-over slot handed out as {bench.taken[-1]}"
+    await cycles(bench, 20)
+    assert dut_value(bench, "alloc_order_full") == 1
+    check(bench)
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_stage_meets_fence(dut):
+    """A fence notice arrives one cycle after a harvest result of its block, and
+    again one cycle after a handed-over slot of its block, while both wait to
+    enter the stash. Neither is handed out, and every other slot held is."""
+    bench = await started(dut, seed=32)
+    d = bench.geometry.d
+    await wait_for(bench, lambda: int(dut.alloc_order_stash_valid.value) == 1)
+    await quiet(bench, 30)
+
+    bench.fence_after_harvest = True
+    bench.take_rate = 1.0
+    for _ in range(400):
+        if not bench.fence_after_harvest:
+            break
+        await cycles(bench, 1)
+        live = [slot for _, slot, _ in bench.taken
+                if bench.leaf.entry(slot).state == ARMED and slot // d not in bench.fenced]
+        if live and bench.random.random() < 0.2:
+            bench.stop(bench.random.choice(live))
+    assert not bench.fence_after_harvest, "no harvest result met the fence"
+    await cycles(bench, 4)
+    harvested = bench.late_fence
+    assert harvested is not None
+
+    # a handed-over slot of another block meets its fence in the same way
+    bench.take_rate = 0.0
+    await quiet(bench)
+    target = next(b for b in range(bench.geometry.blocks - 1, -1, -1)
+                  if b not in bench.fenced
+                  and any(bench.leaf.entry(s).state == ARMED for _, s, _ in bench.taken
+                          if s // d == b))
+    handed = next(s for _, s, _ in bench.taken
+                  if s // d == target and bench.leaf.entry(s).state == ARMED)
+    await wait_for(bench, lambda: bench.credits > 0)
+    bench.harvest_ready_rate = 0.0
+    await wait_for(bench, lambda: not bench.pending)
+    bench.fence_after_harvest = True
+    bench.hand_over(handed)
+    await wait_for(bench, lambda: not bench.handovers and bench.next_late_fence is None
+                   and not bench.fences, limit=100)
+    assert bench.late_fence == target
+
+    bench.harvest_ready_rate = 1.0
+    bench.take_rate = 1.0
+    await cycles(bench, 300)
+    bench.take_rate = 0.0
+    await quiet(bench)
+    for block in (harvested, target):
+        fenced_at = bench.fence_cycle[block]
+        late = [(c, slot) for c, slot, _ in bench.taken if slot // d == block and c > fenced_at]
+        assert not late, f"slots of block {block}, fenced behind its result, taken: {late}"
+    bench.take_rate = 1.0
+    bench.harvest_ready_rate = 0.0
+    await cycles(bench, 60)
+    assert bench.held() == 0, "slots of unfenced blocks held but never handed out"
+    check(bench)
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_stage_at_stash_limit(dut):
+    """Three harvest results and four handed-over slots arrive back to back and
+    fill the stash to its depth. Nothing more is asked for, nothing is dropped,
+    and each slot is handed out once with its generation bumped."""
+    bench = await started(dut, seed=33)
+    geometry = bench.geometry
+    d = geometry.d
+    handed = [(geometry.blocks - 1) * d + offset for offset in range(HANDOVER_MAX)]
+    for slot in handed:
+        bench.occupy(slot, gen=20)
+    record = []
+    cocotb.start_soon(watch_stash(bench, record))
+    bench.hold_results = True
+    await wait_for(bench, lambda: not bench.counts)
+    await wait_for(bench, lambda: bench.credits == HANDOVER_MAX
+                   and len(bench.pending) == (STASH_DEPTH - HANDOVER_MAX) // HARVEST_TAKE)
+    await cycles(bench, 30)
+    assert len(bench.pending) == (STASH_DEPTH - HANDOVER_MAX) // HARVEST_TAKE
+
+    for slot in handed:
+        bench.hand_over(slot)
+    bench.hold_results = False
+    await wait_for(bench, lambda: not bench.pending and not bench.handovers, limit=100)
+    await cycles(bench, 30)
+    held = bench.held()
+    assert held == STASH_DEPTH, f"{held} slots held"
+    assert dut_value(bench, "alloc_order_harvest_valid") == 0, "request beyond the stash room"
+
+    # empty the stash with no refill
+    bench.harvest_ready_rate = 0.0
+    bench.takes_wanted = held
+    await wait_for(bench, lambda: not bench.takes_wanted, limit=400)
+    await wait_for(bench, lambda: not bench.pending)
+    bench.take_rate = 1.0
+    await cycles(bench, 40)
+    bench.take_rate = 0.0
+    assert not record, "\n".join(record[:10])
+    assert bench.held() == 0
+    assert set(handed) <= {slot for _, slot, _ in bench.taken}
+    for _, slot, gen in bench.taken:
+        if slot in handed:
+            assert gen == 21, f"slot {slot} handed out with generation {gen}, expected 21"
+    check(bench)
