@@ -174,16 +174,17 @@ Targets missed:
   ticks. The lateness bound of the interface specification, which grows with
   the backlog, held in both. The requirement sets the 2-tick figure at half
   load only.
-- Synthesis of the default build shows a -676 ps worst path before repair
-  at 243 endpoints, every one in the allocator's slot stash. The path runs
-  from the leaf cache's harvest notice register through the residency order
-  of a new slot against every slot held, into the stash registers, in one
-  cycle. The layout estimate meets the clock with 2 ps to spare. The window,
-  whose free-entry search, dependency and issue paths failed before, has no
-  failing path (the repair of the last release, with a two-entry issue
-  buffer, now lands). The stash needs a register stage for the notice, which
-  moves the moment a harvest stops counting as in flight and so the FULL
-  rule, and was not made in this release.
+- Synthesis of the default build (`make synth`) shows a worst path of -340
+  ps before repair at 408 endpoints, in the ingress quota counters (130),
+  the leaf cache's stage-0 and MSHR paths (143), the root's prefetch walk
+  (117) and the window's issue buffer (18). The layout estimate meets the
+  clock with 26 ps to spare. No failing path starts or ends in the
+  allocator, whose harvest notice now waits one cycle in a stage of its own
+  (Uglich-TMU Unit Interfaces, section 3.4). The paths outside the allocator
+  moved by hundreds of endpoints between runs of nearly the same RTL: one
+  run before the last change to the notice stage failed at 5 endpoints only,
+  2 of them in the window's dependency match at -37 ps on a path from the
+  stash head.
 - The layout build missed hold by 4.9 ps at 16 endpoints after routing, on
   an earlier release. It has not been run again.
 - The leaf cache alone takes 16.9 cycles per miss end to end on all-miss
@@ -229,10 +230,13 @@ Weaknesses found and not fixed:
   slots take stash room that harvests of resident blocks could use.
 - The proofs are bounded. abc pdr closed none in 10 minutes, and k-induction
   failed its induction step on the window (a_sweep_done_once) and on the
-  allocator (a_counts). Three proof properties have no concurrent SVA in the
+  allocator (a_counts). Four proof properties have no concurrent SVA in the
   bound checkers: the window's a_not_lost and the allocator's
-  a_stash_reserved and a_progress. The allocator's a_full is there in part
-  (a_full_empty).
+  a_stash_reserved, a_reserved_kept and a_progress. The allocator's a_full
+  is there in part (a_full_empty). At depth 16 the allocator proof cannot
+  fill the 16 slots of its heap, so a_full never meets a heap with no FREE
+  entry. FULL against a slot in the stash's notice stage is covered by the
+  allocator's unit tests (test_stage_meets_last_take).
 - `make coverage` is not part of CI, because its Verilator builds of the
   top level took over an hour on this machine. Its figures come from a
   partial run of the unit benches (all but the root bench) and the d4l2
