@@ -208,8 +208,20 @@ Faults found and not fixed:
 - A rule that held the allocator to one HARVEST in flight after a returned
   handover credit raised the 90%-hit throughput (3.42 cycles at seed 1), but
   with it a START was answered FULL while a slot was free (test-top-d4l2,
-  RandomTraffic, seeds 1 and 2), so it was taken back. The way the rule let
-  FULL through was not found.
+  RandomTraffic, seeds 1 and 2), so it was taken back. The same failure
+  comes without the rule: RandomTraffic at seed 2 fails on the release
+  before the staged harvest notice with a START accepted at cycle 4959 and
+  answered FULL while the model held at most 15 of 16 slots live. In the
+  cycles around it the heap is full, no FREE count changes, four handover
+  credits are out, and slots come back only through STOPs that hand them
+  over. The slot missing from the model's live set is not in the stash while
+  FULL is high. Its cause was not found, and the rule was not landed again.
+  With the staged notice, RandomTraffic at seed 2 fails on another check
+  instead: a START accepted at cycle 2863, when the model held 16 live
+  timers and no STOP pending, took at cycle 2954 a slot that a STOP had just
+  handed over. The model counts only the STOPs pending at the START's
+  acceptance. Whether that STOP was accepted after the START was not
+  checked. Seeds 1 and 3 pass.
 
 Weaknesses found and not fixed:
 
