@@ -193,8 +193,8 @@ notice, so they can be offered from the second cycle after it. The HARVEST
 stops counting as in flight, or the handover credit as out, in the cycle of
 the notice, and its slots count as held from the next cycle on, first in the
 stage and then in the stash. A line notice of the result's cycle or of the
-next one sets the residency of its slots. ``alloc_order_full`` is registered
-and high exactly while all of the following hold:
+next one sets the residency of its slots. ``alloc_order_full`` is driven
+from registers only and is high exactly while all of the following hold:
 
 - the stash and its notice stage hold no slot,
 - the free-count root is zero,
