@@ -1121,7 +1121,11 @@ a_sweep_answer         a sweep read is answered two     a_sweep_rd_answer       
 a_full                 FULL only with no free slot      a_full                       depths 16, 12,
                        outside fenced blocks and an                                  21
                        empty stash
-a_stash_room           the stash never overflows        a_stash_bound                proved
+a_stash_room           the stash and its notice stage   a_stash_bound                depths 16, 12,
+                       never overflow                                                21
+a_reserved_kept        every RESERVED slot of an        a_reserved_kept              depths 16, 12,
+                       unfenced block is in the stash                                21
+                       or its notice stage
 a_stash_residency      residency of each stash slot     a_stash_residency            proved
                        follows the line notices
 a_stash_resident_first a resident slot is offered ahead a_stash_resident_first       depths 16, 12,

@@ -272,8 +272,20 @@ Faults found and not fixed:
 - A rule that held the allocator to one HARVEST in flight after a returned
   handover credit raised the 90%-hit throughput (3.42 cycles at seed 1), but
   with it a START was answered FULL while a slot was free (test-top-d4l2,
-  RandomTraffic, seeds 1 and 2), so it was taken back. The way the rule let
-  FULL through was not found.
+  RandomTraffic, seeds 1 and 2), so it was taken back. The same failure
+  comes without the rule: RandomTraffic at seed 2 fails on the release
+  before the staged harvest notice with a START accepted at cycle 4959 and
+  answered FULL while the model held at most 15 of 16 slots live. In the
+  cycles around it the heap is full, no FREE count changes, four handover
+  credits are out, and slots come back only through STOPs that hand them
+  over. The slot missing from the model's live set is not in the stash while
+  FULL is high. Its cause was not found, and the rule was not landed again.
+  With the staged notice, RandomTraffic at seed 2 fails on another check
+  instead: a START accepted at cycle 2863, when the model held 16 live
+  timers and no STOP pending, took at cycle 2954 a slot that a STOP had just
+  handed over. The model counts only the STOPs pending at the START's
+  acceptance. Whether that STOP was accepted after the START was not
+  checked. Seeds 1 and 3 pass.
 
 Weaknesses found and not fixed:
 
@@ -306,16 +318,21 @@ Weaknesses found and not fixed:
 - A slot that a STOP handed over stays in the stash after its block leaves
   the leaf cache, and is handed out only when no resident slot is left. Such
   slots take stash room that harvests of resident blocks could use.
-- 18 of the 31 proof properties are proved only to a bound. They are the
+- 20 of the 32 proof properties are proved only to a bound. They are the
   window's a_block_order, a_retry_alone, a_open_once, a_cpl_once,
   a_not_lost, a_cpl_progress, a_retire_once, a_marker_once, a_sweep_max and
   a_sweep_done_once at depth 10, and the allocator's a_stash_unique,
   a_stash_reserved, a_counts, a_root, a_full, a_stash_resident_first,
-  a_stash_offer and a_progress at depths 16, 12 (with fence notices) and 21
-  (stash residency order). abc pdr left them undecided in 10 minutes, and
-  k-induction failed its induction step on the window's a_cpl_once and on
-  the allocator's a_counts and a_root. The other 13 are proved by abc pdr
-  (`doc/test_plan.rst`, section 9).
+  a_stash_offer, a_progress, a_stash_room and a_reserved_kept at depths
+  16, 12 (with fence notices) and 21 (stash residency order). abc pdr left
+  them undecided in 10 minutes (a_stash_room, which now counts the harvest
+  notice stage, in 15 minutes alone), and k-induction failed its induction
+  step on the window's a_cpl_once and on the allocator's a_counts and
+  a_root. The other 12 are proved by abc pdr (`doc/test_plan.rst`, section
+  9). At depth 16 the allocator proof cannot fill the 16
+  slots of its heap, so a_full never meets a heap with no FREE entry. FULL
+  against a slot in the notice stage is covered by the allocator's unit
+  tests (test_stage_meets_last_take).
 - `make coverage` is not part of CI, because its Verilator builds of the
   top level took over an hour on this machine. Its figures come from a
   partial run of the unit benches (all but the root bench) and the d4l2
