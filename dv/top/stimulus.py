@@ -270,6 +270,11 @@ class LiveTraffic:
         hot = self.random.random() < self.hot_shares.get(opcode, 0.0)
         return opcode, hot
 
+    def _reaim(self, card):
+        """A hot card held too long goes to any live timer."""
+        self.reaimed += 1
+        return card[0], False
+
     def _eligible(self, timer, port):
         state = self.flight.get(timer.handle)
         if state is not None and (state[2] or state[0] != port):
@@ -375,8 +380,7 @@ class LiveTraffic:
                 self.held += 1
                 self.waited += 1
                 if self.card[1] and self.waited >= self.HOLD_LIMIT:
-                    self.card = (self.card[0], False)
-                    self.reaimed += 1
+                    self.card = self._reaim(self.card)
                 elif self.waited >= self.STALL_LIMIT:
                     self.card = (fmt.START, False)
                     self.replaced += 1

@@ -91,7 +91,7 @@ def throughput(bench, name, window, traffic, cycles_target):
     operations = leaf_operations(window)
     condition(bench, f"hit rate {hit_rate(window):.1f}%: {reads} block reads against "
                      f"{operations} leaf operations of commands, a card held {traffic.held} "
-                     f"cycles, {traffic.reaimed} hot cards aimed at any timer, "
+                     f"cycles, {traffic.reaimed} hot cards aimed again, "
                      f"{traffic.replaced} held cards replaced by a START")
     condition(bench, memory_conditions(bench))
 
@@ -507,42 +507,86 @@ class ResidentHotBlocks(HotBlocks):
         for group in self.groups():
             yield from group
 
+    def held_timers(self):
+        return list(self._timers(self.resident))
+
+
+WIDE = "wide"
+
 
 class SteeredTraffic(LiveTraffic):
     """The 40/30/30 traffic with its STOPs and RESTARTs aimed at blocks that
-    the cache holds. A RESTART is aimed at any live timer instead whenever
-    the block reads since the window opened, with those of cold RESTARTs
-    still in flight, fall short of the miss share of the commands offered
-    since then, so that the window runs at the hit rate that the target
-    names whatever the seed."""
+    the cache holds, and some RESTARTs aimed at any live timer, so that the
+    window runs at the hit rate that the target names whatever the seed.
+
+    The cold RESTARTs are planned over the rest of the window. The reads
+    still to come are forecast as one for each cold card in flight, and
+    for every other command in flight or still to be offered, the reads per
+    command of the other commands answered so far, whose misses include the
+    held blocks that cold fills evict. Whatever the forecast leaves short of
+    the miss share is spread over the RESTARTs still to be dealt. A hot card
+    that finds no target for HOLD_LIMIT cycles goes to any block that the
+    bench takes as held, the way left for fills included, and after twice
+    that to any live timer."""
+
+    HOLD_LIMIT = 16
 
     def __init__(self, bench, durations, miss_share):
         self.resident = ResidentHotBlocks(bench, bench.geo.cache_blocks)
         super().__init__(bench, durations, hot=self.resident, hot_shares=(1.0, 1.0))
         self.miss_share = miss_share
         self.offered = 0
-        self.base = (0, 0)
-        self.steered = False
+        self.base = None
         self.cold = 0
+        self.cold_reaimed = 0
+        self.widened = 0
         self.cold_flight = set()
+        self.cold_answered = 0
+        self.hot_answered = 0
+
+    def _cold_share(self):
+        """Chance that the next RESTART is aimed at any live timer."""
+        window = self.window
+        if self.base is None:
+            if window is None or window.start_cycle is None:
+                return 0.0
+            self.base = (self.resident.reads, self.offered)
+            self.cold_answered = self.hot_answered = 0
+        reads = self.resident.reads - self.base[0]
+        offered = self.offered - self.base[1]
+        rate = self.miss_share / 2
+        if self.hot_answered >= 64:
+            rate = max(0.0, reads - self.cold_answered) / self.hot_answered
+        remaining = max(window.commands - offered, 1)
+        hot_flight = len(self.sent) - len(self.cold_flight)
+        forecast = reads + len(self.cold_flight) + rate * (hot_flight + remaining)
+        short = self.miss_share * (offered + remaining) - forecast
+        restarts = remaining * self.shares[0] / sum(self.shares)
+        return min(max(short / max(restarts, 1.0), 0.0), 1.0)
 
     def _deal(self):
         opcode, hot = super()._deal()
-        window = self.window
-        if not self.steered and window is not None and window.start_cycle is not None:
-            self.base = (self.resident.reads, self.offered)
-            self.steered = True
-        # a cold RESTART still in flight will read its block
-        reads = self.resident.reads - self.base[0] + len(self.cold_flight)
-        offered = self.offered - self.base[1]
-        if opcode == fmt.RESTART and reads < self.miss_share * (offered + 1):
+        if opcode == fmt.RESTART and self.random.random() < self._cold_share():
+            self.cold += 1
             return opcode, False
         return opcode, hot
+
+    def _reaim(self, card):
+        opcode, hot = card
+        if hot != WIDE:
+            self.widened += 1
+            self.reaimed += 1
+            return opcode, WIDE
+        if self.waited < 2 * self.HOLD_LIMIT:
+            return card
+        self.cold_reaimed += 1
+        return opcode, False
 
     def _target(self, hot, port):
         if not hot:
             return super()._target(hot, port)
-        for group in self.resident.groups():
+        groups = self.resident.groups() if hot != WIDE else [self.resident.held_timers()]
+        for group in groups:
             timers = [timer for timer in group if self._eligible(timer, port)]
             if timers:
                 return self.random.choice(timers)
@@ -551,13 +595,18 @@ class SteeredTraffic(LiveTraffic):
     def _send(self, port, card):
         sent = super()._send(port, card)
         self.offered += int(sent)
-        if sent and card == (fmt.RESTART, False):
-            self.cold += 1
+        if sent and card[0] != fmt.START and not card[1]:
             self.cold_flight.add((port, self.bench.cookie))
         return sent
 
     def _answered(self, port, cmd, rsp, accepted, cycle):
-        self.cold_flight.discard((port, cmd.cookie))
+        key = (port, cmd.cookie)
+        if key in self.sent and self.base is not None:
+            if key in self.cold_flight:
+                self.cold_answered += 1
+            else:
+                self.hot_answered += 1
+        self.cold_flight.discard(key)
         super()._answered(port, cmd, rsp, accepted, cycle)
 
 
@@ -585,11 +634,16 @@ class ThroughputHits(PerfTest):
         traffic.resident.close()
         throughput(bench, "command throughput, 90% hits", window, traffic, 4)
         rate = hit_rate(window)
-        bench.check(abs(rate - 100.0 * (1.0 - MISS_SHARE)) <= 1.0,
-                    f"hit rate {rate:.1f}% is more than one point from "
-                    f"{100.0 * (1.0 - MISS_SHARE):.0f}%, so the figure is not the target's")
-        condition(bench, f"{traffic.cold} RESTARTs aimed at any live timer to hold the hit rate")
+        aim = 100.0 * (1.0 - MISS_SHARE)
+        steered = abs(rate - aim) <= 1.0
+        record(bench, "  hit rate of the window", rate, "%", f"{aim:.0f}% within one point",
+               steered)
+        condition(bench, f"{traffic.cold} RESTARTs and {traffic.cold_reaimed} held cards aimed "
+                         f"at any live timer, {traffic.widened} held cards aimed at any held "
+                         f"block, to hold the hit rate")
         probe_report(bench, window)
+        bench.check(steered, f"hit rate {rate:.1f}% is more than one point from {aim:.0f}%, "
+                             f"so the figure is not the target's")
         await bench.quiesce(consume=False, limit=600_000)
 
 
