@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer as SimTimer
 
 from bench import OKAY, RING_REGION, RING_SPAN, SLVERR
 from env import UtmTest
-from stimulus import LiveTraffic, Mix, Traffic
+from stimulus import LiveTraffic, Mix, Traffic, start_many
 from utm_model import formats as fmt
 
 LONG = 1_000_000
@@ -678,6 +678,154 @@ class GateFullStart(UtmTest):
         if rsp is not None and rsp.status == fmt.OK:
             ended.append(bench.model.timers[rsp.handle])
         await wait_ended(bench, ended, 100_000, "the near timer and the START")
+        await bench.quiesce()
+
+
+# ----------------------------------------------------------------------------
+# Inserts around the tick of a due timer
+# ----------------------------------------------------------------------------
+
+GATE_PRESCALES = (1, 2, 3)
+GATE_DURATIONS = (0, 1)
+# cycles from the due timer's RESTART to its deadline
+GATE_LEAD = 400
+
+
+def gate_offsets(prescale):
+    """Send cycles around the tick that brings now to T, from two ticks and
+    a cycle before it to one tick after it."""
+    return range(-2 * prescale - 1, prescale + 1)
+
+
+def full_block_timer(bench):
+    """A live timer of a block with every slot live, so that a START lands
+    in another block."""
+    full = [timers for block, timers in sorted(by_block(bench).items())
+            if len(timers) == bench.geo.d]
+    return bench.random.choice(full)[0] if full else None
+
+
+def cold_timer(bench, avoid):
+    """A live timer of a block that the cache does not hold."""
+    held = set(bench.cached_lines())
+    choices = [timers[-1] for block, timers in sorted(by_block(bench).items())
+               if block not in held and block != avoid]
+    return bench.random.choice(choices) if choices else None
+
+
+async def root_deadline(bench, timer, limit=4000):
+    """Deadline of the timer once the root shows it. The deadline is fixed
+    in some cycle between acceptance and response, so the model knows it
+    only as a range, and the sweep needs the exact tick. The root can still
+    show the timer's old deadline for a few cycles after the response."""
+    start = bench.cycle
+    while bench.cycle - start < limit:
+        slot = await bench.read_ok(fmt.REG_ROOT_SLOT)
+        if slot >> 31 and slot & 0xFFFFF == timer.slot:
+            deadline = await bench.read_ok(fmt.REG_ROOT_DL)
+            if fmt.serial_diff(deadline, timer.dl_lo) >= 0 \
+                    and fmt.serial_diff(timer.dl_hi, deadline) >= 0:
+                return deadline
+    bench.fail(f"the root did not show timer {timer.handle:#010x} with a deadline from "
+               f"{timer.dl_lo:#x} to {timer.dl_hi:#x} within {limit} cycles")
+
+
+async def gate_run(bench, prescale, opcode, duration, offset, parity, events):
+    """One insert sent offset cycles from the latest cycle at which the tick
+    that brings now to the due timer's deadline T can fall. Returns the
+    acceptance cycle from that cycle and the deadline of the insert's event
+    minus T."""
+    due = full_block_timer(bench)
+    bench.check(due is not None, "no full block left for the due timer")
+    await bench.expect(0, fmt.RESTART, fmt.OK, due.owner, due.handle,
+                       GATE_LEAD // prescale + parity)
+    deadline = await root_deadline(bench, due)
+    target = None
+    if opcode == fmt.RESTART:
+        target = cold_timer(bench, block_of(bench, due))
+        bench.check(target is not None, "no block outside the cache for the RESTART")
+
+    tick = bench.time.cycle_reaching(deadline)
+    bench.check(tick + offset > bench.cycle + 2, f"prescale {prescale}: the due timer was "
+                                                 f"set up after the send cycle")
+    while bench.cycle < tick + offset - 1:
+        await RisingEdge(bench.dut.clk)
+    if target is None:
+        cmd = bench.send(1, fmt.START, 1, 0, duration, 0x2A5)
+    else:
+        cmd = bench.send(1, fmt.RESTART, target.owner, target.handle, duration)
+    key = (1, cmd.cookie)
+    while key not in bench.answers:
+        bench.check(bench.cycle - tick < 20_000, "no answer to the insert")
+        await RisingEdge(bench.dut.clk)
+    rsp, accepted, _ = bench.answers.pop(key)
+    bench.check(rsp.status == fmt.OK, f"{fmt.OPCODE_NAMES[opcode]} of duration {duration} "
+                                      f"answered {fmt.STATUS_NAMES.get(rsp.status)}")
+    insert = bench.model.timers[rsp.handle]
+    await wait_ended(bench, [due, insert], 40_000, "the due timer and the insert")
+
+    bench.check(due.state == "fired" and insert.state == "fired",
+                f"due timer {due.state}, insert {insert.state}")
+    first, first_cycle = events[insert.handle]
+    later, later_cycle = events[due.handle]
+    distance = fmt.serial_diff(first.deadline, later.deadline)
+    if distance < 0:
+        bench.check(first_cycle < later_cycle,
+                    f"prescale {prescale}: {fmt.OPCODE_NAMES[opcode]} of duration {duration} "
+                    f"accepted {accepted - tick} cycles from the tick of {deadline:#x}: event "
+                    f"of deadline {first.deadline:#x} written at cycle {first_cycle}, after "
+                    f"the event of {later.deadline:#x} at {later_cycle}")
+    await bench.consume_all()
+
+    # refill the slot that the due timer left, to keep full blocks
+    await start_many(bench, 1, owner=0, duration=LONG)
+    return accepted - tick, distance
+
+
+@pyuvm.test()
+class GateSweepAtTick(UtmTest):
+    """A START, and a RESTART of a timer in a block that the cache does not
+    hold, of duration 0 or 1, sent in each cycle around the tick that makes
+    another timer due, at PRESCALE 1, 2 and 3. An insert of an earlier
+    deadline must have its event written first (R27)."""
+
+    watchdog_cycles = 1_000_000
+
+    async def body(self, bench):
+        await bench.bring_up(prescale=16, owners=[0, 1], quota=1024, ring_log2=10)
+        await start_many(bench, 960, owner=0, duration=LONG)
+        events = {}
+
+        def expired(owner, event, cycle):
+            if event.status == fmt.EXPIRED:
+                events[event.handle] = (event, cycle)
+
+        bench.event_listeners.append(expired)
+        runs = 0
+        for prescale in GATE_PRESCALES:
+            await bench.set_prescale(prescale)
+            # The tick is known to a few cycles and the deadline is fixed a
+            # few cycles after acceptance, so a first run finds the shift.
+            accepted, distance = await gate_run(bench, prescale, fmt.START, 0, 0, 0, events)
+            shift = distance * prescale - accepted
+            for opcode in (fmt.START, fmt.RESTART):
+                seen = []
+                for duration in GATE_DURATIONS:
+                    for offset in gate_offsets(prescale):
+                        accepted, distance = await gate_run(bench, prescale, opcode, duration,
+                                                            offset - shift, runs % 2, events)
+                        seen.append((duration, accepted + shift, distance))
+                        runs += 1
+                name = fmt.OPCODE_NAMES[opcode]
+                report(bench, f"GateSweepAtTick prescale {prescale} {name}, shift {shift}: "
+                              f"(duration, acceptance from the tick, deadline minus T) {seen}")
+                # the case of R27: fixed in the tick before T, due a tick earlier
+                for wanted in (-1, 0):
+                    bench.check(any(distance == wanted for duration, _, distance in seen
+                                    if duration == 0),
+                                f"prescale {prescale}: no {name} of duration 0 got a deadline "
+                                f"{wanted} ticks from T")
+        await bench.set_prescale(16)
         await bench.quiesce()
 
 

@@ -127,6 +127,10 @@ $(eval $(call cocotb_test,top-measure-expiry-races,utm_top,dv/top,test_expiry,dv
 test-top-measure-expiry-races: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-expiry-races: export COCOTB_TEST_FILTER = FlushParkedExpire|FenceClearParkedExpire|ResetParkedExpires|GateFullStart
 
+$(eval $(call cocotb_test,top-measure-gate,utm_top,dv/top,test_expiry,dv/top/sim_measure.f,,))
+test-top-measure-gate: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-gate: export COCOTB_TEST_FILTER = GateSweepAtTick
+
 $(eval $(call cocotb_test,top-measure-expiry-load,utm_top,dv/top,test_expiry,dv/top/sim_measure.f,,))
 test-top-measure-expiry-load: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-expiry-load: export COCOTB_TEST_FILTER = SaturationTimeliness
