@@ -311,15 +311,27 @@ the ports, so they count as misses. The window also counts the cycles in
 which a port was ready and no port was offered a command, which shows
 whether the generator kept up.
 
-ThroughputHits steers its traffic to the hit rate of the target. The bench
+ThroughputHits steers its traffic to the hit rate of the target. The hit
+rate is the bench's own count of block reads on the memory port, as above,
+because the specification gives the design no hit statistics. The bench
 takes a block as held in the cache from its read on the memory port until
 its writeback, keeping the latest CACHE_BLOCKS reads only, because a clean
-victim leaves without a write. STOPs and RESTARTs go to timers of three
-held blocks, those where the latest STARTs landed first, so that the fourth
-way takes the fills. A RESTART goes to any live timer instead while the
-block reads of the window, with those of such RESTARTs still in flight, are
-below 10% of the commands offered in it. The test fails when the window
-ends more than one point away from 90% hits.
+victim leaves without a write. STOPs and RESTARTs go to timers of three held
+blocks, those where the latest STARTs landed first, so that the fourth way
+takes the fills. A card that finds no target there for 16 cycles goes to a
+timer of any held block, the fourth included, and after 32 cycles to any
+live timer.
+
+Some RESTARTs are aimed at any live timer instead, and these cold RESTARTs
+are planned over the rest of the window. The reads still to come are
+forecast as one for each cold card in flight and, for every other command
+in flight or still to be offered, as many as the other answered commands of
+the window caused per command. That rate takes in the misses on held blocks
+that a cold fill evicts, the misses of STARTs and the reads of slot
+harvests, none of which the bench controls. What the forecast leaves short
+of 10% of the window's commands is spread over the RESTARTs still to be
+dealt, each of which goes cold with that chance. The test fails when the
+window ends more than one point away from 90% hits.
 
 4.2 Conditions
 --------------
@@ -371,12 +383,13 @@ below, from ``make ci``. In that run every STOP and RESTART of the
 throughput windows was answered OK, and the memory answered every read in
 200 or 201 cycles. The start latency and burst figures come from
 test-top-measure-burst and the pop loop from test-top-measure-pop-loop, at
-seed 1 in the same run.
+seed 1 in the same run. The figure at 90% hits comes from a later run of
+ThroughputHits alone with the planned steering of section 4.1.
 
 =================================== ======================== ====================== =========
 Measure                             Result                   Target                 State
 =================================== ======================== ====================== =========
-command throughput, 90% hits        3.82 cycles (100.6 M/s)  4 cycles (96 M/s)      met
+command throughput, 90% hits        3.84 cycles (99.9 M/s)   4 cycles (96 M/s)      met
 command throughput, random handles  15.30 cycles (25.1 M/s)  16 cycles (24 M/s)     met
 start latency at 10% fill           9.00 cycles              reference
 start latency at 95% fill           9.00 cycles              11.2 cycles (1.25x)    met
@@ -388,35 +401,36 @@ latest lateness                     2.49 ticks               2 ticks            
 pop loop on a cache hit             30 cycles                48 cycles (budget)     met
 =================================== ======================== ====================== =========
 
-The hit window ran at 153 block reads against 1,500 leaf operations (89.8%
-hits), and 45 of its RESTARTs went to any live timer. Of the 1,007 EXPIREs
-while the timeliness traffic ran, 786 missed the leaf cache. There were
-1,002 pops, 863 of them beside another of the same deadline, and the walk
-sent 1,257 prefetches. The first event of the burst was written 208 cycles
-after its deadline and the last 27,482 cycles after it.
+The hit window ran at 146 block reads against 1,500 leaf operations (90.3%
+hits). Of the timeliness run, 786 of the 1,007 EXPIREs missed the leaf
+cache. There were 1,002 pops, 863 of them beside another of the same
+deadline, and the walk sent 1,257 prefetches. The first event of the burst
+was written 208 cycles after its deadline and the last 27,482 cycles after
+it.
 
-The table that follows was measured on the RTL of the last release, before
-the expiry pipeline and back-to-back changes, and is kept for comparison.
+The figures of ThroughputHits at three seeds are listed below, each from
+``make test-top-measure-perf SEED=N COCOTB_TEST_FILTER=ThroughputHits``.
+The cold cards are the RESTARTs planned cold and the held cards sent to any
+live timer.
 
-The figures at the three seeds are listed below. The hit figures come from
-ThroughputHits alone and the timeliness figures from RandomHandles alone,
-each with ``make test-top-measure-perf SEED=N``.
+==== ======================== ========= ===== ===== =========== ==============
+Seed Throughput at 90% hits   Hit rate  Block Cold  Stash empty Waiting STARTs
+                                        reads cards (cycles)    (mean entries)
+==== ======================== ========= ===== ===== =========== ==============
+1    3.84 cycles (99.9 M/s)   90.3%     146   49    5,017       23.4
+2    3.39 cycles (113.4 M/s)  89.7%     154   52    2,951       7.8
+3    4.94 cycles (77.8 M/s)   89.9%     152   57    6,952       33.9
+==== ======================== ========= ===== ===== =========== ==============
 
-==== ======================== ========= =========== ======= ============ =======
-Seed Throughput at 90% hits   Hit rate  Stash empty Within  Median late  Latest
-                                        (cycles)    2 ticks (ticks)      (ticks)
-==== ======================== ========= =========== ======= ============ =======
-1    4.90 cycles (78.4 M/s)   89.2%     5,753       1.21%   49.39        85.50
-2    5.18 cycles (74.1 M/s)   90.2%     7,350       0.50%   49.89        88.81
-3    4.14 cycles (92.8 M/s)   89.9%     13          1.61%   47.48        86.83
-==== ======================== ========= =========== ======= ============ =======
-
-At 90% hits the throughput follows the stash. At seed 3, STOPs handed 385
-slots to the allocator and the stash was empty in 13 cycles of the window.
-At seeds 1 and 2 they handed over 238 and 208, the stash was empty in most
-of the window, and a mean of 26 and 31 window entries held STARTs waiting
-for a slot. Before the traffic was steered, the same test ran at 87.9% hits
-and 4.10 cycles at seed 1, with 411 slots handed over.
+At 90% hits the throughput follows the stash. At seed 3, STOPs handed only
+224 slots to the allocator, harvests reserved 228, and the stash was empty
+in 6,952 of the window's 7,404 cycles, with a mean of 34 window entries
+holding STARTs that waited for a slot. At seed 2 STOPs handed over 344
+slots and the stash was empty in 2,951 cycles. In every run the generator
+left the ports empty in at most 18 cycles of the window, so the figure is
+the block's. Before the steering was planned, the same test ran at 89.8%,
+88.9% and 89.6% hits, and the misses that a cold fill causes later on held
+blocks took seed 2 out of its one-point band.
 
 test-top-measure-perf took about 430 seconds of wall time on a loaded
 machine, of which RandomHandles took 345.
@@ -532,6 +546,10 @@ first cycle after it
 pop gate full of parked inserts,    GateFullStart            top-measure-expiry-races   failing
 START of duration 0 just before a
 tick (R23)
+START and cold RESTART of           GateSweepAtTick          top-measure-gate           passing
+duration 0 or 1 in each cycle
+around the tick of a due timer,
+PRESCALE 1 to 3 (R27)
 short timers at the full rate of    SaturationTimeliness     top-measure-expiry-load    passing
 every port, lateness of events
 random short timers with misses,    RandomShortTimers        top-measure-expiry-random, passing
@@ -575,6 +593,24 @@ of duration 0 on the last port six cycles before a tick, two ticks before a
 timer of another block falls due. The model fails the run if the START's
 event follows the events of the later deadline.
 
+GateSweepAtTick starts 960 long timers and, at PRESCALE 1, 2 and 3 in turn,
+restarts a timer of a full block to a deadline T about 400 cycles ahead and
+reads T from ROOT_DL once the root shows the timer's slot. A START, or a
+RESTART of a timer in a block that the cache does not hold, is then sent on
+port 1 with duration 0 or 1, one run for each cycle from two ticks and a
+cycle before the tick that brings ``now`` to T to one tick after it. The
+START goes to another block, because the due timer's block is full, and the
+RESTART waits for its fill, so its insert reaches the root about 200 cycles
+after it is accepted. The tick is known to a few cycles only and the
+deadline is fixed some cycles after acceptance, so a first START of
+duration 0 at each PRESCALE measures the shift of the sweep. A START after
+each run refills the slot that the due timer left. Besides the
+model's checks, an insert whose event deadline is earlier than T must have
+its event written first, and at each PRESCALE the START and the RESTART of
+duration 0 must each have met a deadline of T - 1 and of T. That is the
+order of R27 in the design review record, where the gate may act a cycle
+late (interface specification, sections 5.3 and 11.1, C7).
+
 SaturationTimeliness starts 512 long timers, then offers the traffic of the
 timeliness measurement (section 4.1, STARTs and RESTARTs of 1 to 8 ticks,
 no target due within 2 ticks) at full rate on every port with PRESCALE 384.
@@ -601,7 +637,20 @@ pop rate, 16 missing blocks due     73.6 cycles per block, first event 233 and  
 on one tick                         last 1,177 cycles after the deadline
 events due while every port is      median 17.9 ticks late, 99th percentile 30.1, test-top-measure-expiry-load
 full (PRESCALE 384)                 largest 30.1, none within 2 ticks
+inserts around the tick of a due    99 runs at seed 1: 10, 16 and 22 for each of  test-top-measure-gate
+timer, PRESCALE 1, 2 and 3          START and RESTART at PRESCALE 1, 2 and 3,
+                                    and a first run at each. Insert deadlines
+                                    from T - 2 to T + 3, every event of a
+                                    deadline before T written first
 =================================== ============================================= ==========================
+
+In every run of GateSweepAtTick the deadline followed the acceptance cycle
+with the same shift of 5 cycles from the latest cycle that the bench allows
+for the tick, at every PRESCALE, for both STARTs and RESTARTs. The RESTARTs
+of duration 0 accepted in the last tick before T went to blocks that the
+cache did not hold when they were chosen, and their events were still
+written before the due timer's. The target took 137 seconds of simulation
+on a loaded machine.
 
 In the saturation run 800 commands were answered at one per 12.9 cycles, at
 0.748 block reads per command, and 127 events fell due in 27 ticks (about
@@ -622,8 +671,6 @@ included: test-top-measure-expiry 4 minutes, test-top-measure-expiry-races
 2 minutes, test-top-default-expiry 1.5 minutes, and test-top-d4l2-expiry,
 test-top-d64l3-expiry, test-top-p1o1-expiry and test-top-pnr-expiry about 1
 minute each.
-run STOPs handed over 238 slots and 51 HARVESTs reserved 170, and the stash
-was empty in 5,753 cycles. Of the 455 STARTs, 31 parked on a miss.
 
 6 Hot blocks, certain fences and resets
 =======================================

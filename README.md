@@ -124,7 +124,7 @@ full run of `make ci` before this release.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 3.82 cycles (100.6 M/s) at 89.8% hits, met | `make test-top-measure-perf` |
+| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 3.84 cycles (99.9 M/s) at 90.3% hits, met (a later run of ThroughputHits alone, with the planned steering) | `make test-top-measure-perf` |
 | Command throughput, random handles | 16 cycles per command (24 M/s) | 15.30 cycles (25.1 M/s), met | `make test-top-measure-perf` |
 | Start latency at 95% fill over 10% fill | at most 1.25 | 9.00 over 9.00 cycles, met | `make test-top-measure-burst` |
 | Burst of 4,096 deadlines on one tick | 12 M events per second | 6.71 cycles per event (57.2 M/s), met | `make test-top-measure-burst` |
@@ -141,9 +141,9 @@ full run of `make ci` before this release.
 | Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | 302,098 cells routed, 0 router DRC errors, setup +315 ps, hold -4.9 ps at 16 endpoints, missed (an earlier release, not run again) | `make pnr` |
 | CI time on 8 cores | about half an hour | 2,365 s (39 minutes): lint 175 s, test 1,455 s, elab 6 s, formal 108 s, mutants 621 s, with other simulations sharing the cores for part of the run | `make ci` |
 
-At seeds 2 and 3 the throughput at 90% hits was 3.66 cycles at 88.9% hits
-and 3.85 cycles at 89.6% hits. At seed 2 the steering of the traffic missed
-90% by more than one point, so ThroughputHits fails its own check there.
+At seeds 2 and 3 the throughput at 90% hits was 3.39 cycles at 89.7% hits
+and 4.94 cycles at 89.9% hits. The hit rate is the bench's count of block
+reads on the memory port against the leaf operations of the window.
 
 `make pnr` lays out the whole design at the reduced D = 8, LEVELS = 3
 geometry with the slow and fast corners, from one configuration and SDC in
@@ -167,6 +167,11 @@ Targets missed:
   Record, E2 and R31). At seeds 2 and 3 the share was 93.20% and 65.66%,
   the latest event 2.61 and 3.99 ticks late (`make test-top-measure-perf
   SEED=2` and `SEED=3`).
+- Command throughput at 90% hits at seed 3: 4.94 cycles per command
+  (77.8 M/s) against 4, at 89.9% hits. The allocator's slot stash was empty
+  in 6,952 of the window's 7,404 cycles and a mean of 34 window entries held
+  STARTs waiting for a slot, because STOPs handed over only 224 slots. Seeds
+  1 and 2 met the target (`make test-top-measure-perf SEED=3`).
 - With all 8 ports saturated by short timers (SaturationTimeliness in
   test-top-measure-expiry-load), and at twice the rated miss throughput
   (ExpiryUnderCommandMisses in test-top-measure-expiry-review), expiry falls
@@ -216,7 +221,11 @@ Weaknesses found and not fixed:
   the unit rules do not state how the root's due check lines up with the
   gate's view of inserts. ZeroDurationAtTick (test-top-measure-models,
   test-top-d4l2-models) sweeps a START of duration 0 around the tick at
-  PRESCALE 1 and 2 and passes on this release.
+  PRESCALE 1 and 2, and GateSweepAtTick (test-top-measure-gate) sweeps a
+  START and a RESTART of a block that is not cached, of duration 0 and 1,
+  cycle by cycle around the tick of another due timer at PRESCALE 1, 2 and
+  3. Both pass on this release at seed 1, so the order of events held in
+  every cycle that was tried, but the rule itself is still unwritten.
 - The window keeps at most one follower of a block in its issue buffer,
   because the leaf cache's retry record covers one handshake after a
   RES_RETRY. The proofs cover the window side only, and the message model's
