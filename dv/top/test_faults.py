@@ -753,8 +753,11 @@ class NowWriteInFlight(UtmTest):
 FREED = 6
 
 # Offsets from the fill error response at which a fence clear and STARTs are
-# written in FenceClearRace, in cycles
+# written in FenceClearRace, in cycles. UTM_RACE_OFFSETS picks some of them,
+# so that the rounds can run in several targets side by side.
 RACE_OFFSETS = (1, 2, 3, 4, 6, 8, 0, -2, -6)
+if os.environ.get("UTM_RACE_OFFSETS"):
+    RACE_OFFSETS = tuple(int(text) for text in os.environ["UTM_RACE_OFFSETS"].split(","))
 
 
 async def fill_heap(bench):

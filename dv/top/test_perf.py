@@ -648,12 +648,8 @@ class ThroughputHits(PerfTest):
 
 
 @pyuvm.test()
-class FillAndBurst(PerfTest):
-    """START latency at 10% and 95% fill, then the full heap due on one tick.
-
-    Time is held while the heap fills, so every timer gets the same
-    deadline and none is due before the burst is released.
-    """
+class StartLatency(PerfTest):
+    """START latency at 10% and 95% fill, with time held."""
 
     async def body(self, bench):
         await self.setup(bench, prescale=0)
@@ -674,6 +670,21 @@ class FillAndBurst(PerfTest):
                f"{1.25 * low:.1f} (1.25x)", high <= 1.25 * low)
         condition(bench, f"{samples} STARTs with {high_min} to {high_max} of {geo.slots} "
                          f"slots live, each followed by a STOP")
+        await bench.quiesce(consume=False)
+
+
+@pyuvm.test()
+class FillAndBurst(PerfTest):
+    """The full heap due on one tick.
+
+    Time is held while the heap fills, so every timer gets the same
+    deadline and none is due before the burst is released.
+    """
+
+    async def body(self, bench):
+        await self.setup(bench, prescale=0)
+        geo = bench.geo
+        duration = 20
 
         count = min(4096, geo.slots)
         await fill_to(bench, count, duration)

@@ -39,6 +39,10 @@ $(eval $(call cocotb_test,top-measure-perf,utm_top,dv/top,test_perf,dv/top/sim_m
 test-top-measure-perf: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-perf: export COCOTB_TEST_FILTER = ThroughputHits|RandomHandles
 
+$(eval $(call cocotb_test,top-measure-latency,utm_top,dv/top,test_perf,dv/top/sim_measure.f,,))
+test-top-measure-latency: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-latency: export COCOTB_TEST_FILTER = StartLatency
+
 $(eval $(call cocotb_test,top-measure-burst,utm_top,dv/top,test_perf,dv/top/sim_measure.f,,))
 test-top-measure-burst: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-burst: export COCOTB_TEST_FILTER = FillAndBurst
@@ -185,8 +189,36 @@ test-top-default-hot: export COCOTB_TEST_FILTER = HotBlocks|HotFillErrors|HotRes
 
 $(eval $(call cocotb_test,top-measure-fences,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
 test-top-measure-fences: export UTM_GEOMETRY = 8,4,8,64,4
-test-top-measure-fences: export COCOTB_TEST_FILTER = StartInFencedBlock|StartBehindClear|FenceClearRace
+test-top-measure-fences: export COCOTB_TEST_FILTER = StartInFencedBlock|StartBehindClear
+
+# The rounds of FenceClearRace run in two targets side by side, and each
+# half holds offsets on both sides of the fence.
+$(eval $(call cocotb_test,top-measure-fence-race-a,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
+test-top-measure-fence-race-a: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-fence-race-a: export COCOTB_TEST_FILTER = FenceClearRace
+test-top-measure-fence-race-a: export UTM_RACE_OFFSETS = 1,3,6,0,-6
+
+$(eval $(call cocotb_test,top-measure-fence-race-b,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
+test-top-measure-fence-race-b: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-fence-race-b: export COCOTB_TEST_FILTER = FenceClearRace
+test-top-measure-fence-race-b: export UTM_RACE_OFFSETS = 2,4,8,-2
 
 $(eval $(call cocotb_test,top-measure-reset,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
 test-top-measure-reset: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-reset: export COCOTB_TEST_FILTER = ResetExpiryFull
+
+# ----------------------------------------------------------------------------
+# Order of the run
+# ----------------------------------------------------------------------------
+
+# A parallel make starts its goals in list order, and the folders of the
+# unit benches come first. The longest top-level targets are moved to the
+# front, so that none of them is started last and holds up the end.
+TOP_LONG_TESTS := test-top-measure-fence-race-a test-top-measure-fence-race-b \
+                  test-top-measure-fences test-top-measure-burst \
+                  test-top-measure-latency test-top-measure-perf \
+                  test-top-measure-models test-top-measure-hot \
+                  test-top-measure-directed test-top-measure-reset \
+                  test-top-measure-expiry-load
+TESTS := $(foreach name,$(TOP_LONG_TESTS),$(filter $(name),$(TESTS))) \
+         $(filter-out $(TOP_LONG_TESTS),$(TESTS))
