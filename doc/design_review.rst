@@ -61,7 +61,7 @@ clock miss or minor.
      - target miss
      - A START completes from the stash with no leaf access, and harvests of
        resident blocks refill the stash.
-     - test-top-measure-burst (FillAndBurst)
+     - test-top-measure-latency (StartLatency)
    * - R5
      - A RESTART merges into an older RESTART that waits behind a parked STOP
        while an EXPIRE of the block sits between them, so the timer is
@@ -248,8 +248,8 @@ clock miss or minor.
      - data corruption
      - A START whose leaf write finds its slot no longer RESERVED writes
        nothing and is delivered as a LOST event.
-     - cover property c_start_freed of the leaf-cache checker; test-top-measure-fences
-       (FenceClearRace) places the clear and STARTs around the fill error cycle by cycle,
+     - cover property c_start_freed of the leaf-cache checker; test-top-measure-fence-race-a
+       and -b (FenceClearRace) place the clear and STARTs around the fill error cycle by cycle,
        but the ports cannot show that a START fell in the gap
    * - E1
      - The first fix of R23 let the root decide no new group while ingress

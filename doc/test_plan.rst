@@ -348,7 +348,7 @@ command throughput, 90% hits        ThroughputHits 512 timers. STOPs and RESTART
 command throughput, random handles  RandomHandles  1,024 timers. Targets drawn uniformly from the
                                                    live timers. 150 warm-up and 600 measured
                                                    commands.
-start latency at 10% and 95% fill   FillAndBurst   Time held. 128 STARTs on port 0, one at a time,
+start latency at 10% and 95% fill   StartLatency   Time held. 128 STARTs on port 0, one at a time,
                                                    each followed by a STOP of a random live timer on
                                                    another port, so the fill holds. Latency runs from
                                                    the command handshake to the response handshake.
@@ -382,9 +382,11 @@ The figures of one run at seed 1 on the RTL of this release are listed
 below, from ``make ci``. In that run every STOP and RESTART of the
 throughput windows was answered OK, and the memory answered every read in
 200 or 201 cycles. The start latency and burst figures come from
-test-top-measure-burst and the pop loop from test-top-measure-pop-loop, at
-seed 1 in the same run. The figure at 90% hits comes from a later run of
-ThroughputHits alone with the planned steering of section 4.1.
+FillAndBurst of test-top-measure-burst, which then measured both, and the
+pop loop from test-top-measure-pop-loop, at seed 1 in the same run. The
+figure at 90% hits comes from a later run of ThroughputHits alone with the
+planned steering of section 4.1. Start latency is now measured by
+StartLatency in test-top-measure-latency.
 
 =================================== ======================== ====================== =========
 Measure                             Result                   Target                 State
@@ -543,7 +545,7 @@ reset while EXPIREs wait on fills,  ResetParkedExpires       top-measure-expiry-
 outputs low in reset, a command                              top-d4l2-expiry,
 and a register read offered in the                           top-default-expiry
 first cycle after it
-pop gate full of parked inserts,    GateFullStart            top-measure-expiry-races   failing
+pop gate full of parked inserts,    GateFullStart            top-measure-expiry-races   passing
 START of duration 0 just before a
 tick (R23)
 START and cold RESTART of           GateSweepAtTick          top-measure-gate           passing
@@ -660,10 +662,10 @@ full load, but the lateness is far from the two ticks that the specification
 targets at half load. The 99.9% figure is printed as missed and does not
 fail the test, as in section 4.
 
-GateFullStart fails on this release. The START was accepted at tick T - 2
-and its event, of deadline T - 2, was written after the event of a resident
-timer of deadline T (design review R23). It is listed in
-``dv/known_failures.txt``.
+GateFullStart passed at seed 1 in a run of test-top-measure-expiry-races on
+this release. On an earlier release the START was accepted at tick T - 2 and
+its event, of deadline T - 2, was written after the event of a resident
+timer of deadline T (design review R23).
 
 On a loaded machine the targets took about these wall times, compile
 included: test-top-measure-expiry 4 minutes, test-top-measure-expiry-races
@@ -701,8 +703,8 @@ handed out again
 STARTs ordered behind a clear of    StartBehindClear       top-measure-fences    passing
 an open block that a writeback
 error fences: every one LOST
-fence clear and STARTs around a     FenceClearRace         top-measure-fences    failing
-fill error (R25 of the design
+fence clear and STARTs around a     FenceClearRace         top-measure-fence-    failing
+fill error (R25 of the design                              race-a, -race-b
 review)
 reset with EXPIREs waiting on       ResetExpiryFull        top-measure-reset     passing
 fills and back-to-back commands
@@ -792,7 +794,11 @@ within 1,500 cycles. A clear whose write was issued in the cycle of the
 error response or later must read the block, because the fence takes
 effect at the error (section 11.1 of the interface specification, C12). The
 test requires both judgements among its rounds, so the offsets straddle
-the fence.
+the fence. The rounds run in two targets side by side, which pick their
+offsets through ``UTM_RACE_OFFSETS``: test-top-measure-fence-race-a takes
++1, +3, +6, 0 and -6, and test-top-measure-fence-race-b takes +2, +4, +8
+and -2. Each half holds offsets on both sides of the fence in the table
+below, and each makes the same check of both judgements.
 
 The outcomes of the last run at seed 1 are listed below. The write of
 FENCE_CLEAR was answered five cycles after it was issued in every round.

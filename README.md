@@ -126,7 +126,7 @@ full run of `make ci` before this release.
 |---|---|---|---|
 | Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 3.84 cycles (99.9 M/s) at 90.3% hits, met (a later run of ThroughputHits alone, with the planned steering) | `make test-top-measure-perf` |
 | Command throughput, random handles | 16 cycles per command (24 M/s) | 15.30 cycles (25.1 M/s), met | `make test-top-measure-perf` |
-| Start latency at 95% fill over 10% fill | at most 1.25 | 9.00 over 9.00 cycles, met | `make test-top-measure-burst` |
+| Start latency at 95% fill over 10% fill | at most 1.25 | 9.00 over 9.00 cycles, met | `make test-top-measure-latency` |
 | Burst of 4,096 deadlines on one tick | 12 M events per second | 6.71 cycles per event (57.2 M/s), met | `make test-top-measure-burst` |
 | Events within 2 ticks at half load | 99.9% | 97.90% (median 0.95, 99.9th percentile and latest 2.49 ticks late), missed | `make test-top-measure-perf` |
 | Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
@@ -202,8 +202,9 @@ Faults found and not fixed:
 - After a fence clear, the slot of a START that a fill error delivered as
   LOST is handed out again with that START's generation, so a late STOP or
   RESTART of the LOST handle can act on the new timer (interface
-  specification, section 3.4). StartInFencedBlock and FenceClearRace
-  (test-top-measure-fences), HotFillErrors (test-top-measure-hot) and
+  specification, section 3.4). StartInFencedBlock
+  (test-top-measure-fences), FenceClearRace (test-top-measure-fence-race-a
+  and -b), HotFillErrors (test-top-measure-hot) and
   test_lost_start_generation (leaf cache benches) fail on it. Stepping the generation of every RESERVED entry at the
   clear was tried and taken back, because it also skips a generation on
   slots that were only dropped from the stash, against the same section. The
@@ -263,7 +264,8 @@ Weaknesses found and not fixed:
 - The equivalence check of the routed netlist and the gate-level simulation
   were not run.
 
-The test cases listed in `dv/known_failures.txt` are StartInFencedBlock and
-FenceClearRace of test-top-measure-fences, HotFillErrors of
+The test cases listed in `dv/known_failures.txt` are StartInFencedBlock of
+test-top-measure-fences, FenceClearRace of test-top-measure-fence-race-a and
+test-top-measure-fence-race-b, HotFillErrors of
 test-top-measure-hot and test_lost_start_generation of the four leaf cache
 benches, all of which fail on the first fault above.
