@@ -511,6 +511,7 @@ class ResidentHotBlocks(HotBlocks):
         return list(self._timers(self.resident))
 
 
+# mark of a hot card sent to any held block
 WIDE = "wide"
 
 

@@ -227,6 +227,13 @@ Weaknesses found and not fixed:
   cycle by cycle around the tick of another due timer at PRESCALE 1, 2 and
   3. Both pass on this release at seed 1, so the order of events held in
   every cycle that was tried, but the rule itself is still unwritten.
+- While the fault of the lost START's generation stands, FenceClearRace
+  ends at the quiescence after its first round, because the comparison of
+  the leaf region fails at once, although the model only records its own
+  disagreements in that test. Its later rounds and its check that the
+  clears were judged on both sides of the fence do not run, and the table
+  of nine offsets in the test plan (section 6.4) comes from an earlier
+  release.
 - The window keeps at most one follower of a block in its issue buffer,
   because the leaf cache's retry record covers one handshake after a
   RES_RETRY. The proofs cover the window side only, and the message model's
