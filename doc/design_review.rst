@@ -238,7 +238,7 @@ clock miss or minor.
      - data corruption
      - The fence is judged when the clear enters the window, before the
        write response.
-     - test-lcache_* (test_fence_clear), test-top-measure-fences (StartBehindClear)
+     - test-lcache_* (test_fence_clear), test-top-measure-fences-behind (StartBehindClear)
    * - R25
      - A fence clear enters the window two cycles after its block was fenced,
        before the allocator has dropped the block's stash slots, and a START

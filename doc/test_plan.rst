@@ -163,6 +163,45 @@ keys near 2^31. A merged
 RESTART is not forced: FailedInserts sends adjacent RESTARTs of one handle,
 which the window may or may not merge, and both outcomes are checked.
 
+The longest cases run in targets of their own, so that a parallel make runs
+them side by side: the rounds of FenceClearRace in
+test-top-measure-fence-race-a and -b (section 6.4), StartInFencedBlock in
+test-top-measure-fences and StartBehindClear in
+test-top-measure-fences-behind, and the start latency in
+test-top-measure-latency, apart from the burst of test-top-measure-burst.
+No case was dropped and no measurement window was shortened. The longest
+top-level targets stand first in the list that ``make test`` runs, because a
+parallel make starts its goals in list order and the unit benches would
+otherwise come first.
+
+``make -j4`` was run over every test-top-measure target on the tree before
+the split (goals in name order) and after it (goals in the order of that
+list). The wall time of each target, from the creation of its run folder to
+its exit code, is listed below. The two runs overlapped for most of their
+length, and other simulations shared the 8 cores at a load average of 30 to
+50, so the times are several times those of an idle machine, and a target
+that started later met a heavier load (the burst took 2,120 s after the
+split for less work than the 955 s before it). Neither run was finished
+when the session ended, so no total wall time was measured.
+
+================================ ==================================== ====================================
+Target                           Before the split                     After the split
+================================ ==================================== ====================================
+test-top-measure-fences          3,464 s (three cases)                2,893 s (StartInFencedBlock and
+                                                                      StartBehindClear)
+test-top-measure-fence-race-a    none                                 1,633 s
+test-top-measure-fence-race-b    none                                 1,670 s
+test-top-measure-burst           955 s (start latency and burst)      2,120 s (burst)
+test-top-measure-latency         none                                 1,101 s
+test-top-measure-perf            not reached                          1,720 s
+test-top-measure-directed        487 s                                443 s
+================================ ==================================== ====================================
+
+test-top-measure-fences stayed the longest target after the split, because
+StartBehindClear fills the heap and then restarts timers until a writeback
+fails, so StartBehindClear now runs alone in test-top-measure-fences-behind.
+That last split was made after these runs and has not been timed.
+
 3 Fault, sweep and ordering tests
 =================================
 
@@ -386,7 +425,10 @@ FillAndBurst of test-top-measure-burst, which then measured both, and the
 pop loop from test-top-measure-pop-loop, at seed 1 in the same run. The
 figure at 90% hits comes from a later run of ThroughputHits alone with the
 planned steering of section 4.1. Start latency is now measured by
-StartLatency in test-top-measure-latency.
+StartLatency in test-top-measure-latency, which gave 9.00 cycles at both
+fills in a later run at seed 1. In the same run FillAndBurst, which now
+fills the heap from empty, drained the burst at 6.73 cycles per event, with
+the first event 236 and the last 27,564 cycles after the deadline.
 
 =================================== ======================== ====================== =========
 Measure                             Result                   Target                 State
@@ -700,8 +742,8 @@ first cycle after it                                       top-default-hot
 START whose leaf write meets a      StartInFencedBlock     top-measure-fences    failing
 fill error: LOST, then its slot
 handed out again
-STARTs ordered behind a clear of    StartBehindClear       top-measure-fences    passing
-an open block that a writeback
+STARTs ordered behind a clear of    StartBehindClear       top-measure-fences-   passing
+an open block that a writeback                             behind
 error fences: every one LOST
 fence clear and STARTs around a     FenceClearRace         top-measure-fence-    failing
 fill error (R25 of the design                              race-a, -race-b
@@ -714,7 +756,8 @@ reset and in the first cycle after
 
 The two failing tests are listed in ``dv/known_failures.txt``, and sections 6.3 and 6.4 give what they saw.
 
-The wall time of each target on a loaded machine is listed below.
+The wall time of each target on a loaded machine is listed below. The
+measurement targets are timed again, on a busier machine, in section 2.
 
 ======================== =========
 Target                   Wall time
@@ -800,7 +843,10 @@ offsets through ``UTM_RACE_OFFSETS``: test-top-measure-fence-race-a takes
 and -2. Each half holds offsets on both sides of the fence in the table
 below, and each makes the same check of both judgements.
 
-The outcomes of the last run at seed 1 are listed below. The write of
+The outcomes of a run at seed 1 on an earlier release are listed below. On
+this release each target ends at the quiescence after its first round
+(offset +1 and +2), because the comparison of the leaf region fails on the
+generation fault of section 6.3 before the later rounds. The write of
 FENCE_CLEAR was answered five cycles after it was issued in every round.
 
 ====== ============================= ========================= ================

@@ -189,7 +189,11 @@ test-top-default-hot: export COCOTB_TEST_FILTER = HotBlocks|HotFillErrors|HotRes
 
 $(eval $(call cocotb_test,top-measure-fences,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
 test-top-measure-fences: export UTM_GEOMETRY = 8,4,8,64,4
-test-top-measure-fences: export COCOTB_TEST_FILTER = StartInFencedBlock|StartBehindClear
+test-top-measure-fences: export COCOTB_TEST_FILTER = StartInFencedBlock
+
+$(eval $(call cocotb_test,top-measure-fences-behind,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
+test-top-measure-fences-behind: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-fences-behind: export COCOTB_TEST_FILTER = StartBehindClear
 
 # The rounds of FenceClearRace run in two targets side by side, and each
 # half holds offsets on both sides of the fence.
@@ -214,8 +218,9 @@ test-top-measure-reset: export COCOTB_TEST_FILTER = ResetExpiryFull
 # A parallel make starts its goals in list order, and the folders of the
 # unit benches come first. The longest top-level targets are moved to the
 # front, so that none of them is started last and holds up the end.
-TOP_LONG_TESTS := test-top-measure-fence-race-a test-top-measure-fence-race-b \
-                  test-top-measure-fences test-top-measure-burst \
+TOP_LONG_TESTS := test-top-measure-fences-behind test-top-measure-fences \
+                  test-top-measure-fence-race-a test-top-measure-fence-race-b \
+                  test-top-measure-flush test-top-measure-burst \
                   test-top-measure-latency test-top-measure-perf \
                   test-top-measure-models test-top-measure-hot \
                   test-top-measure-directed test-top-measure-reset \

@@ -195,7 +195,12 @@ Targets missed:
   traffic in its own test, close to the 16-cycle budget.
 - The last full run of `make ci` took 39 minutes against the half hour
   that the CI aims at, with other simulations sharing the cores for part of
-  it. The test step took 24 minutes of it.
+  it. The test step took 24 minutes of it, most of which was
+  test-top-measure-fences. Its cases, FenceClearRace and the start latency
+  now run in targets of their own, and the longest targets start first (test
+  plan, section 2). `make ci` has not been run since, and the runs of
+  `make -j4` over the measurement targets made to time the split did not
+  finish on a machine loaded with other simulations.
 
 Faults found and not fixed:
 
