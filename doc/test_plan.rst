@@ -197,10 +197,14 @@ test-top-measure-perf            not reached                          1,720 s
 test-top-measure-directed        487 s                                443 s
 ================================ ==================================== ====================================
 
-test-top-measure-fences stayed the longest target after the split, because
-StartBehindClear fills the heap and then restarts timers until a writeback
-fails, so StartBehindClear now runs alone in test-top-measure-fences-behind.
-That last split was made after these runs and has not been timed.
+Each case that fills the whole heap takes over 1,000 s on such a machine.
+Before the split the three cases of test-top-measure-fences took 1,408 s
+(StartInFencedBlock), 1,309 s (StartBehindClear) and 722 s (FenceClearRace,
+which ends after its first round, section 6.4) in turn. After it
+test-top-measure-fences was still the longest target, at 1,682 s and
+1,178 s for its two cases, so StartBehindClear now runs alone in
+test-top-measure-fences-behind. That last split was made after these runs
+and has not been timed.
 
 3 Fault, sweep and ordering tests
 =================================
