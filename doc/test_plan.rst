@@ -181,8 +181,12 @@ its exit code, is listed below. The two runs overlapped for most of their
 length, and other simulations shared the 8 cores at a load average of 30 to
 50, so the times are several times those of an idle machine, and a target
 that started later met a heavier load (the burst took 2,120 s after the
-split for less work than the 955 s before it). Neither run was finished
-when the session ended, so no total wall time was measured.
+split for less work than the 955 s before it). Neither run was finished:
+both were stopped when the time set aside for them ran out, the run before
+the split after 4,723 s with 13 of its 20 targets done, and the run after
+it after 3,453 s with 7 of its 24 done, so no total wall time was measured.
+test-top-measure-models had run for 2,858 s in the first of them and was
+not done.
 
 ================================ ==================================== ====================================
 Target                           Before the split                     After the split
