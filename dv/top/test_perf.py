@@ -555,6 +555,7 @@ class SteeredTraffic(LiveTraffic):
             self.cold_answered = self.hot_answered = 0
         reads = self.resident.reads - self.base[0]
         offered = self.offered - self.base[1]
+        # half the share until enough answers are in
         rate = self.miss_share / 2
         if self.hot_answered >= 64:
             rate = max(0.0, reads - self.cold_answered) / self.hot_answered
