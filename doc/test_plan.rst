@@ -163,6 +163,54 @@ keys near 2^31. A merged
 RESTART is not forced: FailedInserts sends adjacent RESTARTs of one handle,
 which the window may or may not merge, and both outcomes are checked.
 
+The longest cases run in targets of their own, so that a parallel make runs
+them side by side: the rounds of FenceClearRace in
+test-top-measure-fence-race-a and -b (section 6.4), StartInFencedBlock in
+test-top-measure-fences and StartBehindClear in
+test-top-measure-fences-behind, and the start latency in
+test-top-measure-latency, apart from the burst of test-top-measure-burst.
+No case was dropped and no measurement window was shortened. The longest
+top-level targets stand first in the list that ``make test`` runs, because a
+parallel make starts its goals in list order and the unit benches would
+otherwise come first.
+
+``make -j4`` was run over every test-top-measure target on the tree before
+the split (goals in name order) and after it (goals in the order of that
+list). The wall time of each target, from the creation of its run folder to
+its exit code, is listed below. The two runs overlapped for most of their
+length, and other simulations shared the 8 cores at a load average of 30 to
+50, so the times are several times those of an idle machine, and a target
+that started later met a heavier load (the burst took 2,120 s after the
+split for less work than the 955 s before it). Neither run was finished:
+both were stopped when the time set aside for them ran out, the run before
+the split after 4,723 s with 13 of its 20 targets done, and the run after
+it after 3,453 s with 7 of its 24 done, so no total wall time was measured.
+test-top-measure-models had run for 2,858 s in the first of them and was
+not done.
+
+================================ ==================================== ====================================
+Target                           Before the split                     After the split
+================================ ==================================== ====================================
+test-top-measure-fences          3,464 s (three cases)                2,893 s (StartInFencedBlock and
+                                                                      StartBehindClear)
+test-top-measure-fence-race-a    none                                 1,633 s
+test-top-measure-fence-race-b    none                                 1,670 s
+test-top-measure-burst           955 s (start latency and burst)      2,120 s (burst)
+test-top-measure-latency         none                                 1,101 s
+test-top-measure-perf            not reached                          1,720 s
+test-top-measure-directed        487 s                                443 s
+================================ ==================================== ====================================
+
+Each case that fills the whole heap takes over 1,000 s on such a machine.
+Before the split the three cases of test-top-measure-fences took 1,408 s
+(StartInFencedBlock), 1,309 s (StartBehindClear) and 722 s (FenceClearRace,
+which ends after its first round, section 6.4) in turn. After it
+test-top-measure-fences was still the longest target, at 1,682 s and
+1,178 s for its two cases, so StartBehindClear now runs alone in
+test-top-measure-fences-behind. That target was made after these runs. Run
+afterwards beside one other simulation, it passed in 167 s of simulation,
+which shows how much of the times above is load.
+
 3 Fault, sweep and ordering tests
 =================================
 
@@ -311,15 +359,27 @@ the ports, so they count as misses. The window also counts the cycles in
 which a port was ready and no port was offered a command, which shows
 whether the generator kept up.
 
-ThroughputHits steers its traffic to the hit rate of the target. The bench
+ThroughputHits steers its traffic to the hit rate of the target. The hit
+rate is the bench's own count of block reads on the memory port, as above,
+because the specification gives the design no hit statistics. The bench
 takes a block as held in the cache from its read on the memory port until
 its writeback, keeping the latest CACHE_BLOCKS reads only, because a clean
-victim leaves without a write. STOPs and RESTARTs go to timers of three
-held blocks, those where the latest STARTs landed first, so that the fourth
-way takes the fills. A RESTART goes to any live timer instead while the
-block reads of the window, with those of such RESTARTs still in flight, are
-below 10% of the commands offered in it. The test fails when the window
-ends more than one point away from 90% hits.
+victim leaves without a write. STOPs and RESTARTs go to timers of three held
+blocks, those where the latest STARTs landed first, so that the fourth way
+takes the fills. A card that finds no target there for 16 cycles goes to a
+timer of any held block, the fourth included, and after 32 cycles to any
+live timer.
+
+Some RESTARTs are aimed at any live timer instead, and these cold RESTARTs
+are planned over the rest of the window. The reads still to come are
+forecast as one for each cold card in flight and, for every other command
+in flight or still to be offered, as many as the other answered commands of
+the window caused per command. That rate takes in the misses on held blocks
+that a cold fill evicts, the misses of STARTs and the reads of slot
+harvests, none of which the bench controls. What the forecast leaves short
+of 10% of the window's commands is spread over the RESTARTs still to be
+dealt, each of which goes cold with that chance. The test fails when the
+window ends more than one point away from 90% hits.
 
 4.2 Conditions
 --------------
@@ -336,7 +396,7 @@ command throughput, 90% hits        ThroughputHits 512 timers. STOPs and RESTART
 command throughput, random handles  RandomHandles  1,024 timers. Targets drawn uniformly from the
                                                    live timers. 150 warm-up and 600 measured
                                                    commands.
-start latency at 10% and 95% fill   FillAndBurst   Time held. 128 STARTs on port 0, one at a time,
+start latency at 10% and 95% fill   StartLatency   Time held. 128 STARTs on port 0, one at a time,
                                                    each followed by a STOP of a random live timer on
                                                    another port, so the fill holds. Latency runs from
                                                    the command handshake to the response handshake.
@@ -370,13 +430,19 @@ The figures of one run at seed 1 on the RTL of this release are listed
 below, from ``make ci``. In that run every STOP and RESTART of the
 throughput windows was answered OK, and the memory answered every read in
 200 or 201 cycles. The start latency and burst figures come from
-test-top-measure-burst and the pop loop from test-top-measure-pop-loop, at
-seed 1 in the same run.
+FillAndBurst of test-top-measure-burst, which then measured both, and the
+pop loop from test-top-measure-pop-loop, at seed 1 in the same run. The
+figure at 90% hits comes from a later run of ThroughputHits alone with the
+planned steering of section 4.1. Start latency is now measured by
+StartLatency in test-top-measure-latency, which gave 9.00 cycles at both
+fills in a later run at seed 1. In the same run FillAndBurst, which now
+fills the heap from empty, drained the burst at 6.73 cycles per event, with
+the first event 236 and the last 27,564 cycles after the deadline.
 
 =================================== ======================== ====================== =========
 Measure                             Result                   Target                 State
 =================================== ======================== ====================== =========
-command throughput, 90% hits        3.82 cycles (100.6 M/s)  4 cycles (96 M/s)      met
+command throughput, 90% hits        3.84 cycles (99.9 M/s)   4 cycles (96 M/s)      met
 command throughput, random handles  15.30 cycles (25.1 M/s)  16 cycles (24 M/s)     met
 start latency at 10% fill           9.00 cycles              reference
 start latency at 95% fill           9.00 cycles              11.2 cycles (1.25x)    met
@@ -388,35 +454,36 @@ latest lateness                     2.49 ticks               2 ticks            
 pop loop on a cache hit             30 cycles                48 cycles (budget)     met
 =================================== ======================== ====================== =========
 
-The hit window ran at 153 block reads against 1,500 leaf operations (89.8%
-hits), and 45 of its RESTARTs went to any live timer. Of the 1,007 EXPIREs
-while the timeliness traffic ran, 786 missed the leaf cache. There were
-1,002 pops, 863 of them beside another of the same deadline, and the walk
-sent 1,257 prefetches. The first event of the burst was written 208 cycles
-after its deadline and the last 27,482 cycles after it.
+The hit window ran at 146 block reads against 1,500 leaf operations (90.3%
+hits). Of the timeliness run, 786 of the 1,007 EXPIREs missed the leaf
+cache. There were 1,002 pops, 863 of them beside another of the same
+deadline, and the walk sent 1,257 prefetches. The first event of the burst
+was written 208 cycles after its deadline and the last 27,482 cycles after
+it.
 
-The table that follows was measured on the RTL of the last release, before
-the expiry pipeline and back-to-back changes, and is kept for comparison.
+The figures of ThroughputHits at three seeds are listed below, each from
+``make test-top-measure-perf SEED=N COCOTB_TEST_FILTER=ThroughputHits``.
+The cold cards are the RESTARTs planned cold and the held cards sent to any
+live timer.
 
-The figures at the three seeds are listed below. The hit figures come from
-ThroughputHits alone and the timeliness figures from RandomHandles alone,
-each with ``make test-top-measure-perf SEED=N``.
+==== ======================== ========= ===== ===== =========== ==============
+Seed Throughput at 90% hits   Hit rate  Block Cold  Stash empty Waiting STARTs
+                                        reads cards (cycles)    (mean entries)
+==== ======================== ========= ===== ===== =========== ==============
+1    3.84 cycles (99.9 M/s)   90.3%     146   49    5,017       23.4
+2    3.39 cycles (113.4 M/s)  89.7%     154   52    2,951       7.8
+3    4.94 cycles (77.8 M/s)   89.9%     152   57    6,952       33.9
+==== ======================== ========= ===== ===== =========== ==============
 
-==== ======================== ========= =========== ======= ============ =======
-Seed Throughput at 90% hits   Hit rate  Stash empty Within  Median late  Latest
-                                        (cycles)    2 ticks (ticks)      (ticks)
-==== ======================== ========= =========== ======= ============ =======
-1    4.90 cycles (78.4 M/s)   89.2%     5,753       1.21%   49.39        85.50
-2    5.18 cycles (74.1 M/s)   90.2%     7,350       0.50%   49.89        88.81
-3    4.14 cycles (92.8 M/s)   89.9%     13          1.61%   47.48        86.83
-==== ======================== ========= =========== ======= ============ =======
-
-At 90% hits the throughput follows the stash. At seed 3, STOPs handed 385
-slots to the allocator and the stash was empty in 13 cycles of the window.
-At seeds 1 and 2 they handed over 238 and 208, the stash was empty in most
-of the window, and a mean of 26 and 31 window entries held STARTs waiting
-for a slot. Before the traffic was steered, the same test ran at 87.9% hits
-and 4.10 cycles at seed 1, with 411 slots handed over.
+At 90% hits the throughput follows the stash. At seed 3, STOPs handed only
+224 slots to the allocator, harvests reserved 228, and the stash was empty
+in 6,952 of the window's 7,404 cycles, with a mean of 34 window entries
+holding STARTs that waited for a slot. At seed 2 STOPs handed over 344
+slots and the stash was empty in 2,951 cycles. In every run the generator
+left the ports empty in at most 18 cycles of the window, so the figure is
+the block's. Before the steering was planned, the same test ran at 89.8%,
+88.9% and 89.6% hits, and the misses that a cold fill causes later on held
+blocks took seed 2 out of its one-point band.
 
 test-top-measure-perf took about 430 seconds of wall time on a loaded
 machine, of which RandomHandles took 345.
@@ -529,9 +596,13 @@ reset while EXPIREs wait on fills,  ResetParkedExpires       top-measure-expiry-
 outputs low in reset, a command                              top-d4l2-expiry,
 and a register read offered in the                           top-default-expiry
 first cycle after it
-pop gate full of parked inserts,    GateFullStart            top-measure-expiry-races   failing
+pop gate full of parked inserts,    GateFullStart            top-measure-expiry-races   passing
 START of duration 0 just before a
 tick (R23)
+START and cold RESTART of           GateSweepAtTick          top-measure-gate           passing
+duration 0 or 1 in each cycle
+around the tick of a due timer,
+PRESCALE 1 to 3 (R27)
 short timers at the full rate of    SaturationTimeliness     top-measure-expiry-load    passing
 every port, lateness of events
 random short timers with misses,    RandomShortTimers        top-measure-expiry-random, passing
@@ -575,6 +646,24 @@ of duration 0 on the last port six cycles before a tick, two ticks before a
 timer of another block falls due. The model fails the run if the START's
 event follows the events of the later deadline.
 
+GateSweepAtTick starts 960 long timers and, at PRESCALE 1, 2 and 3 in turn,
+restarts a timer of a full block to a deadline T about 400 cycles ahead and
+reads T from ROOT_DL once the root shows the timer's slot. A START, or a
+RESTART of a timer in a block that the cache does not hold, is then sent on
+port 1 with duration 0 or 1, one run for each cycle from two ticks and a
+cycle before the tick that brings ``now`` to T to one tick after it. The
+START goes to another block, because the due timer's block is full, and the
+RESTART waits for its fill, so its insert reaches the root about 200 cycles
+after it is accepted. The tick is known to a few cycles only and the
+deadline is fixed some cycles after acceptance, so a first START of
+duration 0 at each PRESCALE measures the shift of the sweep. A START after
+each run refills the slot that the due timer left. Besides the
+model's checks, an insert whose event deadline is earlier than T must have
+its event written first, and at each PRESCALE the START and the RESTART of
+duration 0 must each have met a deadline of T - 1 and of T. That is the
+order of R27 in the design review record, where the gate may act a cycle
+late (interface specification, sections 5.3 and 11.1, C7).
+
 SaturationTimeliness starts 512 long timers, then offers the traffic of the
 timeliness measurement (section 4.1, STARTs and RESTARTs of 1 to 8 ticks,
 no target due within 2 ticks) at full rate on every port with PRESCALE 384.
@@ -601,7 +690,20 @@ pop rate, 16 missing blocks due     73.6 cycles per block, first event 233 and  
 on one tick                         last 1,177 cycles after the deadline
 events due while every port is      median 17.9 ticks late, 99th percentile 30.1, test-top-measure-expiry-load
 full (PRESCALE 384)                 largest 30.1, none within 2 ticks
+inserts around the tick of a due    99 runs at seed 1: 10, 16 and 22 for each of  test-top-measure-gate
+timer, PRESCALE 1, 2 and 3          START and RESTART at PRESCALE 1, 2 and 3,
+                                    and a first run at each. Insert deadlines
+                                    from T - 2 to T + 3, every event of a
+                                    deadline before T written first
 =================================== ============================================= ==========================
+
+In every run of GateSweepAtTick the deadline followed the acceptance cycle
+with the same shift of 5 cycles from the latest cycle that the bench allows
+for the tick, at every PRESCALE, for both STARTs and RESTARTs. The RESTARTs
+of duration 0 accepted in the last tick before T went to blocks that the
+cache did not hold when they were chosen, and their events were still
+written before the due timer's. The target took 137 seconds of simulation
+on a loaded machine.
 
 In the saturation run 800 commands were answered at one per 12.9 cycles, at
 0.748 block reads per command, and 127 events fell due in 27 ticks (about
@@ -611,10 +713,10 @@ full load, but the lateness is far from the two ticks that the specification
 targets at half load. The 99.9% figure is printed as missed and does not
 fail the test, as in section 4.
 
-GateFullStart fails on this release. The START was accepted at tick T - 2
-and its event, of deadline T - 2, was written after the event of a resident
-timer of deadline T (design review R23). It is listed in
-``dv/known_failures.txt``.
+GateFullStart passed at seed 1 in a run of test-top-measure-expiry-races on
+this release. On an earlier release the START was accepted at tick T - 2 and
+its event, of deadline T - 2, was written after the event of a resident
+timer of deadline T (design review R23).
 
 On a loaded machine the targets took about these wall times, compile
 included: test-top-measure-expiry 4 minutes, test-top-measure-expiry-races
@@ -622,8 +724,6 @@ included: test-top-measure-expiry 4 minutes, test-top-measure-expiry-races
 2 minutes, test-top-default-expiry 1.5 minutes, and test-top-d4l2-expiry,
 test-top-d64l3-expiry, test-top-p1o1-expiry and test-top-pnr-expiry about 1
 minute each.
-run STOPs handed over 238 slots and 51 HARVESTs reserved 170, and the stash
-was empty in 5,753 cycles. Of the 455 STARTs, 31 parked on a miss.
 
 6 Hot blocks, certain fences and resets
 =======================================
@@ -651,11 +751,11 @@ first cycle after it                                       top-default-hot
 START whose leaf write meets a      StartInFencedBlock     top-measure-fences    failing
 fill error: LOST, then its slot
 handed out again
-STARTs ordered behind a clear of    StartBehindClear       top-measure-fences    passing
-an open block that a writeback
+STARTs ordered behind a clear of    StartBehindClear       top-measure-fences-   passing
+an open block that a writeback                             behind
 error fences: every one LOST
-fence clear and STARTs around a     FenceClearRace         top-measure-fences    failing
-fill error (R25 of the design
+fence clear and STARTs around a     FenceClearRace         top-measure-fence-    failing
+fill error (R25 of the design                              race-a, -race-b
 review)
 reset with EXPIREs waiting on       ResetExpiryFull        top-measure-reset     passing
 fills and back-to-back commands
@@ -665,7 +765,8 @@ reset and in the first cycle after
 
 The two failing tests are listed in ``dv/known_failures.txt``, and sections 6.3 and 6.4 give what they saw.
 
-The wall time of each target on a loaded machine is listed below.
+The wall time of each target on a loaded machine is listed below. The
+measurement targets are timed again, on a busier machine, in section 2.
 
 ======================== =========
 Target                   Wall time
@@ -745,9 +846,16 @@ within 1,500 cycles. A clear whose write was issued in the cycle of the
 error response or later must read the block, because the fence takes
 effect at the error (section 11.1 of the interface specification, C12). The
 test requires both judgements among its rounds, so the offsets straddle
-the fence.
+the fence. The rounds run in two targets side by side, which pick their
+offsets through ``UTM_RACE_OFFSETS``: test-top-measure-fence-race-a takes
++1, +3, +6, 0 and -6, and test-top-measure-fence-race-b takes +2, +4, +8
+and -2. Each half holds offsets on both sides of the fence in the table
+below, and each makes the same check of both judgements.
 
-The outcomes of the last run at seed 1 are listed below. The write of
+The outcomes of a run at seed 1 on an earlier release are listed below. On
+this release each target ends at the quiescence after its first round
+(offset +1 and +2), because the comparison of the leaf region fails on the
+generation fault of section 6.3 before the later rounds. The write of
 FENCE_CLEAR was answered five cycles after it was issued in every round.
 
 ====== ============================= ========================= ================
