@@ -7,7 +7,6 @@
 # tools/sim.mk and shares their result check.
 
 VERILATOR      ?= verilator
-VERILATOR_JOBS ?= $(shell nproc)
 VERILATOR_OPT  ?= -O1
 VERILATOR_SLOW ?= -O0
 VERILATOR_SEED ?= $(SEED)
@@ -20,14 +19,19 @@ COCOTB_LIBS     = $(eval COCOTB_LIBS := $$(shell $(PYTHON) -m cocotb_tools.confi
 # random two-state start. Only the top level is made public, because the
 # benches drive and read its ports alone and a fully public model has 70%
 # more C++ to compile, and dv/public_signals.vlt opens the few modules whose
-# internal signals a bench reads. UNOPTFLAT is waived because the comparator trees keep
-# their nodes in one array, which Verilator takes for a loop. The
-# elaboration check still refuses real combinational loops. Code that runs
-# once at start-up is compiled without optimization, because with coverage
-# its largest files take minutes each at -O1.
+# internal signals a bench reads. UNOPTFLAT is waived because the comparator
+# trees keep their nodes in one array, which Verilator takes for a loop. The
+# elaboration check still refuses real combinational loops.
 VERILATOR_FLAGS = --timing --assert --x-assign unique --x-initial unique -Wno-UNOPTFLAT \
-  --timescale 1ns/1ps $(CURDIR)/rtl/utm_waivers.vlt $(CURDIR)/dv/public_signals.vlt \
-  -MAKEFLAGS "OPT_FAST=$(VERILATOR_OPT) OPT_SLOW=$(VERILATOR_SLOW) OPT_GLOBAL=$(VERILATOR_OPT)"
+  --timescale 1ns/1ps $(CURDIR)/rtl/utm_waivers.vlt $(CURDIR)/dv/public_signals.vlt
+
+# The C++ of a cocotb model is compiled file by file by a sub-make that takes
+# its jobs from this make, so models and runs share one job limit. Verilator
+# would otherwise group the files into one unit per build job, and gcc takes
+# over ten minutes on each such unit of the top level. Code that runs once at
+# start-up is compiled without optimization, because its largest files hold
+# the random reset of every register and gain nothing from it.
+VERILATOR_MAKE = OPT_FAST=$(VERILATOR_OPT) OPT_SLOW=$(VERILATOR_SLOW) OPT_GLOBAL=$(VERILATOR_OPT)
 
 # ----------------------------------------------------------------------------
 # Coverage mode
@@ -36,12 +40,41 @@ VERILATOR_FLAGS = --timing --assert --x-assign unique --x-initial unique -Wno-UN
 # With CODE_COVERAGE=1 every test target of the tests.mk files is built by the
 # rules below, with line and user coverage, and writes coverage.dat into its
 # run folder. Runs of one toplevel, file list, defines and parameters share
-# one model, built once under a lock, so the model key must hold all four.
+# one model, so the model key must hold all four. Top-level models also take
+# dv/coverage/top.vlt (see there).
 CODE_COVERAGE  ?=
 COVERAGE_FLAGS := --coverage-line --coverage-user
+COVERAGE_TOP   := $(CURDIR)/dv/coverage/top.vlt
 
 verilator_key = $(subst /,_,$(subst =,-,$(strip $(2) $(basename $(5)) $(6) $(7))))
 verilator_obj = $(if $(CODE_COVERAGE),$(BUILD)/model/$(subst $() ,_,$(call verilator_key,$(1),$(2),$(3),$(4),$(5),$(6),$(7))),$(BUILD)/test/$(1)/obj)
+
+# Outside coverage mode a model is verilated again on every run, so that a
+# change of the RTL is never missed.
+.PHONY: verilator-always
+verilator-always:
+
+# ----------------------------------------------------------------------------
+# cocotb model, one rule per model folder
+#   $(1) model folder   $(2) toplevel   $(5) file list   $(6) defines
+#   $(7) toplevel parameters
+# ----------------------------------------------------------------------------
+
+define verilator_cocotb_model
+VERILATOR_MODELS += $(1)
+$(1)/Vtop: $(if $(CODE_COVERAGE),,verilator-always)
+	@mkdir -p $(1)
+	@(cd $(1) && $(VERILATOR) --cc --exe --vpi --public-depth 1 \
+	    $(VERILATOR_FLAGS) $(if $(CODE_COVERAGE),$(COVERAGE_FLAGS) $(if $(filter utm_top,$(2)),$(COVERAGE_TOP))) \
+	    --prefix Vtop -o Vtop -Mdir . --top-module $(2) \
+	    -F $(call sim_list,$(5)) $(addprefix +define+,$(6)) $(addprefix -G,$(7)) \
+	    -LDFLAGS "-Wl,-rpath,$$(COCOTB_LIBS) -L$$(COCOTB_LIBS) -lcocotbvpi_verilator" \
+	    $$(COCOTB_SHARE)/lib/verilator/verilator.cpp && \
+	  $$(MAKE) --no-print-directory -f Vtop.mk $(VERILATOR_MAKE) Vtop) > $(1)/build.log 2>&1 \
+	  || { echo "FAIL $(1): build, see $(1)/build.log"; \
+	       grep -m 8 -E '%Error|error:' $(1)/build.log | sed 's/^/  /'; \
+	       rm -f $(1)/Vtop; exit 1; }
+endef
 
 # ----------------------------------------------------------------------------
 # cocotb testbench on Verilator, with compile-NAME to build it without running
@@ -50,21 +83,11 @@ verilator_obj = $(if $(CODE_COVERAGE),$(BUILD)/model/$(subst $() ,_,$(call veril
 # ----------------------------------------------------------------------------
 
 define cocotb_test_verilator
+$(if $(filter $(call verilator_obj,$(1),$(2),$(3),$(4),$(5),$(6),$(7)),$(VERILATOR_MODELS)),,$(eval $(call verilator_cocotb_model,$(call verilator_obj,$(1),$(2),$(3),$(4),$(5),$(6),$(7)),$(2),,,$(5),$(6),$(7))))
 TESTS += test-$(1)
 .PHONY: test-$(1) compile-$(1)
-compile-$(1):
-	@mkdir -p $(BUILD)/test/$(1) $(call verilator_obj,$(1),$(2),$(3),$(4),$(5),$(6),$(7))
-	@cd $(call verilator_obj,$(1),$(2),$(3),$(4),$(5),$(6),$(7)) && flock build.lock sh -c '\
-	  if [ -n "$(CODE_COVERAGE)" ] && [ -x Vtop ]; then exit 0; fi; \
-	  $(VERILATOR) --cc --exe --build -j $(VERILATOR_JOBS) --vpi --public-depth 1 \
-	    $(VERILATOR_FLAGS) $(if $(CODE_COVERAGE),$(COVERAGE_FLAGS)) \
-	    --prefix Vtop -o Vtop -Mdir . --top-module $(2) \
-	    -F $(call sim_list,$(5)) $(addprefix +define+,$(6)) $(addprefix -G,$(7)) \
-	    -LDFLAGS "-Wl,-rpath,$$(COCOTB_LIBS) -L$$(COCOTB_LIBS) -lcocotbvpi_verilator" \
-	    $$(COCOTB_SHARE)/lib/verilator/verilator.cpp > build.log 2>&1' \
-	  || { echo "FAIL $(1): build, see $(call verilator_obj,$(1),$(2),$(3),$(4),$(5),$(6),$(7))/build.log"; \
-	       grep -m 8 -E '%Error|error:' $(call verilator_obj,$(1),$(2),$(3),$(4),$(5),$(6),$(7))/build.log | sed 's/^/  /'; \
-	       exit 1; }
+compile-$(1): $(call verilator_obj,$(1),$(2),$(3),$(4),$(5),$(6),$(7))/Vtop
+	@mkdir -p $(BUILD)/test/$(1)
 
 test-$(1): compile-$(1)
 	@rm -f $(BUILD)/test/$(1)/results.xml $(BUILD)/test/$(1)/sim.rc $(BUILD)/test/$(1)/coverage.dat
@@ -94,9 +117,10 @@ TESTS += test-$(1)
 .PHONY: test-$(1) compile-$(1)
 compile-$(1):
 	@mkdir -p $(BUILD)/test/$(1)/obj
-	@$(VERILATOR) --binary -j $(VERILATOR_JOBS) $(VERILATOR_FLAGS) $(COVERAGE_FLAGS) -Wno-fatal \
-	    -o Vtop -Mdir $(BUILD)/test/$(1)/obj --top-module $(2) \
-	    -F $(call sim_list,$(3)) $(addprefix +define+,$(4)) \
+	@(cd $(BUILD)/test/$(1)/obj && $(VERILATOR) --main --exe $(VERILATOR_FLAGS) $(COVERAGE_FLAGS) -Wno-fatal \
+	    --prefix Vtop -o Vtop -Mdir . --top-module $(2) \
+	    -F $(call sim_list,$(3)) $(addprefix +define+,$(4)) && \
+	  $$(MAKE) --no-print-directory -f Vtop.mk $(VERILATOR_MAKE) Vtop) \
 	    > $(BUILD)/test/$(1)/build.log 2>&1 \
 	  || { echo "FAIL $(1): build, see $(BUILD)/test/$(1)/build.log"; \
 	       grep -m 8 -E '%Error|error:' $(BUILD)/test/$(1)/build.log | sed 's/^/  /'; exit 1; }
