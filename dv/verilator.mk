@@ -54,6 +54,21 @@ verilator_obj = $(if $(CODE_COVERAGE),$(BUILD)/model/$(subst $() ,_,$(call veril
 .PHONY: verilator-always
 verilator-always:
 
+# In coverage mode Verilator's run-time library is compiled once, in an empty
+# model with the same options, and copied into each cocotb model before its
+# C++ is compiled. It costs about 40 seconds of compile time per model.
+VERILATOR_RUNTIME = $(BUILD)/model/runtime
+
+$(VERILATOR_RUNTIME)/Vtop:
+	@mkdir -p $(@D)
+	@printf 'module utm_runtime_stub (input logic clk);\nendmodule\n' > $(@D)/stub.sv
+	@(cd $(@D) && $(VERILATOR) --cc --exe --vpi $(VERILATOR_FLAGS) $(COVERAGE_FLAGS) \
+	    --prefix Vtop -o Vtop -Mdir . --top-module utm_runtime_stub stub.sv \
+	    -LDFLAGS "-Wl,-rpath,$(COCOTB_LIBS) -L$(COCOTB_LIBS) -lcocotbvpi_verilator" \
+	    $(COCOTB_SHARE)/lib/verilator/verilator.cpp && \
+	  $(MAKE) --no-print-directory -f Vtop.mk $(VERILATOR_MAKE) Vtop) > $(@D)/build.log 2>&1 \
+	  || { echo "FAIL $(@D): build, see $(@D)/build.log"; rm -f $@; exit 1; }
+
 # ----------------------------------------------------------------------------
 # cocotb model, one rule per model folder
 #   $(1) model folder   $(2) toplevel   $(5) file list   $(6) defines
@@ -62,7 +77,7 @@ verilator-always:
 
 define verilator_cocotb_model
 VERILATOR_MODELS += $(1)
-$(1)/Vtop: $(if $(CODE_COVERAGE),,verilator-always)
+$(1)/Vtop: $(if $(CODE_COVERAGE),| $(VERILATOR_RUNTIME)/Vtop,verilator-always)
 	@mkdir -p $(1)
 	@(cd $(1) && $(VERILATOR) --cc --exe --vpi --public-depth 1 \
 	    $(VERILATOR_FLAGS) $(if $(CODE_COVERAGE),$(COVERAGE_FLAGS) $(if $(filter utm_top,$(2)),$(COVERAGE_TOP))) \
@@ -70,6 +85,7 @@ $(1)/Vtop: $(if $(CODE_COVERAGE),,verilator-always)
 	    -F $(call sim_list,$(5)) $(addprefix +define+,$(6)) $(addprefix -G,$(7)) \
 	    -LDFLAGS "-Wl,-rpath,$$(COCOTB_LIBS) -L$$(COCOTB_LIBS) -lcocotbvpi_verilator" \
 	    $$(COCOTB_SHARE)/lib/verilator/verilator.cpp && \
+	  $(if $(CODE_COVERAGE),cp $(CURDIR)/$(VERILATOR_RUNTIME)/verilated*.o . && )\
 	  $$(MAKE) --no-print-directory -f Vtop.mk $(VERILATOR_MAKE) Vtop) > $(1)/build.log 2>&1 \
 	  || { echo "FAIL $(1): build, see $(1)/build.log"; \
 	       grep -m 8 -E '%Error|error:' $(1)/build.log | sed 's/^/  /'; \
