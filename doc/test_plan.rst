@@ -799,19 +799,58 @@ to quiescence. HotReset makes the same checks at its two resets.
 7.1 Line and branch coverage
 ----------------------------
 
-``make coverage`` runs every test target of the unit and top-level benches on
+``make coverage`` runs the unit benches and a selection of top-level cases on
 Verilator with line and branch coverage, merges the runs and writes the
 figures per unit and the uncovered lines of each unit to
 ``build/coverage/report.txt``. Branches are the if, else, case and ternary
-points that Verilator counts. The bound checkers are left out, and every
-other exclusion is listed with its reason in ``dv/coverage/exclusions.csv``.
-The target fails below 90% of lines or of branches, and fails when any run
-fails, because a failed run leaves a partial count. The figures are given in
-the README.
+points that Verilator counts. The bound checkers are left out of the
+figures, and every other exclusion is listed with its reason in
+``dv/coverage/exclusions.csv``. The target fails below 90% of lines or of
+branches, and fails when any run fails, because a failed run leaves a
+partial count. The figures are given in the README.
 
-The reference model self-test (test-top-model) runs no RTL, and
-test-top-d4l2-verilator and test-sweep_d8_l3_verilator repeat tests that the
-run already holds, so these three are left out.
+Every unit bench runs every case, at two geometries (the list is
+``COVERAGE_UNITS`` in ``dv/coverage/coverage.mk``). A top-level model on
+Verilator runs about 150 clock cycles per second of processor time, as the
+simulator does, so the top-level part of ``make test`` alone would take
+about 20 minutes of the 8 cores. The coverage run therefore takes the
+functional cases that reach the corner cases of section 7.2 and the paths
+between the units, and leaves the performance runs and the long random
+runs to ``make test``. The cases that run under coverage are listed below.
+
+============ ========================================= ===================== =====================
+Module       Measurement build                         d4l2 build            Default build
+============ ========================================= ===================== =====================
+test_top     Statuses, LongDurations, RingToQuota,     Statuses,             Smoke
+             RingRegisters, Interrupts, StopAtExpiry,  StaleAfterReuse,
+             RestartRaise                              FullOccupancy,
+                                                       TickWrap
+test_faults  FillErrorLoad, FenceClearCases,           NowWriteInFlight      RingWriteErrors,
+             WritebackError, RingWriteErrors,                                RebuildUnderTraffic
+             FlushUnderTraffic, SweepRefusals
+test_expiry  ParkedExpireFillError                     StartIntoParkedExpire BurstMisses
+test_hot     HotReset                                  HotReset              HotReset
+test_models  ExpireFillError                           not run               no target
+test_perf    PopLoop                                   no target             no target
+============ ========================================= ===================== =====================
+
+The d4l2 run of test_models is left out, because ZeroDurationAtTick repeats
+its START up to 24 times at each PRESCALE. The performance tests are written
+for the measurement geometry (section 4.2) and have no target on the other
+builds. No case was left out because Verilator cannot run it. The
+reference model self-test (test-top-model) runs no RTL, and
+test-top-d4l2-verilator and test-sweep_d8_l3_verilator repeat cases that the
+run already holds, so these three are left out too.
+
+The model of each build is compiled once and shared by every run of that
+build. Its C++ is compiled file by file under the job limit of the run,
+because Verilator by default joins about fifty files into each compile unit
+and gcc took over ten minutes on one such unit of the top level. The
+run-time library of Verilator is compiled once for all cocotb models. The
+top-level models do not count ``utm_order_deps.sv``, whose pair matrices
+hold one process per pair of window entries (2,701 pairs) and made up 70% of
+the coverage points of a top-level model. The window's unit benches have the
+same number of entries and count that file in full.
 
 7.2 Cover points
 ----------------

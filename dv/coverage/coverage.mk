@@ -12,11 +12,8 @@ COVERAGE_JOBS   ?= $(shell nproc)
 
 # Every unit bench runs at its smallest geometry and at the geometry of its
 # mutant runs, and the RAM benches on the register model and on the tiled
-# macro models. Every top-level target of the measurement, default and d4l2
-# builds runs. Left out, because each would add a model build of about the
-# cost of the whole unit list: the other unit geometries, the d64l3 and p1o1
-# top-level targets, and test-top-d4l2-verilator, which repeats tests of
-# test-top-d4l2. The reference model self-test runs no RTL.
+# macro models. The other unit geometries are left out, because each adds a
+# model build. The reference model self-test runs no RTL.
 COVERAGE_UNITS := \
   alloc_d4_l2 alloc_d8_l3 alloc_d32_l4 \
   axim_d4 axim_d32 \
@@ -34,8 +31,42 @@ COVERAGE_UNITS := \
   ram_1rw_w8_d16 ram_1r1w_w8_d4 ram_1rw_w300_d100_tiled ram_1r1w_w100_d200_tiled \
   reset_sync_2
 
-COVERAGE_TESTS   = $(addprefix test-,$(COVERAGE_UNITS)) \
-                   $(filter test-top-measure-% test-top-default% test-top-d4l2 test-top-d4l2-faults,$(TESTS))
+# Top-level cases run under coverage, as target:filter. A top-level model
+# runs about 150 cycles per second, so the run takes the functional cases
+# that reach the corner cases and the units' own paths, on the measurement,
+# d4l2 and default builds, and leaves out the performance and long random
+# runs (doc/test_plan.rst, section 7.1). The filter replaces the target's own
+# in coverage mode only.
+COVERAGE_TOP := \
+  top-measure-directed:Statuses|LongDurations|RingToQuota|RingRegisters|Interrupts \
+  top-measure-races:StopAtExpiry|RestartRaise \
+  top-measure-faults:FillErrorLoad|FenceClearCases|WritebackError|RingWriteErrors \
+  top-measure-sweep:FlushUnderTraffic|SweepRefusals \
+  top-measure-pop-loop:PopLoop \
+  top-measure-expiry-review:ExpireFillError \
+  top-measure-expiry:ParkedExpireFillError \
+  top-measure-hot:HotReset \
+  top-d4l2:Statuses|StaleAfterReuse|FullOccupancy|TickWrap \
+  top-d4l2-faults:NowWriteInFlight \
+  top-d4l2-expiry:StartIntoParkedExpire \
+  top-d4l2-hot:HotReset \
+  top-default:Smoke \
+  top-default-faults:RingWriteErrors \
+  top-default-sweep:RebuildUnderTraffic \
+  top-default-expiry:BurstMisses \
+  top-default-hot:HotReset
+
+coverage_target = $(word 1,$(subst :, ,$(1)))
+coverage_filter = $(word 2,$(subst :, ,$(1)))
+
+ifneq ($(CODE_COVERAGE),)
+$(foreach case,$(COVERAGE_TOP),$(eval test-$(call coverage_target,$(case)): export COCOTB_TEST_FILTER = $(call coverage_filter,$(case))))
+endif
+
+# Top-level runs come first, because make takes goals in order and their
+# models and runs are the longest.
+COVERAGE_TESTS = $(foreach case,$(COVERAGE_TOP),test-$(call coverage_target,$(case))) \
+                 $(addprefix test-,$(COVERAGE_UNITS))
 
 .PHONY: coverage coverage-runs
 
@@ -47,7 +78,7 @@ coverage:
 	@mkdir -p $(COVERAGE_BUILD)
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j $(COVERAGE_JOBS) --output-sync=target \
-	  CODE_COVERAGE=1 BUILD=$(COVERAGE_BUILD) VERILATOR_JOBS=2 coverage-runs \
+	  CODE_COVERAGE=1 BUILD=$(COVERAGE_BUILD) coverage-runs \
 	  > $(COVERAGE_BUILD)/runs.log 2>&1 || status=$$?; \
 	grep -E '^(PASS|FAIL|KNOWN) ' $(COVERAGE_BUILD)/runs.log | sed 's/^/  /'; \
 	runs=$$(ls $(COVERAGE_BUILD)/test/*/coverage.dat 2>/dev/null | wc -l); \
