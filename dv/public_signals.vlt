@@ -11,3 +11,7 @@
 public_flat_rd -module "utm_lcache" -var "*"
 public_flat_rd -module "utm_root" -var "*"
 public_flat_rd -module "utm_perf_probe" -var "*"
+
+// The register bench writes the error counter near its limit to test the
+// saturation in a few cycles.
+public_flat_rw -module "utm_csr_errors" -var "error_count_q"

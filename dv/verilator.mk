@@ -42,8 +42,14 @@ VERILATOR_MAKE = OPT_FAST=$(VERILATOR_OPT) OPT_SLOW=$(VERILATOR_SLOW) OPT_GLOBAL
 # run folder. Runs of one toplevel, file list, defines and parameters share
 # one model, so the model key must hold all four. Top-level models also take
 # dv/coverage/top.vlt (see there).
+#
+# Verilator checks unique and priority case from time 0, on the random
+# values that the registers hold before the reset reaches them, and stopped
+# lcache_random_d8_c4 at time 0 on a unique case of utm_lcache_exec.sv. The
+# check is turned off in coverage mode only, and the simulator runs of make
+# test keep it.
 CODE_COVERAGE  ?=
-COVERAGE_FLAGS := --coverage-line --coverage-user
+COVERAGE_FLAGS := --coverage-line --coverage-user --no-assert-case
 COVERAGE_TOP   := $(CURDIR)/dv/coverage/top.vlt
 
 verilator_key = $(subst /,_,$(subst =,-,$(strip $(2) $(basename $(5)) $(6) $(7))))
