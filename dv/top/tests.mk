@@ -186,3 +186,11 @@ test-top-measure-fences: export COCOTB_TEST_FILTER = StartInFencedBlock|StartBeh
 $(eval $(call cocotb_test,top-measure-reset,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
 test-top-measure-reset: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-reset: export COCOTB_TEST_FILTER = ResetExpiryFull
+
+# ----------------------------------------------------------------------------
+# Corner bins of the cover points
+# ----------------------------------------------------------------------------
+
+$(eval $(call cocotb_test,top-measure-cover,utm_top,dv/top,test_cover,dv/top/sim_measure.f,,))
+test-top-measure-cover: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-cover: export COCOTB_TEST_FILTER = RootMatchOutcomes|FirstTimerRestart

@@ -1,0 +1,69 @@
+# ============================================================================
+# test_cover.py
+# Top-level cases for corner bins the other tests miss
+# ============================================================================
+
+import pyuvm
+from cocotb.triggers import RisingEdge
+
+from env import UtmTest
+from utm_model import formats as fmt
+
+PRESCALE = 64
+DURATION = 6
+ROUNDS = 8
+EARLY = 3 * PRESCALE // 2
+
+
+@pyuvm.test()
+class RootMatchOutcomes(UtmTest):
+    """STOP just after a timer's event, RESTART just before a deadline."""
+
+    watchdog_cycles = 200_000
+
+    async def body(self, bench):
+        await bench.bring_up(prescale=PRESCALE, owners=[0], quota=64, ring_log2=6)
+        geo = bench.geo
+        for round_number in range(ROUNDS):
+            port = round_number % geo.ports
+
+            # The event is written, so the STOP must find a free slot.
+            rsp = await bench.expect(port, fmt.START, fmt.OK, 0, 0, DURATION, round_number)
+            timer = bench.model.timers[rsp.handle]
+            due = bench.time.cycle_reaching(timer.dl_hi)
+            while timer.state == "live":
+                bench.check(bench.cycle < due + 8 * PRESCALE, "timer did not fire")
+                await RisingEdge(bench.dut.clk)
+            bench.check(bench.cycle <= due + 2 * PRESCALE,
+                        f"event written {bench.cycle - due} cycles after the tick, "
+                        "too late for a STOP within two ticks")
+            await bench.expect(port, fmt.STOP, fmt.STALE, 0, rsp.handle)
+            await bench.quiesce()
+
+            # The tick is known to within a prescale period, so the RESTART
+            # goes out one and a half ticks before the latest tick cycle and
+            # must win.
+            rsp = await bench.expect(port, fmt.START, fmt.OK, 0, 0, DURATION, round_number)
+            timer = bench.model.timers[rsp.handle]
+            due = bench.time.cycle_reaching(timer.dl_hi)
+            while bench.cycle < due - EARLY:
+                await RisingEdge(bench.dut.clk)
+            await bench.expect(port, fmt.RESTART, fmt.OK, 0, rsp.handle, DURATION)
+            await bench.quiesce()
+
+
+@pyuvm.test()
+class FirstTimerRestart(UtmTest):
+    """RESTART of the first timer after enable, one and a half ticks early."""
+
+    watchdog_cycles = 100_000
+
+    async def body(self, bench):
+        await bench.bring_up(prescale=PRESCALE, owners=[0], quota=64, ring_log2=6)
+        rsp = await bench.expect(0, fmt.START, fmt.OK, 0, 0, DURATION, 0)
+        timer = bench.model.timers[rsp.handle]
+        due = bench.time.cycle_reaching(timer.dl_hi)
+        while bench.cycle < due - EARLY:
+            await RisingEdge(bench.dut.clk)
+        await bench.expect(0, fmt.RESTART, fmt.OK, 0, rsp.handle, DURATION)
+        await bench.quiesce()
