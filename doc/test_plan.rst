@@ -832,7 +832,13 @@ test_expiry  ParkedExpireFillError                     StartIntoParkedExpire Bur
 test_hot     HotReset                                  HotReset              HotReset
 test_models  ExpireFillError                           not run               no target
 test_perf    PopLoop                                   no target             no target
+test_cover   RootMatchOutcomes                         no target             no target
 ============ ========================================= ===================== =====================
+
+RootMatchOutcomes (``dv/top/test_cover.py``) was written for two corner bins
+that no other case hit in this run: in each of 8 rounds it sends a STOP just
+after a timer's event, which must be answered STALE, and a RESTART one and a
+half ticks before another timer's deadline, which must be answered OK.
 
 The d4l2 run of test_models is left out, because ZeroDurationAtTick repeats
 its START up to 24 times at each PRESCALE. The performance tests are written
@@ -850,7 +856,10 @@ run-time library of Verilator is compiled once for all cocotb models. The
 top-level models do not count ``utm_order_deps.sv``, whose pair matrices
 hold one process per pair of window entries (2,701 pairs) and made up 70% of
 the coverage points of a top-level model. The window's unit benches have the
-same number of entries and count that file in full.
+same number of entries and count that file in full. Verilator checks unique
+and priority case from time 0, on register values that the reset has not yet
+reached, so these checks are off in coverage mode and are made by the
+simulator runs of ``make test``.
 
 7.2 Cover points
 ----------------

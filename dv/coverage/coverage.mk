@@ -46,6 +46,7 @@ COVERAGE_TOP := \
   top-measure-expiry-review:ExpireFillError \
   top-measure-expiry:ParkedExpireFillError \
   top-measure-hot:HotReset \
+  top-measure-cover:RootMatchOutcomes \
   top-d4l2:Statuses|StaleAfterReuse|FullOccupancy|TickWrap \
   top-d4l2-faults:NowWriteInFlight \
   top-d4l2-expiry:StartIntoParkedExpire \
