@@ -810,7 +810,10 @@ branches, and fails when any run fails, because a failed run leaves a
 partial count. The figures are given in the README.
 
 Every unit bench runs every case, at two geometries (the list is
-``COVERAGE_UNITS`` in ``dv/coverage/coverage.mk``). A top-level model on
+``COVERAGE_UNITS`` in ``dv/coverage/coverage.mk``). The window benches run at
+D = 4, LEVELS = 2 only, because the window holds the same 74 entries at every
+geometry and each window model takes about 13 minutes of processor time to
+build. A top-level model on
 Verilator runs about 150 clock cycles per second of processor time, as the
 simulator does, so the top-level part of ``make test`` alone would take
 about 20 minutes of the 8 cores. The coverage run therefore takes the

@@ -13,7 +13,10 @@ COVERAGE_JOBS   ?= $(shell nproc)
 # Every unit bench runs at its smallest geometry and at the geometry of its
 # mutant runs, and the RAM benches on the register model and on the tiled
 # macro models. The other unit geometries are left out, because each adds a
-# model build. The reference model self-test runs no RTL.
+# model build. The window benches run at the smallest geometry only, because
+# the window holds 74 entries at every geometry and a window model, with one
+# coverage point set per pair of entries, takes about 13 minutes of processor
+# time to build. The reference model self-test runs no RTL.
 COVERAGE_UNITS := \
   alloc_d4_l2 alloc_d8_l3 alloc_d32_l4 \
   axim_d4 axim_d32 \
@@ -24,8 +27,7 @@ COVERAGE_UNITS := \
   lcache_random_d4_c4 lcache_random_d8_c4 \
   level_d4_l2_1 level_d8_l4_3 \
   level_random_d4_l2_1 level_random_d8_l4_3 \
-  order_d4_l2 order_d8_l3 \
-  order_random_d4_l2 order_random_d8_l4 \
+  order_d4_l2 order_random_d4_l2 \
   root_d4_l2 root_d8_l4 \
   sweep_d4_l2 sweep_d8_l4 sweep_measure_d8_l4 \
   ram_1rw_w8_d16 ram_1r1w_w8_d4 ram_1rw_w300_d100_tiled ram_1r1w_w100_d200_tiled \
