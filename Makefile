@@ -43,8 +43,8 @@ endef
 all: lint test elab
 
 # Each check of the CI runs in turn and is timed into build/ci_times.txt.
-# The coverage run is left out: its Verilator builds of the top level take
-# over an hour on the CI machine, so it runs by hand (make coverage).
+# The coverage run is left out until it has passed in one call within the
+# time that CI allows, so it runs by hand (make coverage).
 CI_CHECKS := lint test elab formal mutants
 
 ci:

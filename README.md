@@ -95,10 +95,11 @@ make ci
 
 Other targets are `make lint`, `make test`, `make elab`, `make formal`
 (bounded proofs of the window and the allocator), `make mutants`,
-`make coverage` (every test on Verilator with line and branch coverage and
-the cover points, reported in `build/coverage/`), `make model` (protocol
-models), `make synth` (the default build with memory macros) and `make pnr`
-(place and route of the D = 8, LEVELS = 3 build). `make coverage`,
+`make coverage` (the unit benches and the functional top-level cases on
+Verilator with line and branch coverage and the cover points, reported in
+`build/coverage/`), `make model` (protocol models), `make synth` (the
+default build with memory macros) and `make pnr` (place and route of the
+D = 8, LEVELS = 3 build). `make coverage`,
 `make model`, `make synth` and `make pnr` run outside CI. The tools that run
 each step and their versions are listed in `tools/README.rst`. Failing test
 cases that are kept in the suite are listed in `dv/known_failures.txt`, which
@@ -137,7 +138,7 @@ full run of `make ci` before this release.
 | Mutants caught | every row, at most two waived | 55 of 56 caught, 1 waived as equivalent (M33); 20 rows drawn from the logic added in this release, 6 rows dropped whose lines are gone | `make mutants` |
 | Protocol models | pass | pass: utm_message 2,036,487 states, utm_pipeline 383,905 states | `make model` |
 | Proofs of window and allocator | pass | bounded, pass at depths 10 (window), 16, 12 (allocator with fence notices) and 21 (stash residency order); none closed unbounded | `make formal` |
-| Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 99.7% of lines, 99.3% of branches, from a partial run of the unit benches and the d4l2 top-level targets before this release's last changes (known issues) | `make coverage` |
+| Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 99.8% of lines, 99.4% of branches, and all 13 corner-case bins hit, merged over every run of the coverage list, run in parts (see Coverage below) | `make coverage` |
 | Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | 302,098 cells routed, 0 router DRC errors, setup +315 ps, hold -4.9 ps at 16 endpoints, missed (an earlier release, not run again) | `make pnr` |
 | CI time on 8 cores | about half an hour | 2,365 s (39 minutes): lint 175 s, test 1,455 s, elab 6 s, formal 108 s, mutants 621 s, with other simulations sharing the cores for part of the run | `make ci` |
 
@@ -148,6 +149,44 @@ and 3.85 cycles at 89.6% hits. At seed 2 the steering of the traffic missed
 `make pnr` lays out the whole design at the reduced D = 8, LEVELS = 3
 geometry with the slow and fast corners, from one configuration and SDC in
 `syn/`.
+
+### Coverage
+
+The coverage figures per unit are listed below. They merge the 50 runs of
+the coverage list (`make coverage`, test plan section 7.1), each of which
+passed on this release. The runs were made in parts on a shared machine,
+not by one call of `make coverage`, and the measurement model was built
+before the unique-case checks were turned off in coverage mode. Lines and
+branches are the points that Verilator counts, and the bound checkers are
+left out.
+
+| Unit | Lines | Branches |
+|---|---|---|
+| ingress | 316 of 316 (100.0%) | 117 of 118 (99.2%) |
+| order | 428 of 428 (100.0%) | 196 of 196 (100.0%) |
+| alloc | 359 of 360 (99.7%) | 152 of 154 (98.7%) |
+| lcache | 864 of 865 (99.9%) | 316 of 318 (99.4%) |
+| axim | 75 of 75 (100.0%) | 46 of 46 (100.0%) |
+| level | 130 of 130 (100.0%) | 68 of 68 (100.0%) |
+| root | 362 of 365 (99.2%) | 108 of 110 (98.2%) |
+| evq | 451 of 451 (100.0%) | 202 of 202 (100.0%) |
+| sweep | 125 of 126 (99.2%) | 61 of 62 (98.4%) |
+| csr | 435 of 435 (100.0%) | 134 of 134 (100.0%) |
+| ram | 23 of 23 (100.0%) | 14 of 14 (100.0%) |
+| reset_sync | 7 of 7 (100.0%) | 2 of 2 (100.0%) |
+| pkg | 10 of 10 (100.0%) | 0 of 0 (100.0%) |
+| **total** | 3,585 of 3,591 (99.8%) | 1,416 of 1,424 (99.4%) |
+
+The points not reached are at `utm_alloc.sv` lines 364 and 682 to 683,
+`utm_ingress.sv` line 569, `utm_lcache_reduce.sv` lines 33 to 34,
+`utm_lcache_wb.sv` line 178, `utm_root.sv` lines 303 to 304,
+`utm_root_walk.sv` lines 271 and 499 to 500, and `utm_sweep.sv` lines 120
+and 130. Two of them (`utm_root_walk.sv` line 271 and `utm_sweep.sv` line
+130) are case defaults of a state machine. No test was written for the
+others in this release. Of the cover points outside the corner cases, only
+the lateness bin of 4,096 cycles or more was not hit, and of the bound
+checkers' cover properties 73 of 75 were hit (c_w_first of the register
+checker and c_start_freed of the leaf cache checker were not).
 
 ## Known issues
 
@@ -194,6 +233,12 @@ Targets missed:
 
 Faults found and not fixed:
 
+- A RESTART of the first timer after ENABLE, sent one and a half ticks
+  before its deadline at PRESCALE 64, is answered STALE instead of OK
+  (FirstTimerRestart in test-top-measure-cover, on the simulator and on
+  Verilator). The same RESTART to later timers is answered OK
+  (RootMatchOutcomes). The cause was not looked for.
+
 - After a fence clear, the slot of a START that a fill error delivered as
   LOST is handed out again with that START's generation, so a late STOP or
   RESTART of the LOST handle can act on the new timer (interface
@@ -233,14 +278,17 @@ Weaknesses found and not fixed:
   bound checkers: the window's a_not_lost and the allocator's
   a_stash_reserved and a_progress. The allocator's a_full is there in part
   (a_full_empty).
-- `make coverage` is not part of CI, because its Verilator builds of the
-  top level took over an hour on this machine. Its figures come from a
-  partial run of the unit benches (all but the root bench) and the d4l2
-  top-level targets, made before the last merges of this release. The
-  measurement and default top-level targets have not run on Verilator. Four
-  corner-case bins were not hit in that run (restart at root match with
-  either outcome, restart raising a block minimum during a sibling fill, fill
-  error under load); each was hit in a simulator run.
+- `make coverage` is not part of CI yet, because it has not passed here in
+  one call. The machine was shared by other simulations and layouts at a
+  load of 25 to 50 on 8 cores, so its runs were made in parts (see Coverage
+  above). They took about 90 minutes of processor time in all: 11 to 12
+  minutes to build each of the three top-level models, 13 minutes for the
+  window model, about 25 seconds for each other unit model, about 28
+  minutes for the top-level runs and 5 minutes for the unit runs. On 8 idle
+  cores that is about 12 minutes at best, against the 10 minutes that would
+  keep CI near its half hour. The grouped build of the last release took 19
+  minutes of processor time for one top-level model, most of it in four
+  compile units that could not run in parallel.
 - The builds with 64 cache lines cannot be made to miss from the ports
   without timers in more than 64 blocks, so the expiry tests that need a
   parked EXPIRE run on the measurement build only, and elsewhere check
@@ -254,7 +302,8 @@ Weaknesses found and not fixed:
 - The equivalence check of the routed netlist and the gate-level simulation
   were not run.
 
-The test cases listed in `dv/known_failures.txt` are StartInFencedBlock and
-FenceClearRace of test-top-measure-fences, HotFillErrors of
-test-top-measure-hot and test_lost_start_generation of the four leaf cache
-benches, all of which fail on the first fault above.
+The test cases listed in `dv/known_failures.txt` are FirstTimerRestart of
+test-top-measure-cover, which fails on the first fault above, and
+StartInFencedBlock and FenceClearRace of test-top-measure-fences,
+HotFillErrors of test-top-measure-hot and test_lost_start_generation of the
+four leaf cache benches, all of which fail on the second.
