@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from alloc_bench import AllocBench
-from order_model import ARMED, FREE, HARVEST_TAKE, RESERVED
+from order_model import ARMED, FREE, GEN_MASK, HARVEST_TAKE, RESERVED
 import watchdog
 
 WATCHDOG_CYCLES = 200_000
@@ -861,4 +861,40 @@ async def test_stage_at_stash_limit(dut):
     for _, slot, gen in bench.taken:
         if slot in handed:
             assert gen == 21, f"slot {slot} handed out with generation {gen}, expected 21"
+    check(bench)
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_full_with_credits_out(dut):
+    """At 100% occupancy with every handover credit out, credits that come back
+    without a slot (STOPs parked, retried or failed) keep FULL high and bring
+    no slot. A STOP that then hands its slot over lowers FULL until the slot is
+    taken, and the slot is handed out once with its generation bumped."""
+    bench = await started(dut, seed=37)
+    total = bench.geometry.blocks * bench.geometry.d
+    bench.take_rate = 1.0
+    await wait_for(bench, lambda: len(bench.taken) == total, limit=40 * total + 2000)
+    await wait_for(bench, lambda: bench.credits == HANDOVER_MAX, limit=200)
+    await cycles(bench, 20)
+    assert dut_value(bench, "alloc_order_full") == 1, "FULL not raised at 100% occupancy"
+
+    # credits return empty and go out again
+    for _ in range(3 * HANDOVER_MAX):
+        bench.hand_over()
+        await wait_for(bench, lambda: not bench.handovers, limit=100)
+        await wait_for(bench, lambda: bench.credits == HANDOVER_MAX, limit=100)
+    await cycles(bench, 10)
+    assert len(bench.taken) == total, "a slot was handed out with none free or held"
+    assert dut_value(bench, "alloc_order_full") == 1
+
+    # one slot handed over
+    victim = bench.random.randrange(total)
+    gen = bench.leaf.entry(victim).gen
+    bench.hand_over(victim)
+    await wait_for(bench, lambda: len(bench.taken) == total + 1, limit=100)
+    assert bench.taken[-1][1] == victim, f"slot {bench.taken[-1][1]} handed out, expected {victim}"
+    assert bench.taken[-1][2] == (gen + 1) & GEN_MASK
+    await cycles(bench, 10)
+    assert dut_value(bench, "alloc_order_full") == 1
+    assert bench.credits == HANDOVER_MAX
     check(bench)
