@@ -271,21 +271,30 @@ Faults found and not fixed:
 
 - A rule that held the allocator to one HARVEST in flight after a returned
   handover credit raised the 90%-hit throughput (3.42 cycles at seed 1), but
-  with it a START was answered FULL while a slot was free (test-top-d4l2,
-  RandomTraffic, seeds 1 and 2), so it was taken back. The same failure
-  comes without the rule: RandomTraffic at seed 2 fails on the release
-  before the staged harvest notice with a START accepted at cycle 4959 and
-  answered FULL while the model held at most 15 of 16 slots live. In the
-  cycles around it the heap is full, no FREE count changes, four handover
-  credits are out, and slots come back only through STOPs that hand them
-  over. The slot missing from the model's live set is not in the stash while
-  FULL is high. Its cause was not found, and the rule was not landed again.
-  With the staged notice, RandomTraffic at seed 2 fails on another check
-  instead: a START accepted at cycle 2863, when the model held 16 live
-  timers and no STOP pending, took at cycle 2954 a slot that a STOP had just
-  handed over. The model counts only the STOPs pending at the START's
-  acceptance. Whether that STOP was accepted after the START was not
-  checked. Seeds 1 and 3 pass.
+  with it a START was answered FULL while the reference model counted a slot
+  free (test-top-d4l2, RandomTraffic, seeds 1 and 2), so it was taken back.
+  Whether those failures have the cause below was not checked, and the rule
+  was not tried again.
+- RandomTraffic of test-top-d4l2 fails at seed 2 on two bounds of the
+  reference model for START, and not on the design. On this release a START
+  accepted at cycle 2863, with 16 live timers and no STOP pending, is answered
+  OK with slot 4, which a STOP accepted at cycle 2902 handed over at cycle
+  2952. On the release before the staged harvest notice, a START accepted at
+  cycle 4959 is answered FULL while the model counts at most 15 of 16 slots
+  used. FULL was high from cycle 4954 to 4982. The leaf rows then held 11
+  ARMED and 5 RESERVED entries, and each RESERVED slot had been taken by a
+  START not yet written at the leaf. One of those STARTs was accepted at cycle
+  4921 and answered at cycle 4999, and the model's bound misses it because it
+  adds the STARTs pending at the FULL answer, not those pending while the
+  START waited. Both outcomes are allowed by the interface specification
+  (sections 4.2 and 4.4). A START waits for a slot and takes effect at one
+  point between its acceptance and its response, so a STOP accepted later can
+  free the slot that it takes. FULL is allowed once the free count is zero and
+  the allocator holds no slot, whatever handover credits are out. No RESERVED
+  slot was found outside the stash and the STARTs that took one. When the
+  model counts the STOPs and RESTARTs accepted while a START waits, and the
+  peak of live timers plus pending STARTs, seed 2 passes on both releases.
+  The model is not changed in this release. Seeds 1 and 3 pass.
 
 Weaknesses found and not fixed:
 
