@@ -41,11 +41,11 @@ class RootMatchOutcomes(UtmTest):
             await bench.quiesce()
 
             # The tick is known to within a prescale period, so the RESTART
-            # goes out one and a half ticks before the latest tick cycle and
-            # must win.
+            # goes out one and a half ticks before the latest cycle of the
+            # earliest tick the timer can fall due on, and must win.
             rsp = await bench.expect(port, fmt.START, fmt.OK, 0, 0, DURATION, round_number)
             timer = bench.model.timers[rsp.handle]
-            due = bench.time.cycle_reaching(timer.dl_hi)
+            due = bench.time.cycle_reaching(timer.dl_lo)
             while bench.cycle < due - EARLY:
                 await RisingEdge(bench.dut.clk)
             await bench.expect(port, fmt.RESTART, fmt.OK, 0, rsp.handle, DURATION)
@@ -62,7 +62,12 @@ class FirstTimerRestart(UtmTest):
         await bench.bring_up(prescale=PRESCALE, owners=[0], quota=64, ring_log2=6)
         rsp = await bench.expect(0, fmt.START, fmt.OK, 0, 0, DURATION, 0)
         timer = bench.model.timers[rsp.handle]
-        due = bench.time.cycle_reaching(timer.dl_hi)
+
+        # This START waits at ingress for the first harvested slots, and its
+        # deadline may be fixed anywhere in that wait, so the RESTART is
+        # timed from the earliest deadline the model allows.
+        bench.log.info("first timer: deadline %d to %d", timer.dl_lo, timer.dl_hi)
+        due = bench.time.cycle_reaching(timer.dl_lo)
         while bench.cycle < due - EARLY:
             await RisingEdge(bench.dut.clk)
         await bench.expect(0, fmt.RESTART, fmt.OK, 0, rsp.handle, DURATION)

@@ -318,11 +318,6 @@ Targets missed:
 
 Faults found and not fixed:
 
-- A RESTART of the first timer after ENABLE, sent one and a half ticks
-  before its deadline at PRESCALE 64, is answered STALE instead of OK
-  (FirstTimerRestart in test-top-measure-cover, on the simulator and on
-  Verilator). The same RESTART to later timers is answered OK
-  (RootMatchOutcomes). The cause was not looked for.
 - A rule that held the allocator to one HARVEST in flight after a returned
   handover credit raised the 90%-hit throughput (3.42 cycles at seed 1), but
   with it a START was answered FULL while a slot was free (test-top-d4l2,
@@ -422,5 +417,4 @@ Weaknesses found and not fixed:
 - The equivalence check of the routed netlist and the gate-level simulation
   were not run.
 
-The one test case listed in `dv/known_failures.txt` is FirstTimerRestart
-of test-top-measure-cover, which fails on the first fault above.
+No test case is listed in `dv/known_failures.txt`.
