@@ -152,13 +152,20 @@ module utm_alloc_stash
   // Head
   // --------------------------------------------------------------------------
 
+  // The head is chosen a cycle ahead from the next state of the stash, once
+  // with and once without a take of the current head, so the slot offered to
+  // the window comes from a registered pick and the take only selects
+  // between the two.
   logic [STASH_DEPTH-1:0][STASH_DEPTH-1:0] stash_older_q;
+  logic [STASH_DEPTH-1:0][STASH_DEPTH-1:0] stash_older_d;
+  logic [STASH_DEPTH-1:0]                  stash_resident_d;
   logic [STASH_DEPTH-1:0]                  stash_fenced;
-  logic [STASH_DEPTH-1:0]                  stash_candidate;
-  logic [STASH_DEPTH-1:0]                  stash_pick_onehot;
-  logic [STASH_DEPTH-1:0]                  stash_taken;
   logic [STASH_DEPTH-1:0]                  stash_live_d;
+  logic [STASH_DEPTH-1:0]                  stash_kept_d;
   logic [STASH_DEPTH-1:0]                  notice_match;
+  logic [STASH_DEPTH-1:0]                  head_onehot_q;
+  logic [STASH_DEPTH-1:0]                  head_keep;
+  logic [STASH_DEPTH-1:0]                  head_after_take;
 
   always_comb begin
     for (int e = 0; e < STASH_DEPTH; e++) begin
@@ -170,22 +177,46 @@ module utm_alloc_stash
   end
 
   // oldest resident entry first, else the oldest entry
-  always_comb begin
-    stash_candidate = |(stash_live_q & stash_resident_q) ? stash_live_q & stash_resident_q
-                                                        : stash_live_q;
-    stash_pick = '0;
+  function automatic logic [STASH_DEPTH-1:0] head_of(
+      logic [STASH_DEPTH-1:0]                  live,
+      logic [STASH_DEPTH-1:0]                  resident,
+      logic [STASH_DEPTH-1:0][STASH_DEPTH-1:0] older);
+    logic [STASH_DEPTH-1:0] candidate;
+    logic [STASH_DEPTH-1:0] onehot;
+    candidate = |(live & resident) ? live & resident : live;
     for (int e = 0; e < STASH_DEPTH; e++) begin
-      stash_pick_onehot[e] = stash_candidate[e];
+      onehot[e] = candidate[e];
       for (int o = 0; o < STASH_DEPTH; o++) begin
-        if (o != e && stash_candidate[o] && stash_older_q[o][e]) stash_pick_onehot[e] = 1'b0;
+        if (o != e && candidate[o] && older[o][e]) onehot[e] = 1'b0;
       end
-      stash_pick |= stash_pick_onehot[e] ? STASH_BITS'(e) : '0;
+    end
+    return onehot;
+  endfunction
+
+  // A push never lands on a live entry, so the head is never a pushed one
+  // and a take removes exactly the current head.
+  assign stash_kept_d = (stash_live_q & ~stash_fenced)
+                        | (push_onehot & {STASH_DEPTH{!stage_fenced}});
+  assign stash_live_d = order_alloc_stash_take ? stash_kept_d & ~head_onehot_q : stash_kept_d;
+
+  assign head_keep       = head_of(stash_kept_d, stash_resident_d, stash_older_d);
+  assign head_after_take = head_of(stash_kept_d & ~head_onehot_q, stash_resident_d,
+                                   stash_older_d);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_onehot_q <= '0;
+    end else begin
+      head_onehot_q <= order_alloc_stash_take ? head_after_take : head_keep;
     end
   end
 
-  assign stash_taken  = order_alloc_stash_take ? stash_pick_onehot : '0;
-  assign stash_live_d = (stash_live_q & ~stash_taken & ~stash_fenced)
-                        | (push_onehot & {STASH_DEPTH{!stage_fenced}});
+  always_comb begin
+    stash_pick = '0;
+    for (int e = 0; e < STASH_DEPTH; e++) begin
+      stash_pick |= head_onehot_q[e] ? STASH_BITS'(e) : '0;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Entries
@@ -214,35 +245,45 @@ module utm_alloc_stash
 
   // A result comes from a line that holds its block, so a new entry is
   // resident unless an eviction of that block was reported since its notice.
+  always_comb begin
+    stash_resident_d = stash_resident_q;
+    for (int e = 0; e < STASH_DEPTH; e++) begin
+      if (push_onehot[e]) begin
+        stash_resident_d[e] = push_resident;
+      end else if (notice_match[e]) begin
+        stash_resident_d[e] = lcache_alloc_line.resident;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stash_resident_q <= '0;
     end else begin
-      for (int e = 0; e < STASH_DEPTH; e++) begin
-        if (push_onehot[e]) begin
-          stash_resident_q[e] <= push_resident;
-        end else if (notice_match[e]) begin
-          stash_resident_q[e] <= lcache_alloc_line.resident;
-        end
-      end
+      stash_resident_q <= stash_resident_d;
     end
   end
 
   // Row e holds the entries that e is older than. Entries written in one
   // cycle are ordered by their place in the result.
+  always_comb begin
+    stash_older_d = stash_older_q;
+    for (int e = 0; e < STASH_DEPTH; e++) begin
+      for (int o = 0; o < STASH_DEPTH; o++) begin
+        if (push_onehot[e]) begin
+          stash_older_d[e][o] = push_onehot[o] && push_rank[o] > push_rank[e];
+        end else if (push_onehot[o]) begin
+          stash_older_d[e][o] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stash_older_q <= '0;
     end else begin
-      for (int e = 0; e < STASH_DEPTH; e++) begin
-        for (int o = 0; o < STASH_DEPTH; o++) begin
-          if (push_onehot[e]) begin
-            stash_older_q[e][o] <= push_onehot[o] && push_rank[o] > push_rank[e];
-          end else if (push_onehot[o]) begin
-            stash_older_q[e][o] <= 1'b1;
-          end
-        end
-      end
+      stash_older_q <= stash_older_d;
     end
   end
 
