@@ -666,6 +666,7 @@ module utm_lcache
       .victim_dirty       (tags_victim_dirty),
       .victim_protect_room(tags_victim_protect_room),
       .s0_update_line     (s0_item.line),
+      .s0_install_line    (s0_victim_line_q),
       .s0_touch           (s0_exec),
       .s0_pin_release     (s0_is_op && s0_op_q.replay && tags_s0_hit && tags_s0_pinned),
       .s0_prefetch_hit    (s0_is_prefetch && tags_s0_hit && !s0_fenced),

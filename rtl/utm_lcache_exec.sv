@@ -229,21 +229,43 @@ module utm_lcache_exec
     end
   end
 
+  // Row-independent operands of s2
+  logic [D_BITS-1:0] own_rotated_s1;
+  logic [     D-1:0] own_before_s1;
+  logic [     D-1:0] own_s1;
+  logic              stop_handover_s1;
+
+  assign own_rotated_s1   = s1_q.op.offset - s1_q.rotate;
+  assign stop_handover_s1 = s1_q.op.kind == OP_STOP && s1_q.op.handover;
+
+  always_comb begin
+    for (int index = 0; index < D; index++) begin
+      own_before_s1[index] = D_BITS'(index) < own_rotated_s1;
+      own_s1[index]        = s1_q.op.offset == D_BITS'(index);
+    end
+  end
+
   leaf_entry_t [D-1:0]                row_s2_q;
   status_e                            status_s2_q;
   logic                               start_lost_s2_q;
   logic        [D-1:0]                match_s2_q;
   logic        [D-1:0]                rotated_s2_q;
   logic        [D-1:0][PICK_BITS-1:0] prefix_s2_q;
+  logic        [D-1:0]                own_before_s2_q;
+  logic        [D-1:0]                own_s2_q;
+  logic                               stop_handover_s2_q;
 
   always_ff @(posedge clk) begin
     if (s1_row) begin
-      row_s2_q     <= row_s1;
-      status_s2_q  <= status_s1;
-      start_lost_s2_q <= start_lost_s1;
-      match_s2_q   <= match_s1;
-      rotated_s2_q <= rotated_s1;
-      prefix_s2_q  <= g_prefix[D_BITS].count;
+      row_s2_q           <= row_s1;
+      status_s2_q        <= status_s1;
+      start_lost_s2_q    <= start_lost_s1;
+      match_s2_q         <= match_s1;
+      rotated_s2_q       <= rotated_s1;
+      prefix_s2_q        <= g_prefix[D_BITS].count;
+      own_before_s2_q    <= own_before_s1;
+      own_s2_q           <= own_s1;
+      stop_handover_s2_q <= stop_handover_s1;
     end
   end
 
@@ -274,17 +296,13 @@ module utm_lcache_exec
   // A STOP with handover reserves its own slot or the first FREE entry from
   // the rotated start, whichever comes first, so slot reuse keeps the same
   // spread as a HARVEST of the block.
-  logic [D_BITS-1:0] own_rotated_s2;
-  logic [     D-1:0] own_before_s2;
-  logic [     D-1:0] first_free_s2;
-  logic              handover_s2;
-  logic              handover_own_s2;
+  logic [D-1:0] first_free_s2;
+  logic         handover_s2;
+  logic         handover_own_s2;
 
-  assign own_rotated_s2  = s2_q.op.offset - s2_q.rotate;
-  assign own_before_s2   = (D'(1) << own_rotated_s2) - D'(1);
   assign first_free_s2   = D'({pick_onehot[0], pick_onehot[0]} << s2_q.rotate >> D);
-  assign handover_s2     = s2_q.op.kind == OP_STOP && s2_q.op.handover && status_s2_q == ST_OK;
-  assign handover_own_s2 = (pick_onehot[0] & own_before_s2) == '0;
+  assign handover_s2     = stop_handover_s2_q && status_s2_q == ST_OK;
+  assign handover_own_s2 = (pick_onehot[0] & own_before_s2_q) == '0;
 
   leaf_entry_t [D-1:0] row_s2;
   logic        [D-1:0] change_s2;
@@ -298,7 +316,7 @@ module utm_lcache_exec
     for (int index = 0; index < D; index++) begin
       unique case (s2_q.op.kind)
         OP_START: begin
-          if (s2_q.op.offset == D_BITS'(index) && !start_lost_s2_q) begin
+          if (own_s2_q[index] && !start_lost_s2_q) begin
             row_s2[index].deadline = s2_q.op.deadline;
             row_s2[index].gen      = s2_q.op.gen;
             row_s2[index].owner    = s2_q.op.owner;
@@ -308,7 +326,7 @@ module utm_lcache_exec
           end
           // A LOST START keeps its generation in the slot that a fence clear
           // freed, so the next handle of the slot is a new one
-          if (s2_q.op.offset == D_BITS'(index) && start_lost_s2_q
+          if (own_s2_q[index] && start_lost_s2_q
               && is_free(row_s2_q[index].state)) begin
             row_s2[index].gen   = s2_q.op.gen;
             row_s2[index].state = ENT_FREE;
@@ -316,7 +334,7 @@ module utm_lcache_exec
           end
         end
         OP_STOP: begin
-          if (s2_q.op.offset == D_BITS'(index) && status_s2_q == ST_OK) begin
+          if (own_s2_q[index] && status_s2_q == ST_OK) begin
             row_s2[index].state = (handover_s2 && handover_own_s2) ? ENT_RESERVED : ENT_FREE;
             change_s2[index]    = 1'b1;
           end
@@ -326,7 +344,7 @@ module utm_lcache_exec
           end
         end
         OP_RESTART: begin
-          if (s2_q.op.offset == D_BITS'(index) && status_s2_q == ST_OK) begin
+          if (own_s2_q[index] && status_s2_q == ST_OK) begin
             row_s2[index].deadline = s2_q.op.deadline;
             change_s2[index]       = 1'b1;
           end

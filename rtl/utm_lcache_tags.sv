@@ -38,6 +38,7 @@ module utm_lcache_tags
     // --------------------------------------------------------------------------
 
     input  logic [ LINE_BITS-1:0] s0_update_line,
+    input  logic [ LINE_BITS-1:0] s0_install_line,
     input  logic                  s0_touch,
     input  logic                  s0_pin_release,
     input  logic                  s0_prefetch_hit,
@@ -79,6 +80,42 @@ module utm_lcache_tags
   logic [CACHE_BLOCKS-1:0][         D-1:0] line_dirty_q;
 
   // --------------------------------------------------------------------------
+  // Pin release
+  // --------------------------------------------------------------------------
+
+  // A replay's pin release is registered and written to the count one cycle
+  // later, which keeps the tag compare out of the count's write path. The
+  // pinned bits forward the release, so the operation behind the replay sees
+  // the count it would have seen had the write been made at once.
+  logic                    unpin_valid_q;
+  logic [   LINE_BITS-1:0] unpin_line_q;
+  logic                    unpin_last;
+  logic [CACHE_BLOCKS-1:0] line_pinned;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unpin_valid_q <= 1'b0;
+    end else begin
+      unpin_valid_q <= s0_pin_release;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s0_pin_release) begin
+      unpin_line_q <= s0_line;
+    end
+  end
+
+  assign unpin_last = unpin_valid_q && line_pins_q[unpin_line_q] == PIN_BITS'(1);
+
+  always_comb begin
+    for (int line = 0; line < CACHE_BLOCKS; line++) begin
+      line_pinned[line] = line_pins_q[line] != '0
+                          && !(unpin_last && unpin_line_q == LINE_BITS'(line));
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Lookup
   // --------------------------------------------------------------------------
 
@@ -114,9 +151,9 @@ module utm_lcache_tags
 
   assign s0_hit          = |s0_way_hit;
   assign s0_line         = line_of(s0_set, s0_way);
-  assign s0_pinned       = line_pins_q[s0_line] != '0;
+  assign s0_pinned       = line_pinned[s0_line];
   assign s0_protect_room = protect_count(s0_set) < PROTECT_MAX;
-  assign s0_dirty_mask   = line_dirty_q[s0_update_line];
+  assign s0_dirty_mask   = line_dirty_q[s0_install_line];
 
   function automatic int unsigned protect_count(logic [SET_BITS-1:0] set);
     int unsigned count;
@@ -144,16 +181,17 @@ module utm_lcache_tags
   // A line is kept for HOLD_CYCLES after the replay that releases its last
   // pin. Without the hold an install could take it in the few cycles before
   // the window issues the operations queued behind the replays, and an EXPIRE
-  // among them would miss a second time.
+  // among them would miss a second time. The count starts one lower because
+  // the delayed release keeps the line pinned for the first of those cycles.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid_q <= 1'b0;
       hold_line_q  <= '0;
       hold_count_q <= '0;
-    end else if (s0_pin_release && line_pins_q[s0_update_line] == PIN_BITS'(1)) begin
+    end else if (unpin_last) begin
       hold_valid_q <= 1'b1;
-      hold_line_q  <= s0_update_line;
-      hold_count_q <= HOLD_BITS'(HOLD_CYCLES - 1);
+      hold_line_q  <= unpin_line_q;
+      hold_count_q <= HOLD_BITS'(HOLD_CYCLES - 2);
     end else if (hold_valid_q) begin
       hold_valid_q <= hold_count_q != '0;
       hold_count_q <= hold_count_q - 1'b1;
@@ -164,18 +202,28 @@ module utm_lcache_tags
   logic [CACHE_WAYS-1:0]                 way_old;
   logic [           4:0][CACHE_WAYS-1:0] way_class;
   logic [  WAY_BITS-1:0]                 victim_way;
+  logic [CACHE_BLOCKS-1:0]               line_free;
+  logic [CACHE_BLOCKS-1:0]               line_clean;
+
+  // Line flags first, so the staged block's set only selects among them
+  always_comb begin
+    for (int line = 0; line < CACHE_BLOCKS; line++) begin
+      line_free[line] = line_pins_q[line] == '0 && !line_protect_q[line]
+                        && !(hold_valid_q && hold_line_q == LINE_BITS'(line))
+                        && !(busy_valid[0] && busy_line[0] == LINE_BITS'(line))
+                        && !(busy_valid[1] && busy_line[1] == LINE_BITS'(line));
+      line_clean[line] = line_dirty_q[line] == '0;
+    end
+  end
 
   always_comb begin
     for (int way = 0; way < CACHE_WAYS; way++) begin
       logic [LINE_BITS-1:0] line;
-      logic                 busy;
       line = line_of(stage_set, WAY_BITS'(way));
-      busy = (busy_valid[0] && busy_line[0] == line) || (busy_valid[1] && busy_line[1] == line);
-      way_ok[way] = !busy && line_pins_q[line] == '0 && !line_protect_q[line]
-                    && !(hold_valid_q && hold_line_q == line);
+      way_ok[way]    = line_free[line];
       way_empty[way] = !line_valid_q[line];
-      way_clean[way] = line_dirty_q[line] == '0;
-      way_old[way] = !line_used_q[line];
+      way_clean[way] = line_clean[line];
+      way_old[way]   = !line_used_q[line];
     end
     way_class[0] = way_ok & way_empty;
     way_class[1] = way_ok & way_old & way_clean;
@@ -204,7 +252,7 @@ module utm_lcache_tags
   assign victim_line         = line_of(stage_set, victim_way);
   assign victim_valid        = line_valid_q[victim_line];
   assign victim_block        = line_block_q[victim_line];
-  assign victim_dirty        = line_valid_q[victim_line] && line_dirty_q[victim_line] != '0;
+  assign victim_dirty        = line_valid_q[victim_line] && !line_clean[victim_line];
   assign victim_protect_room = protect_count(stage_set) < PROTECT_MAX;
 
   // --------------------------------------------------------------------------
@@ -238,12 +286,12 @@ module utm_lcache_tags
       line_used_q  <= '0;
     end else begin
       if (s0_install) begin
-        line_valid_q[s0_update_line] <= 1'b1;
-        line_block_q[s0_update_line] <= s0_install_block;
-        line_pins_q[s0_update_line]  <= s0_install_pins;
+        line_valid_q[s0_install_line] <= 1'b1;
+        line_block_q[s0_install_line] <= s0_install_block;
+        line_pins_q[s0_install_line]  <= s0_install_pins;
       end
-      if (s0_pin_release) begin
-        line_pins_q[s0_update_line] <= line_pins_q[s0_update_line] - 1'b1;
+      if (unpin_valid_q) begin
+        line_pins_q[unpin_line_q] <= line_pins_q[unpin_line_q] - 1'b1;
       end
       if (s0_touch || s0_install) begin
         for (int way = 0; way < CACHE_WAYS; way++) begin
@@ -297,15 +345,15 @@ module utm_lcache_tags
         line_protect_q[release_line] <= 1'b0;
       end
       if (s0_install) begin
-        line_protect_q[s0_update_line] <= s0_install_protect;
-        line_age_q[s0_update_line]     <= '0;
+        line_protect_q[s0_install_line] <= s0_install_protect;
+        line_age_q[s0_install_line]     <= '0;
       end
       if (s0_protect_set) begin
-        line_protect_q[s0_update_line] <= 1'b1;
-        line_age_q[s0_update_line]     <= '0;
+        line_protect_q[s0_line] <= 1'b1;
+        line_age_q[s0_line]     <= '0;
       end
       if (s0_protect_clear) begin
-        line_protect_q[s0_update_line] <= 1'b0;
+        line_protect_q[s0_line] <= 1'b0;
       end
     end
   end
@@ -317,7 +365,7 @@ module utm_lcache_tags
       line_dirty_q <= '0;
     end else begin
       if (s0_install) begin
-        line_dirty_q[s0_update_line] <= '0;
+        line_dirty_q[s0_install_line] <= '0;
       end
       if (s3_dirty_valid) begin
         line_dirty_q[s3_line] <= line_dirty_q[s3_line] | s3_dirty_set;
