@@ -42,6 +42,12 @@ module utm_order_issue
   logic                           op_write_q;
   logic                           op_read_q;
   logic                           op_pop;
+  logic     [        1:0]         count_d;
+  logic                           read_d;
+  logic                           head_pick;
+  logic     [ENTRIES-1:0]         head_d;
+  logic     [ENTRIES-1:0]         head_q;
+  logic     [ENTRIES-1:0]         entry_stop;
 
   // --------------------------------------------------------------------------
   // Operation select
@@ -86,15 +92,43 @@ module utm_order_issue
   // pointers of a two-entry buffer. The window issues while the buffer held
   // room at the start of the cycle, which keeps one operation a cycle
   // flowing to a leaf cache that takes one every cycle.
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      entry_stop[i] = entry[i].kind == OP_STOP;
+    end
+  end
+
   assign issue_load = op_count_q != 2'd2;
   assign issue      = issue_load ? pick : '0;
   assign issue_push = issue_load && |pick;
-  assign credit_use = issue_push && op_d.handover;
+  assign credit_use = issue_load && |(pick & entry_stop) && credit_count != '0;
 
   assign op_pop          = order_lcache_op_valid && lcache_order_op_ready;
   assign order_lcache_op = op_buffer_q[op_read_q];
-  assign buffer_head     = op_count_q != '0 ? op_vector_q[op_read_q] : '0;
+  assign buffer_head     = head_q;
   assign buffer_count    = op_count_q;
+
+  // The head vector is kept in flops of its own, so the window's pick starts
+  // from registers rather than from the buffer pointers. The pick becomes the
+  // head when the buffer is empty after this cycle's pop. It enters through
+  // the last gate only, because both the pick and the pop arrive late.
+  always_comb begin
+    count_d = op_count_q;
+    if (issue_push != op_pop) begin
+      count_d = issue_push ? op_count_q + 1'b1 : op_count_q - 1'b1;
+    end
+    read_d    = op_pop ? !op_read_q : op_read_q;
+    head_pick = op_count_q == 2'd0 || (op_count_q == 2'd1 && op_pop);
+    head_d    = head_pick ? pick : op_vector_q[read_d];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+    end else begin
+      head_q <= head_d;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,12 +149,8 @@ module utm_order_issue
       if (issue_push) begin
         op_write_q <= !op_write_q;
       end
-      if (op_pop) begin
-        op_read_q <= !op_read_q;
-      end
-      if (issue_push != op_pop) begin
-        op_count_q <= issue_push ? op_count_q + 1'b1 : op_count_q - 1'b1;
-      end
+      op_read_q  <= read_d;
+      op_count_q <= count_d;
     end
   end
 
