@@ -154,8 +154,11 @@ module utm_order_issue
     end
   end
 
+  // The free place is written whenever the buffer has room, picked or not,
+  // so the enable does not wait for the OR of the pick. Its contents count
+  // only once the write pointer has moved past it.
   always_ff @(posedge clk) begin
-    if (issue_push) begin
+    if (issue_load) begin
       op_buffer_q[op_write_q] <= op_d;
       op_vector_q[op_write_q] <= pick;
     end
