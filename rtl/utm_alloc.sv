@@ -334,6 +334,12 @@ module utm_alloc
   logic [CACHE_BLOCKS-1:0]                 pending_fenced;
   logic                                    line_refused;
   logic [   LINE_BITS-1:0]                 line_refused_line;
+  logic                                    refused_valid_q;
+  logic                                    refused_set_q;
+  logic [   LINE_BITS-1:0]                 refused_line_q;
+  logic [CACHE_BLOCKS-1:0]                 refused_onehot;
+  logic [CACHE_BLOCKS-1:0]                 line_pending;
+  logic [CACHE_BLOCKS-1:0]                 line_refused_now;
 
   function automatic logic [LINE_BITS-1:0] first_line(logic [CACHE_BLOCKS-1:0] vector);
     first_line = '0;
@@ -342,8 +348,19 @@ module utm_alloc
     end
   endfunction
 
+  // A refusal found by the descent is registered and written a cycle later,
+  // because its line is known only late in the cycle of the read. The flags
+  // of this cycle forward it.
   always_comb begin
-    line_eligible = line_resident_q & line_free_q & ~line_pending_q & ~line_refused_q;
+    for (int i = 0; i < CACHE_BLOCKS; i++) begin
+      refused_onehot[i] = refused_valid_q && refused_line_q == LINE_BITS'(i);
+    end
+    line_pending     = line_pending_q & ~refused_onehot;
+    line_refused_now = line_refused_q | (refused_set_q ? refused_onehot : '0);
+  end
+
+  always_comb begin
+    line_eligible = line_resident_q & line_free_q & ~line_pending & ~line_refused_now;
     for (int i = 0; i < CACHE_BLOCKS; i++) begin
       line_upper[i] = line_eligible[i] && LINE_BITS'(i) >= line_pointer_q;
     end
@@ -370,14 +387,8 @@ module utm_alloc
       // A line whose block the tree shows fenced or empty is passed over
       // until its next notice or the unfence of its block. With a change
       // still queued the tree may be behind, so the line is only retried.
-      line_refused_q <= line_refused_q & ~line_unfenced;
-      line_pending_q <= line_pending_q & ~pending_fenced;
-      if (line_refused) begin
-        line_pending_q[line_refused_line] <= 1'b0;
-        if (!change_valid && !line_unfenced[line_refused_line]) begin
-          line_refused_q[line_refused_line] <= 1'b1;
-        end
-      end
+      line_refused_q <= line_refused_now & ~line_unfenced;
+      line_pending_q <= line_pending & ~pending_fenced;
       if (lcache_alloc_line_valid) begin
         line_refused_q[lcache_alloc_line.line] <= 1'b0;
         line_resident_q[lcache_alloc_line.line] <= lcache_alloc_line.resident;
@@ -396,6 +407,24 @@ module utm_alloc
   always_ff @(posedge clk) begin
     if (lcache_alloc_line_valid) begin
       line_block_q[lcache_alloc_line.line] <= lcache_alloc_line.block;
+    end
+  end
+
+  // A line notice or an unfence of the line in the cycle of the refusal
+  // overrides it, as it would had the refusal been written at once.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_valid_q <= 1'b0;
+      refused_set_q   <= 1'b0;
+      refused_line_q  <= '0;
+    end else begin
+      refused_valid_q <= line_refused;
+      if (line_refused) begin
+        refused_set_q  <= !change_valid && !line_unfenced[line_refused_line]
+                          && !(lcache_alloc_line_valid
+                               && lcache_alloc_line.line == line_refused_line);
+        refused_line_q <= line_refused_line;
+      end
     end
   end
 
