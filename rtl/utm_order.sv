@@ -470,6 +470,7 @@ module utm_order
   logic [ENTRIES-1:0] in_flight;
   logic [ENTRIES-1:0] event_kind;
   logic [ENTRIES-1:0] pick;
+  logic               pick_any;
   logic [ENTRIES-1:0] issue;
   logic [ENTRIES-1:0] buffer_head;
   logic [        1:0] buffer_count;
@@ -508,7 +509,8 @@ module utm_order
       .event_kind  (event_kind),
       .buffer_head (buffer_head),
       .buffer_count(buffer_count),
-      .pick        (pick)
+      .pick        (pick),
+      .pick_any    (pick_any)
   );
 
   utm_order_issue #(
@@ -517,6 +519,7 @@ module utm_order
       .clk                  (clk),
       .rst_n                (rst_n),
       .pick                 (pick),
+      .pick_any             (pick_any),
       .entry                (entry_q),
       .entry_block          (block_q),
       .replay               (replay_q),

@@ -62,7 +62,9 @@ module utm_order_checker
 
     // admission and merge
     input logic [             WIN_BITS-1:0]                 cmd_index,
-    input logic [              ENTRIES-1:0]                 merge_kill
+    input logic [              ENTRIES-1:0]                 merge_kill,
+    input logic [              ENTRIES-1:0]                 pick,
+    input logic                                             pick_any
 );
 
   localparam logic [2:0] WS_WAIT = 3'd0;
@@ -293,6 +295,10 @@ module utm_order_checker
       alloc_order_harvest
   ))
   else $error("harvest request changed while stalled");
+
+  a_pick_any :
+  assert property (pick_any == (pick != '0) && $onehot0(pick))
+  else $error("pick is not one-hot or disagrees with its OR");
 
   a_take_valid :
   assert property (order_alloc_stash_take |-> alloc_order_stash_valid)
@@ -625,5 +631,7 @@ bind utm_order utm_order_checker #(
     .harvest_count_q          (harvest_count_q),
     .sweep_count_q            (sweep_count_q),
     .cmd_index                (cmd_index),
-    .merge_kill               (merge_kill)
+    .merge_kill               (merge_kill),
+    .pick                     (pick),
+    .pick_any                 (pick_any)
 );

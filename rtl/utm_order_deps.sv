@@ -27,7 +27,8 @@ module utm_order_deps
     input  logic [ENTRIES-1:0] event_kind,
     input  logic [ENTRIES-1:0] buffer_head,
     input  logic [        1:0] buffer_count,
-    output logic [ENTRIES-1:0] pick
+    output logic [ENTRIES-1:0] pick,
+    output logic               pick_any
 );
 
   // One bit per unordered pair (a < b) for both matrices: age says a is older
@@ -167,5 +168,9 @@ module utm_order_deps
       pick[i] = ready[i] && !(|(older[i] & ready));
     end
   end
+
+  // The oldest ready entry always exists when any entry is ready, so the
+  // OR of the ready entries stands for the OR of the pick, a level earlier.
+  assign pick_any = |ready;
 
 endmodule

@@ -14,6 +14,7 @@ module utm_order_issue
 
     // pick from the window
     input  logic       [ENTRIES-1:0]                 pick,
+    input  logic                                     pick_any,
     input  win_entry_t [ENTRIES-1:0]                 entry,
     input  logic       [ENTRIES-1:0][BLOCK_BITS-1:0] entry_block,
     input  logic       [ENTRIES-1:0]                 replay,
@@ -100,7 +101,7 @@ module utm_order_issue
 
   assign issue_load = op_count_q != 2'd2;
   assign issue      = issue_load ? pick : '0;
-  assign issue_push = issue_load && |pick;
+  assign issue_push = issue_load && pick_any;
   assign credit_use = issue_load && |(pick & entry_stop) && credit_count != '0;
 
   assign op_pop          = order_lcache_op_valid && lcache_order_op_ready;
