@@ -132,8 +132,8 @@ full run of `make ci` before this release.
 | Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
 | Random-handle throughput while one owner is flushed | none | 15.11 against 14.70 cycles per command without the flush (1.03 times) | `make test-top-measure-flush` |
 | Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,464 cycles | `make test-top-measure-flush` |
-| Cells and registers, default build with macros | none | 620,271 cells (124,520 registers), 183,936 µm², by unit below | `make synth` |
-| Clock, default build with macros | 384 MHz (2,604 ps) | met by the synthesis layout estimate with 4 ps to spare; -131 ps worst path before repair, at 201 endpoints, 189 of them in the pin counts of the leaf cache's tags, 10 in the window and 2 more in the leaf cache, missed | `make synth` |
+| Cells and registers, default build with macros | none | 620,077 cells (124,883 registers), 184,098 µm², by unit below | `make synth` |
+| Clock, default build with macros | 384 MHz (2,604 ps) | met: +7.5 ps worst path before repair, no failing endpoint, and the synthesis layout estimate meets the clock with 39 ps to spare | `make synth` |
 | Mutants caught | every row, at most two waived | 55 of 56 caught, 1 waived as equivalent (M33); 20 rows drawn from the logic added in this release, 6 rows dropped whose lines are gone | `make mutants` |
 | Protocol models | pass | pass: utm_message 2,036,487 states, utm_pipeline 383,905 states | `make model` |
 | Proofs of window and allocator | pass | pass: 13 of 31 properties proved (8 of the window's, 5 of the allocator's), 18 bounded at depths 10 (window), 16, 12 (allocator with fence notices) and 21 (stash residency order), listed in known issues | `make formal` |
@@ -156,21 +156,21 @@ across their borders, most of them inverters.
 
 | Unit | Cells | Area (µm²) | Registers | Macros |
 |---|---:|---:|---:|---:|
-| utm_alloc | 25,241 | 11,529.4 | 5,018 | 30 |
-| utm_axim | 5,334 | 940.9 | 1,890 | 0 |
-| utm_csr | 55,242 | 9,615.8 | 13,102 | 2 |
-| utm_evq | 61,437 | 10,677.9 | 12,760 | 4 |
-| utm_ingress | 65,817 | 9,487.9 | 13,107 | 0 |
-| utm_lcache | 101,973 | 47,928.4 | 21,630 | 52 |
-| utm_level 1 | 46,203 | 8,193.0 | 14,707 | 0 |
-| utm_level 2 | 42,794 | 11,775.6 | 10,653 | 23 |
-| utm_level 3 | 44,200 | 50,772.3 | 9,781 | 160 |
-| utm_order | 116,329 | 16,001.4 | 14,691 | 0 |
+| utm_alloc | 25,976 | 11,625.5 | 5,042 | 30 |
+| utm_axim | 5,321 | 938.3 | 1,890 | 0 |
+| utm_csr | 54,845 | 9,585.1 | 13,102 | 2 |
+| utm_evq | 61,571 | 10,714.6 | 12,760 | 4 |
+| utm_ingress | 64,908 | 9,413.5 | 13,107 | 0 |
+| utm_lcache | 102,066 | 48,090.7 | 21,895 | 52 |
+| utm_level 1 | 46,609 | 8,242.0 | 14,707 | 0 |
+| utm_level 2 | 42,982 | 11,780.9 | 10,653 | 23 |
+| utm_level 3 | 44,714 | 50,805.4 | 9,781 | 160 |
+| utm_order | 114,020 | 15,925.2 | 14,765 | 0 |
 | utm_reset_sync | 3 | 0.8 | 2 | 0 |
-| utm_root | 38,421 | 5,676.6 | 6,881 | 0 |
-| utm_sweep | 2,065 | 286.6 | 298 | 0 |
-| utm_top (own logic) | 15,212 | 1,049.9 | 0 | 0 |
-| total | 620,271 | 183,936.3 | 124,520 | 271 |
+| utm_root | 38,548 | 5,666.6 | 6,881 | 0 |
+| utm_sweep | 2,062 | 285.4 | 298 | 0 |
+| utm_top (own logic) | 16,452 | 1,024.2 | 0 | 0 |
+| total | 620,077 | 184,098.3 | 124,883 | 271 |
 
 ### Register groups
 
@@ -244,21 +244,14 @@ Targets missed:
   ticks. The lateness bound of the interface specification, which grows with
   the backlog, held in both. The requirement sets the 2-tick figure at half
   load only.
-- Synthesis of the default build shows a -131 ps worst path before repair,
-  at 201 endpoints, and the layout estimate meets the clock with 4 ps to
-  spare. 189 endpoints lie in the pin counts of the leaf cache's tags, from
-  the registered operation of stage s0 (-131 ps), and 2 more in the leaf
-  cache (-29 ps at the result row, -3 ps at the retry record). Of the 10 in
-  the window, 2 end in the block-order matrix and start at the allocator's
-  live stash entries (-39 ps), through the stash's one-hot head select. The
-  other 8 start at the issue buffer's count and end in the issue buffer and
-  the handover credit count (-16 ps). From one synthesis to the next, after
-  small changes elsewhere in the design, paths of 40 to 210 ps before repair
-  came and went in other units, and those in the quota compare of ingress,
-  the counter read of the registers, the waiting STARTs of the window, the
-  flush release of the event queue and the deadline list of the prefetch walk
-  were shortened in the RTL. The slot stash's own paths (-676 ps in the last
-  release) no longer fail since its harvest results are staged for a cycle.
+- Synthesis of the default build meets the clock before repair by only
+  7.5 ps, in the window's issue buffer, and the layout estimate by 39 ps.
+  From one synthesis to the next, after small changes elsewhere in the
+  design, paths of 20 to 210 ps before repair came and went in other units.
+  In the runs before the last one these were the carry chain into the
+  popped keys of the prefetch walk (-42 ps), the prescaler write of the
+  registers (-22 ps) and the second level of the level tree in the layout
+  estimate (-40 ps). They were not changed, so they may show again.
 - The layout build missed hold by 4.9 ps at 16 endpoints after routing, on
   an earlier release. It has not been run again.
 - The leaf cache alone takes 16.9 cycles per miss end to end on all-miss
