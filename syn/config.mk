@@ -42,7 +42,7 @@ export PRE_CTS_TCL                      = $(UTM_SYN_DIR)/time_resets.tcl
 # Timing repair
 # ----------------------------------------------------------------------------
 
-# Clock skew after the tree is about 150 ps, and hold repair to zero slack
-# left 125 endpoints 7 ps short at the fast corner after routing, so hold is
-# repaired with a margin.
-export HOLD_SLACK_MARGIN = 30
+# Hold is repaired on global-route parasitics, and the routed clock tree
+# moves the skew by tens of picoseconds at some endpoints, so hold is repaired
+# with a wide margin. A 30 ps margin still left 16 endpoints 4.9 ps short.
+export HOLD_SLACK_MARGIN = 60
