@@ -61,3 +61,99 @@ pnr:
 	@test -x "$(LAYOUT_EXE)" || { echo "FAIL pnr: no router"; exit 1; }
 	$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; echo "FAIL pnr: see $(PNR_DIR)/flow.log"; exit 1; }
 	@$(PYTHON) syn/pnr_check.py $(PNR_DIR)/logs/asap7/utm/base
+
+# ----------------------------------------------------------------------------
+# Equivalence of the routed netlist of the layout build to its RTL
+# ----------------------------------------------------------------------------
+
+# The checker refuses inputs in its working folder, so they lie one folder
+# below it. The synthesis is run again with its inner stages as hints, and
+# must give the netlist that was laid out byte for byte.
+EQ_DIR        = $(CURDIR)/$(BUILD)/eqcheck
+EQ_INPUTS     = $(EQ_DIR)/in
+EQ_BUDGET    ?= 5400
+PNR_RESULTS   = $(PNR_DIR)/results/asap7/utm/base
+EQ_LIBS       = $(STD_LIBS_WC) $(MACRO_LIBS)
+
+define eqcheck_job
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/routed.v', 'in/ref.v.boxes']
+verilog_design1_top: '$(TOP)'
+verilog_design2_top: '$(TOP)'
+liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]
+mode: replace
+golden_x: dont_care
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+budget_wall_s: $(EQ_BUDGET)
+threads: $(NPROC)
+report_json: 'report.json'
+endef
+export eqcheck_job
+
+empty :=
+space := $(empty) $(empty)
+comma := ,
+
+.PHONY: eqcheck
+
+eqcheck: export SYNTH_STAGES = $(EQ_INPUTS)/stages
+eqcheck:
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "FAIL eqcheck: no routed netlist, run make pnr first"; exit 1; }
+	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_INPUTS)
+	$(call synth_build,rtl/build_pnr.f,$(EQ_DIR)/synth)
+	@cmp -s $(EQ_DIR)/synth/$(TOP).v $(PNR_DIR)/synth/$(TOP).v || \
+	  { echo "FAIL eqcheck: synthesis with stages differs from the netlist that was laid out"; exit 1; }
+	$(SYNTH) ref --top $(TOP) $(addprefix --lib ,$(EQ_LIBS)) -D UTM_ASAP7_MACROS -F rtl/build_pnr.f \
+	  -o $(EQ_INPUTS)/ref.v --findings $(EQ_INPUTS)/findings.txt > $(EQ_DIR)/ref.log 2>&1 || \
+	  { tail -20 $(EQ_DIR)/ref.log; echo "FAIL eqcheck: reference not written"; exit 1; }
+	cp $(PNR_RESULTS)/6_final.v $(EQ_INPUTS)/routed.v
+	@echo "$$eqcheck_job" > $(EQ_DIR)/job.yaml
+	cd $(EQ_DIR) && eqcheck --config job.yaml > eqcheck.log 2>&1; rc=$$?; \
+	  tail -15 eqcheck.log; \
+	  if [ $$rc -eq 0 ]; then echo "PASS eqcheck"; else echo "FAIL eqcheck: exit $$rc, see $(EQ_DIR)/eqcheck.log"; exit 1; fi
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation of a synthesized build
+# ----------------------------------------------------------------------------
+
+# Every register and memory starts unknown: the simulator runs in four states
+# with no random start, and the cells run without their timing.
+GATES_DIR     = $(BUILD)/gates
+GATES_NETLIST = $(CURDIR)/$(GATES_DIR)/synth/utm_top.v
+
+$(GATES_NETLIST): $(wildcard rtl/*.sv rtl/*.f) syn/utm.sdc tools/synth.tcl
+	$(call synth_build,$(GATES_BUILD),$(GATES_DIR)/synth)
+
+# cocotb test on the netlist, outside the test list of the CI
+#   $(1) name   $(2) test folder   $(3) test module   $(4) file list
+define gates_cocotb_test
+.PHONY: test-$(1)
+test-$(1): $(GATES_NETLIST)
+	@mkdir -p $(BUILD)/test/$(1)
+	@rm -f $(BUILD)/test/$(1)/results.xml
+	cd $(BUILD)/test/$(1) && \
+	  COCOTB_TEST_MODULES=$(3) COCOTB_TOPLEVEL=utm_top COCOTB_RANDOM_SEED=$(SEED) \
+	  COCOTB_RESULTS_FILE=results.xml UTM_NETLIST=$(GATES_NETLIST) \
+	  PYGPI_PYTHON_BIN=$$$$(which $(PYTHON)) LIBPYTHON_LOC=$$(LIBPYTHON) \
+	  GPI_USERS="$$(LIBPYTHON);$$(PYGPI_ENTRY)" \
+	  PYTHONPATH=$(CURDIR)/$(2):$(CURDIR)/dv/top:$(CURDIR)/dv/common:$(CURDIR)/dv/model \
+	  $(SIM) sim -F $(CURDIR)/$(4) $(GATES_NETLIST) --top utm_top -nospecify \
+	    --timescale 1ns/1ps -vpi $$(COCOTB_VPI) --seed $(SEED) \
+	    > sim.log 2>&1; echo $$$$? > sim.rc
+	@$(PYTHON) $(CURDIR)/tools/check_results.py $(BUILD)/test/$(1)
+endef
+
+# SystemVerilog bench around the netlist that ends in $$finish
+#   $(1) name   $(2) bench top   $(3) file list
+define gates_sv_test
+.PHONY: test-$(1)
+test-$(1): $(GATES_NETLIST)
+	@mkdir -p $(BUILD)/test/$(1)
+	cd $(BUILD)/test/$(1) && \
+	  $(SIM) sim -F $(CURDIR)/$(3) $(GATES_NETLIST) --top $(2) -nospecify \
+	    --timescale 1ns/1ps --seed $(SEED) > sim.log 2>&1; echo $$$$? > sim.rc
+	@$(PYTHON) $(CURDIR)/tools/check_results.py $(BUILD)/test/$(1)
+endef

@@ -5,7 +5,8 @@
 #
 # gatesyn tools/synth.tcl TOP LIST.f SDC OUT_DIR [DEFINE ...]
 # Liberty files come from $SYNTH_LIBS, the standard cells first because the
-# first library sets the time unit.
+# first library sets the time unit. $SYNTH_STAGES, if set, names the folder of
+# the inner stages for the equivalence check.
 
 lassign $argv top list sdc out_dir
 set defines [lrange $argv 4 end]
@@ -78,7 +79,13 @@ read_file_list $list
 
 set_design_rules -same_polarity
 read_sdc $sdc
-synthesize -effort medium
+
+# Inner stages guide the equivalence check and leave the netlist as it is
+set stage_options {}
+if {[info exists ::env(SYNTH_STAGES)]} {
+  set stage_options [list -stages $::env(SYNTH_STAGES)]
+}
+synthesize -effort medium {*}$stage_options
 
 write_netlist $out_dir/$top.v
 report_results                          > $out_dir/results.rpt
