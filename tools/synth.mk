@@ -60,7 +60,7 @@ pnr:
 	$(call synth_build,rtl/build_pnr.f,$(PNR_DIR)/synth)
 	@test -x "$(LAYOUT_EXE)" || { echo "FAIL pnr: no router"; exit 1; }
 	$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; echo "FAIL pnr: see $(PNR_DIR)/flow.log"; exit 1; }
-	@$(PYTHON) syn/pnr_check.py $(PNR_DIR)/logs/asap7/utm/base
+	@$(PYTHON) syn/pnr_check.py $(PNR_DIR)/logs/asap7/utm/base $(PNR_DIR)/reports/asap7/utm/base WC BC
 
 # ----------------------------------------------------------------------------
 # Equivalence of the routed netlist of the layout build to its RTL
