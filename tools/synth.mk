@@ -66,36 +66,55 @@ pnr:
 # Equivalence of the routed netlist of the layout build to its RTL
 # ----------------------------------------------------------------------------
 
-# The checker refuses inputs in its working folder, so they lie one folder
-# below it. The synthesis is run again with its inner stages as hints, and
-# must give the netlist that was laid out byte for byte.
+# Two proofs make the chain: the RTL against the netlist that was laid out,
+# guided by the inner stages of its synthesis, and that netlist against the
+# routed one, register by register. The synthesis is run again with its
+# stages and must give the laid-out netlist byte for byte. The checker
+# refuses inputs in its working folder, so they lie one folder below it.
 EQ_DIR        = $(CURDIR)/$(BUILD)/eqcheck
 EQ_INPUTS     = $(EQ_DIR)/in
 EQ_BUDGET    ?= 5400
 PNR_RESULTS   = $(PNR_DIR)/results/asap7/utm/base
 EQ_LIBS       = $(STD_LIBS_WC) $(MACRO_LIBS)
 
-define eqcheck_job
-input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/routed.v', 'in/ref.v.boxes']
-verilog_design1_top: '$(TOP)'
-verilog_design2_top: '$(TOP)'
-liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]
-mode: replace
-golden_x: dont_care
-coarse_cells: true
-clock: ['clk']
-hints: ['in/stages']
-budget_wall_s: $(EQ_BUDGET)
-threads: $(NPROC)
-report_json: 'report.json'
-endef
-export eqcheck_job
-
 empty :=
 space := $(empty) $(empty)
 comma := ,
+
+#   $(1) golden files   $(2) candidate files   $(3) further keys
+define eqcheck_job
+input_paths:
+  - [$(1)]
+  - [$(2)]
+verilog_design1_top: 'utm_top'
+verilog_design2_top: 'utm_top'
+liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]
+clock: ['clk']
+budget_wall_s: $(EQ_BUDGET)
+threads: $(NPROC)
+$(3)
+endef
+
+define eqcheck_synth_keys
+mode: replace
+golden_x: dont_care
+coarse_cells: true
+hints: ['in/stages']
+report_json: 'synth.json'
+endef
+
+export eqcheck_synth_job  = $(call eqcheck_job,'in/ref.v'$(comma) 'in/ref.v.boxes','in/synth.v',$(eqcheck_synth_keys))
+export eqcheck_routed_job = $(call eqcheck_job,'in/synth.v','in/routed.v',report_json: 'routed.json')
+
+# run one job in the working folder; only exit 0 passes
+#   $(1) job name
+define eqcheck_run
+	@echo "$$eqcheck_$(1)_job" > $(EQ_DIR)/$(1).yaml
+	@cd $(EQ_DIR) && eqcheck --config $(1).yaml > $(1).log 2>&1; rc=$$?; \
+	  tail -4 $(1).log; \
+	  if [ $$rc -eq 0 ]; then echo "PASS eqcheck $(1)"; \
+	  else echo "FAIL eqcheck $(1): exit $$rc, see $(EQ_DIR)/$(1).log"; exit 1; fi
+endef
 
 .PHONY: eqcheck
 
@@ -109,11 +128,10 @@ eqcheck:
 	$(SYNTH) ref --top $(TOP) $(addprefix --lib ,$(EQ_LIBS)) -D UTM_ASAP7_MACROS -F rtl/build_pnr.f \
 	  -o $(EQ_INPUTS)/ref.v --findings $(EQ_INPUTS)/findings.txt > $(EQ_DIR)/ref.log 2>&1 || \
 	  { tail -20 $(EQ_DIR)/ref.log; echo "FAIL eqcheck: reference not written"; exit 1; }
+	cp $(EQ_DIR)/synth/$(TOP).v $(EQ_INPUTS)/synth.v
 	cp $(PNR_RESULTS)/6_final.v $(EQ_INPUTS)/routed.v
-	@echo "$$eqcheck_job" > $(EQ_DIR)/job.yaml
-	cd $(EQ_DIR) && eqcheck --config job.yaml > eqcheck.log 2>&1; rc=$$?; \
-	  tail -15 eqcheck.log; \
-	  if [ $$rc -eq 0 ]; then echo "PASS eqcheck"; else echo "FAIL eqcheck: exit $$rc, see $(EQ_DIR)/eqcheck.log"; exit 1; fi
+	$(call eqcheck_run,routed)
+	$(call eqcheck_run,synth)
 
 # ----------------------------------------------------------------------------
 # Gate-level simulation of a synthesized build
