@@ -8,7 +8,6 @@ import pathlib
 import re
 
 from bench import Bench
-from test_top import Statuses  # noqa: F401  the test that runs here
 
 # ----------------------------------------------------------------------------
 # Cache lines from the netlist
@@ -16,7 +15,9 @@ from test_top import Statuses  # noqa: F401  the test that runs here
 
 # The netlist is flat, so the view that the RTL bench binds into utm_top is
 # not there. The tag registers are found by name in the netlist text instead,
-# and the data rows in the model of the one data macro. The d4l2 build has
+# and the data rows in the model of the one data macro. This module is
+# loaded ahead of the tests of test_top, so that they read the cache through
+# it. The d4l2 build has
 # fewer leaf blocks than cache lines, so synthesis removes the valid bits of
 # lines that can never fill, and these read as 0.
 TAG_REGISTER = re.compile(

@@ -7,7 +7,7 @@
 # minutes, so they stay out of the CI's test list.
 GATES_BUILD := rtl/build_d4l2.f
 
-$(eval $(call gates_cocotb_test,gates-statuses,dv/gates,test_gates,dv/gates/cells.f))
+$(eval $(call gates_cocotb_test,gates-statuses,dv/gates,test_gates$(comma)test_top,dv/gates/cells.f))
 test-gates-statuses: export UTM_GEOMETRY = 4,2,8,64,64
 test-gates-statuses: export COCOTB_TEST_FILTER = Statuses
 
