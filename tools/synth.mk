@@ -106,32 +106,39 @@ endef
 export eqcheck_synth_job  = $(call eqcheck_job,'in/ref.v'$(comma) 'in/ref.v.boxes','in/synth.v',$(eqcheck_synth_keys))
 export eqcheck_routed_job = $(call eqcheck_job,'in/synth.v','in/routed.v',report_json: 'routed.json')
 
-# run one job in the working folder; only exit 0 passes
+# run one job in its working folder; only exit 0 passes
 #   $(1) job name
 define eqcheck_run
-	@echo "$$eqcheck_$(1)_job" > $(EQ_DIR)/$(1).yaml
-	@cd $(EQ_DIR) && eqcheck --config $(1).yaml > $(1).log 2>&1; rc=$$?; \
-	  tail -4 $(1).log; \
-	  if [ $$rc -eq 0 ]; then echo "PASS eqcheck $(1)"; \
-	  else echo "FAIL eqcheck $(1): exit $$rc, see $(EQ_DIR)/$(1).log"; exit 1; fi
+	@echo "$$eqcheck_$(1)_job" > $(EQ_DIR)/$(1)/job.yaml
+	@cd $(EQ_DIR)/$(1) && eqcheck --config job.yaml > eqcheck.log 2>&1; rc=$$?; \
+	  tail -4 eqcheck.log; \
+	  if [ $$rc -eq 0 ]; then echo "PASS eqcheck-$(1)"; \
+	  else echo "FAIL eqcheck-$(1): exit $$rc, see $(EQ_DIR)/$(1)/eqcheck.log"; exit 1; fi
 endef
 
-.PHONY: eqcheck
+.PHONY: eqcheck eqcheck-synth eqcheck-routed
 
-eqcheck: export SYNTH_STAGES = $(EQ_INPUTS)/stages
-eqcheck:
-	@test -f $(PNR_RESULTS)/6_final.v || { echo "FAIL eqcheck: no routed netlist, run make pnr first"; exit 1; }
-	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_INPUTS)
-	$(call synth_build,rtl/build_pnr.f,$(EQ_DIR)/synth)
-	@cmp -s $(EQ_DIR)/synth/$(TOP).v $(PNR_DIR)/synth/$(TOP).v || \
-	  { echo "FAIL eqcheck: synthesis with stages differs from the netlist that was laid out"; exit 1; }
+eqcheck: eqcheck-synth eqcheck-routed
+
+eqcheck-synth: export SYNTH_STAGES = $(EQ_DIR)/synth/in/stages
+eqcheck-synth:
+	@test -f $(PNR_DIR)/synth/$(TOP).v || { echo "FAIL eqcheck-synth: no layout netlist, run make pnr first"; exit 1; }
+	@rm -rf $(EQ_DIR)/synth && mkdir -p $(EQ_DIR)/synth/in
+	$(call synth_build,rtl/build_pnr.f,$(EQ_DIR)/synth/netlist)
+	@cmp -s $(EQ_DIR)/synth/netlist/$(TOP).v $(PNR_DIR)/synth/$(TOP).v || \
+	  { echo "FAIL eqcheck-synth: synthesis with stages differs from the netlist that was laid out"; exit 1; }
 	$(SYNTH) ref --top $(TOP) $(addprefix --lib ,$(EQ_LIBS)) -D UTM_ASAP7_MACROS -F rtl/build_pnr.f \
-	  -o $(EQ_INPUTS)/ref.v --findings $(EQ_INPUTS)/findings.txt > $(EQ_DIR)/ref.log 2>&1 || \
-	  { tail -20 $(EQ_DIR)/ref.log; echo "FAIL eqcheck: reference not written"; exit 1; }
-	cp $(EQ_DIR)/synth/$(TOP).v $(EQ_INPUTS)/synth.v
-	cp $(PNR_RESULTS)/6_final.v $(EQ_INPUTS)/routed.v
-	$(call eqcheck_run,routed)
+	  -o $(EQ_DIR)/synth/in/ref.v --findings $(EQ_DIR)/synth/in/findings.txt > $(EQ_DIR)/synth/ref.log 2>&1 || \
+	  { tail -20 $(EQ_DIR)/synth/ref.log; echo "FAIL eqcheck-synth: reference not written"; exit 1; }
+	cp $(PNR_DIR)/synth/$(TOP).v $(EQ_DIR)/synth/in/synth.v
 	$(call eqcheck_run,synth)
+
+eqcheck-routed:
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "FAIL eqcheck-routed: no routed netlist, run make pnr first"; exit 1; }
+	@rm -rf $(EQ_DIR)/routed && mkdir -p $(EQ_DIR)/routed/in
+	cp $(PNR_DIR)/synth/$(TOP).v $(EQ_DIR)/routed/in/synth.v
+	cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/routed/in/routed.v
+	$(call eqcheck_run,routed)
 
 # ----------------------------------------------------------------------------
 # Gate-level simulation of a synthesized build
