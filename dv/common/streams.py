@@ -74,7 +74,6 @@ class PortStreams:
     async def _run(self):
         edge = RisingEdge(self.clock)
         mask = (1 << self.cmd_bits) - 1
-        rsp_mask = (1 << self.rsp_bits) - 1
         while True:
             await edge
             self.cycle += 1
@@ -104,14 +103,20 @@ class PortStreams:
             # responses taken at this edge
             valid = int(self.rsp_valid.value)
             if valid:
-                data = int(self.rsp_data.value)
+                # only the ports that are valid must carry known data
+                data = str(self.rsp_data.value)
                 for port in range(self.ports):
                     if not (valid >> port) & 1:
                         if port in self._rsp_held:
                             self.violation(f"response port {port}: valid dropped before ready")
                             del self._rsp_held[port]
                         continue
-                    beat = (data >> (port * self.rsp_bits)) & rsp_mask
+                    top = len(data) - port * self.rsp_bits
+                    bits = data[top - self.rsp_bits:top]
+                    if not set(bits) <= {"0", "1"}:
+                        self.violation(f"response port {port}: valid with unknown data {bits}")
+                        continue
+                    beat = int(bits, 2)
                     held = self._rsp_held.pop(port, None)
                     if held is not None and held != beat:
                         self.violation(f"response port {port}: data changed while waiting")
