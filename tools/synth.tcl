@@ -6,7 +6,8 @@
 # gatesyn tools/synth.tcl TOP LIST.f SDC OUT_DIR [DEFINE ...]
 # Liberty files come from $SYNTH_LIBS, the standard cells first because the
 # first library sets the time unit. $SYNTH_STAGES, if set, names the folder of
-# the inner stages for the equivalence check.
+# the inner stages for the equivalence check, and $SYNTH_KEEP the modules that
+# keep their ports.
 
 lassign $argv top list sdc out_dir
 set defines [lrange $argv 4 end]
@@ -76,6 +77,11 @@ read_file_list $list
 # ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
+
+# Units named in $SYNTH_KEEP keep their ports, for proofs unit by unit
+if {[info exists ::env(SYNTH_KEEP)]} {
+  set_keep_hierarchy -ports {*}$::env(SYNTH_KEEP)
+}
 
 set_design_rules -same_polarity
 read_sdc $sdc
