@@ -142,22 +142,28 @@ eqcheck-routed:
 
 # Unit by unit: the same script keeps the units' ports, each unit is proved
 # against its RTL, and the top, with the units as black boxes, against the
-# top of the netlist. The levels stay in the top.
+# top of the netlist. The levels stay in the top. The top's reset
+# synchronizer feeds the units' reset pins, which the pulse rule cannot pair
+# across the boxes, so the top job drops that rule.
 EQ_UNITS      = utm_ingress utm_order utm_alloc utm_lcache utm_root utm_evq utm_axim utm_sweep utm_csr
 EQ_UNIT_DIR   = $(EQ_DIR)/units
+EQ_UNIT_LIST ?= $(TOP) $(EQ_UNITS)
 
 export eqcheck_unit_job = $(call eqcheck_job,'in/ref.v'$(comma) 'in/ref.v.boxes','in/netlist.v'$(comma) 'in/ref.v.boxes',$(eqcheck_synth_keys))
 
 .PHONY: eqcheck-units
 
-eqcheck-units: export SYNTH_STAGES = $(EQ_UNIT_DIR)/stages
-eqcheck-units: export SYNTH_KEEP = $(EQ_UNITS)
-eqcheck-units:
+$(EQ_UNIT_DIR)/netlist/utm_top.v: export SYNTH_STAGES = $(EQ_UNIT_DIR)/stages
+$(EQ_UNIT_DIR)/netlist/utm_top.v: export SYNTH_KEEP = $(EQ_UNITS)
+$(EQ_UNIT_DIR)/netlist/utm_top.v: $(wildcard rtl/*.sv rtl/*.f) syn/utm.sdc tools/synth.tcl
 	@rm -rf $(EQ_UNIT_DIR) && mkdir -p $(EQ_UNIT_DIR)
 	$(call synth_build,rtl/build_pnr.f,$(EQ_UNIT_DIR)/netlist)
-	@status=0; for unit in $(TOP) $(EQ_UNITS); do \
-	  job=$(EQ_UNIT_DIR)/$$unit; mkdir -p $$job/in; cp -r $(EQ_UNIT_DIR)/stages $$job/in/stages; \
-	  if [ $$unit = $(TOP) ]; then boxes="$(addprefix --blackbox ,$(EQ_UNITS))"; else boxes=; fi; \
+
+eqcheck-units: $(EQ_UNIT_DIR)/netlist/utm_top.v
+	@status=0; for unit in $(EQ_UNIT_LIST); do \
+	  job=$(EQ_UNIT_DIR)/$$unit; rm -rf $$job; mkdir -p $$job/in; cp -r $(EQ_UNIT_DIR)/stages $$job/in/stages; \
+	  if [ $$unit = $(TOP) ]; then boxes="$(addprefix --blackbox ,$(EQ_UNITS))"; rule="control_rule: off"; \
+	  else boxes=; rule=; fi; \
 	  $(SYNTH) ref --top $$unit $(addprefix --lib ,$(EQ_LIBS)) $$boxes -D UTM_ASAP7_MACROS -F rtl/build_pnr.f \
 	    -o $$job/in/ref.v --findings $$job/in/findings.txt > $$job/ref.log 2>&1 || \
 	    { echo "FAIL eqcheck-units $$unit: reference not written"; status=1; continue; }; \
@@ -165,7 +171,7 @@ eqcheck-units:
 	    awk -v units=" $(EQ_UNITS) " '/^module /{name=$$2; sub(/\(.*/, "", name); skip=index(units, " " name " ")} \
 	      !skip {print} /^endmodule/{skip=0}' $(EQ_UNIT_DIR)/netlist/$(TOP).v > $$job/in/netlist.v; \
 	  else cp $(EQ_UNIT_DIR)/netlist/$(TOP).v $$job/in/netlist.v; fi; \
-	  echo "$$eqcheck_unit_job" | sed "s/'$(TOP)'/'$$unit'/" > $$job/job.yaml; \
+	  { echo "$$eqcheck_unit_job" | sed "s/'$(TOP)'/'$$unit'/"; echo "$$rule"; } > $$job/job.yaml; \
 	  (cd $$job && eqcheck --config job.yaml > eqcheck.log 2>&1); rc=$$?; \
 	  if [ $$rc -eq 0 ]; then echo "PASS eqcheck-units $$unit"; \
 	  else echo "FAIL eqcheck-units $$unit: exit $$rc, see $$job/eqcheck.log"; status=1; fi; \
