@@ -15,11 +15,10 @@ from bench import Bench
 
 # The netlist is flat, so the view that the RTL bench binds into utm_top is
 # not there. The tag registers are found by name in the netlist text instead,
-# and the data rows in the model of the one data macro. This module is
-# loaded ahead of the tests of test_top, so that they read the cache through
-# it. The d4l2 build has
-# fewer leaf blocks than cache lines, so synthesis removes the valid bits of
-# lines that can never fill, and these read as 0.
+# and the data rows in the model of the one data macro. This module is loaded
+# ahead of test_top, so that its tests read the cache through it. The d4l2
+# build has fewer leaf blocks than cache lines, so synthesis removes the
+# valid bits of lines that can never fill, and these read as 0.
 TAG_REGISTER = re.compile(
     r"^\s*(\S+)\s+\\u_lcache\.u_tags\.(line_valid_q|line_block_q|line_dirty_q)\[(\d+)\]\S*\s+\(")
 OUTPUT_PIN = re.compile(r"^\s*\.(Q|QN)\((\S+?)\)")
