@@ -71,12 +71,28 @@ class NetlistCache:
 
 
 def handle(parent, name):
-    for candidate in (name, f"\\{name} "):
+    """A child by its name, escaped or not."""
+    for candidate in (name, f"\\{name}\\"):
         try:
-            return parent._id(candidate, extended=False)
-        except (AttributeError, KeyError):
+            return parent[candidate]
+        except (AttributeError, KeyError, IndexError):
             continue
-    raise RuntimeError(f"no object {name} under {parent._path}")
+    children = sorted(child._name for child in parent)
+    raise RuntimeError(f"no object {name} under {parent._path}, which holds {children[:16]}")
+
+
+def data_rows(dut):
+    """The array of the data macro's model, wherever the simulator shows it."""
+    macro = handle(dut, NETLIST.macros[0])
+    for path in (("u_model", "mem"), ("u_model.mem",), ("mem",)):
+        scope = macro
+        try:
+            for name in path:
+                scope = handle(scope, name)
+            return scope
+        except RuntimeError:
+            continue
+    return handle(handle(macro, "u_model"), "mem")
 
 
 NETLIST = NetlistCache(os.environ["UTM_NETLIST"])
@@ -87,7 +103,7 @@ def cached_lines(self):
     block_bits = (geo.levels - 1) * (geo.d.bit_length() - 1)
     valid = NETLIST.word(self.dut, "line_valid_q", geo.cache_blocks, absent="0")
     blocks = NETLIST.word(self.dut, "line_block_q", geo.cache_blocks * block_bits, absent="-")
-    memory = handle(handle(self.dut, NETLIST.macros[0]), "u_model").mem
+    memory = data_rows(self.dut)
     self.check(set(valid) <= {"0", "1"}, f"cache line valid bits {valid[::-1]}")
     lines = {}
     for line in range(geo.cache_blocks):
