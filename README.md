@@ -97,9 +97,14 @@ Other targets are `make lint`, `make test`, `make elab`, `make formal`
 (bounded proofs of the window and the allocator), `make mutants`,
 `make coverage` (every test on Verilator with line and branch coverage and
 the cover points, reported in `build/coverage/`), `make model` (protocol
-models), `make synth` (the default build with memory macros) and `make pnr`
-(place and route of the D = 8, LEVELS = 3 build). `make coverage`,
-`make model`, `make synth` and `make pnr` run outside CI. The tools that run
+models), `make synth` (the default build with memory macros), `make pnr`
+(place and route of the D = 8, LEVELS = 3 build), `make eqcheck` (the routed
+netlist against the RTL), `make eqcheck-units` (the same synthesis unit by
+unit against the RTL) and the gate-level tests `make test-gates-statuses` and
+`make test-gates-reset` (the synthesized d4l2 netlist). `make coverage`,
+`make model`, `make synth`, `make pnr`, the equivalence checks and the
+gate-level tests run outside CI, because each takes from tens of minutes to
+hours. The tools that run
 each step and their versions are listed in `tools/README.rst`. Failing test
 cases that are kept in the suite are listed in `dv/known_failures.txt`, which
 the result check reads, and below.
@@ -138,7 +143,11 @@ full run of `make ci` before this release.
 | Protocol models | pass | pass: utm_message 2,036,487 states, utm_pipeline 383,905 states | `make model` |
 | Proofs of window and allocator | pass | bounded, pass at depths 10 (window), 16, 12 (allocator with fence notices) and 21 (stash residency order); none closed unbounded | `make formal` |
 | Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 99.7% of lines, 99.3% of branches, from a partial run of the unit benches and the d4l2 top-level targets before this release's last changes (known issues) | `make coverage` |
-| Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | 302,098 cells routed, 0 router DRC errors, setup +315 ps, hold -4.9 ps at 16 endpoints, missed (an earlier release, not run again) | `make pnr` |
+| Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | not reached on RTL de50b77 (437,260 cells): with a 60 ps hold margin the repair after the clock tree stopped at its limit of 101,356 hold buffers with 32,458 endpoints short of hold, and global routing still left -211 ps, so the run was stopped there, missed; the earlier release with a 30 ps margin routed with 0 router DRC errors, setup +315 ps and hold -4.9 ps at 16 endpoints | `make pnr` |
+| Equivalence of the routed netlist to the RTL | proved | not reached: no routed netlist of this release; a run by hand of its RTL-to-netlist job on the whole design was ended when the machine ran out of memory (checker at 10 GB) | `make eqcheck` |
+| Equivalence of the layout build's synthesis to the RTL, unit by unit | proved | proved, every job: the top with the levels and the nine units as black boxes, and each of the nine units (RTL de50b77; one run for the top and utm_ingress, then runs with `EQ_UNIT_LIST` naming the other units) | `make eqcheck-units` |
+| Control outputs out of reset from X, synthesized d4l2 netlist | all known | known in every cycle of reset and of the 4,000 cycles after it, with the write data still unknown (RTL de50b77) | `make test-gates-reset` |
+| Directed test on the synthesized d4l2 netlist (Statuses) | pass | not reached: the last finished run (RTL de50b77) agreed with the model in every response and account check up to the first leaf check at 16,510 ns, where the bench's gate-level cache reader could not find the data macro's array; the reader was changed and not run to the end | `make test-gates-statuses` |
 | CI time on 8 cores | about half an hour | 2,365 s (39 minutes): lint 175 s, test 1,455 s, elab 6 s, formal 108 s, mutants 621 s, with other simulations sharing the cores for part of the run | `make ci` |
 
 At seeds 2 and 3 the throughput at 90% hits was 3.66 cycles at 88.9% hits
@@ -147,7 +156,15 @@ and 3.85 cycles at 89.6% hits. At seed 2 the steering of the traffic missed
 
 `make pnr` lays out the whole design at the reduced D = 8, LEVELS = 3
 geometry with the slow and fast corners, from one configuration and SDC in
-`syn/`.
+`syn/`. `make eqcheck` proves the routed netlist equal to the RTL in two
+steps, the RTL against the netlist that was laid out and that netlist against
+the routed one. `make eqcheck-units` runs the same synthesis with the ports of
+the nine units kept and proves each unit against its RTL, and the top, with
+the units as black boxes, against the top of the netlist. Its proofs allow an
+unknown of the RTL to take any value (reads past the end of an array and one
+`parallel_case`), and the top's proof does not look for pulses on clocks and
+resets. The gate-level tests run the d4l2 build, the smallest whole design
+(404,826 cells), from unknown registers and memories.
 
 ## Known issues
 
@@ -184,8 +201,16 @@ Targets missed:
   buffer, now lands). The stash needs a register stage for the notice, which
   moves the moment a harvest stops counting as in flight and so the FULL
   rule, and was not made in this release.
-- The layout build missed hold by 4.9 ps at 16 endpoints after routing, on
-  an earlier release. It has not been run again.
+- The layout build of this release did not reach routing with hold met. With
+  a 60 ps hold margin, 89,117 endpoints needed hold repair after the clock
+  tree and the repair stopped at its buffer limit. In global routing the
+  worst hold path was -298 ps before repair and -211 ps after, at ingress
+  registers fed from the command ports, where the rows are full of hold
+  buffers. The input ports' minimum delay (130 ps) is small against the
+  clock insertion delay (up to 600 ps at the slow corner), so an input bit
+  such as `s_cmd_tdata[909]` needs up to 500 ps of hold buffers. The margin is back at 30 ps, which routed the
+  earlier release 4.9 ps short at 16 endpoints, and the run has not been
+  repeated.
 - The leaf cache alone takes 16.9 cycles per miss end to end on all-miss
   traffic in its own test, close to the 16-cycle budget.
 - The last full run of `make ci` took 39 minutes against the half hour
@@ -251,8 +276,24 @@ Weaknesses found and not fixed:
 - A prefetch that the leaf cache cannot take holds the walk, so its later
   candidates go stale, and a walk that crosses a tick uses a horizon one tick
   short for its later rows.
-- The equivalence check of the routed netlist and the gate-level simulation
-  were not run.
+- The routed netlist has not been proved equal to the RTL, because no layout
+  of this release was finished. A run by hand of the RTL-to-netlist job of
+  `make eqcheck` on the whole design was ended when the shared machine ran
+  out of memory, with the checker at 10 GB, and the checker's own restart
+  was stopped after 13 minutes without an answer. The units were proved from a
+  synthesis that keeps their ports (441,974 cells), not from the flat
+  netlist that is laid out.
+- In `utm_lcache_tags`, `s0_protect_room` is a continuous assignment that
+  calls `protect_count`, which reads `line_protect_q` directly rather than
+  through an argument. Simulation evaluates the assignment again only when
+  `s0_set` changes, while the netlist follows `line_protect_q` at once, so
+  simulation and netlist can differ (a finding of the synthesis reference).
+- The directed test on the d4l2 netlist (`make test-gates-statuses`) has not
+  run to its end. Its last finished run stopped in the gate-level cache
+  reader of the bench, not in the design, and the changed reader has not been
+  run through. An earlier run showed that the bench read the response data of
+  idle ports, which is unknown in a four-state run. It now reads valid ports
+  only, and flags unknown data on a valid port.
 
 The test cases listed in `dv/known_failures.txt` are StartInFencedBlock and
 FenceClearRace of test-top-measure-fences, HotFillErrors of
