@@ -201,16 +201,16 @@ Targets missed:
   buffer, now lands). The stash needs a register stage for the notice, which
   moves the moment a harvest stops counting as in flight and so the FULL
   rule, and was not made in this release.
-- The layout build of this release did not reach routing with hold met. With
-  a 60 ps hold margin, 89,117 endpoints needed hold repair after the clock
+- The layout build of this release did not reach routing with hold met. With a
+  60 ps hold margin, 89,117 endpoints needed hold repair after the clock
   tree and the repair stopped at its buffer limit. In global routing the
   worst hold path was -298 ps before repair and -211 ps after, at ingress
   registers fed from the command ports, where the rows are full of hold
   buffers. The input ports' minimum delay (130 ps) is small against the
   clock insertion delay (up to 600 ps at the slow corner), so an input bit
-  such as `s_cmd_tdata[909]` needs up to 500 ps of hold buffers. The margin is back at 30 ps, which routed the
-  earlier release 4.9 ps short at 16 endpoints, and the run has not been
-  repeated.
+  such as `s_cmd_tdata[909]` needs up to 500 ps of hold buffers. The margin
+  is back at 30 ps, which routed the earlier release 4.9 ps short at 16
+  endpoints, and the run has not been repeated.
 - The leaf cache alone takes 16.9 cycles per miss end to end on all-miss
   traffic in its own test, close to the 16-cycle budget.
 - The last full run of `make ci` took 39 minutes against the half hour
@@ -280,8 +280,8 @@ Weaknesses found and not fixed:
   of this release was finished. A run by hand of the RTL-to-netlist job of
   `make eqcheck` on the whole design was ended when the shared machine ran
   out of memory, with the checker at 10 GB, and the checker's own restart
-  was stopped after 13 minutes without an answer. The units were proved from a
-  synthesis that keeps their ports (441,974 cells), not from the flat
+  was stopped after 13 minutes without an answer. The units were proved from
+  a synthesis that keeps their ports (441,974 cells), not from the flat
   netlist that is laid out.
 - In `utm_lcache_tags`, `s0_protect_room` is a continuous assignment that
   calls `protect_count`, which reads `line_protect_q` directly rather than
