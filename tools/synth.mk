@@ -72,7 +72,6 @@ pnr:
 # stages and must give the laid-out netlist byte for byte. The checker
 # refuses inputs in its working folder, so they lie one folder below it.
 EQ_DIR        = $(CURDIR)/$(BUILD)/eqcheck
-EQ_INPUTS     = $(EQ_DIR)/in
 EQ_BUDGET    ?= 5400
 PNR_RESULTS   = $(PNR_DIR)/results/asap7/utm/base
 EQ_LIBS       = $(STD_LIBS_WC) $(MACRO_LIBS)
