@@ -72,10 +72,11 @@ class NetlistCache:
 
 def handle(parent, name):
     """A child by its name, escaped or not."""
-    for candidate in (name, f"\\{name}\\"):
+    lookups = (lambda: parent[name], lambda: getattr(parent, name), lambda: parent[f"\\{name}\\"])
+    for lookup in lookups:
         try:
-            return parent[candidate]
-        except (AttributeError, KeyError, IndexError):
+            return lookup()
+        except (AttributeError, KeyError, IndexError, TypeError):
             continue
     children = sorted(child._name for child in parent)
     raise RuntimeError(f"no object {name} under {parent._path}, which holds {children[:16]}")
