@@ -84,7 +84,13 @@ def handle(parent, name):
 
 def data_rows(dut):
     """The array of the data macro's model, wherever the simulator shows it."""
-    macro = handle(dut, NETLIST.macros[0])
+    # The instance name is escaped in the netlist, and its brackets would read
+    # as indices unless the lookup is escaped too
+    name = NETLIST.macros[0]
+    try:
+        macro = dut[f"\\{name}\\"]
+    except (AttributeError, KeyError, IndexError, TypeError):
+        macro = dut._id(name, extended=False)
     for path in (("u_model", "mem"), ("u_model.mem",), ("mem",)):
         scope = macro
         try:
