@@ -94,8 +94,8 @@ def data_rows(dut):
     for path in (("u_model", "mem"), ("u_model.mem",), ("mem",)):
         scope = macro
         try:
-            for name in path:
-                scope = handle(scope, name)
+            for part in path:
+                scope = handle(scope, part)
             return scope
         except RuntimeError:
             continue
