@@ -147,7 +147,7 @@ full run of `make ci` before this release.
 | Equivalence of the routed netlist to the RTL | proved | not reached: no routed netlist of this release; a run by hand of its RTL-to-netlist job on the whole design was ended when the machine ran out of memory (checker at 10 GB) | `make eqcheck` |
 | Equivalence of the layout build's synthesis to the RTL, unit by unit | proved | proved, every job: the top with the levels and the nine units as black boxes, and each of the nine units (RTL de50b77; one run for the top and utm_ingress, then runs with `EQ_UNIT_LIST` naming the other units) | `make eqcheck-units` |
 | Control outputs out of reset from X, synthesized d4l2 netlist | all known | known in every cycle of reset and of the 4,000 cycles after it, with the write data still unknown (RTL de50b77) | `make test-gates-reset` |
-| Directed test on the synthesized d4l2 netlist (Statuses) | pass | not reached: the last finished run (RTL de50b77) agreed with the model in every response and account check up to the first leaf check at 16,510 ns, where the bench's gate-level cache reader could not reach the data macro's array (in two runs, with two ways of lookup); the reader was changed again and not run | `make test-gates-statuses` |
+| Directed test on the synthesized d4l2 netlist (Statuses) | pass | not reached: the last finished run (RTL de50b77) agreed with the model in every response and account check up to the first leaf check at 16,510 ns, where the bench's gate-level cache reader failed: the simulator shows no object inside the data macro's model, so its array cannot be read by name (three runs) | `make test-gates-statuses` |
 | CI time on 8 cores | about half an hour | 2,365 s (39 minutes): lint 175 s, test 1,455 s, elab 6 s, formal 108 s, mutants 621 s, with other simulations sharing the cores for part of the run | `make ci` |
 
 At seeds 2 and 3 the throughput at 90% hits was 3.66 cycles at 88.9% hits
@@ -289,9 +289,11 @@ Weaknesses found and not fixed:
   `s0_set` changes, while the netlist follows `line_protect_q` at once, so
   simulation and netlist can differ (a finding of the synthesis reference).
 - The directed test on the d4l2 netlist (`make test-gates-statuses`) has not
-  run to its end. Its last two runs stopped at the first leaf check in the
-  gate-level cache reader of the bench, not in the design, and the changed
-  reader has not been run. A run takes about 20 minutes to reach that check. An earlier run showed that the bench read the response data of
+  run to its end. Its last three runs stopped at the first leaf check in the
+  gate-level cache reader of the bench, not in the design, because the
+  simulator shows no object inside the data macro's model. A view bound into
+  the macro model by module name would expose the rows. A run takes about
+  20 minutes to reach that check. An earlier run showed that the bench read the response data of
   idle ports, which is unknown in a four-state run. It now reads valid ports
   only, and flags unknown data on a valid port.
 
