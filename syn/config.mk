@@ -42,7 +42,8 @@ export PRE_CTS_TCL                      = $(UTM_SYN_DIR)/time_resets.tcl
 # Timing repair
 # ----------------------------------------------------------------------------
 
-# Clock skew after the tree is about 150 ps, and hold repair to zero slack
-# left 125 endpoints 7 ps short at the fast corner after routing, so hold is
-# repaired with a margin.
+# Hold is repaired on global-route parasitics, and the routed clock tree
+# moves the skew at some endpoints, so hold is repaired with a margin. At
+# 60 ps the repair after the clock tree reached its buffer limit with about
+# 32,000 endpoints still short, so the margin stays at 30 ps.
 export HOLD_SLACK_MARGIN = 30
