@@ -152,14 +152,15 @@ module utm_lcache_tags
   assign s0_hit          = |s0_way_hit;
   assign s0_line         = line_of(s0_set, s0_way);
   assign s0_pinned       = line_pinned[s0_line];
-  assign s0_protect_room = protect_count(s0_set) < PROTECT_MAX;
+  assign s0_protect_room = protect_count(line_protect_q, s0_set) < PROTECT_MAX;
   assign s0_dirty_mask   = line_dirty_q[s0_install_line];
 
-  function automatic int unsigned protect_count(logic [SET_BITS-1:0] set);
+  function automatic int unsigned protect_count(logic [CACHE_BLOCKS-1:0] protect,
+                                                logic [    SET_BITS-1:0] set);
     int unsigned count;
     count = 0;
     for (int way = 0; way < CACHE_WAYS; way++) begin
-      if (line_protect_q[line_of(set, WAY_BITS'(way))]) begin
+      if (protect[line_of(set, WAY_BITS'(way))]) begin
         count++;
       end
     end
@@ -253,7 +254,7 @@ module utm_lcache_tags
   assign victim_valid        = line_valid_q[victim_line];
   assign victim_block        = line_block_q[victim_line];
   assign victim_dirty        = line_valid_q[victim_line] && !line_clean[victim_line];
-  assign victim_protect_room = protect_count(stage_set) < PROTECT_MAX;
+  assign victim_protect_room = protect_count(line_protect_q, stage_set) < PROTECT_MAX;
 
   // --------------------------------------------------------------------------
   // Update
