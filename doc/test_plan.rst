@@ -249,9 +249,15 @@ LOST before any fence clear     only for a timer whose leaf entry was never
                                 writeback failed
 EXPIRED event of a fenced       only if it was due at the fence
 timer
-FULL                            when the live timers outside fenced blocks,
-                                the STARTs in flight and every slot of a
-                                block fenced in the window fill the heap
+FULL                            when at one point between the START's
+                                acceptance and its response the live timers,
+                                the other STARTs in flight and every slot of
+                                a block fenced in that interval fill the heap
+START answered OK               when at one point of that interval a slot
+                                outside the blocks fenced throughout could be
+                                free, taking a timer that is due, or named by
+                                a STOP or RESTART in flight, as possibly ended
+                                and a START in flight as not yet placed
 command of an owner whose ring  BAD_OWNER or its normal outcome, until a read
 failed                          of OWNER_CTRL shows the enable clear
 writeback in flight at a ring   counted as delivered or discarded, with

@@ -858,5 +858,60 @@ class ModelSelfTest(unittest.TestCase):
             model.response(0, fmt.Response(fmt.OK, 3, handle).encode(), 52)
 
 
+# ============================================================================
+# Slot bounds of a START in flight
+# ============================================================================
+
+class StartSlotBoundTest(unittest.TestCase):
+
+    def fill(self, model, count, cycle=30):
+        """START on slots 0 to count - 1, the first twelve for owner 0."""
+        handles = []
+        for slot in range(count):
+            owner = 0 if slot < 12 else 1
+            model.accept(0, Command(fmt.START, owner, slot, 0, 90_000, slot).encode(), cycle)
+            handles.append(fmt.handle_of(slot, 1))
+            model.response(0, fmt.Response(fmt.OK, slot, handles[-1]).encode(), cycle)
+        return handles
+
+    def test_ok_after_stop_accepted_while_waiting(self):
+        model = make_model()
+        handles = self.fill(model, 16)
+        model.accept(0, Command(fmt.START, 1, 50, 0, 100).encode(), 100)
+        model.accept(1, Command(fmt.STOP, 0, 51, handles[4]).encode(), 110)
+        model.response(0, fmt.Response(fmt.OK, 50, fmt.handle_of(4, 2)).encode(), 120)
+        model.response(1, fmt.Response(fmt.OK, 51, handles[4]).encode(), 130)
+        self.assertFalse(model.errors)
+
+    def test_ok_before_stop_accepted(self):
+        model = make_model()
+        self.fill(model, 16)
+        model.accept(0, Command(fmt.START, 1, 50, 0, 100).encode(), 100)
+        with self.assertRaises(ModelError):
+            model.response(0, fmt.Response(fmt.OK, 50, fmt.handle_of(4, 2)).encode(), 120)
+
+    def test_full_after_overlapping_start(self):
+        model = make_model()
+        handles = self.fill(model, 15)
+        model.accept(0, Command(fmt.STOP, 0, 50, handles[0]).encode(), 85)
+        model.accept(0, Command(fmt.START, 1, 51, 0, 100).encode(), 90)
+        model.accept(1, Command(fmt.START, 1, 52, 0, 100).encode(), 100)
+        model.response(0, fmt.Response(fmt.OK, 50, handles[0]).encode(), 105)
+        model.response(0, fmt.Response(fmt.OK, 51, fmt.handle_of(15, 1)).encode(), 110)
+        model.response(1, fmt.Response(fmt.FULL, 52, 0).encode(), 120)
+        self.assertFalse(model.errors)
+
+    def test_full_with_a_slot_free(self):
+        model = make_model()
+        handles = self.fill(model, 15)
+        model.accept(0, Command(fmt.START, 1, 51, 0, 100).encode(), 90)
+        model.response(0, fmt.Response(fmt.OK, 51, fmt.handle_of(15, 1)).encode(), 95)
+        model.accept(0, Command(fmt.STOP, 0, 50, handles[0]).encode(), 96)
+        model.response(0, fmt.Response(fmt.OK, 50, handles[0]).encode(), 98)
+        model.accept(1, Command(fmt.START, 1, 52, 0, 100).encode(), 100)
+        with self.assertRaises(ModelError):
+            model.response(1, fmt.Response(fmt.FULL, 52, 0).encode(), 120)
+
+
 if __name__ == "__main__":
     unittest.main()

@@ -139,9 +139,8 @@ class Pending:
     overlap_starts: int = 0
     overlap_stops: int = 0
     live_all: int = 0
-    live_peak: int = 0
-    due_all: int = 0
-    pending_ends: int = 0
+    slots_low: int = None     # fewest slots that could be taken at one point
+    slots_high: int = 0       # most slots that could be taken at one point
     timer: Timer = None
     maybe_bad_owner: bool = False
 
@@ -397,10 +396,7 @@ class UtmModel:
             entry.overlap_starts = self._pending_of(cmd.owner, (fmt.START,))
             entry.overlap_stops = self._pending_of(cmd.owner, (fmt.STOP,))
             entry.live_all = self.live_count()
-            entry.due_all = sum(1 for _ in self.due_timers(cycle))
-            entry.pending_ends = sum(
-                1 for queue in self.pending for item in queue
-                if item.ingress is None and item.cmd.opcode in (fmt.STOP, fmt.RESTART))
+            entry.slots_low = entry.live_all - self._freeable(cycle)
             for queue in self.pending:
                 for item in queue:
                     if item.ingress is None and item.cmd.opcode == fmt.START \
@@ -418,6 +414,8 @@ class UtmModel:
                                 and item.cmd.owner == cmd.owner:
                             item.overlap_stops += 1
         self.pending[port].append(entry)
+        if entry.ingress is None and cmd.opcode == fmt.START:
+            self._sample_high()
         return entry
 
     def _ingress(self, port, cmd):
@@ -518,8 +516,8 @@ class UtmModel:
                    f"{lo} at quota {entry.quota}")
         if status == fmt.FULL:
             self.check(rsp.handle == 0, f"{where}: FULL returned handle {rsp.handle:#x}")
-            possible = (max(entry.live_all, entry.live_peak, self.live_count()) + self.pending_starts()
-                        + self.geo.d * self.fenced_blocks(entry.cycle, cycle, surely=False))
+            taken = max(entry.slots_high, self.live_count() + self.pending_starts())
+            possible = taken + self.geo.d * self.fenced_blocks(entry.cycle, cycle, surely=False)
             self.check(possible >= self.geo.slots,
                        f"{where}: FULL with at most {possible} of {self.geo.slots} slots used")
             self._quota_changed(cmd.owner)
@@ -528,10 +526,13 @@ class UtmModel:
             self.fail(f"{where}: START answered {fmt.STATUS_NAMES.get(status, status)}")
             return
 
+        # the other STARTs in flight may take their slots after this one
+        lowest = self._sample_low(cycle, entry)
         fenced = self.geo.d * self.fenced_blocks(entry.cycle, cycle, surely=True)
-        must_full = entry.live_all - entry.due_all - entry.pending_ends + fenced >= self.geo.slots
-        self.check(not must_full, f"{where}: OK while every slot outside {fenced // self.geo.d} "
-                                  f"fenced blocks holds a live timer")
+        must_full = lowest + fenced >= self.geo.slots
+        self.check(not must_full, f"{where}: OK while at least {lowest} slots outside "
+                                  f"{fenced // self.geo.d} fenced blocks hold a live timer "
+                                  f"throughout")
         handle = rsp.handle
         slot = fmt.handle_slot(handle)
         gen = fmt.handle_gen(handle)
@@ -576,16 +577,57 @@ class UtmModel:
                                 if episode.end is not None and episode.end >= entry.cycle)
             self._follow(cycle)
             self._insert(timer)
-        live = self.live_count()
-        for queue in self.pending:
-            for item in queue:
-                if item.cmd.opcode == fmt.START and item.live_peak < live:
-                    item.live_peak = live
         self._claim(timer)
 
     def pending_starts(self):
         return sum(1 for queue in self.pending for item in queue
                    if item.ingress is None and item.cmd.opcode == fmt.START)
+
+    # ------------------------------------------------------------------------
+    # Slot bounds of STARTs in flight
+    # ------------------------------------------------------------------------
+
+    # A START may take effect at any point of its interval, and so may every
+    # command, expiry and START that overlaps it. It may answer OK when some
+    # point leaves a slot free and FULL when some point leaves none, so each
+    # START in flight keeps the fewest and the most slots that could be taken
+    # at one point. The fewest is sampled just before every OK of a START and
+    # the most just after every accepted START, since only those raise them.
+
+    def _starts_in_flight(self):
+        for queue in self.pending:
+            for item in queue:
+                if item.ingress is None and item.cmd.opcode == fmt.START:
+                    yield item
+
+    def _freeable(self, cycle):
+        """Live timers that could have ended by this cycle."""
+        handles = {timer.handle for timer in self.due_timers(cycle)}
+        for queue in self.pending:
+            for item in queue:
+                timer = item.timer
+                if item.ingress is not None or timer is None or timer.key is None:
+                    continue
+                # a RESTART can bring the deadline forward and expire the timer
+                if timer.owner == item.cmd.owner or timer.group:
+                    handles.add(timer.handle)
+        flushed = {index for index in range(self.geo.owners) if self._flushing(index)}
+        if flushed:
+            handles.update(timer.handle for timer in self.live.values() if timer.owner in flushed)
+        return len(handles)
+
+    def _sample_low(self, cycle, answered):
+        """Fold the present fewest taken slots into the STARTs in flight and
+        the one being answered, and return that one's bound."""
+        lowest = self.live_count() - self._freeable(cycle)
+        for item in list(self._starts_in_flight()) + [answered]:
+            item.slots_low = min(item.slots_low, lowest)
+        return answered.slots_low
+
+    def _sample_high(self):
+        taken = self.live_count() + self.pending_starts() - 1
+        for item in self._starts_in_flight():
+            item.slots_high = max(item.slots_high, taken)
 
     def _leaf_response(self, entry, rsp, cycle, where):
         cmd = entry.cmd
