@@ -912,6 +912,16 @@ class StartSlotBoundTest(unittest.TestCase):
         with self.assertRaises(ModelError):
             model.response(1, fmt.Response(fmt.FULL, 52, 0).encode(), 120)
 
+    def test_full_behind_a_full_start(self):
+        model = make_model()
+        self.fill(model, 15)
+        model.accept(0, Command(fmt.START, 1, 51, 0, 100).encode(), 90)
+        model.accept(1, Command(fmt.START, 1, 52, 0, 100).encode(), 100)
+        model.response(0, fmt.Response(fmt.FULL, 51, 0).encode(), 110)
+        self.assertFalse(model.errors)
+        with self.assertRaises(ModelError):
+            model.response(1, fmt.Response(fmt.FULL, 52, 0).encode(), 120)
+
 
 if __name__ == "__main__":
     unittest.main()

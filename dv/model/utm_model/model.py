@@ -140,7 +140,8 @@ class Pending:
     overlap_stops: int = 0
     live_all: int = 0
     slots_low: int = None     # fewest slots that could be taken at one point
-    slots_high: int = 0       # most slots that could be taken at one point
+    samples: list = field(default_factory=list)   # live timers and STARTs in flight
+    outcome: int = None
     timer: Timer = None
     maybe_bad_owner: bool = False
 
@@ -460,6 +461,7 @@ class UtmModel:
             self.fail(f"port {port}: response {rsp} with no command outstanding")
             return None
         entry = self.pending[port].popleft()
+        entry.outcome = rsp.status
         cmd = entry.cmd
         self.last_activity = max(self.last_activity, cycle)
         name = fmt.OPCODE_NAMES.get(cmd.opcode, f"opcode {cmd.opcode:#x}")
@@ -516,7 +518,10 @@ class UtmModel:
                    f"{lo} at quota {entry.quota}")
         if status == fmt.FULL:
             self.check(rsp.handle == 0, f"{where}: FULL returned handle {rsp.handle:#x}")
-            taken = max(entry.slots_high, self.live_count() + self.pending_starts())
+            taken = max([self.live_count() + self.pending_starts()]
+                        + [live + sum(1 for other in starts if other is not entry
+                                      and other.outcome in (None, fmt.OK))
+                           for live, starts in entry.samples])
             possible = taken + self.geo.d * self.fenced_blocks(entry.cycle, cycle, surely=False)
             self.check(possible >= self.geo.slots,
                        f"{where}: FULL with at most {possible} of {self.geo.slots} slots used")
@@ -590,8 +595,10 @@ class UtmModel:
     # A START may take effect at any point of its interval, and so may every
     # command, expiry and START that overlaps it. It may answer OK when some
     # point leaves a slot free and FULL when some point leaves none, so each
-    # START in flight keeps the fewest and the most slots that could be taken
-    # at one point. The fewest is sampled just before every OK of a START and
+    # START in flight keeps the fewest slots that could be taken at one point,
+    # and samples of the live timers and STARTs in flight for the most. A
+    # START in flight counts toward the most only if it is answered OK or not
+    # yet answered. The fewest is sampled just before every OK of a START and
     # the most just after every accepted START, since only those raise them.
 
     def _starts_in_flight(self):
@@ -625,9 +632,10 @@ class UtmModel:
         return answered.slots_low
 
     def _sample_high(self):
-        taken = self.live_count() + self.pending_starts() - 1
-        for item in self._starts_in_flight():
-            item.slots_high = max(item.slots_high, taken)
+        live = self.live_count()
+        starts = tuple(self._starts_in_flight())
+        for item in starts:
+            item.samples.append((live, starts))
 
     def _leaf_response(self, entry, rsp, cycle, where):
         cmd = entry.cmd
