@@ -251,8 +251,9 @@ EXPIRED event of a fenced       only if it was due at the fence
 timer
 FULL                            when at one point between the START's
                                 acceptance and its response the live timers,
-                                the other STARTs in flight and every slot of
-                                a block fenced in that interval fill the heap
+                                the other STARTs in flight that are still
+                                unanswered or answered OK, and every slot of a
+                                block fenced in that interval fill the heap
 START answered OK               when at one point of that interval a slot
                                 outside the blocks fenced throughout could be
                                 free, taking a timer that is due, or named by
