@@ -770,7 +770,7 @@ on one block, transfers during
 reset and in the first cycle after
 =================================== ====================== ===================== =========
 
-The two failing tests are listed in ``dv/known_failures.txt``, and sections 6.3 and 6.4 give what they saw.
+Sections 6.3 and 6.4 describe the two fence cases.
 
 The wall time of each target on a loaded machine is listed below. The
 measurement targets are timed again, on a busier machine, in section 2.
@@ -827,9 +827,9 @@ with a slot of the block and then end as a LOST event with its deadline,
 owner and tag, before any fence clear. After the clear the heap is filled
 again, which hands out the START's slot once more, and the model requires
 the generation after the LOST one (section 3.4 of the interface
-specification). At seed 1 the START took slot 0x948 with generation 2 and
-ended LOST as required, but the refill handed slot 0x948 out again with
-generation 2, so the handle of the LOST timer named a new one. StartBehindClear repeats the late-fence order of section
+specification). The LOST START writes its own generation into its entry
+in memory, so the refill hands the slot out with the next one.
+StartBehindClear repeats the late-fence order of section
 3.4 with four free slots in the block, and all four STARTs sent behind the
 clear must take one of them and end LOST.
 
@@ -855,14 +855,14 @@ effect at the error (section 11.1 of the interface specification, C12). The
 test requires both judgements among its rounds, so the offsets straddle
 the fence. The rounds run in two targets side by side, which pick their
 offsets through ``UTM_RACE_OFFSETS``: test-top-measure-fence-race-a takes
-+1, +3, +6, 0 and -6, and test-top-measure-fence-race-b takes +2, +4, +8
-and -2. Each half holds offsets on both sides of the fence in the table
-below, and each makes the same check of both judgements.
++1, +3, +6, 0 and -6, and test-top-measure-fence-race-b takes +2, +4, +8,
+-2 and -6. A clear at -6 is answered before the error, so it must be judged
+before the fence, and it runs in both halves, because each half makes the
+same check of both judgements. A clear at -2 is answered after the error
+and may take either judgement.
 
-The outcomes of a run at seed 1 on an earlier release are listed below. On
-this release each target ends at the quiescence after its first round
-(offset +1 and +2), because the comparison of the leaf region fails on the
-generation fault of section 6.3 before the later rounds. The write of
+The outcomes of a run at seed 1 on an earlier release, made before the
+rounds were split over two targets, are listed below. The write of
 FENCE_CLEAR was answered five cycles after it was issued in every round.
 
 ====== ============================= ========================= ================
@@ -886,10 +886,9 @@ took reserved slots of the block. Whether one of them took its slot in the
 cycles between the fence and the drop of the reserved slots cannot be seen
 at the ports, so the sweep makes the case of R25 likely but not certain.
 From +4 on, STARTs found the reserved slots dropped and no FREE entry left
-and answered FULL. Each round fills the heap again afterwards, which hands
-out the slots of its LOST STARTs with their own generation
-(section 6.3), so the model records its disagreements instead of stopping
-at the first, and the test fails at its end.
+and answered FULL. Each round fills the heap again afterwards, and the
+model checks the generation of every slot that the refill hands out
+(section 6.3).
 
 6.5 Reset in mid-operation
 --------------------------

@@ -205,7 +205,7 @@ test-top-measure-fence-race-a: export UTM_RACE_OFFSETS = 1,3,6,0,-6
 $(eval $(call cocotb_test,top-measure-fence-race-b,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
 test-top-measure-fence-race-b: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-fence-race-b: export COCOTB_TEST_FILTER = FenceClearRace
-test-top-measure-fence-race-b: export UTM_RACE_OFFSETS = 2,4,8,-2
+test-top-measure-fence-race-b: export UTM_RACE_OFFSETS = 2,4,8,-2,-6
 
 $(eval $(call cocotb_test,top-measure-reset,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
 test-top-measure-reset: export UTM_GEOMETRY = 8,4,8,64,4
