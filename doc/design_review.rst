@@ -401,3 +401,19 @@ clock miss or minor.
      - None in the plan. The budget row should give the measured step, and
        test-top-measure-perf decides (E2).
      - make test-top-measure-perf at seeds 1 to 3 (E2)
+   * - R32
+     - As R25, with a HARVEST of the block between the clear and the START.
+       All three enter the window in the cycles between the fill error and
+       the allocator's fence notice, and the START took its slot from the
+       stash before the notice. The clear turns the slot FREE keeping its
+       generation g, the HARVEST reserves it again and hands slot and g to
+       the stash, and the START finds it RESERVED and arms it with g + 1.
+       A later START gets the slot from the stash and answers with
+       generation g + 1, the live timer's handle. Its leaf write finds the
+       slot ARMED, so it is delivered LOST with that handle.
+     - data corruption
+     - None in this release. A window that answers a HARVEST of a block with
+       no slots while a fence clear of that block is in the window would
+       close it, because the START would then find its slot FREE and end
+       LOST as in R25.
+     - none, found by reasoning; listed in the README's known issues

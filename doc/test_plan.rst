@@ -449,24 +449,24 @@ the first event 236 and the last 27,564 cycles after the deadline.
 =================================== ======================== ====================== =========
 Measure                             Result                   Target                 State
 =================================== ======================== ====================== =========
-command throughput, 90% hits        3.84 cycles (99.9 M/s)   4 cycles (96 M/s)      met
-command throughput, random handles  15.30 cycles (25.1 M/s)  16 cycles (24 M/s)     met
+command throughput, 90% hits        3.58 cycles (107.2 M/s)  4 cycles (96 M/s)      met
+command throughput, random handles  15.38 cycles (25.0 M/s)  16 cycles (24 M/s)     met
 start latency at 10% fill           9.00 cycles              reference
 start latency at 95% fill           9.00 cycles              11.2 cycles (1.25x)    met
-burst of 4,096 deadlines on a tick  6.71 cycles (57.2 M/s)   32 cycles (12 M/s)     met
-expiry timeliness at half load      97.90% within 2 ticks    99.9% within 2 ticks   missed
-median lateness at half load        0.95 ticks               2 ticks                met
-99.9th percentile lateness          2.49 ticks               2 ticks                missed
-latest lateness                     2.49 ticks               2 ticks                missed
+burst of 4,096 deadlines on a tick  6.75 cycles (56.9 M/s)   32 cycles (12 M/s)     met
+expiry timeliness at half load      84.27% within 2 ticks    99.9% within 2 ticks   missed
+median lateness at half load        1.37 ticks               2 ticks                met
+99.9th percentile lateness          3.21 ticks               2 ticks                missed
+latest lateness                     3.21 ticks               2 ticks                missed
 pop loop on a cache hit             30 cycles                48 cycles (budget)     met
 =================================== ======================== ====================== =========
 
-The hit window ran at 146 block reads against 1,500 leaf operations (90.3%
-hits). Of the timeliness run, 786 of the 1,007 EXPIREs missed the leaf
-cache. There were 1,002 pops, 863 of them beside another of the same
-deadline, and the walk sent 1,257 prefetches. The first event of the burst
-was written 208 cycles after its deadline and the last 27,482 cycles after
-it.
+The figures above are those of the last full run of ``make ci`` at seed 1.
+The hit window ran at 161 block reads against 1,500 leaf operations (89.3%
+hits). Of the timeliness run, 815 of the 988 EXPIREs missed the leaf cache.
+There were 987 pops, 848 of them beside another of the same deadline, and
+the walk sent 1,212 prefetches. The first event of the burst was written 236
+cycles after its deadline and the last 27,648 cycles after it.
 
 The figures of ThroughputHits at three seeds are listed below, each from
 ``make test-top-measure-perf SEED=N COCOTB_TEST_FILTER=ThroughputHits``.
@@ -477,20 +477,21 @@ live timer.
 Seed Throughput at 90% hits   Hit rate  Block Cold  Stash empty Waiting STARTs
                                         reads cards (cycles)    (mean entries)
 ==== ======================== ========= ===== ===== =========== ==============
-1    3.84 cycles (99.9 M/s)   90.3%     146   49    5,017       23.4
-2    3.39 cycles (113.4 M/s)  89.7%     154   52    2,951       7.8
-3    4.94 cycles (77.8 M/s)   89.9%     152   57    6,952       33.9
+1    3.58 cycles (107.2 M/s)  89.3%     161   62    2,220       2.6
+2    3.85 cycles (99.7 M/s)   86.7%     199   49    1,231       3.3
+3    3.86 cycles (99.5 M/s)   90.9%     137   72    5,327       29.4
 ==== ======================== ========= ===== ===== =========== ==============
 
 At 90% hits the throughput follows the stash. At seed 3, STOPs handed only
-224 slots to the allocator, harvests reserved 228, and the stash was empty
-in 6,952 of the window's 7,404 cycles, with a mean of 34 window entries
-holding STARTs that waited for a slot. At seed 2 STOPs handed over 344
-slots and the stash was empty in 2,951 cycles. In every run the generator
-left the ports empty in at most 18 cycles of the window, so the figure is
-the block's. Before the steering was planned, the same test ran at 89.8%,
-88.9% and 89.6% hits, and the misses that a cold fill causes later on held
-blocks took seed 2 out of its one-point band.
+223 slots to the allocator, harvests reserved 222, and the stash was empty
+in 5,327 of the window's 5,790 cycles, with a mean of 29 window entries
+holding STARTs that waited for a slot. At seed 2 the steering missed its
+band (86.7% hits), so ThroughputHits fails its own hit-rate check there,
+although the throughput met its target. In every run the generator left the
+ports empty in at most 39 cycles of the window, so the figure is the
+block's. On the release before this one's allocator and timing changes, the
+three seeds gave 3.84, 3.39 and 4.94 cycles at 90.3%, 89.7% and 89.9%
+hits.
 
 test-top-measure-perf took about 430 seconds of wall time on a loaded
 machine, of which RandomHandles took 345.
@@ -501,20 +502,20 @@ figures at seed 1 are listed below.
 =================================== ======================== ======================
 Measure                             Result                   Target
 =================================== ======================== ======================
-random handles, other owners alone  14.70 cycles (26.1 M/s)  16 cycles (24 M/s)
-same, beside an owner flush         15.11 cycles (25.4 M/s)  reference
-ratio beside a flush to alone       1.03                     reference
-owner flush over a full heap        29,464 cycles            reference
+random handles, other owners alone  13.99 cycles (27.4 M/s)  16 cycles (24 M/s)
+same, beside an owner flush         18.37 cycles (20.9 M/s)  reference
+ratio beside a flush to alone       1.31                     reference
+owner flush over a full heap        29,460 cycles            reference
 =================================== ======================== ======================
 
-Both throughput windows were all OK, at 0.893 and 0.938 block reads per
-command. The flushed owner held 248 of 991 live timers. Its flush was written
-2,425 cycles before the second window opened, was still running when the
-window closed and was seen idle 7,228 cycles later. The full-heap flush
-covered 4,096 timers in all 512 blocks, 3,355 of them of the flushed owner. It
-read each block once, and 741 timers of the other owners stayed live. The
-SWEEP_STATUS reads were issued back to back and each was answered in about 4
-cycles, which bounds the error of the figure. The target took 166 seconds of
+Both throughput windows were all OK. The second ran at 1.100 block reads
+per command. The flushed owner held 248 of 993 live timers. Its flush was
+written 2,233 cycles before the second window opened, was still running
+when the window closed and was seen idle 3,892 cycles later. The full-heap
+flush covered 4,096 timers in all 512 blocks, 3,351 of them of the flushed
+owner. It read each block once, and 745 timers of the other owners stayed
+live. The SWEEP_STATUS reads were issued back to back and each was answered
+in about 4 cycles, which bounds the error of the figure. The target took 166 seconds of
 wall time on a loaded machine, of which most is spent filling the heap.
 
 4.4 Cycle accounting
@@ -755,13 +756,13 @@ clears                                                     top-default-hot
 reset with hot traffic in flight,   HotReset               top-measure-hot,      passing
 transfers during reset and in the                          top-d4l2-hot,
 first cycle after it                                       top-default-hot
-START whose leaf write meets a      StartInFencedBlock     top-measure-fences    failing
+START whose leaf write meets a      StartInFencedBlock     top-measure-fences    passing
 fill error: LOST, then its slot
 handed out again
 STARTs ordered behind a clear of    StartBehindClear       top-measure-fences-   passing
 an open block that a writeback                             behind
 error fences: every one LOST
-fence clear and STARTs around a     FenceClearRace         top-measure-fence-    failing
+fence clear and STARTs around a     FenceClearRace         top-measure-fence-    passing
 fill error (R25 of the design                              race-a, -race-b
 review)
 reset with EXPIREs waiting on       ResetExpiryFull        top-measure-reset     passing
@@ -1115,7 +1116,7 @@ PM-17 (R26)                StopRetryAtExpiry. The timer ends    top-measure-mode
                            once, by a successful STOP and no
                            event or by a STALE STOP and one
                            event. Every run ends.
-PM-18 (R27)                ZeroDurationAtTick. The event of     top-measure-models,        failing
+PM-18 (R27)                ZeroDurationAtTick. The event of     top-measure-models,        passing
                            the earlier deadline is written      top-d4l2-models
                            first, and one run puts the START
                            one tick before the root.
