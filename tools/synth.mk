@@ -112,29 +112,29 @@ define eqcheck_run
 	@echo "$$eqcheck_$(1)_job" > $(EQ_DIR)/$(1)/job.yaml
 	@cd $(EQ_DIR)/$(1) && eqcheck --config job.yaml > eqcheck.log 2>&1; rc=$$?; \
 	  tail -4 eqcheck.log; \
-	  if [ $$rc -eq 0 ]; then echo "PASS eqcheck-$(1)"; \
-	  else echo "FAIL eqcheck-$(1): exit $$rc, see $(EQ_DIR)/$(1)/eqcheck.log"; exit 1; fi
+	  if [ $$rc -eq 0 ]; then echo "PASS equiv-$(1)"; \
+	  else echo "FAIL equiv-$(1): exit $$rc, see $(EQ_DIR)/$(1)/eqcheck.log"; exit 1; fi
 endef
 
-.PHONY: eqcheck eqcheck-synth eqcheck-routed
+.PHONY: equiv equiv-synth equiv-routed
 
-eqcheck: eqcheck-synth eqcheck-routed
+equiv: equiv-synth equiv-routed
 
-eqcheck-synth: export SYNTH_STAGES = $(EQ_DIR)/synth/in/stages
-eqcheck-synth:
-	@test -f $(PNR_DIR)/synth/$(TOP).v || { echo "FAIL eqcheck-synth: no layout netlist, run make pnr first"; exit 1; }
+equiv-synth: export SYNTH_STAGES = $(EQ_DIR)/synth/in/stages
+equiv-synth:
+	@test -f $(PNR_DIR)/synth/$(TOP).v || { echo "FAIL equiv-synth: no layout netlist, run make pnr first"; exit 1; }
 	@rm -rf $(EQ_DIR)/synth && mkdir -p $(EQ_DIR)/synth/in
 	$(call synth_build,rtl/build_pnr.f,$(EQ_DIR)/synth/netlist)
 	@cmp -s $(EQ_DIR)/synth/netlist/$(TOP).v $(PNR_DIR)/synth/$(TOP).v || \
-	  { echo "FAIL eqcheck-synth: synthesis with stages differs from the netlist that was laid out"; exit 1; }
+	  { echo "FAIL equiv-synth: synthesis with stages differs from the netlist that was laid out"; exit 1; }
 	$(SYNTH) ref --top $(TOP) $(addprefix --lib ,$(EQ_LIBS)) -D UTM_ASAP7_MACROS -F rtl/build_pnr.f \
 	  -o $(EQ_DIR)/synth/in/ref.v --findings $(EQ_DIR)/synth/in/findings.txt > $(EQ_DIR)/synth/ref.log 2>&1 || \
-	  { tail -20 $(EQ_DIR)/synth/ref.log; echo "FAIL eqcheck-synth: reference not written"; exit 1; }
+	  { tail -20 $(EQ_DIR)/synth/ref.log; echo "FAIL equiv-synth: reference not written"; exit 1; }
 	cp $(PNR_DIR)/synth/$(TOP).v $(EQ_DIR)/synth/in/synth.v
 	$(call eqcheck_run,synth)
 
-eqcheck-routed:
-	@test -f $(PNR_RESULTS)/6_final.v || { echo "FAIL eqcheck-routed: no routed netlist, run make pnr first"; exit 1; }
+equiv-routed:
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "FAIL equiv-routed: no routed netlist, run make pnr first"; exit 1; }
 	@rm -rf $(EQ_DIR)/routed && mkdir -p $(EQ_DIR)/routed/in
 	cp $(PNR_DIR)/synth/$(TOP).v $(EQ_DIR)/routed/in/synth.v
 	cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/routed/in/routed.v
@@ -151,7 +151,7 @@ EQ_UNIT_LIST ?= $(TOP) $(EQ_UNITS)
 
 export eqcheck_unit_job = $(call eqcheck_job,'in/ref.v'$(comma) 'in/ref.v.boxes','in/netlist.v'$(comma) 'in/ref.v.boxes',$(eqcheck_synth_keys))
 
-.PHONY: eqcheck-units
+.PHONY: equiv-units
 
 $(EQ_UNIT_DIR)/netlist/utm_top.v: export SYNTH_STAGES = $(EQ_UNIT_DIR)/stages
 $(EQ_UNIT_DIR)/netlist/utm_top.v: export SYNTH_KEEP = $(EQ_UNITS)
@@ -159,22 +159,22 @@ $(EQ_UNIT_DIR)/netlist/utm_top.v: $(wildcard rtl/*.sv rtl/*.f) syn/utm.sdc tools
 	@rm -rf $(EQ_UNIT_DIR) && mkdir -p $(EQ_UNIT_DIR)
 	$(call synth_build,rtl/build_pnr.f,$(EQ_UNIT_DIR)/netlist)
 
-eqcheck-units: $(EQ_UNIT_DIR)/netlist/utm_top.v
+equiv-units: $(EQ_UNIT_DIR)/netlist/utm_top.v
 	@status=0; for unit in $(EQ_UNIT_LIST); do \
 	  job=$(EQ_UNIT_DIR)/$$unit; rm -rf $$job; mkdir -p $$job/in; cp -r $(EQ_UNIT_DIR)/stages $$job/in/stages; \
 	  if [ $$unit = $(TOP) ]; then boxes="$(addprefix --blackbox ,$(EQ_UNITS))"; rule="control_rule: off"; \
 	  else boxes=; rule=; fi; \
 	  $(SYNTH) ref --top $$unit $(addprefix --lib ,$(EQ_LIBS)) $$boxes -D UTM_ASAP7_MACROS -F rtl/build_pnr.f \
 	    -o $$job/in/ref.v --findings $$job/in/findings.txt > $$job/ref.log 2>&1 || \
-	    { echo "FAIL eqcheck-units $$unit: reference not written"; status=1; continue; }; \
+	    { echo "FAIL equiv-units $$unit: reference not written"; status=1; continue; }; \
 	  if [ $$unit = $(TOP) ]; then \
 	    awk -v units=" $(EQ_UNITS) " '/^module /{name=$$2; sub(/\(.*/, "", name); skip=index(units, " " name " ")} \
 	      !skip {print} /^endmodule/{skip=0}' $(EQ_UNIT_DIR)/netlist/$(TOP).v > $$job/in/netlist.v; \
 	  else cp $(EQ_UNIT_DIR)/netlist/$(TOP).v $$job/in/netlist.v; fi; \
 	  { echo "$$eqcheck_unit_job" | sed "s/'$(TOP)'/'$$unit'/"; echo "$$rule"; } > $$job/job.yaml; \
 	  (cd $$job && eqcheck --config job.yaml > eqcheck.log 2>&1); rc=$$?; \
-	  if [ $$rc -eq 0 ]; then echo "PASS eqcheck-units $$unit"; \
-	  else echo "FAIL eqcheck-units $$unit: exit $$rc, see $$job/eqcheck.log"; status=1; fi; \
+	  if [ $$rc -eq 0 ]; then echo "PASS equiv-units $$unit"; \
+	  else echo "FAIL equiv-units $$unit: exit $$rc, see $$job/eqcheck.log"; status=1; fi; \
 	done; exit $$status
 
 # ----------------------------------------------------------------------------
