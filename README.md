@@ -12,6 +12,15 @@ units in `doc/units.rst`, the protocol models in `doc/protocol_models.rst`,
 the review of the plan in `doc/design_review.rst` and the top-level tests in
 `doc/test_plan.rst`.
 
+## Release
+
+This is version 1.0 of the RTL and testbench. It is not yet fit to be
+released. A fence clear that meets a fill error in the few cycles before the
+allocator hears of the fence can hand out a handle that names a live timer
+(a data corruption case found by reasoning, under Known issues), and the
+expiry timeliness target and the layout sign-off are missed. Every feature
+of the specification is built.
+
 ## Block diagram
 
 ```
@@ -97,16 +106,15 @@ Other targets are `make lint`, `make test`, `make elab`, `make formal`
 (proofs of the window and the allocator), `make mutants`,
 `make coverage` (the unit benches and the functional top-level cases on
 Verilator with line and branch coverage and the cover points, reported in
-`build/coverage/`), `make model` (protocol
-models), `make synth` (the default build with memory macros), `make pnr`
-(place and route of the D = 8, LEVELS = 3 build), `make eqcheck` (the routed
-netlist against the RTL), `make eqcheck-units` (the same synthesis unit by
+`build/coverage/`), `make model` (protocol models), `make synth` (the default build with memory macros), `make pnr`
+(place and route of the D = 8, LEVELS = 3 build), `make equiv` (the routed
+netlist against the RTL), `make equiv-units` (the same synthesis unit by
 unit against the RTL) and the gate-level tests `make test-gates-statuses` and
 `make test-gates-reset` (the synthesized d4l2 netlist). `make coverage`,
 `make model`, `make synth`, `make pnr`, the equivalence checks and the
 gate-level tests run outside CI, because each takes from tens of minutes to
-hours. The tools that run
-each step and their versions are listed in `tools/README.rst`. Failing test
+hours. The tools that run each step and their versions are listed in
+`tools/README.rst`. Failing test
 cases that are kept in the suite are listed in `dv/known_failures.txt`, which
 the result check reads, and below.
 
@@ -126,33 +134,33 @@ The shipped builds are listed in `rtl/build_*.f`.
 The table below gives each figure with the make target that measured it. The
 performance figures are taken at the measurement build at seed 1, with
 200-cycle reads and write responses and 16 reads in flight, from the last
-full run of `make ci` before this release.
+full run of `make ci` on this release.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 3.84 cycles (99.9 M/s) at 90.3% hits, met (a later run of ThroughputHits alone, with the planned steering) | `make test-top-measure-perf` |
-| Command throughput, random handles | 16 cycles per command (24 M/s) | 15.30 cycles (25.1 M/s), met | `make test-top-measure-perf` |
+| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 3.58 cycles (107.2 M/s) at 89.3% hits, met | `make test-top-measure-perf` |
+| Command throughput, random handles | 16 cycles per command (24 M/s) | 15.38 cycles (25.0 M/s), met | `make test-top-measure-perf` |
 | Start latency at 95% fill over 10% fill | at most 1.25 | 9.00 over 9.00 cycles, met | `make test-top-measure-latency` |
-| Burst of 4,096 deadlines on one tick | 12 M events per second | 6.71 cycles per event (57.2 M/s), met | `make test-top-measure-burst` |
-| Events within 2 ticks at half load | 99.9% | 97.90% (median 0.95, 99.9th percentile and latest 2.49 ticks late), missed | `make test-top-measure-perf` |
+| Burst of 4,096 deadlines on one tick | 12 M events per second | 6.75 cycles per event (56.9 M/s), met | `make test-top-measure-burst` |
+| Events within 2 ticks at half load | 99.9% | 84.27% (median 1.37, 99.9th percentile and latest 3.21 ticks late), missed | `make test-top-measure-perf` |
 | Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
-| Random-handle throughput while one owner is flushed | none | 15.11 against 14.70 cycles per command without the flush (1.03 times) | `make test-top-measure-flush` |
-| Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,464 cycles | `make test-top-measure-flush` |
+| Random-handle throughput while one owner is flushed | none | 18.37 against 13.99 cycles per command without the flush (1.31 times) | `make test-top-measure-flush` |
+| Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,460 cycles | `make test-top-measure-flush` |
 | Cells and registers, default build with macros | none | 620,077 cells (124,883 registers), 184,098 µm², by unit below | `make synth` |
 | Clock, default build with macros | 384 MHz (2,604 ps) | met: +7.5 ps worst path before repair, no failing endpoint, and the synthesis layout estimate meets the clock with 39 ps to spare | `make synth` |
-| Mutants caught | every row, at most two waived | 55 of 56 caught, 1 waived as equivalent (M33); 20 rows drawn from the logic added in this release, 6 rows dropped whose lines are gone | `make mutants` |
+| Mutants caught | every row, at most two waived | 57 of 59 caught, 2 waived (M33 as equivalent, M70 as changing only where harvests are found); 10 rows drawn from the logic added in this release, 7 rows dropped whose lines are gone | `make mutants` |
 | Protocol models | pass | pass: utm_message 2,036,487 states, utm_pipeline 383,905 states | `make model` |
-| Proofs of window and allocator | pass | pass: 13 of 31 properties proved (8 of the window's, 5 of the allocator's), 18 bounded at depths 10 (window), 16, 12 (allocator with fence notices) and 21 (stash residency order), listed in known issues | `make formal` |
-| Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 99.8% of lines, 99.4% of branches, and all 13 corner-case bins hit, merged over every run of the coverage list, run in parts (see Coverage below) | `make coverage` |
+| Proofs of window and allocator | pass | pass: 12 of 32 properties proved (8 of the window's, 4 of the allocator's), 20 bounded at depths 10 (window), 16, 12 (allocator with fence notices) and 21 (stash residency order), listed in known issues | `make formal` |
+| Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 99.9% of lines, 99.5% of branches, all 13 corner-case bins hit, in one call on this release's RTL before its last model change (one run failed on the model bound that change corrects) | `make coverage` |
 | Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | not reached on RTL de50b77 (437,260 cells): with a 60 ps hold margin the repair after the clock tree stopped at its limit of 101,356 hold buffers with 32,458 endpoints short of hold, and global routing still left -211 ps, so the run was stopped there, missed; the earlier release with a 30 ps margin routed with 0 router DRC errors, setup +315 ps and hold -4.9 ps at 16 endpoints | `make pnr` |
-| Equivalence of the routed netlist to the RTL | proved | not reached: no routed netlist of this release; a run by hand of its RTL-to-netlist job on the whole design was ended when the machine ran out of memory (checker at 10 GB) | `make eqcheck` |
-| Equivalence of the layout build's synthesis to the RTL, unit by unit | proved | proved, every job: the top with the levels and the nine units as black boxes, and each of the nine units (RTL de50b77; one run for the top and utm_ingress, then runs with `EQ_UNIT_LIST` naming the other units) | `make eqcheck-units` |
+| Equivalence of the routed netlist to the RTL | proved | not reached: no routed netlist of this release; a run by hand of its RTL-to-netlist job on the whole design was ended when the machine ran out of memory (checker at 10 GB) | `make equiv` |
+| Equivalence of the layout build's synthesis to the RTL, unit by unit | proved | proved, every job: the top with the levels and the nine units as black boxes, and each of the nine units (RTL de50b77; one run for the top and utm_ingress, then runs with `EQ_UNIT_LIST` naming the other units) | `make equiv-units` |
 | Control outputs out of reset from X, synthesized d4l2 netlist | all known | known in every cycle of reset and of the 4,000 cycles after it, with the write data still unknown (RTL de50b77) | `make test-gates-reset` |
 | Directed test on the synthesized d4l2 netlist (Statuses) | pass | not reached: the last finished run (RTL de50b77) agreed with the model in every response and account check up to the first leaf check at 16,510 ns, where the bench's gate-level cache reader failed: the simulator shows no object inside the data macro's model, so its array cannot be read by name (three runs) | `make test-gates-statuses` |
-| CI time on 8 cores | about half an hour | 2,365 s (39 minutes): lint 175 s, test 1,455 s, elab 6 s, formal 108 s, mutants 621 s, with other simulations sharing the cores for part of the run | `make ci` |
+| CI time on 8 cores | about half an hour | 2,732 s (46 minutes): lint 96 s, test 1,682 s, elab 8 s, formal 292 s, mutants 654 s, with three other simulations sharing the cores during the test step, missed | `make ci` |
 
-At seeds 2 and 3 the throughput at 90% hits was 3.39 cycles at 89.7% hits
-and 4.94 cycles at 89.9% hits. The hit rate is the bench's count of block
+At seeds 2 and 3 the throughput at 90% hits was 3.85 cycles at 86.7% hits
+and 3.86 cycles at 90.9% hits. The hit rate is the bench's count of block
 reads on the memory port against the leaf operations of the window.
 
 ### Synthesis by unit
@@ -227,9 +235,9 @@ cycle, if its read is issued a cycle earlier.
 
 `make pnr` lays out the whole design at the reduced D = 8, LEVELS = 3
 geometry with the slow and fast corners, from one configuration and SDC in
-`syn/`. `make eqcheck` proves the routed netlist equal to the RTL in two
+`syn/`. `make equiv` proves the routed netlist equal to the RTL in two
 steps, the RTL against the netlist that was laid out and that netlist against
-the routed one. `make eqcheck-units` runs the same synthesis with the ports of
+the routed one. `make equiv-units` runs the same synthesis with the ports of
 the nine units kept and proves each unit against its RTL, and the top, with
 the units as black boxes, against the top of the netlist. Its proofs allow an
 unknown of the RTL to take any value (reads past the end of an array and one
@@ -239,65 +247,64 @@ resets. The gate-level tests run the d4l2 build, the smallest whole design
 
 ### Coverage
 
-The coverage figures per unit are listed below. They merge the 50 runs of
-the coverage list (`make coverage`, test plan section 7.1), each of which
-passed on this release. The runs were made in parts on a shared machine,
-not by one call of `make coverage`, and the measurement model was built
-before the unique-case checks were turned off in coverage mode. Lines and
-branches are the points that Verilator counts, and the bound checkers are
-left out.
+The coverage figures per unit are listed below, from one call of
+`make coverage` with 6 jobs on this release's RTL before its timing repairs
+(1,676 s on a machine shared with other simulations). The call merges the 50
+runs of the coverage list (test plan, section 7.1). Every run passed but
+HotReset of top-d4l2-hot, which failed on the reference model's FULL bound
+that this release then corrected. Lines and branches are the points that
+Verilator counts, and the bound checkers are left out.
 
 | Unit | Lines | Branches |
 |---|---|---|
-| ingress | 316 of 316 (100.0%) | 117 of 118 (99.2%) |
-| order | 428 of 428 (100.0%) | 196 of 196 (100.0%) |
-| alloc | 359 of 360 (99.7%) | 152 of 154 (98.7%) |
-| lcache | 864 of 865 (99.9%) | 316 of 318 (99.4%) |
+| ingress | 323 of 323 (100.0%) | 119 of 120 (99.2%) |
+| order | 438 of 438 (100.0%) | 198 of 198 (100.0%) |
+| alloc | 377 of 377 (100.0%) | 161 of 162 (99.4%) |
+| lcache | 885 of 886 (99.9%) | 326 of 328 (99.4%) |
 | axim | 75 of 75 (100.0%) | 46 of 46 (100.0%) |
 | level | 130 of 130 (100.0%) | 68 of 68 (100.0%) |
-| root | 362 of 365 (99.2%) | 108 of 110 (98.2%) |
-| evq | 451 of 451 (100.0%) | 202 of 202 (100.0%) |
+| root | 365 of 368 (99.2%) | 108 of 110 (98.2%) |
+| evq | 445 of 445 (100.0%) | 200 of 200 (100.0%) |
 | sweep | 125 of 126 (99.2%) | 61 of 62 (98.4%) |
-| csr | 435 of 435 (100.0%) | 134 of 134 (100.0%) |
+| csr | 436 of 436 (100.0%) | 134 of 134 (100.0%) |
 | ram | 23 of 23 (100.0%) | 14 of 14 (100.0%) |
 | reset_sync | 7 of 7 (100.0%) | 2 of 2 (100.0%) |
 | pkg | 10 of 10 (100.0%) | 0 of 0 (100.0%) |
-| **total** | 3,585 of 3,591 (99.8%) | 1,416 of 1,424 (99.4%) |
+| **total** | 3,639 of 3,644 (99.9%) | 1,437 of 1,444 (99.5%) |
 
-The points not reached are at `utm_alloc.sv` lines 364 and 682 to 683,
-`utm_ingress.sv` line 569, `utm_lcache_reduce.sv` lines 33 to 34,
-`utm_lcache_wb.sv` line 178, `utm_root.sv` lines 303 to 304,
-`utm_root_walk.sv` lines 271 and 499 to 500, and `utm_sweep.sv` lines 120
-and 130. Two of them (`utm_root_walk.sv` line 271 and `utm_sweep.sv` line
-130) are case defaults of a state machine. No test was written for the
-others in this release. Of the cover points outside the corner cases, only
-the lateness bin of 4,096 cycles or more was not hit, and of the bound
-checkers' cover properties 73 of 75 were hit (c_w_first of the register
-checker and c_start_freed of the leaf cache checker were not).
+The points not reached were `utm_alloc.sv` line 377, `utm_ingress.sv` line
+562, `utm_lcache_reduce.sv` lines 33 and 34, `utm_lcache_wb.sv` line 176,
+`utm_root.sv` lines 303 and 304, `utm_root_walk.sv` lines 273, 504 and 505,
+and `utm_sweep.sv` lines 120 and 130. Two of them (`utm_root_walk.sv` line
+273 and `utm_sweep.sv` line 130) are case defaults. No test was written for
+the others in this release. All 13 corner-case bins of the cover points were
+hit.
 
 ## Known issues
 
 Targets missed:
 
-- Events within 2 ticks at half the random-handle load: 97.90% at seed 1,
-  the latest 2.49 ticks late. This release redesigned the pop path after two
-  attempts in the last. Pops of one deadline now go out together (up to 8), a
-  missed EXPIRE hides its block so that the next block of the deadline
-  reaches the root within one heap latency, and the walk prefetches the next
-  deadline's blocks. The share went from 1.21% to 97.90% and the median from
-  49.4 ticks late to 0.95. The rest is set by the groups, which stay
-  serialized. The blocks of a deadline that were not among the walk's four
-  earliest entries reach the root one at a time, about 35 cycles apart, and
-  most of them miss the 4-block cache and wait about 220 cycles for a fill,
-  so a group of 7 or 8 blocks takes about a tick (Uglich-TMU Design Review
-  Record, E2 and R31). At seeds 2 and 3 the share was 93.20% and 65.66%,
-  the latest event 2.61 and 3.99 ticks late (`make test-top-measure-perf
-  SEED=2` and `SEED=3`).
-- Command throughput at 90% hits at seed 3: 4.94 cycles per command
-  (77.8 M/s) against 4, at 89.9% hits. The allocator's slot stash was empty
-  in 6,952 of the window's 7,404 cycles and a mean of 34 window entries held
-  STARTs waiting for a slot, because STOPs handed over only 224 slots. Seeds
-  1 and 2 met the target (`make test-top-measure-perf SEED=3`).
+- Events within 2 ticks at half the random-handle load: 84.27% at seed 1,
+  the median event 1.37 ticks late and the latest 3.21
+  (`make test-top-measure-perf`). The share was 95.98% on this release
+  before the timing repairs of the leaf cache, window and allocator, and
+  97.90%, 93.20% and 65.66% at seeds 1, 2 and 3 on the last release. The
+  cause of the drop was not looked for, and seeds 2 and 3 were not run on
+  this release. Pops of one deadline go out together (up to 8), a missed
+  EXPIRE hides its block so that the next block of the deadline reaches the
+  root within one heap latency, and the walk prefetches the next deadline's
+  blocks. The rest is set by the groups, which stay serialized. The blocks
+  of a deadline that were not among the walk's four earliest entries reach
+  the root one at a time, about 35 cycles apart, and most of them miss the
+  4-block cache and wait about 220 cycles for a fill, so a group of 7 or 8
+  blocks takes about a tick (Uglich-TMU Design Review Record, E2 and R31).
+- ThroughputHits steers its traffic to 90% hits within one point at seeds 1
+  and 3 but not at seed 2, where the window ran at 86.7% hits (3.85 cycles
+  per command), so the case fails its own hit-rate check there
+  (`make test-top-measure-perf SEED=2`, not run by CI). On the RTL before
+  this release's allocator and timing changes, seed 3 took 4.94 cycles per
+  command at 89.9% hits, with the slot stash empty in most cycles. On this
+  release seed 3 takes 3.86 cycles at 90.9%.
 - With all 8 ports saturated by short timers (SaturationTimeliness in
   test-top-measure-expiry-load), and at twice the rated miss throughput
   (ExpiryUnderCommandMisses in test-top-measure-expiry-review), expiry falls
@@ -305,6 +312,62 @@ Targets missed:
   ticks. The lateness bound of the interface specification, which grows with
   the backlog, held in both. The requirement sets the 2-tick figure at half
   load only.
+- The layout build of this release did not reach routing with hold met
+  (`make pnr`, run on the RTL before this release's changes). With a 60 ps
+  hold margin, 89,117 endpoints needed hold repair after the clock tree and
+  the repair stopped at its buffer limit. In global routing the worst hold
+  path was -298 ps before repair and -211 ps after, at ingress registers fed
+  from the command ports. The input ports' minimum delay (130 ps) is small
+  against the clock insertion delay (up to 600 ps at the slow corner), so an
+  input bit such as `s_cmd_tdata[909]` needs up to 500 ps of hold buffers.
+  The input delays of `syn/utm.sdc` must be set against the clock insertion
+  delay. The margin is back at 30 ps, which routed the earlier release
+  4.9 ps short at 16 endpoints, and the run has not been repeated.
+- The routed netlist has not been proved equal to the RTL, because no
+  layout of this release was finished. A run by hand of the RTL-to-netlist
+  job of `make equiv` on the whole design ran out of memory with the
+  checker at 10 GB. The units were proved from a synthesis that keeps their
+  ports (`make equiv-units`, 441,974 cells), not from the flat netlist that
+  is laid out.
+- The directed test on the d4l2 netlist (`make test-gates-statuses`) has not
+  run to its end. It agreed with the model up to the first leaf check, where
+  the bench's gate-level reader of the leaf region failed, because the
+  simulator shows no object inside the data macro's model. A view bound into
+  the macro model by module name would expose the rows.
+- `make coverage` is not part of CI. One call of it on this release's RTL,
+  on a machine shared with other simulations, took 1,676 s with 6 jobs, and
+  on 8 idle cores it would add about 12 minutes to the 46 minutes that the
+  other checks took in the last full run, against the half hour that CI
+  aims at. In that call every run passed but HotReset of top-d4l2-hot,
+  which failed on the reference model's FULL bound that this release
+  corrects.
+- The last full run of `make ci` took 46 minutes against the half hour
+  that CI aims at. The test step took 28 minutes of it, with three other
+  simulations sharing the cores, and its last target to finish was the
+  Verilator run of test-top-d4l2, whose model is built after the simulator
+  targets. In that run FenceClearRace of test-top-measure-fence-race-b
+  failed its own check that its rounds straddle the fence, and three mutant
+  rows of the leaf cache tags pointed one line above their text. The -6
+  round now runs in both halves and the three rows were moved, and each
+  was run again alone and passed or was caught. The run was not repeated as
+  a whole.
+- The leaf cache alone takes 16.9 cycles per miss end to end on all-miss
+  traffic in its own test, close to the 16-cycle budget.
+
+Faults found and not fixed:
+
+- Found by reasoning and not tested: a fence clear, a HARVEST and a START
+  of one block that all enter the window, in that order, in the few cycles
+  between a fill error and the allocator's fence notice. The START took its
+  slot from the stash before the notice. The clear frees the slot, the
+  HARVEST reserves it again with the same generation, and the START then
+  arms it. The stash hands the same slot and generation to a later START,
+  whose leaf write is delivered LOST with the handle of the live timer. This
+  blocks the release. A window that answers a HARVEST of a block with no
+  slots while a fence clear of that block is in the window would close it.
+
+Weaknesses found and not fixed:
+
 - Synthesis of the default build meets the clock before repair by only
   7.5 ps, in the window's issue buffer, and the layout estimate by 39 ps.
   From one synthesis to the next, after small changes elsewhere in the
@@ -313,58 +376,6 @@ Targets missed:
   popped keys of the prefetch walk (-42 ps), the prescaler write of the
   registers (-22 ps) and the second level of the level tree in the layout
   estimate (-40 ps). They were not changed, so they may show again.
-- The layout build of this release did not reach routing with hold met. With a
-  60 ps hold margin, 89,117 endpoints needed hold repair after the clock
-  tree and the repair stopped at its buffer limit. In global routing the
-  worst hold path was -298 ps before repair and -211 ps after, at ingress
-  registers fed from the command ports, where the rows are full of hold
-  buffers. The input ports' minimum delay (130 ps) is small against the
-  clock insertion delay (up to 600 ps at the slow corner), so an input bit
-  such as `s_cmd_tdata[909]` needs up to 500 ps of hold buffers. The margin
-  is back at 30 ps, which routed the earlier release 4.9 ps short at 16
-  endpoints, and the run has not been repeated.
-- The leaf cache alone takes 16.9 cycles per miss end to end on all-miss
-  traffic in its own test, close to the 16-cycle budget.
-- The last full run of `make ci` took 39 minutes against the half hour
-  that the CI aims at, with other simulations sharing the cores for part of
-  it. The test step took 24 minutes of it, most of which was
-  test-top-measure-fences. Its cases, FenceClearRace and the start latency
-  now run in targets of their own, and the longest targets start first (test
-  plan, section 2). `make ci` has not been run since, and the runs of
-  `make -j4` over the measurement targets made to time the split did not
-  finish on a machine loaded with other simulations.
-
-Faults found and not fixed:
-
-- A rule that held the allocator to one HARVEST in flight after a returned
-  handover credit raised the 90%-hit throughput (3.42 cycles at seed 1), but
-  with it a START was answered FULL while the reference model counted a slot
-  free (test-top-d4l2, RandomTraffic, seeds 1 and 2), so it was taken back.
-  Whether those failures have the cause below was not checked, and the rule
-  was not tried again.
-- RandomTraffic of test-top-d4l2 fails at seed 2 on two bounds of the
-  reference model for START, and not on the design. On this release a START
-  accepted at cycle 2863, with 16 live timers and no STOP pending, is answered
-  OK with slot 4, which a STOP accepted at cycle 2902 handed over at cycle
-  2952. On the release before the staged harvest notice, a START accepted at
-  cycle 4959 is answered FULL while the model counts at most 15 of 16 slots
-  used. FULL was high from cycle 4954 to 4982. The leaf rows then held 11
-  ARMED and 5 RESERVED entries, and each RESERVED slot had been taken by a
-  START not yet written at the leaf. One of those STARTs was accepted at cycle
-  4921 and answered at cycle 4999, and the model's bound misses it because it
-  adds the STARTs pending at the FULL answer, not those pending while the
-  START waited. Both outcomes are allowed by the interface specification
-  (sections 4.2 and 4.4). A START waits for a slot and takes effect at one
-  point between its acceptance and its response, so a STOP accepted later can
-  free the slot that it takes. FULL is allowed once the free count is zero and
-  the allocator holds no slot, whatever handover credits are out. No RESERVED
-  slot was found outside the stash and the STARTs that took one. When the
-  model counts the STOPs and RESTARTs accepted while a START waits, and the
-  peak of live timers plus pending STARTs, seed 2 passes on both releases.
-  The model is not changed in this release. Seeds 1 and 3 pass.
-
-Weaknesses found and not fixed:
-
 - A START delivered LOST at a fenced block writes its entry to memory so
   that its slot keeps the LOST handle's generation. If that write fails, the
   entry may keep the generation before it. The failure is logged as a
@@ -372,34 +383,20 @@ Weaknesses found and not fixed:
   before the fence clear (interface specification, sections 12.1 and 12.3).
   A clear without that zeroing hands the slot out again with the LOST
   handle's generation.
-- Found by reasoning and not tested: a fence clear, a HARVEST and a START
-  of one block that all enter the window, in that order, in the few cycles
-  between a fill error and the allocator's fence notice. The HARVEST can
-  reserve the START's slot again after the clear has freed it, with the same
-  generation. The START then arms the slot, and the stash hands the same
-  slot and generation to a later START, whose leaf write is delivered LOST
-  with the handle of the live timer.
-- R27 of the design review record: the pop gate may act a cycle late, and
-  the unit rules do not state how the root's due check lines up with the
-  gate's view of inserts. ZeroDurationAtTick (test-top-measure-models,
-  test-top-d4l2-models) sweeps a START of duration 0 around the tick at
-  PRESCALE 1 and 2, and GateSweepAtTick (test-top-measure-gate) sweeps a
-  START and a RESTART of a block that is not cached, of duration 0 and 1,
-  cycle by cycle around the tick of another due timer at PRESCALE 1, 2 and
-  3. Both pass on this release at seed 1, so the order of events held in
-  every cycle that was tried, but the rule itself is still unwritten.
-- While the fault of the lost START's generation stands, FenceClearRace
-  ends at the quiescence after its first round, because the comparison of
-  the leaf region fails at once, although the model only records its own
-  disagreements in that test. Its later rounds and its check that the
-  clears were judged on both sides of the fence do not run, and the table
-  of nine offsets in the test plan (section 6.4) comes from an earlier
-  release.
+- A rule that held the allocator to one HARVEST in flight after a returned
+  handover credit raised the 90%-hit throughput (3.42 cycles at seed 1), but
+  its FULL failures in test-top-d4l2 RandomTraffic were judged by the
+  reference model's FULL bound that this release corrects. The rule was not
+  tried again.
 - The window keeps at most one follower of a block in its issue buffer,
   because the leaf cache's retry record covers one handshake after a
   RES_RETRY. The proofs cover the window side only, and the message model's
   back-to-back form passed its safety checks but its progress pass did not
   finish in 5 minutes.
+- The window pushes its issue buffer from the OR of the ready entries, which
+  is right only while the pick holds exactly one entry whenever any is
+  ready. The checker's a_pick_any asserts it in simulation, and no proof
+  covers it.
 - The filter of recently popped blocks holds twice the outstanding limit
   (16), because a walk can read a block's row before its EXPIRE runs.
 - A slot that a STOP handed over stays in the stash after its block leaves
@@ -416,21 +413,17 @@ Weaknesses found and not fixed:
   notice stage, in 15 minutes alone), and k-induction failed its induction
   step on the window's a_cpl_once and on the allocator's a_counts and
   a_root. The other 12 are proved by abc pdr (`doc/test_plan.rst`, section
-  9). At depth 16 the allocator proof cannot fill the 16
-  slots of its heap, so a_full never meets a heap with no FREE entry. FULL
-  against a slot in the notice stage is covered by the allocator's unit
-  tests (test_stage_meets_last_take).
-- `make coverage` is not part of CI yet, because it has not passed here in
-  one call. The machine was shared by other simulations and layouts at a
-  load of 25 to 50 on 8 cores, so its runs were made in parts (see Coverage
-  above). They took about 90 minutes of processor time in all: 11 to 12
-  minutes to build each of the three top-level models, 13 minutes for the
-  window model, about 25 seconds for each other unit model, about 28
-  minutes for the top-level runs and 5 minutes for the unit runs. On 8 idle
-  cores that is about 12 minutes at best, against the 10 minutes that would
-  keep CI near its half hour. The grouped build of the last release took 19
-  minutes of processor time for one top-level model, most of it in four
-  compile units that could not run in parallel.
+  9). At depth 16 the allocator proof cannot fill the 16 slots of its heap,
+  so a_full never meets a heap with no FREE entry. FULL against a slot in
+  the notice stage is checked by the allocator's unit tests
+  (test_stage_meets_last_take).
+- The reference model judges each START's OK and FULL on its own, so two
+  answers that are each legal alone but impossible together are not caught
+  (a FULL behind another FULL is). Its OK bound counts a timer with any
+  RESTART in flight, and every timer of an owner being flushed, as possibly
+  ended, which is looser than the specification needs.
+- Mutant M70 survives and is waived: it only changes where harvests are
+  found, which no unit check measures (`dv/mutants/waivers.csv`).
 - The builds with 64 cache lines cannot be made to miss from the ports
   without timers in more than 64 blocks, so the expiry tests that need a
   parked EXPIRE run on the measurement build only, and elsewhere check
@@ -441,25 +434,9 @@ Weaknesses found and not fixed:
 - A prefetch that the leaf cache cannot take holds the walk, so its later
   candidates go stale, and a walk that crosses a tick uses a horizon one tick
   short for its later rows.
-- The routed netlist has not been proved equal to the RTL, because no layout
-  of this release was finished. A run by hand of the RTL-to-netlist job of
-  `make eqcheck` on the whole design was ended when the shared machine ran
-  out of memory, with the checker at 10 GB, and the checker's own restart
-  was stopped after 13 minutes without an answer. The units were proved from
-  a synthesis that keeps their ports (441,974 cells), not from the flat
-  netlist that is laid out.
-- In `utm_lcache_tags`, `s0_protect_room` is a continuous assignment that
-  calls `protect_count`, which reads `line_protect_q` directly rather than
-  through an argument. Simulation evaluates the assignment again only when
-  `s0_set` changes, while the netlist follows `line_protect_q` at once, so
-  simulation and netlist can differ (a finding of the synthesis reference).
-- The directed test on the d4l2 netlist (`make test-gates-statuses`) has not
-  run to its end. Its last three runs stopped at the first leaf check in the
-  gate-level cache reader of the bench, not in the design, because the
-  simulator shows no object inside the data macro's model. A view bound into
-  the macro model by module name would expose the rows. A run takes about
-  20 minutes to reach that check. An earlier run showed that the bench read the response data of
-  idle ports, which is unknown in a four-state run. It now reads valid ports
-  only, and flags unknown data on a valid port.
+- The first START after ENABLE waits about one memory round trip for the
+  first harvest, and its deadline may be fixed up to that long before its
+  response (interface specification, section 4.1). A test that times a
+  command from a START's latest deadline must allow for it.
 
 No test case is listed in `dv/known_failures.txt`.
