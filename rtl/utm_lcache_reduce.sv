@@ -28,15 +28,9 @@ module utm_lcache_reduce
     logic [D_BITS-1:0]    index;
   } node_t;
 
-  // Signed compare from byte compares, because a plain compare of this width
-  // is built as a ripple chain and two of them in series miss the clock
-  function automatic logic key_below(logic [TIME_BITS-1:0] a, logic [TIME_BITS-1:0] b);
-    return below_bytewise({~a[TIME_BITS-1], a[TIME_BITS-2:0]}, {~b[TIME_BITS-1], b[TIME_BITS-2:0]});
-  endfunction
-
   // Lower position wins a tie, and an invalid node loses to every valid one
   function automatic node_t earlier(node_t low, node_t high);
-    if (!low.valid || (high.valid && key_below(high.key, low.key))) begin
+    if (!low.valid || (high.valid && key_before_bytewise(high.key, low.key))) begin
       return high;
     end
     return low;

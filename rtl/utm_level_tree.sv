@@ -42,15 +42,10 @@ module utm_level_tree
     logic [POS_BITS-1:0]   pos;
   } node_t;
 
-  // Signed keys compared as offset binary, a byte at a time
-  function automatic logic key_earlier(logic [TIME_BITS-1:0] a, logic [TIME_BITS-1:0] b);
-    return below_bytewise({~a[TIME_BITS-1], a[TIME_BITS-2:0]}, {~b[TIME_BITS-1], b[TIME_BITS-2:0]});
-  endfunction
-
   // Invalid loses, equal keys go to the left (lower position) operand
   function automatic logic left_wins(logic left_valid, logic [TIME_BITS-1:0] left_key,
                                      logic right_valid, logic [TIME_BITS-1:0] right_key);
-    return left_valid && (!right_valid || !key_earlier(right_key, left_key));
+    return left_valid && (!right_valid || !key_before_bytewise(right_key, left_key));
   endfunction
 
   // --------------------------------------------------------------------------

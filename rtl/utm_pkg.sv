@@ -513,4 +513,9 @@ package utm_pkg;
     return result;
   endfunction
 
+  // key_before from byte compares, with the keys taken as offset binary
+  function automatic logic key_before_bytewise(logic [TIME_BITS-1:0] a, logic [TIME_BITS-1:0] b);
+    return below_bytewise({~a[TIME_BITS-1], a[TIME_BITS-2:0]}, {~b[TIME_BITS-1], b[TIME_BITS-2:0]});
+  endfunction
+
 endpackage
