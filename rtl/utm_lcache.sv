@@ -36,10 +36,10 @@ module utm_lcache
     // Allocator
     // --------------------------------------------------------------------------
 
-    output logic         lcache_alloc_harvest_valid,
-    output harvest_rsp_t lcache_alloc_harvest,
-    output logic         lcache_alloc_count_valid,
-    output count_delta_t lcache_alloc_count,
+    output logic          lcache_alloc_harvest_valid,
+    output harvest_rsp_t  lcache_alloc_harvest,
+    output logic          lcache_alloc_count_valid,
+    output count_delta_t  lcache_alloc_count,
     output logic          lcache_alloc_line_valid,
     output line_notice_t  lcache_alloc_line,
     output logic          lcache_alloc_fence_valid,
@@ -125,6 +125,8 @@ module utm_lcache
   logic                                         mshr_s0_match;
   logic                                         mshr_free_valid;
   logic                                         mshr_shared_full;
+  logic                                         mshr_expire_waiting;
+  logic                                         mshr_expire_wait_room;
   logic                                         mshr_stage_valid;
   logic         [ MSHR_BITS-1:0]                mshr_stage_index;
   logic         [BLOCK_BITS-1:0]                mshr_stage_block;
@@ -203,7 +205,7 @@ module utm_lcache
   // --------------------------------------------------------------------------
 
   // Tags are invalid out of reset, and the fence bits are cleared by a walk
-  assign init_done = fence_init_done;
+  assign init_done  = fence_init_done;
 
   // --------------------------------------------------------------------------
   // Slot arbitration
@@ -222,8 +224,6 @@ module utm_lcache
   logic op_go;
   logic op_reserves;
   logic prefetch_can;
-  logic expire_starved;
-  logic expire_wait_q;
   logic prefetch_turn_q;
   logic prefetch_go;
   logic events_busy_q;
@@ -242,27 +242,27 @@ module utm_lcache
   // leaves without a victim. A failed writeback and a prefetch wait while a
   // fill is staged, so the fence bits are read from a block chosen without
   // the victim search.
-  assign slot       = phase_q && init_done;
-  assign stage_bad  = mshr_stage_error || mshr_stage_drop;
+  assign slot = phase_q && init_done;
+  assign stage_bad = mshr_stage_error || mshr_stage_drop;
   assign install_go = slot && mshr_stage_valid && !stage_bad && tags_victim_found
                       && (!tags_victim_dirty || wb_free_valid);
-  assign drop_go    = slot && mshr_stage_valid && stage_bad;
-  assign events_ok  = evq_lcache_room && !events_busy_q;
-  assign lost_go    = slot && !mshr_stage_valid && wb_lost_valid && events_ok;
-  assign side_go    = install_go || drop_go || lost_go;
+  assign drop_go = slot && mshr_stage_valid && stage_bad;
+  assign events_ok = evq_lcache_room && !events_busy_q;
+  assign lost_go = slot && !mshr_stage_valid && wb_lost_valid && events_ok;
+  assign side_go = install_go || drop_go || lost_go;
 
   // An operation is taken only in the slot after its fence bits were read
-  assign op_reserves   = order_lcache_op.kind inside {OP_EXPIRE, OP_FENCE_CLEAR};
+  assign op_reserves = order_lcache_op.kind inside {OP_EXPIRE, OP_FENCE_CLEAR};
   assign op_acceptable = fence_op_read && (!op_reserves || events_ok)
                          && (order_lcache_op.kind != OP_START || start_room);
   assign prefetch_can  = root_lcache_prefetch_valid && mshr_free_valid && !mshr_stage_valid
-                         && !expire_wait_q;
+                         && !mshr_expire_waiting;
 
   assign lcache_order_op_ready      = slot && !side_go && op_acceptable
                                       && !(prefetch_turn_q && prefetch_can);
   assign op_go = lcache_order_op_ready && order_lcache_op_valid;
   assign lcache_root_prefetch_ready = slot && !side_go && mshr_free_valid && !mshr_stage_valid
-                                      && !op_go && !expire_wait_q;
+                                      && !op_go && !mshr_expire_waiting;
   assign prefetch_go = lcache_root_prefetch_ready && root_lcache_prefetch_valid;
 
   // Commands and prefetches take turns when both wait
@@ -472,35 +472,36 @@ module utm_lcache
   // s0 decision
   // --------------------------------------------------------------------------
 
-  logic       s0_is_op;
-  logic       s0_is_prefetch;
-  logic       s0_is_install;
-  logic       s0_is_drop;
-  logic       s0_is_lost;
-  logic       s0_fenced;
-  logic       s0_is_clear;
-  logic       s0_no_effect;
-  logic       s0_fenced_op;
-  logic       s0_lost_write;
-  logic       s0_lost_full;
-  logic       s0_fenced_done;
-  logic       s0_clear_again;
-  logic       s0_clear_wait;
-  logic       s0_behind;
-  logic       s0_blocked;
-  logic       s0_exec;
-  logic       s0_miss;
-  logic       s0_merge;
-  logic       s0_open_op;
-  logic       s0_open_prefetch;
-  logic       s0_victim_read;
-  logic       s0_wb_alloc;
-  op_result_e s0_result;
-  pipe_item_t s0_item;
+  logic                        s0_is_op;
+  logic                        s0_is_prefetch;
+  logic                        s0_is_install;
+  logic                        s0_is_drop;
+  logic                        s0_is_lost;
+  logic                        s0_fenced;
+  logic                        s0_is_clear;
+  logic                        s0_no_effect;
+  logic                        s0_fenced_op;
+  logic                        s0_lost_write;
+  logic                        s0_lost_full;
+  logic                        s0_fenced_done;
+  logic                        s0_clear_again;
+  logic                        s0_clear_wait;
+  logic                        s0_behind;
+  logic                        s0_blocked;
+  logic                        s0_exec;
+  logic                        s0_miss;
+  logic                        s0_merge;
+  logic                        s0_open_op;
+  logic                        s0_expire_wait;
+  logic                        s0_open_prefetch;
+  logic                        s0_victim_read;
+  logic                        s0_wb_alloc;
+  op_result_e                  s0_result;
+  pipe_item_t                  s0_item;
 
-  logic                  clear_failed_q;
-  logic [BLOCK_BITS-1:0] clear_failed_block_q;
-  logic                  clear_failed_s0;
+  logic                        clear_failed_q;
+  logic       [BLOCK_BITS-1:0] clear_failed_block_q;
+  logic                        clear_failed_s0;
 
   assign s0_is_op       = s0_valid_q && s0_kind_q == S0_OP;
   assign s0_is_prefetch = s0_valid_q && s0_kind_q == S0_PREFETCH;
@@ -510,8 +511,8 @@ module utm_lcache
 
   // A block is fenced by its bit, or by a failed writeback whose LOST events
   // have not yet been taken and which sets the bit when they are
-  assign s0_fenced   = fence_s0_bit || wb_s0_match_error;
-  assign s0_is_clear = s0_op_q.kind == OP_FENCE_CLEAR;
+  assign s0_fenced      = fence_s0_bit || wb_s0_match_error;
+  assign s0_is_clear    = s0_op_q.kind == OP_FENCE_CLEAR;
 
   // Retry records
   logic s0_shadow;
@@ -540,8 +541,8 @@ module utm_lcache
   // while a failed writeback of its block still holds LOST events.
   assign s0_behind      = s0_live && !s0_op_q.replay
                           && (mshr_s0_match || (tags_s0_hit && tags_s0_pinned));
-  assign s0_no_effect   = s0_live && s0_is_clear && (!s0_fenced || clear_void_s0) && !s0_behind;
-  assign s0_fenced_op   = s0_live && s0_fenced && !s0_is_clear && !s0_behind;
+  assign s0_no_effect = s0_live && s0_is_clear && (!s0_fenced || clear_void_s0) && !s0_behind;
+  assign s0_fenced_op = s0_live && s0_fenced && !s0_is_clear && !s0_behind;
   assign s0_fenced_done = s0_fenced_op && !s0_lost_full;
   assign s0_clear_again = s0_live && s0_is_clear && s0_fenced && !tags_s0_hit && s0_op_q.replay
                           && clear_failed_s0 && !clear_void_s0;
@@ -554,48 +555,33 @@ module utm_lcache
   // frees the slot with the new generation. With the buffer full the START
   // is retried, and it waits only for write responses.
   assign s0_lost_write = s0_fenced_op && s0_op_q.kind == OP_START;
-  assign s0_lost_full  = s0_lost_write && !wb_free_valid;
+  assign s0_lost_full = s0_lost_write && !wb_free_valid;
 
   // Operations that need the block's row
-  assign s0_row_op = s0_live && !s0_no_effect && !s0_fenced_op && !s0_clear_again
-                     && !s0_clear_wait;
+  assign s0_row_op = s0_live && !s0_no_effect && !s0_fenced_op && !s0_clear_again && !s0_clear_wait;
 
   assign s0_blocked = tags_s0_pinned && !s0_op_q.replay;
   assign s0_exec = s0_row_op && tags_s0_hit && !s0_blocked;
   assign s0_miss = s0_row_op && !tags_s0_hit;
   assign s0_merge = s0_miss && mshr_s0_match;
-  assign s0_open_op       = s0_miss && !mshr_s0_match && mshr_free_valid
+  // While an EXPIRE waits for a register, the next one that frees is its,
+  // so no miss opens one meanwhile and a further EXPIRE miss waits too
+  assign s0_open_op       = s0_miss && !mshr_s0_match && mshr_free_valid && !mshr_expire_waiting
                             && (s0_op_q.kind == OP_EXPIRE || !mshr_shared_full);
+  assign s0_expire_wait   = s0_miss && !mshr_s0_match && s0_op_q.kind == OP_EXPIRE
+                            && (!mshr_free_valid || mshr_expire_waiting) && mshr_expire_wait_room;
   assign s0_open_prefetch = s0_is_prefetch && !s0_fenced && !tags_s0_hit && !mshr_s0_match
-                            && mshr_free_valid;
+                            && mshr_free_valid && !mshr_expire_waiting;
   assign s0_victim_read = s0_is_install && s0_victim_dirty_q;
-  assign s0_wb_alloc    = s0_victim_read || (s0_lost_write && !s0_lost_full);
+  assign s0_wb_alloc = s0_victim_read || (s0_lost_write && !s0_lost_full);
 
   always_comb begin
     if (s0_no_effect || s0_fenced_done || s0_clear_again || s0_exec) begin
       s0_result = RES_DONE;
-    end else if (s0_merge || s0_open_op) begin
+    end else if (s0_merge || s0_open_op || s0_expire_wait) begin
       s0_result = RES_PARKED;
     end else begin
       s0_result = RES_RETRY;
-    end
-  end
-
-  // An EXPIRE miss that finds every MSHR busy makes a held prefetch fill
-  // give up its MSHR, and holds off new prefetches until an EXPIRE is taken
-  // in any other way, so the freed MSHR goes to the EXPIRE when it is
-  // issued again. Only EXPIREs and prefetches can take it, because the
-  // shared MSHRs are all open.
-  assign expire_starved = s0_live && s0_op_q.kind == OP_EXPIRE && s0_miss && !mshr_s0_match
-                          && !mshr_free_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      expire_wait_q <= 1'b0;
-    end else if (expire_starved) begin
-      expire_wait_q <= 1'b1;
-    end else if (s0_is_op && s0_op_q.kind == OP_EXPIRE && s0_result != RES_RETRY) begin
-      expire_wait_q <= 1'b0;
     end
   end
 
@@ -622,27 +608,27 @@ module utm_lcache
   assign clear_failed_s0 = clear_failed_q && clear_failed_block_q == s0_op_q.block;
 
   always_comb begin
-    s0_item             = '0;
-    s0_item.exec        = s0_exec;
-    s0_item.install     = s0_is_install;
-    s0_item.drop        = s0_is_drop;
-    s0_item.lost        = s0_is_lost;
-    s0_item.fenced      = s0_fenced_done || s0_clear_again;
-    s0_item.fence       = s0_fence_set;
-    s0_item.clear_fill  = s0_is_install && mshr_stage_clear;
-    s0_item.reserve     = s0_is_lost || (s0_is_op && s0_op_q.kind inside {OP_EXPIRE, OP_FENCE_CLEAR});
+    s0_item = '0;
+    s0_item.exec = s0_exec;
+    s0_item.install = s0_is_install;
+    s0_item.drop = s0_is_drop;
+    s0_item.lost = s0_is_lost;
+    s0_item.fenced = s0_fenced_done || s0_clear_again;
+    s0_item.fence = s0_fence_set;
+    s0_item.clear_fill = s0_is_install && mshr_stage_clear;
+    s0_item.reserve = s0_is_lost || (s0_is_op && s0_op_q.kind inside {OP_EXPIRE, OP_FENCE_CLEAR});
     s0_item.victim_read = s0_victim_read;
     s0_item.start_write = s0_lost_write && !s0_lost_full;
-    s0_item.wb          = s0_is_lost ? s0_lost_index_q : wb_free_index;
-    s0_item.mshr        = mshr_stage_index;
-    s0_item.evict       = s0_is_install && s0_victim_valid_q;
+    s0_item.wb = s0_is_lost ? s0_lost_index_q : wb_free_index;
+    s0_item.mshr = mshr_stage_index;
+    s0_item.evict = s0_is_install && s0_victim_valid_q;
     s0_item.evict_block = s0_victim_block_q;
-    s0_item.notice      = mshr_stage_parked != '0;
-    s0_item.line        = s0_is_install ? s0_victim_line_q : tags_s0_line;
-    s0_item.rotate      = s0_rotate_q;
-    s0_item.result      = s0_is_op;
+    s0_item.notice = mshr_stage_parked != '0;
+    s0_item.line = s0_is_install ? s0_victim_line_q : tags_s0_line;
+    s0_item.rotate = s0_rotate_q;
+    s0_item.result = s0_is_op;
     s0_item.result_code = s0_result;
-    s0_item.op          = s0_op_q;
+    s0_item.op = s0_op_q;
   end
 
   // --------------------------------------------------------------------------
@@ -697,17 +683,19 @@ module utm_lcache
       .s0_match            (mshr_s0_match),
       .free_valid          (mshr_free_valid),
       .shared_full         (mshr_shared_full),
+      .expire_waiting      (mshr_expire_waiting),
+      .expire_wait_room    (mshr_expire_wait_room),
       .s0_open             (s0_open_op || s0_open_prefetch),
       .s0_open_shared      (s0_open_op && s0_op_q.kind != OP_EXPIRE),
       .s0_open_parked      (s0_open_op),
       .s0_open_prefetch    (s0_open_prefetch),
       .s0_open_clear       (s0_open_op && s0_is_clear),
       .s0_open_wait        (wb_s0_match_mask),
+      .s0_expire_wait      (s0_expire_wait),
       .s0_merge            (s0_merge),
       .s0_prefetch_mark    (s0_is_prefetch && !s0_fenced && !tags_s0_hit && mshr_s0_match),
       .s0_install          (s0_is_install || s0_is_drop),
       .epoch_end           (tags_epoch_end),
-      .hold_yield          (expire_starved && !expire_wait_q),
       .wb_release_valid    (wb_release_valid),
       .wb_release_index    (wb_release_index),
       .wb_release_error    (wb_release_error),

@@ -11,37 +11,37 @@ module utm_lcache_checker
     input logic rst_n,
 
     // ports
-    input logic                          order_lcache_op_valid,
-    input logic                          lcache_order_op_ready,
-    input leaf_op_t                      order_lcache_op,
-    input logic                          lcache_order_result_valid,
-    input leaf_result_t                  lcache_order_result,
-    input logic                          lcache_level_upd_valid,
-    input update_t                       lcache_level_upd,
-    input logic                          lcache_evq_event_valid,
-    input logic                          evq_lcache_event_ready,
-    input event_t                        lcache_evq_event,
-    input logic                          evq_lcache_room,
-    input logic                          root_lcache_prefetch_valid,
-    input logic                          lcache_root_prefetch_ready,
-    input logic         [BLOCK_BITS-1:0] root_lcache_prefetch_block,
-    input logic                          lcache_axim_ar_valid,
-    input logic                          axim_lcache_ar_ready,
-    input axi_addr_t                     lcache_axim_ar,
-    input logic                          axim_lcache_r_valid,
-    input axi_rbeat_t                    axim_lcache_r,
-    input logic                          lcache_axim_aw_valid,
-    input logic                          axim_lcache_aw_ready,
-    input axi_addr_t                     lcache_axim_aw,
-    input logic                          lcache_axim_w_valid,
-    input logic                          axim_lcache_w_ready,
-    input axi_wbeat_t                    lcache_axim_w,
-    input logic                          axim_lcache_b_valid,
-    input axi_bresp_t                    axim_lcache_b,
-    input logic                          lcache_alloc_fence_valid,
-    input fence_notice_t                 lcache_alloc_fence,
-    input logic                          lcache_csr_err_valid,
-    input err_report_t                   lcache_csr_err,
+    input logic                           order_lcache_op_valid,
+    input logic                           lcache_order_op_ready,
+    input leaf_op_t                       order_lcache_op,
+    input logic                           lcache_order_result_valid,
+    input leaf_result_t                   lcache_order_result,
+    input logic                           lcache_level_upd_valid,
+    input update_t                        lcache_level_upd,
+    input logic                           lcache_evq_event_valid,
+    input logic                           evq_lcache_event_ready,
+    input event_t                         lcache_evq_event,
+    input logic                           evq_lcache_room,
+    input logic                           root_lcache_prefetch_valid,
+    input logic                           lcache_root_prefetch_ready,
+    input logic          [BLOCK_BITS-1:0] root_lcache_prefetch_block,
+    input logic                           lcache_axim_ar_valid,
+    input logic                           axim_lcache_ar_ready,
+    input axi_addr_t                      lcache_axim_ar,
+    input logic                           axim_lcache_r_valid,
+    input axi_rbeat_t                     axim_lcache_r,
+    input logic                           lcache_axim_aw_valid,
+    input logic                           axim_lcache_aw_ready,
+    input axi_addr_t                      lcache_axim_aw,
+    input logic                           lcache_axim_w_valid,
+    input logic                           axim_lcache_w_ready,
+    input axi_wbeat_t                     lcache_axim_w,
+    input logic                           axim_lcache_b_valid,
+    input axi_bresp_t                     axim_lcache_b,
+    input logic                           lcache_alloc_fence_valid,
+    input fence_notice_t                  lcache_alloc_fence,
+    input logic                           lcache_csr_err_valid,
+    input err_report_t                    lcache_csr_err,
 
     // internals
     input logic                                           s0_valid,
@@ -64,6 +64,10 @@ module utm_lcache_checker
     input logic        [       MSHRS-1:0][BLOCK_BITS-1:0] mshr_block,
     input logic        [       MSHRS-1:0][ BEAT_BITS-1:0] mshr_beats,
     input int unsigned                                    mshr_shared_count,
+    input logic        [EXPIRE_WAITS-1:0]                 expire_wait_valid,
+    input logic        [EXPIRE_WAITS-1:0][BLOCK_BITS-1:0] expire_wait_block,
+    input logic                                           mshr_open,
+    input logic                                           expire_wait_push,
     input logic                                           beat_pending,
     input logic        [   MSHR_BITS-1:0]                 beat_pending_index,
     input logic        [  WB_ENTRIES-1:0][           2:0] wb_state,
@@ -78,7 +82,7 @@ module utm_lcache_checker
     input logic                                           fence_bit,
     input logic                                           stage_clear,
     input logic                                           lost_take,
-    input logic        [   WB_BITS-1:0]                   lost_index,
+    input logic        [     WB_BITS-1:0]                 lost_index,
     input logic        [             3:0]                 start_credit,
     input logic        [             3:0]                 lost_queue_count,
     input logic                                           lost_push,
@@ -103,6 +107,7 @@ module utm_lcache_checker
   localparam logic [2:0] MS_FREE = 3'd0;
   localparam logic [2:0] WB_LOAD = 3'd1;
   localparam logic [2:0] MS_READ = 3'd3;
+  localparam logic [2:0] MS_HELD = 3'd6;
   localparam logic [2:0] WB_RESP = 3'd4;
   localparam logic [2:0] WB_ERROR = 3'd5;
 
@@ -113,9 +118,9 @@ module utm_lcache_checker
   logic reset_seen_q;
 
   utm_reset_seen u_reset_seen (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .seen (reset_seen_q)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen_q)
   );
 
   default disable iff (!rst_n || !reset_seen_q);
@@ -288,6 +293,59 @@ module utm_lcache_checker
   assert property (mshr_shared_count <= SHARED_MSHRS)
   else $error("commands hold more than their share of miss registers");
 
+  // EXPIREs waiting for a register
+  logic expire_waiting;
+  logic held_any;
+  logic wait_doubled;
+
+  assign expire_waiting = |expire_wait_valid;
+
+  always_comb begin
+    held_any     = 1'b0;
+    wait_doubled = 1'b0;
+    for (int index = 0; index < MSHRS; index++) begin
+      if (mshr_state[index] == MS_HELD) begin
+        held_any = 1'b1;
+      end
+      for (int slot = 0; slot < EXPIRE_WAITS; slot++) begin
+        if (expire_wait_valid[slot] && mshr_state[index] != MS_FREE
+            && mshr_block[index] == expire_wait_block[slot]) begin
+          wait_doubled = 1'b1;
+        end
+      end
+    end
+    for (int slot = 0; slot < EXPIRE_WAITS; slot++) begin
+      for (int other = slot + 1; other < EXPIRE_WAITS; other++) begin
+        if (expire_wait_valid[slot] && expire_wait_valid[other]
+            && expire_wait_block[slot] == expire_wait_block[other]) begin
+          wait_doubled = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_wait_first :
+  assert property (expire_waiting |-> !mshr_open)
+  else $error("a miss opened a register while an EXPIRE waited for one");
+
+  a_wait_unique :
+  assert property (!wait_doubled)
+  else $error("a waiting EXPIRE's block has a second register or waiting entry");
+
+  a_wait_no_hold :
+  assert property (expire_waiting |=> !held_any)
+  else $error("a prefetched fill stayed held while an EXPIRE waited");
+
+  a_wait_push :
+  assert property (expire_wait_push |-> s0_is_op && s0_op.kind == OP_EXPIRE && s0_result == RES_PARKED)
+  else $error("a waiting entry made for other than a parked EXPIRE");
+
+  c_expire_wait :
+  cover property (expire_wait_push);
+
+  c_expire_wait_merge :
+  cover property (expire_waiting && s0_is_op && s0_result == RES_PARKED && s0_op.kind != OP_EXPIRE);
+
   a_beat_expected :
   assert property (axim_lcache_r_valid |-> mshr_state[MSHR_BITS'(axim_lcache_r.id)] == MS_READ)
   else $error("read data for a miss register that is not reading");
@@ -339,9 +397,7 @@ module utm_lcache_checker
   // --------------------------------------------------------------------------
 
   a_fence_reported :
-  assert property (
-    lcache_alloc_fence_valid && lcache_alloc_fence.fenced |-> lcache_csr_err_valid
-  )
+  assert property (lcache_alloc_fence_valid && lcache_alloc_fence.fenced |-> lcache_csr_err_valid)
   else $error("a block was fenced without an error report");
 
   a_error_fences :
@@ -531,6 +587,10 @@ bind utm_lcache utm_lcache_checker u_checker (
     .mshr_block(u_mshr.block_q),
     .mshr_beats(u_mshr.beats_q),
     .mshr_shared_count(u_mshr.shared_count),
+    .expire_wait_valid(u_mshr.wait_valid_q),
+    .expire_wait_block(u_mshr.wait_block_q),
+    .mshr_open(s0_open_op || s0_open_prefetch),
+    .expire_wait_push(s0_expire_wait),
     .beat_pending(u_mshr.beat_valid_q),
     .beat_pending_index(u_mshr.beat_index_q),
     .wb_state(u_wb.state_q),

@@ -19,6 +19,8 @@ module utm_lcache_mshr
     output logic                  s0_match,
     output logic                  free_valid,
     output logic                  shared_full,
+    output logic                  expire_waiting,
+    output logic                  expire_wait_room,
 
     input logic                  s0_open,
     input logic                  s0_open_shared,
@@ -26,11 +28,11 @@ module utm_lcache_mshr
     input logic                  s0_open_prefetch,
     input logic                  s0_open_clear,
     input logic [WB_ENTRIES-1:0] s0_open_wait,
+    input logic                  s0_expire_wait,
     input logic                  s0_merge,
     input logic                  s0_prefetch_mark,
     input logic                  s0_install,
     input logic                  epoch_end,
-    input logic                  hold_yield,
 
     // --------------------------------------------------------------------------
     // Writeback release (O4)
@@ -143,7 +145,98 @@ module utm_lcache_mshr
     end
   end
 
-  assign s0_match       = |match;
+  // --------------------------------------------------------------------------
+  // EXPIREs waiting for a miss register
+  // --------------------------------------------------------------------------
+
+  // An EXPIRE that misses while no register is free, or while older ones
+  // already wait, is parked here instead of being retried. A retried EXPIRE
+  // could be held back indefinitely by older commands that the window keeps
+  // reissuing, so the register it is owed must not depend on its reissue.
+  // Operations of the block merge into the waiting entry as into a register.
+  localparam int unsigned WAIT_BITS = $clog2(EXPIRE_WAITS);
+
+  logic [EXPIRE_WAITS-1:0]                 wait_valid_q;
+  logic [EXPIRE_WAITS-1:0][BLOCK_BITS-1:0] wait_block_q;
+  logic [EXPIRE_WAITS-1:0][  PIN_BITS-1:0] wait_parked_q;
+  logic [EXPIRE_WAITS-1:0][WB_ENTRIES-1:0] wait_mask_q;
+  logic [EXPIRE_WAITS-1:0]                 wait_drop_q;
+
+  logic [EXPIRE_WAITS-1:0]                 wait_match;
+  logic [   WAIT_BITS-1:0]                 wait_push_index;
+  logic [   WAIT_BITS-1:0]                 wait_move_index;
+  logic                                    wait_move;
+  logic [  WB_ENTRIES-1:0]                 wait_release;
+  logic [  WB_ENTRIES-1:0]                 wait_move_mask;
+  logic                                    wait_move_drop;
+  logic [    PIN_BITS-1:0]                 wait_move_parked;
+
+  function automatic logic [WAIT_BITS-1:0] first_wait(logic [EXPIRE_WAITS-1:0] bits);
+    logic [WAIT_BITS-1:0] index;
+    index = '0;
+    for (int bit_index = EXPIRE_WAITS - 1; bit_index >= 0; bit_index--) begin
+      if (bits[bit_index]) begin
+        index = WAIT_BITS'(bit_index);
+      end
+    end
+    return index;
+  endfunction
+
+  always_comb begin
+    for (int index = 0; index < EXPIRE_WAITS; index++) begin
+      wait_match[index] = wait_valid_q[index] && wait_block_q[index] == s0_block;
+    end
+  end
+
+  assign expire_waiting = |wait_valid_q;
+  assign expire_wait_room = !(&wait_valid_q);
+  assign wait_push_index = first_wait(~wait_valid_q);
+  assign wait_move_index = first_wait(wait_valid_q);
+
+  // The lowest waiting entry takes the first register that is free. Nothing
+  // else opens one while an entry waits, so the two never compete.
+  assign wait_move = expire_waiting && free_valid;
+  assign wait_release = wb_release_valid ? WB_ENTRIES'(1) << wb_release_index : '0;
+
+  assign wait_move_mask = wait_mask_q[wait_move_index] & ~wait_release;
+  assign wait_move_drop   = wait_drop_q[wait_move_index]
+                            || (wb_release_error && |(wait_mask_q[wait_move_index] & wait_release));
+  assign wait_move_parked = wait_parked_q[wait_move_index]
+                            + PIN_BITS'(s0_merge && wait_match[wait_move_index]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_valid_q  <= '0;
+      wait_block_q  <= '0;
+      wait_parked_q <= '0;
+      wait_mask_q   <= '0;
+      wait_drop_q   <= '0;
+    end else begin
+      for (int index = 0; index < EXPIRE_WAITS; index++) begin
+        if (wait_valid_q[index]) begin
+          wait_mask_q[index] <= wait_mask_q[index] & ~wait_release;
+          if (wb_release_error && |(wait_mask_q[index] & wait_release)) begin
+            wait_drop_q[index] <= 1'b1;
+          end
+          if (s0_merge && wait_match[index]) begin
+            wait_parked_q[index] <= wait_parked_q[index] + 1'b1;
+          end
+        end
+      end
+      if (wait_move) begin
+        wait_valid_q[wait_move_index] <= 1'b0;
+      end
+      if (s0_expire_wait) begin
+        wait_valid_q[wait_push_index]  <= 1'b1;
+        wait_block_q[wait_push_index]  <= s0_block;
+        wait_parked_q[wait_push_index] <= PIN_BITS'(1);
+        wait_mask_q[wait_push_index]   <= s0_open_wait;
+        wait_drop_q[wait_push_index]   <= 1'b0;
+      end
+    end
+  end
+
+  assign s0_match       = (|match) || (|wait_match);
   assign s0_match_index = first_set(match);
   assign free_valid     = !(&busy);
   assign free_index     = first_set(~busy);
@@ -183,14 +276,14 @@ module utm_lcache_mshr
   // The beat's ID is decoded before its register, so each miss register
   // updates from its own select bit. A binary index would fan out to every
   // entry's state and beat count behind a mux of the counts.
-  logic                          beat_valid_q;
-  logic      [    MSHR_BITS-1:0] beat_index_q;
-  logic      [        MSHRS-1:0] beat_select_q;
-  logic      [AXI_DATA_BITS-1:0] beat_data_q;
-  logic                          beat_error_q;
-  logic                          beat_upper_q;
-  logic      [    FILL_BITS-1:0] beat_data;
-  logic      [        MSHRS-1:0] beat_final;
+  logic                     beat_valid_q;
+  logic [    MSHR_BITS-1:0] beat_index_q;
+  logic [        MSHRS-1:0] beat_select_q;
+  logic [AXI_DATA_BITS-1:0] beat_data_q;
+  logic                     beat_error_q;
+  logic                     beat_upper_q;
+  logic [    FILL_BITS-1:0] beat_data;
+  logic [        MSHRS-1:0] beat_final;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,15 +357,15 @@ module utm_lcache_mshr
     end
   end
 
-  assign stage_valid    = stage_valid_q;
-  assign stage_index    = stage_index_q;
-  assign stage_block    = stage_block_q;
-  assign stage_parked   = parked_q[stage_index_q];
+  assign stage_valid = stage_valid_q;
+  assign stage_index = stage_index_q;
+  assign stage_block = stage_block_q;
+  assign stage_parked = parked_q[stage_index_q];
   assign stage_prefetch = prefetch_q[stage_index_q];
-  assign stage_error    = error_q[stage_index_q];
+  assign stage_error = error_q[stage_index_q];
   assign stage_drop     = drop_q[stage_index_q]
                           || (expired_q[stage_index_q] && parked_q[stage_index_q] == '0);
-  assign stage_clear    = clear_q[stage_index_q];
+  assign stage_clear = clear_q[stage_index_q];
 
   // --------------------------------------------------------------------------
   // Held prefetch fills
@@ -285,12 +378,12 @@ module utm_lcache_mshr
   // evicts nothing and frees its register.
   localparam int unsigned HOLD_MAX = 2;
 
-  logic [MSHRS-1:0] held;
-  logic [MSHRS-1:0] hold_start;
-  logic [MSHRS-1:0] hold_join;
-  logic [MSHRS-1:0] hold_expire;
-  logic [MSHRS-1:0] hold_give;
-  int unsigned      held_count;
+  logic        [MSHRS-1:0] held;
+  logic        [MSHRS-1:0] hold_start;
+  logic        [MSHRS-1:0] hold_join;
+  logic        [MSHRS-1:0] hold_expire;
+  logic        [MSHRS-1:0] hold_give;
+  int unsigned             held_count;
 
   always_comb begin
     held_count = 0;
@@ -308,20 +401,15 @@ module utm_lcache_mshr
       hold_start[index]  = beat_valid_q && beat_select_q[index] && beat_final[index]
                            && prefetch_q[index] && parked_q[index] == '0 && !error_q[index]
                            && !beat_error_q && !(s0_merge && s0_match_index == MSHR_BITS'(index))
-                           && held_count < HOLD_MAX;
-      hold_join[index]   = held[index] && parked_q[index] != '0;
+                           && held_count < HOLD_MAX && !expire_waiting;
+      hold_join[index] = held[index] && parked_q[index] != '0;
       hold_expire[index] = held[index] && epoch_end && hold_age_q[index] == AGE_LAST;
     end
   end
 
-  // An EXPIRE that found every MSHR busy takes the lowest held one, which is
-  // installed like an ordinary prefetch to free it
-  always_comb begin
-    hold_give = '0;
-    if (hold_yield && |held) begin
-      hold_give[first_set(held)] = 1'b1;
-    end
-  end
+  // Held fills are installed unprotected while an EXPIRE waits, which frees
+  // their registers for it and keeps the ways free for the EXPIRE's install
+  assign hold_give = expire_waiting ? held : '0;
 
   // --------------------------------------------------------------------------
   // Fill buffers
@@ -391,15 +479,29 @@ module utm_lcache_mshr
         clear_q[free_index]    <= s0_open_clear;
         expired_q[free_index]  <= 1'b0;
       end
+      if (wait_move) begin
+        state_q[free_index]    <= wait_move_drop ? MS_FILLED : MS_WAIT;
+        block_q[free_index]    <= wait_block_q[wait_move_index];
+        shared_q[free_index]   <= 1'b0;
+        prefetch_q[free_index] <= 1'b0;
+        parked_q[free_index]   <= wait_move_parked;
+        beats_q[free_index]    <= '0;
+        error_q[free_index]    <= 1'b0;
+        drop_q[free_index]     <= wait_move_drop;
+        clear_q[free_index]    <= 1'b0;
+        expired_q[free_index]  <= 1'b0;
+      end
       // A free entry's wait mask means nothing until it opens, so it is
       // written without the open decision, which is late in the cycle
-      if (free_valid) begin
+      if (wait_move) begin
+        wait_q[free_index] <= wait_move_mask;
+      end else if (free_valid) begin
         wait_q[free_index] <= s0_open_wait;
       end
-      if (s0_merge) begin
+      if (s0_merge && |match) begin
         parked_q[s0_match_index] <= parked_q[s0_match_index] + 1'b1;
       end
-      if (s0_prefetch_mark) begin
+      if (s0_prefetch_mark && |match) begin
         prefetch_q[s0_match_index] <= 1'b1;
         hold_age_q[s0_match_index] <= '0;
       end
@@ -427,6 +529,9 @@ module utm_lcache_mshr
         end else if (hold_join[index] || hold_expire[index] || hold_give[index]) begin
           state_q[index]   <= MS_FILLED;
           expired_q[index] <= hold_expire[index] && !hold_join[index] && !hold_give[index];
+          if (hold_give[index] && !hold_join[index]) begin
+            prefetch_q[index] <= 1'b0;
+          end
         end else if (held[index] && epoch_end) begin
           hold_age_q[index] <= hold_age_q[index] + 1'b1;
         end

@@ -27,6 +27,9 @@ package utm_lcache_pkg;
   localparam logic [7:0] BURST_LEN = 8'(BLOCK_BEATS - 1);
   localparam int unsigned LOST_DEPTH = 4;
 
+  // Every EXPIRE in flight can wait for a miss register at once
+  localparam int unsigned EXPIRE_WAITS = WIN_EXPIRE;
+
   // Narrow blocks (D = 4) sit in one half of the data bus, chosen by address
   // bit 5, which is bit 0 of the block number.
   localparam bit NARROW = BLOCK_BYTES < BEAT_BYTES;

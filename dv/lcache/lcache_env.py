@@ -40,6 +40,7 @@ class Env:
         self.event_ready_chance = 1.0
         self.w_ready_chance = 1.0
         self.hold_reads = False
+        self.read_credit = 0
         self.hold_replays = set()
         self.offer_expire_anyway = False
         self.fill_errors = set()
@@ -241,7 +242,7 @@ class Env:
             dut.b_valid.value = 0
 
         # memory side
-        if self.mem_ar and self.mem_ar[0][0] <= self.cycle and not self.hold_reads:
+        if self.mem_ar and self.mem_ar[0][0] <= self.cycle and self.reads_open():
             self.drive_addr("ar", self.mem_ar[0][1])
         else:
             dut.mem_arvalid.value = 0
@@ -257,6 +258,10 @@ class Env:
             dut.mem_wlast.value = beat["last"]
         else:
             dut.mem_wvalid.value = 0
+
+    def reads_open(self):
+        # while reads are held, read_credit lets that many through in order
+        return not self.hold_reads or self.read_credit > 0
 
     def drive_addr(self, channel, addr):
         dut = self.dut
@@ -305,8 +310,10 @@ class Env:
             self.mem_w.append(beat)
 
         # memory side
-        if self.mem_ar and fire("mem_arvalid", "mem_arready") and not self.hold_reads:
+        if self.mem_ar and fire("mem_arvalid", "mem_arready") and self.reads_open():
             self.mem_ar.popleft()
+            if self.hold_reads:
+                self.read_credit -= 1
         if self.mem_aw and fire("mem_awvalid", "mem_awready"):
             self.mem_aw.popleft()
         if self.mem_w and fire("mem_wvalid", "mem_wready"):

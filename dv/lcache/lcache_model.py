@@ -333,3 +333,87 @@ class LeafModel:
         for entry in self.entries(block):
             data += entry.encode().to_bytes(8, "little")
         return bytes(data)
+
+
+# ----------------------------------------------------------------------------
+# Miss registers
+# ----------------------------------------------------------------------------
+
+MSHRS = 16
+MSHR_HELD = 2
+HOLD_MAX = 2
+EXPIRE_WAITS = 8
+
+
+class MshrPool:
+    """Which miss gets a register, from the interface specification: commands
+    hold at most 14, an EXPIRE that finds none free waits for the next one and
+    comes first while it waits, and a held prefetch fill gives its register
+    up to a waiting EXPIRE. Blocks are listed in the order their reads go
+    out."""
+
+    def __init__(self, expire_waits=EXPIRE_WAITS):
+        self.expire_waits = expire_waits
+        self.open = {}
+        self.waiting = []
+        self.held = []
+        self.reads = []
+        self.released = []
+
+    def shared(self):
+        return sum(1 for kind in self.open.values() if kind == "shared")
+
+    def free(self):
+        return len(self.open) < MSHRS
+
+    def take(self, block, kind):
+        self.open[block] = kind
+        self.reads.append(block)
+
+    def give_up(self):
+        # a held fill installs like a prefetch that nothing joined
+        for block in self.held:
+            self.released.append(block)
+            self.close(block)
+        self.held = []
+
+    def miss(self, kind, block):
+        if block in self.open or block in self.waiting:
+            return RES_PARKED
+        if kind == OP_EXPIRE:
+            if self.waiting or not self.free():
+                if len(self.waiting) == self.expire_waits:
+                    return RES_RETRY
+                self.waiting.append(block)
+                self.give_up()
+                return RES_PARKED
+            self.take(block, "held")
+            return RES_PARKED
+        if self.waiting or not self.free() or self.shared() >= MSHRS - MSHR_HELD:
+            return RES_RETRY
+        self.take(block, "shared")
+        return RES_PARKED
+
+    def prefetch(self, block):
+        """True when the prefetch is taken."""
+        if block in self.open or block in self.waiting:
+            return True
+        if self.waiting or not self.free():
+            return False
+        self.take(block, "prefetch")
+        return True
+
+    def filled(self, block, joined=False):
+        """A fill's data has arrived. Returns True when it is held."""
+        if (self.open[block] == "prefetch" and not joined and len(self.held) < HOLD_MAX
+                and not self.waiting):
+            self.held.append(block)
+            return True
+        return False
+
+    def close(self, block):
+        """An install or drop frees the block's register, which goes to the
+        first waiting EXPIRE."""
+        del self.open[block]
+        if self.waiting:
+            self.take(self.waiting.pop(0), "held")

@@ -8,7 +8,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from lcache_env import CheckError, Env, WB_ENTRIES
 from lcache_model import (ENT_ARMED, ENT_FREE, ENT_RESERVED, ENT_UNWRITTEN, ERR_FILL, ERR_WRITEBACK,
-                          EV_LOST, Entry, OP_EXPIRE, OP_FENCE_CLEAR, OP_HARVEST, OP_REBUILD,
+                          EV_LOST, Entry, MshrPool, OP_EXPIRE, OP_FENCE_CLEAR, OP_HARVEST, OP_REBUILD,
                           OP_RESTART, OP_START, OP_STOP, OP_SWEEP, RES_DONE, RES_PARKED,
                           RES_RETRY, ST_FENCED, ST_OK, ST_STALE)
 import watchdog
@@ -254,16 +254,129 @@ async def test_mshr_limits(dut):
     await env.wait_until(lambda: env.events("prefetch"), 200)
     assert results_of(env, commands[14])[-1] == RES_RETRY
 
-    # every register is open now, so a second EXPIRE finds none
+    # every register is open now, so a second EXPIRE waits for one
     late = env.issue(OP_EXPIRE, blocks[17], deadline=env.now + 7)
     await env.wait_until(lambda: results_of(env, late), 400)
-    assert results_of(env, late)[0] == RES_RETRY, "an EXPIRE parked with every register open"
+    assert results_of(env, late)[0] == RES_PARKED, "a waiting EXPIRE was not parked"
+    assert not reads_of(env, blocks[17]), "an EXPIRE read its block with every register open"
 
     env.hold_reads = False
     await env.drain()
+    assert results_of(env, late) == [RES_PARKED, RES_DONE], results_of(env, late)
     assert results_of(env, commands[14])[-1] == RES_DONE
     assert env.events_seen == 1
     assert blocks[16] in [item[2] for item in env.events("ar")], "prefetch not read"
+
+
+def pool_of(dut):
+    pool = MshrPool()
+    pool.expire_waits = len(dut.u_lcache.u_mshr.wait_valid_q)
+    return pool
+
+
+def installs(env):
+    return [item[2] for item in env.events("install")]
+
+
+def block_reads(env):
+    return [item[2] for item in env.events("ar")]
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_expire_register_priority(dut):
+    env = await started(dut, read_latency=30)
+    pool = pool_of(dut)
+    commands = [10 + n for n in range(14)]
+    expires = [30, 31, 32]
+    late_block = 40
+    for block in commands + expires + [late_block]:
+        env.load_block(block, mixed_block(env, 300))
+    env.hold_reads = True
+
+    # commands take the 14 shared registers, two EXPIREs the held ones
+    ops = [stale_stop(env, block) for block in commands]
+    await env.wait_until(lambda: len(env.results) >= len(ops), 400)
+    ops += [env.issue(OP_EXPIRE, block, deadline=env.now + 300) for block in expires[:2]]
+    await env.wait_until(lambda: len(env.results) >= len(ops), 400)
+    for op in ops:
+        kind = OP_EXPIRE if op["block"] in expires else OP_STOP
+        assert results_of(env, op) == [pool.miss(kind, op["block"])], (op["block"], results_of(env, op))
+
+    # the third EXPIRE finds none free and waits, and a command miss is retried
+    waiting = env.issue(OP_EXPIRE, expires[2], deadline=env.now + 300)
+    await env.wait_until(lambda: results_of(env, waiting), 400)
+    assert results_of(env, waiting) == [pool.miss(OP_EXPIRE, expires[2])]
+    late = stale_stop(env, late_block)
+    await env.wait_until(lambda: results_of(env, late), 400)
+    assert results_of(env, late)[0] == pool.miss(OP_STOP, late_block)
+    assert block_reads(env) == pool.reads, (block_reads(env), pool.reads)
+
+    # The first command fill frees a shared register while the late command
+    # keeps being retried. The register goes to the waiting EXPIRE.
+    env.read_credit = 1
+    await env.wait_until(lambda: installs(env), 400)
+    pool.close(installs(env)[0])
+    await env.wait_until(lambda: len(block_reads(env)) >= len(pool.reads), 400)
+    for _ in range(40):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert block_reads(env) == pool.reads, (block_reads(env), pool.reads)
+    assert set(results_of(env, late)) == {pool.miss(OP_STOP, late_block)}, results_of(env, late)
+
+    env.hold_reads = False
+    await env.drain()
+    assert results_of(env, waiting) == [RES_PARKED, RES_DONE]
+    assert results_of(env, late)[-1] == RES_DONE
+    assert block_reads(env).index(expires[2]) < block_reads(env).index(late_block)
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_held_fill_gives_up(dut):
+    env = await started(dut, read_latency=30)
+    pool = pool_of(dut)
+    held = [50, 51]
+    commands = [10 + n for n in range(14)]
+    expire_block = 60
+    for block in held + commands + [expire_block]:
+        env.load_block(block, mixed_block(env, 300))
+    env.hold_reads = True
+
+    # two prefetches take the held registers, and their fills arrive first
+    for block in held:
+        env.prefetches.append(block)
+        assert pool.prefetch(block)
+    await env.wait_until(lambda: len(env.events("prefetch")) == len(held), 200)
+    ops = [stale_stop(env, block) for block in commands]
+    await env.wait_until(lambda: len(env.results) >= len(ops), 400)
+    for op in ops:
+        assert results_of(env, op) == [pool.miss(OP_STOP, op["block"])]
+    env.read_credit = len(held)
+    for _ in range(env.read_latency + 80):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    expect_held = [block for block in held if pool.filled(block)]
+    assert expect_held == held
+    assert not installs(env), f"a prefetched fill was installed while it could be held: {installs(env)}"
+
+    # an EXPIRE with no register free makes both held fills give theirs up
+    expire = env.issue(OP_EXPIRE, expire_block, deadline=env.now + 300)
+    await env.wait_until(lambda: results_of(env, expire), 400)
+    assert results_of(env, expire) == [pool.miss(OP_EXPIRE, expire_block)]
+    await env.wait_until(lambda: expire_block in block_reads(env), 400)
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert sorted(installs(env)) == sorted(pool.released), (installs(env), pool.released)
+    assert block_reads(env) == pool.reads, (block_reads(env), pool.reads)
+    protect = int(dut.u_lcache.u_tags.line_protect_q.value)
+    for line, block in env.resident.items():
+        if block in held:
+            assert not protect >> line & 1, f"block {block} was installed protected"
+
+    env.hold_reads = False
+    await env.drain()
+    assert results_of(env, expire) == [RES_PARKED, RES_DONE]
+    assert env.events_seen == 1
 
 
 @watchdog.test(WATCHDOG_CYCLES)
