@@ -303,16 +303,41 @@ Result      Meaning
 =========== =================================================================
 RES_DONE    executed; ``status`` holds the leaf status (ST_OK, ST_STALE,
             ST_NOT_OWNER, ST_FENCED) for a STOP or RESTART
-RES_PARKED  missed; held by an open MSHR of the block until a fill notice
+RES_PARKED  missed; held by an MSHR of the block, open or awaited, until a
+            fill notice
 RES_RETRY   not executed and nothing held; the window issues it again
 =========== =================================================================
 
 Block b is cached in set b mod CACHE_SETS, in any of its 4 ways.
 
-Sixteen MSHRs serve misses. A command or HARVEST opens one only while fewer
-than 14 are open for commands and harvests, and an EXPIRE or a prefetch may
-take any free one. With 14 command misses and two EXPIRE or prefetch misses
-open, a further miss of any kind is answered RES_RETRY.
+Sixteen MSHRs serve misses. A command, HARVEST, SWEEP, REBUILD or fence clear
+opens one only while fewer than 14 are open for these operations, and an
+EXPIRE or a prefetch may take any free one. With 14 command misses and two
+EXPIRE or prefetch misses open, a further command miss is answered
+RES_RETRY.
+
+An EXPIRE that misses while no MSHR is free is answered RES_PARKED and waits
+in the leaf cache for the next MSHR that frees. The leaf cache holds
+WIN_EXPIRE waiting entries, one for every EXPIRE entry of the window, so an
+EXPIRE is never retried for want of an MSHR. While any EXPIRE waits:
+
+* no other miss opens an MSHR, so a command, HARVEST, SWEEP, REBUILD or fence
+  clear that would open one is answered RES_RETRY, and a further EXPIRE miss
+  waits too,
+* each MSHR that frees is given at once to the waiting EXPIRE in the lowest
+  waiting entry, whose read then follows any writeback of its block (O4),
+* held prefetch fills give up their MSHRs and no prefetch is taken
+  (section 4.6).
+
+An operation of a block whose EXPIRE waits merges into the waiting entry and
+is answered RES_PARKED, as on an open MSHR, and the fill notice follows the
+install as usual. The EXPIRE is parked rather than retried because the
+window issues the oldest ready operation first. Commands retried for want of
+an MSHR are older than the EXPIRE and are reissued ahead of it, so a retried
+EXPIRE could stay away from the leaf cache while the MSHR kept for it stood
+free. Every EXPIRE in flight belongs to the current group, so the group's
+misses take MSHRs ahead of commands and wait in parallel. Waiting entries are
+cleared by reset and leave only by taking an MSHR.
 
 The leaf cache takes an item every other cycle, and operations of one block
 may follow each other in consecutive slots. An operation reads its row in s0
@@ -522,9 +547,9 @@ high.
 ------------
 
 ``root_lcache_prefetch_block`` (handshake) asks for a fill of a block with no
-operation. The leaf cache takes it only when a free MSHR (held or shared) can
-hold it, or when the block is resident or already being filled, and drops it
-otherwise. Each level offers the root a row read (``root_rd_valid``,
+operation. The leaf cache takes it only while no EXPIRE waits for an MSHR and
+a free MSHR (held or shared) can hold it, or the block is resident or already
+being filled, and drops it otherwise. Each level offers the root a row read (``root_rd_valid``,
 ``root_rd_row``). A read is served only in a cycle in which no update reads
 the level, and is then answered 2 cycles later on ``root_rd_ack`` with the
 row's D entries and their full slots. A read that is not served gets no
@@ -564,7 +589,7 @@ every level holds one entry within the horizon.
 
 A prefetched fill that no operation has joined by the time its data has
 arrived is held in its MSHR, without taking a way, while fewer than two such
-fills are held. An operation of the block that merges into a held MSHR
+fills are held and no EXPIRE waits for an MSHR. An operation of the block that merges into a held MSHR
 releases it to the normal install, and its EXPIRE then parks for the few
 cycles of the install instead of the memory latency. A hold that nothing
 joins is dropped at the third 1,024-cycle epoch boundary after the data
@@ -573,12 +598,11 @@ restarts that count. Prefetch MSHRs never count against the 14 of commands.
 A prefetched fill that arrives while two are held, or that parked an
 operation, is installed at once and protected as described next.
 
-A held fill gives up its MSHR to an EXPIRE. When an EXPIRE misses and finds
-all 16 MSHRs busy, it is answered RES_RETRY, and the lowest held fill is
-released to the normal install as if an operation had joined it. Until an
-EXPIRE is next taken in any way other than RES_RETRY, no prefetch is
-accepted, so the MSHR freed by the install is left to the EXPIRE. Commands
-cannot take it while the 14 shared MSHRs are open.
+A held fill gives up its MSHR to a waiting EXPIRE. While any EXPIRE waits for
+an MSHR (section 4.1), every held fill is released to the normal install
+without protection. The freed MSHR goes to the waiting EXPIRE, because no other miss and
+no prefetch opens one meanwhile, so a prefetch of the next group never holds
+up the group that must end before it.
 
 A prefetched line stays protected until an EXPIRE executes on it. Any other
 operation that changes the line's minimum ends the protection, and a line
