@@ -209,8 +209,10 @@ class ResetInTraffic(LcacheTest):
 @pyuvm.test()
 class MshrsFull(LcacheTest):
     """Fourteen command misses hold the command MSHRs. Further commands of
-    every kind retry, two EXPIREs park on the held MSHRs, and a third EXPIRE
-    retries."""
+    every kind retry and two EXPIREs park on the held MSHRs. Further EXPIREs
+    park in the waiting entries without a read, and one more than these
+    hold is retried. A command miss meanwhile is retried even when a
+    command MSHR has freed, and each EXPIRE that waited is read before it."""
 
     async def scenario(self, bench):
         bench.set_knobs(issue=1.0, ar_ready=1.0)
@@ -234,13 +236,38 @@ class MshrsFull(LcacheTest):
             assert await bench.settle(op) == RES_PARKED, \
                 f"{bench._text(op)} did not park on a held MSHR"
 
-        bench.plant_for(OP_EXPIRE, cold[20])
-        extra = bench.command(OP_EXPIRE, cold[20])
+        waits = len(bench.dut.u_mshr.wait_valid_q)
+        waiting = []
+        for block in cold[20:20 + waits]:
+            bench.plant_for(OP_EXPIRE, block)
+            waiting.append(bench.command(OP_EXPIRE, block))
+            assert await bench.settle(waiting[-1]) == RES_PARKED, \
+                f"{bench._text(waiting[-1])} with all 16 MSHRs open did not wait"
+        assert not any(bench.reads_of(op["block"]) for op in waiting), \
+            "a waiting EXPIRE read its block with every MSHR open"
+        bench.plant_for(OP_EXPIRE, cold[20 + waits])
+        extra = bench.command(OP_EXPIRE, cold[20 + waits])
         assert await bench.settle(extra) == RES_RETRY, \
-            f"{bench._text(extra)} with all 16 MSHRs open was not retried"
+            f"{bench._text(extra)} with every waiting entry taken was not retried"
+
+        # a freed command MSHR goes to the first waiting EXPIRE
+        late = cold[21 + waits]
+        bench.plant_for(OP_STOP, late)
+        bench.release(cold[0])
+        await bench.wait_for(lambda: bench.reads_of(waiting[0]["block"]), 2000,
+                             "the first waiting EXPIRE's read")
+        stop = bench.command(OP_STOP, late)
+        assert await bench.settle(stop) == RES_RETRY, \
+            f"{bench._text(stop)} opened an MSHR while EXPIREs waited"
 
         for block in cold[:20]:
             bench.release(block)
+        await bench.wait_for(lambda: all(bench.reads_of(op["block"]) for op in waiting), 6000,
+                             "every waiting EXPIRE's read")
+        first_late = bench.reads_of(late)
+        assert not first_late or first_late[0] > max(bench.reads_of(op["block"])[0]
+                                                     for op in waiting), \
+            "a command read went out ahead of a waiting EXPIRE"
 
 
 # ----------------------------------------------------------------------------
@@ -906,10 +933,10 @@ class HiddenExpireEndings(LcacheTest):
 
 @pyuvm.test()
 class SeveralParkedExpires(LcacheTest):
-    """With the command MSHRs held, eight EXPIREs of missing blocks take the
-    two held MSHRs and then every shared one that frees. Several parked
-    EXPIREs then replay against a slow event queue, so each must wait for
-    room for a whole block of events."""
+    """With the command MSHRs held, eight EXPIREs of missing blocks all park,
+    two on the held MSHRs and six waiting for the shared ones that free.
+    Several parked EXPIREs then replay against a slow event queue, so each
+    must wait for room for a whole block of events."""
 
     async def scenario(self, bench):
         bench.set_knobs(issue=1.0, ar_ready=1.0, read_latency=(20, 60), event_ready=0.3,
@@ -924,13 +951,14 @@ class SeveralParkedExpires(LcacheTest):
             expires.append(bench.add(OP_EXPIRE, block, deadline=NOW))
         await bench.run(80)
         parked = [op for op in expires if op["results"][-1:] == [RES_PARKED]]
-        assert len(parked) == 2, f"{len(parked)} EXPIREs parked on the two held MSHRs"
+        assert len(parked) == 8, f"{len(parked)} of eight EXPIREs parked"
+        read = [op for op in expires if bench.reads_of(op["block"])]
+        assert len(read) == 2, f"{len(read)} EXPIREs read with only the two held MSHRs free"
 
         for block in cold[:6]:
             bench.release(block)
-        await bench.wait_for(lambda: sum(op["results"][-1:] == [RES_PARKED]
-                                         for op in expires) == 8, 3000,
-                             "eight parked EXPIREs")
+        await bench.wait_for(lambda: all(bench.reads_of(op["block"]) for op in expires), 3000,
+                             "reads of eight parked EXPIREs")
         assert sum(bench.hidden.values()) >= 8
         for block in targets:
             bench.release(block)
@@ -947,8 +975,9 @@ class SeveralParkedExpires(LcacheTest):
 class HeldPrefetchYields(LcacheTest):
     """R28. Both reserved MSHRs hold prefetch fills that wait for their
     EXPIREs and every shared MSHR is open for a command miss whose fill is
-    held. An EXPIRE miss must park once a held prefetch has given up its
-    MSHR, without any command fill completing."""
+    held. An EXPIRE miss parks and waits, both held prefetches give up their
+    MSHRs and are installed, and the EXPIRE completes without any command
+    fill completing."""
 
     async def scenario(self, bench):
         bench.set_knobs(issue=1.0, ar_ready=1.0, read_latency=(5, 20))
@@ -967,8 +996,8 @@ class HeldPrefetchYields(LcacheTest):
                              "the EXPIRE parked with the command fills held")
         assert all(op["results"] == [RES_PARKED] for op in commands), \
             "a command completed while its fill was held"
-        assert set(prefetches) & bench.resident(), \
-            f"no held prefetch was installed, resident {sorted(bench.resident())}"
+        await bench.wait_for(lambda: set(prefetches) <= bench.resident(), 400,
+                             "both held prefetches installed")
         await done(bench, expire)
         await level_settled(bench)
 
