@@ -656,7 +656,8 @@ on ``ingress_csr_count``.
 Each level and the allocator run their own walk after reset (rows cleared,
 free counts full) and raise ``init_done`` when it ends. The leaf cache keeps
 its tags in reset flops and clears its fence bits by a walk of BLOCKS / 64
-cycles, and raises ``init_done`` when that walk ends. ``utm_top`` gives the AND of the three to ingress and the registers.
+cycles, and raises ``init_done`` when that walk ends. Until then it takes
+no operation and no prefetch, and issues no read. ``utm_top`` gives the AND of the three to ingress and the registers.
 
 8 Errors and fences
 ===================

@@ -380,6 +380,27 @@ async def test_held_fill_gives_up(dut):
 
 
 @watchdog.test(WATCHDOG_CYCLES)
+async def test_prefetch_during_init(dut):
+    """A prefetch offered from the first cycle after reset is taken only once
+    the fence walk has ended, and reads nothing before."""
+    env = await started(dut, read_latency=30)
+    block = 5
+    await env.reset()
+    env.load_block(block, mixed_block(env, 300))
+    env.prefetches.append(block)
+    await ReadOnly()
+    assert int(dut.init_done.value) == 0, "the fence walk ended in the reset cycle"
+    while int(dut.init_done.value) == 0:
+        assert int(dut.prefetch_ready.value) == 0, "a prefetch was taken during the fence walk"
+        assert int(dut.ar_valid.value) == 0, "a read was issued during the fence walk"
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+    await env.wait_until(lambda: env.events("prefetch"), 100)
+    await env.drain()
+    assert reads_of(env, block), "the prefetch after the fence walk was not read"
+
+
+@watchdog.test(WATCHDOG_CYCLES)
 async def test_retry_shadow(dut):
     env = await started(dut, read_latency=30)
     fillers = [40 + n for n in range(14)]
