@@ -9,24 +9,31 @@ MODEL_TIMEOUT ?= 300
 MODEL_THREADS ?= 4
 BUILD         ?= build
 MODEL_BUILD    = $(BUILD)/model
-MODELS         = utm_message utm_pipeline
+MODELS         = utm_message utm_pipeline utm_pipeline_priority
+
+# The priority instance is the pipeline model with one MSHR for both blocks,
+# the smallest size at which an EXPIRE waits for an MSHR
+MODEL_SOURCE_utm_pipeline_priority   = utm_pipeline
+MODEL_CONSTANTS_utm_pipeline_priority = MSHRS=1 MSHR_HELD=0 PREFETCHES=1
 
 # MODEL_SET="SHADOW=0 GATE_LAG=1" rewrites constants of a model before it is
 # translated, to rerun a counterexample with one decision switched off.
 MODEL_SET     ?=
-MODEL_SED      = $(foreach setting,$(MODEL_SET),-e 's/^\(  $(firstword $(subst =, ,$(setting))) *: \).*;/\1$(lastword $(subst =, ,$(setting)));/')
+model_source   = model/$(or $(MODEL_SOURCE_$(1)),$(1)).m
+model_settings = $(MODEL_CONSTANTS_$(1)) $(MODEL_SET)
+model_sed      = $(foreach setting,$(call model_settings,$(1)),-e 's/^\(  $(firstword $(subst =, ,$(setting))) *: \).*;/\1$(lastword $(subst =, ,$(setting)));/')
 
 .PHONY: model $(addprefix model-,$(MODELS))
 
 model: $(addprefix model-,$(MODELS))
 
 # A verifier that times out, crashes or reports an error fails the target.
-$(addprefix model-,$(MODELS)): model-%: model/%.m
+$(addprefix model-,$(MODELS)): model-%: $(wildcard model/*.m)
 	@command -v $(RUMUR) >/dev/null || { echo "model: $(RUMUR) not found"; exit 1; }
 	@command -v $(MODEL_CC) >/dev/null || { echo "model: $(MODEL_CC) not found"; exit 1; }
 	@mkdir -p $(MODEL_BUILD)
-	sed $(MODEL_SED) -e '' $< > $(MODEL_BUILD)/$*.m
-	@for setting in $(MODEL_SET); do \
+	sed $(call model_sed,$*) -e '' $(call model_source,$*) > $(MODEL_BUILD)/$*.m
+	@for setting in $(call model_settings,$*); do \
 	  name=$${setting%%=*}; \
 	  grep -q "^  $$name *: $${setting#*=};" $(MODEL_BUILD)/$*.m \
 	    || { echo "model: $$name is not a constant of $*"; exit 1; }; \

@@ -16,6 +16,9 @@ const
   OPS          : 2;
   GATE         : 1;
   NOW_MAX      : 1;
+  PREFETCHES   : 0;
+  HOLD_MAX     : 1;
+  WAITS        : POPS;
   CODES        : BLOCKS * SLOTS * 4;
 
   -- cycles after a RES_RETRY verdict in which a younger non-replay of the
@@ -35,6 +38,13 @@ const
   INSTALL_INTERLOCK : true;
   -- a filled block with a victim holds issue until the RAM is free
   INSTALL_PRIORITY  : true;
+  -- an EXPIRE that finds no MSHR waits in the leaf cache for the next one
+  -- that frees, and no other miss or prefetch opens one meanwhile
+  EXPIRE_FIRST : true;
+  -- a held prefetch fill gives its MSHR up while an EXPIRE waits
+  GIVE_UP      : true;
+  -- a walk listing whose level entry is written after the read is dropped
+  LIST_DROP    : true;
 
 type
   block_t   : 0..BLOCKS-1;
@@ -54,7 +64,8 @@ type
   kind_e    : enum { START, STOP, RESTART, EXPIRE };
   slot_e    : enum { WAITING, ISSUED, PARKED, RETRIED, REPLAY };
   verdict_e : enum { HIT, PARK, RETRY };
-  mshr_e    : enum { M_IDLE, M_WAIT_WB, M_READ, M_FILLED };
+  mshr_e    : enum { M_IDLE, M_WAIT_WB, M_READ, M_FILLED, M_HELD };
+  wait_t    : 0..WAITS-1;
 
   entry_t : record
     state    : state_e;
@@ -108,11 +119,19 @@ type
   end;
 
   mshr_entry_t : record
-    state  : mshr_e;
+    state    : mshr_e;
+    block    : block_t;
+    held     : boolean;
+    prefetch : boolean;
+    parked   : count_t;
+    data     : block_data_t;
+  end;
+
+  -- EXPIRE waiting for an MSHR, oldest first
+  wait_entry_t : record
+    valid  : boolean;
     block  : block_t;
-    held   : boolean;
     parked : count_t;
-    data   : block_data_t;
   end;
 
   wb_entry_t : record
@@ -176,6 +195,8 @@ var
   mshr         : array [mshr_t] of mshr_entry_t;
   wb           : array [wb_t] of wb_entry_t;
   shadow       : array [block_t] of 0..SHADOW;
+  expire_wait  : array [wait_t] of wait_entry_t;
+  prefetches   : 0..PREFETCHES;
 
   -- heap and root
   to_level     : update_t;
@@ -185,6 +206,7 @@ var
   pops_out     : pops_t;
   group        : time_t;
   popped       : array [block_t] of boolean;
+  listed       : array [block_t] of boolean;
   gate         : gate_array_t;
   gate_late    : gate_array_t;
   now          : time_t;
@@ -298,6 +320,37 @@ begin
     if mshr[index].state != M_IDLE & mshr[index].block = block then return index; end;
   end;
   return MSHRS;
+end;
+
+function wait_of(block: block_t): 0..WAITS;
+begin
+  for index: wait_t do
+    if expire_wait[index].valid & expire_wait[index].block = block then return index; end;
+  end;
+  return WAITS;
+end;
+
+function wait_free(): 0..WAITS;
+begin
+  for index: wait_t do
+    if !expire_wait[index].valid then return index; end;
+  end;
+  return WAITS;
+end;
+
+function expire_waiting(): boolean;
+begin
+  return expire_wait[0].valid;
+end;
+
+function held_count(): 0..MSHRS;
+var count: 0..MSHRS;
+begin
+  count := 0;
+  for index: mshr_t do
+    if mshr[index].state = M_HELD then count := count + 1; end;
+  end;
+  return count;
 end;
 
 function wb_of(block: block_t): 0..WB_ENTRIES;
@@ -485,6 +538,60 @@ begin
   reference[block] := execute(kind, slot, deadline, reference[block]);
 end;
 
+procedure open_mshr(index: mshr_t; block: block_t; held: boolean; prefetch: boolean;
+                    parked: count_t);
+begin
+  mshr[index].block    := block;
+  mshr[index].held     := held;
+  mshr[index].prefetch := prefetch;
+  mshr[index].parked   := parked;
+  if wb_of(block) != WB_ENTRIES then
+    mshr[index].state := M_WAIT_WB;
+  else
+    mshr[index].state := M_READ;
+  end;
+end;
+
+procedure free_mshr(index: mshr_t);
+begin
+  mshr[index].state := M_IDLE;
+  undefine mshr[index].block;
+  undefine mshr[index].held;
+  undefine mshr[index].prefetch;
+  undefine mshr[index].parked;
+  undefine mshr[index].data;
+end;
+
+procedure clear_wait(index: wait_t);
+begin
+  expire_wait[index].valid := false;
+  undefine expire_wait[index].block;
+  undefine expire_wait[index].parked;
+end;
+
+-- an EXPIRE waits at the tail of the queue
+procedure push_wait(block: block_t);
+var index: 0..WAITS;
+begin
+  index := wait_free();
+  expire_wait[index].valid  := true;
+  expire_wait[index].block  := block;
+  expire_wait[index].parked := 1;
+end;
+
+-- the oldest waiting EXPIRE takes an MSHR
+procedure move_wait(index: mshr_t);
+begin
+  open_mshr(index, expire_wait[0].block, true, false, expire_wait[0].parked);
+  for w: wait_t do
+    if w + 1 < WAITS & expire_wait[w + 1].valid then
+      expire_wait[w] := expire_wait[w + 1];
+    else
+      clear_wait(w);
+    end;
+  end;
+end;
+
 -- W1 to W3: the oldest operation that may be issued
 function issue_candidate(): 0..WINDOW;
 var eligible: boolean;
@@ -573,7 +680,10 @@ var before: root_t; after: root_t;
 begin
   if to_level.valid then
     before := row_minimum();
-    if to_level.upd then level[to_level.block] := to_level.minimum; end;
+    if to_level.upd then
+      level[to_level.block] := to_level.minimum;
+      if LIST_DROP then listed[to_level.block] := false; end;
+    end;
     after := row_minimum();
     if !same_root(before, after) | to_level.pop | to_level.gate != GATE then
       to_root.valid := true;
@@ -664,8 +774,8 @@ begin
 end;
 
 -- tag stage verdict from the tables at the clock edge
-procedure tag_step(var next_read: stage_t; pipeline_retry: boolean);
-var way: 0..WAYS; index: 0..MSHRS; kind: kind_e;
+procedure tag_step(var next_read: stage_t; pipeline_retry: boolean; wait_edge: boolean);
+var way: 0..WAYS; index: 0..MSHRS; kind: kind_e; waiter: 0..WAITS;
 begin
   next_read := tag_stage;
   if tag_stage.valid then
@@ -686,20 +796,26 @@ begin
     else
       assert !tag_stage.replay "replay missed";
       index := mshr_of(tag_stage.block);
+      waiter := wait_of(tag_stage.block);
       if index != MSHRS then
+        -- an operation that joins a held prefetch fill releases it to install
         mshr[index].parked := mshr[index].parked + 1;
+        if mshr[index].state = M_HELD then mshr[index].state := M_FILLED; end;
+        next_read.verdict := PARK;
+      elsif waiter != WAITS then
+        expire_wait[waiter].parked := expire_wait[waiter].parked + 1;
         next_read.verdict := PARK;
       else
-        index := free_mshr_for(kind = EXPIRE);
+        if EXPIRE_FIRST & wait_edge then
+          index := MSHRS;
+        else
+          index := free_mshr_for(kind = EXPIRE);
+        end;
         if index != MSHRS then
-          mshr[index].block  := tag_stage.block;
-          mshr[index].held   := kind = EXPIRE;
-          mshr[index].parked := 1;
-          if wb_of(tag_stage.block) != WB_ENTRIES then
-            mshr[index].state := M_WAIT_WB;
-          else
-            mshr[index].state := M_READ;
-          end;
+          open_mshr(index, tag_stage.block, kind = EXPIRE, false, 1);
+          next_read.verdict := PARK;
+        elsif EXPIRE_FIRST & kind = EXPIRE & wait_free() != WAITS then
+          push_wait(tag_stage.block);
           next_read.verdict := PARK;
         else
           next_read.verdict := RETRY;
@@ -749,7 +865,10 @@ begin
       level[block].deadline := 0;
     end;
     popped[block] := false;
+    listed[block] := false;
   end;
+  for index: wait_t do clear_wait(index); end;
+  prefetches := PREFETCHES;
   clear_stage(tag_stage);
   clear_stage(read_stage);
   clear_stage(write_stage);
@@ -768,13 +887,7 @@ begin
     undefine line[way].pin;
     line[way].inflight := 0;
   end;
-  for index: mshr_t do
-    mshr[index].state := M_IDLE;
-    undefine mshr[index].block;
-    undefine mshr[index].held;
-    undefine mshr[index].parked;
-    undefine mshr[index].data;
-  end;
+  for index: mshr_t do free_mshr(index); end;
   for index: wb_t do
     wb[index].valid := false;
     undefine wb[index].block;
@@ -823,8 +936,7 @@ ruleset code: 0..CODES; pop: 0..BLOCKS; answer: 0..MSHRS+1; tick: boolean do
        | (pops_out = 0 & root.valid & root.block = pop & root.deadline <= now
           & expire_entries() < POPS & gate_open(root.deadline))
        | (pops_out > 0 & pops_out < POPS & !popped[pop] & expire_entries() < POPS
-          & ((root.valid & root.block = pop & root.deadline = group)
-             | (level[pop].valid & level[pop].deadline = group))))
+          & ((root.valid & root.block = pop & root.deadline = group) | listed[pop])))
   ==>
   var next_read: stage_t; next_result: result_t; candidate: 0..WINDOW;
       install: 0..MSHRS; victim: 0..WAYS; tag_block: block_t; freed: block_t;
@@ -832,10 +944,12 @@ ruleset code: 0..CODES; pop: 0..BLOCKS; answer: 0..MSHRS+1; tick: boolean do
       gate_edge: gate_array_t; new_group: boolean; edge_root: root_t;
       kind: kind_e; block: block_t; slot: slot_t;
       start_inflight: array [way_t] of 0..3; start_pin: array [way_t] of count_t;
+      wait_edge: boolean; free_index: 0..MSHRS;
   begin
     gate_edge := gate;
     new_group := pops_out = 0;
     edge_root := root;
+    wait_edge := expire_waiting();
 
     -- registers at the clock edge, for the install decision
     for way: way_t do
@@ -879,6 +993,21 @@ ruleset code: 0..CODES; pop: 0..BLOCKS; answer: 0..MSHRS+1; tick: boolean do
       end;
     end;
 
+    -- the oldest waiting EXPIRE takes an MSHR that was free at the edge, and
+    -- held prefetch fills give theirs up, to install from the next cycle
+    if wait_edge then
+      free_index := free_mshr_for(true);
+      if free_index != MSHRS then move_wait(free_index); end;
+      if GIVE_UP then
+        for held: mshr_t do
+          if mshr[held].state = M_HELD then
+            mshr[held].state    := M_FILLED;
+            mshr[held].prefetch := false;
+          end;
+        end;
+      end;
+    end;
+
     -- window takes last cycle's result and notice
     window_receive();
 
@@ -890,7 +1019,7 @@ ruleset code: 0..CODES; pop: 0..BLOCKS; answer: 0..MSHRS+1; tick: boolean do
     if read_stage.valid & read_stage.verdict = HIT then
       write_stage.data := line[read_stage.way].data;
     end;
-    tag_step(next_read, pipeline_retry);
+    tag_step(next_read, pipeline_retry, wait_edge);
     for b: block_t do
       if shadow[b] > 0 then shadow[b] := shadow[b] - 1; end;
     end;
@@ -917,17 +1046,18 @@ ruleset code: 0..CODES; pop: 0..BLOCKS; answer: 0..MSHRS+1; tick: boolean do
       notice.valid  := true;
       notice.block  := mshr[install].block;
       notice.parked := mshr[install].parked;
-      mshr[install].state := M_IDLE;
-      undefine mshr[install].block;
-      undefine mshr[install].held;
-      undefine mshr[install].parked;
-      undefine mshr[install].data;
+      free_mshr(install);
     end;
 
-    -- memory
+    -- memory; a prefetched fill that nothing joined is held, while the hold
+    -- limit allows and no EXPIRE waits
     if answer < MSHRS then
       mshr[answer].data  := memory[mshr[answer].block];
       mshr[answer].state := M_FILLED;
+      if mshr[answer].prefetch & mshr[answer].parked = 0 & held_count() < HOLD_MAX
+         & !(GIVE_UP & expire_waiting()) then
+        mshr[answer].state := M_HELD;
+      end;
     end;
     if answer = MSHRS then
       freed := wb[0].block;
@@ -970,6 +1100,7 @@ ruleset code: 0..CODES; pop: 0..BLOCKS; answer: 0..MSHRS+1; tick: boolean do
         for b: block_t do popped[b] := false; end;
       end;
       popped[pop] := true;
+      listed[pop] := false;
       pops_out := pops_out + 1;
       add_entry(EXPIRE, pop, 0, group, GATE);
     end;
@@ -995,8 +1126,38 @@ ruleset code: 0..CODES; pop: 0..BLOCKS; answer: 0..MSHRS+1; tick: boolean do
     if tick then now := now + 1; end;
     if pops_out = 0 then
       undefine group;
-      for b: block_t do popped[b] := false; end;
+      for b: block_t do popped[b] := false; listed[b] := false; end;
     end;
+  end;
+end;
+
+-- ============================================================================
+-- Walk and prefetch, between cycles
+-- ============================================================================
+
+-- The walk lists a block whose level entry shows the group's deadline. Its
+-- read sees the level as the clock edge left it, with every update already
+-- applied, which stands for the check against the level's pipeline.
+ruleset block: block_t do
+  rule "walk lists a block"
+    pops_out > 0 & !listed[block] & !popped[block]
+    & level[block].valid & level[block].deadline = group
+  ==>
+  begin
+    listed[block] := true;
+  end;
+end;
+
+-- A prefetch takes any free MSHR while no EXPIRE waits for one
+ruleset block: block_t do
+  rule "prefetch taken"
+    prefetches > 0 & line_of(block) = WAYS & mshr_of(block) = MSHRS
+    & wait_of(block) = WAITS & !(EXPIRE_FIRST & expire_waiting())
+    & free_mshr_for(true) != MSHRS
+  ==>
+  begin
+    prefetches := prefetches - 1;
+    open_mshr(free_mshr_for(true), block, true, true, 0);
   end;
 end;
 
@@ -1032,6 +1193,20 @@ invariant "W1 to W3: no retried operation older than a parked one of its block"
      & window[older].state = RETRIED)
       -> (window[younger].state != PARKED & window[younger].state != REPLAY)
   endforall endforall;
+
+invariant "ownership: a waiting EXPIRE's block has no line and no MSHR"
+  forall index: wait_t do
+    expire_wait[index].valid
+      -> (line_of(expire_wait[index].block) = WAYS
+          & mshr_of(expire_wait[index].block) = MSHRS)
+  endforall;
+
+invariant "parking: a parked operation has an MSHR, a waiting entry or a notice"
+  forall win: win_t do
+    (win < window_count & window[win].state = PARKED)
+      -> (mshr_of(window[win].block) != MSHRS | wait_of(window[win].block) != WAITS
+          | (notice.valid & notice.block = window[win].block))
+  endforall;
 
 invariant "O6: no hidden or stale level entry at quiescence"
   quiescent() -> heap_matches();
@@ -1090,3 +1265,20 @@ cover "operation retried on a line pinned for replays"
 
 cover "group outstanding across a tick"
   pops_out > 0 & now > group;
+
+cover "block listed by the walk during a group"
+  exists block: block_t do listed[block] & pops_out > 0 endexists;
+
+-- An EXPIRE waits only where one MSHR cannot serve both blocks, so the
+-- default instance, with an MSHR for each block, leaves these out
+cover "EXPIRE waiting for an MSHR"
+  MSHRS >= BLOCKS | expire_waiting();
+
+cover "operation merged into a waiting EXPIRE"
+  MSHRS >= BLOCKS
+  | exists index: wait_t do
+      expire_wait[index].valid & expire_wait[index].parked > 1
+    endexists;
+
+cover "prefetched fill held while an EXPIRE waits"
+  MSHRS >= BLOCKS | PREFETCHES = 0 | (expire_waiting() & held_count() > 0);
