@@ -39,16 +39,32 @@ messages pass one on-chip level, which holds one entry per block, and reach
 the root register, one cycle for each step. The root decides pops as the
 interface specifies. With none outstanding, a due root register whose
 deadline the pop gate does not hold back starts a group of that deadline T
-with an empty record. While pops are outstanding, the root may ask for an
-EXPIRE of T for any block outside the record that shows T in the root
-register or in the level, which stands for the walk's list. A parked EXPIRE
-hides its block's level entry, and an executed EXPIRE always sends the block
-minimum with its pop marker. An insert fixes its deadline from ``now`` and
+with an empty record. While pops are outstanding, the walk lists any block
+outside the record whose level entry shows T, and the root may ask for an
+EXPIRE of T for a listed block or for the block in the root register. An
+update written to a block's level entry drops its listing, and the record
+and the listings are cleared when the group ends, so a decision is never
+filtered. A parked EXPIRE hides its block's level entry, and an executed
+EXPIRE always sends the block minimum with its pop marker. An insert fixes its deadline from ``now`` and
 takes its gate entry in the cycle it enters, and its gate marker rides in its
 update message. ``now`` advances by at most one tick a cycle. All tables are
 modelled: tags, in-flight counts per way, pins, MSHRs, the writeback entry,
 level entries, the root register and the gate. Every decision of a cycle
-reads the registers as they were at the clock edge.
+reads the registers as they were at the clock edge. The walk's listing and
+the taking of a prefetch are steps of their own between cycles, which read
+the registers at the edge and cost far fewer rules than one more input of
+every cycle.
+
+An EXPIRE that misses while no MSHR is free parks in a waiting entry of the
+leaf cache and takes the first MSHR that is free at a later clock edge.
+While an EXPIRE waits, no other miss opens an MSHR, no prefetch is taken,
+no prefetched fill is held, and every held fill is released to the install.
+A prefetch opens an MSHR with nothing parked, and its fill is held in the
+MSHR, with no way, until an operation merges into it or it is dropped at
+its time limit. ``make model`` runs
+the pipeline model twice: at the sizes of section 2, and as the priority
+instance (``utm_pipeline_priority``) with one MSHR for both blocks and one
+prefetch, the smallest size at which an EXPIRE waits for an MSHR.
 
 2 Sizes
 =======
@@ -57,26 +73,28 @@ Both models use the smallest size at which requests collide. Every operation
 acts on the one slot of its block, so STOP, RESTART, START write, HARVEST,
 EXPIRE and fence clear meet on the same entry. The sizes are listed below.
 
-================================ ============= ======================
-Item                             Message model Pipeline model
-================================ ============= ======================
-Blocks (one set)                 2             2
-Slots per block                  1             1
-Ways                             1             1
-MSHRs (held for EXPIRE)          2 (1)         2 (1)
-Writeback entries                1             1
-Window entries                   3             2 commands, 2 EXPIREs
-Held window entry (fence clear)  1             0
-Operations per run               4             2 commands
-Pops outstanding                 1             2
-Pop-gate entries                 none          1
-Values of ``now``                none          2 (0 and 1)
-Timers at the start              none          0 or 1 per block
-Fence clears per run             1             0
-Prefetches per run               1             0
-Memory errors per run            1             0
-Errors on a fence clear's refill 1             0
-================================ ============= ======================
+================================ ============= ====================== =================
+Item                             Message model Pipeline model         Priority instance
+================================ ============= ====================== =================
+Blocks (one set)                 2             2                      2
+Slots per block                  1             1                      1
+Ways                             1             1                      1
+MSHRs (held for EXPIRE)          2 (1)         2 (1)                  1 (0)
+EXPIRE waiting entries           none          2                      2
+Writeback entries                1             1                      1
+Window entries                   3             2 commands, 2 EXPIREs  as pipeline
+Held window entry (fence clear)  1             0                      0
+Operations per run               4             2 commands             2 commands
+Pops outstanding                 1             2                      2
+Pop-gate entries                 none          1                      1
+Values of ``now``                none          2 (0 and 1)            2 (0 and 1)
+Timers at the start              none          0 or 1 per block       0 or 1 per block
+Fence clears per run             1             0                      0
+Prefetches per run               1             0                      1
+Held prefetch fills              none          none                   at most 1
+Memory errors per run            1             0                      0
+Errors on a fence clear's refill 1             0                      0
+================================ ============= ====================== =================
 
 A set of two ways never needs a victim with two blocks, so the set has one way
 and every install of one block evicts the other. A slot holds FREE, RESERVED
@@ -99,6 +117,15 @@ third block and a fourth command. Runs with three commands passed 1.6
 million states in their safety pass alone, and a run with two gate entries
 took 372 s, so both were cut down to this size. The blocks are a plain range, because ties
 in the level go to the lower block.
+
+With an MSHR for each block, an EXPIRE never finds every MSHR open for other
+blocks, so the waiting entries are reached only in the priority instance.
+There a command miss or a held prefetch fill of one block holds the MSHR
+that the EXPIRE of the other block needs, and operations of the EXPIRE's
+block merge into its waiting entry. A command that competes with a waiting
+EXPIRE for a freed MSHR needs a third block, because the block that freed
+it is resident afterwards. Three blocks take the model past the time limit,
+so that race is left to the leaf cache test PM-20.
 
 The one memory error can fall on any fill or writeback. The second error is
 allowed only on the refill of a fenced block, which is the only read of a
@@ -140,8 +167,10 @@ Fence        No operation other than a fence clear reads or writes the data of
              or MSHR of it exists only while a fence clear of it is in the
              window. A frozen timer of a block fenced by a read error stays
              intact in memory.
-Parking      A parked operation has an open MSHR of its block or a fill
-             notice of its block on the way.
+Parking      A parked operation has an open MSHR of its block, a waiting
+             EXPIRE entry of its block (pipeline model) or a fill notice of
+             its block on the way. A waiting EXPIRE's block has no line and
+             no MSHR.
 O6           At quiescence (window, pipeline and messages empty, no pop
              outstanding) every level entry equals the minimum of its
              block, and the root register equals the minimum of the level,
@@ -156,8 +185,8 @@ Progress     From every reachable state a state is reachable in which every
              flight (rumur liveness). A retry loop with no way out fails it.
              In the pipeline model that state must also have ``now`` at its
              last value, every command entered and no ARMED timer left, so a
-             stuck hidden entry, a stuck gate entry or a pop that never
-             issues fails it too.
+             stuck hidden entry, a stuck gate entry, a pop that never
+             issues or an EXPIRE that never gets an MSHR fails it too.
 ============ ==================================================================
 
 The pipeline model also has cover statements, each of which must be reached
@@ -165,8 +194,12 @@ or the run fails: two pops of one deadline out with one EXPIRE parked, a
 hidden entry of a block with a live timer, an insert of deadline T behind a
 parked EXPIRE of T (the case of R21), a STOP behind an EXPIRE of its block,
 two operations of one block in the pipeline, two retried operations of one
-block, an operation retried on a line pinned for replays, and a group
-outstanding across a tick.
+block, an operation retried on a line pinned for replays, a group
+outstanding across a tick and a block listed by the walk during a group.
+The priority instance must also reach an EXPIRE waiting for an MSHR, an
+operation merged into a waiting EXPIRE and a prefetched fill held while an
+EXPIRE waits. The default instance, which cannot reach them, counts them as
+reached.
 
 4 Results
 =========
@@ -329,6 +362,27 @@ together.
     result is on its way (``CLEAR_AFTER_RESULTS``). The design relies on
     that, and the window can make it certain by holding a FENCE_CLEAR until
     every operation of its block issued before it has its result.
+24. An EXPIRE that finds no MSHR free is answered RES_PARKED and waits in
+    the leaf cache instead of being retried. The window issues the oldest
+    ready operation first, and commands retried for want of an MSHR are
+    older than the EXPIRE, so a retried EXPIRE might not come back while the
+    MSHR kept for it stood free. Operations of its block merge into the
+    waiting entry, and the entry takes an MSHR with its parked count, so the
+    fill notice and the pins follow as for any miss.
+25. While an EXPIRE waits, no other miss opens an MSHR and no prefetch is
+    taken. The oldest waiting EXPIRE takes the first MSHR that is free at a
+    clock edge, so a miss decided in the same cycle never competes for it.
+26. A held prefetch fill is released to the install, without protection,
+    while an EXPIRE waits, and no prefetched fill is held meanwhile. Without
+    this (``GIVE_UP`` off) the held fill keeps the only MSHR and the EXPIRE
+    waits until the hold's time limit. The model lets a hold be dropped at
+    any time while no EXPIRE waits, which stands for that limit and keeps
+    commands from waiting on a hold forever, so with ``GIVE_UP`` off the
+    progress check fails (case 6.12).
+27. A walk listing is dropped when an update is written to its block's
+    level entry (``LIST_DROP``), and the listings are cleared with the record
+    when the group ends. A stale listing costs at most an EXPIRE that finds
+    nothing, and the model passes with ``LIST_DROP`` off too (section 4).
 
 6 Counterexamples
 =================
@@ -563,7 +617,7 @@ while the block holds a timer of 1 (O6 check at quiescence).
 The directed tests below follow from the counterexamples and decisions. The
 leaf-cache testbench drives ``order_lcache_op`` and memory directly, and the
 window testbench drives the leaf-cache interface from a model of it. PM-17 to
-PM-19 come from the pipeline model and are not written yet. Tests
+PM-19 and PM-22 come from the pipeline model and are not written yet. Tests
 PM-10 to PM-16 check memory errors and fence clears.
 
 ======= ========== ============================================================
@@ -664,6 +718,25 @@ PM-19   top        Measurement build. Block B holds one timer, due at tick T,
                    shows T and the EXPIRE misses. The timer must expire at
                    T + 5, and at quiescence every level entry must equal its
                    block's minimum (case 6.11).
+PM-20   lcache     The 14 command MSHRs open for command misses with their
+                   reads held, two EXPIRE misses on the held MSHRs, then a
+                   third EXPIRE miss, which must be answered RES_PARKED and
+                   read nothing. A command miss on another block is
+                   retried. When the first command fill is installed, the
+                   freed MSHR must read the waiting EXPIRE's block, and the
+                   command must keep being retried (decisions 24 and 25,
+                   ``test_expire_register_priority``).
+PM-21   lcache     Two prefetches take the held MSHRs and their fills are
+                   held, and 14 command misses hold the command MSHRs. An
+                   EXPIRE miss must park and wait, both held fills must be
+                   installed without protection, and the freed MSHR must read
+                   the EXPIRE's block (case 6.12, ``test_held_fill_gives_up``).
+PM-22   top        Measurement build. Command misses hold the 14 command
+                   MSHRs, a group has more missing blocks than the two held
+                   MSHRs, and prefetches of the next deadline are in flight.
+                   Every EXPIRE of the group must complete before any held
+                   prefetch fill's time limit, and the group must end within
+                   one fill round trip after its last MSHR frees (case 6.12).
 ======= ========== ============================================================
 
 8 Limits of the models
@@ -688,12 +761,19 @@ The models leave out the points below.
 * The liveness check asks only that completion stays reachable from every
   state, so a retry loop that can always escape but need not is not found.
 * The pipeline model has no memory errors, fence clears, sweeps, HARVEST or
-  stash (a START takes any slot that is FREE in window order), no RESTART
-  merge and no prefetch. The walk is a read of the level in the cycle of the
-  decision, so stale walk lists, the prefetch of the next group and held
-  prefetch fills (R28, R29) are not modelled. It has one on-chip level with
-  a latency of one cycle, two pops rather than eight, and a gate of one
-  entry, so a second insert waits at entry while the first is in flight.
+  stash (a START takes any slot that is FREE in window order) and no
+  RESTART merge. Prefetches and held fills appear only in the priority
+  instance, where a prefetch may name any block at any time. A hold that
+  nothing joins may be dropped at any time while no EXPIRE waits, which
+  stands for its time limit of about three epochs. The walk lists blocks from one on-chip level with a latency of
+  one cycle, so its descent through several levels, its idle read cycles and
+  the list's size limit are left out. The model has two pops rather than
+  sixteen and a gate of one entry, so a second insert waits at entry while
+  the first is in flight.
+* The race of a command and a waiting EXPIRE for a freed MSHR needs a third
+  block (section 2) and is checked only by PM-20. An EXPIRE is never
+  retried for want of a waiting entry, because the models have as many
+  waiting entries as pops.
 * The pipeline model's window is never held by ``lcache_order_op_ready``
   (the event buffer room check is absent), so an operation waits for
   reissue only as long as the issue rules make it. Installs need the read

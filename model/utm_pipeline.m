@@ -1161,6 +1161,18 @@ ruleset block: block_t do
   end;
 end;
 
+-- A hold that nothing joins is dropped at its time limit. The limit is far
+-- longer than any wait checked here, so it never falls while an EXPIRE
+-- waits, and no EXPIRE's progress rests on it.
+ruleset index: mshr_t do
+  rule "held fill dropped at its time limit"
+    mshr[index].state = M_HELD & !expire_waiting()
+  ==>
+  begin
+    free_mshr(index);
+  end;
+end;
+
 -- ============================================================================
 -- Properties
 -- ============================================================================
