@@ -84,7 +84,7 @@ EXPIRE waiting entries           none          2                      2
 Writeback entries                1             1                      1
 Window entries                   3             2 commands, 2 EXPIREs  as pipeline
 Held window entry (fence clear)  1             0                      0
-Operations per run               4             2 commands             2 commands
+Operations per run               4             2 commands             1 command
 Pops outstanding                 1             2                      2
 Pop-gate entries                 none          1                      1
 Values of ``now``                none          2 (0 and 1)            2 (0 and 1)
@@ -125,7 +125,10 @@ that the EXPIRE of the other block needs, and operations of the EXPIRE's
 block merge into its waiting entry. A command that competes with a waiting
 EXPIRE for a freed MSHR needs a third block, because the block that freed
 it is resident afterwards. Three blocks take the model past the time limit,
-so that race is left to the leaf cache test PM-20.
+so that race is left to the leaf cache test PM-20. The priority instance has
+one command, because with two its progress pass runs far past the time
+limit (section 4). The prefetch or an EXPIRE of the other block then holds
+the MSHR, and the one command is the operation behind the waiting EXPIRE.
 
 The one memory error can fall on any fill or writeback. The second error is
 allowed only on the refill of a fenced block, which is the only read of a
@@ -391,8 +394,9 @@ Each case below was found with the decision named in it switched off. The
 constants ``RETRY_SHADOW``, ``ISSUE_OLDEST``, ``REISSUE_AFTER_YOUNGER``,
 ``CLEAR_AFTER_RESULTS``, ``CLEAR_FENCE_AT_ENTRY``, ``ERROR_NOTICE`` and
 ``WB_ERROR_CANCELS_FILL`` (message model), ``SHADOW``,
-``GATE_LAG``, ``EXPIRE_SENDS``, ``INSTALL_INTERLOCK`` and
-``INSTALL_PRIORITY`` (pipeline model) switch them, for example
+``GATE_LAG``, ``EXPIRE_SENDS``, ``INSTALL_INTERLOCK``,
+``INSTALL_PRIORITY``, ``EXPIRE_FIRST``, ``GIVE_UP`` and ``LIST_DROP``
+(pipeline model) switch them, for example
 ``make model-utm_pipeline MODEL_SET="SHADOW=0"``. Cases 6.2 and 6.3 were
 found by the earlier pipeline model, which issued by the first issue rule
 and had no pop loop, and are kept by decisions 3 and 4 in the present one.
@@ -610,6 +614,28 @@ block's minimum.
 Seen. The EXPIRE frees nothing, its minimum equals the one stored at the
 fill, and only its pop marker is sent, so block 0's entry stays not valid
 while the block holds a timer of 1 (O6 check at quiescence).
+
+6.12 EXPIRE held up by a prefetch of the next deadline
+------------------------------------------------------
+
+Found by the priority instance without decision 26 (``GIVE_UP`` off).
+
+Stimulus. Block 1 holds a timer of deadline 0 and block 0 one of deadline
+1, and neither is resident. The root decides deadline 0 and pops block 1.
+While its EXPIRE is in the tag stage, a prefetch of block 0 takes the only
+MSHR, and the prefetch's fill returns with nothing joined in the cycle in
+which the EXPIRE finds no MSHR free and waits. A START of block 1 then
+parks behind the EXPIRE.
+
+Expected. The held fill of block 0 gives its MSHR up and is installed, the
+EXPIRE of block 1 takes the MSHR, its timer expires and the group of
+deadline 0 ends.
+
+Seen. The fill of block 0 stays held and the EXPIRE waits with no way on
+(progress check). In the design only the hold's time limit, over 2,048
+cycles, ends the wait, and no later group can be decided meanwhile. With
+commands holding the other MSHRs, as in the design under load, prefetches
+of the next deadline then starve the current group.
 
 7 Test cases
 ============
