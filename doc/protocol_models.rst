@@ -14,10 +14,11 @@ run takes more than 300 s.
 
 ``utm_message.m`` describes the protocol as messages. Issued operations travel
 to the leaf cache in issue order, and results and fill notices travel back in
-one ordered channel. In ``make model`` the window issues only the oldest
-operation of each block (``ISSUE_OLDEST``), the rule in force before
-back-to-back issue. A run by hand checks the back-to-back rules W1 to W3 at
-message level (section 4). The leaf cache holds its
+one ordered channel. In ``make model`` it runs twice: with the window
+issuing only the oldest operation of each block (``ISSUE_OLDEST``), the rule
+in force before back-to-back issue, and as ``utm_message_b2b`` under the
+back-to-back rules W1 to W3 at message level, cut down to fit the time limit
+(section 4). The leaf cache holds its
 tags, fence bits, MSHRs, fill buffers and writeback entry, and the allocator
 keeps its free counts and stash from leaf results and fence notices. Memory
 answers every outstanding read and write in any order, with OKAY or with an
@@ -208,41 +209,77 @@ reached.
 =========
 
 The runs below were made with ``make model`` on 4 threads
-(``MODEL_THREADS``), while other jobs kept the machine loaded (a load average
-of about 28 on 8 cores). The liveness pass of rumur runs on one thread and
-takes most of the time. Rows with a switch changed were run with
-``MODEL_SET``, except the back-to-back run of the message model that passes,
-which was made with the same constants changed in a copy of the model.
+(``MODEL_THREADS``), and the rows marked by hand with the same translator
+and compiler options on 2 threads, while other jobs kept the machine loaded
+(a load average of about 20 on 8 cores). The liveness pass of rumur runs on
+one thread and takes most of the time. Rows with a switch changed were run
+with ``MODEL_SET`` or with the same constants changed in a copy of the
+model.
+
+====================================== ========== =========== ======== ============
+Model                                  States     Rules fired Time (s) Result
+====================================== ========== =========== ======== ============
+utm_message                            2,036,487  5,777,855   207      pass
+utm_message_b2b                        B2B_STATES B2B_RULES   B2B_TIME pass
+utm_pipeline                           410,928    1,350,638   168      pass
+utm_pipeline_priority                  103,453    304,375     33       pass
+utm_pipeline, ``LIST_DROP`` off        420,390    1,387,334   455      pass, by hand
+utm_pipeline_priority, ``GIVE_UP`` off 100,394    295,931     61       case 6.12
+utm_pipeline_priority, two commands    1,210,000  2,180,124   460      stopped
+utm_message_b2b, four operations       2,354,347  6,051,416   366      pass, by hand
+utm_message_b2b, prefetch              3,041,255  8,207,174   733      pass, by hand
+utm_message_b2b, four operations and   FULL_STATES FULL_RULES FULL_TIME FULL_RESULT
+prefetch
+====================================== ========== =========== ======== ============
+
+``utm_message_b2b`` is the message model under the back-to-back rules W1 to
+W3 and L2. It sets ``ISSUE_OLDEST`` off and ``RETRY_SHADOW`` and
+``REISSUE_AFTER_YOUNGER`` on, ``CHANNEL`` to 8, because the shadow markers
+overflow a channel of 6, and ``CLEAR_AFTER_RESULTS`` on (decision 23). Its
+progress pass at the full size of section 2 did not finish within the time
+limit, so ``make model`` runs it with three operations and no prefetch. That
+instance still reaches two operations of one block in the leaf cache with a
+third behind them, retries under the shadow, fills that fail, writebacks
+that fail, and a fence clear of a fenced block with a failing refill. It
+leaves out an MSHR opened by a prefetch between a RES_RETRY and the issue
+behind it (the second form of case 6.1), which the runs by hand with the
+prefetch cover. The window's form keeps at most one follower of a block in
+its issue buffer, because the leaf cache's retry record covers one
+handshake. The message model lets any number of operations of a block
+follow one in flight and shadows every one of them until the window has
+seen the RES_RETRY, so it checks a wider set of issue orders. That the
+record gives the same answers as the shadow for the one follower is argued
+from the window's rule and is not checked by the model.
+
+The priority instance with two commands passed its safety pass (1,210,000
+states in 271 s) and was stopped in its progress pass, with most of its
+constraints left. The run with ``LIST_DROP`` off passes every property, so
+a stale listing is harmless. Every cover statement was reached in each
+passing run.
+
+The runs below were made with the earlier versions of the models, before
+the walk listings and the waiting entries, and were not repeated for this
+release.
 
 ====================================== ========== =========== ======== =========
 Model                                  States     Rules fired Time (s) Result
 ====================================== ========== =========== ======== =========
-utm_message                            2,036,487  5,777,855   100      pass
-utm_pipeline                           383,905    1,213,962   87       pass
 utm_message, two memory errors         2,750,540  7,887,211   285      pass
 utm_pipeline, ``SHADOW`` = 0           120,517    360,750     8        case 6.9
 utm_pipeline, ``GATE_LAG`` = 1         198,195    562,483     15       case 6.10
 utm_pipeline, ``EXPIRE_SENDS`` off     172,428    509,248     17       case 6.11
 utm_pipeline, ``SHADOW`` = 2           119,951    361,000     13       case 6.9
 utm_pipeline, ``HIDE`` off             355,497    1,112,730   37       cover missed
-utm_message, back-to-back issue        11,862,306 33,260,925  642      pass
 utm_message, back-to-back, clear early 154,365    364,635     3        case 6.6
 ====================================== ========== =========== ======== =========
 
-The third row changes ``MEM_ERRORS`` to 2 and is run by hand, because it
-comes too close to the time limit. It was not run again for this release.
-The last two rows are run by hand too. They set ``ISSUE_OLDEST`` off and
-``RETRY_SHADOW`` and ``REISSUE_AFTER_YOUNGER`` on, which are the rules W1 to
-W3 and L2 at message level, and ``CHANNEL`` to 8, because the shadow markers
-overflow a channel of 6. The first of them also sets ``CLEAR_AFTER_RESULTS``
-(decision 23) and passes every property, progress included. The second
-leaves it off and finds case 6.6 again. With ``HIDE`` off the pipeline model
-misses only the cover statement of a hidden entry and breaks no safety
-property, so none depends on miss hiding. Its progress pass did not run,
-because rumur stops at the missed cover. It was not run again for this release.
-Cases 6.5 to 6.8 of section 6 were found by runs of the safety properties
-alone, each with one switch of the model changed. Every cover statement of
-the pipeline model was reached in its passing run.
+The first of them changes ``MEM_ERRORS`` to 2. The last sets the
+back-to-back constants with ``CLEAR_AFTER_RESULTS`` off and finds case 6.6
+again. With ``HIDE`` off the pipeline model misses only the cover statement
+of a hidden entry and breaks no safety property, so none depends on miss
+hiding. Its progress pass did not run, because rumur stops at the missed
+cover. Cases 6.5 to 6.8 of section 6 were found by runs of the safety
+properties alone, each with one switch of the model changed.
 
 5 Decisions
 ===========
@@ -775,9 +812,10 @@ The models leave out the points below.
   has no block minimum.
 * In the message model: HARVEST results beyond one slot, update messages,
   gate and pop markers, the event buffer room check (for EXPIRE, fence clear
-  and LOST events) and the RESTART merge of O9. ``make model`` runs it
-  under the oldest-operation rule, and the back-to-back rules are checked
-  at message level only by the run by hand of section 4, which takes 642 s.
+  and LOST events) and the RESTART merge of O9. Under the back-to-back
+  rules ``make model`` runs it with three operations and no prefetch, and
+  the larger instances of section 4 were run by hand. The window's limit of
+  one follower of a block in its issue buffer is not modelled (section 4).
 * Protection of prefetched lines. With one way, protection would forbid every
   install.
 * The message model has one memory error anywhere and one more on a fence
