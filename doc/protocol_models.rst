@@ -220,7 +220,7 @@ model.
 Model                                  States     Rules fired Time (s) Result
 ====================================== ========== =========== ======== ============
 utm_message                            2,036,487  5,777,855   207      pass
-utm_message_b2b                        B2B_STATES B2B_RULES   B2B_TIME pass
+utm_message_b2b                        366,124    887,297     30       pass
 utm_pipeline                           410,928    1,350,638   168      pass
 utm_pipeline_priority                  103,453    304,375     33       pass
 utm_pipeline, ``LIST_DROP`` off        420,390    1,387,334   455      pass, by hand
@@ -228,22 +228,21 @@ utm_pipeline_priority, ``GIVE_UP`` off 100,394    295,931     61       case 6.12
 utm_pipeline_priority, two commands    1,210,000  2,180,124   460      stopped
 utm_message_b2b, four operations       2,354,347  6,051,416   366      pass, by hand
 utm_message_b2b, prefetch              3,041,255  8,207,174   733      pass, by hand
-utm_message_b2b, four operations and   FULL_STATES FULL_RULES FULL_TIME FULL_RESULT
-prefetch
+utm_message_b2b, full size            11,862,306 33,260,925  1,601    pass, by hand
 ====================================== ========== =========== ======== ============
 
 ``utm_message_b2b`` is the message model under the back-to-back rules W1 to
 W3 and L2. It sets ``ISSUE_OLDEST`` off and ``RETRY_SHADOW`` and
 ``REISSUE_AFTER_YOUNGER`` on, ``CHANNEL`` to 8, because the shadow markers
-overflow a channel of 6, and ``CLEAR_AFTER_RESULTS`` on (decision 23). Its
-progress pass at the full size of section 2 did not finish within the time
-limit, so ``make model`` runs it with three operations and no prefetch. That
-instance still reaches two operations of one block in the leaf cache with a
-third behind them, retries under the shadow, fills that fail, writebacks
-that fail, and a fence clear of a fenced block with a failing refill. It
-leaves out an MSHR opened by a prefetch between a RES_RETRY and the issue
-behind it (the second form of case 6.1), which the runs by hand with the
-prefetch cover. The window's form keeps at most one follower of a block in
+overflow a channel of 6, and ``CLEAR_AFTER_RESULTS`` on (decision 23). At the
+full size of section 2 it passes, but its progress pass runs far past the
+time limit, so ``make model`` runs it with three operations and no
+prefetch. That instance keeps the memory error, the fence clear and the
+error on its refill of section 2, with three operations of two blocks in
+place of four. It leaves out an MSHR opened by a prefetch between a
+RES_RETRY and the issue behind it (the second form of case 6.1), which the
+runs by hand with the prefetch cover. The rows named four operations and
+prefetch keep one of the two cuts each. The window's form keeps at most one follower of a block in
 its issue buffer, because the leaf cache's retry record covers one
 handshake. The message model lets any number of operations of a block
 follow one in flight and shadows every one of them until the window has
