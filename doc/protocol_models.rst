@@ -228,7 +228,7 @@ utm_pipeline_priority, ``GIVE_UP`` off 100,394    295,931     61       case 6.12
 utm_pipeline_priority, two commands    1,210,000  2,180,124   460      stopped
 utm_message_b2b, four operations       2,354,347  6,051,416   366      pass, by hand
 utm_message_b2b, prefetch              3,041,255  8,207,174   733      pass, by hand
-utm_message_b2b, full size            11,862,306 33,260,925  1,601    pass, by hand
+utm_message_b2b, full size             11,862,306 33,260,925  1,601    pass, by hand
 ====================================== ========== =========== ======== ============
 
 ``utm_message_b2b`` is the message model under the back-to-back rules W1 to
