@@ -923,5 +923,152 @@ class StartSlotBoundTest(unittest.TestCase):
             model.response(1, fmt.Response(fmt.FULL, 52, 0).encode(), 120)
 
 
+    def test_ok_behind_a_long_restart(self):
+        model = make_model()
+        handles = self.fill(model, 16)
+        model.accept(1, Command(fmt.RESTART, 1, 50, handles[12], 50_000).encode(), 100)
+        model.accept(0, Command(fmt.START, 1, 51, 0, 100).encode(), 101)
+        with self.assertRaises(ModelError):
+            model.response(0, fmt.Response(fmt.OK, 51, fmt.handle_of(12, 2)).encode(), 120)
+
+    def test_ok_behind_a_restart_due_at_once(self):
+        model = make_model()
+        handles = self.fill(model, 16)
+        model.accept(1, Command(fmt.RESTART, 1, 50, handles[12], 0).encode(), 100)
+        model.accept(0, Command(fmt.START, 1, 51, 0, 100).encode(), 101)
+        model.response(0, fmt.Response(fmt.OK, 51, fmt.handle_of(12, 2)).encode(), 120)
+        self.assertFalse(model.errors)
+
+    def test_ok_before_the_flush_walk(self):
+        model = make_model()
+        handles = self.fill(model, 16)
+        model.accept(1, Command(fmt.RESTART, 0, 50, handles[0], 50_000).encode(), 100)
+        model.owner_write(0, fmt.OWN_CTRL, 0)
+        model.sweep_started(0x100, 104)
+        model.accept(0, Command(fmt.START, 1, 51, 0, 100).encode(), 105)
+        with self.assertRaises(ModelError):
+            model.response(0, fmt.Response(fmt.OK, 51, fmt.handle_of(1, 2)).encode(), 120)
+
+    def test_ok_once_the_flush_walk_may_run(self):
+        model = make_model()
+        handles = self.fill(model, 16)
+        model.accept(1, Command(fmt.RESTART, 0, 50, handles[0], 50_000).encode(), 100)
+        model.owner_write(0, fmt.OWN_CTRL, 0)
+        model.sweep_started(0x100, 104)
+        model.accept(0, Command(fmt.START, 1, 51, 0, 100).encode(), 105)
+        model.response(1, fmt.Response(fmt.OK, 50, handles[0]).encode(), 110)
+        model.response(0, fmt.Response(fmt.OK, 51, fmt.handle_of(1, 2)).encode(), 120)
+        self.assertFalse(model.errors)
+
+    def test_full_counting_on_a_refused_start(self):
+        model = make_model()
+        self.fill(model, 15)
+        model.owner_write(1, fmt.OWN_QUOTA, 4)
+        model.accept(0, Command(fmt.START, 1, 51, 0, 100).encode(), 90)
+        model.accept(1, Command(fmt.START, 1, 52, 0, 100).encode(), 100)
+        model.response(0, fmt.Response(fmt.FULL, 51, 0).encode(), 110)
+        self.assertFalse(model.errors)
+        with self.assertRaises(ModelError):
+            model.response(1, fmt.Response(fmt.QUOTA, 52, 0).encode(), 120)
+
+    def test_full_counting_on_a_start_answered_ok(self):
+        model = make_model()
+        self.fill(model, 15)
+        model.owner_write(1, fmt.OWN_QUOTA, 4)
+        model.accept(0, Command(fmt.START, 1, 51, 0, 100).encode(), 90)
+        model.accept(1, Command(fmt.START, 1, 52, 0, 100).encode(), 100)
+        model.response(0, fmt.Response(fmt.FULL, 51, 0).encode(), 110)
+        model.response(1, fmt.Response(fmt.OK, 52, fmt.handle_of(15, 1)).encode(), 120)
+        self.assertFalse(model.errors)
+        self.assertFalse(model.full_records)
+
+
+# ============================================================================
+# Joint QUOTA answers of one owner
+# ============================================================================
+
+class JointQuotaTest(unittest.TestCase):
+    """Owner 0 at quota 12 with a count of 11 and two STARTs in flight."""
+
+    def setup(self, count=11):
+        model = make_model()
+        handles = [start(model, slot, 90_000, 30) for slot in range(count)]
+        model.accept(0, Command(fmt.START, 0, 51, 0, 100).encode(), 100)
+        model.accept(1, Command(fmt.START, 0, 52, 0, 100).encode(), 101)
+        return model, handles
+
+    def test_ok_and_quota(self):
+        for first, second in ((0, 1), (1, 0)):
+            model, _ = self.setup()
+            answers = [(0, fmt.Response(fmt.OK, 51, fmt.handle_of(12, 1))),
+                       (1, fmt.Response(fmt.QUOTA, 52, 0))]
+            model.response(answers[first][0], answers[first][1].encode(), 110)
+            model.response(answers[second][0], answers[second][1].encode(), 111)
+            self.assertFalse(model.errors)
+            self.assertEqual(model.owners[0].count, 12)
+
+    def test_two_ok(self):
+        model, _ = self.setup()
+        model.response(0, fmt.Response(fmt.OK, 51, fmt.handle_of(12, 1)).encode(), 110)
+        with self.assertRaises(ModelError):
+            model.response(1, fmt.Response(fmt.OK, 52, fmt.handle_of(13, 1)).encode(), 111)
+
+    def test_two_quota(self):
+        model, _ = self.setup()
+        model.response(0, fmt.Response(fmt.QUOTA, 51, 0).encode(), 110)
+        with self.assertRaises(ModelError):
+            model.response(1, fmt.Response(fmt.QUOTA, 52, 0).encode(), 111)
+
+    def test_two_ok_one_below_quota(self):
+        model, _ = self.setup(count=10)
+        model.response(0, fmt.Response(fmt.OK, 51, fmt.handle_of(12, 1)).encode(), 110)
+        model.response(1, fmt.Response(fmt.OK, 52, fmt.handle_of(13, 1)).encode(), 111)
+        self.assertFalse(model.errors)
+
+    def test_quota_at_the_edge(self):
+        model, _ = self.setup(count=12)
+        with self.assertRaises(ModelError):
+            model.response(0, fmt.Response(fmt.OK, 51, fmt.handle_of(12, 1)).encode(), 110)
+        model, _ = self.setup(count=10)
+        with self.assertRaises(ModelError):
+            model.response(0, fmt.Response(fmt.QUOTA, 51, 0).encode(), 110)
+
+    def test_stop_in_flight_frees_one_unit(self):
+        model, handles = self.setup(count=12)
+        model.accept(2 % GEOMETRY.ports, Command(fmt.STOP, 0, 53, handles[0]).encode(), 102)
+        model.response(0, fmt.Response(fmt.OK, 51, fmt.handle_of(12, 1)).encode(), 110)
+        with self.assertRaises(ModelError):
+            model.response(1, fmt.Response(fmt.OK, 52, fmt.handle_of(13, 1)).encode(), 111)
+
+    def test_stop_in_flight_allows_ok_and_quota(self):
+        model, handles = self.setup(count=12)
+        model.accept(2 % GEOMETRY.ports, Command(fmt.STOP, 0, 53, handles[0]).encode(), 102)
+        model.response(1, fmt.Response(fmt.QUOTA, 52, 0).encode(), 105)
+        model.response(0, fmt.Response(fmt.OK, 51, fmt.handle_of(12, 1)).encode(), 110)
+        model.response(0, fmt.Response(fmt.OK, 53, handles[0]).encode(), 112)
+        self.assertFalse(model.errors)
+
+    def test_consumption_in_flight(self):
+        model, handles = self.setup()
+        state = model.owners[0]
+        state.shadow = state.count
+        model.owner_write(0, fmt.OWN_CONS_INDEX, 0)
+        model.response(0, fmt.Response(fmt.QUOTA, 51, 0).encode(), 110)
+        with self.assertRaises(ModelError):
+            model.response(1, fmt.Response(fmt.QUOTA, 52, 0).encode(), 111)
+
+    def test_full_returns_its_unit(self):
+        model = make_model()
+        for slot in range(15):
+            owner = 0 if slot < 11 else 1
+            model.accept(0, Command(fmt.START, owner, slot, 0, 90_000, slot).encode(), 30)
+            model.response(0, fmt.Response(fmt.OK, slot, fmt.handle_of(slot, 1)).encode(), 30)
+        model.accept(0, Command(fmt.START, 0, 51, 0, 100).encode(), 100)
+        model.accept(1, Command(fmt.START, 0, 52, 0, 100).encode(), 101)
+        model.response(0, fmt.Response(fmt.FULL, 51, 0).encode(), 110)
+        model.response(1, fmt.Response(fmt.OK, 52, fmt.handle_of(15, 1)).encode(), 111)
+        self.assertFalse(model.errors)
+
+
 if __name__ == "__main__":
     unittest.main()

@@ -327,6 +327,8 @@ class Bench:
         issued = self.cycle
         if offset == fmt.OWN_CONS_INDEX:
             state.shadow = state.count
+        if offset == fmt.OWN_QUOTA:
+            state.quota_shadow = state.quota
         accepted = self.model.owner_write(owner, offset, value)
         if expect is not None:
             self.check(accepted == expect,
@@ -339,6 +341,7 @@ class Bench:
                    f"owner {owner} register {offset:#04x} write {value:#x} answered {resp}, "
                    f"expected {'OKAY' if accepted else 'SLVERR'}")
         state.shadow = None
+        state.quota_shadow = None
         if accepted and offset in (fmt.OWN_RING_BASE_LO, fmt.OWN_RING_BASE_HI, fmt.OWN_RING_SIZE,
                                    fmt.OWN_PROD_ADDR_LO, fmt.OWN_PROD_ADDR_HI):
             self.memory.write(state.prod_addr, bytes(4))

@@ -24,6 +24,9 @@ FENCE_SLACK = 32
 # be accepted
 NOW_QUIET   = 512
 
+# most possible decision sets kept for the STARTs in flight of one owner
+JOINT_STATES = 4096
+
 # error log kinds
 ERR_LEAF_READ  = 1
 ERR_LEAF_WRITE = 2
@@ -74,6 +77,7 @@ class Owner:
     fail_disable_pending: bool = False
     wb_answered: int = 0     # index of the last answered writeback, error or not
     irq_hold: bool = False   # a flush may leave the event interrupt raised
+    quota_shadow: int = None  # quota before a QUOTA write still in flight
 
     @property
     def delivered(self):
@@ -144,6 +148,27 @@ class Pending:
     outcome: int = None
     timer: Timer = None
     maybe_bad_owner: bool = False
+    serial: int = 0
+    quota_min: int = 0        # quotas the START may be decided against
+    quota_max: int = 0
+
+
+@dataclass
+class QuotaTrack:
+    """Decisions that the STARTs in flight of one owner may have taken.
+
+    A state is a frozenset of (serial, mark) pairs, with mark P for a START
+    that passed the QUOTA check and holds its unit, R for one that passed and
+    returned its unit (FULL) and Q for one refused. A START missing from a
+    state has not been decided yet.
+    """
+
+    starts: dict = field(default_factory=dict)
+    states: set = field(default_factory=lambda: {frozenset()})
+    low: int = 0
+    high: int = 0
+    suspended: bool = False
+    answers: list = field(default_factory=list)
 
 
 @dataclass
@@ -225,6 +250,10 @@ class UtmModel:
         self.last_activity = 0
         self.linearize = False
         self.prod_bound = False
+        self.tracks = [QuotaTrack() for _ in range(self.geo.owners)]
+        self.serial = 0
+        self.full_mark = None
+        self.full_records = []
 
     # ------------------------------------------------------------------------
     # Reporting
@@ -309,6 +338,9 @@ class UtmModel:
             if quota > state.size:
                 return False
             state.quota = quota
+            for entry in self.tracks[owner].starts.values():
+                entry.quota_min = min(entry.quota_min, quota)
+                entry.quota_max = max(entry.quota_max, quota)
         elif offset == fmt.OWN_RING_BASE_LO:
             state.ring_base = (state.ring_base & ~MASK32) | (value & 0xFFFFFFF0)
         elif offset == fmt.OWN_RING_BASE_HI:
@@ -379,7 +411,9 @@ class UtmModel:
         """A command beat was accepted on a port."""
         cmd = fmt.Command.decode(beat)
         now_lo, now_hi = self.time.now_range(cycle)
-        entry = Pending(cmd=cmd, port=port, cycle=cycle, now_lo=now_lo, now_hi=now_hi)
+        self.serial += 1
+        entry = Pending(cmd=cmd, port=port, cycle=cycle, now_lo=now_lo, now_hi=now_hi,
+                        serial=self.serial)
         entry.ingress = self._ingress(port, cmd)
         if entry.ingress in (None, fmt.BAD_HANDLE, fmt.HORIZON):
             # the enable that a ring failure clears is seen at some cycle
@@ -391,6 +425,12 @@ class UtmModel:
         if entry.ingress is None and cmd.opcode == fmt.START:
             owner = self.owners[cmd.owner]
             entry.quota = owner.quota
+            entry.quota_min = entry.quota_max = owner.quota
+            if owner.quota_shadow is not None:
+                entry.quota_min = min(entry.quota_min, owner.quota_shadow)
+                entry.quota_max = max(entry.quota_max, owner.quota_shadow)
+            self._joint_close(cmd.owner)
+            self.tracks[cmd.owner].starts[entry.serial] = entry
             entry.quota_lo = entry.quota_hi = owner.count
             if owner.shadow is not None:
                 entry.quota_hi = max(entry.quota_hi, owner.shadow)
@@ -417,6 +457,9 @@ class UtmModel:
         self.pending[port].append(entry)
         if entry.ingress is None and cmd.opcode == fmt.START:
             self._sample_high()
+            self._note_full(cycle)
+        if entry.ingress is None and cmd.opcode == fmt.STOP:
+            self._joint_widen(cmd.owner)
         return entry
 
     def _ingress(self, port, cmd):
@@ -446,6 +489,7 @@ class UtmModel:
                         and item.cmd.owner == owner:
                     item.quota_lo = min(item.quota_lo, count)
                     item.quota_hi = max(item.quota_hi, count)
+        self._joint_close(owner)
 
     def pending_count(self):
         return sum(len(queue) for queue in self.pending)
@@ -490,14 +534,19 @@ class UtmModel:
             self.check(rsp.handle == expected_handle,
                        f"{where}: handle {rsp.handle:#010x}, expected {expected_handle:#010x}")
             if cmd.opcode == fmt.START:
+                self._joint_answer(entry, rsp.status, where)
                 self._quota_changed(cmd.owner)
+                self._recheck_full(entry)
             return rsp
         # an insert's deadline is fixed from now at some cycle between its
         # acceptance and its response (when it takes its pop-gate entry)
         if cmd.opcode in (fmt.START, fmt.RESTART):
             entry.now_hi = self.time.now_range(cycle)[1]
         if cmd.opcode == fmt.START:
+            self._joint_answer(entry, rsp.status, where)
             self._start_response(entry, rsp, cycle, where)
+            self._joint_settle(cmd.owner)
+            self._recheck_full(entry)
         else:
             self._leaf_response(entry, rsp, cycle, where)
         return rsp
@@ -518,13 +567,16 @@ class UtmModel:
                    f"{lo} at quota {entry.quota}")
         if status == fmt.FULL:
             self.check(rsp.handle == 0, f"{where}: FULL returned handle {rsp.handle:#x}")
-            taken = max([self.live_count() + self.pending_starts()]
-                        + [live + sum(1 for other in starts if other is not entry
-                                      and other.outcome in (None, fmt.OK))
-                           for live, starts in entry.samples])
-            possible = taken + self.geo.d * self.fenced_blocks(entry.cycle, cycle, surely=False)
+            record = {"entry": entry, "where": where,
+                      "samples": [(self.live_count(), tuple(self._starts_in_flight()))] + entry.samples,
+                      "fenced": self.geo.d * self.fenced_blocks(entry.cycle, cycle, surely=False)}
+            possible = self._full_possible(record)
             self.check(possible >= self.geo.slots,
                        f"{where}: FULL with at most {possible} of {self.geo.slots} slots used")
+            if possible >= self.geo.slots and any(other.outcome is None
+                                                  for _, starts in record["samples"]
+                                                  for other in starts):
+                self.full_records.append(record)
             self._quota_changed(cmd.owner)
             return
         if status != fmt.OK:
@@ -551,7 +603,7 @@ class UtmModel:
         if previous is not None and previous.state == "live":
             _, now_hi = self.time.now_range(cycle)
             due = serial_diff(previous.dl_lo, now_hi) <= 0
-            if due or previous.pending or previous.lost_due or self._flushing(previous.owner):
+            if due or previous.pending or previous.lost_due or self._flush_walking(previous.owner):
                 previous.must_end = True
             else:
                 self.fail(f"{where}: slot {slot:#x} handed out while it holds live timer "
@@ -589,6 +641,140 @@ class UtmModel:
                    if item.ingress is None and item.cmd.opcode == fmt.START)
 
     # ------------------------------------------------------------------------
+    # Joint QUOTA decisions of one owner
+    # ------------------------------------------------------------------------
+
+    # Every START of an owner is decided at one point of its interval against
+    # the owner's count, and a START that passes adds one unit to the count
+    # that every later decision sees, until it answers, or until it returns
+    # the unit when it answers FULL. The other changes of the count (STOPs in
+    # flight, consumption, events) are folded into the range [low, high] that
+    # the count outside the STARTs in flight took since the last step. The
+    # track keeps every set of decisions that some order allows, and each
+    # answer keeps only the sets in which that START decided as answered.
+
+    def _joint_base(self, owner_index):
+        owner = self.owners[owner_index]
+        count = owner.count
+        stops = self._pending_of(owner_index, (fmt.STOP,))
+        high = count if owner.shadow is None else max(count, owner.shadow)
+        return count - stops, high
+
+    def _joint_widen(self, owner_index):
+        track = self.tracks[owner_index]
+        low, high = self._joint_base(owner_index)
+        track.low = min(track.low, low)
+        track.high = max(track.high, high)
+
+    def _joint_settle(self, owner_index):
+        track = self.tracks[owner_index]
+        track.low, track.high = self._joint_base(owner_index)
+
+    def _joint_suspend(self, owner_index):
+        track = self.tracks[owner_index]
+        if not track.suspended:
+            self.stats["joint_suspended"] = self.stats.get("joint_suspended", 0) + 1
+        track.suspended = True
+        track.states = None
+
+    def _joint_close(self, owner_index):
+        """Let the STARTs in flight decide in any order since the last step."""
+        track = self.tracks[owner_index]
+        self._joint_widen(owner_index)
+        # a failed ring returns its units at no point that the bench sees
+        if self.owners[owner_index].failed_at is not None:
+            self._joint_suspend(owner_index)
+        if track.starts and not track.suspended:
+            returnable = {serial for serial, entry in track.starts.items()
+                          if self.full_mark is not None and self.full_mark >= entry.cycle}
+            seen = set(track.states)
+            frontier = list(seen)
+            while frontier and len(seen) <= JOINT_STATES:
+                state = frontier.pop()
+                marks = dict(state)
+                held = sum(1 for mark in marks.values() if mark == "P")
+                for serial, entry in track.starts.items():
+                    mark = marks.get(serial)
+                    options = []
+                    if mark is None:
+                        if track.low + held < entry.quota_max:
+                            options.append(state | {(serial, "P")})
+                        if track.high + held >= entry.quota_min:
+                            options.append(state | {(serial, "Q")})
+                    elif mark == "P" and serial in returnable:
+                        options.append((state - {(serial, "P")}) | {(serial, "R")})
+                    for option in options:
+                        if option not in seen:
+                            seen.add(option)
+                            frontier.append(option)
+            if len(seen) > JOINT_STATES:
+                self._joint_suspend(owner_index)
+            else:
+                track.states = seen
+        self._joint_settle(owner_index)
+
+    def _joint_answer(self, entry, status, where):
+        owner_index = entry.cmd.owner
+        track = self.tracks[owner_index]
+        if entry.serial not in track.starts:
+            return
+        self._joint_close(owner_index)
+        name = fmt.STATUS_NAMES.get(status, str(status))
+        track.answers.append(f"{where} {name}")
+        if not track.suspended:
+            wanted = {fmt.OK: ("P",), fmt.FULL: ("P", "R"), fmt.QUOTA: ("Q",)}.get(status, (None,))
+            kept = set()
+            for state in track.states:
+                if dict(state).get(entry.serial) in wanted:
+                    kept.add(frozenset(item for item in state if item[0] != entry.serial))
+            if kept:
+                track.states = kept
+            else:
+                self.fail(f"{where}: {name} cannot follow the other answers to STARTs of owner "
+                          f"{owner_index} in flight with it (count {track.low}..{track.high} "
+                          f"outside them, quota {entry.quota_min}..{entry.quota_max}): "
+                          + "; ".join(track.answers[-8:]))
+                self._joint_suspend(owner_index)
+        del track.starts[entry.serial]
+        if not track.starts:
+            track.states = {frozenset()}
+            track.suspended = False
+            track.answers = []
+
+    # ------------------------------------------------------------------------
+    # FULL answers against the STARTs they counted on
+    # ------------------------------------------------------------------------
+
+    def _note_full(self, cycle):
+        """Mark the cycle if every slot may be taken at it."""
+        taken = self.live_count() + self.pending_starts()
+        fenced = self.geo.d * self.fenced_blocks(cycle, cycle, surely=False)
+        if taken + fenced >= self.geo.slots:
+            self.full_mark = cycle
+
+    def _full_possible(self, record):
+        entry = record["entry"]
+        taken = max(live + sum(1 for other in starts if other is not entry
+                               and other.outcome in (None, fmt.OK))
+                    for live, starts in record["samples"])
+        return taken + record["fenced"]
+
+    def _recheck_full(self, answered):
+        """A FULL that counted on a START now answered otherwise than OK may
+        have had a slot free at every point."""
+        for record in list(self.full_records):
+            samples = record["samples"]
+            if not any(other is answered for _, starts in samples for other in starts):
+                continue
+            possible = self._full_possible(record)
+            if possible < self.geo.slots:
+                self.fail(f"{record['where']}: FULL with at most {possible} of {self.geo.slots} "
+                          f"slots used, once the STARTs it overlapped answered")
+                self.full_records.remove(record)
+            elif all(other.outcome is not None for _, starts in samples for other in starts):
+                self.full_records.remove(record)
+
+    # ------------------------------------------------------------------------
     # Slot bounds of STARTs in flight
     # ------------------------------------------------------------------------
 
@@ -610,15 +796,22 @@ class UtmModel:
     def _freeable(self, cycle):
         """Live timers that could have ended by this cycle."""
         handles = {timer.handle for timer in self.due_timers(cycle)}
+        _, now_hi = self.time.now_range(cycle)
         for queue in self.pending:
             for item in queue:
                 timer = item.timer
                 if item.ingress is not None or timer is None or timer.key is None:
                     continue
-                # a RESTART can bring the deadline forward and expire the timer
-                if timer.owner == item.cmd.owner or timer.group:
+                if timer.group:
                     handles.add(timer.handle)
-        flushed = {index for index in range(self.geo.owners) if self._flushing(index)}
+                elif timer.owner != item.cmd.owner:
+                    continue
+                elif item.cmd.opcode == fmt.STOP:
+                    handles.add(timer.handle)
+                elif serial_diff((item.now_lo + item.cmd.duration) & MASK32, now_hi) <= 0:
+                    # a RESTART ends its timer only by expiry at its new deadline
+                    handles.add(timer.handle)
+        flushed = {index for index in range(self.geo.owners) if self._flush_walking(index)}
         if flushed:
             handles.update(timer.handle for timer in self.live.values() if timer.owner in flushed)
         return len(handles)
@@ -691,7 +884,7 @@ class UtmModel:
                 due = serial_diff(timer.dl_lo, fence_hi) <= 0
         if status == fmt.STALE:
             cleared = timer.frozen and self._cleared(timer.slot // self.geo.d, cycle)
-            cleared = cleared or (self._flushing(timer.owner) and not timer.frozen)
+            cleared = cleared or (self._flush_walking(timer.owner, entry) and not timer.frozen)
             self.check(due or cleared or timer.created_cycle > entry.cycle,
                        f"{where}: STALE for live timer {timer.handle:#010x} due at "
                        f"{timer.dl_lo}, now at most {now_hi}")
@@ -836,6 +1029,7 @@ class UtmModel:
         self._remove(timer)
         self.frozen.pop(timer.handle, None)
         self.owners[timer.owner].live -= 1
+        self._joint_widen(timer.owner)
         if how == "stopped":
             self._quota_changed(timer.owner)
 
@@ -1158,6 +1352,7 @@ class UtmModel:
                 self._freeze(timer, fence)
             elif cause == "writeback":
                 timer.lost_due = True
+        self._note_full(cycle)
         return fence
 
     def block_read(self, block, cycle):
@@ -1370,8 +1565,22 @@ class UtmModel:
         return (sweep is not None and sweep["flush"] and sweep["owner"] == owner_index
                 and not self.sweep_idle_seen)
 
+    def _flush_walking(self, owner_index, command=None):
+        """The walk of a flush of the owner may have freed timers by now, or
+        before the command took effect. It starts only once the commands of
+        the owner in flight at the write have answered."""
+        if not self._flushing(owner_index):
+            return False
+        waiting = self.sweep["waiting"]
+        return (all(entry is not command for entry in waiting)
+                and all(entry.outcome is not None for entry in waiting))
+
     def sweep_started(self, value, cycle):
-        self.sweep = {"owner": value & 0x3F, "flush": bool((value >> 8) & 1), "start": cycle}
+        owner = value & 0x3F
+        waiting = [item for queue in self.pending for item in queue
+                   if item.ingress is None and item.cmd.owner == owner]
+        self.sweep = {"owner": owner, "flush": bool((value >> 8) & 1), "start": cycle,
+                      "waiting": waiting}
         self.sweep_idle_seen = False
 
     def sweep_idle(self, cycle):
