@@ -253,12 +253,18 @@ FULL                            when at one point between the START's
                                 acceptance and its response the live timers,
                                 the other STARTs in flight that are still
                                 unanswered or answered OK, and every slot of a
-                                block fenced in that interval fill the heap
+                                block fenced in that interval fill the heap,
+                                and still once each of those STARTs answers
 START answered OK               when at one point of that interval a slot
                                 outside the blocks fenced throughout could be
-                                free, taking a timer that is due, or named by
-                                a STOP or RESTART in flight, as possibly ended
-                                and a START in flight as not yet placed
+                                free, taking as possibly ended a timer that is
+                                due, one named by a STOP of its owner in
+                                flight, one named by a RESTART of its owner
+                                in flight whose new deadline can be due, and
+                                a timer of an owner under flush once the
+                                owner's commands in flight at the SWEEP_CTRL
+                                write have answered, and a START in flight as
+                                not yet placed
 command of an owner whose ring  BAD_OWNER or its normal outcome, until a read
 failed                          of OWNER_CTRL shows the enable clear
 writeback in flight at a ring   counted as delivered or discarded, with
@@ -284,6 +290,21 @@ NOW write                       refused while ENABLE is set, a command
                                 no timer and no response or event for 512
                                 cycles; either in between
 =============================== ===============================================
+
+The QUOTA decisions of one owner are judged together. Every START of the
+owner that passes ingress is decided at one point of its interval, and a
+START that passes the QUOTA check adds one unit to the count that every
+later decision sees, until its answer, or until it gives the unit back when
+it answers FULL. The model keeps, for each owner, every set of decisions of
+its STARTs in flight that some order allows, with the count outside those
+STARTs bounded by the range it took since the last step (lowered by the
+owner's STOPs in flight and raised by a CONS_INDEX write in flight). Each
+answer keeps only the sets in which its START decided as answered, so two
+OK answers that only one free unit allows, or two QUOTA answers that need
+each other's unit, fail even though each alone is legal. The set is rebuilt
+from empty once no START of the owner is in flight, and an owner whose ring
+failed, or whose sets exceed 4,096, is judged alone until then (the count of
+such periods is printed as ``joint_suspended`` in the model statistics).
 
 3.3 Commands on one handle from several ports
 ---------------------------------------------

@@ -939,6 +939,14 @@ class StartSlotBoundTest(unittest.TestCase):
         model.response(0, fmt.Response(fmt.OK, 51, fmt.handle_of(12, 2)).encode(), 120)
         self.assertFalse(model.errors)
 
+    def test_slot_of_a_timer_under_a_long_restart(self):
+        model = make_model()
+        handles = self.fill(model, 15)
+        model.accept(1, Command(fmt.RESTART, 1, 50, handles[12], 50_000).encode(), 100)
+        model.accept(0, Command(fmt.START, 1, 51, 0, 100).encode(), 101)
+        with self.assertRaises(ModelError):
+            model.response(0, fmt.Response(fmt.OK, 51, fmt.handle_of(12, 2)).encode(), 120)
+
     def test_ok_before_the_flush_walk(self):
         model = make_model()
         handles = self.fill(model, 16)

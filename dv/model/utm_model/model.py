@@ -603,7 +603,10 @@ class UtmModel:
         if previous is not None and previous.state == "live":
             _, now_hi = self.time.now_range(cycle)
             due = serial_diff(previous.dl_lo, now_hi) <= 0
-            if due or previous.pending or previous.lost_due or self._flush_walking(previous.owner):
+            ending = any(item.timer is previous and item.ingress is None
+                         and self._command_may_end(item, now_hi)
+                         for queue in self.pending for item in queue)
+            if due or ending or previous.group or previous.lost_due or self._flush_walking(previous.owner):
                 previous.must_end = True
             else:
                 self.fail(f"{where}: slot {slot:#x} handed out while it holds live timer "
@@ -721,6 +724,8 @@ class UtmModel:
         self._joint_close(owner_index)
         name = fmt.STATUS_NAMES.get(status, str(status))
         track.answers.append(f"{where} {name}")
+        if len(track.starts) > 1:
+            self.stats["joint_answers"] = self.stats.get("joint_answers", 0) + 1
         if not track.suspended:
             wanted = {fmt.OK: ("P",), fmt.FULL: ("P", "R"), fmt.QUOTA: ("Q",)}.get(status, (None,))
             kept = set()
@@ -802,19 +807,24 @@ class UtmModel:
                 timer = item.timer
                 if item.ingress is not None or timer is None or timer.key is None:
                     continue
-                if timer.group:
-                    handles.add(timer.handle)
-                elif timer.owner != item.cmd.owner:
-                    continue
-                elif item.cmd.opcode == fmt.STOP:
-                    handles.add(timer.handle)
-                elif serial_diff((item.now_lo + item.cmd.duration) & MASK32, now_hi) <= 0:
-                    # a RESTART ends its timer only by expiry at its new deadline
+                if self._command_may_end(item, now_hi):
                     handles.add(timer.handle)
         flushed = {index for index in range(self.geo.owners) if self._flush_walking(index)}
         if flushed:
             handles.update(timer.handle for timer in self.live.values() if timer.owner in flushed)
         return len(handles)
+
+    def _command_may_end(self, item, now_hi):
+        """A STOP or RESTART in flight may have ended its timer by now."""
+        timer = item.timer
+        if timer.group:
+            return True
+        if timer.owner != item.cmd.owner:
+            return False
+        if item.cmd.opcode == fmt.STOP:
+            return True
+        # a RESTART ends its timer only by expiry at its new deadline
+        return serial_diff((item.now_lo + item.cmd.duration) & MASK32, now_hi) <= 0
 
     def _sample_low(self, cycle, answered):
         """Fold the present fewest taken slots into the STARTs in flight and
