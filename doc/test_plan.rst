@@ -85,6 +85,9 @@ reset in mid-traffic, access in     ResetInTraffic         top-measure-races    
 the first cycle after reset
 100% occupancy with quota           FullOccupancy          top-d4l2              passing
 exhausted, FULL
+STARTs of one owner on every port   QuotaRace              top-d4l2              not run
+at once near its quota, STOPs in
+flight
 default geometry bring-up           Smoke                  top-default,          passing
                                                            top-d64l3
 timers before, at and after the     TickWrap               top-measure-directed, passing

@@ -656,6 +656,49 @@ class FullOccupancy(UtmTest):
 
 
 @pyuvm.test()
+class QuotaRace(UtmTest):
+    """STARTs of one owner on every port at once, a few units below its quota."""
+
+    rounds = 40
+    quota = 8
+
+    async def body(self, bench):
+        await bench.bring_up(prescale=8, owners=[0], quota=self.quota, ring_log2=4)
+        ports = bench.geo.ports
+        outcomes = {}
+        for _ in range(self.rounds):
+            for handle in bench.live_handles(0):
+                bench.send(0, fmt.STOP, 0, handle)
+            await bench.drain()
+
+            # count a few units below the quota, then race
+            free = bench.random.randrange(0, 3)
+            for index in range(self.quota - free):
+                await bench.expect(0, fmt.START, fmt.OK, 0, 0, LONG, index)
+            stops = bench.live_handles(0)[:bench.random.randrange(0, 2)]
+            before = dict(bench.model.status_seen)
+            for port in range(ports):
+                bench.send(port, fmt.START, 0, 0, LONG, 0x100 + port)
+            for handle in stops:
+                bench.send(bench.random.randrange(ports), fmt.STOP, 0, handle)
+            await bench.drain()
+
+            passed = bench.model.status_seen.get((fmt.START, fmt.OK), 0) \
+                - before.get((fmt.START, fmt.OK), 0)
+            bench.check(passed <= free + len(stops),
+                        f"{passed} STARTs answered OK with {free} units free and "
+                        f"{len(stops)} STOPs in flight")
+            key = (free, len(stops), passed)
+            outcomes[key] = outcomes.get(key, 0) + 1
+        bench.log.info("quota race (free, stops, OK): %s", outcomes)
+        bench.log.info("model: %s", bench.model.stats)
+        for handle in bench.live_handles(0):
+            bench.send(0, fmt.STOP, 0, handle)
+        await bench.drain()
+        await bench.quiesce()
+
+
+@pyuvm.test()
 class RingToQuota(UtmTest):
     """A ring filled to its quota, index wrap modulo twice the size."""
 
