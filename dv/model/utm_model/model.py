@@ -78,6 +78,7 @@ class Owner:
     wb_answered: int = 0     # index of the last answered writeback, error or not
     irq_hold: bool = False   # a flush may leave the event interrupt raised
     quota_shadow: int = None  # quota before a QUOTA write still in flight
+    released: int = 0        # units released by the CONS_INDEX write in flight
 
     @property
     def delivered(self):
@@ -367,6 +368,7 @@ class UtmModel:
 
     def _consume(self, owner, value):
         state = self.owners[owner]
+        state.released = 0
         modulus = state.modulus
         if value >= modulus:
             return False
@@ -375,6 +377,7 @@ class UtmModel:
         if ahead > available:
             return False
         state.consumed += ahead
+        state.released = ahead
         self._quota_changed(owner)
         return True
 
@@ -660,7 +663,8 @@ class UtmModel:
         owner = self.owners[owner_index]
         count = owner.count
         stops = self._pending_of(owner_index, (fmt.STOP,))
-        high = count if owner.shadow is None else max(count, owner.shadow)
+        # the release of a CONS_INDEX write in flight may not have taken effect
+        high = count if owner.shadow is None else count + owner.released
         return count - stops, high
 
     def _joint_widen(self, owner_index):
