@@ -85,7 +85,7 @@ reset in mid-traffic, access in     ResetInTraffic         top-measure-races    
 the first cycle after reset
 100% occupancy with quota           FullOccupancy          top-d4l2              passing
 exhausted, FULL
-STARTs of one owner on every port   QuotaRace              top-d4l2              not run
+STARTs of one owner on every port   QuotaRace              top-d4l2              passing
 at once near its quota, STOPs in
 flight
 default geometry bring-up           Smoke                  top-default,          passing
@@ -305,9 +305,11 @@ owner's STOPs in flight and raised by a CONS_INDEX write in flight). Each
 answer keeps only the sets in which its START decided as answered, so two
 OK answers that only one free unit allows, or two QUOTA answers that need
 each other's unit, fail even though each alone is legal. The set is rebuilt
-from empty once no START of the owner is in flight, and an owner whose ring
-failed, or whose sets exceed 4,096, is judged alone until then (the count of
-such periods is printed as ``joint_suspended`` in the model statistics).
+from empty once no START of the owner is in flight. An owner whose ring
+failed, or that has more than 32,768 possible sets, is judged one answer at a
+time until then, and the count of such periods is printed as
+``joint_suspended`` in the model statistics (none in QuotaRace, which keeps
+eight STARTs and a STOP of one owner in flight at once).
 
 3.3 Commands on one handle from several ports
 ---------------------------------------------

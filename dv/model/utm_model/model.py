@@ -25,7 +25,7 @@ FENCE_SLACK = 32
 NOW_QUIET   = 512
 
 # most possible decision sets kept for the STARTs in flight of one owner
-JOINT_STATES = 4096
+JOINT_STATES = 32768
 
 # error log kinds
 ERR_LEAF_READ  = 1
