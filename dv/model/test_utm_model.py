@@ -1065,6 +1065,24 @@ class JointQuotaTest(unittest.TestCase):
         with self.assertRaises(ModelError):
             model.response(1, fmt.Response(fmt.QUOTA, 52, 0).encode(), 111)
 
+    def test_release_of_a_consumption_in_flight(self):
+        model = make_model()
+        model.owner_write(0, fmt.OWN_QUOTA, 11)
+        for slot in range(2):
+            handle = start(model, slot, 40, 30)
+            deliver(model, Event(handle, 40, 40, fmt.EXPIRED, 0, slot), 60 + slot * 8)
+        for slot in range(2, 10):
+            start(model, slot, 90_000, 80)
+        state = model.owners[0]
+        self.assertEqual(state.count, 10)
+        state.shadow = state.count
+        self.assertTrue(model.owner_write(0, fmt.OWN_CONS_INDEX, 2))
+        model.accept(0, Command(fmt.START, 0, 51, 0, 100).encode(), 100)
+        model.accept(1, Command(fmt.START, 0, 52, 0, 100).encode(), 101)
+        model.response(0, fmt.Response(fmt.OK, 51, fmt.handle_of(12, 1)).encode(), 110)
+        model.response(1, fmt.Response(fmt.QUOTA, 52, 0).encode(), 111)
+        self.assertFalse(model.errors)
+
     def test_full_returns_its_unit(self):
         model = make_model()
         for slot in range(15):
