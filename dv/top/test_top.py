@@ -657,7 +657,8 @@ class FullOccupancy(UtmTest):
 
 @pyuvm.test()
 class QuotaRace(UtmTest):
-    """STARTs of one owner on every port at once, a few units below its quota."""
+    """STARTs of one owner on every port at once a few units below its quota,
+    with STOPs and a CONS_INDEX write in flight."""
 
     rounds = 40
     quota = 8
@@ -665,32 +666,44 @@ class QuotaRace(UtmTest):
     async def body(self, bench):
         await bench.bring_up(prescale=8, owners=[0], quota=self.quota, ring_log2=4)
         ports = bench.geo.ports
+        state = bench.model.owners[0]
         outcomes = {}
         for _ in range(self.rounds):
             for handle in bench.live_handles(0):
                 bench.send(0, fmt.STOP, 0, handle)
             await bench.drain()
+            while state.unconsumed:
+                await bench.cycles(64)
+                await bench.consume(0)
 
-            # count a few units below the quota, then race
+            # count a few units below the quota, some of them in events
             free = bench.random.randrange(0, 3)
+            fired = bench.random.randrange(0, 3)
             for index in range(self.quota - free):
-                await bench.expect(0, fmt.START, fmt.OK, 0, 0, LONG, index)
+                duration = 1 if index < fired else LONG
+                await bench.expect(0, fmt.START, fmt.OK, 0, 0, duration, index)
+            while len(state.completed) < state.issued or state.issued < fired \
+                    or state.wb_acked < state.issued:
+                await bench.cycles(32)
+
+            # race
             stops = bench.live_handles(0)[:bench.random.randrange(0, 2)]
             before = dict(bench.model.status_seen)
             for port in range(ports):
                 bench.send(port, fmt.START, 0, 0, LONG, 0x100 + port)
             for handle in stops:
                 bench.send(bench.random.randrange(ports), fmt.STOP, 0, handle)
+            consumed = await bench.consume(0) if fired else 0
             await bench.drain()
 
             passed = bench.model.status_seen.get((fmt.START, fmt.OK), 0) \
                 - before.get((fmt.START, fmt.OK), 0)
-            bench.check(passed <= free + len(stops),
-                        f"{passed} STARTs answered OK with {free} units free and "
-                        f"{len(stops)} STOPs in flight")
-            key = (free, len(stops), passed)
+            bench.check(passed <= free + len(stops) + consumed,
+                        f"{passed} STARTs answered OK with {free} units free, "
+                        f"{len(stops)} STOPs and {consumed} units of consumption in flight")
+            key = (free, len(stops), consumed, passed)
             outcomes[key] = outcomes.get(key, 0) + 1
-        bench.log.info("quota race (free, stops, OK): %s", outcomes)
+        bench.log.info("quota race (free, stops, consumed, OK): %s", outcomes)
         bench.log.info("model: %s", bench.model.stats)
         for handle in bench.live_handles(0):
             bench.send(0, fmt.STOP, 0, handle)
