@@ -86,8 +86,8 @@ the first cycle after reset
 100% occupancy with quota           FullOccupancy          top-d4l2              passing
 exhausted, FULL
 STARTs of one owner on every port   QuotaRace              top-d4l2              passing
-at once near its quota, STOPs in
-flight
+at once near its quota, with STOPs
+and a CONS_INDEX write in flight
 default geometry bring-up           Smoke                  top-default,          passing
                                                            top-d64l3
 timers before, at and after the     TickWrap               top-measure-directed, passing
