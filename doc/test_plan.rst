@@ -297,8 +297,8 @@ NOW write                       refused while ENABLE is set, a command
 The QUOTA decisions of one owner are judged together. Every START of the
 owner that passes ingress is decided at one point of its interval, and a
 START that passes the QUOTA check adds one unit to the count that every
-later decision sees, until its answer, or until it gives the unit back when
-it answers FULL. The model keeps, for each owner, every set of decisions of
+later decision sees, unless it gives the unit back by answering FULL. The
+model keeps, for each owner, every set of decisions of
 its STARTs in flight that some order allows, with the count outside those
 STARTs bounded by the range it took since the last step (lowered by the
 owner's STOPs in flight and raised by a CONS_INDEX write in flight). Each
@@ -309,7 +309,9 @@ from empty once no START of the owner is in flight. An owner whose ring
 failed, or that has more than 32,768 possible sets, is judged one answer at a
 time until then, and the count of such periods is printed as
 ``joint_suspended`` in the model statistics (none in QuotaRace, which keeps
-eight STARTs and a STOP of one owner in flight at once).
+eight STARTs and a STOP of one owner in flight at once). A FULL answer is
+judged again each time one of the STARTs that it counted on as holding a
+slot answers otherwise than OK.
 
 3.3 Commands on one handle from several ports
 ---------------------------------------------
