@@ -85,6 +85,9 @@ reset in mid-traffic, access in     ResetInTraffic         top-measure-races    
 the first cycle after reset
 100% occupancy with quota           FullOccupancy          top-d4l2              passing
 exhausted, FULL
+STARTs of one owner on every port   QuotaRace              top-d4l2              passing
+at once near its quota, with STOPs
+and a CONS_INDEX write in flight
 default geometry bring-up           Smoke                  top-default,          passing
                                                            top-d64l3
 timers before, at and after the     TickWrap               top-measure-directed, passing
@@ -253,12 +256,18 @@ FULL                            when at one point between the START's
                                 acceptance and its response the live timers,
                                 the other STARTs in flight that are still
                                 unanswered or answered OK, and every slot of a
-                                block fenced in that interval fill the heap
+                                block fenced in that interval fill the heap,
+                                and still once each of those STARTs answers
 START answered OK               when at one point of that interval a slot
                                 outside the blocks fenced throughout could be
-                                free, taking a timer that is due, or named by
-                                a STOP or RESTART in flight, as possibly ended
-                                and a START in flight as not yet placed
+                                free, taking as possibly ended a timer that is
+                                due, one named by a STOP of its owner in
+                                flight, one named by a RESTART of its owner
+                                in flight whose new deadline can be due, and
+                                a timer of an owner under flush once the
+                                owner's commands in flight at the SWEEP_CTRL
+                                write have answered, and a START in flight as
+                                not yet placed
 command of an owner whose ring  BAD_OWNER or its normal outcome, until a read
 failed                          of OWNER_CTRL shows the enable clear
 writeback in flight at a ring   counted as delivered or discarded, with
@@ -284,6 +293,25 @@ NOW write                       refused while ENABLE is set, a command
                                 no timer and no response or event for 512
                                 cycles; either in between
 =============================== ===============================================
+
+The QUOTA decisions of one owner are judged together. Every START of the
+owner that passes ingress is decided at one point of its interval, and a
+START that passes the QUOTA check adds one unit to the count that every
+later decision sees, unless it gives the unit back by answering FULL. The
+model keeps, for each owner, every set of decisions of
+its STARTs in flight that some order allows, with the count outside those
+STARTs bounded by the range it took since the last step (lowered by the
+owner's STOPs in flight and raised by a CONS_INDEX write in flight). Each
+answer keeps only the sets in which its START decided as answered, so two
+OK answers that only one free unit allows, or two QUOTA answers that need
+each other's unit, fail even though each alone is legal. The set is rebuilt
+from empty once no START of the owner is in flight. An owner whose ring
+failed, or that has more than 32,768 possible sets, is judged one answer at a
+time until then, and the count of such periods is printed as
+``joint_suspended`` in the model statistics (none in QuotaRace, which keeps
+eight STARTs and a STOP of one owner in flight at once). A FULL answer is
+judged again each time one of the STARTs that it counted on as holding a
+slot answers otherwise than OK.
 
 3.3 Commands on one handle from several ports
 ---------------------------------------------
