@@ -215,7 +215,7 @@ clock miss or minor.
      - The block emitter is busy only until its item leaves the pipeline,
        also when that item is answered RES_PARKED or RES_RETRY, so a parked
        EXPIRE never holds back the next one.
-     - test-top-measure-perf (RandomHandles at half load: overlapped pops with most EXPIREs missing), test-top-measure-prefetch
+     - test-top-measure-timeliness (Timeliness at half load: overlapped pops with most EXPIREs missing), test-top-measure-prefetch
    * - R23
      - All 64 pop-gate entries are held by parked inserts. A START of duration
        0 accepted at now = T - 2 waits at ingress for a gate entry, the root
@@ -277,8 +277,8 @@ clock miss or minor.
        in its MSHR until its EXPIRE joins it.
      - test-root_* (test_outstanding_limit, test_hidden_root_block,
        test_groups_serialized, test_prefetch_next_group), root assertions
-       a_raise_room and a_group_serial, make test-top-measure-perf at seeds
-       1 to 3 with the pop, miss and prefetch counts
+       a_raise_room and a_group_serial, make test-top-measure-timeliness at
+       seeds 1 to 3 with the group, miss and lateness figures
    * - E3
      - The window row of the plan read as if HARVEST had no entry of its
        own, so STARTs that wait on an empty stash could take every entry and
@@ -399,8 +399,8 @@ clock miss or minor.
        4 cycles inside the 384-cycle tick rather than 24.
      - target miss (budget)
      - None in the plan. The budget row should give the measured step, and
-       test-top-measure-perf decides (E2).
-     - make test-top-measure-perf at seeds 1 to 3 (E2)
+       test-top-measure-timeliness decides (E2).
+     - make test-top-measure-timeliness at seeds 1 to 3 (E2)
    * - R32
      - As R25, with a HARVEST of the block between the clear and the START.
        All three enter the window in the cycles between the fill error and

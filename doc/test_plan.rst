@@ -335,8 +335,11 @@ blocks as the cache holds, 192 on these builds.
 4 Performance
 =============
 
-The measurements run at the measurement build in ``test-top-measure-perf``,
-with memory at 200-cycle reads and write responses and 16 reads in flight.
+The measurements run at the measurement build, with memory at 200-cycle
+reads and write responses and 16 reads in flight. The throughput figures run
+in ``test-top-measure-perf``. The timeliness figure needs at least 4,000
+events and runs in ``test-top-measure-timeliness``, which is left out of
+``make test`` and is run by hand at each seed (``make measure-top SEED=N``).
 Each figure is printed as a ``PERF`` line, also kept in ``perf.txt``, followed
 by the conditions that it was measured under. A missed target is reported as
 MISSED and does not fail the test. The model checks every response and event
@@ -375,7 +378,10 @@ victim leaves without a write. STOPs and RESTARTs go to timers of three held
 blocks, those where the latest STARTs landed first, so that the fourth way
 takes the fills. A card that finds no target there for 16 cycles goes to a
 timer of any held block, the fourth included, and after 32 cycles to any
-live timer.
+live timer. Either step is taken only while the plan below is short of
+misses. Otherwise the card is put back under the deck and the next card is
+dealt, so the shares of the mix stay exact and no unplanned miss is added
+once the window has all the misses it needs.
 
 Some RESTARTs are aimed at any live timer instead, and these cold RESTARTs
 are planned over the rest of the window. The reads still to come are
@@ -410,13 +416,16 @@ start latency at 10% and 95% fill   StartLatency   Time held. 128 STARTs on port
 burst of 4,096 deadlines on a tick  FillAndBurst   Every slot filled with one deadline while time is
                                                    held, then PRESCALE 1. The drain runs from the
                                                    cycle the deadline is due to the last event write.
-expiry timeliness at half load      RandomHandles  After the throughput window, at PRESCALE 384, one
-                                                   command per 32 cycles, STARTs and RESTARTs of 1 to
-                                                   8 ticks, no target due within 2 ticks. Events whose
-                                                   deadline falls in the window of 1,500 commands.
-                                                   Lateness runs from the cycle in which now reaches
-                                                   the deadline to the address handshake of the
-                                                   event write.
+expiry timeliness at half load      Timeliness     PRESCALE 384, one command per 32 cycles, STARTs
+                                                   and RESTARTs of 1 to 8 ticks, no target due within
+                                                   2 ticks, every ring consumed each 2,048 cycles.
+                                                   Rounds of 100 warm-up and 1,600 measured commands,
+                                                   each started from 1,536 long timers, until 4,000
+                                                   events have a deadline inside a measured window
+                                                   (at most 9,600 commands, the test fails with
+                                                   fewer events). Lateness runs from the cycle in
+                                                   which now reaches the deadline to the address
+                                                   handshake of the event write.
 throughput beside an owner flush    FlushCost      About 1,000 timers, a quarter of them of the
                                                    flushed owner and 12 of each of 62 others. The
                                                    random-handle traffic of the other owners, 150
@@ -619,6 +628,19 @@ memory ready and a ring write error                          top-default-expiry,
                                                              top-d64l3-expiry,
                                                              top-p1o1-expiry,
                                                              top-pnr-expiry
+16 missing blocks due on one tick   HeavyTick                top-measure-group          @HEAVY@
+under full command load, every
+event within 2 ticks
+24 missing blocks due on one tick,  WideTick                 top-measure-group          @WIDE@
+every event within 2 ticks
+group of 10 misses under            GroupBeyondHeldMshrs     top-measure-group-races    @MSHR@
+saturating command misses, blocks
+of T + 1 prefetched meanwhile (E8)
+RESTART of duration 0 into a block  RestartAfterPop          top-measure-group-races    @RESTART@
+whose EXPIRE of T has just run,
+group still outstanding (E9)
+owner flush and fill SLVERR of one  GroupFlushFence          top-measure-group-races    @FLUSH@
+block during a group of 8 blocks
 =================================== ======================== ========================== =========
 
 BurstMisses restarts a first timer in each of 16 blocks to one deadline and a
@@ -686,7 +708,60 @@ channel, 40 cycles of jitter, 300 extra cycles on 30% of event write
 responses, and one SLVERR on the event writes of the last owner. The failed
 owner is flushed at the end.
 
-5.3 Results
+5.3 Groups of one deadline
+--------------------------
+
+When the root decides a deadline T, every block that shows T is popped as a
+group, and no later deadline is decided until the group has ended. The
+group tests stage blocks of T with time held, as in section 5.1: 1,024 long
+timers are started over the 64 owners, one timer in each chosen block is
+restarted to T, and the chosen blocks are pushed out of the four-line cache.
+The test fails if a chosen block is still held. Time is then released at
+PRESCALE 384. Besides the model's checks of every event, each test below
+counts the events of T, and the first three require every event of T to be
+written within 2 ticks (768 cycles) of the cycle in which ``now`` reaches T.
+The reads of the chosen blocks on the memory port show which EXPIREs found
+their block on chip. The traffic of HeavyTick and GroupBeyondHeldMshrs is
+the random-handle mix of section 4.1 at the full rate of every port, four
+commands deep, with long durations and no target in a chosen block.
+
+The tests and what each checks beyond the model are listed below.
+
+======================== ===================================================
+Test                     Stimulus and check
+======================== ===================================================
+HeavyTick                16 blocks of T under full command load. Every event
+                         of T within 2 ticks.
+WideTick                 24 blocks of T, more than the 16 EXPIREs that can be
+                         outstanding, no commands. Every event of T within 2
+                         ticks.
+GroupBeyondHeldMshrs     10 blocks of T and 4 of T + 1 under full command
+                         load, whose misses hold the MSHRs that commands may
+                         take. Every event of T and of T + 1 within 2 ticks
+                         of its deadline. More than two blocks of T must be
+                         read after T, and a block of T + 1 must be read
+                         before the last event of T, or the case was not
+                         reached.
+RestartAfterPop          A held block with a timer of T, three blocks of T
+                         whose fills are answered 1,000 cycles late, and a
+                         timer of T + 1. When the held block's event is
+                         written, a RESTART of duration 0 goes to another
+                         timer of that block. It must be answered while a
+                         slow block of T is still waiting, and its timer
+                         must fire exactly once with deadline T, ahead of
+                         T + 1 by the model's order check.
+GroupFlushFence          8 blocks of T with two timers each, of owners 0 and
+                         1, at PRESCALE 64. Owner 1 is disabled before T and
+                         flushed at T, and the next read of the highest
+                         block of the group, the last that a walk lists
+                         before T, answers SLVERR. Owner 0's timers outside
+                         the fenced block fire, owner 1's fire or are
+                         flushed, the fenced block's timers stay live until
+                         its clear and owner 0's then end LOST, and a timer
+                         of T + 3 fires.
+======================== ===================================================
+
+5.4 Results
 -----------
 
 The figures of the last run at seed 1 are listed below.

@@ -8,6 +8,7 @@ from dataclasses import dataclass
 
 from cocotb.triggers import ClockCycles, RisingEdge
 
+from bench import LEAF_BASE
 from utm_model import formats as fmt
 
 
@@ -144,6 +145,32 @@ async def start_many(bench, count, owner=0, duration=100_000, ports=None, tag=No
     await bench.drain()
 
 
+async def fill_to(bench, total, duration):
+    """START timers until total are live, the same number for every owner."""
+    owners = bench.geo.owners
+    need = []
+    for owner in range(owners):
+        share = total // owners + (1 if owner < total % owners else 0)
+        need.append(max(share - bench.model.owners[owner].live, 0))
+    order = deque()
+    while any(need):
+        for owner in range(owners):
+            if need[owner]:
+                order.append(owner)
+                need[owner] -= 1
+
+    ports = list(range(bench.geo.ports))
+    while order:
+        for port in ports:
+            if order and bench.streams.queued(port) < 4:
+                bench.send(port, fmt.START, order.popleft(), 0, duration,
+                           bench.random.getrandbits(12))
+        await ClockCycles(bench.dut.clk, 1)
+    await bench.drain(limit=400_000)
+    bench.check(bench.model.live_count() == total,
+                f"fill reached {bench.model.live_count()} live timers, wanted {total}")
+
+
 # ----------------------------------------------------------------------------
 # Measured traffic
 # ----------------------------------------------------------------------------
@@ -254,18 +281,24 @@ class LiveTraffic:
         self.waited = 0
         self.reaimed = 0
         self.replaced = 0
+        self.deferred = 0
         self.window = None
+        self.stopped = False
+        self.avoid = set()
         bench.response_listeners.append(self._answered)
 
     # ------------------------------------------------------------------------
     # Cards and targets
     # ------------------------------------------------------------------------
 
+    def _shuffle(self):
+        restart, start, stop = self.shares
+        self.deck = [fmt.RESTART] * restart + [fmt.START] * start + [fmt.STOP] * stop
+        self.random.shuffle(self.deck)
+
     def _deal(self):
         if not self.deck:
-            restart, start, stop = self.shares
-            self.deck = [fmt.RESTART] * restart + [fmt.START] * start + [fmt.STOP] * stop
-            self.random.shuffle(self.deck)
+            self._shuffle()
         opcode = self.deck.pop()
         hot = self.random.random() < self.hot_shares.get(opcode, 0.0)
         return opcode, hot
@@ -275,7 +308,22 @@ class LiveTraffic:
         self.reaimed += 1
         return card[0], False
 
+    def _defer(self, card):
+        """Put a held card back at the bottom of the deck, so that the
+        shares stay exact and the cards above it go first."""
+        if not self.deck:
+            self._shuffle()
+        self.deck.insert(0, card[0])
+        self.deferred += 1
+        return None
+
+    def stop(self):
+        """End an open-ended run at the next cycle."""
+        self.stopped = True
+
     def _eligible(self, timer, port):
+        if self.avoid and timer.slot // self.bench.geo.d in self.avoid:
+            return False
         state = self.flight.get(timer.handle)
         if state is not None and (state[2] or state[0] != port):
             return False
@@ -358,7 +406,7 @@ class LiveTraffic:
         ports = list(range(bench.geo.ports))
         budget = 0.0
         window = self.window
-        while window.end_cycle is None:
+        while window.end_cycle is None and not self.stopped:
             await edge
             if window.start_cycle is not None and not bench.streams.queued():
                 if int(bench.dut.s_cmd_tready.value):
@@ -381,9 +429,240 @@ class LiveTraffic:
                 self.waited += 1
                 if self.card[1] and self.waited >= self.HOLD_LIMIT:
                     self.card = self._reaim(self.card)
+                    if self.card is None:
+                        self.waited = 0
                 elif self.waited >= self.STALL_LIMIT:
                     self.card = (fmt.START, False)
                     self.replaced += 1
         await bench.drain()
         bench.response_listeners.remove(self._answered)
         return self.window
+
+
+# ----------------------------------------------------------------------------
+# Hit-rate steering
+# ----------------------------------------------------------------------------
+
+class ResidentHotBlocks(HotBlocks):
+    """Blocks held in the cache, those of the latest STARTs first. A block
+    counts as held from its read on the memory port until its writeback,
+    and only the latest CACHE_BLOCKS reads are kept, because a clean victim
+    leaves without a write."""
+
+    def __init__(self, bench, count):
+        super().__init__(bench, count)
+        self.resident = []
+        self.reads = 0
+        memory = bench.memory
+        self.chained = (memory.on_read, memory.on_write)
+        memory.on_read = self._read
+        memory.on_write = self._write
+
+    def close(self):
+        self.bench.memory.on_read, self.bench.memory.on_write = self.chained
+
+    def _block(self, address):
+        geo = self.bench.geo
+        offset = address - LEAF_BASE
+        if 0 <= offset < geo.leaf_bytes:
+            return offset // geo.block_bytes
+        return None
+
+    def _read(self, burst):
+        self.chained[0](burst)
+        block = self._block(burst.addr)
+        if block is None:
+            return
+        self.reads += 1
+        if block in self.resident:
+            self.resident.remove(block)
+        self.resident.insert(0, block)
+        del self.resident[self.bench.geo.cache_blocks:]
+
+    def _write(self, burst):
+        self.chained[1](burst)
+        block = self._block(burst.addr)
+        if block in self.resident:
+            self.resident.remove(block)
+
+    def _timers(self, blocks):
+        model = self.bench.model
+        d = self.bench.geo.d
+        for block in blocks:
+            for slot in range(block * d, block * d + d):
+                timer = model.timers.get(model.slot_handle.get(slot))
+                if timer is not None and timer.state == "live":
+                    yield timer
+
+    def groups(self):
+        """Held blocks of the latest STARTs, then the other held blocks, one
+        fewer in all than the cache holds. The way left over takes the
+        fills, so that a miss need not evict a block that traffic is aimed
+        at."""
+        latest = [block for block in self.blocks if block in self.resident]
+        others = [block for block in self.resident if block not in latest]
+        aimed = (latest + others)[:self.bench.geo.cache_blocks - 1]
+        return [list(self._timers([block for block in latest if block in aimed])),
+                list(self._timers([block for block in others if block in aimed]))]
+
+    def timers(self):
+        for group in self.groups():
+            yield from group
+
+    def held_timers(self):
+        return list(self._timers(self.resident))
+
+
+# mark of a hot card sent to any held block
+WIDE = "wide"
+
+
+class SteeredTraffic(LiveTraffic):
+    """The 40/30/30 traffic with its STOPs and RESTARTs aimed at blocks that
+    the cache holds, and some RESTARTs aimed at any live timer, so that the
+    window runs at the hit rate that the target names whatever the seed.
+
+    The cold RESTARTs are planned over the rest of the window. The reads
+    still to come are forecast as one for each cold card in flight, and
+    for every other command in flight or still to be offered, the reads per
+    command of the other commands answered so far, whose misses include the
+    held blocks that cold fills evict. Whatever the forecast leaves short of
+    the miss share is spread over the RESTARTs still to be dealt. A hot card
+    that finds no target for HOLD_LIMIT cycles goes to any block that the
+    bench takes as held, the way left for fills included, and after twice
+    that to any live timer. Either step is taken only while the forecast is
+    short of the miss share. Otherwise the card is put back under the deck,
+    because a card sent cold then would push the window past its share with
+    no planned RESTART left to give up."""
+
+    HOLD_LIMIT = 16
+
+    def __init__(self, bench, durations, miss_share):
+        self.resident = ResidentHotBlocks(bench, bench.geo.cache_blocks)
+        super().__init__(bench, durations, hot=self.resident, hot_shares=(1.0, 1.0))
+        self.miss_share = miss_share
+        self.offered = 0
+        self.base = None
+        self.cold = 0
+        self.cold_reaimed = 0
+        self.widened = 0
+        self.cold_flight = set()
+        self.cold_answered = 0
+        self.hot_answered = 0
+
+    def _cold_share(self):
+        """Chance that the next RESTART is aimed at any live timer."""
+        window = self.window
+        if self.base is None:
+            if window is None or window.start_cycle is None:
+                return 0.0
+            self.base = (self.resident.reads, self.offered)
+            self.cold_answered = self.hot_answered = 0
+        reads = self.resident.reads - self.base[0]
+        offered = self.offered - self.base[1]
+        # half the share until enough answers are in
+        rate = self.miss_share / 2
+        if self.hot_answered >= 64:
+            rate = max(0.0, reads - self.cold_answered) / self.hot_answered
+        remaining = max(window.commands - offered, 1)
+        hot_flight = len(self.sent) - len(self.cold_flight)
+        forecast = reads + len(self.cold_flight) + rate * (hot_flight + remaining)
+        short = self.miss_share * (offered + remaining) - forecast
+        restarts = remaining * self.shares[0] / sum(self.shares)
+        return min(max(short / max(restarts, 1.0), 0.0), 1.0)
+
+    def _deal(self):
+        opcode, hot = super()._deal()
+        if opcode == fmt.RESTART and self.random.random() < self._cold_share():
+            self.cold += 1
+            return opcode, False
+        return opcode, hot
+
+    def _reaim(self, card):
+        opcode, hot = card
+        if hot == WIDE and self.waited < 2 * self.HOLD_LIMIT:
+            return card
+        if self._cold_share() <= 0.0:
+            return self._defer(card)
+        if hot != WIDE:
+            self.widened += 1
+            self.reaimed += 1
+            return opcode, WIDE
+        self.cold_reaimed += 1
+        return opcode, False
+
+    def _target(self, hot, port):
+        if not hot:
+            return super()._target(hot, port)
+        groups = self.resident.groups() if hot != WIDE else [self.resident.held_timers()]
+        for group in groups:
+            timers = [timer for timer in group if self._eligible(timer, port)]
+            if timers:
+                return self.random.choice(timers)
+        return None
+
+    def _send(self, port, card):
+        sent = super()._send(port, card)
+        self.offered += int(sent)
+        if sent and card[0] != fmt.START and not card[1]:
+            self.cold_flight.add((port, self.bench.cookie))
+        return sent
+
+    def _answered(self, port, cmd, rsp, accepted, cycle):
+        key = (port, cmd.cookie)
+        if key in self.sent and self.base is not None:
+            if key in self.cold_flight:
+                self.cold_answered += 1
+            else:
+                self.hot_answered += 1
+        self.cold_flight.discard(key)
+        super()._answered(port, cmd, rsp, accepted, cycle)
+
+
+# ----------------------------------------------------------------------------
+# Memory port records
+# ----------------------------------------------------------------------------
+
+class ReadLog:
+    """Start and data cycles of every leaf block read on the memory port."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.reads = {}
+        memory = bench.memory
+        self.chained = (memory.on_read, memory.on_rresp)
+        memory.on_read = self._read
+        memory.on_rresp = self._rresp
+
+    def close(self):
+        self.bench.memory.on_read, self.bench.memory.on_rresp = self.chained
+
+    def _block(self, burst):
+        geo = self.bench.geo
+        offset = burst.addr - LEAF_BASE
+        return offset // geo.block_bytes if 0 <= offset < geo.leaf_bytes else None
+
+    def _read(self, burst):
+        self.chained[0](burst)
+        block = self._block(burst)
+        if block is not None:
+            self.reads.setdefault(block, []).append([burst.cycle, None])
+
+    def _rresp(self, burst, cycle):
+        self.chained[1](burst, cycle)
+        block = self._block(burst)
+        for read in reversed(self.reads.get(block, [])):
+            if read[0] == burst.cycle and read[1] is None:
+                read[1] = cycle
+                break
+
+    def started(self, block, first, last):
+        """Whether a read of block started inside [first, last]."""
+        return any(first <= read[0] <= last for read in self.reads.get(block, []))
+
+    def latest_before(self, block, cycle):
+        found = None
+        for read in self.reads.get(block, []):
+            if read[0] < cycle:
+                found = read
+        return found

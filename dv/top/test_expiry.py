@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer as SimTimer
 
 from bench import OKAY, RING_REGION, RING_SPAN, SLVERR
 from env import UtmTest
-from stimulus import LiveTraffic, Mix, Traffic, start_many
+from stimulus import LiveTraffic, Mix, ReadLog, Traffic, fill_to, start_many
 from utm_model import formats as fmt
 
 LONG = 1_000_000
@@ -1011,3 +1011,314 @@ class RandomShortTimers(UtmTest):
         report(bench, f"RandomShortTimers: {stats['events']} events, {stats.get('lost', 0)} "
                       f"LOST, largest lateness {stats['late_max']} cycles, ring of owner "
                       f"{failing} failed {failed}, {bench.memory.counts['reads']} block reads")
+
+
+# ----------------------------------------------------------------------------
+# Groups of one deadline
+# ----------------------------------------------------------------------------
+
+# longest time from a deadline to each of its events in the group tests
+GROUP_BOUND = 2 * TICK
+
+
+def record_events(bench):
+    """EXPIRED events as (event, cycle), in the order they are written."""
+    events = []
+
+    def seen(owner, event, cycle):
+        if event.status == fmt.EXPIRED:
+            events.append((event, cycle))
+
+    bench.event_listeners.append(seen)
+    return events
+
+
+def reads_between(log, blocks, first, last):
+    """Blocks of blocks with a read started inside [first, last]."""
+    return sorted(block for block in blocks if log.started(block, first, last))
+
+
+def group_figures(bench, events, deadline):
+    """Due cycle of deadline, and the cycle and lateness of its events."""
+    due = bench.time.cycle_reaching(deadline)
+    cycles = [cycle for event, cycle in events if event.deadline == deadline]
+    bench.check(cycles, f"no event of deadline {deadline:#x}")
+    return due, cycles, [cycle - due for cycle in cycles]
+
+
+def check_group(bench, name, deadline, events, count):
+    due, cycles, late = group_figures(bench, events, deadline)
+    bench.check(len(cycles) == count, f"{name}: {len(cycles)} events of deadline {deadline:#x}, "
+                                      f"{count} timers set to it")
+    bench.check(max(late) <= GROUP_BOUND,
+                f"{name}: last event of the group written {max(late)} cycles after its "
+                f"deadline, bound {GROUP_BOUND} (2 ticks)")
+    return due, late
+
+
+async def loaded(bench, avoid):
+    """Random-handle traffic at the full rate of every port, on blocks
+    other than avoid, until it is stopped."""
+    traffic = LiveTraffic(bench, (LONG, LONG + 1000), depth=4)
+    traffic.avoid = set(avoid)
+    task = cocotb.start_soon(traffic.run(warmup=1, measured=1 << 30))
+    return traffic, task
+
+
+async def unload(bench, traffic, task):
+    traffic.stop()
+    await task
+    await bench.drain()
+
+
+async def group_setup(bench, count, later=()):
+    """count blocks with one timer due at T and, for each offset in later,
+    one more block with a timer due at T + offset, all pushed out of the
+    cache with time held. Returns the blocks, timers and T."""
+    geo = bench.geo
+    await fill_to(bench, 1024, LONG)
+    blocks = by_block(bench)
+    chosen = pick_blocks(bench, blocks, count + len(later), 1)
+    bench.check(len(chosen) == count + len(later), f"only {len(chosen)} blocks hold a timer")
+    bench.random.shuffle(chosen)
+    group, others = chosen[:count], chosen[count:]
+    now = await hold(bench)
+    deadline = (now + 8) & fmt.MASK32
+    timers, next_timers = [], []
+    touched = {}
+    for index, block in enumerate(group):
+        timers.append(blocks[block][0])
+        await set_deadline(bench, blocks[block][0], deadline, index % geo.ports)
+        touched[block] = bench.cycle
+    for index, (block, offset) in enumerate(zip(others, later)):
+        next_timers.append(blocks[block][0])
+        await set_deadline(bench, blocks[block][0], (deadline + offset) & fmt.MASK32,
+                           index % geo.ports)
+        touched[block] = bench.cycle
+    resident = await push_out(bench, chosen, fillers_for(bench, blocks, chosen), touched)
+    bench.check(not resident, f"blocks {sorted(resident)} still held in the cache")
+    return group, others, timers, next_timers, deadline
+
+
+class GroupTest(UtmTest):
+    watchdog_cycles = 1_500_000
+
+    async def setup(self, bench):
+        await bench.bring_up(prescale=0, quota=64, ring_log2=6)
+
+
+@pyuvm.test()
+class HeavyTick(GroupTest):
+    """Sixteen blocks due on one tick, none held in the cache, with every
+    port kept full of random-handle commands on other blocks."""
+
+    blocks = 16
+    load = True
+
+    async def body(self, bench):
+        await self.setup(bench)
+        group, _, timers, _, deadline = await group_setup(bench, self.blocks)
+        events = record_events(bench)
+        log = ReadLog(bench)
+        if self.load:
+            traffic, task = await loaded(bench, group)
+        mark = bench.cycle
+        await bench.set_prescale(TICK)
+        await wait_ended(bench, timers, 40 * TICK, "timers of the group")
+        if self.load:
+            commands = traffic.answered
+            await unload(bench, traffic, task)
+        due, late = check_group(bench, type(self).__name__, deadline, events, self.blocks)
+        early = reads_between(log, group, mark, due - 1)
+        missed = reads_between(log, group, due, due + max(late))
+        log.close()
+        load = (f"{commands} commands answered meanwhile at full rate" if self.load
+                else "no commands")
+        report(bench, f"{type(self).__name__}: {self.blocks} blocks due at cycle {due}, "
+                      f"{len(missed)} read after the deadline and {len(early)} before it, first "
+                      f"event {min(late)} and last {max(late)} cycles after the deadline "
+                      f"(bound {GROUP_BOUND}), {load}")
+        await bench.quiesce(limit=600_000)
+
+
+@pyuvm.test()
+class WideTick(HeavyTick):
+    """Twenty-four blocks due on one tick, none held in the cache: more
+    blocks than EXPIREs can be outstanding."""
+
+    blocks = 24
+    load = False
+
+
+@pyuvm.test()
+class GroupBeyondHeldMshrs(GroupTest):
+    """Ten missing blocks due at T and four at T + 1 under saturating
+    command misses. The group's misses outnumber the two MSHRs that
+    commands cannot take, and the blocks of T + 1 are prefetched while
+    the group waits (E8)."""
+
+    async def body(self, bench):
+        await self.setup(bench)
+        group, others, timers, next_timers, deadline = await group_setup(
+            bench, 10, later=(1, 1, 1, 1))
+        events = record_events(bench)
+        log = ReadLog(bench)
+        traffic, task = await loaded(bench, group + others)
+        mark = bench.cycle
+        await bench.set_prescale(TICK)
+        await wait_ended(bench, timers + next_timers, 40 * TICK, "timers of T and T + 1")
+        commands = traffic.answered
+        fills = bench.memory.counts["reads"]
+        await unload(bench, traffic, task)
+        due, late = check_group(bench, "group of T", deadline, events, len(timers))
+        _, late_next = check_group(bench, "group of T + 1", (deadline + 1) & fmt.MASK32, events,
+                                   len(next_timers))
+        last = due + max(late)
+        missed = reads_between(log, group, due, last)
+        early = reads_between(log, others, mark, last)
+        log.close()
+        report(bench, f"GroupBeyondHeldMshrs: {len(group)} blocks due at cycle {due}, "
+                      f"{len(missed)} read after the deadline, last event {max(late)} cycles "
+                      f"after it; {len(early)} of {len(others)} blocks of T + 1 read before the "
+                      f"last event of T, whose own last event came {max(late_next)} cycles after "
+                      f"T + 1; {commands} commands and {fills} block reads meanwhile")
+        bench.check(len(missed) > 2, f"only {len(missed)} blocks of the group missed, no more "
+                                     f"than the held MSHRs")
+        bench.check(early, "no block of T + 1 was read while the group of T was outstanding")
+        await bench.quiesce(limit=600_000)
+
+
+@pyuvm.test()
+class RestartAfterPop(GroupTest):
+    """A RESTART of duration 0 into a block whose EXPIRE of T has just run,
+    while EXPIREs of T wait on slow fills of three other blocks (E9). The
+    restarted timer fires once, at T, before a timer of T + 1."""
+
+    async def body(self, bench):
+        await bench.bring_up(prescale=0, owners=[0, 1, 2, 3], quota=128, ring_log2=7)
+        geo = bench.geo
+        blocks = await spread(bench, [0, 1, 2, 3], 8 + 2 * geo.cache_blocks, 2,
+                              min(geo.slots - geo.d, 600))
+        chosen = pick_blocks(bench, blocks, 5, 2)
+        bench.check(len(chosen) == 5, f"only {len(chosen)} blocks hold two timers")
+        home, slow, after = chosen[0], chosen[1:4], chosen[4]
+        first, second = blocks[home][:2]
+        now = await hold(bench)
+        deadline = (now + 6) & fmt.MASK32
+        await set_deadline(bench, first, deadline)
+        touched = {}
+        for index, block in enumerate(slow):
+            await set_deadline(bench, blocks[block][0], deadline, 1 + index)
+            touched[block] = bench.cycle
+        await set_deadline(bench, blocks[after][0], (deadline + 1) & fmt.MASK32)
+        touched[after] = bench.cycle
+        await push_out(bench, slow + [after], fillers_for(bench, blocks, chosen), touched)
+
+        # the home block last, so that it is held when T falls due
+        await bench.expect(0, fmt.RESTART, fmt.OK, second.owner, second.handle, LONG)
+        for block in slow:
+            arm_reads(bench, block, OKAY, delay=1000, count=4)
+        events = record_events(bench)
+        await bench.set_prescale(TICK)
+        start = bench.cycle
+        while first.state == "live":
+            bench.check(bench.cycle - start < 20 * TICK, "the home block's timer never fired")
+            await RisingEdge(bench.dut.clk)
+        fired = bench.cycle
+        rsp = await bench.expect(0, fmt.RESTART, fmt.OK, second.owner, second.handle, 0)
+        answered = bench.cycle
+        waiting = [blocks[block][0] for block in slow if blocks[block][0].state == "live"]
+        timers = [first, second, blocks[after][0]] + [blocks[block][0] for block in slow]
+        await wait_ended(bench, timers, 40 * TICK, "timers of T and T + 1")
+        restarted = [event for event, _ in events if event.handle == rsp.handle]
+        report(bench, f"RestartAfterPop: block {home} fired at cycle {fired}, RESTART of "
+                      f"duration 0 answered at {answered} with {len(waiting)} slow blocks of T "
+                      f"still waiting, restarted timer fired at {second.end_cycle} with deadline "
+                      f"{[hex(event.deadline) for event in restarted]} (T {deadline:#x})")
+        bench.check(waiting, "every slow block of T had fired before the RESTART was answered")
+        bench.check(second.state == "fired" and len(restarted) == 1
+                    and restarted[0].deadline == deadline,
+                    f"restarted timer {second.state} with {len(restarted)} events")
+        await bench.quiesce(limit=600_000)
+
+
+@pyuvm.test()
+class GroupFlushFence(GroupTest):
+    """Eight missing blocks due on one tick. At the tick one owner is
+    flushed, and the fill of one block of the group answers SLVERR."""
+
+    async def body(self, bench):
+        await errors_on(bench, owners=[0, 1], quota=256, ring_log2=8, prescale=0)
+        geo = bench.geo
+        blocks = await spread(bench, [0, 1], 10 + 2 * geo.cache_blocks, 3,
+                              min(geo.slots - geo.d, 480))
+        group = pick_blocks(bench, blocks, 8, 3)
+        bench.check(len(group) == 8, f"only {len(group)} blocks hold three timers")
+        mixed = [block for block in group if {timer.owner for timer in blocks[block][:2]} == {0, 1}]
+        bench.check(mixed, "no block of the group holds timers of both owners")
+
+        # the highest block is the last one that the walk lists before T
+        fenced = max(group)
+        shared = next((block for block in mixed if block != fenced), mixed[0])
+        after = next(block for block in blocks if block not in group)
+        now = await hold(bench)
+        deadline = (now + 10) & fmt.MASK32
+        touched = {}
+        for index, block in enumerate(group):
+            for timer in blocks[block][:2]:
+                await set_deadline(bench, timer, deadline, index % geo.ports)
+            touched[block] = bench.cycle
+        late_timer = blocks[after][0]
+        await set_deadline(bench, late_timer, (deadline + 3) & fmt.MASK32)
+        touched[after] = bench.cycle
+        resident = await push_out(bench, group + [after],
+                                  fillers_for(bench, blocks, group + [after]), touched)
+        bench.check(not resident, f"blocks {sorted(resident)} still held in the cache")
+        await bench.owner_write(1, fmt.OWN_CTRL, 0xFF00, expect=True)
+
+        period = 64
+        await bench.set_prescale(period)
+        await wait_tick(bench, (deadline - 1) & fmt.MASK32)
+        due = bench.time.cycle_reaching(deadline)
+        while bench.cycle < due - 8:
+            await RisingEdge(bench.dut.clk)
+        read_before = bench.leaf_reads.get(fenced, -1)
+        rule = arm_reads(bench, fenced, SLVERR, count=1)
+        await wait_tick(bench, deadline)
+        bench.check(await bench.sweep(0x100 | 1), "flush refused")
+        flushed = bench.cycle
+        await bench.wait_sweep()
+        start = bench.cycle
+        while bench.model.fence(fenced) is None:
+            bench.check(bench.cycle - start < 20_000, f"block {fenced} never fenced")
+            await bench.cycles(16)
+        fence = bench.model.fence(fenced).start
+        others = [timer for block in group if block != fenced for timer in blocks[block][:2]]
+        await wait_ended(bench, others + [late_timer], 40_000, "timers of the group")
+        ends = {}
+        for timer in others:
+            ends[(timer.owner, timer.state)] = ends.get((timer.owner, timer.state), 0) + 1
+        report(bench, f"GroupFlushFence: {len(group)} blocks due at cycle {due}, flush written "
+                      f"at {flushed}, block {fenced} read at {rule.hits[0][1] if rule.hits else None} "
+                      f"(before the tick {read_before}) and fenced at {fence}, ends of the other "
+                      f"blocks' timers {sorted(ends.items())}")
+        bench.check(rule.hits and fence >= due, f"block {fenced} was fenced at cycle {fence}, "
+                                                f"before the group of cycle {due}")
+        bench.check(all(timer.state == "fired" for timer in others if timer.owner == 0),
+                    "a timer of the other owner in the group did not fire")
+        bench.check(all(timer.state in ("fired", "flushed") for timer in others),
+                    "a timer of the flushed owner neither fired nor was flushed")
+        bench.check(any(timer.state == "flushed" for block in [shared] for timer in blocks[block]),
+                    f"no timer of the flushed owner in block {shared} was flushed")
+        bench.check(late_timer.state == "fired", "the timer of T + 3 did not fire")
+        victims = blocks[fenced]
+        bench.check(all(timer.state == "live" for timer in victims),
+                    f"a timer of fenced block {fenced} ended before its fence clear")
+        await bench.quiesce()
+
+        bench.check(await bench.fence_clear(fenced), f"block {fenced} not fenced in the model")
+        await settle_lost(bench)
+        bench.check(all(timer.state == "lost" for timer in victims if timer.owner == 0),
+                    f"timers of block {fenced}: {[timer.state for timer in victims]}")
+        await bench.clear_irq_error()
+        await bench.quiesce()

@@ -9,9 +9,8 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
-from bench import LEAF_BASE
 from env import UtmTest
-from stimulus import HotBlocks, LiveTraffic
+from stimulus import LiveTraffic, ReadLog, SteeredTraffic, fill_to
 from utm_model import formats as fmt
 
 CLOCK_MHZ = 384
@@ -22,10 +21,14 @@ TICK = 384
 # Block reads per leaf operation that the hit-rate run steers to
 MISS_SHARE = 0.10
 
-# Timeliness run: durations in ticks of its STARTs and RESTARTs, and the
-# commands in its measured window
+# Timeliness run: durations in ticks of its STARTs and RESTARTs, long
+# timers at the start of each round, commands measured per round and in
+# all, and the events that the 99.9% figure needs
 TIMELY_DURATIONS = (1, 8)
-TIMELY_COMMANDS = 1500
+TIMELY_POOL = 1536
+TIMELY_ROUND = 1600
+TIMELY_COMMANDS = 9600
+TIMELY_EVENTS = 4000
 
 
 # ----------------------------------------------------------------------------
@@ -375,34 +378,8 @@ def probe_report(bench, window):
 
 
 # ----------------------------------------------------------------------------
-# Filling the heap
+# Start latency at a held fill
 # ----------------------------------------------------------------------------
-
-async def fill_to(bench, total, duration):
-    """START timers until total are live, the same number for every owner."""
-    owners = bench.geo.owners
-    need = []
-    for owner in range(owners):
-        share = total // owners + (1 if owner < total % owners else 0)
-        need.append(max(share - bench.model.owners[owner].live, 0))
-    order = deque()
-    while any(need):
-        for owner in range(owners):
-            if need[owner]:
-                order.append(owner)
-                need[owner] -= 1
-
-    ports = list(range(bench.geo.ports))
-    while order:
-        for port in ports:
-            if order and bench.streams.queued(port) < 4:
-                bench.send(port, fmt.START, order.popleft(), 0, duration,
-                           bench.random.getrandbits(12))
-        await ClockCycles(bench.dut.clk, 1)
-    await bench.drain(limit=400_000)
-    bench.check(bench.model.live_count() == total,
-                f"fill reached {bench.model.live_count()} live timers, wanted {total}")
-
 
 async def start_latency(bench, samples, duration, gap=24):
     """Mean cycles from START handshake to response at a held fill.
@@ -438,181 +415,6 @@ async def start_latency(bench, samples, duration, gap=24):
 
 
 # ----------------------------------------------------------------------------
-# Hit-rate steering
-# ----------------------------------------------------------------------------
-
-class ResidentHotBlocks(HotBlocks):
-    """Blocks held in the cache, those of the latest STARTs first. A block
-    counts as held from its read on the memory port until its writeback,
-    and only the latest CACHE_BLOCKS reads are kept, because a clean victim
-    leaves without a write."""
-
-    def __init__(self, bench, count):
-        super().__init__(bench, count)
-        self.resident = []
-        self.reads = 0
-        memory = bench.memory
-        self.chained = (memory.on_read, memory.on_write)
-        memory.on_read = self._read
-        memory.on_write = self._write
-
-    def close(self):
-        self.bench.memory.on_read, self.bench.memory.on_write = self.chained
-
-    def _block(self, address):
-        geo = self.bench.geo
-        offset = address - LEAF_BASE
-        if 0 <= offset < geo.leaf_bytes:
-            return offset // geo.block_bytes
-        return None
-
-    def _read(self, burst):
-        self.chained[0](burst)
-        block = self._block(burst.addr)
-        if block is None:
-            return
-        self.reads += 1
-        if block in self.resident:
-            self.resident.remove(block)
-        self.resident.insert(0, block)
-        del self.resident[self.bench.geo.cache_blocks:]
-
-    def _write(self, burst):
-        self.chained[1](burst)
-        block = self._block(burst.addr)
-        if block in self.resident:
-            self.resident.remove(block)
-
-    def _timers(self, blocks):
-        model = self.bench.model
-        d = self.bench.geo.d
-        for block in blocks:
-            for slot in range(block * d, block * d + d):
-                timer = model.timers.get(model.slot_handle.get(slot))
-                if timer is not None and timer.state == "live":
-                    yield timer
-
-    def groups(self):
-        """Held blocks of the latest STARTs, then the other held blocks, one
-        fewer in all than the cache holds. The way left over takes the
-        fills, so that a miss need not evict a block that traffic is aimed
-        at."""
-        latest = [block for block in self.blocks if block in self.resident]
-        others = [block for block in self.resident if block not in latest]
-        aimed = (latest + others)[:self.bench.geo.cache_blocks - 1]
-        return [list(self._timers([block for block in latest if block in aimed])),
-                list(self._timers([block for block in others if block in aimed]))]
-
-    def timers(self):
-        for group in self.groups():
-            yield from group
-
-    def held_timers(self):
-        return list(self._timers(self.resident))
-
-
-# mark of a hot card sent to any held block
-WIDE = "wide"
-
-
-class SteeredTraffic(LiveTraffic):
-    """The 40/30/30 traffic with its STOPs and RESTARTs aimed at blocks that
-    the cache holds, and some RESTARTs aimed at any live timer, so that the
-    window runs at the hit rate that the target names whatever the seed.
-
-    The cold RESTARTs are planned over the rest of the window. The reads
-    still to come are forecast as one for each cold card in flight, and
-    for every other command in flight or still to be offered, the reads per
-    command of the other commands answered so far, whose misses include the
-    held blocks that cold fills evict. Whatever the forecast leaves short of
-    the miss share is spread over the RESTARTs still to be dealt. A hot card
-    that finds no target for HOLD_LIMIT cycles goes to any block that the
-    bench takes as held, the way left for fills included, and after twice
-    that to any live timer."""
-
-    HOLD_LIMIT = 16
-
-    def __init__(self, bench, durations, miss_share):
-        self.resident = ResidentHotBlocks(bench, bench.geo.cache_blocks)
-        super().__init__(bench, durations, hot=self.resident, hot_shares=(1.0, 1.0))
-        self.miss_share = miss_share
-        self.offered = 0
-        self.base = None
-        self.cold = 0
-        self.cold_reaimed = 0
-        self.widened = 0
-        self.cold_flight = set()
-        self.cold_answered = 0
-        self.hot_answered = 0
-
-    def _cold_share(self):
-        """Chance that the next RESTART is aimed at any live timer."""
-        window = self.window
-        if self.base is None:
-            if window is None or window.start_cycle is None:
-                return 0.0
-            self.base = (self.resident.reads, self.offered)
-            self.cold_answered = self.hot_answered = 0
-        reads = self.resident.reads - self.base[0]
-        offered = self.offered - self.base[1]
-        # half the share until enough answers are in
-        rate = self.miss_share / 2
-        if self.hot_answered >= 64:
-            rate = max(0.0, reads - self.cold_answered) / self.hot_answered
-        remaining = max(window.commands - offered, 1)
-        hot_flight = len(self.sent) - len(self.cold_flight)
-        forecast = reads + len(self.cold_flight) + rate * (hot_flight + remaining)
-        short = self.miss_share * (offered + remaining) - forecast
-        restarts = remaining * self.shares[0] / sum(self.shares)
-        return min(max(short / max(restarts, 1.0), 0.0), 1.0)
-
-    def _deal(self):
-        opcode, hot = super()._deal()
-        if opcode == fmt.RESTART and self.random.random() < self._cold_share():
-            self.cold += 1
-            return opcode, False
-        return opcode, hot
-
-    def _reaim(self, card):
-        opcode, hot = card
-        if hot != WIDE:
-            self.widened += 1
-            self.reaimed += 1
-            return opcode, WIDE
-        if self.waited < 2 * self.HOLD_LIMIT:
-            return card
-        self.cold_reaimed += 1
-        return opcode, False
-
-    def _target(self, hot, port):
-        if not hot:
-            return super()._target(hot, port)
-        groups = self.resident.groups() if hot != WIDE else [self.resident.held_timers()]
-        for group in groups:
-            timers = [timer for timer in group if self._eligible(timer, port)]
-            if timers:
-                return self.random.choice(timers)
-        return None
-
-    def _send(self, port, card):
-        sent = super()._send(port, card)
-        self.offered += int(sent)
-        if sent and card[0] != fmt.START and not card[1]:
-            self.cold_flight.add((port, self.bench.cookie))
-        return sent
-
-    def _answered(self, port, cmd, rsp, accepted, cycle):
-        key = (port, cmd.cookie)
-        if key in self.sent and self.base is not None:
-            if key in self.cold_flight:
-                self.cold_answered += 1
-            else:
-                self.hot_answered += 1
-        self.cold_flight.discard(key)
-        super()._answered(port, cmd, rsp, accepted, cycle)
-
-
-# ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
 
@@ -642,7 +444,8 @@ class ThroughputHits(PerfTest):
                steered)
         condition(bench, f"{traffic.cold} RESTARTs and {traffic.cold_reaimed} held cards aimed "
                          f"at any live timer, {traffic.widened} held cards aimed at any held "
-                         f"block, to hold the hit rate")
+                         f"block, {traffic.deferred} held cards put back under the deck, "
+                         f"to hold the hit rate")
         probe_report(bench, window)
         bench.check(steered, f"hit rate {rate:.1f}% is more than one point from {aim:.0f}%, "
                              f"so the figure is not the target's")
@@ -712,8 +515,7 @@ class FillAndBurst(PerfTest):
 
 @pyuvm.test()
 class RandomHandles(PerfTest):
-    """40/30/30 mix on uniformly random live handles at full rate, then at
-    half that load with short timers and a 1 us tick for event lateness."""
+    """40/30/30 mix on uniformly random live handles at full rate."""
 
     async def body(self, bench):
         await self.setup(bench)
@@ -724,33 +526,118 @@ class RandomHandles(PerfTest):
         throughput(bench, "command throughput, random handles", window, traffic, 16)
         await bench.quiesce(consume=False, limit=600_000)
 
+
+# ----------------------------------------------------------------------------
+# Expiry timeliness at half load
+# ----------------------------------------------------------------------------
+
+def expiry_reads(bench, log, first_events, due_of):
+    """Sort each (deadline, block) of the events by what its EXPIRE found:
+    the block read after the deadline (missed), a read still in flight at
+    the deadline, or the block read earlier and not again (on chip)."""
+    counts = {"missed": 0, "in flight": 0, "on chip": 0}
+    for (deadline, block), cycle in first_events.items():
+        due = due_of[deadline]
+        read = log.latest_before(block, cycle)
+        if read is None or (read[1] is not None and read[1] <= due):
+            counts["on chip"] += 1
+        elif read[0] >= due:
+            counts["missed"] += 1
+        else:
+            counts["in flight"] += 1
+    return counts
+
+
+async def refill(bench, pool):
+    """START long timers, spread over the owners with quota left, until
+    pool timers are live that cannot fall due in the run."""
+    geo = bench.geo
+    model = bench.model
+    _, now = bench.time.now_range(bench.cycle)
+    long_live = sum(1 for timer in model.live.values()
+                    if fmt.serial_diff(timer.dl_lo, now) > LONG // 2)
+    need = pool - long_live
+    owner = 0
+    while need > 0:
+        for port in range(geo.ports):
+            if need and bench.streams.queued(port) < 4:
+                for _ in range(geo.owners):
+                    owner = (owner + 1) % geo.owners
+                    if model.quota_count(owner) + 8 < model.owners[owner].quota:
+                        break
+                bench.send(port, fmt.START, owner, 0, LONG, bench.random.getrandbits(12))
+                need -= 1
+        await ClockCycles(bench.dut.clk, 1)
+    await bench.drain(limit=400_000)
+
+
+async def consume_every(bench, cycles, running):
+    """Consume every ring each cycles while running[0] holds."""
+    while running[0]:
+        await bench.cycles(cycles)
+        await bench.consume_all()
+
+
+@pyuvm.test()
+class Timeliness(PerfTest):
+    """Events within 2 ticks at half the random-handle load, over rounds
+    that each start from a pool of long timers, until enough events have
+    fallen due inside the measured windows."""
+
+    watchdog_cycles = 4_000_000
+
+    async def body(self, bench):
+        await self.setup(bench)
         await bench.set_prescale(TICK)
         events = []
 
-        def lateness(owner, event, cycle):
+        def seen(owner, event, cycle):
             # Lateness is taken while the time base is running at TICK,
             # because a later hold of time shifts every tick after it.
+            if event.status != fmt.EXPIRED:
+                return
             running = bench.time.known and bench.prescale == TICK
-            late = cycle - bench.time.cycle_reaching(event.deadline) if running else None
-            events.append((event.deadline, late))
+            due = bench.time.cycle_reaching(event.deadline) if running else None
+            events.append((event, cycle, due))
 
-        bench.event_listeners.append(lateness)
-        traffic = LiveTraffic(bench, TIMELY_DURATIONS, guard_ticks=2)
-        probe = PopProbe(bench)
-        window = await traffic.run(warmup=100, measured=TIMELY_COMMANDS, rate=32)
-        probe.stop()
-        first_tick = bench.time.now_range(window.start_cycle)[1]
-        last_tick = bench.time.now_range(window.end_cycle)[0]
+        bench.event_listeners.append(seen)
+        log = ReadLog(bench)
+        running = [True]
+        consumer = cocotb.start_soon(consume_every(bench, 2048, running))
+        windows = []
+        measured = 0
+        sent = 0
+        while measured < TIMELY_EVENTS and sent < TIMELY_COMMANDS:
+            await refill(bench, TIMELY_POOL)
+            traffic = LiveTraffic(bench, TIMELY_DURATIONS, guard_ticks=2)
+            window = await traffic.run(warmup=100, measured=TIMELY_ROUND, rate=32)
+            sent += window.commands
+            first_tick = bench.time.now_range(window.start_cycle)[1]
+            last_tick = bench.time.now_range(window.end_cycle)[0]
+            windows.append((window, traffic, first_tick, last_tick))
+            measured = sum(1 for event, _, _ in events
+                           if any(fmt.serial_diff(event.deadline, first) >= 0
+                                  and fmt.serial_diff(last, event.deadline) >= 0
+                                  for _, _, first, last in windows))
+            bench.log.info("round %d: %d commands, %d events measured so far", len(windows),
+                           window.commands, measured)
         await bench.cycles(TIMELY_DURATIONS[1] * TICK)
+        running[0] = False
+        await consumer
         await bench.quiesce(limit=600_000)
-        bench.event_listeners.remove(lateness)
+        bench.event_listeners.remove(seen)
+        log.close()
 
-        due = [late for deadline, late in events
-               if fmt.serial_diff(deadline, first_tick) >= 0
-               and fmt.serial_diff(last_tick, deadline) >= 0]
-        unknown = sum(1 for late in due if late is None)
-        late = sorted(value for value in due if value is not None)
-        bench.check(late, "no event fell due in the timeliness window")
+        # events whose deadline lies in a measured window
+        due = [(event, cycle, reach) for event, cycle, reach in events
+               if any(fmt.serial_diff(event.deadline, first) >= 0
+                      and fmt.serial_diff(last, event.deadline) >= 0
+                      for _, _, first, last in windows)]
+        unknown = sum(1 for _, _, reach in due if reach is None)
+        late = sorted(cycle - reach for _, cycle, reach in due if reach is not None)
+        bench.check(len(due) >= TIMELY_EVENTS,
+                    f"{len(due)} events fell due in {sent} measured commands, fewer than the "
+                    f"{TIMELY_EVENTS} that a 99.9% figure needs")
         within = sum(1 for value in late if value <= 2 * TICK)
         share = 100.0 * within / len(due)
         record(bench, "events within 2 ticks at half load", share, "percent", "99.9%",
@@ -760,21 +647,50 @@ class RandomHandles(PerfTest):
                             ("latest", late[-1])):
             record(bench, f"  {name} lateness", value / TICK, "ticks", "2 ticks (99.9%)",
                    value <= 2 * TICK)
-        per_tick = len(due) / max(fmt.serial_diff(last_tick, first_tick), 1)
-        condition(bench, f"{within} of {len(due)} events due in ticks {first_tick} to "
-                         f"{last_tick} within 2 ticks ({per_tick:.1f} per tick, {unknown} "
-                         f"written while time was held and counted late)")
-        condition(bench, f"{window.commands} commands at one per {window.per_command:.1f} "
-                         f"cycles (half load is one per 32), status mix: {window.status_mix()}, "
-                         f"{traffic.replaced} held cards replaced by a START")
-        condition(bench, f"{window.fills:.3f} block reads per command, STARTs and RESTARTs "
-                         f"of {TIMELY_DURATIONS[0]} to {TIMELY_DURATIONS[1]} ticks, "
-                         f"PRESCALE {TICK}")
+
+        # groups: blocks and time from the deadline to the last event
+        first_events = {}
+        groups = {}
+        due_of = {}
+        for event, cycle, reach in due:
+            if reach is None:
+                continue
+            block = fmt.handle_slot(event.handle) >> bench.geo.d_bits
+            first_events.setdefault((event.deadline, block), cycle)
+            group = groups.setdefault(event.deadline, [set(), reach, cycle])
+            group[0].add(block)
+            group[2] = max(group[2], cycle)
+            due_of[event.deadline] = reach
+        sizes = sorted(len(blocks) for blocks, _, _ in groups.values())
+        spans = sorted(last - reach for _, reach, last in groups.values())
+        found = expiry_reads(bench, log, first_events, due_of)
+        ticks = sum(fmt.serial_diff(last, first) + 1 for _, _, first, last in windows)
+        condition(bench, f"{within} of {len(due)} events due in {len(windows)} windows of "
+                         f"{ticks} ticks in all within 2 ticks ({len(due) / ticks:.1f} events per "
+                         f"tick, {unknown} written while time was held and counted late)")
+        condition(bench, f"{len(groups)} deadlines with events: largest group {sizes[-1]} "
+                         f"blocks, median {median(sizes)}, {sum(1 for n in sizes if n >= 13)} of "
+                         f"13 or more and {sum(1 for n in sizes if n > 16)} of more than 16")
+        condition(bench, f"deadline to last event of a group: median {median(spans)} cycles, "
+                         f"99th percentile {spans[min(len(spans) * 99 // 100, len(spans) - 1)]}, "
+                         f"longest {spans[-1]}")
+        condition(bench, f"EXPIREs by block and deadline, from the memory port: "
+                         f"{found['missed']} read after the deadline (missed), "
+                         f"{found['in flight']} with a read in flight at the deadline, "
+                         f"{found['on chip']} read earlier and not again")
+        commands = sum(window.commands for window, _, _, _ in windows)
+        cycles = sum(window.cycles for window, _, _, _ in windows)
+        reads = sum(window.end_reads - window.start_reads for window, _, _, _ in windows)
+        replaced = sum(traffic.replaced for _, traffic, _, _ in windows)
+        mix = "; ".join(window.status_mix() for window, _, _, _ in windows[:1])
+        condition(bench, f"{commands} commands at one per {cycles / commands:.1f} cycles (half "
+                         f"load is one per 32), {reads / commands:.3f} block reads per command, "
+                         f"{replaced} held cards replaced by a START, first window's mix: {mix}")
+        condition(bench, f"rounds from {TIMELY_POOL} long timers, {TIMELY_ROUND} measured "
+                         f"commands each after 100 warm-up commands, STARTs and RESTARTs of "
+                         f"{TIMELY_DURATIONS[0]} to {TIMELY_DURATIONS[1]} ticks, PRESCALE {TICK}, "
+                         f"seed {bench.seed}")
         condition(bench, memory_conditions(bench))
-        parked = sum(probe.expires)
-        condition(bench, f"{len(probe.pops)} pops while traffic ran, {probe.overlapped} of them "
-                         f"beside another of the same deadline, {parked} of {len(probe.expires)} "
-                         f"EXPIREs missed the leaf cache, {len(probe.prefetches)} prefetches")
 
 
 @pyuvm.test()

@@ -164,6 +164,19 @@ test-top-pnr-expiry: export UTM_GEOMETRY = 8,3,8,64,64
 test-top-pnr-expiry: export COCOTB_TEST_FILTER = RandomShortTimers
 
 # ----------------------------------------------------------------------------
+# Groups of one deadline: heavy ticks, MSHR priority, re-armed blocks, flush
+# and fence during the group
+# ----------------------------------------------------------------------------
+
+$(eval $(call cocotb_test,top-measure-group,utm_top,dv/top,test_expiry,dv/top/sim_measure.f,,))
+test-top-measure-group: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-group: export COCOTB_TEST_FILTER = HeavyTick|WideTick
+
+$(eval $(call cocotb_test,top-measure-group-races,utm_top,dv/top,test_expiry,dv/top/sim_measure.f,,))
+test-top-measure-group-races: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-group-races: export COCOTB_TEST_FILTER = GroupBeyondHeldMshrs|RestartAfterPop|GroupFlushFence
+
+# ----------------------------------------------------------------------------
 # Verilator
 # ----------------------------------------------------------------------------
 
@@ -218,6 +231,23 @@ test-top-measure-reset: export COCOTB_TEST_FILTER = ResetExpiryFull
 $(eval $(call cocotb_test,top-measure-cover,utm_top,dv/top,test_cover,dv/top/sim_measure.f,,))
 test-top-measure-cover: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-cover: export COCOTB_TEST_FILTER = RootMatchOutcomes|FirstTimerRestart
+
+# ----------------------------------------------------------------------------
+# Measurements outside make test
+# ----------------------------------------------------------------------------
+
+# The timeliness figure needs at least 4,000 events at half load, which
+# takes far longer than a CI target may, so it runs by hand at each seed
+# (make measure-top SEED=N).
+$(eval $(call cocotb_test,top-measure-timeliness,utm_top,dv/top,test_perf,dv/top/sim_measure.f,,))
+test-top-measure-timeliness: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-timeliness: export COCOTB_TEST_FILTER = Timeliness
+
+TOP_MEASUREMENTS := test-top-measure-timeliness
+TESTS := $(filter-out $(TOP_MEASUREMENTS),$(TESTS))
+
+.PHONY: measure-top
+measure-top: $(TOP_MEASUREMENTS)
 
 # ----------------------------------------------------------------------------
 # Order of the run
