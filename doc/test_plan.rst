@@ -379,9 +379,11 @@ blocks, those where the latest STARTs landed first, so that the fourth way
 takes the fills. A card that finds no target there for 16 cycles goes to a
 timer of any held block, the fourth included, and after 32 cycles to any
 live timer. Either step is taken only while the plan below is short of
-misses. Otherwise the card is put back under the deck and the next card is
-dealt, so the shares of the mix stay exact and no unplanned miss is added
-once the window has all the misses it needs.
+misses, or for a card that was put back before. Otherwise the card is put
+back under the deck, once, and the next card is dealt, so the shares of the
+mix stay exact and no unplanned miss is added once the window has all the
+misses it needs. A card is put back once only, because the held blocks can
+lack a free target for as long as the commands in flight cover them.
 
 Some RESTARTs are aimed at any live timer instead, and these cold RESTARTs
 are planned over the rest of the window. The reads still to come are

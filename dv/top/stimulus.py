@@ -282,6 +282,7 @@ class LiveTraffic:
         self.reaimed = 0
         self.replaced = 0
         self.deferred = 0
+        self.again = False
         self.window = None
         self.stopped = False
         self.avoid = set()
@@ -300,6 +301,9 @@ class LiveTraffic:
         if not self.deck:
             self._shuffle()
         opcode = self.deck.pop()
+        self.again = isinstance(opcode, tuple)
+        if self.again:
+            opcode = opcode[0]
         hot = self.random.random() < self.hot_shares.get(opcode, 0.0)
         return opcode, hot
 
@@ -313,7 +317,7 @@ class LiveTraffic:
         shares stay exact and the cards above it go first."""
         if not self.deck:
             self._shuffle()
-        self.deck.insert(0, card[0])
+        self.deck.insert(0, (card[0],))
         self.deferred += 1
         return None
 
@@ -531,9 +535,10 @@ class SteeredTraffic(LiveTraffic):
     that finds no target for HOLD_LIMIT cycles goes to any block that the
     bench takes as held, the way left for fills included, and after twice
     that to any live timer. Either step is taken only while the forecast is
-    short of the miss share. Otherwise the card is put back under the deck,
-    because a card sent cold then would push the window past its share with
-    no planned RESTART left to give up."""
+    short of the miss share, or for a card that was put back before.
+    Otherwise the card is put back under the deck, because a card sent cold
+    then would push the window past its share with no planned RESTART left
+    to give up."""
 
     HOLD_LIMIT = 16
 
@@ -582,7 +587,10 @@ class SteeredTraffic(LiveTraffic):
         opcode, hot = card
         if hot == WIDE and self.waited < 2 * self.HOLD_LIMIT:
             return card
-        if self._cold_share() <= 0.0:
+        # The warm-up finds no held blocks yet and must be let miss. A card
+        # is put back once only, because the held blocks can stay without
+        # a free target for as long as the commands in flight cover them.
+        if self.base is not None and not self.again and self._cold_share() <= 0.0:
             return self._defer(card)
         if hot != WIDE:
             self.widened += 1
