@@ -476,36 +476,42 @@ The figures above are those of the last full run of ``make ci`` at seed 1.
 The hit window ran at 161 block reads against 1,500 leaf operations (89.3%
 hits). Of the timeliness run, 815 of the 988 EXPIREs missed the leaf cache.
 There were 987 pops, 848 of them beside another of the same deadline, and
-the walk sent 1,212 prefetches. The first event of the burst was written 236
+the walk sent 1,212 prefetches. The timeliness rows were measured then by
+RandomHandles in test-top-measure-perf, over 1,500 commands, before that
+measurement moved to test-top-measure-timeliness (section 4.5). The first event of the burst was written 236
 cycles after its deadline and the last 27,648 cycles after it.
 
 The figures of ThroughputHits at three seeds are listed below, each from
-``make test-top-measure-perf SEED=N COCOTB_TEST_FILTER=ThroughputHits``.
-The cold cards are the RESTARTs planned cold and the held cards sent to any
-live timer.
+``make test-top-measure-perf SEED=N COCOTB_TEST_FILTER=ThroughputHits`` on
+the RTL of this release, with the steering of section 4.1 in which a held
+card is put back under the deck once. The cold cards are the RESTARTs
+planned cold and the held cards sent to any live timer, and the cards put
+back are counted apart.
 
-==== ======================== ========= ===== ===== =========== ==============
-Seed Throughput at 90% hits   Hit rate  Block Cold  Stash empty Waiting STARTs
-                                        reads cards (cycles)    (mean entries)
-==== ======================== ========= ===== ===== =========== ==============
-1    3.58 cycles (107.2 M/s)  89.3%     161   62    2,220       2.6
-2    3.85 cycles (99.7 M/s)   86.7%     199   49    1,231       3.3
-3    3.86 cycles (99.5 M/s)   90.9%     137   72    5,327       29.4
-==== ======================== ========= ===== ===== =========== ==============
+==== ======================== ========= ===== ===== ====== =========== ==============
+Seed Throughput at 90% hits   Hit rate  Block Cold  Put    Stash empty Waiting STARTs
+                                        reads cards back   (cycles)    (mean entries)
+==== ======================== ========= ===== ===== ====== =========== ==============
+1    3.65 cycles (105.2 M/s)  89.5%     157   55    47     1,537       1.6
+2    3.58 cycles (107.3 M/s)  90.0%     150   49    70     2,447       7.4
+3    3.59 cycles (107.0 M/s)  90.4%     144   50    29     3,000       12.3
+==== ======================== ========= ===== ===== ====== =========== ==============
 
-At 90% hits the throughput follows the stash. At seed 3, STOPs handed only
-223 slots to the allocator, harvests reserved 222, and the stash was empty
-in 5,327 of the window's 5,790 cycles, with a mean of 29 window entries
-holding STARTs that waited for a slot. At seed 2 the steering missed its
-band (86.7% hits), so ThroughputHits fails its own hit-rate check there,
-although the throughput met its target. In every run the generator left the
-ports empty in at most 39 cycles of the window, so the figure is the
-block's. On the release before this one's allocator and timing changes, the
-three seeds gave 3.84, 3.39 and 4.94 cycles at 90.3%, 89.7% and 89.9%
-hits.
+Every seed now ends within one point of 90% hits and passes its own check.
+Before this steering, seed 2 ran at 86.7% hits and failed it, because
+held cards sent cold after 32 cycles added 23 misses that the plan could not
+take back once its planned RESTARTs were spent. At 90% hits the throughput
+follows the stash, which was empty in 28 to 56% of the window's cycles. A
+card put back holds every port for the 16 cycles before it, so the
+generator left the ports empty in 25, 815 and 61 cycles of the three
+windows. The figure of seed 2 therefore includes about 15% of cycles in
+which no command was offered, and the block's own rate is at least as good
+as the figure.
 
-test-top-measure-perf took about 430 seconds of wall time on a loaded
-machine, of which RandomHandles took 345.
+The timeliness measurement moved from RandomHandles to its own target
+(section 4.5), so test-top-measure-perf now runs the two throughput windows
+only. ThroughputHits alone took about 4 minutes of wall time beside three
+other simulations on a loaded machine.
 
 The cost of an owner flush is measured in ``test-top-measure-flush``. Its
 figures at seed 1 are listed below.
@@ -558,6 +564,38 @@ older one of its block is issued or parked, and an operation that reaches a
 line still waiting for parked replays is refused and issued again. In that
 run STOPs handed over 411 slots and 15 HARVESTs reserved 39, and the stash
 was never empty. Of the 455 STARTs, 77 parked on a miss.
+
+4.5 Timeliness
+--------------
+
+Timeliness measures the 99.9% figure at half the random-handle load over at
+least 4,000 events, because 99.9% of fewer events allows no late event at
+all. A round refills the heap to 1,536 long timers and then offers the
+traffic of section 4.1 at one command per 32 cycles, with STARTs and
+RESTARTs of 1 to 8 ticks. Each RESTART of a long timer makes it short and
+each START adds a short one, so a round of 1,600 measured commands lets
+about 1,100 events fall due, and a round drains the long timers by about
+the same number. Rounds run until 4,000 events have a deadline inside a
+measured window, and the test fails if 9,600 commands are not enough. The
+rings are consumed every 2,048 cycles, so no START meets its quota.
+
+Besides the share within 2 ticks and the median, 99.9th percentile and
+latest lateness, the run prints these figures from the ports:
+
+* Group size: the number of blocks with an event of one deadline, its
+  largest value and the deadlines with 13 or more and with more than 16.
+* Group time: the cycles from the deadline to the last event of that
+  deadline.
+* Missed EXPIREs: for each block and deadline with an event, the latest
+  read of the block on the memory port before that event. A read started
+  at or after the deadline is a miss, a read started before it and answered
+  after it was in flight, and a block read earlier and not again was on
+  chip. A block evicted and read again after the deadline counts as a miss.
+
+The runs at three seeds are listed below, each from
+``make test-top-measure-timeliness SEED=N`` on the RTL of this release.
+
+@TIMELY@
 
 5 Expiry tests
 ==============
@@ -630,18 +668,18 @@ memory ready and a ring write error                          top-default-expiry,
                                                              top-d64l3-expiry,
                                                              top-p1o1-expiry,
                                                              top-pnr-expiry
-16 missing blocks due on one tick   HeavyTick                top-measure-group          @HEAVY@
+16 missing blocks due on one tick   HeavyTick                top-measure-group          failing
 under full command load, every
 event within 2 ticks
-24 missing blocks due on one tick,  WideTick                 top-measure-group          @WIDE@
+24 missing blocks due on one tick,  WideTick                 top-measure-group          passing
 every event within 2 ticks
-group of 10 misses under            GroupBeyondHeldMshrs     top-measure-group-races    @MSHR@
+group of 10 misses under            GroupBeyondHeldMshrs     top-measure-group-races    passing
 saturating command misses, blocks
 of T + 1 prefetched meanwhile (E8)
-RESTART of duration 0 into a block  RestartAfterPop          top-measure-group-races    @RESTART@
+RESTART of duration 0 into a block  RestartAfterPop          top-measure-group-races    passing
 whose EXPIRE of T has just run,
 group still outstanding (E9)
-owner flush and fill SLVERR of one  GroupFlushFence          top-measure-group-races    @FLUSH@
+owner flush and fill SLVERR of one  GroupFlushFence          top-measure-group-races    passing
 block during a group of 8 blocks
 =================================== ======================== ========================== =========
 
@@ -781,6 +819,40 @@ timer, PRESCALE 1, 2 and 3          START and RESTART at PRESCALE 1, 2 and 3,
                                     from T - 2 to T + 3, every event of a
                                     deadline before T written first
 =================================== ============================================= ==========================
+
+The group tests of section 5.3 gave the figures below at seed 1 on the RTL
+of this release, which has at most 8 pops outstanding. The times run from
+the cycle in which ``now`` reaches T to the last event of T, against the
+bound of 768 cycles.
+
+======================== ============================================== ===========================
+Test                     Result                                         Make target
+======================== ============================================== ===========================
+HeavyTick                @HEAVYRES@ test-top-measure-group
+WideTick                 24 blocks, 20 read after T and 4 before it,    test-top-measure-group
+                         last event 698 cycles after T
+GroupBeyondHeldMshrs     10 blocks of T, 6 read after T, last event     test-top-measure-group-races
+                         716 cycles after T. All 4 blocks of T + 1
+                         read before that, last event of T + 1 502
+                         cycles after T + 1
+RestartAfterPop          RESTART answered 19 cycles after the held      test-top-measure-group-races
+                         block's event, with the 3 slow blocks of T
+                         waiting. The restarted timer fired 641
+                         cycles after the event, with deadline T
+GroupFlushFence          flush written 4 cycles after T, the fenced     test-top-measure-group-races
+                         block read 84 cycles after T and fenced 285
+                         cycles after T. Of the other timers of T, 7 of
+                         owner 0 fired, and 6 of owner 1 fired and 1
+                         was flushed
+======================== ============================================== ===========================
+
+HeavyTick is listed as a known failure. Its group waits for EXPIRE fills
+that queue behind the command fills, 8 pops at a time. The architecture's
+budget for this case counts on 16 pops outstanding and on EXPIREs taking
+every freed MSHR first, which this RTL does not have yet. WideTick
+passed by 70 cycles with 8 pops outstanding, and GroupBeyondHeldMshrs by
+52. Each target took about 5 minutes of wall time beside three other
+simulations on a loaded machine.
 
 In every run of GateSweepAtTick the deadline followed the acceptance cycle
 with the same shift of 5 cycles from the latest cycle that the bench allows

@@ -1050,10 +1050,13 @@ def check_group(bench, name, deadline, events, count):
     due, cycles, late = group_figures(bench, events, deadline)
     bench.check(len(cycles) == count, f"{name}: {len(cycles)} events of deadline {deadline:#x}, "
                                       f"{count} timers set to it")
+    return due, late
+
+
+def check_bound(bench, name, late):
     bench.check(max(late) <= GROUP_BOUND,
                 f"{name}: last event of the group written {max(late)} cycles after its "
                 f"deadline, bound {GROUP_BOUND} (2 ticks)")
-    return due, late
 
 
 async def loaded(bench, avoid):
@@ -1138,6 +1141,7 @@ class HeavyTick(GroupTest):
                       f"{len(missed)} read after the deadline and {len(early)} before it, first "
                       f"event {min(late)} and last {max(late)} cycles after the deadline "
                       f"(bound {GROUP_BOUND}), {load}")
+        check_bound(bench, type(self).__name__, late)
         await bench.quiesce(limit=600_000)
 
 
@@ -1165,10 +1169,11 @@ class GroupBeyondHeldMshrs(GroupTest):
         log = ReadLog(bench)
         traffic, task = await loaded(bench, group + others)
         mark = bench.cycle
+        reads = bench.memory.counts["reads"]
         await bench.set_prescale(TICK)
         await wait_ended(bench, timers + next_timers, 40 * TICK, "timers of T and T + 1")
         commands = traffic.answered
-        fills = bench.memory.counts["reads"]
+        fills = bench.memory.counts["reads"] - reads
         await unload(bench, traffic, task)
         due, late = check_group(bench, "group of T", deadline, events, len(timers))
         _, late_next = check_group(bench, "group of T + 1", (deadline + 1) & fmt.MASK32, events,
@@ -1182,6 +1187,8 @@ class GroupBeyondHeldMshrs(GroupTest):
                       f"after it; {len(early)} of {len(others)} blocks of T + 1 read before the "
                       f"last event of T, whose own last event came {max(late_next)} cycles after "
                       f"T + 1; {commands} commands and {fills} block reads meanwhile")
+        check_bound(bench, "group of T", late)
+        check_bound(bench, "group of T + 1", late_next)
         bench.check(len(missed) > 2, f"only {len(missed)} blocks of the group missed, no more "
                                      f"than the held MSHRs")
         bench.check(early, "no block of T + 1 was read while the group of T was outstanding")
