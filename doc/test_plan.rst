@@ -828,7 +828,9 @@ bound of 768 cycles.
 ======================== ============================================== ===========================
 Test                     Result                                         Make target
 ======================== ============================================== ===========================
-HeavyTick                @HEAVYRES@ test-top-measure-group
+HeavyTick                16 blocks, 12 read after T and 4 before it,    test-top-measure-group
+                         last event 964 cycles after T, 198 commands
+                         answered meanwhile
 WideTick                 24 blocks, 20 read after T and 4 before it,    test-top-measure-group
                          last event 698 cycles after T
 GroupBeyondHeldMshrs     10 blocks of T, 6 read after T, last event     test-top-measure-group-races

@@ -262,6 +262,7 @@ TOP_LONG_TESTS := test-top-measure-fences-behind test-top-measure-fences \
                   test-top-measure-latency test-top-measure-perf \
                   test-top-measure-models test-top-measure-hot \
                   test-top-measure-directed test-top-measure-reset \
-                  test-top-measure-expiry-load
+                  test-top-measure-expiry-load test-top-measure-group \
+                  test-top-measure-group-races
 TESTS := $(foreach name,$(TOP_LONG_TESTS),$(filter $(name),$(TESTS))) \
          $(filter-out $(TOP_LONG_TESTS),$(TESTS))
