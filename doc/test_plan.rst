@@ -478,8 +478,9 @@ hits). Of the timeliness run, 815 of the 988 EXPIREs missed the leaf cache.
 There were 987 pops, 848 of them beside another of the same deadline, and
 the walk sent 1,212 prefetches. The timeliness rows were measured then by
 RandomHandles in test-top-measure-perf, over 1,500 commands, before that
-measurement moved to test-top-measure-timeliness (section 4.5). The first event of the burst was written 236
-cycles after its deadline and the last 27,648 cycles after it.
+measurement moved to test-top-measure-timeliness (section 4.5). The first
+event of the burst was written 236 cycles after its deadline and the last
+27,648 cycles after it.
 
 The figures of ThroughputHits at three seeds are listed below, each from
 ``make test-top-measure-perf SEED=N COCOTB_TEST_FILTER=ThroughputHits`` on
