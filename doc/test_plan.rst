@@ -595,8 +595,25 @@ latest lateness, the run prints these figures from the ports:
 
 The runs at three seeds are listed below, each from
 ``make test-top-measure-timeliness SEED=N`` on the RTL of this release.
+Lateness is in ticks, group time in cycles, and the EXPIREs are counted by
+block and deadline.
 
-@TIMELY@
+==== ======= ====== ====== ====== ====== ======= ====== ====== ====== ==== ====== =======
+Seed Within  Median 99.9th Latest Events Largest Groups Missed In     On   Group  Group
+     2 ticks                             group   of 13+        flight chip median longest
+==== ======= ====== ====== ====== ====== ======= ====== ====== ====== ==== ====== =======
+1    95.81%  1.06   2.78   2.85   4,436  17      30     2,955  917    482  586    1,094
+2    77.62%  1.29   4.47   4.57   4,429  18      31     3,302  645    416  668    1,756
+@SEED3@
+==== ======= ====== ====== ====== ====== ======= ====== ====== ====== ==== ====== =======
+
+Each run took 4 rounds (6,400 measured commands, 537 ticks of windows, about
+8.2 events per tick) and about 25 minutes of wall time beside three other
+simulations on a loaded machine. The target is missed at every seed on this
+RTL, which has at most 8 pops outstanding: most EXPIREs find their block
+read after the deadline, and a group of 13 or more blocks needs a second
+fill round trip. The test itself passes, because a missed target is
+reported and does not fail it (section 4).
 
 5 Expiry tests
 ==============
