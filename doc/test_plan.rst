@@ -604,12 +604,14 @@ Seed Within  Median 99.9th Latest Events Largest Groups Missed In     On   Group
 ==== ======= ====== ====== ====== ====== ======= ====== ====== ====== ==== ====== =======
 1    95.81%  1.06   2.78   2.85   4,436  17      30     2,955  917    482  586    1,094
 2    77.62%  1.29   4.47   4.57   4,429  18      31     3,302  645    416  668    1,756
-@SEED3@
+3    95.69%  1.08   2.72   2.84   4,404  17      25     3,073  761    488  605    1,090
 ==== ======= ====== ====== ====== ====== ======= ====== ====== ====== ==== ====== =======
 
-Each run took 4 rounds (6,400 measured commands, 537 ticks of windows, about
-8.2 events per tick) and about 25 minutes of wall time beside three other
-simulations on a loaded machine. The target is missed at every seed on this
+Each run took 4 rounds (6,400 measured commands, 536 or 537 ticks of
+windows, about 8.2 events per tick) and about 25 minutes of wall time beside
+three other simulations on a loaded machine. At seed 2 the wait after heavy
+ticks built up into a queue, so its median group took 668 cycles and its
+longest 1,756. The target is missed at every seed on this
 RTL, which has at most 8 pops outstanding: most EXPIREs find their block
 read after the deadline, and a group of 13 or more blocks needs a second
 fill round trip. The test itself passes, because a missed target is
