@@ -609,9 +609,10 @@ Seed Within  Median 99.9th Latest Events Largest Groups Missed In     On   Group
 
 Each run took 4 rounds (6,400 measured commands, 536 or 537 ticks of
 windows, about 8.2 events per tick) and about 25 minutes of wall time beside
-three other simulations on a loaded machine. At seed 2 the wait after heavy
-ticks built up into a queue, so its median group took 668 cycles and its
-longest 1,756. The target is missed at every seed on this
+three other simulations on a loaded machine. The groups of seed 2 took
+longer than those of the other seeds (a median of 668 cycles and a longest
+of 1,756), and its share within 2 ticks fell to 77.62%. The cause was not
+traced. The target is missed at every seed on this
 RTL, which has at most 8 pops outstanding: most EXPIREs find their block
 read after the deadline, and a group of 13 or more blocks needs a second
 fill round trip. The test itself passes, because a missed target is
