@@ -363,8 +363,11 @@ blocks as the cache holds, 192 on these builds.
 4 Performance
 =============
 
-The measurements run at the measurement build in ``test-top-measure-perf``,
-with memory at 200-cycle reads and write responses and 16 reads in flight.
+The measurements run at the measurement build, with memory at 200-cycle
+reads and write responses and 16 reads in flight. The throughput figures run
+in ``test-top-measure-perf``. The timeliness figure needs at least 4,000
+events and runs in ``test-top-measure-timeliness``, which is left out of
+``make test`` and is run by hand at each seed (``make measure-top SEED=N``).
 Each figure is printed as a ``PERF`` line, also kept in ``perf.txt``, followed
 by the conditions that it was measured under. A missed target is reported as
 MISSED and does not fail the test. The model checks every response and event
@@ -403,7 +406,12 @@ victim leaves without a write. STOPs and RESTARTs go to timers of three held
 blocks, those where the latest STARTs landed first, so that the fourth way
 takes the fills. A card that finds no target there for 16 cycles goes to a
 timer of any held block, the fourth included, and after 32 cycles to any
-live timer.
+live timer. Either step is taken only while the plan below is short of
+misses, or for a card that was put back before. Otherwise the card is put
+back under the deck, once, and the next card is dealt, so the shares of the
+mix stay exact and no unplanned miss is added once the window has all the
+misses it needs. A card is put back once only, because the held blocks can
+lack a free target for as long as the commands in flight cover them.
 
 Some RESTARTs are aimed at any live timer instead, and these cold RESTARTs
 are planned over the rest of the window. The reads still to come are
@@ -438,13 +446,16 @@ start latency at 10% and 95% fill   StartLatency   Time held. 128 STARTs on port
 burst of 4,096 deadlines on a tick  FillAndBurst   Every slot filled with one deadline while time is
                                                    held, then PRESCALE 1. The drain runs from the
                                                    cycle the deadline is due to the last event write.
-expiry timeliness at half load      RandomHandles  After the throughput window, at PRESCALE 384, one
-                                                   command per 32 cycles, STARTs and RESTARTs of 1 to
-                                                   8 ticks, no target due within 2 ticks. Events whose
-                                                   deadline falls in the window of 1,500 commands.
-                                                   Lateness runs from the cycle in which now reaches
-                                                   the deadline to the address handshake of the
-                                                   event write.
+expiry timeliness at half load      Timeliness     PRESCALE 384, one command per 32 cycles, STARTs
+                                                   and RESTARTs of 1 to 8 ticks, no target due within
+                                                   2 ticks, every ring consumed each 2,048 cycles.
+                                                   Rounds of 100 warm-up and 1,600 measured commands,
+                                                   each started from 1,536 long timers, until 4,000
+                                                   events have a deadline inside a measured window
+                                                   (at most 9,600 commands, the test fails with
+                                                   fewer events). Lateness runs from the cycle in
+                                                   which now reaches the deadline to the address
+                                                   handshake of the event write.
 throughput beside an owner flush    FlushCost      About 1,000 timers, a quarter of them of the
                                                    flushed owner and 12 of each of 62 others. The
                                                    random-handle traffic of the other owners, 150
@@ -493,36 +504,43 @@ The figures above are those of the last full run of ``make ci`` at seed 1.
 The hit window ran at 161 block reads against 1,500 leaf operations (89.3%
 hits). Of the timeliness run, 815 of the 988 EXPIREs missed the leaf cache.
 There were 987 pops, 848 of them beside another of the same deadline, and
-the walk sent 1,212 prefetches. The first event of the burst was written 236
-cycles after its deadline and the last 27,648 cycles after it.
+the walk sent 1,212 prefetches. The timeliness rows were measured then by
+RandomHandles in test-top-measure-perf, over 1,500 commands, before that
+measurement moved to test-top-measure-timeliness (section 4.5). The first
+event of the burst was written 236 cycles after its deadline and the last
+27,648 cycles after it.
 
 The figures of ThroughputHits at three seeds are listed below, each from
-``make test-top-measure-perf SEED=N COCOTB_TEST_FILTER=ThroughputHits``.
-The cold cards are the RESTARTs planned cold and the held cards sent to any
-live timer.
+``make test-top-measure-perf SEED=N COCOTB_TEST_FILTER=ThroughputHits`` on
+the RTL of this release, with the steering of section 4.1 in which a held
+card is put back under the deck once. The cold cards are the RESTARTs
+planned cold and the held cards sent to any live timer, and the cards put
+back are counted apart.
 
-==== ======================== ========= ===== ===== =========== ==============
-Seed Throughput at 90% hits   Hit rate  Block Cold  Stash empty Waiting STARTs
-                                        reads cards (cycles)    (mean entries)
-==== ======================== ========= ===== ===== =========== ==============
-1    3.58 cycles (107.2 M/s)  89.3%     161   62    2,220       2.6
-2    3.85 cycles (99.7 M/s)   86.7%     199   49    1,231       3.3
-3    3.86 cycles (99.5 M/s)   90.9%     137   72    5,327       29.4
-==== ======================== ========= ===== ===== =========== ==============
+==== ======================== ========= ===== ===== ====== =========== ==============
+Seed Throughput at 90% hits   Hit rate  Block Cold  Put    Stash empty Waiting STARTs
+                                        reads cards back   (cycles)    (mean entries)
+==== ======================== ========= ===== ===== ====== =========== ==============
+1    3.65 cycles (105.2 M/s)  89.5%     157   55    47     1,537       1.6
+2    3.58 cycles (107.3 M/s)  90.0%     150   49    70     2,447       7.4
+3    3.59 cycles (107.0 M/s)  90.4%     144   50    29     3,000       12.3
+==== ======================== ========= ===== ===== ====== =========== ==============
 
-At 90% hits the throughput follows the stash. At seed 3, STOPs handed only
-223 slots to the allocator, harvests reserved 222, and the stash was empty
-in 5,327 of the window's 5,790 cycles, with a mean of 29 window entries
-holding STARTs that waited for a slot. At seed 2 the steering missed its
-band (86.7% hits), so ThroughputHits fails its own hit-rate check there,
-although the throughput met its target. In every run the generator left the
-ports empty in at most 39 cycles of the window, so the figure is the
-block's. On the release before this one's allocator and timing changes, the
-three seeds gave 3.84, 3.39 and 4.94 cycles at 90.3%, 89.7% and 89.9%
-hits.
+Every seed now ends within one point of 90% hits and passes its own check.
+Before this steering, seed 2 ran at 86.7% hits and failed it, because
+held cards sent cold after 32 cycles added 23 misses that the plan could not
+take back once its planned RESTARTs were spent. At 90% hits the throughput
+follows the stash, which was empty in 28 to 56% of the window's cycles. A
+card put back holds every port for the 16 cycles before it, so the
+generator left the ports empty in 25, 815 and 61 cycles of the three
+windows. The figure of seed 2 therefore includes about 15% of cycles in
+which no command was offered, and the block's own rate is at least as good
+as the figure.
 
-test-top-measure-perf took about 430 seconds of wall time on a loaded
-machine, of which RandomHandles took 345.
+The timeliness measurement moved from RandomHandles to its own target
+(section 4.5), so test-top-measure-perf now runs the two throughput windows
+only. ThroughputHits alone took about 4 minutes of wall time beside three
+other simulations on a loaded machine.
 
 The cost of an owner flush is measured in ``test-top-measure-flush``. Its
 figures at seed 1 are listed below.
@@ -575,6 +593,58 @@ older one of its block is issued or parked, and an operation that reaches a
 line still waiting for parked replays is refused and issued again. In that
 run STOPs handed over 411 slots and 15 HARVESTs reserved 39, and the stash
 was never empty. Of the 455 STARTs, 77 parked on a miss.
+
+4.5 Timeliness
+--------------
+
+Timeliness measures the 99.9% figure at half the random-handle load over at
+least 4,000 events, because 99.9% of fewer events allows no late event at
+all. A round refills the heap to 1,536 long timers and then offers the
+traffic of section 4.1 at one command per 32 cycles, with STARTs and
+RESTARTs of 1 to 8 ticks. Each RESTART of a long timer makes it short and
+each START adds a short one, so a round of 1,600 measured commands lets
+about 1,100 events fall due, and a round drains the long timers by about
+the same number. Rounds run until 4,000 events have a deadline inside a
+measured window, and the test fails if 9,600 commands are not enough. The
+rings are consumed every 2,048 cycles, so no START meets its quota.
+
+Besides the share within 2 ticks and the median, 99.9th percentile and
+latest lateness, the run prints these figures from the ports:
+
+* Group size: the number of blocks with an event of one deadline, its
+  largest value and the deadlines with 13 or more and with more than 16.
+* Group time: the cycles from the deadline to the last event of that
+  deadline.
+* Missed EXPIREs: for each block and deadline with an event, the latest
+  read of the block on the memory port before that event. A read started
+  at or after the deadline is a miss, a read started before it and answered
+  after it was in flight, and a block read earlier and not again was on
+  chip. A block evicted and read again after the deadline counts as a miss.
+
+The runs at three seeds are listed below, each from
+``make test-top-measure-timeliness SEED=N`` on the RTL of this release.
+Lateness is in ticks, group time in cycles, and the EXPIREs are counted by
+block and deadline.
+
+==== ======= ====== ====== ====== ====== ======= ====== ====== ====== ==== ====== =======
+Seed Within  Median 99.9th Latest Events Largest Groups Missed In     On   Group  Group
+     2 ticks                             group   of 13+        flight chip median longest
+==== ======= ====== ====== ====== ====== ======= ====== ====== ====== ==== ====== =======
+1    95.81%  1.06   2.78   2.85   4,436  17      30     2,955  917    482  586    1,094
+2    77.62%  1.29   4.47   4.57   4,429  18      31     3,302  645    416  668    1,756
+3    95.69%  1.08   2.72   2.84   4,404  17      25     3,073  761    488  605    1,090
+==== ======= ====== ====== ====== ====== ======= ====== ====== ====== ==== ====== =======
+
+Each run took 4 rounds (6,400 measured commands, 536 or 537 ticks of
+windows, about 8.2 events per tick) and about 25 minutes of wall time beside
+three other simulations on a loaded machine. The groups of seed 2 took
+longer than those of the other seeds (a median of 668 cycles and a longest
+of 1,756), and its share within 2 ticks fell to 77.62%. The cause was not
+traced. The target is missed at every seed on this
+RTL, which has at most 8 pops outstanding: most EXPIREs find their block
+read after the deadline, and a group of 13 or more blocks needs a second
+fill round trip. The test itself passes, because a missed target is
+reported and does not fail it (section 4).
 
 5 Expiry tests
 ==============
@@ -647,6 +717,19 @@ memory ready and a ring write error                          top-default-expiry,
                                                              top-d64l3-expiry,
                                                              top-p1o1-expiry,
                                                              top-pnr-expiry
+16 missing blocks due on one tick   HeavyTick                top-measure-group          failing
+under full command load, every
+event within 2 ticks
+24 missing blocks due on one tick,  WideTick                 top-measure-group          passing
+every event within 2 ticks
+group of 10 misses under            GroupBeyondHeldMshrs     top-measure-group-races    passing
+saturating command misses, blocks
+of T + 1 prefetched meanwhile (E8)
+RESTART of duration 0 into a block  RestartAfterPop          top-measure-group-races    passing
+whose EXPIRE of T has just run,
+group still outstanding (E9)
+owner flush and fill SLVERR of one  GroupFlushFence          top-measure-group-races    passing
+block during a group of 8 blocks
 =================================== ======================== ========================== =========
 
 BurstMisses restarts a first timer in each of 16 blocks to one deadline and a
@@ -714,7 +797,60 @@ channel, 40 cycles of jitter, 300 extra cycles on 30% of event write
 responses, and one SLVERR on the event writes of the last owner. The failed
 owner is flushed at the end.
 
-5.3 Results
+5.3 Groups of one deadline
+--------------------------
+
+When the root decides a deadline T, every block that shows T is popped as a
+group, and no later deadline is decided until the group has ended. The
+group tests stage blocks of T with time held, as in section 5.1: 1,024 long
+timers are started over the 64 owners, one timer in each chosen block is
+restarted to T, and the chosen blocks are pushed out of the four-line cache.
+The test fails if a chosen block is still held. Time is then released at
+PRESCALE 384. Besides the model's checks of every event, each test below
+counts the events of T, and the first three require every event of T to be
+written within 2 ticks (768 cycles) of the cycle in which ``now`` reaches T.
+The reads of the chosen blocks on the memory port show which EXPIREs found
+their block on chip. The traffic of HeavyTick and GroupBeyondHeldMshrs is
+the random-handle mix of section 4.1 at the full rate of every port, four
+commands deep, with long durations and no target in a chosen block.
+
+The tests and what each checks beyond the model are listed below.
+
+======================== ===================================================
+Test                     Stimulus and check
+======================== ===================================================
+HeavyTick                16 blocks of T under full command load. Every event
+                         of T within 2 ticks.
+WideTick                 24 blocks of T, more than the 16 EXPIREs that can be
+                         outstanding, no commands. Every event of T within 2
+                         ticks.
+GroupBeyondHeldMshrs     10 blocks of T and 4 of T + 1 under full command
+                         load, whose misses hold the MSHRs that commands may
+                         take. Every event of T and of T + 1 within 2 ticks
+                         of its deadline. More than two blocks of T must be
+                         read after T, and a block of T + 1 must be read
+                         before the last event of T, or the case was not
+                         reached.
+RestartAfterPop          A held block with a timer of T, three blocks of T
+                         whose fills are answered 1,000 cycles late, and a
+                         timer of T + 1. When the held block's event is
+                         written, a RESTART of duration 0 goes to another
+                         timer of that block. It must be answered while a
+                         slow block of T is still waiting, and its timer
+                         must fire exactly once with deadline T, ahead of
+                         T + 1 by the model's order check.
+GroupFlushFence          8 blocks of T with two timers each, of owners 0 and
+                         1, at PRESCALE 64. Owner 1 is disabled before T and
+                         flushed at T, and the next read of the highest
+                         block of the group, the last that a walk lists
+                         before T, answers SLVERR. Owner 0's timers outside
+                         the fenced block fire, owner 1's fire or are
+                         flushed, the fenced block's timers stay live until
+                         its clear and owner 0's then end LOST, and a timer
+                         of T + 3 fires.
+======================== ===================================================
+
+5.4 Results
 -----------
 
 The figures of the last run at seed 1 are listed below.
@@ -732,6 +868,42 @@ timer, PRESCALE 1, 2 and 3          START and RESTART at PRESCALE 1, 2 and 3,
                                     from T - 2 to T + 3, every event of a
                                     deadline before T written first
 =================================== ============================================= ==========================
+
+The group tests of section 5.3 gave the figures below at seed 1 on the RTL
+of this release, which has at most 8 pops outstanding. The times run from
+the cycle in which ``now`` reaches T to the last event of T, against the
+bound of 768 cycles.
+
+======================== ============================================== ===========================
+Test                     Result                                         Make target
+======================== ============================================== ===========================
+HeavyTick                16 blocks, 12 read after T and 4 before it,    test-top-measure-group
+                         last event 964 cycles after T, 198 commands
+                         answered meanwhile
+WideTick                 24 blocks, 20 read after T and 4 before it,    test-top-measure-group
+                         last event 698 cycles after T
+GroupBeyondHeldMshrs     10 blocks of T, 6 read after T, last event     test-top-measure-group-races
+                         716 cycles after T. All 4 blocks of T + 1
+                         read before that, last event of T + 1 502
+                         cycles after T + 1
+RestartAfterPop          RESTART answered 19 cycles after the held      test-top-measure-group-races
+                         block's event, with the 3 slow blocks of T
+                         waiting. The restarted timer fired 641
+                         cycles after the event, with deadline T
+GroupFlushFence          flush written 4 cycles after T, the fenced     test-top-measure-group-races
+                         block read 84 cycles after T and fenced 285
+                         cycles after T. Of the other timers of T, 7 of
+                         owner 0 fired, and 6 of owner 1 fired and 1
+                         was flushed
+======================== ============================================== ===========================
+
+HeavyTick is listed as a known failure. Its group waits for EXPIRE fills
+that queue behind the command fills, 8 pops at a time. The architecture's
+budget for this case counts on 16 pops outstanding and on EXPIREs taking
+every freed MSHR first, which this RTL does not have yet. WideTick
+passed by 70 cycles with 8 pops outstanding, and GroupBeyondHeldMshrs by
+52. Each target took about 5 minutes of wall time beside three other
+simulations on a loaded machine.
 
 In every run of GateSweepAtTick the deadline followed the acceptance cycle
 with the same shift of 5 cycles from the latest cycle that the bench allows
