@@ -19,9 +19,10 @@ module utm_level
   output logic    parent_upd_valid,
   output update_t parent_upd,
 
-  // prefetch row reads
+  // row reads of the root walks
   input  logic                  root_rd_valid,
   input  logic [BLOCK_BITS-1:0] root_rd_row,
+  output logic                  root_rd_ready,
   output logic                  root_rd_ack,
   output min_t [         D-1:0] root_rd_data
 );
@@ -172,7 +173,8 @@ module utm_level
   logic       [       FORWARDS:1] forward_s0;
   logic                           prefetch_s0;
   logic       [ROW_ADDR_BITS-1:0] prefetch_row_s0;
-  logic                           prefetch_echo_s0;
+  logic       [         FORWARDS:1] prefetch_match_s0;
+  logic       [         FORWARDS:1] prefetch_forward_s0;
 
   if (LEVEL > 1) begin : g_row
     assign msg_s0.row      = child_upd.node[NODE_BITS-1:D_BITS];
@@ -215,10 +217,25 @@ module utm_level
     end
   end
 
-  // Prefetch reads take cycles without an entry update. A read of the row
-  // written in this cycle takes its data from ECHO in the next one.
-  assign prefetch_s0      = root_rd_valid && init_done_q && !write_s0;
-  assign prefetch_echo_s0 = stage_write_q[WR] && stage_msg_q[WR].row == prefetch_row_s0;
+  // Root reads take cycles without an entry update, so an update always has
+  // the read port. A read of a row with updates still in flight takes the
+  // youngest one's merged entries in the next cycle, as an update would.
+  assign root_rd_ready = init_done_q && !write_s0;
+  assign prefetch_s0   = root_rd_valid && root_rd_ready;
+
+  for (genvar k = 1; k <= FORWARDS; k++) begin : g_prefetch_match
+    assign prefetch_match_s0[k] = stage_write_q[k] && stage_msg_q[k].row == prefetch_row_s0;
+  end
+
+  always_comb begin
+    prefetch_forward_s0 = '0;
+    for (int k = FORWARDS; k >= 1; k--) begin
+      if (prefetch_match_s0[k]) begin
+        prefetch_forward_s0    = '0;
+        prefetch_forward_s0[k] = 1'b1;
+      end
+    end
+  end
 
   assign store_rd_en      = write_s0 || prefetch_s0;
   assign store_rd_addr    = write_s0 ? msg_s0.row : prefetch_row_s0;
@@ -471,7 +488,7 @@ module utm_level
   // --------------------------------------------------------------------------
 
   logic                       prefetch_s1;
-  logic                       prefetch_echo_s1;
+  logic   [     FORWARDS:1]   prefetch_forward_s1;
   logic   [ROW_ADDR_BITS-1:0] prefetch_row_s1;
   entry_t [            D-1:0] prefetch_entry_s1;
   min_t   [            D-1:0] prefetch_data_s1;
@@ -486,12 +503,17 @@ module utm_level
 
   always_ff @(posedge clk) begin
     if (prefetch_s0) begin
-      prefetch_row_s1  <= prefetch_row_s0;
-      prefetch_echo_s1 <= prefetch_echo_s0;
+      prefetch_row_s1     <= prefetch_row_s0;
+      prefetch_forward_s1 <= prefetch_forward_s0;
     end
   end
 
-  assign prefetch_entry_s1 = prefetch_echo_s1 ? stage_entry_q[ECHO] : store_rd_data.entry;
+  always_comb begin
+    prefetch_entry_s1 = (prefetch_forward_s1 == '0) ? store_rd_data.entry : '0;
+    for (int k = 1; k <= FORWARDS; k++) begin
+      prefetch_entry_s1 |= prefetch_forward_s1[k] ? stage_entry_q[k+1] : '0;
+    end
+  end
 
   for (genvar i = 0; i < D; i++) begin : g_prefetch
     assign prefetch_data_s1[i].valid = prefetch_entry_s1[i].valid;

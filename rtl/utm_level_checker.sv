@@ -17,8 +17,12 @@ module utm_level_checker
   input update_t                  parent_upd,
   input logic                     root_rd_valid,
   input logic    [BLOCK_BITS-1:0] root_rd_row,
+  input logic                     root_rd_ready,
   input logic                     root_rd_ack,
-  input min_t    [         D-1:0] root_rd_data
+  input min_t    [         D-1:0] root_rd_data,
+  input logic                     store_rd_en,
+  input logic                     write_s0,
+  input logic                     prefetch_s0
 );
 
   // verilog_format: off
@@ -141,7 +145,23 @@ module utm_level_checker
   a_rd_data_known : assert property (root_rd_ack |-> !$isunknown(root_rd_data))
     else $error("prefetch data unknown");
 
+  // Root reads never take the read port from an update. Markers and row
+  // changes keep the fixed latency checked above.
+  a_rd_update_first : assert property (child_upd_valid && child_upd.upd |-> !root_rd_ready)
+    else $error("root read offered in the cycle of an update");
+
+  a_rd_no_steal : assert property (!(prefetch_s0 && write_s0))
+    else $error("root read took the read port from an update");
+
+  a_update_read : assert property (write_s0 |-> store_rd_en)
+    else $error("update without its row read");
+
+  a_rd_served : assert property (
+    root_rd_valid && root_rd_ready |-> ##RD_LATENCY root_rd_ack
+  ) else $error("served root read not answered");
+
   c_rd_served : cover property (root_rd_ack);
+  c_rd_refused : cover property (root_rd_valid && !root_rd_ready && init_done);
   c_back_to_back_row : cover property (
     child_upd_valid && child_upd.upd ##1 child_upd_valid && child_upd.upd
       && 64'(child_upd.node) >> D_BITS == 64'($past(child_upd.node)) >> D_BITS
@@ -163,6 +183,10 @@ bind utm_level utm_level_checker #(
   .parent_upd      (parent_upd),
   .root_rd_valid   (root_rd_valid),
   .root_rd_row     (root_rd_row),
+  .root_rd_ready   (root_rd_ready),
   .root_rd_ack     (root_rd_ack),
-  .root_rd_data    (root_rd_data)
+  .root_rd_data    (root_rd_data),
+  .store_rd_en     (store_rd_en),
+  .write_s0        (write_s0),
+  .prefetch_s0     (prefetch_s0)
 );

@@ -60,7 +60,7 @@ package utm_pkg;
   // --------------------------------------------------------------------------
 
   localparam int unsigned WIN_COMMAND  = 64;
-  localparam int unsigned WIN_EXPIRE   = 8;
+  localparam int unsigned WIN_EXPIRE   = 16;
   localparam int unsigned WIN_HARVEST  = 1;
   localparam int unsigned WIN_FENCE    = 1;
   localparam int unsigned WINDOW       = WIN_COMMAND + WIN_EXPIRE + WIN_HARVEST + WIN_FENCE;

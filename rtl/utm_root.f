@@ -2,3 +2,4 @@
 utm_pkg.sv
 utm_root.sv
 utm_root_walk.sv
+utm_root_enum.sv

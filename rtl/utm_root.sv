@@ -20,9 +20,11 @@ module utm_root
   input  logic [TIME_BITS-1:0] csr_root_now,
   output logic                 root_csr_idle,
 
-  // updates from level 1
+  // updates from level 1, and those entering the last on-chip level
   input logic    level_root_upd_valid,
   input update_t level_root_upd,
+  input logic    lcache_root_upd_valid,
+  input update_t lcache_root_upd,
 
   // pop gate
   input  logic                         ingress_root_gate_valid,
@@ -43,6 +45,7 @@ module utm_root
   output logic [BLOCK_BITS-1:0]                 root_lcache_prefetch_block,
   output logic [    LEVELS-2:0]                 root_level_rd_valid,
   output logic [    LEVELS-2:0][BLOCK_BITS-1:0] root_level_rd_row,
+  input  logic [    LEVELS-2:0]                 level_root_rd_ready,
   input  logic [    LEVELS-2:0]                 level_root_rd_valid,
   input  min_t [    LEVELS-2:0][         D-1:0] level_root_rd_data
 );
@@ -254,124 +257,81 @@ module utm_root
   // --------------------------------------------------------------------------
 
   // A group of deadline T starts only with no pop outstanding. Further pops
-  // of T for other blocks, from the root or the walk list, follow without
+  // of T follow from the enumeration list and from the root register without
   // waiting for markers, up to WIN_EXPIRE at once. Every insert that takes a
   // gate entry after the decision has a deadline no earlier than T, so the
   // group expires timers of T only. The next group waits for the last marker,
   // because the next minimum of a hidden block is unknown until its EXPIRE
   // runs.
-  //
-  // The recent filter covers twice the outstanding pops. A walk list can be
-  // read before a block's EXPIRE ran and arrive after its marker and a few
-  // further pops, and a block popped again costs an EXPIRE that finds nothing.
   localparam int unsigned POPS_MAX       = WIN_EXPIRE;
   localparam int unsigned POP_COUNT_BITS = $clog2(POPS_MAX + 1);
-  localparam int unsigned RECENT         = 2 * POPS_MAX;
-  localparam int unsigned NEXT           = 4;
-  localparam int unsigned NEXT_BITS      = $clog2(NEXT);
 
-  logic                                 expire_valid_q;
-  expire_req_t                          expire_q;
-  logic                                 pop_marker;
-  logic        [POP_COUNT_BITS-1:0]     pop_count_q;
-  logic        [POP_COUNT_BITS-1:0]     pop_count_next;
-  logic                                 pop_more;
-  logic                                 pop_raise;
-  logic        [    BLOCK_BITS-1:0]     raise_block;
-  logic        [     TIME_BITS-1:0]     raise_deadline;
-  logic        [               1:0]     raise_recent_q;
+  logic                         expire_valid_q;
+  expire_req_t                  expire_q;
+  logic                         expire_free;
+  logic                         pop_marker;
+  logic        [POP_COUNT_BITS-1:0] pop_count_q;
+  logic        [POP_COUNT_BITS-1:0] pop_count_next;
+  logic                         pop_room;
+  logic                         pop_more;
+  logic                         pop_from_list;
+  logic                         pop_raise;
+  logic        [    BLOCK_BITS-1:0] raise_block;
+  logic        [     TIME_BITS-1:0] raise_deadline;
+  logic        [               1:0] raise_recent_q;
+  logic        [     TIME_BITS-1:0] group_deadline_q;
 
-  logic        [     TIME_BITS-1:0]     group_deadline_q;
-  logic        [        RECENT-1:0]     recent_valid_q;
-  logic        [    BLOCK_BITS-1:0]     recent_block_q   [RECENT];
-
-  logic        [          NEXT-1:0]                 next_valid;
-  logic        [          NEXT-1:0][BLOCK_BITS-1:0] next_block;
-  logic        [          NEXT-1:0][ TIME_BITS-1:0] next_deadline;
-  logic        [          NEXT-1:0]                 next_match_q;
-  logic        [          NEXT-1:0][BLOCK_BITS-1:0] next_match_block_q;
-  logic                                             root_match_q;
-  logic        [    BLOCK_BITS-1:0]                 root_match_block_q;
-  logic        [     NEXT_BITS-1:0]                 next_pick;
+  logic                         root_in_group;
+  logic                         root_match_q;
+  logic        [    BLOCK_BITS-1:0] root_match_block_q;
+  logic                         list_valid;
+  logic        [    BLOCK_BITS-1:0] list_block;
+  logic                         enum_busy;
 
   assign pop_marker = level_root_upd_valid && level_root_upd.pop;
 
-  function automatic logic in_group(logic [BLOCK_BITS-1:0] block,
-                                    logic [RECENT-1:0] valid,
-                                    logic [BLOCK_BITS-1:0] blocks[RECENT]);
-    for (int g = 0; g < RECENT; g++) begin
-      if (valid[g] && blocks[g] == block) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  // Candidates of the group are registered with their blocks, because the
-  // root and the walk list can move on in the cycle after the match.
+  // The root block of the group's deadline is registered with its match,
+  // because the root can move on in the cycle after.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      next_match_q <= '0;
       root_match_q <= 1'b0;
     end else begin
-      for (int j = 0; j < NEXT; j++) begin
-        next_match_q[j] <= next_valid[j] && next_deadline[j] == group_deadline_q
-                           && !in_group(next_block[j], recent_valid_q, recent_block_q);
-      end
       root_match_q <= snap_root_q.valid && snap_root_q.deadline == group_deadline_q
-                      && !in_group(decide_block, recent_valid_q, recent_block_q);
+                      && !root_in_group;
     end
   end
 
   always_ff @(posedge clk) begin
-    next_match_block_q <= next_block;
     root_match_block_q <= decide_block;
   end
 
-  always_comb begin
-    next_pick = '0;
-    for (int j = NEXT - 1; j >= 0; j--) begin
-      if (next_match_q[j]) begin
-        next_pick = NEXT_BITS'(j);
-      end
-    end
-  end
+  // The root match waits two cycles after any raise, until the filter holds
+  // the raised block. Listed blocks leave the list as they are raised.
+  assign expire_free   = !expire_valid_q || order_root_expire_ready;
+  assign pop_room      = pop_count_q != '0 && pop_count_q < POP_COUNT_BITS'(POPS_MAX);
+  assign pop_from_list = pop_room && expire_free && list_valid;
+  assign pop_more      = pop_from_list
+                         || (pop_room && expire_free && root_match_q && raise_recent_q == '0);
+  assign pop_raise     = pop_decide || pop_more;
 
-  assign pop_more = pop_count_q != '0 && pop_count_q < POP_COUNT_BITS'(POPS_MAX) && !expire_valid_q
-                    && raise_recent_q == '0 && (root_match_q || next_match_q != '0);
-  assign pop_raise = pop_decide || pop_more;
-
-  // the root block first, so a group of one block never needs the walk
   always_comb begin
     if (pop_decide) begin
       raise_block    = decide_block;
       raise_deadline = snap_root_q.deadline;
-    end else if (root_match_q) begin
-      raise_block    = root_match_block_q;
+    end else if (pop_from_list) begin
+      raise_block    = list_block;
       raise_deadline = group_deadline_q;
     end else begin
-      raise_block    = next_match_block_q[next_pick];
+      raise_block    = root_match_block_q;
       raise_deadline = group_deadline_q;
     end
   end
 
-  // a raise holds the next two cycles, until the registered matches see it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       raise_recent_q <= '0;
     end else begin
       raise_recent_q <= {raise_recent_q[0], pop_raise};
-    end
-  end
-
-  // a decision of a new deadline starts the record again
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recent_valid_q <= '0;
-    end else if (pop_decide && snap_root_q.deadline != group_deadline_q) begin
-      recent_valid_q <= RECENT'(1);
-    end else if (pop_raise) begin
-      recent_valid_q <= {recent_valid_q[RECENT-2:0], 1'b1};
     end
   end
 
@@ -383,13 +343,43 @@ module utm_root
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (pop_raise) begin
-      recent_block_q[0] <= raise_block;
-      for (int g = 1; g < RECENT; g++) begin
-        recent_block_q[g] <= recent_block_q[g-1];
-      end
-    end
+  // --------------------------------------------------------------------------
+  // Enumeration of the group
+  // --------------------------------------------------------------------------
+
+  logic [LEVELS-2:0]                 enum_level_rd_valid;
+  logic [LEVELS-2:0][BLOCK_BITS-1:0] enum_level_rd_row;
+  logic [LEVELS-2:0]                 walk_level_rd_valid;
+  logic [LEVELS-2:0][BLOCK_BITS-1:0] walk_level_rd_row;
+
+  utm_root_enum u_enum (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .group_start          (pop_decide),
+      .group_deadline       (snap_root_q.deadline),
+      .group_active         (pop_pending_q),
+      .pop_raise            (pop_raise),
+      .raise_block          (raise_block),
+      .probe_block          (decide_block),
+      .probe_in_group       (root_in_group),
+      .lcache_root_upd_valid(lcache_root_upd_valid),
+      .lcache_root_upd      (lcache_root_upd),
+      .list_take            (pop_from_list),
+      .list_valid           (list_valid),
+      .list_block           (list_block),
+      .enum_busy            (enum_busy),
+      .enum_level_rd_valid  (enum_level_rd_valid),
+      .enum_level_rd_row    (enum_level_rd_row),
+      .level_enum_rd_ready  (level_root_rd_ready),
+      .level_enum_rd_ack    (level_root_rd_valid),
+      .level_enum_rd_data   (level_root_rd_data)
+  );
+
+  // the walk is held while the group is enumerated
+  for (genvar l = 0; l < LEVELS - 1; l++) begin : g_rd_mux
+    assign root_level_rd_valid[l] = enum_level_rd_valid[l] || walk_level_rd_valid[l];
+    assign root_level_rd_row[l]   = enum_level_rd_valid[l] ? enum_level_rd_row[l]
+                                                           : walk_level_rd_row[l];
   end
 
   // --------------------------------------------------------------------------
@@ -465,22 +455,18 @@ module utm_root
   // Prefetch walk
   // --------------------------------------------------------------------------
 
-  utm_root_walk #(
-      .PICKS(NEXT)
-  ) u_walk (
+  utm_root_walk u_walk (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .prescaler                 (cfg.prescaler),
       .prescale_count            (prescale_count_q),
       .now                       (now_q),
+      .walk_hold                 (enum_busy),
       .pop_raise                 (pop_raise),
       .raise_block               (raise_block),
       .raise_deadline            (raise_deadline),
-      .walk_root_next_valid      (next_valid),
-      .walk_root_next_block      (next_block),
-      .walk_root_next_deadline   (next_deadline),
-      .root_level_rd_valid       (root_level_rd_valid),
-      .root_level_rd_row         (root_level_rd_row),
+      .root_level_rd_valid       (walk_level_rd_valid),
+      .root_level_rd_row         (walk_level_rd_row),
       .level_root_rd_valid       (level_root_rd_valid),
       .level_root_rd_data        (level_root_rd_data),
       .root_lcache_prefetch_valid(root_lcache_prefetch_valid),

@@ -31,13 +31,18 @@ module utm_root_checker
   input logic         [  BLOCK_BITS-1:0] root_lcache_prefetch_block,
   input logic         [      LEVELS-2:0] root_level_rd_valid,
   input logic         [LEVELS-2:0][BLOCK_BITS-1:0] root_level_rd_row,
+  input logic         [      LEVELS-2:0] level_root_rd_ready,
   input logic         [      LEVELS-2:0] level_root_rd_valid,
   input logic         [GATE_ENTRIES-1:0] gate_valid_q,
   input logic                            pop_pending_q,
   input logic         [    POP_BITS-1:0] pop_count_q,
   input logic         [   TIME_BITS-1:0] group_deadline_q,
+  input logic                            pop_decide,
   input logic                            pop_raise,
-  input logic         [   TIME_BITS-1:0] raise_deadline
+  input logic         [   TIME_BITS-1:0] raise_deadline,
+  input logic         [      LEVELS-2:0] enum_level_rd_valid,
+  input logic         [      LEVELS-2:0] walk_level_rd_valid,
+  input logic                            enum_busy
 );
 
   default clocking cb @(posedge clk);
@@ -136,9 +141,12 @@ module utm_root_checker
     else $error("%0d pops outstanding", pop_count_q);
 
   a_group_deadline : assert property (
-    root_order_expire_valid && pop_count_q > POP_BITS'(1)
-      |-> root_order_expire.deadline == group_deadline_q
-  ) else $error("a second pop outstanding with another deadline");
+    root_order_expire_valid |-> root_order_expire.deadline == group_deadline_q
+  ) else $error("EXPIRE of %0d in the group of %0d", root_order_expire.deadline,
+                group_deadline_q);
+
+  a_decide_alone : assert property (pop_decide |-> pop_count_q == '0)
+    else $error("group decided while %0d markers are out", pop_count_q);
 
   a_raise_room : assert property (pop_raise |-> pop_count_q < POP_BITS'(WIN_EXPIRE))
     else $error("pop raised with %0d outstanding", pop_count_q);
@@ -172,11 +180,25 @@ module utm_root_checker
       |=> root_lcache_prefetch_valid && $stable(root_lcache_prefetch_block)
   ) else $error("prefetch request changed before it was taken");
 
-  a_read_one_level : assert property ($onehot0(root_level_rd_valid))
-    else $error("row reads of two levels in one cycle");
+  // The group's reads and the prefetch walk's never meet on a level.
+  a_read_owner : assert property ((enum_level_rd_valid & walk_level_rd_valid) == '0)
+    else $error("enumeration and walk read one level in one cycle");
 
-  a_read_pulse : assert property (root_level_rd_valid != '0 |=> root_level_rd_valid == '0)
-    else $error("row read held for a second cycle");
+  a_walk_held : assert property (enum_busy |-> walk_level_rd_valid == '0 || $past(!enum_busy))
+    else $error("prefetch walk read while a group is enumerated");
+
+  a_walk_read_pulse : assert property (walk_level_rd_valid != '0 |=> walk_level_rd_valid == '0)
+    else $error("walk row read held for a second cycle");
+
+  // an enumeration read waits for its level
+  for (genvar l = 0; l < LEVELS - 1; l++) begin : g_enum_read
+    a_enum_read_hold : assert property (
+      enum_level_rd_valid[l] && !level_root_rd_ready[l] && pop_pending_q
+        |=> enum_level_rd_valid[l] && $stable(root_level_rd_row[l])
+    ) else $error("enumeration read of level %0d withdrawn", l + 1);
+
+    c_enum_read_waits : cover property (enum_level_rd_valid[l] && !level_root_rd_ready[l]);
+  end
 
   // a level answers only the read of two cycles before
   for (genvar l = 0; l < LEVELS - 1; l++) begin : g_read
@@ -225,11 +247,16 @@ bind utm_root utm_root_checker u_checker (
   .root_lcache_prefetch_block(root_lcache_prefetch_block),
   .root_level_rd_valid       (root_level_rd_valid),
   .root_level_rd_row         (root_level_rd_row),
+  .level_root_rd_ready       (level_root_rd_ready),
   .level_root_rd_valid       (level_root_rd_valid),
   .gate_valid_q              (gate_valid_q),
   .pop_pending_q             (pop_pending_q),
   .pop_count_q               (pop_count_q),
   .group_deadline_q          (group_deadline_q),
+  .pop_decide                (pop_decide),
   .pop_raise                 (pop_raise),
-  .raise_deadline            (raise_deadline)
+  .raise_deadline            (raise_deadline),
+  .enum_level_rd_valid       (enum_level_rd_valid),
+  .walk_level_rd_valid       (walk_level_rd_valid),
+  .enum_busy                 (enum_busy)
 );

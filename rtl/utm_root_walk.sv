@@ -5,9 +5,7 @@
 
 module utm_root_walk
   import utm_pkg::*;
-#(
-  parameter int unsigned PICKS = 4
-) (
+(
   input logic clk,
   input logic rst_n,
 
@@ -16,15 +14,13 @@ module utm_root_walk
   input logic [TIME_BITS-1:0] prescale_count,
   input logic [TIME_BITS-1:0] now,
 
+  // held while a group is enumerated
+  input logic walk_hold,
+
   // pops raised by the root
   input logic                  pop_raise,
   input logic [BLOCK_BITS-1:0] raise_block,
   input logic [ TIME_BITS-1:0] raise_deadline,
-
-  // earliest blocks of the last walk
-  output logic [PICKS-1:0]                 walk_root_next_valid,
-  output logic [PICKS-1:0][BLOCK_BITS-1:0] walk_root_next_block,
-  output logic [PICKS-1:0][ TIME_BITS-1:0] walk_root_next_deadline,
 
   // row reads
   output logic [LEVELS-2:0]                 root_level_rd_valid,
@@ -110,6 +106,7 @@ module utm_root_walk
   // every lower level. Entries beyond the horizon are skipped, because their
   // subtrees are beyond it too. Keys are taken against now as it was when
   // the walk began, so that a tick in mid-walk cannot reorder them.
+  localparam int unsigned PICKS      = 4;
   localparam int unsigned ONCHIP     = LEVELS - 1;
   localparam int unsigned LEVEL_BITS = (ONCHIP > 1) ? $clog2(ONCHIP) : 1;
   localparam int unsigned PICK_BITS  = $clog2(PICKS);
@@ -154,13 +151,11 @@ module utm_root_walk
   logic        [     TIME_BITS-1:0] pick_deadline_q;
   logic                             cand_valid_q;
   logic        [     TIME_BITS-1:0] cand_key_q;
-  logic        [     TIME_BITS-1:0] cand_deadline_q;
   logic        [    BLOCK_BITS-1:0] cand_node_q;
 
   // four earliest entries of the level, earliest first
   logic        [         PICKS-1:0] list_valid_q;
   logic        [     TIME_BITS-1:0] list_key_q        [PICKS];
-  logic        [     TIME_BITS-1:0] list_deadline_q   [PICKS];
   logic        [    BLOCK_BITS-1:0] list_node_q       [PICKS];
   logic                             list_clear;
 
@@ -184,7 +179,6 @@ module utm_root_walk
     if (!rst_n) begin
       walk_state_q      <= WALK_START;
       walk_now_q        <= '0;
-      walk_horizon_q    <= '0;
       walk_level_q      <= '0;
       walk_rows_valid_q <= '0;
       walk_row_index_q  <= '0;
@@ -201,12 +195,13 @@ module utm_root_walk
         // level 1 has the one row 0
         WALK_START: begin
           walk_now_q        <= now;
-          walk_horizon_q    <= now + TIME_BITS'(horizon_bound_q);
           walk_level_q      <= '0;
           walk_rows_valid_q <= PICKS'(1);
           walk_rows_q[0]    <= '0;
           walk_row_index_q  <= '0;
-          walk_state_q      <= WALK_REQUEST;
+          if (!walk_hold) begin
+            walk_state_q <= WALK_REQUEST;
+          end
         end
 
         WALK_REQUEST: begin
@@ -261,17 +256,35 @@ module utm_root_walk
           walk_state_q <= WALK_ISSUE;
         end
 
+        // A request the leaf cache has not taken ends the issue, so that
+        // the next walk starts from fresh rows.
         WALK_ISSUE: begin
           if (!prefetch_valid_q || prefetch_done) begin
             send_mask_q[send_pick] <= 1'b0;
             if (send_mask_q == '0) begin
               walk_state_q <= WALK_START;
             end
+          end else begin
+            walk_state_q <= WALK_START;
           end
         end
 
         default: walk_state_q <= WALK_START;
       endcase
+
+      if (walk_hold) begin
+        walk_state_q <= WALK_START;
+      end
+    end
+  end
+
+  // The horizon follows now, so a walk that crosses a tick reads its later
+  // rows against the new tick.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_horizon_q <= '0;
+    end else begin
+      walk_horizon_q <= now + TIME_BITS'(horizon_bound_q);
     end
   end
 
@@ -286,7 +299,7 @@ module utm_root_walk
       rd_valid_q <= '0;
     end else begin
       rd_valid_q <= '0;
-      if (walk_state_q == WALK_REQUEST) begin
+      if (walk_state_q == WALK_REQUEST && !walk_hold) begin
         rd_valid_q[walk_level_q] <= 1'b1;
       end
     end
@@ -360,7 +373,6 @@ module utm_root_walk
   always_ff @(posedge clk) begin
     if (pick_valid_q) begin
       cand_key_q      <= key_of(pick_deadline_q, walk_now_q);
-      cand_deadline_q <= pick_deadline_q;
       cand_node_q     <= BLOCK_BITS'({pick_row_q, pick_index_q});
     end
   end
@@ -403,11 +415,9 @@ module utm_root_walk
       for (int j = 0; j < PICKS; j++) begin
         if (cand_place[j]) begin
           list_key_q[j]      <= cand_key_q;
-          list_deadline_q[j] <= cand_deadline_q;
           list_node_q[j]     <= cand_node_q;
         end else if (j > 0 && cand_before[j-1]) begin
           list_key_q[j]      <= list_key_q[j-1];
-          list_deadline_q[j] <= list_deadline_q[j-1];
           list_node_q[j]     <= list_node_q[j-1];
         end
       end
@@ -539,43 +549,9 @@ module utm_root_walk
   end
 
   // --------------------------------------------------------------------------
-  // Blocks of the last walk
+  // Outputs
   // --------------------------------------------------------------------------
 
-  // The list offers the root further pops of the group's deadline. An entry
-  // leaves it when its block is popped, so a list read before that EXPIRE's
-  // update passed the levels cannot pop the block again.
-  logic [PICKS-1:0]                 next_valid_q;
-  logic [PICKS-1:0][BLOCK_BITS-1:0] next_block_q;
-  logic [PICKS-1:0][ TIME_BITS-1:0] next_deadline_q;
-  logic [PICKS-1:0]                 next_raised;
-
-  for (genvar j = 0; j < PICKS; j++) begin : g_next_raised
-    assign next_raised[j] = pop_raise && next_block_q[j] == raise_block;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_valid_q <= '0;
-    end else if (walk_state_q == WALK_FILTER) begin
-      next_valid_q <= list_valid_q & ~list_popped;
-    end else begin
-      next_valid_q <= next_valid_q & ~next_raised;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_state_q == WALK_FILTER) begin
-      for (int j = 0; j < PICKS; j++) begin
-        next_block_q[j]    <= list_node_q[j];
-        next_deadline_q[j] <= list_deadline_q[j];
-      end
-    end
-  end
-
-  assign walk_root_next_valid       = next_valid_q;
-  assign walk_root_next_block       = next_block_q;
-  assign walk_root_next_deadline    = next_deadline_q;
   assign root_lcache_prefetch_valid = prefetch_valid_q;
   assign root_lcache_prefetch_block = prefetch_block_q;
 

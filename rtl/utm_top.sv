@@ -237,6 +237,7 @@ module utm_top
   logic [BLOCK_BITS-1:0]        root_lcache_prefetch_block;
   logic [LEVELS-2:0]            root_level_rd_valid;
   logic [LEVELS-2:0][BLOCK_BITS-1:0] root_level_rd_row;
+  logic [LEVELS-2:0]            level_root_rd_ready;
   logic [LEVELS-2:0]            level_root_rd_valid;
   min_t [LEVELS-2:0][D-1:0]     level_root_rd_data;
 
@@ -455,6 +456,7 @@ module utm_top
       .parent_upd       (upd[l-1]),
       .root_rd_valid    (root_level_rd_valid[l-1]),
       .root_rd_row      (root_level_rd_row[l-1]),
+      .root_rd_ready    (level_root_rd_ready[l-1]),
       .root_rd_ack      (level_root_rd_valid[l-1]),
       .root_rd_data     (level_root_rd_data[l-1])
     );
@@ -476,6 +478,8 @@ module utm_top
     .root_csr_idle              (root_csr_idle),
     .level_root_upd_valid       (upd_valid[0]),
     .level_root_upd             (upd[0]),
+    .lcache_root_upd_valid      (upd_valid[LEVELS-1]),
+    .lcache_root_upd            (upd[LEVELS-1]),
     .ingress_root_gate_valid    (ingress_root_gate_valid),
     .ingress_root_gate_deadline (ingress_root_gate_deadline),
     .root_ingress_gate_ready    (root_ingress_gate_ready),
@@ -490,6 +494,7 @@ module utm_top
     .root_lcache_prefetch_block (root_lcache_prefetch_block),
     .root_level_rd_valid        (root_level_rd_valid),
     .root_level_rd_row          (root_level_rd_row),
+    .level_root_rd_ready        (level_root_rd_ready),
     .level_root_rd_valid        (level_root_rd_valid),
     .level_root_rd_data         (level_root_rd_data)
   );

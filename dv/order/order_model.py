@@ -15,7 +15,7 @@ HARVEST_TAKE = 4
 GEN_MASK = 0xFFF
 
 # window entries: commands, EXPIREs, then the held HARVEST and FENCE_CLEAR
-WIN_COMMAND, WIN_EXPIRE = 64, 8
+WIN_COMMAND, WIN_EXPIRE = 64, 16
 WINDOW = WIN_COMMAND + WIN_EXPIRE + 2
 WIN_BITS = (WINDOW - 1).bit_length()
 
