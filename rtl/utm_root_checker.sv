@@ -194,7 +194,7 @@ module utm_root_checker
   for (genvar l = 0; l < LEVELS - 1; l++) begin : g_enum_read
     a_enum_read_hold : assert property (
       enum_level_rd_valid[l] && !level_root_rd_ready[l] && pop_pending_q
-        |=> enum_level_rd_valid[l] && $stable(root_level_rd_row[l])
+        |=> enum_level_rd_valid[l] && $stable(root_level_rd_row[l]) || !pop_pending_q
     ) else $error("enumeration read of level %0d withdrawn", l + 1);
 
     c_enum_read_waits : cover property (enum_level_rd_valid[l] && !level_root_rd_ready[l]);

@@ -119,8 +119,7 @@ module utm_root_walk
     WALK_ANSWER,
     WALK_SCAN,
     WALK_PICKS,
-    WALK_FILTER,
-    WALK_ISSUE
+    WALK_FILTER
   } walk_state_e;
 
   walk_state_e                       walk_state_q;
@@ -161,6 +160,8 @@ module utm_root_walk
 
   // prefetch issue
   logic        [         PICKS-1:0] send_mask_q;
+  logic        [    BLOCK_BITS-1:0] send_node_q       [PICKS];
+  logic                             send_load;
   logic        [         PICKS-1:0] send_mask;
   logic        [     PICK_BITS-1:0] send_pick;
   logic                             prefetch_valid_q;
@@ -251,26 +252,18 @@ module utm_root_walk
           end
         end
 
+        // the list is handed to the issue, and the next walk starts at once
         WALK_FILTER: begin
           send_mask_q  <= send_mask;
-          walk_state_q <= WALK_ISSUE;
-        end
-
-        // A request the leaf cache has not taken ends the issue, so that
-        // the next walk starts from fresh rows.
-        WALK_ISSUE: begin
-          if (!prefetch_valid_q || prefetch_done) begin
-            send_mask_q[send_pick] <= 1'b0;
-            if (send_mask_q == '0) begin
-              walk_state_q <= WALK_START;
-            end
-          end else begin
-            walk_state_q <= WALK_START;
-          end
+          walk_state_q <= WALK_START;
         end
 
         default: walk_state_q <= WALK_START;
       endcase
+
+      if (send_load) begin
+        send_mask_q[send_pick] <= 1'b0;
+      end
 
       if (walk_hold) begin
         walk_state_q <= WALK_START;
@@ -492,6 +485,9 @@ module utm_root_walk
           list_sent[j] = 1'b1;
         end
       end
+      if (prefetch_valid_q && prefetch_block_q == list_node_q[j]) begin
+        list_sent[j] = 1'b1;
+      end
     end
   end
 
@@ -506,19 +502,32 @@ module utm_root_walk
     end
   end
 
+  // A request the leaf cache has not taken yet stays, and the blocks behind
+  // it are replaced by those of the next walk.
+  assign send_load = (!prefetch_valid_q || prefetch_done) && send_mask_q != '0
+                     && walk_state_q != WALK_FILTER;
+
+  always_ff @(posedge clk) begin
+    if (walk_state_q == WALK_FILTER) begin
+      for (int j = 0; j < PICKS; j++) begin
+        send_node_q[j] <= list_node_q[j];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prefetch_valid_q <= 1'b0;
-    end else if (walk_state_q == WALK_ISSUE && (!prefetch_valid_q || prefetch_done)) begin
-      prefetch_valid_q <= send_mask_q != '0;
+    end else if (send_load) begin
+      prefetch_valid_q <= 1'b1;
     end else if (prefetch_done) begin
       prefetch_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (walk_state_q == WALK_ISSUE && (!prefetch_valid_q || prefetch_done)) begin
-      prefetch_block_q <= list_node_q[send_pick];
+    if (send_load) begin
+      prefetch_block_q <= send_node_q[send_pick];
     end
   end
 

@@ -62,7 +62,8 @@ class RootModel:
 
     def further_allowed(self, block, deadline, pending):
         """A pop while others are outstanding: the deadline of the group, a
-        block not among the last popped for it, and a free window entry."""
+        block not among the last popped since the group's decision, and a
+        free window entry."""
         return (0 < pending < POPS_MAX and deadline == self.group_deadline
                 and block not in self.group[-2 * POPS_MAX:])
 
@@ -148,6 +149,7 @@ class RootBench:
         self.history = []
         self.expire_ready = 1
         self.requests = []
+        self.decisions = []
         self.accepted = []
         self.markers = []
         self.last_marker = None
@@ -164,6 +166,9 @@ class RootBench:
         self.prefetch_ready_share = 0.0
         self.random_rows = False
         self.reads = []
+        self.ready = 0
+        self.answer_data = 0
+        self.answered = []
         self.read_count = 0
         self.refused = 0
         self.prefetches = []
@@ -198,7 +203,10 @@ class RootBench:
         dut.order_root_expire_ready.value = 1
         dut.lcache_root_prefetch_ready.value = 0
         dut.level_root_rd_valid.value = 0
+        dut.level_root_rd_ready.value = 0
         dut.level_root_rd_data.value = 0
+        dut.lcache_root_upd_valid.value = 0
+        dut.lcache_root_upd.value = 0
         dut.csr_root_now_valid.value = 0
         dut.csr_root_now.value = 0
 
@@ -216,6 +224,7 @@ class RootBench:
         self.root_before = 0
         self.write_allowed = True
         self.reads = []
+        self.ready = 0
         self.prefetch_seen = None
         self.dut.rst_n.value = 1
         self.in_reset = False
@@ -226,14 +235,21 @@ class RootBench:
     # One cycle
     # ------------------------------------------------------------------------
 
-    async def step(self, upd=None, insert=None, retire=None, ready=None, now_write=None):
+    async def step(self, upd=None, insert=None, retire=None, ready=None, now_write=None,
+                   written=None):
         """One cycle. upd is a dict of message fields, insert a deadline,
-        retire a gate entry and now_write a value for the time base. Returns
-        the gate entry that an insert took."""
+        retire a gate entry, now_write a value for the time base and written
+        a block whose last-level entry is written. Returns the gate entry
+        that an insert took."""
         await FallingEdge(self.dut.clk)
         now = int(self.dut.now.value)
         self._check(now)
         taken = self._drive(now, upd, insert, retire, ready, now_write)
+        if written is not None:
+            self.dut.lcache_root_upd_valid.value = 1
+            self.dut.lcache_root_upd.value = self._pack_upd(upd=1, node=written)
+        else:
+            self.dut.lcache_root_upd_valid.value = 0
         self._serve_levels()
         self._serve_prefetch()
         self.cycle += 1
@@ -275,9 +291,9 @@ class RootBench:
                 ok = any(a and (r[2] >> self.d_bits, r[1]) == req for a, r, _ in window)
                 assert ok, f"cycle {self.cycle}: EXPIRE {req} not allowed in the last " \
                            f"{DECISION_LAG} cycles"
-                if req[1] != model.group_deadline:
-                    model.group = []
+                model.group = []
                 model.group_deadline = req[1]
+                self.decisions.append((self.cycle, req))
             model.group.append(req[0])
             model.pending += 1
             self.requests.append((self.cycle, req))
@@ -371,38 +387,51 @@ class RootBench:
         return (((valid << 32) | (deadline & TIME_MASK)) << self.slot_bits) | slot
 
     def _serve_levels(self):
-        """Answer the read seen READ_LATENCY cycles ago, and note this one."""
+        """Offer ready at random on every level, note each read served on
+        it, and answer the reads served READ_LATENCY cycles ago."""
         dut = self.dut
         requested = int(dut.root_level_rd_valid.value)
-        row_value = int(dut.root_level_rd_row.value)
-        assert requested & (requested - 1) == 0, f"cycle {self.cycle}: reads of two levels"
-        if requested:
-            level = requested.bit_length()
-            row = (row_value >> ((level - 1) * self.block_bits)) & ((1 << self.block_bits) - 1)
+        rows = int(dut.root_level_rd_row.value)
+        ready_now = self.ready
+        self.ready = 0
+        for level in range(1, self.levels):
+            if self.level_answers and self.rng.random() >= self.refuse_share:
+                self.ready |= 1 << (level - 1)
+        dut.level_root_rd_ready.value = self.ready
+        served = []
+        for level in range(1, self.levels):
+            if not (requested >> (level - 1)) & 1:
+                continue
+            row = (rows >> ((level - 1) * self.block_bits)) & ((1 << self.block_bits) - 1)
             assert row >> ((level - 1) * self.d_bits) == 0, \
                 f"cycle {self.cycle}: row {row} beyond level {level}"
-            served = self.level_answers and self.rng.random() >= self.refuse_share
             self.read_count += 1
-            self.refused += int(not served)
-            self.reads.append((self.cycle + READ_LATENCY, level, row, served))
-        else:
-            self.reads.append(None)
-        answer = self.reads.pop(0) if len(self.reads) > READ_LATENCY else None
-        if answer is None or not answer[3]:
-            dut.level_root_rd_valid.value = 0
-            return
-        _, level, row, _ = answer
-        if self.random_rows:
-            entries = [(self.rng.getrandbits(1), self.rng.getrandbits(32),
-                        self.rng.getrandbits(self.slot_bits)) for _ in range(1 << self.d_bits)]
-        else:
-            entries = self.heap.row(level, row)
-        packed = 0
-        for position in reversed(range(len(entries))):
-            packed = (packed << (self.slot_bits + 33)) | self._pack_min(*entries[position])
+            if (ready_now >> (level - 1)) & 1:
+                served.append((level, row))
+            else:
+                self.refused += 1
+        self.reads.append(served)
+        answers = self.reads.pop(0) if len(self.reads) > READ_LATENCY else []
+        # every level holds its last answer until the next one
+        valid = 0
         width = (self.slot_bits + 33) << self.d_bits
-        dut.level_root_rd_valid.value = 1 << (level - 1)
-        dut.level_root_rd_data.value = packed << (width * (level - 1))
+        packed_all = self.answer_data
+        for level, row in answers:
+            if self.random_rows:
+                entries = [(self.rng.getrandbits(1), self.rng.getrandbits(32),
+                            self.rng.getrandbits(self.slot_bits)) for _ in range(1 << self.d_bits)]
+            else:
+                entries = self.heap.row(level, row)
+            packed = 0
+            for position in reversed(range(len(entries))):
+                packed = (packed << (self.slot_bits + 33)) | self._pack_min(*entries[position])
+            valid |= 1 << (level - 1)
+            packed_all &= ~(((1 << width) - 1) << (width * (level - 1)))
+            packed_all |= packed << (width * (level - 1))
+            self.answered.append((self.cycle, level, row))
+        self.answer_data = packed_all
+        dut.level_root_rd_valid.value = valid
+        dut.level_root_rd_data.value = packed_all
 
     def _serve_prefetch(self):
         """Drive ready at random and record every transfer."""
@@ -499,10 +528,10 @@ class HeapDriver:
             self.root = new
         return upd or None
 
-    async def publish(self):
+    async def publish(self, written=None):
         now = int(self.bench.dut.now.value)
         self.bench.heap.set_blocks(self.minima(now), now)
-        await self.bench.step(upd=self._message(now))
+        await self.bench.step(upd=self._message(now), written=written)
 
     async def step(self):
         bench = self.bench
@@ -517,11 +546,13 @@ class HeapDriver:
                 self._schedule(self.hit, "run", block, deadline)
             self.seen += 1
         upd = None
+        written = None
         due = [a for a in self.actions if a[0] <= bench.cycle]
         if due:
             action = min(due)
             self.actions.remove(action)
             _, _, kind, block, deadline = action
+            written = block
             if kind == "hide":
                 self.hidden.add(block)
                 upd = self._message(now)
@@ -536,7 +567,7 @@ class HeapDriver:
                 upd = self._message(now, pop=1)
         bench.heap.set_blocks(self.minima(now), now)
         before = len(bench.prefetches)
-        await bench.step(upd=upd)
+        await bench.step(upd=upd, written=written)
         if bench.model.pending:
             self.busy_prefetches += [b for _, b in bench.prefetches[before:]]
         self.max_pending = max(self.max_pending, bench.model.pending)
