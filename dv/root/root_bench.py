@@ -540,7 +540,8 @@ class HeapDriver:
             _, (block, deadline) = bench.requests[self.seen]
             miss = block in self.miss_blocks or self.rng.random() < self.miss_share
             if miss:
-                self._schedule(self.hide, "hide", block, deadline)
+                if self.hide is not None:
+                    self._schedule(self.hide, "hide", block, deadline)
                 self._schedule(self.miss, "run", block, deadline)
             else:
                 self._schedule(self.hit, "run", block, deadline)

@@ -819,3 +819,268 @@ async def test_random_groups(dut):
     driver.check_events()
     dut._log.info("%d pops, at most %d outstanding", len(driver.pops()), driver.max_pending)
     assert driver.max_pending >= min(bench.pops_max, 4)
+
+
+# ----------------------------------------------------------------------------
+# Group enumeration
+# ----------------------------------------------------------------------------
+
+# Cycles from a decision until the enumeration has listed a block at the
+# measurement geometry, with every read served: 3 reads in series of 2 cycles
+# each, their scans and the list. The bound is loose on purpose.
+ENUM_FIRST = 40
+
+
+def groups_of(bench, first=0):
+    """The requests since index first, cut at each decision, as lists of
+    (cycle, block, deadline)."""
+    starts = {cycle for cycle, _ in bench.decisions}
+    groups = []
+    for cycle, (block, deadline) in bench.requests[first:]:
+        if cycle in starts or not groups:
+            groups.append([])
+        groups[-1].append((cycle, block, deadline))
+    return groups
+
+
+def spread_blocks(bench, count, rng):
+    """count distinct blocks, spread over the level rows."""
+    return rng.sample(range(1 << bench.block_bits), min(count, 1 << bench.block_bits))
+
+
+async def enum_bench(dut, now=4000):
+    bench = await bench_for(dut, prescaler=0)
+    bench.level_answers = True
+    bench.prefetch_ready_share = 1.0
+    await set_now(bench, now)
+    return bench
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_enum_group_of_one(dut):
+    """One block of the due deadline: one EXPIRE, no further pop, and the
+    next deadline only after its marker."""
+    bench = await enum_bench(dut)
+    block = bench.block(5)
+    other = bench.block(6)
+    driver = HeapDriver(bench, hit=40)
+    driver.add(block, 3990, 2)
+    driver.add(other, 3995, 1)
+    await driver.publish()
+    await driver.drain()
+    driver.check_events()
+    groups = groups_of(bench)
+    assert [[(b, d) for _, b, d in g] for g in groups] == [[(block, 3990)], [(other, 3995)]], \
+        f"groups {groups}"
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_enum_group_of_sixteen(dut):
+    """A group of as many blocks as the outstanding limit, every one missing
+    and none hidden: every block is asked for before the first marker, all
+    within a bound of the decision, and each one once."""
+    bench = await enum_bench(dut)
+    rng = random.Random(3)
+    blocks = spread_blocks(bench, bench.pops_max, rng)
+    driver = HeapDriver(bench, miss=300, hide=None, miss_share=1.0)
+    for index, block in enumerate(blocks):
+        driver.add(block, 3990, index % (1 << bench.d_bits))
+        driver.add(block, 5000 + index, (index + 1) % (1 << bench.d_bits))
+    await driver.publish()
+    await driver.drain()
+    driver.check_events()
+    groups = groups_of(bench)
+    popped = [b for _, b, _ in groups[0]]
+    assert sorted(popped) == sorted(blocks), f"popped {popped}, blocks {blocks}"
+    decided = groups[0][0][0]
+    first_run = driver.runs[0][0]
+    last_pop = groups[0][-1][0]
+    bound = ENUM_FIRST + 2 * len(blocks) + 4 * (bench.levels - 1) * 8
+    assert last_pop < first_run, f"last pop at {last_pop}, first marker at {first_run}"
+    assert last_pop - decided <= bound, \
+        f"{len(blocks)} blocks listed {last_pop - decided} cycles after the decision"
+    assert driver.max_pending == len(blocks)
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_enum_beyond_list(dut):
+    """More blocks of the deadline than the list holds, none hidden: the
+    first pops fill the window, the rest follow as markers return, all in
+    one group, and each block is asked for once."""
+    bench = await enum_bench(dut)
+    rng = random.Random(4)
+    count = min(bench.pops_max + 10, 1 << bench.block_bits)
+    blocks = spread_blocks(bench, count, rng)
+    driver = HeapDriver(bench, miss=200, hit=30, hide=None, miss_share=0.5, seed=5)
+    for index, block in enumerate(blocks):
+        driver.add(block, 3990, index % (1 << bench.d_bits))
+    await driver.publish()
+    await driver.drain()
+    driver.check_events()
+    groups = groups_of(bench)
+    popped = sorted(b for g in groups for _, b, _ in g)
+    assert popped == sorted(blocks), f"popped {popped}, blocks {sorted(blocks)}"
+    assert driver.max_pending == min(bench.pops_max, count)
+    early = [c for c, _, _ in groups[0] if c < driver.runs[0][0]]
+    assert len(early) == min(bench.pops_max, count), f"{len(early)} pops before the first marker"
+    if count > bench.pops_max:
+        assert len(groups[0]) > bench.pops_max, \
+            f"group of {len(groups[0])} pops, the rest left to later decisions"
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_enum_under_hidden_entry(dut):
+    """The root block misses and is hidden before the first enumeration read
+    is served. Its siblings of the deadline under the same level entry are
+    listed, the hidden block is not asked for again, and no later deadline
+    is popped before its marker."""
+    bench = await enum_bench(dut)
+    d = 1 << bench.d_bits
+    row = bench.block(3 * d) // d * d
+    hidden, siblings = row, [row + 1, row + d - 1]
+    later = bench.block(row + 2)
+    driver = HeapDriver(bench, miss=250, hide=3, hit=30, miss_blocks=[hidden])
+    driver.add(hidden, 3980, 0)
+    for block in siblings:
+        driver.add(block, 3980, 1)
+    driver.add(later, 3985, 1)
+    bench.refuse_share = 1.0
+    await driver.publish()
+    for _ in range(20):
+        await driver.step()
+    assert hidden in driver.hidden, "the root block was not hidden"
+    bench.refuse_share = 0.0
+    await driver.drain()
+    driver.check_events()
+    groups = groups_of(bench)
+    first = [b for _, b, _ in groups[0]]
+    assert sorted(first) == sorted([hidden] + siblings), f"first group {first}"
+    assert all(d == 3980 for _, _, d in groups[0])
+    run_hidden = [c for c, b, _ in driver.runs if b == hidden][0]
+    assert all(c > run_hidden for c, (_, dl) in bench.requests if dl == 3985)
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_enum_rearmed_block(dut):
+    """A block is re-armed at the group's deadline after its EXPIRE ran,
+    while a missing block keeps the group open. The block is not lost to
+    the filter: it is asked for again, at the latest by the next decision."""
+    bench = await enum_bench(dut)
+    quick, slow = bench.block(9), bench.block(40)
+    driver = HeapDriver(bench, hit=20, miss=300, hide=None, miss_blocks=[slow])
+    driver.add(quick, 3990, 1)
+    driver.add(slow, 3990, 2)
+    await driver.publish()
+    while not any(b == quick for _, b, _ in driver.runs):
+        await driver.step()
+    assert bench.model.pending, "the group ended before the re-arm"
+    driver.add(quick, 3990, 4)
+    await driver.publish(written=quick)
+    await driver.drain()
+    driver.check_events()
+    popped = [b for _, b in driver.pops()]
+    assert popped.count(quick) == 2, f"pops {driver.pops()}"
+    offsets = sorted(offset for _, _, block, _, offset in driver.events if block == quick)
+    assert offsets == [1, 4], f"events of the re-armed block {offsets}"
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_enum_tick_and_now_write(dut):
+    """Ticks every few cycles during enumerations, then a write of now once
+    the root is idle, then another group: every group is listed in full and
+    events keep their order. The idle flag stays low through every group."""
+    bench = await enum_bench(dut, now=100)
+    rng = random.Random(8)
+    bench.set_prescaler(3)
+    driver = HeapDriver(bench, hit=25, miss=120, miss_share=0.6, seed=3)
+    for block in spread_blocks(bench, 12, rng):
+        driver.add(block, 101, rng.randrange(1 << bench.d_bits))
+    for block in spread_blocks(bench, 6, rng):
+        driver.add(block, 103, rng.randrange(1 << bench.d_bits))
+    await driver.publish()
+    busy_seen = 0
+    for _ in range(4000):
+        await driver.step()
+        if bench.model.pending:
+            busy_seen += 1
+            assert not int(dut.root_csr_idle.value), "idle flag during a group"
+        if not bench.model.pending and not driver.actions and not any(driver.timers.values()):
+            break
+    assert busy_seen, "no group seen"
+    driver.check_events()
+    await bench.idle(4)
+    await set_now(bench, 7000)
+    first = len(bench.requests)
+    driver = HeapDriver(bench, hit=25, miss=120, hide=None, miss_share=1.0, seed=4)
+    blocks = spread_blocks(bench, 10, rng)
+    for block in blocks:
+        driver.add(block, 6999, 0)
+    await driver.publish()
+    await driver.drain()
+    driver.check_events()
+    popped = sorted(b for _, (b, _) in bench.requests[first:])
+    assert popped == sorted(blocks), f"after the write: popped {popped}"
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_enum_reset(dut):
+    """Reset in the middle of an enumeration: no request and no row read
+    leaves reset, and a group after it is listed in full."""
+    bench = await enum_bench(dut)
+    rng = random.Random(12)
+    driver = HeapDriver(bench, miss=300, hide=None, miss_share=1.0)
+    for block in spread_blocks(bench, 12, rng):
+        driver.add(block, 3990, 0)
+    await driver.publish()
+    for _ in range(12):
+        await driver.step()
+    assert bench.model.pending, "no group before the reset"
+    await bench.reset()
+    assert not int(dut.root_level_rd_valid.value), "row read out of reset"
+    await bench.idle(3)
+    await set_now(bench, 4000)
+    bench.heap.set_blocks({}, 4000)
+    await bench.idle(50)
+    assert not int(dut.root_order_expire_valid.value)
+    first = len(bench.requests)
+    driver = HeapDriver(bench, miss=300, hide=None, miss_share=1.0)
+    blocks = spread_blocks(bench, 12, rng)
+    for block in blocks:
+        driver.add(block, 3990, 1)
+    await driver.publish()
+    await driver.drain()
+    driver.check_events()
+    popped = sorted(b for _, (b, _) in bench.requests[first:])
+    assert popped == sorted(blocks), f"after reset: popped {popped}"
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_enum_random(dut):
+    """Random groups of 1 to 30 blocks with misses, hiding, refused reads and
+    ticks. The bench checks every EXPIRE against its group's deadline and
+    that no decision comes while a marker is out. Every timer ends, and no
+    block is asked for twice within a group without cause."""
+    bench = await enum_bench(dut, now=0xFFFFFF80)
+    bench.refuse_share = 0.3
+    bench.prefetch_ready_share = 0.6
+    bench.set_prescaler(40)
+    rng = random.Random(31)
+    blocks = 1 << bench.block_bits
+    driver = HeapDriver(bench, hit=22, miss=150, hide=8, miss_share=0.6, seed=32)
+    largest = 0
+    for _ in range(10):
+        now = int(dut.now.value)
+        size = rng.randrange(1, 31)
+        deadline = (now + rng.randrange(1, 4)) & TIME_MASK
+        for block in rng.sample(range(blocks), min(size, blocks)):
+            driver.add(block, deadline, rng.randrange(1 << bench.d_bits))
+        await driver.publish()
+        await driver.run(rng.randrange(100, 500))
+    await driver.drain(limit=60000, everything=True)
+    driver.check_events()
+    for group in groups_of(bench):
+        assert len({d for _, _, d in group}) == 1, f"mixed deadlines in {group}"
+        largest = max(largest, len(group))
+    dut._log.info("%d pops in %d groups, largest %d, at most %d outstanding",
+                  len(bench.requests), len(bench.decisions), largest, driver.max_pending)
+    assert driver.max_pending == bench.pops_max
