@@ -33,6 +33,8 @@ class LevelBench:
         self.markers_in = 0
         self.markers_out = 0
         self.reads_served = 0
+        self.reads_in_flight = 0
+        self.reads_refused = 0
         self.in_reset = False
         dut._log.info("D=%d LEVELS=%d LEVEL=%d latency %d", self.g.d, self.g.levels,
                       self.g.level, self.g.latency)
@@ -145,11 +147,13 @@ class LevelBench:
             dut.root_rd_valid.value = 1
             dut.root_rd_row.value = read
             if msg is None or not msg.upd:
-                # a read sees every update that entered latency-1 or more
-                # cycles before it
+                # a read sees every update that entered before it, those
+                # still in the pipeline included
                 age = self.cycle - self.row_touched.get(read, -1000)
-                exact = age >= self.g.latency - 1
-                self.reads.append((self.cycle + 2, read, exact, self.model.row_entries(read)))
+                self.reads_in_flight += int(age < self.g.latency)
+                self.reads.append((self.cycle + 2, read, True, self.model.row_entries(read)))
+            else:
+                self.reads_refused += 1
         else:
             dut.root_rd_valid.value = 0
 

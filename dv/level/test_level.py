@@ -351,3 +351,36 @@ async def test_prefetch_reads(dut):
         await bench.idle(distance)
         await bench.step(read=row)
         await bench.drain()
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_reads_under_full_load(dut):
+    """A root read offered in every cycle for 1,200 cycles while a message
+    arrives in every cycle, most of them entry updates of the rows read.
+    Every message leaves at the fixed latency, a read is served only in a
+    cycle without an entry update, and every served read returns the row
+    with the updates still in the pipeline applied."""
+    bench = await bench_for(dut)
+    g = bench.g
+    rows = some_rows(bench, min(g.rows, 3))
+    count = 1200
+    first = bench.cycle
+    for i in range(count):
+        row = random.choice(rows)
+        node = row * g.d + random.randrange(g.d)
+        if random.random() < 0.75:
+            msg = bench.entry(node, bench.now + random.randrange(1, 1 << 16),
+                              valid=int(random.random() < 0.9),
+                              pop=int(i % 7 == 0), gate=int(i % 11 == 0), gate_id=i % 64)
+        else:
+            msg = bench.marker(node, pop=int(i % 2 == 0), gate=int(i % 2 == 1), gate_id=i % 64)
+        await bench.step(msg, read=random.choice(rows))
+    assert bench.cycle - first == count
+    await bench.drain()
+    assert bench.sent == count
+    assert bench.markers_in == bench.markers_out
+    dut._log.info("%d reads served, %d of them behind an update in flight, %d refused",
+                  bench.reads_served, bench.reads_in_flight, bench.reads_refused)
+    assert bench.reads_served > count // 8
+    assert bench.reads_in_flight > count // 16
+    assert bench.reads_refused > count // 2
