@@ -85,7 +85,7 @@ Entries          Number                    Taken by
 command          WIN_COMMAND (64)          commands, sweep operations (WIN_SWEEP
                                            at most) and a HARVEST that finds its
                                            held entry busy
-EXPIRE           WIN_EXPIRE (8)            EXPIREs only
+EXPIRE           WIN_EXPIRE (16)           EXPIREs only
 HARVEST          WIN_HARVEST (1)           a HARVEST
 FENCE_CLEAR      WIN_FENCE (1)             a fence clear
 ================ ========================= ======================================
@@ -134,26 +134,64 @@ EXPIRE of a block and a deadline. A pop is outstanding from its decision
 until its pop marker has reached the root, and markers carry no block, so the
 root counts them. Every pop decided from the root register while no pop is
 outstanding starts a group, under the pop gate, whatever its deadline, and
-the group's deadline T is the root deadline of that decision. While pops of
-the group are outstanding, the root asks for EXPIREs of T for further blocks
-as soon as they show deadline T, in the root register or in the list of the
-last prefetch walk, without waiting for earlier markers. At most WIN_EXPIRE
-(8) pops are outstanding, and the root raises at most one request every
-3 cycles. A pop raised in the cycle in which the last marker of T arrives
-still belongs to the group.
+the group's deadline T is the root deadline of that decision. A decision is
+never filtered. While pops of the group are outstanding, the root asks for
+EXPIREs of T for further blocks as they are listed by the group's
+enumeration or shown by the root register, without waiting for earlier
+markers. At most WIN_EXPIRE (16) pops are outstanding, and a new request can
+be raised in the cycle in which the window takes the one before. A pop raised
+in the cycle in which the last marker of T arrives still belongs to the
+group.
 
-Within a group, none of the last 2 x WIN_EXPIRE blocks popped is asked for
-again, and a block leaves the walk list when it is popped. The filter is
-twice the outstanding limit because a walk can read a block's row before its
-EXPIRE runs and deliver its list after that EXPIRE's marker and further
-pops. A timer of deadline T written into a block after its EXPIRE ran is not
-lost by the filter, because the group's last marker returns and the next
-decision from the root register pops the block again. A block popped twice
-costs one EXPIRE that finds nothing. The window admits each EXPIRE into one
+When a group is decided, the root's walk stops prefetching and enumerates the
+group. It reads level 1 and follows every entry whose deadline equals T, with
+its valid bit set, down to the last on-chip level, where each such entry names
+a block of T. The test is equality, because every entry earlier than T has
+already been popped. Each level keeps a queue of 16 rows to read and up to 4
+answers in flight or waiting, issues one read per cycle while its level
+offers ``root_rd_ready``, and passes one matching entry per cycle to the
+level below or to the list. The list holds WIN_EXPIRE blocks. When it is full
+the scan of the last level waits, with its answers kept, until raised blocks
+leave the list. A level that never offers a read cycle leaves the group's
+blocks to rise through the root register, as does a group that ends before
+its enumeration does. When the group ends, the enumeration, its queues and
+its list are dropped.
+
+A listed block is dropped from the list when the last on-chip level receives
+an entry update for it (``lcache_root_upd`` with ``upd`` set and that
+``node``) after its row was read. The row answer is checked against the
+updates of the two cycles between the read and the answer, and the waiting
+answers and the list against every later one. A dropped block that still
+shows T rises through the root.
+
+The root keeps a filter of the blocks raised since the group's decision, up to
+2 x WIN_EXPIRE of them, and clears it with the next decision. A listed block
+or a root register block that is in the filter is not asked for again within
+the group. A block that shows T again after its EXPIRE ran, for example after
+a RESTART of duration 0, is therefore popped by the next decision, once the
+group's last marker has returned. A block popped twice costs one EXPIRE that
+finds nothing. The window admits each EXPIRE into one
 of its WIN_EXPIRE EXPIRE entries, and ``order_root_expire_ready`` is high
 exactly while one of them is free. It depends on no command, sweep or leaf
 state. When an EXPIRE and a command reach the window in the same cycle, the
 EXPIRE is ordered first.
+
+The table below lists the root's nets of the enumeration.
+
+======================== ========= ==============================================
+Net                      Type      Meaning
+======================== ========= ==============================================
+root_level_rd_valid      per level row read request, held until served for
+                                   the enumeration, one cycle for the prefetch
+                                   walk
+root_level_rd_row        per level row of the read
+level_root_rd_ready      per level high in every cycle in which the level can
+                                   serve a read (no entry update enters it)
+level_root_rd_valid      per level answer of the read served 2 cycles before
+level_root_rd_data       per level D entries of the row, with full slots
+lcache_root_upd_valid    bit       a message enters the last on-chip level
+lcache_root_upd          update_t  the message entering the last on-chip level
+======================== ========= ==============================================
 
 An EXPIRE that misses the leaf cache hides its block. When it parks, the
 leaf cache sends an update that makes the block's entry at the last on-chip
@@ -469,8 +507,9 @@ LEVELS = 4 and 21 at the default build.
 
 The pop loop runs from one pop decision of the root to the next. On a leaf
 cache hit it takes 30 cycles at the measurement build (D = 8, LEVELS = 4,
-measured by ``make test-top-measure-pop-loop``), made up as the table below
-shows. The window and leaf cache shares assume
+measured by ``make test-top-measure-pop-loop`` at seed 1 after the timing
+repairs of the leaf cache, window and allocator, and unchanged by them),
+made up as the table below shows. The window and leaf cache shares assume
 that the EXPIRE finds the window's held entry free, the leaf cache slot not
 taken by an install and the event buffer with room. A miss adds the fill,
 about 200 cycles of read latency and the install, so a missed pop takes
@@ -486,6 +525,17 @@ leaf cache handshake to last level input      9       leaf cache stages, minimum
 each on-chip level                            5       ceil(log2 D / 2) + 3
 marker at the root to the next decision       2       root snapshot and compare
 ============================================ ======= ===========================
+
+The drop of timeliness from 95.98% to 84.27% that came with those timing
+repairs is therefore not a cycle of the pop loop, whose steps are all as the
+table gives, and the hiding update takes the same level path. Its cause lies
+in the miss path of the leaf cache or the window and was not found.
+
+A level serves root row reads (section 4.6) only in cycles in which no entry
+update enters it, so an update always has the read port and a level takes
+one message in every cycle whatever the reads. A served read returns the row
+with every update still in the level's pipeline applied. It takes the merged
+entries of the youngest such update of the same row, as an update would.
 
 4.4 Allocator notices
 ---------------------
@@ -525,42 +575,47 @@ high.
 operation. The leaf cache takes it only when a free MSHR (held or shared) can
 hold it, or when the block is resident or already being filled, and drops it
 otherwise. Each level offers the root a row read (``root_rd_valid``,
-``root_rd_row``). A read is served only in a cycle in which no update reads
-the level, and is then answered 2 cycles later on ``root_rd_ack`` with the
-row's D entries and their full slots. A read that is not served gets no
-``root_rd_ack`` and must be asked again. The answer is a hint, because it
-does not see updates still in the level's pipeline.
+``root_rd_row``) and signals ``root_rd_ready`` in every cycle in which no
+entry update enters it. A read is served in a cycle in which both are high,
+and is answered 2 cycles later on ``root_rd_ack`` with the row's D entries,
+their full slots and every update of the row still in the pipeline applied.
 
-The root walks the levels without pause and prefetches the blocks behind the
-four earliest entries of the last on-chip level. These lie under the four
-earliest entries of the level above, so a walk reads the row of level 1 and
-then at most four rows of each lower level, in the order of their entries.
-It asks one row at a time, for one cycle, and asks again when no answer
-comes 2 cycles later. Keys are taken against ``now`` as it was when the walk
-began. An entry is kept only when its deadline is reached within one tick
-plus 256 cycles, because the subtree of a later entry holds nothing earlier.
-With PRESCALE = N and 256 = qN + r (0 <= r < N), that is a key of at most
-1 + q, or of at most 2 + q while the next tick is at most r cycles away. With
-N = 0 only keys of 0 or less are kept. Equal keys are kept in the order they
-were read. At LEVELS = 2 the walk reads level 1 only.
+Between groups the root walks the levels without pause and prefetches the
+blocks behind the four earliest entries of the last on-chip level. These lie
+under the four earliest entries of the level above, so a walk reads the row
+of level 1 and then at most four rows of each lower level, in the order of
+their entries. It asks one row at a time, for one cycle, and asks again when
+no answer comes 2 cycles later. Keys are taken against ``now`` as it was when
+the walk began. An entry is kept only when its deadline is reached within one
+tick plus 256 cycles, because the subtree of a later entry holds nothing
+earlier. With PRESCALE = N and 256 = qN + r (0 <= r < N), that is a key of at
+most 1 + q, or of at most 2 + q while the next tick is at most r cycles away.
+The horizon follows ``now``, so a walk that crosses a tick reads its later
+rows against the new tick. With N = 0 only keys of 0 or less are kept. Equal
+keys are kept in the order they were read. At LEVELS = 2 the walk reads
+level 1 only. A group decision stops the walk, and it starts again from
+level 1 once the group's enumeration (section 3.3) has ended.
 
-The blocks left after the last level are asked for earliest first, with two
-exceptions. A block asked for within the last 255 cycles is skipped unless
-the root has decided a pop since, so a resident block does not take leaf
-cache slots on every walk, and a line installed without protection can gain
-it once an EXPIRE has freed a protected way. A block whose entry is not later
-than a deadline that the root popped from it in one of its last
-2 x WIN_EXPIRE pops is skipped, because the level can still show that
-deadline until the EXPIRE's update passes it.
+The blocks left after the last level are handed to the prefetch request,
+which asks for them earliest first while the walk starts again at once. A
+request that the leaf cache has not taken is kept until it is taken, and the
+blocks behind it are replaced by those of the next walk, so a slow leaf
+cache never holds the walk. Three kinds of block are skipped. A block asked
+for within the last 255 cycles is skipped unless the root has decided a pop
+since, so a resident block does not take leaf cache slots on every walk, and
+a line installed without protection can gain it once an EXPIRE has freed a
+protected way. The block of the request still waiting is skipped. A block
+whose entry is not later than a deadline that the root popped from it in one
+of its last 2 x WIN_EXPIRE pops is skipped, because the level can still show
+that deadline until the EXPIRE's update passes it.
 
 The entry of a block whose EXPIRE is parked is not valid in the levels, so
-the walk reads past it. While the group of T waits for its misses, the walk
-therefore finds the blocks of T that are not yet popped and then those of the
-next deadline, and prefetches the latter within the horizon. The four blocks
-of each finished walk, less those skipped as popped, form the list from
-which the root takes further pops of T (section 3.3). A walk ends at the first level where nothing lies within
-the horizon. Without refused reads a walk of the measurement build takes about 30 cycles when
-every level holds one entry within the horizon.
+the walk reads past it. Once the group of T has been enumerated and waits for
+its misses, the walk therefore finds the blocks of the next deadline and
+prefetches them within the horizon. A walk ends at the first level where
+nothing lies within the horizon. Without refused reads a walk of the
+measurement build takes about 30 cycles when every level holds one entry
+within the horizon.
 
 A prefetched fill that no operation has joined by the time its data has
 arrived is held in its MSHR, without taking a way, while fewer than two such
