@@ -269,8 +269,7 @@ module utm_root_enum
     always_comb begin
       head_done = 1'b0;
       if (head_busy) begin
-        head_done = head_mask == '0
-                    || (head_out && (head_mask & ~(D'(1) << head_pick)) == '0);
+        head_done = head_mask == '0 || (head_out && (head_mask & ~(D'(1) << head_pick)) == '0);
       end
     end
 
@@ -366,6 +365,7 @@ module utm_root_enum
   logic                                  cand_valid_q;
   logic [BLOCK_BITS-1:0]                 cand_block_q;
   logic                                  cand_keep;
+  logic                                  cand_in_group;
   logic [      LIST-1:0]                 list_valid_q;
   logic [      LIST-1:0][BLOCK_BITS-1:0] list_block_q;
   logic [      LIST-1:0]                 list_drop;
@@ -392,13 +392,14 @@ module utm_root_enum
     end
   end
 
+  assign cand_in_group = in_filter(cand_block_q, filter_valid_q, filter_block_q);
+
   // A candidate written in the cycle of its pick or since is dropped, as is
   // one raised or raised before in the group.
   assign cand_keep = cand_valid_q && !flush
                      && !(write_valid && write_block == cand_block_q)
                      && !(write_valid_q && write_block_q == cand_block_q)
-                     && !(pop_raise && raise_block == cand_block_q)
-                     && !in_filter(cand_block_q, filter_valid_q, filter_block_q);
+                     && !(pop_raise && raise_block == cand_block_q) && !cand_in_group;
 
   always_comb begin
     list_free = '0;
