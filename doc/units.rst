@@ -606,8 +606,9 @@ since, so a resident block does not take leaf cache slots on every walk, and
 a line installed without protection can gain it once an EXPIRE has freed a
 protected way. The block of the request still waiting is skipped. A block
 whose entry is not later than a deadline that the root popped from it in one
-of its last 2 x WIN_EXPIRE pops is skipped, because the level can still show
-that deadline until the EXPIRE's update passes it.
+of its last WIN_EXPIRE pops is skipped, because the level can still show that
+deadline until the EXPIRE's update passes it. The last WIN_EXPIRE pops hold
+every pop still outstanding.
 
 The entry of a block whose EXPIRE is parked is not valid in the levels, so
 the walk reads past it. Once the group of T has been enumerated and waits for

@@ -197,6 +197,10 @@ module utm_root_checker
         |=> enum_level_rd_valid[l] && $stable(root_level_rd_row[l]) || !pop_pending_q
     ) else $error("enumeration read of level %0d withdrawn", l + 1);
 
+    a_enum_read_answer : assert property (
+      enum_level_rd_valid[l] && level_root_rd_ready[l] |-> ##2 level_root_rd_valid[l]
+    ) else $error("served enumeration read of level %0d not answered", l + 1);
+
     c_enum_read_waits : cover property (enum_level_rd_valid[l] && !level_root_rd_ready[l]);
   end
 

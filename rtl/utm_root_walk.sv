@@ -14,8 +14,9 @@ module utm_root_walk
   input logic [TIME_BITS-1:0] prescale_count,
   input logic [TIME_BITS-1:0] now,
 
-  // held while a group is enumerated
-  input logic walk_hold,
+  // no new read while a group is enumerated
+  input  logic              walk_hold,
+  output logic [LEVELS-2:0] walk_level_busy,
 
   // pops raised by the root
   input logic                  pop_raise,
@@ -206,9 +207,11 @@ module utm_root_walk
         end
 
         WALK_REQUEST: begin
-          walk_row_q   <= walk_rows_q[walk_row_index_q];
-          walk_wait_q  <= '0;
-          walk_state_q <= WALK_WAIT;
+          if (!walk_hold) begin
+            walk_row_q   <= walk_rows_q[walk_row_index_q];
+            walk_wait_q  <= '0;
+            walk_state_q <= WALK_WAIT;
+          end
         end
 
         WALK_WAIT: begin
@@ -264,10 +267,6 @@ module utm_root_walk
       if (send_load) begin
         send_mask_q[send_pick] <= 1'b0;
       end
-
-      if (walk_hold) begin
-        walk_state_q <= WALK_START;
-      end
     end
   end
 
@@ -298,9 +297,14 @@ module utm_root_walk
     end
   end
 
+  // A level is kept from the enumeration from the walk's read until its
+  // scan ends, because the scan reads the answer from the level's register.
   for (genvar l = 0; l < ONCHIP; l++) begin : g_rd
     assign root_level_rd_valid[l] = rd_valid_q[l];
     assign root_level_rd_row[l]   = walk_row_q;
+    assign walk_level_busy[l]     = walk_level_q == LEVEL_BITS'(l)
+                                    && (walk_state_q == WALK_WAIT || walk_state_q == WALK_ANSWER
+                                        || walk_state_q == WALK_SCAN);
   end
 
   // The answer stays in the level's register until the next served read, so
@@ -423,10 +427,11 @@ module utm_root_walk
 
   // The last level may still show a block at the deadline just popped, until
   // the EXPIRE's update passes it. Such an entry is dropped, because a new
-  // timer of the block always lies later. The last pops are remembered, as
-  // many as the root filters. A block sent lately is not sent again until
-  // RESEND_CYCLES have passed or a pop has been decided.
-  localparam int unsigned POPPED       = 2 * WIN_EXPIRE;
+  // timer of the block always lies later. The last WIN_EXPIRE pops are
+  // remembered, which hold every pop still outstanding. A block sent lately
+  // is not sent again until RESEND_CYCLES have passed or a pop has been
+  // decided.
+  localparam int unsigned POPPED       = WIN_EXPIRE;
   localparam int unsigned SENT         = 4;
   localparam int unsigned SENT_BITS    = $clog2(SENT);
   localparam int unsigned RESEND_CYCLES = 255;

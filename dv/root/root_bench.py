@@ -166,7 +166,6 @@ class RootBench:
         self.prefetch_ready_share = 0.0
         self.random_rows = False
         self.reads = []
-        self.ready = 0
         self.answer_data = 0
         self.answered = []
         self.read_count = 0
@@ -224,7 +223,6 @@ class RootBench:
         self.root_before = 0
         self.write_allowed = True
         self.reads = []
-        self.ready = 0
         self.prefetch_seen = None
         self.dut.rst_n.value = 1
         self.in_reset = False
@@ -392,12 +390,9 @@ class RootBench:
         dut = self.dut
         requested = int(dut.root_level_rd_valid.value)
         rows = int(dut.root_level_rd_row.value)
-        ready_now = self.ready
-        self.ready = 0
-        for level in range(1, self.levels):
-            if self.level_answers and self.rng.random() >= self.refuse_share:
-                self.ready |= 1 << (level - 1)
-        dut.level_root_rd_ready.value = self.ready
+        # a level offers ready with the chosen share, drawn for the
+        # levels read in this cycle
+        ready = 0
         served = []
         for level in range(1, self.levels):
             if not (requested >> (level - 1)) & 1:
@@ -406,10 +401,12 @@ class RootBench:
             assert row >> ((level - 1) * self.d_bits) == 0, \
                 f"cycle {self.cycle}: row {row} beyond level {level}"
             self.read_count += 1
-            if (ready_now >> (level - 1)) & 1:
+            if self.level_answers and self.rng.random() >= self.refuse_share:
+                ready |= 1 << (level - 1)
                 served.append((level, row))
             else:
                 self.refused += 1
+        dut.level_root_rd_ready.value = ready
         self.reads.append(served)
         answers = self.reads.pop(0) if len(self.reads) > READ_LATENCY else []
         # every level holds its last answer until the next one

@@ -1083,4 +1083,4 @@ async def test_enum_random(dut):
         largest = max(largest, len(group))
     dut._log.info("%d pops in %d groups, largest %d, at most %d outstanding",
                   len(bench.requests), len(bench.decisions), largest, driver.max_pending)
-    assert driver.max_pending == bench.pops_max
+    assert driver.max_pending == min(bench.pops_max, blocks)
