@@ -593,11 +593,10 @@ most 1 + q, or of at most 2 + q while the next tick is at most r cycles away.
 The horizon follows ``now``, so a walk that crosses a tick reads its later
 rows against the new tick. With N = 0 only keys of 0 or less are kept. Equal
 keys are kept in the order they were read. At LEVELS = 2 the walk reads
-level 1 only. While a group is enumerated (section 3.3) the walk issues no
-read and keeps its place, and it goes on once the enumeration has ended. A
-row that the walk has read is scanned from the level's answer register, so
-the enumeration leaves that level alone from the walk's read to the end of
-its scan.
+level 1 only. A group decision stops the walk, because its scan reads the
+level's answer register, which the group's enumeration (section 3.3) takes
+over at once. The walk starts again from level 1 once the enumeration has
+ended.
 
 The blocks left after the last level are handed to the prefetch request,
 which asks for them earliest first while the walk starts again at once. A

@@ -351,7 +351,6 @@ module utm_root
   logic [LEVELS-2:0][BLOCK_BITS-1:0] enum_level_rd_row;
   logic [LEVELS-2:0]                 walk_level_rd_valid;
   logic [LEVELS-2:0][BLOCK_BITS-1:0] walk_level_rd_row;
-  logic [LEVELS-2:0]                 walk_level_busy;
 
   utm_root_enum u_enum (
       .clk                  (clk),
@@ -371,13 +370,12 @@ module utm_root
       .enum_busy            (enum_busy),
       .enum_level_rd_valid  (enum_level_rd_valid),
       .enum_level_rd_row    (enum_level_rd_row),
-      .walk_level_busy      (walk_level_busy),
       .level_enum_rd_ready  (level_root_rd_ready),
       .level_enum_rd_ack    (level_root_rd_valid),
       .level_enum_rd_data   (level_root_rd_data)
   );
 
-  // the walk issues no read while the group is enumerated
+  // the walk is held while the group is enumerated
   for (genvar l = 0; l < LEVELS - 1; l++) begin : g_rd_mux
     assign root_level_rd_valid[l] = enum_level_rd_valid[l] || walk_level_rd_valid[l];
     assign root_level_rd_row[l]   = enum_level_rd_valid[l] ? enum_level_rd_row[l]
@@ -464,7 +462,6 @@ module utm_root
       .prescale_count            (prescale_count_q),
       .now                       (now_q),
       .walk_hold                 (enum_busy),
-      .walk_level_busy           (walk_level_busy),
       .pop_raise                 (pop_raise),
       .raise_block               (raise_block),
       .raise_deadline            (raise_deadline),

@@ -33,7 +33,6 @@ module utm_root_enum
   // row reads
   output logic [LEVELS-2:0]                 enum_level_rd_valid,
   output logic [LEVELS-2:0][BLOCK_BITS-1:0] enum_level_rd_row,
-  input  logic [LEVELS-2:0]                 walk_level_busy,
   input  logic [LEVELS-2:0]                 level_enum_rd_ready,
   input  logic [LEVELS-2:0]                 level_enum_rd_ack,
   input  min_t [LEVELS-2:0][         D-1:0] level_enum_rd_data
@@ -204,7 +203,7 @@ module utm_root_enum
     assign scan_used = (SCAN_BITS + 1)'($countones(scan_valid_q)) + (SCAN_BITS + 1)'(sent_q[0])
                        + (SCAN_BITS + 1)'(sent_q[1]);
 
-    assign enum_level_rd_valid[l] = active_q && !flush && queue_count_q != '0 && !walk_level_busy[l]
+    assign enum_level_rd_valid[l] = active_q && !flush && queue_count_q != '0
                                     && scan_used < (SCAN_BITS + 1)'(SCAN);
     assign enum_level_rd_row[l]   = queue_row_q[queue_head_q];
     assign issue                  = enum_level_rd_valid[l] && level_enum_rd_ready[l];

@@ -14,9 +14,8 @@ module utm_root_walk
   input logic [TIME_BITS-1:0] prescale_count,
   input logic [TIME_BITS-1:0] now,
 
-  // no new read while a group is enumerated
-  input  logic              walk_hold,
-  output logic [LEVELS-2:0] walk_level_busy,
+  // held while a group is enumerated
+  input logic walk_hold,
 
   // pops raised by the root
   input logic                  pop_raise,
@@ -207,11 +206,9 @@ module utm_root_walk
         end
 
         WALK_REQUEST: begin
-          if (!walk_hold) begin
-            walk_row_q   <= walk_rows_q[walk_row_index_q];
-            walk_wait_q  <= '0;
-            walk_state_q <= WALK_WAIT;
-          end
+          walk_row_q   <= walk_rows_q[walk_row_index_q];
+          walk_wait_q  <= '0;
+          walk_state_q <= WALK_WAIT;
         end
 
         WALK_WAIT: begin
@@ -267,6 +264,11 @@ module utm_root_walk
       if (send_load) begin
         send_mask_q[send_pick] <= 1'b0;
       end
+
+      // a group takes the levels at once, and the walk starts again after it
+      if (walk_hold) begin
+        walk_state_q <= WALK_START;
+      end
     end
   end
 
@@ -297,14 +299,9 @@ module utm_root_walk
     end
   end
 
-  // A level is kept from the enumeration from the walk's read until its
-  // scan ends, because the scan reads the answer from the level's register.
   for (genvar l = 0; l < ONCHIP; l++) begin : g_rd
     assign root_level_rd_valid[l] = rd_valid_q[l];
     assign root_level_rd_row[l]   = walk_row_q;
-    assign walk_level_busy[l]     = walk_level_q == LEVEL_BITS'(l)
-                                    && (walk_state_q == WALK_WAIT || walk_state_q == WALK_ANSWER
-                                        || walk_state_q == WALK_SCAN);
   end
 
   // The answer stays in the level's register until the next served read, so
