@@ -593,10 +593,11 @@ most 1 + q, or of at most 2 + q while the next tick is at most r cycles away.
 The horizon follows ``now``, so a walk that crosses a tick reads its later
 rows against the new tick. With N = 0 only keys of 0 or less are kept. Equal
 keys are kept in the order they were read. At LEVELS = 2 the walk reads
-level 1 only. A group decision stops the walk, because its scan reads the
-level's answer register, which the group's enumeration (section 3.3) takes
-over at once. The walk starts again from level 1 once the enumeration has
-ended.
+level 1 only. A group decision pauses the walk, and the group's enumeration
+(section 3.3) takes the levels at once. A row that the walk was reading or
+scanning is read again once the enumeration has ended, because the scan
+reads the level's answer register, and its scan goes on from the entries not
+yet taken.
 
 The blocks left after the last level are handed to the prefetch request,
 which asks for them earliest first while the walk starts again at once. A

@@ -131,6 +131,7 @@ module utm_root_walk
   logic        [     PICK_BITS-1:0] walk_row_index_q;
   logic        [    BLOCK_BITS-1:0] walk_row_q;
   logic        [               1:0] walk_wait_q;
+  logic                             walk_resume_q;
   logic                             walk_last_row;
   logic                             walk_last_level;
   logic                             walk_drained;
@@ -185,6 +186,7 @@ module utm_root_walk
       walk_row_index_q  <= '0;
       walk_row_q        <= '0;
       walk_wait_q       <= '0;
+      walk_resume_q     <= 1'b0;
       scan_mask_q       <= '0;
       send_mask_q       <= '0;
       for (int i = 0; i < PICKS; i++) begin
@@ -206,9 +208,11 @@ module utm_root_walk
         end
 
         WALK_REQUEST: begin
-          walk_row_q   <= walk_rows_q[walk_row_index_q];
-          walk_wait_q  <= '0;
-          walk_state_q <= WALK_WAIT;
+          if (!walk_hold) begin
+            walk_row_q   <= walk_rows_q[walk_row_index_q];
+            walk_wait_q  <= '0;
+            walk_state_q <= WALK_WAIT;
+          end
         end
 
         WALK_WAIT: begin
@@ -219,9 +223,15 @@ module utm_root_walk
         end
 
         // a read the level did not serve is asked again
+        // a row read again after a group keeps out the entries taken before
         WALK_ANSWER: begin
-          scan_mask_q  <= answer_near;
-          walk_state_q <= answer_ack ? WALK_SCAN : WALK_REQUEST;
+          if (answer_ack) begin
+            scan_mask_q   <= walk_resume_q ? answer_near & scan_mask_q : answer_near;
+            walk_resume_q <= 1'b0;
+            walk_state_q  <= WALK_SCAN;
+          end else begin
+            walk_state_q <= WALK_REQUEST;
+          end
         end
 
         WALK_SCAN: begin
@@ -265,9 +275,14 @@ module utm_root_walk
         send_mask_q[send_pick] <= 1'b0;
       end
 
-      // a group takes the levels at once, and the walk starts again after it
-      if (walk_hold) begin
-        walk_state_q <= WALK_START;
+      // A group takes the levels at once, because the scan reads the level's
+      // answer register. The walk reads its row again after the group and
+      // goes on from the entries not yet scanned.
+      if (walk_hold && (walk_state_q == WALK_WAIT || walk_state_q == WALK_ANSWER)) begin
+        walk_state_q <= WALK_REQUEST;
+      end else if (walk_hold && walk_state_q == WALK_SCAN) begin
+        walk_state_q  <= WALK_REQUEST;
+        walk_resume_q <= 1'b1;
       end
     end
   end
