@@ -143,7 +143,7 @@ be raised in the cycle in which the window takes the one before. A pop raised
 in the cycle in which the last marker of T arrives still belongs to the
 group.
 
-When a group is decided, the root stops its prefetch walk and enumerates the
+When a group is decided, the root pauses its prefetch walk and enumerates the
 group. It reads level 1 and follows every entry whose deadline equals T, with
 its valid bit set, down to the last on-chip level, where each such entry names
 a block of T. The test is equality, because every entry earlier than T has
