@@ -508,8 +508,8 @@ LEVELS = 4 and 21 at the default build.
 The pop loop runs from one pop decision of the root to the next. On a leaf
 cache hit it takes 30 cycles at the measurement build (D = 8, LEVELS = 4,
 measured by ``make test-top-measure-pop-loop`` at seed 1 after the timing
-repairs of the leaf cache, window and allocator, and unchanged by them),
-made up as the table below shows. The window and leaf cache shares assume
+repairs of the leaf cache, window and allocator, the same figure as before
+them), made up as the table below shows. The window and leaf cache shares assume
 that the EXPIRE finds the window's held entry free, the leaf cache slot not
 taken by an install and the event buffer with room. A miss adds the fill,
 about 200 cycles of read latency and the install, so a missed pop takes
@@ -527,9 +527,11 @@ marker at the root to the next decision       2       root snapshot and compare
 ============================================ ======= ===========================
 
 The drop of timeliness from 95.98% to 84.27% that came with those timing
-repairs is therefore not a cycle of the pop loop, whose steps are all as the
-table gives, and the hiding update takes the same level path. Its cause lies
-in the miss path of the leaf cache or the window and was not found.
+repairs is therefore not a cycle of the pop loop on a hit, whose steps are
+all as the table gives. The hiding update shares the pop loop's window and
+level steps, and the loop from a decision to its hiding update at the root
+was not measured on its own. The cause lies in the miss path of the leaf
+cache or the window and was not found.
 
 A level serves root row reads (section 4.6) only in cycles in which no entry
 update enters it, so an update always has the read port and a level takes
