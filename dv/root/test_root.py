@@ -1084,3 +1084,34 @@ async def test_enum_random(dut):
     dut._log.info("%d pops in %d groups, largest %d, at most %d outstanding",
                   len(bench.requests), len(bench.decisions), largest, driver.max_pending)
     assert driver.max_pending == min(bench.pops_max, blocks)
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_enum_window_stalled(dut):
+    """The window takes no EXPIRE for a while after a decision, so the
+    enumeration fills the list and then waits. Once the window takes them,
+    every listed block goes out back to back before the first marker, and
+    the blocks beyond the list follow in the same group."""
+    bench = await enum_bench(dut)
+    rng = random.Random(6)
+    count = min(2 * bench.pops_max + 4, 1 << bench.block_bits)
+    blocks = spread_blocks(bench, count, rng)
+    driver = HeapDriver(bench, miss=250, hide=None, miss_share=1.0)
+    for index, block in enumerate(blocks):
+        driver.add(block, 3990, index % (1 << bench.d_bits))
+    bench.expire_ready = 0
+    await driver.publish()
+    for _ in range(150):
+        await driver.step()
+    assert len(bench.requests) == 1 and not driver.runs, "an EXPIRE was taken while stalled"
+    bench.expire_ready = 1
+    await driver.drain()
+    driver.check_events()
+    groups = groups_of(bench)
+    first_run = driver.runs[0][0]
+    early = [c for c, _, _ in groups[0] if c < first_run]
+    assert len(early) == min(bench.pops_max, count), f"{len(early)} pops before the first marker"
+    assert early[-1] - early[1] <= 2 * len(early) + 4, f"pops spread over {early}"
+    popped = sorted(b for g in groups for _, b, _ in g)
+    assert popped == sorted(blocks), f"popped {popped}"
+    assert len(groups[0]) > min(bench.pops_max, count) or count <= bench.pops_max
