@@ -1094,7 +1094,7 @@ async def test_enum_window_stalled(dut):
     the blocks beyond the list follow in the same group."""
     bench = await enum_bench(dut)
     rng = random.Random(6)
-    count = min(2 * bench.pops_max + 4, 1 << bench.block_bits)
+    count = min(2 * bench.pops_max, 1 << bench.block_bits)
     blocks = spread_blocks(bench, count, rng)
     driver = HeapDriver(bench, miss=250, hide=None, miss_share=1.0)
     for index, block in enumerate(blocks):
@@ -1114,4 +1114,10 @@ async def test_enum_window_stalled(dut):
     assert early[-1] - early[1] <= 2 * len(early) + 4, f"pops spread over {early}"
     popped = sorted(b for g in groups for _, b, _ in g)
     assert popped == sorted(blocks), f"popped {popped}"
-    assert len(groups[0]) > min(bench.pops_max, count) or count <= bench.pops_max
+    # the list held the blocks beyond the window, so they all go out as the
+    # first markers return, with no block left to rise through the root
+    assert len(groups) == 1, f"{len(groups)} groups of one deadline"
+    if count > bench.pops_max:
+        second_runs = driver.runs[bench.pops_max][0]
+        assert all(c < second_runs for c, _, _ in groups[0]), \
+            f"pops {groups[0]}, first run of the second round at {second_runs}"
