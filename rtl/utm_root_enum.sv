@@ -93,11 +93,13 @@ module utm_root_enum
   // root if it still shows the deadline.
   logic                  write_valid;
   logic [BLOCK_BITS-1:0] write_block;
+  logic [BLOCK_BITS-1:0] write_row;
   logic                  write_valid_q;
   logic [BLOCK_BITS-1:0] write_block_q;
 
   assign write_valid = lcache_root_upd_valid && lcache_root_upd.upd;
   assign write_block = lcache_root_upd.node;
+  assign write_row   = BLOCK_BITS'(write_block >> D_BITS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,7 +131,8 @@ module utm_root_enum
   logic [BLOCK_BITS-1:0]             last_pick_block;
   logic                              last_pick_ready;
 
-  assign queue_push[0]     = group_start;
+  // level 1 is loaded with its one row at the decision
+  assign queue_push[0]     = 1'b0;
   assign queue_push_row[0] = '0;
 
   for (genvar l = 0; l < ONCHIP; l++) begin : g_level
@@ -303,8 +306,8 @@ module utm_root_enum
         end else begin
           for (int i = 0; i < D; i++) begin
             if ((head_out && SCAN_BITS'(s) == scan_head_q && D_BITS'(i) == head_pick)
-                || (l == ONCHIP - 1 && write_valid
-                    && write_block == BLOCK_BITS'({scan_row_q[s], D_BITS'(i)}))) begin
+                || (l == ONCHIP - 1 && write_valid && write_row == scan_row_q[s]
+                    && write_block[D_BITS-1:0] == D_BITS'(i))) begin
               scan_mask_q[s][i] <= 1'b0;
             end
           end
