@@ -5,9 +5,7 @@
 
 module utm_root_walk
   import utm_pkg::*;
-#(
-  parameter int unsigned PICKS = 4
-) (
+(
   input logic clk,
   input logic rst_n,
 
@@ -16,15 +14,13 @@ module utm_root_walk
   input logic [TIME_BITS-1:0] prescale_count,
   input logic [TIME_BITS-1:0] now,
 
+  // held while a group is enumerated
+  input logic walk_hold,
+
   // pops raised by the root
   input logic                  pop_raise,
   input logic [BLOCK_BITS-1:0] raise_block,
   input logic [ TIME_BITS-1:0] raise_deadline,
-
-  // earliest blocks of the last walk
-  output logic [PICKS-1:0]                 walk_root_next_valid,
-  output logic [PICKS-1:0][BLOCK_BITS-1:0] walk_root_next_block,
-  output logic [PICKS-1:0][ TIME_BITS-1:0] walk_root_next_deadline,
 
   // row reads
   output logic [LEVELS-2:0]                 root_level_rd_valid,
@@ -110,6 +106,7 @@ module utm_root_walk
   // every lower level. Entries beyond the horizon are skipped, because their
   // subtrees are beyond it too. Keys are taken against now as it was when
   // the walk began, so that a tick in mid-walk cannot reorder them.
+  localparam int unsigned PICKS      = 4;
   localparam int unsigned ONCHIP     = LEVELS - 1;
   localparam int unsigned LEVEL_BITS = (ONCHIP > 1) ? $clog2(ONCHIP) : 1;
   localparam int unsigned PICK_BITS  = $clog2(PICKS);
@@ -122,8 +119,7 @@ module utm_root_walk
     WALK_ANSWER,
     WALK_SCAN,
     WALK_PICKS,
-    WALK_FILTER,
-    WALK_ISSUE
+    WALK_FILTER
   } walk_state_e;
 
   walk_state_e                       walk_state_q;
@@ -135,6 +131,7 @@ module utm_root_walk
   logic        [     PICK_BITS-1:0] walk_row_index_q;
   logic        [    BLOCK_BITS-1:0] walk_row_q;
   logic        [               1:0] walk_wait_q;
+  logic                             walk_resume_q;
   logic                             walk_last_row;
   logic                             walk_last_level;
   logic                             walk_drained;
@@ -154,18 +151,18 @@ module utm_root_walk
   logic        [     TIME_BITS-1:0] pick_deadline_q;
   logic                             cand_valid_q;
   logic        [     TIME_BITS-1:0] cand_key_q;
-  logic        [     TIME_BITS-1:0] cand_deadline_q;
   logic        [    BLOCK_BITS-1:0] cand_node_q;
 
   // four earliest entries of the level, earliest first
   logic        [         PICKS-1:0] list_valid_q;
   logic        [     TIME_BITS-1:0] list_key_q        [PICKS];
-  logic        [     TIME_BITS-1:0] list_deadline_q   [PICKS];
   logic        [    BLOCK_BITS-1:0] list_node_q       [PICKS];
   logic                             list_clear;
 
   // prefetch issue
   logic        [         PICKS-1:0] send_mask_q;
+  logic        [    BLOCK_BITS-1:0] send_node_q       [PICKS];
+  logic                             send_load;
   logic        [         PICKS-1:0] send_mask;
   logic        [     PICK_BITS-1:0] send_pick;
   logic                             prefetch_valid_q;
@@ -184,12 +181,12 @@ module utm_root_walk
     if (!rst_n) begin
       walk_state_q      <= WALK_START;
       walk_now_q        <= '0;
-      walk_horizon_q    <= '0;
       walk_level_q      <= '0;
       walk_rows_valid_q <= '0;
       walk_row_index_q  <= '0;
       walk_row_q        <= '0;
       walk_wait_q       <= '0;
+      walk_resume_q     <= 1'b0;
       scan_mask_q       <= '0;
       send_mask_q       <= '0;
       for (int i = 0; i < PICKS; i++) begin
@@ -201,18 +198,21 @@ module utm_root_walk
         // level 1 has the one row 0
         WALK_START: begin
           walk_now_q        <= now;
-          walk_horizon_q    <= now + TIME_BITS'(horizon_bound_q);
           walk_level_q      <= '0;
           walk_rows_valid_q <= PICKS'(1);
           walk_rows_q[0]    <= '0;
           walk_row_index_q  <= '0;
-          walk_state_q      <= WALK_REQUEST;
+          if (!walk_hold) begin
+            walk_state_q <= WALK_REQUEST;
+          end
         end
 
         WALK_REQUEST: begin
-          walk_row_q   <= walk_rows_q[walk_row_index_q];
-          walk_wait_q  <= '0;
-          walk_state_q <= WALK_WAIT;
+          if (!walk_hold) begin
+            walk_row_q   <= walk_rows_q[walk_row_index_q];
+            walk_wait_q  <= '0;
+            walk_state_q <= WALK_WAIT;
+          end
         end
 
         WALK_WAIT: begin
@@ -223,9 +223,15 @@ module utm_root_walk
         end
 
         // a read the level did not serve is asked again
+        // a row read again after a group keeps out the entries taken before
         WALK_ANSWER: begin
-          scan_mask_q  <= answer_near;
-          walk_state_q <= answer_ack ? WALK_SCAN : WALK_REQUEST;
+          if (answer_ack) begin
+            scan_mask_q   <= walk_resume_q ? answer_near & scan_mask_q : answer_near;
+            walk_resume_q <= 1'b0;
+            walk_state_q  <= WALK_SCAN;
+          end else begin
+            walk_state_q <= WALK_REQUEST;
+          end
         end
 
         WALK_SCAN: begin
@@ -256,22 +262,38 @@ module utm_root_walk
           end
         end
 
+        // the list is handed to the issue, and the next walk starts at once
         WALK_FILTER: begin
           send_mask_q  <= send_mask;
-          walk_state_q <= WALK_ISSUE;
-        end
-
-        WALK_ISSUE: begin
-          if (!prefetch_valid_q || prefetch_done) begin
-            send_mask_q[send_pick] <= 1'b0;
-            if (send_mask_q == '0) begin
-              walk_state_q <= WALK_START;
-            end
-          end
+          walk_state_q <= WALK_START;
         end
 
         default: walk_state_q <= WALK_START;
       endcase
+
+      if (send_load) begin
+        send_mask_q[send_pick] <= 1'b0;
+      end
+
+      // A group takes the levels at once, because the scan reads the level's
+      // answer register. The walk reads its row again after the group and
+      // goes on from the entries not yet scanned.
+      if (walk_hold && (walk_state_q == WALK_WAIT || walk_state_q == WALK_ANSWER)) begin
+        walk_state_q <= WALK_REQUEST;
+      end else if (walk_hold && walk_state_q == WALK_SCAN) begin
+        walk_state_q  <= WALK_REQUEST;
+        walk_resume_q <= 1'b1;
+      end
+    end
+  end
+
+  // The horizon follows now, so a walk that crosses a tick reads its later
+  // rows against the new tick.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_horizon_q <= '0;
+    end else begin
+      walk_horizon_q <= now + TIME_BITS'(horizon_bound_q);
     end
   end
 
@@ -286,7 +308,7 @@ module utm_root_walk
       rd_valid_q <= '0;
     end else begin
       rd_valid_q <= '0;
-      if (walk_state_q == WALK_REQUEST) begin
+      if (walk_state_q == WALK_REQUEST && !walk_hold) begin
         rd_valid_q[walk_level_q] <= 1'b1;
       end
     end
@@ -360,7 +382,6 @@ module utm_root_walk
   always_ff @(posedge clk) begin
     if (pick_valid_q) begin
       cand_key_q      <= key_of(pick_deadline_q, walk_now_q);
-      cand_deadline_q <= pick_deadline_q;
       cand_node_q     <= BLOCK_BITS'({pick_row_q, pick_index_q});
     end
   end
@@ -403,11 +424,9 @@ module utm_root_walk
       for (int j = 0; j < PICKS; j++) begin
         if (cand_place[j]) begin
           list_key_q[j]      <= cand_key_q;
-          list_deadline_q[j] <= cand_deadline_q;
           list_node_q[j]     <= cand_node_q;
         end else if (j > 0 && cand_before[j-1]) begin
           list_key_q[j]      <= list_key_q[j-1];
-          list_deadline_q[j] <= list_deadline_q[j-1];
           list_node_q[j]     <= list_node_q[j-1];
         end
       end
@@ -420,10 +439,11 @@ module utm_root_walk
 
   // The last level may still show a block at the deadline just popped, until
   // the EXPIRE's update passes it. Such an entry is dropped, because a new
-  // timer of the block always lies later. The last pops are remembered, as
-  // many as the root filters. A block sent lately is not sent again until
-  // RESEND_CYCLES have passed or a pop has been decided.
-  localparam int unsigned POPPED       = 2 * WIN_EXPIRE;
+  // timer of the block always lies later. The last WIN_EXPIRE pops are
+  // remembered, which hold every pop still outstanding. A block sent lately
+  // is not sent again until RESEND_CYCLES have passed or a pop has been
+  // decided.
+  localparam int unsigned POPPED       = WIN_EXPIRE;
   localparam int unsigned SENT         = 4;
   localparam int unsigned SENT_BITS    = $clog2(SENT);
   localparam int unsigned RESEND_CYCLES = 255;
@@ -482,6 +502,9 @@ module utm_root_walk
           list_sent[j] = 1'b1;
         end
       end
+      if (prefetch_valid_q && prefetch_block_q == list_node_q[j]) begin
+        list_sent[j] = 1'b1;
+      end
     end
   end
 
@@ -496,19 +519,32 @@ module utm_root_walk
     end
   end
 
+  // A request the leaf cache has not taken yet stays, and the blocks behind
+  // it are replaced by those of the next walk.
+  assign send_load = (!prefetch_valid_q || prefetch_done) && send_mask_q != '0
+                     && walk_state_q != WALK_FILTER;
+
+  always_ff @(posedge clk) begin
+    if (walk_state_q == WALK_FILTER) begin
+      for (int j = 0; j < PICKS; j++) begin
+        send_node_q[j] <= list_node_q[j];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prefetch_valid_q <= 1'b0;
-    end else if (walk_state_q == WALK_ISSUE && (!prefetch_valid_q || prefetch_done)) begin
-      prefetch_valid_q <= send_mask_q != '0;
+    end else if (send_load) begin
+      prefetch_valid_q <= 1'b1;
     end else if (prefetch_done) begin
       prefetch_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (walk_state_q == WALK_ISSUE && (!prefetch_valid_q || prefetch_done)) begin
-      prefetch_block_q <= list_node_q[send_pick];
+    if (send_load) begin
+      prefetch_block_q <= send_node_q[send_pick];
     end
   end
 
@@ -539,43 +575,9 @@ module utm_root_walk
   end
 
   // --------------------------------------------------------------------------
-  // Blocks of the last walk
+  // Outputs
   // --------------------------------------------------------------------------
 
-  // The list offers the root further pops of the group's deadline. An entry
-  // leaves it when its block is popped, so a list read before that EXPIRE's
-  // update passed the levels cannot pop the block again.
-  logic [PICKS-1:0]                 next_valid_q;
-  logic [PICKS-1:0][BLOCK_BITS-1:0] next_block_q;
-  logic [PICKS-1:0][ TIME_BITS-1:0] next_deadline_q;
-  logic [PICKS-1:0]                 next_raised;
-
-  for (genvar j = 0; j < PICKS; j++) begin : g_next_raised
-    assign next_raised[j] = pop_raise && next_block_q[j] == raise_block;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_valid_q <= '0;
-    end else if (walk_state_q == WALK_FILTER) begin
-      next_valid_q <= list_valid_q & ~list_popped;
-    end else begin
-      next_valid_q <= next_valid_q & ~next_raised;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_state_q == WALK_FILTER) begin
-      for (int j = 0; j < PICKS; j++) begin
-        next_block_q[j]    <= list_node_q[j];
-        next_deadline_q[j] <= list_deadline_q[j];
-      end
-    end
-  end
-
-  assign walk_root_next_valid       = next_valid_q;
-  assign walk_root_next_block       = next_block_q;
-  assign walk_root_next_deadline    = next_deadline_q;
   assign root_lcache_prefetch_valid = prefetch_valid_q;
   assign root_lcache_prefetch_block = prefetch_block_q;
 
