@@ -38,26 +38,39 @@ else \
 fi
 endef
 
-.PHONY: all ci lint test elab model clean
+.PHONY: all ci ci-checks lint test elab model clean
 
 all: lint test elab
 
-# Each check of the CI runs in turn and is timed into build/ci_times.txt.
-# The coverage run is left out until it has passed in one call within the
-# time that CI allows, so it runs by hand (make coverage).
-CI_CHECKS := lint test elab formal mutants
+# ----------------------------------------------------------------------------
+# CI: every check under one make
+# ----------------------------------------------------------------------------
+
+# The checks share one set of job slots and run side by side, so that the
+# short jobs of one check fill the slots that the long jobs of another leave
+# free. Make starts prerequisites in list order, so the coverage run, whose
+# top-level models are the longest chain, and the proofs start first.
+CI_CHECKS := lint test elab coverage formal mutants
+CI_ORDER  := coverage formal test mutants lint elab
+
+# Under make ci every recipe line is timed into CI_TIMES, sub-makes included
+CI_TIMES ?=
+ifneq ($(CI_TIMES),)
+SHELL       := $(CURDIR)/.ci/timed_shell
+.SHELLFLAGS  = $(CI_TIMES) $(BUILD):$@ -c
+endif
 
 ci:
 	@mkdir -p $(BUILD)
-	@: > $(BUILD)/ci_times.txt; status=0; \
-	for check in $(CI_CHECKS); do \
-	  start=$$(date +%s); \
-	  $(MAKE) --no-print-directory -k $$check || status=1; \
-	  printf '%-9s %5d s\n' $$check $$(( $$(date +%s) - start )) >> $(BUILD)/ci_times.txt; \
-	done; \
+	@rm -f $(BUILD)/ci_times.log
+	@status=0; \
+	$(MAKE) --no-print-directory -k CI_TIMES=$(abspath $(BUILD))/ci_times.log ci-checks || status=1; \
+	$(PYTHON) .ci/times.py $(BUILD)/ci_times.log --build $(BUILD) --checks "$(CI_CHECKS)" \
+	  --targets $(BUILD)/ci_targets.txt > $(BUILD)/ci_times.txt || status=1; \
 	cat $(BUILD)/ci_times.txt; \
-	awk '{sum += $$2} END {printf "total     %5d s\n", sum}' $(BUILD)/ci_times.txt; \
 	exit $$status
+
+ci-checks: $(CI_ORDER)
 
 test: $(TESTS)
 
@@ -126,5 +139,18 @@ endif
 # full CI load a stuck mutant can take many minutes to reach that watchdog.
 MUTANT_WALL ?= 1800
 
+# Each mutant is a target of its own, so that under make ci the mutants take
+# job slots like every other run. Without -j they run on every core.
+MUTANT_MAKE_JOBS = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j $(shell nproc))
+MUTANT_IDS       = $(shell $(PYTHON) dv/mutants/mutate.py list | awk '/[(]enabled[)]$$/ {print $$1}')
+
+.PHONY: mutants-table
+
 mutants:
-	$(PYTHON) dv/mutants/mutate.py run --wall-seconds $(MUTANT_WALL)
+	@$(MAKE) --no-print-directory -k $(MUTANT_MAKE_JOBS) mutants-table $(addprefix mutant-,$(MUTANT_IDS))
+
+mutants-table:
+	@$(PYTHON) dv/mutants/mutate.py check
+
+mutant-%:
+	@$(PYTHON) dv/mutants/mutate.py run --ids $* --jobs 1 --wall-seconds $(MUTANT_WALL)

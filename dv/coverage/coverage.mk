@@ -10,6 +10,10 @@
 COVERAGE_BUILD  := $(BUILD)/coverage
 COVERAGE_JOBS   ?= $(shell nproc)
 
+# Under a make with -j (make ci) the runs take the job slots of that make,
+# and COVERAGE_JOBS only applies to a call without -j
+COVERAGE_MAKE_JOBS = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j $(COVERAGE_JOBS))
+
 # Every unit bench runs at its smallest geometry and at the geometry of its
 # mutant runs, and the RAM benches on the register model and on the tiled
 # macro models. The other unit geometries are left out, because each adds a
@@ -80,7 +84,7 @@ coverage:
 	@rm -rf $(COVERAGE_BUILD)
 	@mkdir -p $(COVERAGE_BUILD)
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j $(COVERAGE_JOBS) --output-sync=target \
+	$(MAKE) --no-print-directory -k $(COVERAGE_MAKE_JOBS) --output-sync=target \
 	  CODE_COVERAGE=1 BUILD=$(COVERAGE_BUILD) coverage-runs \
 	  > $(COVERAGE_BUILD)/runs.log 2>&1 || status=$$?; \
 	grep -E '^(PASS|FAIL|KNOWN) ' $(COVERAGE_BUILD)/runs.log | sed 's/^/  /'; \

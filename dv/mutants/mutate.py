@@ -26,6 +26,10 @@ Commands:
   list
       Prints the table with each row's state (enabled or not).
 
+  check
+      Fails on more than two waivers or an enabled unit with no row. A run
+      without --ids makes the same check.
+
   run [--ids M01,M02] [--jobs N] [--wall-seconds S]
       Applies each mutant of an enabled unit to a copy of rtl/ under
       build/mutants/ID/ and runs its test target against the copy
@@ -408,24 +412,40 @@ def run_mutant(row, wall_seconds, waivers):
     return f"FAIL {name}: survived test-{target} ({row['file']}:{row['line']} {row['operator']})"
 
 
-def command_run(args):
-    units = read_units()
-    rows = read_csv(MUTANTS_CSV)
-    if args.ids:
-        wanted = set(args.ids.split(","))
-        rows = [row for row in rows if row["id"] in wanted]
-    enabled = [row for row in rows if units[row["unit"]]["enabled"] == "yes"]
-    waivers = read_waivers()
+def table_faults(rows, units, waivers):
+    """Faults of the table as a whole, printed; returns their number."""
     failed = 0
     if len(waivers) > 2:
         print(f"FAIL mutants: {len(waivers)} waivers, at most two are allowed")
         failed += 1
     for unit, entry in units.items():
-        if args.ids:
-            break
         if entry["enabled"] == "yes" and not any(row["unit"] == unit for row in rows):
             print(f"FAIL mutants-{unit}: unit enabled with no mutant drawn")
             failed += 1
+    return failed
+
+
+def command_check(_args):
+    failed = table_faults(read_csv(MUTANTS_CSV), read_units(), read_waivers())
+    if not failed:
+        print("PASS mutants-table")
+    return 1 if failed else 0
+
+
+def command_run(args):
+    units = read_units()
+    rows = read_csv(MUTANTS_CSV)
+    waivers = read_waivers()
+    failed = 0
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
+        for name in sorted(wanted - {row["id"] for row in rows}):
+            print(f"FAIL mutant-{name}: not in the table")
+            failed += 1
+    else:
+        failed += table_faults(rows, units, waivers)
+    enabled = [row for row in rows if units[row["unit"]]["enabled"] == "yes"]
     if not enabled:
         print(f"mutants: {len(rows)} in the table, none of an enabled unit")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -445,13 +465,14 @@ def main():
     draw.add_argument("--since", help="draw only lines added since this git revision")
     commands.add_parser("list", help="print the table")
     commands.add_parser("relocate", help="follow rows whose line moved")
+    commands.add_parser("check", help="check the table as a whole, as run does without --ids")
     run = commands.add_parser("run", help="apply and run the mutants of enabled units")
     run.add_argument("--ids", help="comma-separated mutant ids")
     run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run.add_argument("--wall-seconds", type=int, default=600)
     args = parser.parse_args()
     handler = {"draw": command_draw, "list": command_list, "relocate": command_relocate,
-               "run": command_run}[args.command]
+               "check": command_check, "run": command_run}[args.command]
     return handler(args) or 0
 
 
