@@ -230,3 +230,29 @@ async def test_measure_full_heap(dut):
             assert cycles <= 1.5 * floor + 100, f"walk took {cycles} cycles against {floor}"
             assert all(kind == (OP_SWEEP if flush else 6) for _, kind, _, _ in log["ops"])
     dut._log.info(f"full heap walk at {geometry}:\n" + "\n".join(lines))
+
+
+# ----------------------------------------------------------------------------
+# Drain ended in the cycle it is taken
+# ----------------------------------------------------------------------------
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_walk_drain_done_at_take(dut):
+    """The event queue answers a drain with done in the cycle it takes it, on
+    an empty heap and on a used one, and each flush settles as after a later
+    done."""
+    bench = await started(dut, seed=19)
+    random_rates(bench)
+    bench.drain_latency = (0, 0)
+    owners = owners_of(bench, 2)
+    owner = owners[0]
+    log = await bench.walk(owner, flush=True)
+    check_walk(bench, log)
+    assert log["drain_done"] == log["drain_taken"][0], "drain did not end at its take"
+
+    bench.heap.fill(bench.rng, density(bench, most=100), owners, fenced_share=0.1)
+    for _ in range(3):
+        log = await bench.walk(owner, flush=True)
+        check_walk(bench, log)
+        assert log["drain_done"] == log["drain_taken"][0], "drain did not end at its take"
+    assert not bench.errors, "\n".join(bench.errors[:10])
