@@ -547,3 +547,47 @@ async def test_sweep_release(dut):
     await tb.drain()
     tb.check_counts()
     tb.finish()
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_sweep_release_with_completion(dut):
+    """A sweep release for one owner beside an event queue release for
+    another meets a completion release of the sweep's owner, with the
+    completion one cycle ahead of the releases and in the same cycle. With
+    one owner the two releases merge."""
+    tb = IngressTb(dut, seed=84)
+    await tb.start()
+    other = 1 if tb.geometry.owners > 1 else 0
+    tb.set_owner(0, quota=40)
+    tb.set_owner(other, quota=40)
+    tb.cpl_rate = 0.0
+    for index in range(7):
+        tb.send[0].append(Command(OPC_START, 0, cookie=index, duration=index))
+        tb.send[0].append(Command(OPC_START, other, cookie=0x40 + index, duration=index))
+    await cycles(tb, 100)
+    starts = sorted(tb.window, key=lambda record: record.command.cookie)
+    taken = [tb.counts()[0], tb.counts()[other]]
+    assert taken[0] >= 7 and taken[1] >= 7, f"counts {taken}"
+    second = [record for record in starts if record.command.cookie >= 0x40]
+
+    def step(evq=None, sweep=None, record=None):
+        def action(bench):
+            if evq:
+                bench.release_queue.append(evq)
+            if sweep:
+                bench.sweep_release_queue.append(sweep)
+            if record is not None:
+                bench.forced_cpl = (record, ST_FULL, bench.new_handle())
+        return action
+
+    tb.at_next_cycles(step(record=second[0]),
+                      step(evq=(0, 1), sweep=(other, 1)),
+                      step(evq=(0, 1), sweep=(other, 1), record=second[1]),
+                      step(evq=(0, 1), sweep=(other, 1)))
+    await tb.settle()
+    await cycles(tb, 6)
+    tb.check_counts()
+    tb.cpl_rate = 1.0
+    await tb.drain()
+    tb.check_counts()
+    tb.finish()
