@@ -37,11 +37,16 @@ COVERAGE_UNITS := \
   ram_1rw_w8_d16 ram_1r1w_w8_d4 ram_1rw_w300_d100_tiled ram_1r1w_w100_d200_tiled \
   reset_sync_2
 
+# Unit cases at one more geometry, as target:filter. A leaf cache block is
+# written back in several data beats only where it is wider than one beat
+# (D of 16 or more), so the eviction case also runs at D = 32.
+COVERAGE_UNIT_CASES := lcache_d32_c64:evictions
+
 # Top-level cases run under coverage, as target:filter. A top-level model
 # runs about 150 cycles per second, so the run takes the functional cases
 # that reach the corner cases and the units' own paths, on the measurement,
 # d4l2 and default builds, and leaves out the performance and long random
-# runs (doc/test_plan.rst, section 7.1). The filter replaces the target's own
+# runs (test plan, section 7.1). The filter replaces the target's own
 # in coverage mode only.
 COVERAGE_TOP := \
   top-measure-directed:Statuses|LongDurations|RingToQuota|RingRegisters|Interrupts \
@@ -67,12 +72,12 @@ coverage_target = $(word 1,$(subst :, ,$(1)))
 coverage_filter = $(word 2,$(subst :, ,$(1)))
 
 ifneq ($(CODE_COVERAGE),)
-$(foreach case,$(COVERAGE_TOP),$(eval test-$(call coverage_target,$(case)): export COCOTB_TEST_FILTER = $(call coverage_filter,$(case))))
+$(foreach case,$(COVERAGE_TOP) $(COVERAGE_UNIT_CASES),$(eval test-$(call coverage_target,$(case)): export COCOTB_TEST_FILTER = $(call coverage_filter,$(case))))
 endif
 
 # Top-level runs come first, because make takes goals in order and their
 # models and runs are the longest.
-COVERAGE_TESTS = $(foreach case,$(COVERAGE_TOP),test-$(call coverage_target,$(case))) \
+COVERAGE_TESTS = $(foreach case,$(COVERAGE_TOP) $(COVERAGE_UNIT_CASES),test-$(call coverage_target,$(case))) \
                  $(addprefix test-,$(COVERAGE_UNITS))
 
 .PHONY: coverage coverage-runs
