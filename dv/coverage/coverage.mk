@@ -75,10 +75,20 @@ ifneq ($(CODE_COVERAGE),)
 $(foreach case,$(COVERAGE_TOP) $(COVERAGE_UNIT_CASES),$(eval test-$(call coverage_target,$(case)): export COCOTB_TEST_FILTER = $(call coverage_filter,$(case))))
 endif
 
-# Top-level runs come first, because make takes goals in order and their
-# models and runs are the longest.
-COVERAGE_TESTS = $(foreach case,$(COVERAGE_TOP) $(COVERAGE_UNIT_CASES),test-$(call coverage_target,$(case))) \
-                 $(addprefix test-,$(COVERAGE_UNITS))
+# The top-level runs and the window runs, whose models are the largest, come
+# first. Make passes on to later goals while those models build, and comes
+# back to a goal that waited only after it has been through the whole list,
+# so the other runs wait for the top-level models. The longest runs then
+# start as soon as their models are built, and not after every unit run.
+COVERAGE_TOP_RUNS := $(foreach case,$(COVERAGE_TOP),$(call coverage_target,$(case)))
+COVERAGE_FIRST    := $(COVERAGE_TOP_RUNS) order_d4_l2 order_random_d4_l2
+COVERAGE_LATER    := $(filter-out $(COVERAGE_FIRST),\
+                       $(foreach case,$(COVERAGE_UNIT_CASES),$(call coverage_target,$(case))) $(COVERAGE_UNITS))
+COVERAGE_TESTS     = $(addprefix test-,$(COVERAGE_FIRST) $(COVERAGE_LATER))
+
+ifneq ($(CODE_COVERAGE),)
+$(addprefix compile-,$(COVERAGE_LATER)): | $(addprefix compile-,$(COVERAGE_TOP_RUNS))
+endif
 
 .PHONY: coverage coverage-runs
 
