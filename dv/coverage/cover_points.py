@@ -4,9 +4,9 @@
 # ============================================================================
 """Adds up the cover_points.json files that the top-level bench writes into
 each run folder and reports every bin, and lists the cover properties of the
-bound checkers from the merged coverage data. Exits 1 when a bin of the
-corner-case point is unhit and not listed in unhit.csv, or when no run wrote
-hits."""
+bound checkers from the merged coverage data. Exits 1 when a bin of any
+top-level point is unhit and not listed in unhit.csv, when a listed bin is
+hit or names no bin, or when no run wrote hits."""
 
 import argparse
 import csv
@@ -39,8 +39,14 @@ def main():
                     runs[point][name].append(path.parent.name)
 
     with open(HERE / "unhit.csv", newline="") as handle:
-        listed = {row["bin"]: row["reason"] for row in csv.DictReader(
-            line for line in handle if line.strip() and not line.startswith("#"))}
+        rows = list(csv.DictReader(
+            line for line in handle if line.strip() and not line.startswith("#")))
+    listed = {}
+    for row in rows:
+        if not row.get("point") or not row.get("bin") or not row.get("reason", "").strip():
+            print(f"FAIL cover-points: unhit.csv row {row} needs a point, a bin and a reason")
+            return 1
+        listed[(row["point"], row["bin"])] = row["reason"]
 
     out = [f"Cover points of the top-level bench over {len(files)} runs", ""]
     failed = 0
@@ -53,10 +59,8 @@ def main():
             if count:
                 out.append(f"  hit   {count:>7}  {name}  ({where})")
             else:
-                note = listed.get(name)
+                note = listed.get((point, name))
                 out.append(f"  UNHIT {count:>7}  {name}" + (f"  (known: {note})" if note else ""))
-                if point == CORNER and note is None:
-                    failed = 1
         out.append("")
     checker = defaultdict(int)
     data = pathlib.Path(args.build) / "merged.dat"
@@ -73,21 +77,27 @@ def main():
     out.append(f"Cover properties of the bound checkers: {covered} of {len(checker)} hit")
     out.extend(f"  {'hit  ' if count else 'UNHIT'} {count:>9}  {name}" for name, count in sorted(checker.items()))
     pathlib.Path(args.report).write_text("\n".join(out) + "\n")
-    corner = hits.get(CORNER, {})
-    unhit = [name for name, count in corner.items() if not count]
-    for name in unhit:
-        state = "KNOWN" if name in listed else "FAIL"
-        print(f"{state} cover-points: '{name}' not hit" + (f", {listed[name]}" if name in listed else ""))
-    stale = [name for name in listed if corner.get(name)]
-    for name in stale:
-        print(f"FAIL cover-points: '{name}' is hit now, take it off unhit.csv")
-        failed = 1
+    unhit = [(point, name) for point in sorted(hits) for name, count in sorted(hits[point].items())
+             if not count]
+    for point, name in unhit:
+        reason = listed.get((point, name))
+        state = "KNOWN" if reason else "FAIL"
+        print(f"{state} cover-points: {point} '{name}' not hit" + (f", {reason}" if reason else ""))
+        failed = 1 if reason is None else failed
+    for point, name in listed:
+        if name not in hits.get(point, {}):
+            print(f"FAIL cover-points: unhit.csv names {point} '{name}', which is no bin")
+            failed = 1
+        elif hits[point][name]:
+            print(f"FAIL cover-points: {point} '{name}' is hit now, take it off unhit.csv")
+            failed = 1
     if CORNER not in hits:
         print(f"FAIL cover-points: no run sampled {CORNER}")
         failed = 1
+    bins = sum(len(hits[point]) for point in hits)
     if not failed:
-        print(f"PASS cover-points: {len(corner) - len(unhit)} of {len(corner)} corner cases hit "
-              f"(report {args.report})")
+        print(f"PASS cover-points: {bins - len(unhit)} of {bins} bins hit, "
+              f"{len(hits.get(CORNER, {}))} corner cases among them (report {args.report})")
     return failed
 
 
