@@ -81,7 +81,10 @@ def main():
         if not is_parent(build, target, args.build):
             span[2] += wall
             span[3] += 1
-        span[4] = span[4] or status
+        # a failed run inside a mutant is its kill, so only the CI's own
+        # targets give the state
+        if build == args.build:
+            span[4] = span[4] or status
 
     out = [f"{'check':<9} {'state':<5} {'start':>6} {'end':>6} {'span':>6} {'busy':>7} {'targets':>7}"]
     failed = 0
