@@ -7,7 +7,7 @@
 # tools/sim.mk and shares their result check.
 
 VERILATOR      ?= verilator
-VERILATOR_OPT  ?= -O1
+VERILATOR_OPT  ?= -O1 --param=max-combine-insns=2
 VERILATOR_SLOW ?= -O0
 VERILATOR_SEED ?= $(SEED)
 
@@ -31,7 +31,15 @@ VERILATOR_FLAGS = --timing --assert --x-assign unique --x-initial unique -Wno-UN
 # over ten minutes on each such unit of the top level. Code that runs once at
 # start-up is compiled without optimization, because its largest files hold
 # the random reset of every register and gain nothing from it.
-VERILATOR_MAKE = OPT_FAST=$(VERILATOR_OPT) OPT_SLOW=$(VERILATOR_SLOW) OPT_GLOBAL=$(VERILATOR_OPT)
+#
+# gcc spends nearly all of an -O1 compile of the model's large files in its
+# instruction combiner, so the combiner is held to pairs of instructions, its
+# limit at -Og. On one 1.6 MB file of the measurement model under coverage
+# this took the compile from 145 s to 40 to 51 s of processor time and its
+# memory from 2.4 GB to 0.85 GB. A top-level model spends about 90% of its run
+# time in the model's own code; the run time of a top-level run with and
+# without the limit was not compared.
+VERILATOR_MAKE = OPT_FAST="$(VERILATOR_OPT)" OPT_SLOW="$(VERILATOR_SLOW)" OPT_GLOBAL="$(VERILATOR_OPT)"
 
 # ----------------------------------------------------------------------------
 # Coverage mode
