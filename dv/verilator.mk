@@ -36,7 +36,8 @@ VERILATOR_FLAGS = --timing --assert --x-assign unique --x-initial unique -Wno-UN
 # instruction combiner, so the combiner is held to pairs of instructions, its
 # limit at -Og. On one 1.6 MB file of the measurement model under coverage
 # this took the compile from 145 s to 40 to 51 s of processor time and its
-# memory from 2.4 GB to 0.85 GB. A top-level model spends about 90% of its run
+# memory from 2.4 GB to 0.85 GB. On a 1.1 MB file of the window model it made
+# no gain (8 s against 9.5 s). A top-level model spends about 90% of its run
 # time in the model's own code; the run time of a top-level run with and
 # without the limit was not compared.
 VERILATOR_MAKE = OPT_FAST="$(VERILATOR_OPT)" OPT_SLOW="$(VERILATOR_SLOW)" OPT_GLOBAL="$(VERILATOR_OPT)"
