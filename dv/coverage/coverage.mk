@@ -10,6 +10,10 @@
 COVERAGE_BUILD  := $(BUILD)/coverage
 COVERAGE_JOBS   ?= $(shell nproc)
 
+# Under a make with -j (make ci) the runs take the job slots of that make,
+# and COVERAGE_JOBS only applies to a call without -j
+COVERAGE_MAKE_JOBS = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j $(COVERAGE_JOBS))
+
 # Every unit bench runs at its smallest geometry and at the geometry of its
 # mutant runs, and the RAM benches on the register model and on the tiled
 # macro models. The other unit geometries are left out, because each adds a
@@ -33,11 +37,16 @@ COVERAGE_UNITS := \
   ram_1rw_w8_d16 ram_1r1w_w8_d4 ram_1rw_w300_d100_tiled ram_1r1w_w100_d200_tiled \
   reset_sync_2
 
+# Unit cases at one more geometry, as target:filter. A leaf cache block is
+# written back in several data beats only where it is wider than one beat
+# (D of 16 or more), so the eviction case also runs at D = 32.
+COVERAGE_UNIT_CASES := lcache_d32_c64:evictions
+
 # Top-level cases run under coverage, as target:filter. A top-level model
 # runs about 150 cycles per second, so the run takes the functional cases
 # that reach the corner cases and the units' own paths, on the measurement,
 # d4l2 and default builds, and leaves out the performance and long random
-# runs (doc/test_plan.rst, section 7.1). The filter replaces the target's own
+# runs (test plan, section 7.1). The filter replaces the target's own
 # in coverage mode only.
 COVERAGE_TOP := \
   top-measure-directed:Statuses|LongDurations|RingToQuota|RingRegisters|Interrupts \
@@ -63,13 +72,23 @@ coverage_target = $(word 1,$(subst :, ,$(1)))
 coverage_filter = $(word 2,$(subst :, ,$(1)))
 
 ifneq ($(CODE_COVERAGE),)
-$(foreach case,$(COVERAGE_TOP),$(eval test-$(call coverage_target,$(case)): export COCOTB_TEST_FILTER = $(call coverage_filter,$(case))))
+$(foreach case,$(COVERAGE_TOP) $(COVERAGE_UNIT_CASES),$(eval test-$(call coverage_target,$(case)): export COCOTB_TEST_FILTER = $(call coverage_filter,$(case))))
 endif
 
-# Top-level runs come first, because make takes goals in order and their
-# models and runs are the longest.
-COVERAGE_TESTS = $(foreach case,$(COVERAGE_TOP),test-$(call coverage_target,$(case))) \
-                 $(addprefix test-,$(COVERAGE_UNITS))
+# The top-level runs and the window runs, whose models are the largest, come
+# first. Make passes on to later goals while those models build, and comes
+# back to a goal that waited only after it has been through the whole list,
+# so the other runs wait for the top-level models. The longest runs then
+# start as soon as their models are built, and not after every unit run.
+COVERAGE_TOP_RUNS := $(foreach case,$(COVERAGE_TOP),$(call coverage_target,$(case)))
+COVERAGE_FIRST    := $(COVERAGE_TOP_RUNS) order_d4_l2 order_random_d4_l2
+COVERAGE_LATER    := $(filter-out $(COVERAGE_FIRST),\
+                       $(foreach case,$(COVERAGE_UNIT_CASES),$(call coverage_target,$(case))) $(COVERAGE_UNITS))
+COVERAGE_TESTS     = $(addprefix test-,$(COVERAGE_FIRST) $(COVERAGE_LATER))
+
+ifneq ($(CODE_COVERAGE),)
+$(addprefix compile-,$(COVERAGE_LATER)): | $(addprefix compile-,$(COVERAGE_TOP_RUNS))
+endif
 
 .PHONY: coverage coverage-runs
 
@@ -80,7 +99,7 @@ coverage:
 	@rm -rf $(COVERAGE_BUILD)
 	@mkdir -p $(COVERAGE_BUILD)
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j $(COVERAGE_JOBS) --output-sync=target \
+	$(MAKE) --no-print-directory -k $(COVERAGE_MAKE_JOBS) --output-sync=target \
 	  CODE_COVERAGE=1 BUILD=$(COVERAGE_BUILD) coverage-runs \
 	  > $(COVERAGE_BUILD)/runs.log 2>&1 || status=$$?; \
 	grep -E '^(PASS|FAIL|KNOWN) ' $(COVERAGE_BUILD)/runs.log | sed 's/^/  /'; \
