@@ -60,7 +60,10 @@ module utm_order_props
     input logic [ ENTRIES-1:0]                 merge_pend_q,
     input logic [ ENTRIES-1:0]                 retried_q,
     input logic [ ENTRIES-1:0]                 result_parked,
-    input logic [ ENTRIES-1:0]                 result_retry
+    input logic [ ENTRIES-1:0]                 result_retry,
+    input logic [ ENTRIES-1:0]                 pick,
+    input logic                                pick_any,
+    input logic [ENTRIES*(ENTRIES-1)/2-1:0]    age_q
 );
 
   localparam logic [2:0] WS_IDLE = 3'd1;
@@ -341,8 +344,26 @@ module utm_order_props
     end
   end
 
+  // strict total age order: the counts of older entries are all distinct
+  logic [ENTRIES-1:0] age_rank_seen;
+
+  always_comb begin
+    age_rank_seen = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      int unsigned rank;
+      rank = 0;
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (j < i) rank += int'(age_q[j*(2*ENTRIES-j-1)/2+(i-j-1)]);
+        if (j > i) rank += int'(!age_q[i*(2*ENTRIES-i-1)/2+(j-i-1)]);
+      end
+      age_rank_seen[rank] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n && !init_q) begin
+      a_age_order : assert (age_rank_seen == '1);
+      a_pick_any : assert (pick_any == (pick != '0) && (pick & (pick - 1'b1)) == '0);
       a_fence_held : assert (!valid_q[FENCE_HELD] || kind_q[FENCE_HELD] == OP_FENCE_CLEAR);
       a_fence_only_held : assert ((fence_entry & ~(ENTRIES'(1) << FENCE_HELD)) == '0);
       a_sweep_shared : assert ((sweep_entry >> SHARED_ENTRIES) == '0);
@@ -424,5 +445,8 @@ bind utm_order utm_order_props #(
     .merge_pend_q             (merge_pend_q),
     .retried_q                (retried_q),
     .result_parked            (result_parked),
-    .result_retry             (result_retry)
+    .result_retry             (result_retry),
+    .pick                     (pick),
+    .pick_any                 (pick_any),
+    .age_q                    (u_deps.age_q)
 );

@@ -64,7 +64,8 @@ module utm_order_checker
     input logic [             WIN_BITS-1:0]                 cmd_index,
     input logic [              ENTRIES-1:0]                 merge_kill,
     input logic [              ENTRIES-1:0]                 pick,
-    input logic                                             pick_any
+    input logic                                             pick_any,
+    input logic [ENTRIES*(ENTRIES-1)/2-1:0]                 age_q
 );
 
   localparam logic [2:0] WS_WAIT = 3'd0;
@@ -299,6 +300,27 @@ module utm_order_checker
   a_pick_any :
   assert property (pick_any == (pick != '0) && $onehot0(pick))
   else $error("pick is not one-hot or disagrees with its OR");
+
+  // Age order is a strict total order exactly when the counts of older
+  // entries are all distinct, which needs no loop over triples.
+  logic [ENTRIES-1:0] age_rank_seen;
+
+  always_comb begin
+    age_rank_seen = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      int unsigned rank;
+      rank = 0;
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (j < i) rank += int'(age_q[j*(2*ENTRIES-j-1)/2+(i-j-1)]);
+        if (j > i) rank += int'(!age_q[i*(2*ENTRIES-i-1)/2+(j-i-1)]);
+      end
+      age_rank_seen[rank] = 1'b1;
+    end
+  end
+
+  a_age_order :
+  assert property (age_rank_seen == '1)
+  else $error("window age matrix is not a total order");
 
   a_take_valid :
   assert property (order_alloc_stash_take |-> alloc_order_stash_valid)
@@ -633,5 +655,6 @@ bind utm_order utm_order_checker #(
     .cmd_index                (cmd_index),
     .merge_kill               (merge_kill),
     .pick                     (pick),
-    .pick_any                 (pick_any)
+    .pick_any                 (pick_any),
+    .age_q                    (u_deps.age_q)
 );
