@@ -10,7 +10,8 @@ module utm_alloc_props
     localparam int unsigned SLOTS      = 1 << SLOT_BITS,
     localparam int unsigned STASH_BITS = $clog2(STASH_DEPTH),
     localparam int unsigned INFLIGHT   = STASH_DEPTH / HARVEST_TAKE,
-    localparam int unsigned TAKE_BITS  = $clog2(HARVEST_TAKE + 1)
+    localparam int unsigned TAKE_BITS  = $clog2(HARVEST_TAKE + 1),
+    localparam int unsigned TARGET_BITS = $clog2(HARVEST_TAKE)
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,7 +54,23 @@ module utm_alloc_props
     input logic        [   INFLIGHT-1:0]                 flight_valid_q,
     input logic        [STASH_DEPTH-1:0]                 stash_live_q,
     input logic        [                4:0]             change_count_q,
-    input logic                                          applied_valid_q
+    input logic                                          applied_valid_q,
+    input logic        [STASH_DEPTH-1:0]                 head_onehot_q,
+    input logic        [STASH_DEPTH-1:0][STASH_DEPTH-1:0] stash_older_q,
+    input logic        [STASH_DEPTH-1:0]                 target_valid_q,
+    input logic        [STASH_DEPTH-1:0][TARGET_BITS-1:0] target_rank_q,
+    input logic        [                2:0]             credit_count_q,
+    input logic                                          req_handover_q,
+    input logic                                          req_fenced_q,
+    input logic        [INFLIGHT-1:0][BLOCK_BITS-1:0]    flight_block_q,
+    input logic                                          descent_read_q,
+    input logic                                          descent_wait_q,
+    input logic        [$clog2(LEVELS)-1:0]              descent_level_q,
+    input logic                                          descent_line_mode_q,
+    input logic                                          unit_enable_seen_q,
+    input logic                                          unit_sweep_read_q,
+    input logic        [BLOCK_BITS-1:0]                  stage_block_q,
+    input logic                                          stage_resident_q
 );
 
   // The environment is a leaf model of every slot: FREE, ARMED or RESERVED.
@@ -210,6 +227,28 @@ module utm_alloc_props
     end
   end
 
+  // With UTM_FORMAL_EARLY_CLEAR the leaf cache may run the fence clear of a
+  // block before the allocator has heard of its fence, as after a fill error
+  // whose notice is still on its way. The clear frees the block's RESERVED
+  // slots, which harvests may then hand out again.
+  logic                  early_clear_valid;
+  logic [BLOCK_BITS-1:0] early_clear_block;
+
+`ifdef UTM_FORMAL_EARLY_CLEAR
+  always_comb begin
+    if (early_clear_valid) begin
+      assume (init_done && !fenced_q[early_clear_block]);
+      assume (!lcache_alloc_harvest_valid || lcache_alloc_harvest.block != early_clear_block);
+      assume (!order_alloc_stash_take
+              || alloc_order_stash.slot[SLOT_BITS-1:D_BITS] != early_clear_block);
+      assume (!stop_valid || lcache_alloc_count.block != early_clear_block);
+    end
+  end
+`else
+  assign early_clear_valid = 1'b0;
+  assign early_clear_block = '0;
+`endif
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       leaf_q     <= '0;
@@ -241,6 +280,11 @@ module utm_alloc_props
           if (lcache_alloc_harvest.valid[k]) leaf_q[harvest_slot[k]] <= RESERVED;
         end
       end
+      if (early_clear_valid) begin
+        for (int o = 0; o < D; o++) begin
+          if (leaf_q[early_clear_block*D+o] == RESERVED) leaf_q[early_clear_block*D+o] <= FREE;
+        end
+      end
       if (order_alloc_stash_take) leaf_q[alloc_order_stash.slot] <= ARMED;
       if (stop_valid) leaf_q[stop_slot] <= FREE;
     end
@@ -262,6 +306,7 @@ module utm_alloc_props
   logic [      SLOTS-1:0] held;
   logic                   reserved_open;
   logic                   reserved_lost;
+  logic [      SLOTS-1:0] armed;
 
   always_comb begin
     duplicate    = 1'b0;
@@ -290,6 +335,9 @@ module utm_alloc_props
     end
     for (int r = 0; r < HARVEST_TAKE; r++) begin
       if (TAKE_BITS'(r) < stage_count_q) held[stage_slot_q[r].slot] = 1'b1;
+    end
+    for (int a = 0; a < SLOTS; a++) begin
+      armed[a] = leaf_q[a] == ARMED;
     end
     reserved_open = 1'b0;
     reserved_lost = 1'b0;
@@ -350,9 +398,124 @@ module utm_alloc_props
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Stash invariants
+  // --------------------------------------------------------------------------
+
+  function automatic logic [STASH_DEPTH-1:0] head_ref(
+      logic [STASH_DEPTH-1:0]                  live_entries,
+      logic [STASH_DEPTH-1:0]                  resident,
+      logic [STASH_DEPTH-1:0][STASH_DEPTH-1:0] older);
+    logic [STASH_DEPTH-1:0] candidate;
+    candidate = |(live_entries & resident) ? live_entries & resident : live_entries;
+    for (int e = 0; e < STASH_DEPTH; e++) begin
+      head_ref[e] = candidate[e];
+      for (int o = 0; o < STASH_DEPTH; o++) begin
+        if (o != e && candidate[o] && older[o][e]) head_ref[e] = 1'b0;
+      end
+    end
+  endfunction
+
+  logic [STASH_BITS:0]   live_count;
+  logic [STASH_BITS:0]   free_count;
+  logic [STASH_DEPTH:0]  live_rank_seen;
+  logic                  older_clash;
+  logic [HARVEST_TAKE:0] target_rank_seen;
+  logic [TAKE_BITS:0]    target_count;
+  logic                  stage_wrong;
+  logic [7:0]            room_used;
+  logic [BLOCKS-1:0]     asked_wrong;
+
+  always_comb begin
+    live_count     = '0;
+    live_rank_seen = '0;
+    older_clash    = 1'b0;
+    for (int e = 0; e < STASH_DEPTH; e++) begin
+      logic [STASH_BITS:0] rank;
+      live_count += (STASH_BITS + 1)'(stash_live_q[e]);
+      rank = '0;
+      for (int o = 0; o < STASH_DEPTH; o++) begin
+        if (o != e && stash_live_q[o] && stash_live_q[e]) begin
+          rank += (STASH_BITS + 1)'(stash_older_q[o][e]);
+          if (stash_older_q[o][e] == stash_older_q[e][o]) older_clash = 1'b1;
+        end
+      end
+      if (stash_live_q[e]) live_rank_seen[rank] = 1'b1;
+    end
+    free_count = (STASH_BITS + 1)'(STASH_DEPTH) - live_count;
+
+    target_rank_seen = '0;
+    target_count     = '0;
+    for (int e = 0; e < STASH_DEPTH; e++) begin
+      if (target_valid_q[e]) begin
+        target_rank_seen[target_rank_q[e]] = 1'b1;
+        target_count += (TAKE_BITS + 1)'(1);
+      end
+    end
+
+    // staged slots: distinct, RESERVED unless fenced, and none in the stash
+    stage_wrong = 32'(stage_count_q) > HARVEST_TAKE
+                  || (stage_count_q != '0 && stage_resident_q != resident_q[stage_block_q]);
+    for (int r = 0; r < HARVEST_TAKE; r++) begin
+      if (TAKE_BITS'(r) < stage_count_q) begin
+        if (stage_slot_q[r].slot[SLOT_BITS-1:D_BITS] != stage_block_q) stage_wrong = 1'b1;
+        if (leaf_q[stage_slot_q[r].slot] != RESERVED
+            && !fenced_q[stage_slot_q[r].slot[SLOT_BITS-1:D_BITS]]) stage_wrong = 1'b1;
+        for (int e = 0; e < STASH_DEPTH; e++) begin
+          if (stash_live_q[e] && stash_q[e].slot == stage_slot_q[r].slot) stage_wrong = 1'b1;
+        end
+        for (int t = 0; t < r; t++) begin
+          if (stage_slot_q[t].slot == stage_slot_q[r].slot) stage_wrong = 1'b1;
+        end
+      end
+    end
+
+    // each harvest asked for is in flight until answered or fenced
+    for (int b = 0; b < BLOCKS; b++) begin
+      logic [2:0] flights;
+      flights = '0;
+      for (int f = 0; f < INFLIGHT; f++) begin
+        flights += 3'(flight_valid_q[f] && flight_block_q[f] == BLOCK_BITS'(b));
+      end
+      asked_wrong[b] = fenced_q[b] ? asked_q[b] < flights : asked_q[b] != flights;
+    end
+
+    room_used = 8'(stash_count_q) + 8'(stage_count_q) + 8'(credit_count_q)
+                + 8'(HARVEST_TAKE) * (8'($countones(flight_valid_q))
+                                      + 8'(req_valid_q && !req_handover_q && !req_fenced_q)
+                                      + 8'(descent_busy_q));
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !init_q) begin
+      a_stash_count : assert (stash_count_q == live_count);
+      a_stash_age : assert (!older_clash && live_rank_seen == (STASH_DEPTH + 1)'((1 << live_count) - 1));
+      a_stash_head : assert (head_onehot_q == head_ref(stash_live_q, stash_resident_q, stash_older_q));
+      a_stash_targets : assert ((target_valid_q & stash_live_q) == '0
+                                && target_rank_seen == (HARVEST_TAKE + 1)'((1 << target_count) - 1)
+                                && 32'(target_count) >= 32'(stage_count_q));
+      a_stage_slots : assert (!stage_wrong);
+      a_room : assert (32'(room_used) <= STASH_DEPTH);
+      a_credits : assert (32'(credits_q) + 32'(req_valid_q && req_handover_q) == 32'(credit_count_q) && 32'(credit_count_q) <= HANDOVER_MAX);
+      a_asked : assert (asked_wrong == '0);
+      a_sweep_read : assert (unit_sweep_read_q == sweep_read_q[0]);
+      a_enable_seen : assert (unit_enable_seen_q == enable_seen_q
+                              && (enable_seen_q || (!req_valid_q && !descent_busy_q
+                                                    && flight_valid_q == '0 && credit_count_q == '0)));
+      a_descent : assert (!(req_valid_q && descent_busy_q) && descent_read_q == descent_wait_q
+                          && (!descent_wait_q || descent_busy_q)
+                          && descent_level_q != '0 && 32'(descent_level_q) < LEVELS
+                          && (!descent_line_mode_q || 32'(descent_level_q) == LEVELS - 1));
+`ifndef UTM_FORMAL_FENCES
+      a_no_fence : assert (fenced_q == '0 && !req_fenced_q);
+`endif
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n && !init_q) begin
       a_stash_unique : assert (!duplicate);
+      a_stash_not_armed : assert ((held & armed) == '0);
       a_stash_reserved : assert (!not_reserved);
       a_counts : assert (!count_wrong);
       a_root : assert (!init_done || !tree_idle || root_count_q == root_ref);
@@ -368,6 +531,21 @@ module utm_alloc_props
                                                                          || live[stash_pick]));
       a_progress : assert (idle_q <= PROGRESS);
       a_quiet_before_enable : assert (!alloc_order_harvest_valid || enable_seen_q);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Covers
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !init_q) begin
+      c_stash_full : cover (stash_count_q == (STASH_BITS + 1)'(STASH_DEPTH));
+      c_heap_full : cover (alloc_order_full && root_ref == '0);
+      c_fence_take : cover (lcache_alloc_fence_valid && lcache_alloc_fence.fenced
+                            && order_alloc_stash_take
+                            && alloc_order_stash.slot[SLOT_BITS-1:D_BITS] == lcache_alloc_fence.block);
+      c_handover : cover (handover && lcache_alloc_harvest.valid[0]);
     end
   end
 
@@ -411,5 +589,21 @@ bind utm_alloc utm_alloc_props u_props (
     .alloc_sweep_rd_valid      (alloc_sweep_rd_valid),
     .stash_live_q              (stash_live_q),
     .change_count_q            (change_count_q),
-    .applied_valid_q           (applied_valid_q)
+    .applied_valid_q           (applied_valid_q),
+    .head_onehot_q             (u_stash.head_onehot_q),
+    .stash_older_q             (u_stash.stash_older_q),
+    .target_valid_q            (u_stash.target_valid_q),
+    .target_rank_q             (u_stash.target_rank_q),
+    .credit_count_q            (credit_count_q),
+    .req_handover_q            (req_handover_q),
+    .req_fenced_q              (req_fenced_q),
+    .flight_block_q            (flight_block_q),
+    .descent_read_q            (descent_read_q),
+    .descent_wait_q            (descent_wait_q),
+    .descent_level_q           (descent_level_q),
+    .descent_line_mode_q       (descent_line_mode_q),
+    .unit_enable_seen_q        (enable_seen_q),
+    .unit_sweep_read_q         (sweep_read_q),
+    .stage_block_q             (u_stash.stage_block_q),
+    .stage_resident_q          (u_stash.stage_resident_q)
 );

@@ -393,6 +393,20 @@ module utm_order_props
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Covers
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !init_q) begin
+      c_window_full : cover (ingress_order_cmd_valid && !order_ingress_cmd_ready
+                             && valid_q[SHARED_ENTRIES-1:0] == '1);
+      c_retry_issue : cover ((issue & retried_q) != '0);
+      c_expire_full : cover (root_order_expire_valid && !order_root_expire_ready);
+      c_pick_two_ready : cover (pick_any && issue == '0);
+    end
+  end
+
 endmodule
 
 bind utm_order utm_order_props #(
