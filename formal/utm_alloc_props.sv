@@ -482,7 +482,7 @@ module utm_alloc_props
 
     room_used = 8'(stash_count_q) + 8'(stage_count_q) + 8'(credit_count_q)
                 + 8'(HARVEST_TAKE) * (8'($countones(flight_valid_q))
-                                      + 8'(req_valid_q && !req_handover_q && !req_fenced_q)
+                                      + 8'(req_valid_q && !req_handover_q)
                                       + 8'(descent_busy_q));
   end
 
@@ -495,7 +495,7 @@ module utm_alloc_props
                                 && target_rank_seen == (HARVEST_TAKE + 1)'((1 << target_count) - 1)
                                 && 32'(target_count) >= 32'(stage_count_q));
       a_stage_slots : assert (!stage_wrong);
-      a_room : assert (32'(room_used) <= STASH_DEPTH);
+      a_harvest_room : assert (32'(room_used) <= STASH_DEPTH);
       a_credits : assert (32'(credits_q) + 32'(req_valid_q && req_handover_q) == 32'(credit_count_q) && 32'(credit_count_q) <= HANDOVER_MAX);
       a_asked : assert (asked_wrong == '0);
       a_sweep_read : assert (unit_sweep_read_q == sweep_read_q[0]);

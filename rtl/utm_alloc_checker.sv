@@ -68,7 +68,19 @@ module utm_alloc_checker
     input logic        [$clog2(HANDOVER_MAX+1)-1:0]      credit_count_q,
 
     // stash head
-    input stash_slot_t                                   alloc_order_stash
+    input stash_slot_t                                   alloc_order_stash,
+
+    // stash order, push targets and descent, for the proof invariants
+    input logic        [STASH_DEPTH-1:0]                 head_onehot_q,
+    input logic        [STASH_DEPTH-1:0][STASH_DEPTH-1:0] stash_older_q,
+    input logic        [STASH_DEPTH-1:0]                 target_valid_q,
+    input logic        [STASH_DEPTH-1:0][$clog2(HARVEST_TAKE)-1:0] target_rank_q,
+    input stash_slot_t [HARVEST_TAKE-1:0]                stage_slot_q,
+    input logic        [ BLOCK_BITS-1:0]                 stage_block_q,
+    input logic                                          descent_read_q,
+    input logic                                          descent_wait_q,
+    input logic        [ $clog2(LEVELS)-1:0]             descent_level_q,
+    input logic                                          descent_line_mode_q
 );
 
   localparam int unsigned LAST = LEVELS - 1;
@@ -405,6 +417,100 @@ module utm_alloc_checker
                                      + 32'(descent_busy_q)) <= STASH_DEPTH)
   else $error("harvest asked for beyond the stash room");
 
+  // --------------------------------------------------------------------------
+  // Stash and descent invariants of the proofs
+  // --------------------------------------------------------------------------
+
+  function automatic logic [STASH_DEPTH-1:0] head_ref(
+      logic [STASH_DEPTH-1:0]                  live,
+      logic [STASH_DEPTH-1:0]                  resident,
+      logic [STASH_DEPTH-1:0][STASH_DEPTH-1:0] older);
+    logic [STASH_DEPTH-1:0] candidate;
+    candidate = |(live & resident) ? live & resident : live;
+    for (int e = 0; e < STASH_DEPTH; e++) begin
+      head_ref[e] = candidate[e];
+      for (int o = 0; o < STASH_DEPTH; o++) begin
+        if (o != e && candidate[o] && older[o][e]) head_ref[e] = 1'b0;
+      end
+    end
+  endfunction
+
+  logic [   STASH_BITS:0] live_count;
+  logic [  STASH_DEPTH:0] live_rank_seen;
+  logic                   older_clash;
+  logic [ HARVEST_TAKE:0] target_rank_seen;
+  logic [            3:0] target_count;
+  logic                   stage_wrong;
+
+  always_comb begin
+    live_count     = '0;
+    live_rank_seen = '0;
+    older_clash    = 1'b0;
+    for (int e = 0; e < STASH_DEPTH; e++) begin
+      logic [STASH_BITS:0] rank;
+      live_count += (STASH_BITS + 1)'(stash_live_q[e]);
+      rank = '0;
+      for (int o = 0; o < STASH_DEPTH; o++) begin
+        if (o != e && stash_live_q[o] && stash_live_q[e]) begin
+          rank += (STASH_BITS + 1)'(stash_older_q[o][e]);
+          if (stash_older_q[o][e] == stash_older_q[e][o]) older_clash = 1'b1;
+        end
+      end
+      if (stash_live_q[e]) live_rank_seen[rank] = 1'b1;
+    end
+    target_rank_seen = '0;
+    target_count     = '0;
+    for (int e = 0; e < STASH_DEPTH; e++) begin
+      if (target_valid_q[e]) begin
+        target_rank_seen[target_rank_q[e]] = 1'b1;
+        target_count += 4'd1;
+      end
+    end
+    stage_wrong = 32'(stage_count_q) > HARVEST_TAKE;
+    for (int r = 0; r < HARVEST_TAKE; r++) begin
+      if (r < 32'(stage_count_q)) begin
+        if (stage_slot_q[r].slot[SLOT_BITS-1:D_BITS] != stage_block_q) stage_wrong = 1'b1;
+        for (int e = 0; e < STASH_DEPTH; e++) begin
+          if (stash_live_q[e] && stash_q[e].slot == stage_slot_q[r].slot) stage_wrong = 1'b1;
+        end
+        for (int t = 0; t < r; t++) begin
+          if (stage_slot_q[t].slot == stage_slot_q[r].slot) stage_wrong = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_stash_count :
+  assert property (stash_count_q == live_count)
+  else $error("stash count disagrees with the live entries");
+
+  // The age rows order the live entries strictly and totally exactly when
+  // the ranks are distinct.
+  a_stash_age :
+  assert property (!older_clash && live_rank_seen == (STASH_DEPTH + 1)'((1 << live_count) - 1))
+  else $error("stash age rows do not order the live entries");
+
+  a_stash_head :
+  assert property (head_onehot_q == head_ref(stash_live_q, stash_resident_q, stash_older_q))
+  else $error("registered stash head is not the oldest resident live entry");
+
+  a_stash_targets :
+  assert property ((target_valid_q & stash_live_q) == '0
+                   && target_rank_seen == (HARVEST_TAKE + 1)'((1 << target_count) - 1)
+                   && 32'(target_count) >= 32'(stage_count_q))
+  else $error("push targets overlap live entries or cannot take the staged slots");
+
+  a_stage_slots :
+  assert property (!stage_wrong)
+  else $error("staged slots repeat, leave their block or sit in the stash");
+
+  a_descent :
+  assert property (!(req_valid_q && descent_busy_q) && descent_read_q == descent_wait_q
+                   && (!descent_wait_q || descent_busy_q)
+                   && descent_level_q != '0 && 32'(descent_level_q) < LEVELS
+                   && (!descent_line_mode_q || 32'(descent_level_q) == LEVELS - 1))
+  else $error("descent state out of step");
+
   a_stash_unique :
   assert property (!stash_duplicate)
   else $error("one slot held twice in the stash");
@@ -713,5 +819,15 @@ bind utm_alloc utm_alloc_checker u_checker (
     .req_handover_q            (req_handover_q),
     .descent_busy_q            (descent_busy_q),
     .credit_count_q            (credit_count_q),
-    .alloc_order_stash         (alloc_order_stash)
+    .alloc_order_stash         (alloc_order_stash),
+    .head_onehot_q             (u_stash.head_onehot_q),
+    .stash_older_q             (u_stash.stash_older_q),
+    .target_valid_q            (u_stash.target_valid_q),
+    .target_rank_q             (u_stash.target_rank_q),
+    .stage_slot_q              (stage_slot_q),
+    .stage_block_q             (u_stash.stage_block_q),
+    .descent_read_q            (descent_read_q),
+    .descent_wait_q            (descent_wait_q),
+    .descent_level_q           (descent_level_q),
+    .descent_line_mode_q       (descent_line_mode_q)
 );
