@@ -541,7 +541,7 @@ module utm_alloc_props
   always_ff @(posedge clk) begin
     if (rst_n && !init_q) begin
       c_stash_full : cover (stash_count_q == (STASH_BITS + 1)'(STASH_DEPTH));
-      c_heap_full : cover (alloc_order_full && root_ref == '0);
+      c_heap_full : cover (alloc_order_full && fenced_q == '0 && root_ref == '0);
       c_fence_take : cover (lcache_alloc_fence_valid && lcache_alloc_fence.fenced
                             && order_alloc_stash_take
                             && alloc_order_stash.slot[SLOT_BITS-1:D_BITS] == lcache_alloc_fence.block);

@@ -1,0 +1,23 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DUTM_D=4 -DUTM_LEVELS=2 -DUTM_PORTS=2 -DUTM_OWNERS=4 -DUTM_CACHE_BLOCKS=4 -G SHARED_ENTRIES=2 -G EXPIRE_ENTRIES=2 utm_pkg.sv utm_order_pkg.sv utm_order_deps.sv utm_order_issue.sv utm_order_entries.sv utm_order_cpl.sv utm_order_merge.sv utm_order.sv utm_order_props.sv --top utm_order
+prep -top utm_order
+select -set kept n:u_props.a_age_order n:u_props.a_pick_any
+chformal -assert -remove t:$assert t:$check %u @kept %d
+
+[files]
+../rtl/utm_pkg.sv
+../rtl/utm_order_pkg.sv
+../rtl/utm_order_deps.sv
+../rtl/utm_order_issue.sv
+../rtl/utm_order_entries.sv
+../rtl/utm_order_cpl.sv
+../rtl/utm_order_merge.sv
+../rtl/utm_order.sv
+utm_order_props.sv
