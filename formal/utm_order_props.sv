@@ -9,7 +9,8 @@ module utm_order_props
     parameter  int unsigned SHARED_ENTRIES = 2,
     parameter  int unsigned EXPIRE_ENTRIES = 2,
     parameter  int unsigned ENTRY_BITS     = 64,
-    localparam int unsigned ENTRIES        = SHARED_ENTRIES + EXPIRE_ENTRIES + WIN_HARVEST + WIN_FENCE
+    localparam int unsigned ENTRIES        = SHARED_ENTRIES + EXPIRE_ENTRIES + WIN_HARVEST + WIN_FENCE,
+    localparam int unsigned WAIT_INDEX_BITS = $clog2(SHARED_ENTRIES + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -63,7 +64,32 @@ module utm_order_props
     input logic [ ENTRIES-1:0]                 result_retry,
     input logic [ ENTRIES-1:0]                 pick,
     input logic                                pick_any,
-    input logic [ENTRIES*(ENTRIES-1)/2-1:0]    age_q
+    input logic [ENTRIES*(ENTRIES-1)/2-1:0]    age_q,
+
+    // admission, waiting STARTs and issue buffer
+    input logic [SHARED_ENTRIES-1:0]                 free_first_q,
+    input logic [SHARED_ENTRIES-1:0]                 free_last_q,
+    input logic [WIN_BITS-1:0]                       free_first_index_q,
+    input logic                                      free_any_q,
+    input logic                                      free_two_q,
+    input logic [SHARED_ENTRIES-1:0][WIN_BITS-1:0]   wait_fifo_q,
+    input logic [WAIT_INDEX_BITS-1:0]                wait_head_q,
+    input logic [WAIT_INDEX_BITS-1:0]                wait_tail_q,
+    input logic [WAIT_INDEX_BITS-1:0]                wait_count_q,
+    input logic [WIN_BITS-1:0]                       wait_head_index_q,
+    input logic [ENTRIES-1:0]                        wait_head_vector_q,
+    input logic [1:0]                                op_count_q,
+    input logic                                      op_read_q,
+    input logic                                      op_write_q,
+    input logic [1:0][ENTRIES-1:0]                   op_vector_q,
+    input leaf_op_t [1:0]                            op_buffer_q,
+    input logic [ENTRIES-1:0]                        buffer_head_q,
+    input logic [ENTRIES-1:0]                        cand_s1,
+    input logic                                      cand_any_s1,
+    input logic [WIN_BITS-1:0]                       cand_index_s1,
+    input logic [ENTRIES-1:0]                        tail_q,
+    input logic [ENTRIES-1:0]                        merged_q,
+    input logic [WIN_BITS-1:0]                       new_s1
 );
 
   localparam logic [2:0] WS_IDLE = 3'd1;
@@ -159,6 +185,7 @@ module utm_order_props
       assume (!cpl_open_q[cmd_slot]);
       if (ingress_order_cmd.opcode != OPC_STOP) assume (!gate_open_q[ingress_order_cmd.gate_id]);
     end
+    assume (lcache_order_result.result inside {RES_DONE, RES_PARKED, RES_RETRY});
     assume (!lcache_order_result_valid || (flight_count_q != '0
                                            && lcache_order_result.win == flight_q[0]));
   end
@@ -360,6 +387,185 @@ module utm_order_props
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Window invariants
+  // --------------------------------------------------------------------------
+
+  localparam logic [2:0] WS_WAIT = 3'd0;
+  localparam logic [2:0] WS_DONE = 3'd4;
+
+  function automatic logic [WIN_BITS-1:0] index_of(logic [ENTRIES-1:0] vector);
+    index_of = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (vector[i]) index_of |= WIN_BITS'(i);
+    end
+  endfunction
+
+  function automatic logic [ENTRIES-1:0] lowest_of(logic [ENTRIES-1:0] vector);
+    return vector & ~(vector - 1'b1);
+  endfunction
+
+  // free shared entries found a cycle ahead: lowest and highest of a set
+  // of entries that are not valid
+  logic free_wrong;
+
+  always_comb begin
+    logic [SHARED_ENTRIES-1:0] valid_shared;
+    valid_shared = valid_q[SHARED_ENTRIES-1:0];
+    free_wrong = (free_first_q & valid_shared) != '0 || (free_last_q & valid_shared) != '0
+                 || (free_first_q & (free_first_q - 1'b1)) != '0
+                 || (free_last_q & (free_last_q - 1'b1)) != '0
+                 || free_any_q != (free_first_q != '0)
+                 || (free_first_q == '0) != (free_last_q == '0)
+                 || free_first_q > free_last_q
+                 || free_two_q != (free_first_q != free_last_q)
+                 || free_first_index_q != index_of(ENTRIES'(free_first_q));
+  end
+
+  // operations open in the leaf cache are the entries of the flight queue
+  logic flight_wrong;
+
+  always_comb begin
+    logic [$clog2(ENTRIES+1)-1:0] open_count;
+    open_count   = '0;
+    flight_wrong = 32'(flight_count_q) > ENTRIES;
+    for (int i = 0; i < ENTRIES; i++) begin
+      open_count += ($clog2(ENTRIES + 1))'(leaf_open_q[i]);
+      if (leaf_open_q[i] && !(valid_q[i] && state_q[i] == WS_ISSUED)) flight_wrong = 1'b1;
+    end
+    if (open_count != flight_count_q) flight_wrong = 1'b1;
+    for (int f = 0; f < ENTRIES; f++) begin
+      if (f < 32'(flight_count_q)) begin
+        if (32'(flight_q[f]) >= ENTRIES || !leaf_open_q[flight_q[f]]) flight_wrong = 1'b1;
+        for (int g = 0; g < f; g++) begin
+          if (flight_q[g] == flight_q[f]) flight_wrong = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Issued entries not yet handed over sit in the two-place issue buffer,
+  // counted from its read pointer, and its head vector is the oldest.
+  logic [ENTRIES-1:0] buffered;
+  logic               buffer_wrong;
+
+  always_comb begin
+    buffered     = '0;
+    buffer_wrong = op_count_q > 2'd2 || order_lcache_op_valid != (op_count_q != '0)
+                   || op_write_q != (op_read_q ^ op_count_q[0])
+                   || buffer_head_q != (op_count_q != '0 ? op_vector_q[op_read_q] : '0);
+    for (int k = 0; k < 2; k++) begin
+      if (k < 32'(op_count_q)) begin
+        logic [ENTRIES-1:0] vector;
+        vector = op_vector_q[op_read_q^1'(k)];
+        if (vector == '0 || (vector & (vector - 1'b1)) != '0) buffer_wrong = 1'b1;
+        if (op_buffer_q[op_read_q^1'(k)].win != index_of(vector)) buffer_wrong = 1'b1;
+        if ((buffered & vector) != '0) buffer_wrong = 1'b1;
+        buffered |= vector;
+      end
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (buffered[i] && (!valid_q[i] || state_q[i] != WS_ISSUED || leaf_open_q[i])) begin
+        buffer_wrong = 1'b1;
+      end
+      if (valid_q[i] && state_q[i] == WS_ISSUED && !buffered[i] && !leaf_open_q[i]) begin
+        buffer_wrong = 1'b1;
+      end
+    end
+  end
+
+  // waiting STARTs: the FIFO holds exactly the WAIT entries, oldest at its head
+  logic wait_wrong;
+
+  always_comb begin
+    logic [ENTRIES-1:0] queued;
+    logic [WAIT_INDEX_BITS:0] position;
+    queued     = '0;
+    wait_wrong = 32'(wait_count_q) > SHARED_ENTRIES || 32'(wait_head_q) >= SHARED_ENTRIES
+                 || 32'(wait_tail_q) >= SHARED_ENTRIES
+                 || 32'(wait_tail_q) != (32'(wait_head_q) + 32'(wait_count_q)) % SHARED_ENTRIES;
+    for (int k = 0; k < SHARED_ENTRIES; k++) begin
+      if (k < 32'(wait_count_q)) begin
+        logic [WIN_BITS-1:0] index;
+        position = (WAIT_INDEX_BITS + 1)'((32'(wait_head_q) + k) % SHARED_ENTRIES);
+        index    = wait_fifo_q[position];
+        if (32'(index) >= SHARED_ENTRIES) wait_wrong = 1'b1;
+        else if (queued[index]) wait_wrong = 1'b1;
+        else queued[index] = 1'b1;
+      end
+    end
+    if (wait_count_q != '0 && (wait_head_index_q != wait_fifo_q[wait_head_q]
+                               || wait_head_vector_q != (ENTRIES'(1) << wait_head_index_q))) begin
+      wait_wrong = 1'b1;
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (queued[i] != (valid_q[i] && state_q[i] == WS_WAIT)) wait_wrong = 1'b1;
+      if (queued[i] && kind_q[i] != OP_START) wait_wrong = 1'b1;
+    end
+  end
+
+  // completions are pending only on command entries
+  logic pend_wrong;
+
+  always_comb begin
+    pend_wrong = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if ((cpl_pend_q[i] || merge_pend_q[i])
+          && !(valid_q[i] && kind_q[i] inside {OP_START, OP_STOP, OP_RESTART})) begin
+        pend_wrong = 1'b1;
+      end
+      if ((cpl_pend_q[i] || merge_pend_q[i]) && kind_q[i] != OP_START && state_q[i] != WS_DONE) begin
+        pend_wrong = 1'b1;
+      end
+      if (merge_pend_q[i] && !merged_q[i]) pend_wrong = 1'b1;
+      if (valid_q[i] && merged_q[i] && kind_q[i] != OP_RESTART) pend_wrong = 1'b1;
+    end
+  end
+
+  // at most one tail entry a block
+  logic tail_twice;
+
+  always_comb begin
+    tail_twice = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = 0; j < i; j++) begin
+        if (tail_q[i] && tail_q[j] && block_q[i] == block_q[j]) tail_twice = 1'b1;
+      end
+    end
+  end
+
+  // every sweep operation not yet done is an entry short of DONE, or its
+  // done notice is leaving
+  logic [3:0] sweep_pending;
+  logic [3:0] sweep_finished;
+
+  always_comb begin
+    sweep_pending  = 4'(order_sweep_done_valid);
+    sweep_finished = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      sweep_pending  += 4'(sweep_entry[i] && state_q[i] != WS_DONE);
+      sweep_finished += 4'(sweep_entry[i] && state_q[i] == WS_DONE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !init_q) begin
+      a_free_list : assert (!free_wrong);
+      a_flight : assert (!flight_wrong);
+      a_issue_buffer : assert (!buffer_wrong);
+      a_wait_queue : assert (!wait_wrong);
+      a_sweep_open : assert (sweep_open_q == sweep_pending
+                             && sweep_finished == 4'(order_sweep_done_valid));
+      a_merge_tail : assert (!tail_twice);
+      a_pend_kind : assert (!pend_wrong);
+      a_merge_stage : assert (cand_any_s1 == (cand_s1 != '0)
+                              && (!cand_any_s1 || (cand_s1 == (ENTRIES'(1) << cand_index_s1)
+                                                   && 32'(new_s1) < ENTRIES && new_s1 != cand_index_s1
+                                                   && valid_q[new_s1] && kind_q[new_s1] == OP_RESTART
+                                                   && state_q[new_s1] == WS_IDLE && !merged_q[new_s1])));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n && !init_q) begin
       a_age_order : assert (age_rank_seen == '1);
@@ -462,5 +668,28 @@ bind utm_order utm_order_props #(
     .result_retry             (result_retry),
     .pick                     (pick),
     .pick_any                 (pick_any),
-    .age_q                    (u_deps.age_q)
+    .age_q                    (u_deps.age_q),
+    .free_first_q             (free_first_q),
+    .free_last_q              (free_last_q),
+    .free_first_index_q       (free_first_index_q),
+    .free_any_q               (free_any_q),
+    .free_two_q               (free_two_q),
+    .wait_fifo_q              (wait_fifo_q),
+    .wait_head_q              (wait_head_q),
+    .wait_tail_q              (wait_tail_q),
+    .wait_count_q             (wait_count_q),
+    .wait_head_index_q        (wait_head_index_q),
+    .wait_head_vector_q       (wait_head_vector_q),
+    .op_count_q               (u_issue.op_count_q),
+    .op_read_q                (u_issue.op_read_q),
+    .op_write_q               (u_issue.op_write_q),
+    .op_vector_q              (u_issue.op_vector_q),
+    .op_buffer_q              (u_issue.op_buffer_q),
+    .buffer_head_q            (u_issue.head_q),
+    .cand_s1                  (u_merge.cand_s1),
+    .cand_any_s1              (u_merge.cand_any_s1),
+    .cand_index_s1            (u_merge.cand_index_s1),
+    .tail_q                   (u_merge.tail_q),
+    .merged_q                 (merged_q),
+    .new_s1                   (u_merge.new_s1)
 );
