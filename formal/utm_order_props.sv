@@ -89,7 +89,10 @@ module utm_order_props
     input logic [WIN_BITS-1:0]                       cand_index_s1,
     input logic [ENTRIES-1:0]                        tail_q,
     input logic [ENTRIES-1:0]                        merged_q,
-    input logic [WIN_BITS-1:0]                       new_s1
+    input logic [WIN_BITS-1:0]                       new_s1,
+    input logic [ENTRIES-1:0][PORT_BITS+ROB_BITS-1:0] merge_slot_q,
+    input logic [ENTRIES-1:0]                        cpl_send,
+    input logic [ENTRIES-1:0]                        merge_send
 );
 
   localparam logic [2:0] WS_IDLE = 3'd1;
@@ -548,8 +551,73 @@ module utm_order_props
     end
   end
 
+  // Completions: every open response slot belongs to exactly one of an
+  // entry that owes it, a merged RESTART that owes it for the entry it
+  // replaced, or the completion leaving now.
+  logic [ENTRIES-1:0] sent_cpl_q;
+  logic [ENTRIES-1:0] sent_merge_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_cpl_q   <= '0;
+      sent_merge_q <= '0;
+    end else begin
+      sent_cpl_q   <= cpl_send;
+      sent_merge_q <= merge_send;
+    end
+  end
+
+  logic [ENTRIES-1:0][SLOT_IDX-1:0] slot_of;
+  logic [ENTRIES-1:0][SLOT_IDX-1:0] merge_slot_of;
+  logic [ENTRIES-1:0]               merge_owed;
+  logic [12:0]                      cpl_wrong;
+
+  always_comb begin
+    cpl_wrong = '0;
+    cpl_wrong[0] = order_ingress_cpl_valid != ((sent_cpl_q | sent_merge_q) != '0)
+                || ((sent_cpl_q | sent_merge_q) & ((sent_cpl_q | sent_merge_q) - 1'b1)) != '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      slot_of[i]       = SLOT_IDX'(entry_q[i][PORT_BITS+ROB_BITS-1:0]);
+      merge_slot_of[i] = SLOT_IDX'(merge_slot_q[i]);
+      merge_owed[i]    = valid_q[i] && merged_q[i] && (merge_pend_q[i] || state_q[i] != WS_DONE);
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      // who owes what
+      if (owed_q[i] && !(valid_q[i] && kind_q[i] inside {OP_START, OP_STOP, OP_RESTART}
+                         && cpl_open_q[slot_of[i]])) cpl_wrong[1] = 1'b1;
+      if (cpl_pend_q[i] && !owed_q[i]) cpl_wrong[2] = 1'b1;
+      if (merge_owed[i] && !cpl_open_q[merge_slot_of[i]]) cpl_wrong[3] = 1'b1;
+      if (valid_q[i] && ((kind_q[i] == OP_START && state_q[i] == WS_WAIT)
+                         || (kind_q[i] inside {OP_STOP, OP_RESTART} && state_q[i] != WS_DONE))
+          && !(owed_q[i] && !cpl_pend_q[i])) cpl_wrong[4] = 1'b1;
+      if (owed_q[i] && !cpl_pend_q[i] && !(kind_q[i] == OP_START && state_q[i] == WS_WAIT)
+          && !(kind_q[i] inside {OP_STOP, OP_RESTART} && state_q[i] != WS_DONE)
+          && !sent_cpl_q[i]) cpl_wrong[5] = 1'b1;
+      // the completion leaving now
+      if (sent_cpl_q[i] && !(owed_q[i] && !cpl_pend_q[i] && slot_of[i] == cpl_slot
+                             && state_q[i] != WS_WAIT
+                             && !(kind_q[i] inside {OP_STOP, OP_RESTART} && state_q[i] != WS_DONE))) cpl_wrong[6] = 1'b1;
+      if (sent_merge_q[i] && !(valid_q[i] && !merge_pend_q[i] && merge_slot_of[i] == cpl_slot)) begin
+        cpl_wrong[7] = 1'b1;
+      end
+      if (order_ingress_cpl_valid && owed_q[i] && slot_of[i] == cpl_slot && !sent_cpl_q[i]) begin
+        cpl_wrong[8] = 1'b1;
+      end
+      if (order_ingress_cpl_valid && merge_owed[i] && merge_slot_of[i] == cpl_slot) cpl_wrong[9] = 1'b1;
+      // no slot owed twice
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (j != i && owed_q[i] && owed_q[j] && slot_of[i] == slot_of[j]) cpl_wrong[10] = 1'b1;
+        if (j != i && merge_owed[i] && merge_owed[j] && merge_slot_of[i] == merge_slot_of[j]) begin
+          cpl_wrong[11] = 1'b1;
+        end
+        if (owed_q[i] && merge_owed[j] && slot_of[i] == merge_slot_of[j]) cpl_wrong[12] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n && !init_q) begin
+      a_owed : assert (cpl_wrong == '0);
       a_free_list : assert (!free_wrong);
       a_flight : assert (!flight_wrong);
       a_issue_buffer : assert (!buffer_wrong);
@@ -691,5 +759,8 @@ bind utm_order utm_order_props #(
     .cand_index_s1            (u_merge.cand_index_s1),
     .tail_q                   (u_merge.tail_q),
     .merged_q                 (merged_q),
-    .new_s1                   (u_merge.new_s1)
+    .new_s1                   (u_merge.new_s1),
+    .merge_slot_q             (merge_slot_q),
+    .cpl_send                 (cpl_send),
+    .merge_send               (merge_send)
 );
