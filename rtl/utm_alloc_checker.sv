@@ -462,7 +462,7 @@ module utm_alloc_checker
     target_count     = '0;
     for (int e = 0; e < STASH_DEPTH; e++) begin
       if (target_valid_q[e]) begin
-        target_rank_seen[target_rank_q[e]] = 1'b1;
+        target_rank_seen[32'(target_rank_q[e])] = 1'b1;
         target_count += 4'd1;
       end
     end

@@ -65,13 +65,32 @@ module utm_order_checker
     input logic [              ENTRIES-1:0]                 merge_kill,
     input logic [              ENTRIES-1:0]                 pick,
     input logic                                             pick_any,
-    input logic [ENTRIES*(ENTRIES-1)/2-1:0]                 age_q
+    input logic [ENTRIES*(ENTRIES-1)/2-1:0]                 age_q,
+
+    // admission, waiting STARTs and merge stage, for the proof invariants
+    input logic [       SHARED_ENTRIES-1:0]                 free_first_q,
+    input logic [       SHARED_ENTRIES-1:0]                 free_last_q,
+    input logic [             WIN_BITS-1:0]                 free_first_index_q,
+    input logic                                             free_any_q,
+    input logic                                             free_two_q,
+    input logic [       SHARED_ENTRIES-1:0][WIN_BITS-1:0]   wait_fifo_q,
+    input logic [$clog2(SHARED_ENTRIES+1)-1:0]              wait_head_q,
+    input logic [$clog2(SHARED_ENTRIES+1)-1:0]              wait_tail_q,
+    input logic [$clog2(SHARED_ENTRIES+1)-1:0]              wait_count_q,
+    input logic [             WIN_BITS-1:0]                 wait_head_index_q,
+    input logic [              ENTRIES-1:0]                 wait_head_vector_q,
+    input logic                                             cand_any_s1,
+    input logic [             WIN_BITS-1:0]                 cand_index_s1,
+    input logic [             WIN_BITS-1:0]                 new_s1,
+    input logic [              ENTRIES-1:0]                 tail_q,
+    input logic [              ENTRIES-1:0]                 merged_q
 );
 
   localparam logic [2:0] WS_WAIT = 3'd0;
   localparam logic [2:0] WS_IDLE = 3'd1;
   localparam logic [2:0] WS_ISSUED = 3'd2;
   localparam logic [2:0] WS_PARKED = 3'd3;
+  localparam logic [2:0] WS_DONE = 3'd4;
   localparam int unsigned SEQ_BITS = 32;
   localparam int unsigned CPL_SLOTS = (1 << PORT_BITS) * RSP_DEPTH;
   localparam int unsigned CPL_BOUND = 2 * ENTRIES + 2;
@@ -321,6 +340,99 @@ module utm_order_checker
   a_age_order :
   assert property (age_rank_seen == '1)
   else $error("window age matrix is not a total order");
+
+  // --------------------------------------------------------------------------
+  // Admission and merge invariants of the proofs
+  // --------------------------------------------------------------------------
+
+  function automatic logic [WIN_BITS-1:0] index_of(logic [ENTRIES-1:0] vector);
+    index_of = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (vector[i]) index_of |= WIN_BITS'(i);
+    end
+  endfunction
+
+  logic free_wrong;
+  logic wait_wrong;
+  logic tail_twice;
+  logic pend_wrong;
+
+  always_comb begin
+    logic [SHARED_ENTRIES-1:0] valid_shared;
+    valid_shared = valid_q[SHARED_ENTRIES-1:0];
+    free_wrong = (free_first_q & valid_shared) != '0 || (free_last_q & valid_shared) != '0
+                 || !$onehot0(free_first_q) || !$onehot0(free_last_q)
+                 || free_any_q != (free_first_q != '0)
+                 || (free_first_q == '0) != (free_last_q == '0)
+                 || free_first_q > free_last_q
+                 || free_two_q != (free_first_q != free_last_q)
+                 || free_first_index_q != index_of(ENTRIES'(free_first_q));
+  end
+
+  always_comb begin
+    logic [ENTRIES-1:0] queued;
+    queued     = '0;
+    wait_wrong = 32'(wait_count_q) > SHARED_ENTRIES || 32'(wait_head_q) >= SHARED_ENTRIES
+                 || 32'(wait_tail_q) >= SHARED_ENTRIES
+                 || 32'(wait_tail_q) != (32'(wait_head_q) + 32'(wait_count_q)) % SHARED_ENTRIES;
+    for (int k = 0; k < SHARED_ENTRIES; k++) begin
+      logic [WIN_BITS-1:0] index;
+      index = wait_fifo_q[(32'(wait_head_q) + k) % SHARED_ENTRIES];
+      if (k < 32'(wait_count_q)) begin
+        if (32'(index) >= SHARED_ENTRIES || queued[index]) wait_wrong = 1'b1;
+        else queued[index] = 1'b1;
+      end
+    end
+    if (wait_count_q != '0 && (wait_head_index_q != wait_fifo_q[wait_head_q]
+                               || wait_head_vector_q != (ENTRIES'(1) << wait_head_index_q))) begin
+      wait_wrong = 1'b1;
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (queued[i] != (valid_q[i] && state_q[i] == WS_WAIT)) wait_wrong = 1'b1;
+      if (queued[i] && kind_q[i] != OP_START) wait_wrong = 1'b1;
+    end
+  end
+
+  always_comb begin
+    tail_twice = 1'b0;
+    pend_wrong = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = 0; j < i; j++) begin
+        if (tail_q[i] && tail_q[j] && block_q[i] == block_q[j]) tail_twice = 1'b1;
+      end
+      if ((cpl_pend_q[i] || merge_pend_q[i])
+          && !(valid_q[i] && kind_q[i] inside {OP_START, OP_STOP, OP_RESTART})) pend_wrong = 1'b1;
+      if ((cpl_pend_q[i] || merge_pend_q[i]) && kind_q[i] != OP_START && state_q[i] != WS_DONE) begin
+        pend_wrong = 1'b1;
+      end
+      if (merge_pend_q[i] && !merged_q[i]) pend_wrong = 1'b1;
+      if (valid_q[i] && merged_q[i] && kind_q[i] != OP_RESTART) pend_wrong = 1'b1;
+    end
+  end
+
+  a_free_list :
+  assert property (!free_wrong)
+  else $error("free shared entries disagree with the valid entries");
+
+  a_wait_queue :
+  assert property (!wait_wrong)
+  else $error("waiting START queue disagrees with the WAIT entries");
+
+  a_merge_tail :
+  assert property (!tail_twice)
+  else $error("two tail entries of one block");
+
+  a_pend_kind :
+  assert property (!pend_wrong)
+  else $error("completion pending on an entry that cannot owe one");
+
+  a_merge_stage :
+  assert property (cand_any_s1 == (cand_s1 != '0)
+                   && (!cand_any_s1 || (cand_s1 == (ENTRIES'(1) << cand_index_s1)
+                                        && 32'(new_s1) < ENTRIES && new_s1 != cand_index_s1
+                                        && valid_q[new_s1] && kind_q[new_s1] == OP_RESTART
+                                        && state_q[new_s1] == WS_IDLE && !merged_q[new_s1])))
+  else $error("merge stage holds no single candidate or no fresh RESTART");
 
   a_take_valid :
   assert property (order_alloc_stash_take |-> alloc_order_stash_valid)
@@ -656,5 +768,21 @@ bind utm_order utm_order_checker #(
     .merge_kill               (merge_kill),
     .pick                     (pick),
     .pick_any                 (pick_any),
-    .age_q                    (u_deps.age_q)
+    .age_q                    (u_deps.age_q),
+    .free_first_q             (free_first_q),
+    .free_last_q              (free_last_q),
+    .free_first_index_q       (free_first_index_q),
+    .free_any_q               (free_any_q),
+    .free_two_q               (free_two_q),
+    .wait_fifo_q              (wait_fifo_q),
+    .wait_head_q              (wait_head_q),
+    .wait_tail_q              (wait_tail_q),
+    .wait_count_q             (wait_count_q),
+    .wait_head_index_q        (wait_head_index_q),
+    .wait_head_vector_q       (wait_head_vector_q),
+    .cand_any_s1              (u_merge.cand_any_s1),
+    .cand_index_s1            (u_merge.cand_index_s1),
+    .new_s1                   (u_merge.new_s1),
+    .tail_q                   (u_merge.tail_q),
+    .merged_q                 (merged_q)
 );
