@@ -1192,36 +1192,63 @@ test-top-d4l2-models under a minute, where its test fails early.
 LEVELS = 2. The harnesses ``formal/utm_order_props.sv`` and
 ``formal/utm_alloc_props.sv`` are bound into the units. The window is cut to
 2 shared and 2 EXPIRE entries, and its environment answers leaf operations
-in issue order and holds at zero the payload that the window only copies.
+in issue order with a DONE, PARKED or RETRY result and holds at zero the
+payload that the window only copies. Every size in the window harness
+follows the package (WIN_EXPIRE among them), so a change of those constants
+needs no edit of the harness.
+
 The allocator's environment is a model of every leaf slot (FREE, ARMED or
 RESERVED) from which harvest results, STOPs and expiries are drawn. Fence
-notices slow the solver several times over, so one allocator job leaves
-them out and another keeps them at a smaller depth. A third job, without
-sweep reads and STOPs, reaches two harvests and an eviction.
+notices slow the solver several times over, so some allocator jobs leave
+them out. One job without sweep reads and STOPs reaches two harvests and an
+eviction. With ``UTM_FORMAL_EARLY_CLEAR`` the leaf model may also run the
+fence clear of a block before the allocator has heard of its fence, which
+frees the block's RESERVED slots for later harvests. That is the fence race
+of the design review (R32) as the allocator sees it.
+
+A property is proved when k-induction (smtbmc) or abc pdr closes it from
+every state, and bounded when only bounded model checking from reset has
+run to the stated depth. Where k-induction needs it, the harness adds
+invariants, each a one-expression assertion proved in the same job as the
+properties it supports. Every bounded job also checks the invariants from
+reset to its depth.
 
 9.1 Jobs
 --------
 
-The jobs and their engines are listed below. A bounded job checks every
-property of its harness from reset to its depth. A prove job runs abc pdr on
-each of its properties alone and fails when any of them is left undecided
-within 300 seconds.
+The jobs are listed below with the last result and run time of each, from
+single runs of their make targets on a machine shared with other
+simulations. ``make formal`` runs the first nine and is part of CI.
+``make formal-reach`` and ``make formal-long`` run the last four, which take
+longer than CI allows. A job fails on a time-out, an undecided proof, an
+unreached cover or a crash. A reach job states a cover as an assertion for
+the bounded engine and passes only when that assertion fails, because the
+cover engine does not reach such depths in reasonable time.
 
-================ ================================ ===================== ==========
-Job              Environment                      Engine                Depth
-================ ================================ ===================== ==========
-order            window                           abc bmc3              10
-order_prove      window                           abc pdr               unbounded
-alloc            allocator, no fence notices      abc bmc3              16
-alloc_fence      allocator with fence notices     abc bmc3              12
-alloc_resident   allocator, no sweep reads or     abc bmc3              21
-                 STOPs
-alloc_prove      allocator with fence notices     abc pdr               unbounded
-================ ================================ ===================== ==========
+====================== ============================ ================= ======= =====================
+Job                    Environment                  Engine            Depth   Last result
+====================== ============================ ================= ======= =====================
+order                  window                       abc bmc3          10      @T_order@
+order_prove            window                       abc pdr           300 s   @T_order_prove@
+order_kind             window                       smtbmc bitwuzla   2       pass, 16 s
+order_cover            window                       smtbmc yices      16      pass, 13 s
+alloc                  allocator, no fence notices  abc bmc3          16      @T_alloc@
+alloc_fence            allocator with fence notices abc bmc3          12      @T_alloc_fence@
+alloc_resident         allocator, no sweep reads or abc bmc3          21      @T_alloc_resident@
+                       STOPs
+alloc_prove            allocator with fence notices abc pdr           300 s   @T_alloc_prove@
+alloc_stash            allocator, no fence notices  smtbmc bitwuzla   2       pass, 35 s
+alloc_reach_heap       allocator, no fence notices  abc bmc3          40      not finished: no
+                                                                              trace to frame 29 in
+                                                                              13 minutes, stopped
+alloc_reach_stash      allocator, no fence notices  abc bmc3          40      not run
+alloc_reach_fence_take allocator with fence notices abc bmc3          30      not run
+alloc_race             allocator with early clears  abc bmc3          24      @T_race@
+====================== ============================ ================= ======= =====================
 
-``make -j4 formal`` took 242 seconds while other simulations shared the
-machine, with order at 241 seconds. On a quieter machine order took 103
-seconds and each prove job about 30 seconds alone.
+The proof jobs order_kind and alloc_stash run k-induction at depth 2, which
+means that every property and invariant of the job holding in one cycle
+implies that all hold in the next.
 
 9.2 Properties
 --------------
@@ -1238,86 +1265,215 @@ fenced blocks from count deltas and fence notices, and a count of idle
 cycles.
 
 The properties, their assertions in the checkers and their results are
-listed below. Proved means closed by abc pdr in ``order_prove`` or
-``alloc_prove``. A depth is that of the bounded jobs named in section 9.1.
+listed below. A depth is that of the bounded jobs named in section 9.1, and
+a proof names its job.
 
-====================== ================================ ============================ ==============
+====================== ================================ ============================ =====================
 Property               Statement                        Checker assertion            Result
-====================== ================================ ============================ ==============
+====================== ================================ ============================ =====================
 a_block_order          an entry issues behind an older  a_block_order                depth 10
                        entry of its block only while
                        that one is in flight and not
                        answered PARKED or RETRY
 a_retry_alone          a retried entry issues with no   a_retry_alone                depth 10
                        entry of its block in flight
-a_open_once            no second handshake of an entry  a_open_once                  depth 10
+a_open_once            no second handshake of an entry  a_open_once                  proved, order_kind
                        open in the leaf cache
-a_one_issue            at most one issue a cycle        a_one_issue                  proved
-a_op_stable            a stalled leaf operation holds   a_op_stable                  proved
-a_take_valid           the stash is taken only when     a_take_valid                 proved
+a_one_issue            at most one issue a cycle        a_one_issue                  proved, order_prove
+a_pick_any             the pick is one-hot, and         a_pick_any                   proved, order_kind
+                       nonempty whenever an entry is
+                       ready
+a_op_stable            a stalled leaf operation holds   a_op_stable                  proved, order_prove
+a_take_valid           the stash is taken only when     a_take_valid                 proved, order_prove
                        offered
-a_cpl_once             a completion only for an open    a_cpl_once                   depth 10
+a_cpl_once             a completion only for an open    a_cpl_once                   proved, order_kind
                        response slot
-a_not_lost             a command entry leaves only      a_not_lost                   depth 10
+a_not_lost             a command entry leaves only      a_not_lost                   proved, order_kind
                        after its completion, or merged
 a_cpl_progress         a pending completion leaves      a_cpl_progress               depth 10
                        within twice the entries
 a_retire_once          a gate entry is retired once     a_retire_once                depth 10
 a_marker_once          a gate marker is returned once   a_marker_once                depth 10
-a_expire_held          EXPIREs only in their own        a_expire_held_only,          proved
+a_expire_held          EXPIREs only in their own        a_expire_held_only,          proved, order_prove
                        entries, which hold nothing else a_expire_entry_kind
-a_expire_ready         the root is refused only with    a_expire_ready               proved
+a_expire_ready         the root is refused only with    a_expire_ready               proved, order_prove
                        every EXPIRE entry taken
-a_fence_held           the held fence entry holds only  a_fence_entry_kind           proved
+a_fence_held           the held fence entry holds only  a_fence_entry_kind           proved, order_prove
                        FENCE_CLEAR
-a_fence_only_held      FENCE_CLEAR only in its held     a_fence_held_only            proved
+a_fence_only_held      FENCE_CLEAR only in its held     a_fence_held_only            proved, order_prove
                        entry
-a_sweep_shared         sweep operations only in shared  a_sweep_shared               proved
+a_sweep_shared         sweep operations only in shared  a_sweep_shared               proved, order_prove
                        entries
-a_sweep_max            at most WIN_SWEEP sweep entries, a_sweep_max, a_sweep_count   depth 10
+a_sweep_max            at most WIN_SWEEP sweep entries, a_sweep_max, a_sweep_count   proved, order_kind
                        matching the sweep count
-a_sweep_done_once      sweep done only for an open      a_sweep_done_once            depth 10
+a_sweep_done_once      sweep done only for an open      a_sweep_done_once            proved, order_kind
                        sweep operation
-a_stash_unique         no slot twice in the stash       a_stash_unique               depths 16, 12,
-                                                                                     21
-a_stash_reserved       every slot in the stash is       a_stash_reserved             depths 16, 12,
-                       RESERVED in the leaf                                          21
-a_counts               free counts exact at the last    a_counts_exact,              depths 16, 12,
-                       level and in range at all        a_count_range                21
-a_root                 idle tree: root count equals the a_root_raw                   depths 16, 12,
-                       free slots outside fenced blocks                              21
-a_stash_not_fenced     no stash slot of a fenced block  a_stash_not_fenced           proved
-a_sweep_answer         a sweep read is answered two     a_sweep_rd_answer            proved
+a_stash_unique         no slot twice in the stash       a_stash_unique               depths 16, 12, 21
+a_stash_not_armed      no slot of the stash or its      a_stash_reserved             depths 16, 12, 21;
+                       notice stage is ARMED                                         @RACE_SHORT@
+a_stash_reserved       every slot in the stash is       a_stash_reserved             depths 16, 12, 21
+                       RESERVED in the leaf
+a_counts               free counts exact at the last    a_counts_exact,              depths 16, 12, 21
+                       level and in range at all        a_count_range
+a_root                 idle tree: root count equals the a_root_raw                   depths 16, 12, 21
+                       free slots outside fenced blocks
+a_stash_not_fenced     no stash slot of a fenced block  a_stash_not_fenced           proved, alloc_prove
+a_sweep_answer         a sweep read is answered two     a_sweep_rd_answer            proved, alloc_prove
                        cycles later
-a_full                 FULL only with no free slot      a_full                       depths 16, 12,
-                       outside fenced blocks and an                                  21
+a_full                 FULL only with no free slot      a_full                       depths 16, 12, 21
+                       outside fenced blocks and an
                        empty stash
-a_stash_room           the stash and its notice stage   a_stash_bound                depths 16, 12,
-                       never overflow                                                21
-a_reserved_kept        every RESERVED slot of an        a_reserved_kept              depths 16, 12,
-                       unfenced block is in the stash                                21
+a_stash_room           the stash and its notice stage   a_stash_bound                proved without fence
+                       never overflow                                                notices, alloc_stash;
+                                                                                     depth 12 with them
+a_reserved_kept        every RESERVED slot of an        a_reserved_kept              depths 16, 12, 21
+                       unfenced block is in the stash
                        or its notice stage
-a_stash_residency      residency of each stash slot     a_stash_residency            proved
+a_stash_residency      residency of each stash slot     a_stash_residency            proved, alloc_prove
                        follows the line notices
-a_stash_resident_first a resident slot is offered ahead a_stash_resident_first       depths 16, 12,
-                       of an evicted one                                             21
-a_stash_offer          the offer follows the live       a_stash_offer                depths 16, 12,
-                       entries                                                       21
-a_progress             a harvest is asked for within    a_progress                   depths 16, 12,
-                       2 x LEVELS + 4 idle cycles                                    21
-a_quiet_before_enable  no harvest before ENABLE         a_quiet_before_enable        proved
-====================== ================================ ============================ ==============
+a_stash_resident_first a resident slot is offered ahead a_stash_resident_first       depths 16, 12, 21
+                       of an evicted one
+a_stash_offer          the offer follows the live       a_stash_offer                depths 16, 12, 21
+                       entries
+a_progress             a harvest is asked for within    a_progress                   depths 16, 12, 21
+                       2 x LEVELS + 4 idle cycles
+a_quiet_before_enable  no harvest before ENABLE         a_quiet_before_enable        proved, alloc_prove
+====================== ================================ ============================ =====================
 
-The checker's a_full also requires that no RESERVED slot lies outside a
-fenced block, which it counts from the same reference as a_stash_reserved.
+Of the 34 properties, 19 are proved (a_stash_room without fence notices
+only) and 15 are bounded. The checker's a_full also requires that no
+RESERVED slot lies outside a fenced block, which it counts from the same
+reference as a_stash_reserved. The checker's a_stash_reserved implies
+a_stash_not_armed, which is kept apart in the proofs because it is the
+statement that the early-clear job checks.
 
-The bounded properties were also tried unbounded. abc pdr, given 10
-minutes on the window and on the allocator without fence notices, left them
-undecided. k-induction (smtbmc with yices) failed its induction step on the
-window's a_cpl_once at depth 10, and on the allocator's a_counts at depth 12
-with fence notices and, with a_counts left out, on a_root.
+9.3 Invariants
+--------------
 
-9.3 Checker assertions seen to fire
+The invariants below were added for k-induction. Those with a checker
+assertion are also asserted in the unit benches. The others relate the unit
+to the harness's environment model (operations open in the leaf model,
+open harvests and credits of the leaf model, response slots owed), which
+the checkers keep in other forms or not at all.
+
+=============== ============================================ ================== ==================
+Invariant       Statement                                    Checker assertion  Result
+=============== ============================================ ================== ==================
+a_age_order     the window's age matrix is a strict total    a_age_order        proved, order_kind
+                order (the counts of older entries are all
+                distinct)
+a_free_list     the first and last free shared entries are   a_free_list        proved, order_kind
+                one-hot, not valid, ordered, and agree with
+                their index and flags
+a_flight        operations open in the leaf model are the                       proved, order_kind
+                distinct entries of its queue, each ISSUED
+a_issue_buffer  the issue buffer holds distinct ISSUED                          proved, order_kind
+                entries not open in the leaf, its head and
+                pointers agree, and every ISSUED entry is
+                buffered or open
+a_wait_queue    the waiting-START queue holds exactly the    a_wait_queue       proved, order_kind
+                WAIT entries, each a START, its head vector
+                and pointers agree
+a_merge_tail    at most one tail entry a block               a_merge_tail       proved, order_kind
+a_merge_stage   the merge stage holds one candidate and a    a_merge_stage      proved, order_kind
+                fresh RESTART that is not yet merged
+a_pend_kind     completions pend only on command entries,    a_pend_kind        proved, order_kind
+                on a STOP or RESTART only once DONE, and a
+                merge completion only on a merged RESTART
+a_owed          every owed response slot is open and owed                       proved, order_kind
+                once, by an entry, a merged RESTART or the
+                completion leaving now
+a_sweep_open    open sweep operations are the sweep entries                     proved, order_kind
+                short of DONE plus the leaving notice
+a_stash_count   the stash count equals the live entries      a_stash_count      proved, alloc_stash
+a_stash_targets push targets are free, ranked 0 to n - 1,    a_stash_targets    proved, alloc_stash
+                and at least as many as the staged slots
+a_harvest_room  held and staged slots, credits and four      a_harvest_room     proved, alloc_stash
+                slots for every harvest requested, in
+                descent or in flight fit the stash
+a_credits       credits out equal the model's credits plus   a_credit_bound     proved, alloc_stash
+                a credit request, at most HANDOVER_MAX
+a_asked         the model's open harvests of each block                         proved, alloc_stash
+                equal the flights of that block
+a_descent       request and descent exclusive, the read flag a_descent          proved, alloc_stash
+                follows the wait flag, the level in range
+a_enable_seen   the unit's and the harness's ENABLE flags                       proved, alloc_stash
+                agree, and nothing is requested before it
+a_no_fence      no fenced block and no fenced request                           proved, alloc_stash
+                without fence notices
+a_sweep_read    the unit's sweep read flag follows the                          depths 16, 12, 21
+                harness
+a_stash_age     the age rows order the live entries strictly a_stash_age        depths 16, 12, 21
+                and totally
+a_stash_head    the registered head is the oldest resident   a_stash_head       depths 16, 12, 21
+                live entry
+a_stage_slots   staged slots are distinct, of the staged     a_stage_slots      depths 16, 12, 21
+                block, not in the stash, RESERVED and of the
+                staged residency
+=============== ============================================ ================== ==================
+
+With fence notices a_asked holds only as an inequality, because a harvest
+of a block fenced while it is requested stops counting as in flight. The
+leaf model may still answer it, so the stash room was not proved with fence
+notices.
+
+9.4 Covers
+----------
+
+The cases below were shown reached, each at the depth of its trace.
+
+==================================== ================= ============= =====
+Case                                 Cover             Job           Depth
+==================================== ================= ============= =====
+window full, a command refused       c_window_full     order_cover   4
+EXPIRE entries full, the root        c_expire_full     order_cover   4
+refused
+a ready entry not issued             c_pick_two_ready  order_cover   5
+retried entry issued after RES_RETRY c_retry_issue     order_cover   6
+==================================== ================= ============= =====
+
+A full heap, a full stash and a fence notice meeting a take of its block
+were not shown reached. The reach job for the full heap found no trace up
+to frame 29, and the cover engine found no full stash or full heap up to
+step 29 and no fence notice meeting a take up to step 16. A first
+harvest result needs about 16 cycles, because the allocator takes its four
+handover credits first, and the stash room keeps one slot for each credit
+out, so a full stash also needs the credits returned. a_full has therefore
+not met a heap with no FREE slot in any proof.
+
+9.5 Properties left bounded
+---------------------------
+
+The properties below could not be closed, each with its strongest bound and
+the reason.
+
+- a_block_order and a_retry_alone (depth 10). k-induction fails on states
+  whose age and match matrices disagree with the harness's sequence numbers
+  of the same block. An invariant tying the two, with the state of every
+  older entry of a block, was not written.
+- a_cpl_progress (depth 10). It needs a bound on the age of a pending
+  completion against the round-robin pointer of the completion pick, which
+  was not written.
+- a_retire_once and a_marker_once (depth 10). They need the gate of every
+  START and RESTART entry tied to the harness's open gates and to the gate
+  fields of the issue buffer and of the operations open in the leaf, which
+  was not written.
+- a_counts, a_root and a_full (depths 16, 12 and 21). The counts sit in a
+  RAM row behind a change queue of 16 places, so an invariant must add up
+  the queued changes of every block. It was not written. k-induction fails
+  on the counts (a_counts) and, without them, on the root (a_root).
+- a_stash_unique, a_stash_reserved, a_reserved_kept, a_stash_offer,
+  a_stash_resident_first and a_stash_not_armed (depths 16, 12 and 21).
+  With the stash invariants of section 9.3 (a_stash_age, a_stash_head,
+  a_stage_slots) the induction step did not finish in 150 to 600 seconds
+  (bitwuzla, boolector and yices). Without a_stash_age and a_stash_head it
+  failed on a_reserved_kept, on a state not yet analyzed. abc pdr left them
+  undecided in 10 to 15 minutes, both on each property alone and on all as
+  one.
+- a_progress (depths 16, 12 and 21). It needs the descent pointers and the
+  count tree, so it waits on a_counts.
+
+9.6 Checker assertions seen to fire
 -----------------------------------
 
 Each assertion added to the checkers for a proof property was seen to fire
