@@ -1228,27 +1228,46 @@ cover engine does not reach such depths in reasonable time.
 ====================== ============================ ================= ======= =====================
 Job                    Environment                  Engine            Depth   Last result
 ====================== ============================ ================= ======= =====================
-order                  window                       abc bmc3          10      @T_order@
-order_prove            window                       abc pdr           300 s   @T_order_prove@
+order                  window                       abc bmc3          10      pass, 72 s
+order_prove            window                       abc pdr           300 s   pass, 16 s
 order_kind             window                       smtbmc bitwuzla   2       pass, 16 s
 order_cover            window                       smtbmc yices      16      pass, 13 s
-alloc                  allocator, no fence notices  abc bmc3          16      @T_alloc@
-alloc_fence            allocator with fence notices abc bmc3          12      @T_alloc_fence@
-alloc_resident         allocator, no sweep reads or abc bmc3          21      @T_alloc_resident@
+alloc                  allocator, no fence notices  abc bmc3          16      pass, 34 s
+alloc_fence            allocator with fence notices abc bmc3          12      pass, 40 s
+alloc_resident         allocator, no sweep reads or abc bmc3          21      pass, 85 s
                        STOPs
-alloc_prove            allocator with fence notices abc pdr           300 s   @T_alloc_prove@
+alloc_prove            allocator with fence notices abc pdr           300 s   pass, 25 s
 alloc_stash            allocator, no fence notices  smtbmc bitwuzla   2       pass, 35 s
 alloc_reach_heap       allocator, no fence notices  abc bmc3          40      not finished: no
                                                                               trace to frame 29 in
                                                                               13 minutes, stopped
 alloc_reach_stash      allocator, no fence notices  abc bmc3          40      not run
 alloc_reach_fence_take allocator with fence notices abc bmc3          30      not run
-alloc_race             allocator with early clears  abc bmc3          24      @T_race@
+alloc_race             allocator with early clears  abc bmc3          32      not finished: no
+                                                                              failure to frame 21
+                                                                              at depth 24 in 25
+                                                                              minutes, stopped
 ====================== ============================ ================= ======= =====================
 
 The proof jobs order_kind and alloc_stash run k-induction at depth 2, which
 means that every property and invariant of the job holding in one cycle
-implies that all hold in the next.
+implies that all hold in the next. The nine jobs of ``make formal`` took
+336 seconds one after another, the longest being alloc_resident at 85
+seconds. CI runs them in parallel, which was not timed. The results of the
+reach and early-clear jobs come from runs of their scripts by hand, stopped
+after the time given. order_kind was also run with WIN_EXPIRE set to 16 in a copy of the
+package and passed.
+
+The early-clear job looks for R32. By the path below, its shortest trace
+needs about 28 cycles, so the job was raised to depth 32 after the run at
+depth 24 found nothing: the four handover credits, a first harvest of a
+block that leaves a slot of it in the stash, a second harvest of the same
+block, the early clear, the second result handing out that slot again, and a
+START taking one of the two copies. It has therefore not yet shown whether
+the allocator lets a slot be in the stash while it is ARMED. The early
+clear is an assumption of the environment. A fix of R32 that keeps the
+clear behind the allocator's fence notice makes that assumption false, and
+the job then shows only what the allocator does if the ordering breaks.
 
 9.2 Properties
 --------------
@@ -1310,7 +1329,7 @@ a_sweep_done_once      sweep done only for an open      a_sweep_done_once       
                        sweep operation
 a_stash_unique         no slot twice in the stash       a_stash_unique               depths 16, 12, 21
 a_stash_not_armed      no slot of the stash or its      a_stash_reserved             depths 16, 12, 21;
-                       notice stage is ARMED                                         @RACE_SHORT@
+                       notice stage is ARMED                                         21 with early clears
 a_stash_reserved       every slot in the stash is       a_stash_reserved             depths 16, 12, 21
                        RESERVED in the leaf
 a_counts               free counts exact at the last    a_counts_exact,              depths 16, 12, 21
