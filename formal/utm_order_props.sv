@@ -615,8 +615,43 @@ module utm_order_props
     end
   end
 
+  // Gates: a START or RESTART short of DONE holds its open gate entry, no
+  // other holds it, and an operation carries the gate of its entry.
+  logic [ENTRIES-1:0][GATE_BITS-1:0] gate_of;
+  logic [ENTRIES-1:0]                gate_held;
+  logic                              gate_wrong;
+
+  always_comb begin
+    gate_wrong = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      gate_of[i]   = entry_q[i][PORT_BITS+ROB_BITS+:GATE_BITS];
+      gate_held[i] = valid_q[i] && kind_q[i] inside {OP_START, OP_RESTART} && state_q[i] != WS_DONE;
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (gate_held[i] && !gate_open_q[gate_of[i]]) gate_wrong = 1'b1;
+      if (gate_held[i] && order_root_retire_valid && order_root_retire.gate_id == gate_of[i]) begin
+        gate_wrong = 1'b1;
+      end
+      for (int j = 0; j < i; j++) begin
+        if (gate_held[i] && gate_held[j] && gate_of[i] == gate_of[j]) gate_wrong = 1'b1;
+      end
+      if (leaf_open_q[i] && (issued_has_gate_q[i] != (kind_q[i] inside {OP_START, OP_RESTART})
+                             || issued_gate_q[i] != gate_of[i])) gate_wrong = 1'b1;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (k < 32'(op_count_q)) begin
+        logic [WIN_BITS-1:0] index;
+        index = op_buffer_q[op_read_q^1'(k)].win;
+        if (32'(index) < ENTRIES
+            && (op_buffer_q[op_read_q^1'(k)].gate != (kind_q[index] inside {OP_START, OP_RESTART})
+                || op_buffer_q[op_read_q^1'(k)].gate_id != gate_of[index])) gate_wrong = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n && !init_q) begin
+      a_gate_held : assert (!gate_wrong);
       a_owed : assert (cpl_wrong == '0);
       a_free_list : assert (!free_wrong);
       a_flight : assert (!flight_wrong);
