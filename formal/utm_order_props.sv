@@ -92,13 +92,13 @@ module utm_order_props
     input logic [WIN_BITS-1:0]                       new_s1,
     input logic [ENTRIES-1:0][PORT_BITS+ROB_BITS-1:0] merge_slot_q,
     input logic [ENTRIES-1:0]                        cpl_send,
-    input logic [ENTRIES-1:0]                        merge_send
+    input logic [ENTRIES-1:0]                        merge_send,
+    input logic [ENTRIES*(ENTRIES-1)/2-1:0]          match_q
 );
 
   localparam logic [2:0] WS_IDLE = 3'd1;
   localparam logic [2:0] WS_ISSUED = 3'd2;
   localparam logic [2:0] WS_PARKED = 3'd3;
-  localparam int unsigned SEQ_BITS = 8;
   localparam int unsigned CPL_SLOTS = PORTS * RSP_DEPTH;
   localparam int unsigned SLOT_IDX = $clog2(CPL_SLOTS);
   localparam int unsigned CPL_BOUND = 2 * ENTRIES;
@@ -214,28 +214,47 @@ module utm_order_props
   // Reference bookkeeping
   // --------------------------------------------------------------------------
 
-  logic [ ENTRIES-1:0][ SEQ_BITS-1:0] seq_q;
-  logic [SEQ_BITS-1:0]                seq_next_q;
   logic [ ENTRIES-1:0][GATE_BITS-1:0] issued_gate_q;
   logic [ ENTRIES-1:0]                issued_has_gate_q;
   logic [ ENTRIES-1:0][WAIT_BITS-1:0] cpl_age_q;
   logic                               result_gate;
 
+  // Entry order of the block order: before_q[j][i] when j entered before i.
+  // Sources of one cycle enter in source order. A matrix is kept rather than
+  // sequence numbers, because numbers of any width wrap in an unbounded
+  // proof while an entry waits.
+  logic [ENTRIES-1:0][ENTRIES-1:0] before_q;
+
   always_ff @(posedge clk) begin
     for (int s = 0; s < SOURCES; s++) begin
       for (int i = 0; i < ENTRIES; i++) begin
-        if (enter[s][i]) seq_q[i] <= seq_next_q + SEQ_BITS'(s);
+        if (enter[s][i]) begin
+          for (int j = 0; j < ENTRIES; j++) begin
+            logic joined;
+            logic earlier;
+            joined  = 1'b0;
+            earlier = 1'b0;
+            for (int t = 0; t < SOURCES; t++) begin
+              if (enter[t][j]) begin
+                joined  = 1'b1;
+                earlier = t < s;
+              end
+            end
+            if (j != i) begin
+              before_q[j][i] <= !joined || earlier;
+              before_q[i][j] <= joined && !earlier;
+            end
+          end
+        end
       end
     end
     if (op_fire) issued_gate_q[order_lcache_op.win] <= order_lcache_op.gate_id;
     if (!rst_n) begin
-      seq_next_q        <= '0;
       cpl_open_q        <= '0;
       gate_open_q       <= '0;
       issued_has_gate_q <= '0;
       cpl_age_q         <= '0;
     end else begin
-      seq_next_q <= seq_next_q + SOURCES;
       if (cmd_fire) begin
         cpl_open_q[cmd_slot] <= 1'b1;
         if (ingress_order_cmd.opcode != OPC_STOP) gate_open_q[ingress_order_cmd.gate_id] <= 1'b1;
@@ -279,9 +298,7 @@ module utm_order_props
         if (issue[i] && j != i && valid_q[j] && block_q[j] == block_q[i]
             && (state_q[j] == WS_IDLE || state_q[j] == WS_PARKED
                 || result_parked[j] || result_retry[j])
-            && $signed(
-                seq_q[j] - seq_q[i]
-            ) < 0) begin
+            && before_q[j][i]) begin
           order_violation[i] = 1'b1;
         end
         if (issue[i] && retried_q[i] && j != i && valid_q[j] && block_q[j] == block_q[i]
@@ -649,8 +666,27 @@ module utm_order_props
     end
   end
 
+  // the age and match matrices agree with the entry order and the blocks of
+  // every pair of entries waiting or in flight
+  logic order_wrong;
+
+  always_comb begin
+    order_wrong = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (j < i && valid_q[i] && valid_q[j] && state_q[i] inside {WS_IDLE, WS_ISSUED, WS_PARKED}
+            && state_q[j] inside {WS_IDLE, WS_ISSUED, WS_PARKED}) begin
+          if (age_q[j*(2*ENTRIES-j-1)/2+(i-j-1)] != before_q[j][i]) order_wrong = 1'b1;
+          if (before_q[j][i] == before_q[i][j]) order_wrong = 1'b1;
+          if (match_q[j*(2*ENTRIES-j-1)/2+(i-j-1)] != (block_q[i] == block_q[j])) order_wrong = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n && !init_q) begin
+      a_block_state : assert (!order_wrong);
       a_gate_held : assert (!gate_wrong);
       a_owed : assert (cpl_wrong == '0);
       a_free_list : assert (!free_wrong);
@@ -797,5 +833,6 @@ bind utm_order utm_order_props #(
     .new_s1                   (u_merge.new_s1),
     .merge_slot_q             (merge_slot_q),
     .cpl_send                 (cpl_send),
-    .merge_send               (merge_send)
+    .merge_send               (merge_send),
+    .match_q                  (u_deps.match_q)
 );
