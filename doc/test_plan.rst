@@ -1290,11 +1290,11 @@ a proof names its job.
 ====================== ================================ ============================ =====================
 Property               Statement                        Checker assertion            Result
 ====================== ================================ ============================ =====================
-a_block_order          an entry issues behind an older  a_block_order                depth 10
+a_block_order          an entry issues behind an older  a_block_order                proved, order_kind
                        entry of its block only while
                        that one is in flight and not
                        answered PARKED or RETRY
-a_retry_alone          a retried entry issues with no   a_retry_alone                depth 10
+a_retry_alone          a retried entry issues with no   a_retry_alone                proved, order_kind
                        entry of its block in flight
 a_open_once            no second handshake of an entry  a_open_once                  proved, order_kind
                        open in the leaf cache
@@ -1311,8 +1311,8 @@ a_not_lost             a command entry leaves only      a_not_lost              
                        after its completion, or merged
 a_cpl_progress         a pending completion leaves      a_cpl_progress               depth 10
                        within twice the entries
-a_retire_once          a gate entry is retired once     a_retire_once                depth 10
-a_marker_once          a gate marker is returned once   a_marker_once                depth 10
+a_retire_once          a gate entry is retired once     a_retire_once                proved, order_kind
+a_marker_once          a gate marker is returned once   a_marker_once                proved, order_kind
 a_expire_held          EXPIREs only in their own        a_expire_held_only,          proved, order_prove
                        entries, which hold nothing else a_expire_entry_kind
 a_expire_ready         the root is refused only with    a_expire_ready               proved, order_prove
@@ -1359,8 +1359,11 @@ a_progress             a harvest is asked for within    a_progress              
 a_quiet_before_enable  no harvest before ENABLE         a_quiet_before_enable        proved, alloc_prove
 ====================== ================================ ============================ =====================
 
-Of the 34 properties, 19 are proved (a_stash_room without fence notices
-only) and 15 are bounded. The checker's a_full also requires that no
+Of the 34 properties, 23 are proved (a_stash_room without fence notices
+only) and 11 are bounded. The harness judges the block order by a matrix
+of which entry joined its block's order first, where it used 8-bit
+sequence numbers before, because numbers of any width wrap in an unbounded
+proof while an entry waits. The checker's a_full also requires that no
 RESERVED slot lies outside a fenced block, which it counts from the same
 reference as a_stash_reserved. The checker's a_stash_reserved implies
 a_stash_not_armed, which is kept apart in the proofs because it is the
@@ -1404,6 +1407,12 @@ a_owed          every owed response slot is open and owed                       
                 completion leaving now
 a_sweep_open    open sweep operations are the sweep entries                     proved, order_kind
                 short of DONE plus the leaving notice
+a_gate_held     a START or RESTART short of DONE holds its                      proved, order_kind
+                open gate entry alone, and every operation
+                buffered or open carries its entry's gate
+a_block_state   the age and match matrices agree with the                       proved, order_kind
+                harness's entry order and the blocks, for
+                every pair of entries waiting or in flight
 a_stash_count   the stash count equals the live entries      a_stash_count      proved, alloc_stash
 a_stash_targets push targets are free, ranked 0 to n - 1,    a_stash_targets    proved, alloc_stash
                 and at least as many as the staged slots
@@ -1466,17 +1475,9 @@ not met a heap with no FREE slot in any proof.
 The properties below could not be closed, each with its strongest bound and
 the reason.
 
-- a_block_order and a_retry_alone (depth 10). k-induction fails on states
-  whose age and match matrices disagree with the harness's sequence numbers
-  of the same block. An invariant tying the two, with the state of every
-  older entry of a block, was not written.
 - a_cpl_progress (depth 10). It needs a bound on the age of a pending
-  completion against the round-robin pointer of the completion pick, which
-  was not written.
-- a_retire_once and a_marker_once (depth 10). They need the gate of every
-  START and RESTART entry tied to the harness's open gates and to the gate
-  fields of the issue buffer and of the operations open in the leaf, which
-  was not written.
+  completion against the round-robin pointer of the completion pick and the
+  completions still ahead of it, which was not written.
 - a_counts, a_root and a_full (depths 16, 12 and 21). The counts sit in a
   RAM row behind a change queue of 16 places, so an invariant must add up
   the queued changes of every block. It was not written. k-induction fails
