@@ -1228,7 +1228,7 @@ cover engine does not reach such depths in reasonable time.
 ====================== ============================ ================= ======= =====================
 Job                    Environment                  Engine            Depth   Last result
 ====================== ============================ ================= ======= =====================
-order                  window                       abc bmc3          10      pass, 72 s
+order                  window                       abc bmc3          10      pass, 37 s
 order_prove            window                       abc pdr           300 s   pass, 16 s
 order_kind             window                       smtbmc bitwuzla   2       pass, 16 s
 order_cover            window                       smtbmc yices      16      pass, 13 s
@@ -1252,7 +1252,7 @@ alloc_race             allocator with early clears  abc bmc3          32      no
 The proof jobs order_kind and alloc_stash run k-induction at depth 2, which
 means that every property and invariant of the job holding in one cycle
 implies that all hold in the next. The nine jobs of ``make formal`` took
-336 seconds one after another, the longest being alloc_resident at 85
+301 seconds one after another, the longest being alloc_resident at 85
 seconds. CI runs them in parallel, which was not timed. The results of the
 reach and early-clear jobs come from runs of their scripts by hand, stopped
 after the time given. order_kind was also run with WIN_EXPIRE set to 16 in a copy of the
@@ -1407,10 +1407,10 @@ a_owed          every owed response slot is open and owed                       
                 completion leaving now
 a_sweep_open    open sweep operations are the sweep entries                     proved, order_kind
                 short of DONE plus the leaving notice
-a_gate_held     a START or RESTART short of DONE holds its                      proved, order_kind
+a_gate_held     a START or RESTART short of DONE holds its   a_gate_held        proved, order_kind
                 open gate entry alone, and every operation
                 buffered or open carries its entry's gate
-a_block_state   the age and match matrices agree with the                       proved, order_kind
+a_block_state   the age and match matrices agree with the    a_block_state      proved, order_kind
                 harness's entry order and the blocks, for
                 every pair of entries waiting or in flight
 a_stash_count   the stash count equals the live entries      a_stash_count      proved, alloc_stash

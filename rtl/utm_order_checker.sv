@@ -8,6 +8,7 @@ module utm_order_checker
 #(
     parameter int unsigned SHARED_ENTRIES = WIN_COMMAND,
     parameter int unsigned EXPIRE_ENTRIES = WIN_EXPIRE,
+    parameter int unsigned ENTRY_BITS = 64,
     localparam int unsigned ENTRIES = SHARED_ENTRIES + EXPIRE_ENTRIES + WIN_HARVEST + WIN_FENCE,
     localparam int unsigned SOURCES = 6
 ) (
@@ -83,7 +84,9 @@ module utm_order_checker
     input logic [             WIN_BITS-1:0]                 cand_index_s1,
     input logic [             WIN_BITS-1:0]                 new_s1,
     input logic [              ENTRIES-1:0]                 tail_q,
-    input logic [              ENTRIES-1:0]                 merged_q
+    input logic [              ENTRIES-1:0]                 merged_q,
+    input logic [ENTRIES*(ENTRIES-1)/2-1:0]                 match_q,
+    input logic [              ENTRIES-1:0][ENTRY_BITS-1:0] entry_q
 );
 
   localparam logic [2:0] WS_WAIT = 3'd0;
@@ -410,6 +413,57 @@ module utm_order_checker
     end
   end
 
+  // Age and match of every pair waiting or in flight agree with the order in
+  // which the two joined and with their blocks.
+  logic block_state_wrong;
+
+  always_comb begin
+    block_state_wrong = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = 0; j < i; j++) begin
+        if (valid_q[i] && valid_q[j] && state_q[i] inside {WS_IDLE, WS_ISSUED, WS_PARKED}
+            && state_q[j] inside {WS_IDLE, WS_ISSUED, WS_PARKED}) begin
+          if (age_q[j*(2*ENTRIES-j-1)/2+(i-j-1)] != ($signed(seq_q[j] - seq_q[i]) < 0)) begin
+            block_state_wrong = 1'b1;
+          end
+          if (match_q[j*(2*ENTRIES-j-1)/2+(i-j-1)] != (block_q[i] == block_q[j])) begin
+            block_state_wrong = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_block_state :
+  assert property (!block_state_wrong)
+  else $error("age or match matrix disagrees with the entry order or the blocks");
+
+  // A START or RESTART short of DONE holds its open gate entry alone, and an
+  // operation open in the leaf cache carries the gate of its entry.
+  logic gate_held_wrong;
+
+  always_comb begin
+    gate_held_wrong = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      logic [GATE_BITS-1:0] gate;
+      logic                 held;
+      gate = entry_q[i][PORT_BITS+ROB_BITS+:GATE_BITS];
+      held = valid_q[i] && kind_q[i] inside {OP_START, OP_RESTART} && state_q[i] != WS_DONE;
+      if (held && !gate_open_q[gate]) gate_held_wrong = 1'b1;
+      if (held && order_root_retire_valid && order_root_retire.gate_id == gate) gate_held_wrong = 1'b1;
+      if (leaf_open_q[i] && (issued_has_gate_q[i] != (kind_q[i] inside {OP_START, OP_RESTART})
+                             || issued_gate_q[i] != gate)) gate_held_wrong = 1'b1;
+      for (int j = 0; j < i; j++) begin
+        if (held && valid_q[j] && kind_q[j] inside {OP_START, OP_RESTART} && state_q[j] != WS_DONE
+            && entry_q[j][PORT_BITS+ROB_BITS+:GATE_BITS] == gate) gate_held_wrong = 1'b1;
+      end
+    end
+  end
+
+  a_gate_held :
+  assert property (!gate_held_wrong)
+  else $error("gate entry not held by exactly one START or RESTART");
+
   a_free_list :
   assert property (!free_wrong)
   else $error("free shared entries disagree with the valid entries");
@@ -720,7 +774,8 @@ endmodule
 
 bind utm_order utm_order_checker #(
     .SHARED_ENTRIES(SHARED_ENTRIES),
-    .EXPIRE_ENTRIES(EXPIRE_ENTRIES)
+    .EXPIRE_ENTRIES(EXPIRE_ENTRIES),
+    .ENTRY_BITS    ($bits(win_entry_t))
 ) u_checker (
     .clk                      (clk),
     .rst_n                    (rst_n),
@@ -784,5 +839,7 @@ bind utm_order utm_order_checker #(
     .cand_index_s1            (u_merge.cand_index_s1),
     .new_s1                   (u_merge.new_s1),
     .tail_q                   (u_merge.tail_q),
-    .merged_q                 (merged_q)
+    .merged_q                 (merged_q),
+    .match_q                  (u_deps.match_q),
+    .entry_q                  (entry_q)
 );
