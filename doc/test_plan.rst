@@ -1498,7 +1498,8 @@ the reason.
 
 Each assertion added to the checkers for a proof property was seen to fire
 in a unit bench on a copy of the RTL with one planted fault. The faults are
-listed below. None of them is part of the mutant table.
+listed below. None of them is part of the mutant table. The invariant
+assertions of section 9.3 were not tried against planted faults.
 
 =================== ================== =================================================
 Assertion           Bench              Fault in the copy
