@@ -421,10 +421,6 @@ module utm_order_props
     end
   endfunction
 
-  function automatic logic [ENTRIES-1:0] lowest_of(logic [ENTRIES-1:0] vector);
-    return vector & ~(vector - 1'b1);
-  endfunction
-
   // free shared entries found a cycle ahead: lowest and highest of a set
   // of entries that are not valid
   logic free_wrong;
