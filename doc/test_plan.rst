@@ -1243,10 +1243,10 @@ alloc_reach_heap       allocator, no fence notices  abc bmc3          40      no
                                                                               13 minutes, stopped
 alloc_reach_stash      allocator, no fence notices  abc bmc3          40      not run
 alloc_reach_fence_take allocator with fence notices abc bmc3          30      not run
-alloc_race             allocator with early clears  abc bmc3          32      not finished: no
-                                                                              failure to frame 21
-                                                                              at depth 24 in 25
-                                                                              minutes, stopped
+alloc_race             allocator with early clears, abc bmc3          32      not finished: no
+                       no sweep reads or STOPs                                failure to frame 21
+                                                                              in 21 minutes,
+                                                                              stopped
 ====================== ============================ ================= ======= =====================
 
 The proof jobs order_kind and alloc_stash run k-induction at depth 2, which
@@ -1259,8 +1259,9 @@ after the time given. order_kind was also run with WIN_EXPIRE set to 16 in a cop
 package and passed.
 
 The early-clear job looks for R32. By the path below, its shortest trace
-needs about 28 cycles, so the job was raised to depth 32 after the run at
-depth 24 found nothing: the four handover credits, a first harvest of a
+needs about 28 cycles, so the job was raised to depth 32, with sweep reads
+and STOPs off, after a run at depth 24 with them found nothing to frame 21
+in 25 minutes: the four handover credits, a first harvest of a
 block that leaves a slot of it in the stash, a second harvest of the same
 block, the early clear, the second result handing out that slot again, and a
 START taking one of the two copies. It has therefore not yet shown whether
@@ -1485,8 +1486,8 @@ the reason.
 - a_stash_unique, a_stash_reserved, a_reserved_kept, a_stash_offer,
   a_stash_resident_first and a_stash_not_armed (depths 16, 12 and 21).
   With the stash invariants of section 9.3 (a_stash_age, a_stash_head,
-  a_stage_slots) the induction step did not finish in 150 to 600 seconds
-  (bitwuzla, boolector and yices). Without a_stash_age and a_stash_head it
+  a_stage_slots) and a_stash_reserved the induction step did not finish in
+  150 to 600 seconds (bitwuzla, boolector and yices). Without a_stash_age and a_stash_head it
   failed on a_reserved_kept, on a state not yet analyzed. abc pdr left them
   undecided in 10 to 15 minutes, both on each property alone and on all as
   one.
