@@ -9,7 +9,8 @@ module utm_order_props
     parameter  int unsigned SHARED_ENTRIES = 2,
     parameter  int unsigned EXPIRE_ENTRIES = 2,
     parameter  int unsigned ENTRY_BITS     = 64,
-    localparam int unsigned ENTRIES        = SHARED_ENTRIES + EXPIRE_ENTRIES + WIN_HARVEST + WIN_FENCE
+    localparam int unsigned ENTRIES        = SHARED_ENTRIES + EXPIRE_ENTRIES + WIN_HARVEST + WIN_FENCE,
+    localparam int unsigned WAIT_INDEX_BITS = $clog2(SHARED_ENTRIES + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -60,13 +61,44 @@ module utm_order_props
     input logic [ ENTRIES-1:0]                 merge_pend_q,
     input logic [ ENTRIES-1:0]                 retried_q,
     input logic [ ENTRIES-1:0]                 result_parked,
-    input logic [ ENTRIES-1:0]                 result_retry
+    input logic [ ENTRIES-1:0]                 result_retry,
+    input logic [ ENTRIES-1:0]                 pick,
+    input logic                                pick_any,
+    input logic [ENTRIES*(ENTRIES-1)/2-1:0]    age_q,
+
+    // admission, waiting STARTs and issue buffer
+    input logic [SHARED_ENTRIES-1:0]                 free_first_q,
+    input logic [SHARED_ENTRIES-1:0]                 free_last_q,
+    input logic [WIN_BITS-1:0]                       free_first_index_q,
+    input logic                                      free_any_q,
+    input logic                                      free_two_q,
+    input logic [SHARED_ENTRIES-1:0][WIN_BITS-1:0]   wait_fifo_q,
+    input logic [WAIT_INDEX_BITS-1:0]                wait_head_q,
+    input logic [WAIT_INDEX_BITS-1:0]                wait_tail_q,
+    input logic [WAIT_INDEX_BITS-1:0]                wait_count_q,
+    input logic [WIN_BITS-1:0]                       wait_head_index_q,
+    input logic [ENTRIES-1:0]                        wait_head_vector_q,
+    input logic [1:0]                                op_count_q,
+    input logic                                      op_read_q,
+    input logic                                      op_write_q,
+    input logic [1:0][ENTRIES-1:0]                   op_vector_q,
+    input leaf_op_t [1:0]                            op_buffer_q,
+    input logic [ENTRIES-1:0]                        buffer_head_q,
+    input logic [ENTRIES-1:0]                        cand_s1,
+    input logic                                      cand_any_s1,
+    input logic [WIN_BITS-1:0]                       cand_index_s1,
+    input logic [ENTRIES-1:0]                        tail_q,
+    input logic [ENTRIES-1:0]                        merged_q,
+    input logic [WIN_BITS-1:0]                       new_s1,
+    input logic [ENTRIES-1:0][PORT_BITS+ROB_BITS-1:0] merge_slot_q,
+    input logic [ENTRIES-1:0]                        cpl_send,
+    input logic [ENTRIES-1:0]                        merge_send,
+    input logic [ENTRIES*(ENTRIES-1)/2-1:0]          match_q
 );
 
   localparam logic [2:0] WS_IDLE = 3'd1;
   localparam logic [2:0] WS_ISSUED = 3'd2;
   localparam logic [2:0] WS_PARKED = 3'd3;
-  localparam int unsigned SEQ_BITS = 8;
   localparam int unsigned CPL_SLOTS = PORTS * RSP_DEPTH;
   localparam int unsigned SLOT_IDX = $clog2(CPL_SLOTS);
   localparam int unsigned CPL_BOUND = 2 * ENTRIES;
@@ -156,6 +188,7 @@ module utm_order_props
       assume (!cpl_open_q[cmd_slot]);
       if (ingress_order_cmd.opcode != OPC_STOP) assume (!gate_open_q[ingress_order_cmd.gate_id]);
     end
+    assume (lcache_order_result.result inside {RES_DONE, RES_PARKED, RES_RETRY});
     assume (!lcache_order_result_valid || (flight_count_q != '0
                                            && lcache_order_result.win == flight_q[0]));
   end
@@ -181,28 +214,47 @@ module utm_order_props
   // Reference bookkeeping
   // --------------------------------------------------------------------------
 
-  logic [ ENTRIES-1:0][ SEQ_BITS-1:0] seq_q;
-  logic [SEQ_BITS-1:0]                seq_next_q;
   logic [ ENTRIES-1:0][GATE_BITS-1:0] issued_gate_q;
   logic [ ENTRIES-1:0]                issued_has_gate_q;
   logic [ ENTRIES-1:0][WAIT_BITS-1:0] cpl_age_q;
   logic                               result_gate;
 
+  // Entry order of the block order: before_q[j][i] when j entered before i.
+  // Sources of one cycle enter in source order. A matrix is kept rather than
+  // sequence numbers, because numbers of any width wrap in an unbounded
+  // proof while an entry waits.
+  logic [ENTRIES-1:0][ENTRIES-1:0] before_q;
+
   always_ff @(posedge clk) begin
     for (int s = 0; s < SOURCES; s++) begin
       for (int i = 0; i < ENTRIES; i++) begin
-        if (enter[s][i]) seq_q[i] <= seq_next_q + SEQ_BITS'(s);
+        if (enter[s][i]) begin
+          for (int j = 0; j < ENTRIES; j++) begin
+            logic joined;
+            logic earlier;
+            joined  = 1'b0;
+            earlier = 1'b0;
+            for (int t = 0; t < SOURCES; t++) begin
+              if (enter[t][j]) begin
+                joined  = 1'b1;
+                earlier = t < s;
+              end
+            end
+            if (j != i) begin
+              before_q[j][i] <= !joined || earlier;
+              before_q[i][j] <= joined && !earlier;
+            end
+          end
+        end
       end
     end
     if (op_fire) issued_gate_q[order_lcache_op.win] <= order_lcache_op.gate_id;
     if (!rst_n) begin
-      seq_next_q        <= '0;
       cpl_open_q        <= '0;
       gate_open_q       <= '0;
       issued_has_gate_q <= '0;
       cpl_age_q         <= '0;
     end else begin
-      seq_next_q <= seq_next_q + SOURCES;
       if (cmd_fire) begin
         cpl_open_q[cmd_slot] <= 1'b1;
         if (ingress_order_cmd.opcode != OPC_STOP) gate_open_q[ingress_order_cmd.gate_id] <= 1'b1;
@@ -246,9 +298,7 @@ module utm_order_props
         if (issue[i] && j != i && valid_q[j] && block_q[j] == block_q[i]
             && (state_q[j] == WS_IDLE || state_q[j] == WS_PARKED
                 || result_parked[j] || result_retry[j])
-            && $signed(
-                seq_q[j] - seq_q[i]
-            ) < 0) begin
+            && before_q[j][i]) begin
           order_violation[i] = 1'b1;
         end
         if (issue[i] && retried_q[i] && j != i && valid_q[j] && block_q[j] == block_q[i]
@@ -341,8 +391,320 @@ module utm_order_props
     end
   end
 
+  // strict total age order: the counts of older entries are all distinct
+  logic [ENTRIES-1:0] age_rank_seen;
+
+  always_comb begin
+    age_rank_seen = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      int unsigned rank;
+      rank = 0;
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (j < i) rank += int'(age_q[j*(2*ENTRIES-j-1)/2+(i-j-1)]);
+        if (j > i) rank += int'(!age_q[i*(2*ENTRIES-i-1)/2+(j-i-1)]);
+      end
+      age_rank_seen[rank] = 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Window invariants
+  // --------------------------------------------------------------------------
+
+  localparam logic [2:0] WS_WAIT = 3'd0;
+  localparam logic [2:0] WS_DONE = 3'd4;
+
+  function automatic logic [WIN_BITS-1:0] index_of(logic [ENTRIES-1:0] vector);
+    index_of = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (vector[i]) index_of |= WIN_BITS'(i);
+    end
+  endfunction
+
+  // free shared entries found a cycle ahead: lowest and highest of a set
+  // of entries that are not valid
+  logic free_wrong;
+
+  always_comb begin
+    logic [SHARED_ENTRIES-1:0] valid_shared;
+    valid_shared = valid_q[SHARED_ENTRIES-1:0];
+    free_wrong = (free_first_q & valid_shared) != '0 || (free_last_q & valid_shared) != '0
+                 || (free_first_q & (free_first_q - 1'b1)) != '0
+                 || (free_last_q & (free_last_q - 1'b1)) != '0
+                 || free_any_q != (free_first_q != '0)
+                 || (free_first_q == '0) != (free_last_q == '0)
+                 || free_first_q > free_last_q
+                 || free_two_q != (free_first_q != free_last_q)
+                 || free_first_index_q != index_of(ENTRIES'(free_first_q));
+  end
+
+  // operations open in the leaf cache are the entries of the flight queue
+  logic flight_wrong;
+
+  always_comb begin
+    logic [$clog2(ENTRIES+1)-1:0] open_count;
+    open_count   = '0;
+    flight_wrong = 32'(flight_count_q) > ENTRIES;
+    for (int i = 0; i < ENTRIES; i++) begin
+      open_count += ($clog2(ENTRIES + 1))'(leaf_open_q[i]);
+      if (leaf_open_q[i] && !(valid_q[i] && state_q[i] == WS_ISSUED)) flight_wrong = 1'b1;
+    end
+    if (open_count != flight_count_q) flight_wrong = 1'b1;
+    for (int f = 0; f < ENTRIES; f++) begin
+      if (f < 32'(flight_count_q)) begin
+        if (32'(flight_q[f]) >= ENTRIES || !leaf_open_q[flight_q[f]]) flight_wrong = 1'b1;
+        for (int g = 0; g < f; g++) begin
+          if (flight_q[g] == flight_q[f]) flight_wrong = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Issued entries not yet handed over sit in the two-place issue buffer,
+  // counted from its read pointer, and its head vector is the oldest.
+  logic [ENTRIES-1:0] buffered;
+  logic               buffer_wrong;
+
+  always_comb begin
+    buffered     = '0;
+    buffer_wrong = op_count_q > 2'd2 || order_lcache_op_valid != (op_count_q != '0)
+                   || op_write_q != (op_read_q ^ op_count_q[0])
+                   || buffer_head_q != (op_count_q != '0 ? op_vector_q[op_read_q] : '0);
+    for (int k = 0; k < 2; k++) begin
+      if (k < 32'(op_count_q)) begin
+        logic [ENTRIES-1:0] vector;
+        vector = op_vector_q[op_read_q^1'(k)];
+        if (vector == '0 || (vector & (vector - 1'b1)) != '0) buffer_wrong = 1'b1;
+        if (op_buffer_q[op_read_q^1'(k)].win != index_of(vector)) buffer_wrong = 1'b1;
+        if ((buffered & vector) != '0) buffer_wrong = 1'b1;
+        buffered |= vector;
+      end
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (buffered[i] && (!valid_q[i] || state_q[i] != WS_ISSUED || leaf_open_q[i])) begin
+        buffer_wrong = 1'b1;
+      end
+      if (valid_q[i] && state_q[i] == WS_ISSUED && !buffered[i] && !leaf_open_q[i]) begin
+        buffer_wrong = 1'b1;
+      end
+    end
+  end
+
+  // waiting STARTs: the FIFO holds exactly the WAIT entries, oldest at its head
+  logic wait_wrong;
+
+  always_comb begin
+    logic [ENTRIES-1:0] queued;
+    logic [WAIT_INDEX_BITS:0] position;
+    queued     = '0;
+    wait_wrong = 32'(wait_count_q) > SHARED_ENTRIES || 32'(wait_head_q) >= SHARED_ENTRIES
+                 || 32'(wait_tail_q) >= SHARED_ENTRIES
+                 || 32'(wait_tail_q) != (32'(wait_head_q) + 32'(wait_count_q)) % SHARED_ENTRIES;
+    for (int k = 0; k < SHARED_ENTRIES; k++) begin
+      if (k < 32'(wait_count_q)) begin
+        logic [WIN_BITS-1:0] index;
+        position = (WAIT_INDEX_BITS + 1)'((32'(wait_head_q) + k) % SHARED_ENTRIES);
+        index    = wait_fifo_q[position];
+        if (32'(index) >= SHARED_ENTRIES) wait_wrong = 1'b1;
+        else if (queued[index]) wait_wrong = 1'b1;
+        else queued[index] = 1'b1;
+      end
+    end
+    if (wait_count_q != '0 && (wait_head_index_q != wait_fifo_q[wait_head_q]
+                               || wait_head_vector_q != (ENTRIES'(1) << wait_head_index_q))) begin
+      wait_wrong = 1'b1;
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (queued[i] != (valid_q[i] && state_q[i] == WS_WAIT)) wait_wrong = 1'b1;
+      if (queued[i] && kind_q[i] != OP_START) wait_wrong = 1'b1;
+    end
+  end
+
+  // completions are pending only on command entries
+  logic pend_wrong;
+
+  always_comb begin
+    pend_wrong = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if ((cpl_pend_q[i] || merge_pend_q[i])
+          && !(valid_q[i] && kind_q[i] inside {OP_START, OP_STOP, OP_RESTART})) begin
+        pend_wrong = 1'b1;
+      end
+      if ((cpl_pend_q[i] || merge_pend_q[i]) && kind_q[i] != OP_START && state_q[i] != WS_DONE) begin
+        pend_wrong = 1'b1;
+      end
+      if (merge_pend_q[i] && !merged_q[i]) pend_wrong = 1'b1;
+      if (valid_q[i] && merged_q[i] && kind_q[i] != OP_RESTART) pend_wrong = 1'b1;
+    end
+  end
+
+  // at most one tail entry a block
+  logic tail_twice;
+
+  always_comb begin
+    tail_twice = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = 0; j < i; j++) begin
+        if (tail_q[i] && tail_q[j] && block_q[i] == block_q[j]) tail_twice = 1'b1;
+      end
+    end
+  end
+
+  // every sweep operation not yet done is an entry short of DONE, or its
+  // done notice is leaving
+  logic [3:0] sweep_pending;
+  logic [3:0] sweep_finished;
+
+  always_comb begin
+    sweep_pending  = 4'(order_sweep_done_valid);
+    sweep_finished = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      sweep_pending  += 4'(sweep_entry[i] && state_q[i] != WS_DONE);
+      sweep_finished += 4'(sweep_entry[i] && state_q[i] == WS_DONE);
+    end
+  end
+
+  // Completions: every open response slot belongs to exactly one of an
+  // entry that owes it, a merged RESTART that owes it for the entry it
+  // replaced, or the completion leaving now.
+  logic [ENTRIES-1:0] sent_cpl_q;
+  logic [ENTRIES-1:0] sent_merge_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_cpl_q   <= '0;
+      sent_merge_q <= '0;
+    end else begin
+      sent_cpl_q   <= cpl_send;
+      sent_merge_q <= merge_send;
+    end
+  end
+
+  logic [ENTRIES-1:0][SLOT_IDX-1:0] slot_of;
+  logic [ENTRIES-1:0][SLOT_IDX-1:0] merge_slot_of;
+  logic [ENTRIES-1:0]               merge_owed;
+  logic [12:0]                      cpl_wrong;
+
+  always_comb begin
+    cpl_wrong = '0;
+    cpl_wrong[0] = order_ingress_cpl_valid != ((sent_cpl_q | sent_merge_q) != '0)
+                || ((sent_cpl_q | sent_merge_q) & ((sent_cpl_q | sent_merge_q) - 1'b1)) != '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      slot_of[i]       = SLOT_IDX'(entry_q[i][PORT_BITS+ROB_BITS-1:0]);
+      merge_slot_of[i] = SLOT_IDX'(merge_slot_q[i]);
+      merge_owed[i]    = valid_q[i] && merged_q[i] && (merge_pend_q[i] || state_q[i] != WS_DONE);
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      // who owes what
+      if (owed_q[i] && !(valid_q[i] && kind_q[i] inside {OP_START, OP_STOP, OP_RESTART}
+                         && cpl_open_q[slot_of[i]])) cpl_wrong[1] = 1'b1;
+      if (cpl_pend_q[i] && !owed_q[i]) cpl_wrong[2] = 1'b1;
+      if (merge_owed[i] && !cpl_open_q[merge_slot_of[i]]) cpl_wrong[3] = 1'b1;
+      if (valid_q[i] && ((kind_q[i] == OP_START && state_q[i] == WS_WAIT)
+                         || (kind_q[i] inside {OP_STOP, OP_RESTART} && state_q[i] != WS_DONE))
+          && !(owed_q[i] && !cpl_pend_q[i])) cpl_wrong[4] = 1'b1;
+      if (owed_q[i] && !cpl_pend_q[i] && !(kind_q[i] == OP_START && state_q[i] == WS_WAIT)
+          && !(kind_q[i] inside {OP_STOP, OP_RESTART} && state_q[i] != WS_DONE)
+          && !sent_cpl_q[i]) cpl_wrong[5] = 1'b1;
+      // the completion leaving now
+      if (sent_cpl_q[i] && !(owed_q[i] && !cpl_pend_q[i] && slot_of[i] == cpl_slot
+                             && state_q[i] != WS_WAIT
+                             && !(kind_q[i] inside {OP_STOP, OP_RESTART} && state_q[i] != WS_DONE))) cpl_wrong[6] = 1'b1;
+      if (sent_merge_q[i] && !(valid_q[i] && !merge_pend_q[i] && merge_slot_of[i] == cpl_slot)) begin
+        cpl_wrong[7] = 1'b1;
+      end
+      if (order_ingress_cpl_valid && owed_q[i] && slot_of[i] == cpl_slot && !sent_cpl_q[i]) begin
+        cpl_wrong[8] = 1'b1;
+      end
+      if (order_ingress_cpl_valid && merge_owed[i] && merge_slot_of[i] == cpl_slot) cpl_wrong[9] = 1'b1;
+      // no slot owed twice
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (j != i && owed_q[i] && owed_q[j] && slot_of[i] == slot_of[j]) cpl_wrong[10] = 1'b1;
+        if (j != i && merge_owed[i] && merge_owed[j] && merge_slot_of[i] == merge_slot_of[j]) begin
+          cpl_wrong[11] = 1'b1;
+        end
+        if (owed_q[i] && merge_owed[j] && slot_of[i] == merge_slot_of[j]) cpl_wrong[12] = 1'b1;
+      end
+    end
+  end
+
+  // Gates: a START or RESTART short of DONE holds its open gate entry, no
+  // other holds it, and an operation carries the gate of its entry.
+  logic [ENTRIES-1:0][GATE_BITS-1:0] gate_of;
+  logic [ENTRIES-1:0]                gate_held;
+  logic                              gate_wrong;
+
+  always_comb begin
+    gate_wrong = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      gate_of[i]   = entry_q[i][PORT_BITS+ROB_BITS+:GATE_BITS];
+      gate_held[i] = valid_q[i] && kind_q[i] inside {OP_START, OP_RESTART} && state_q[i] != WS_DONE;
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (gate_held[i] && !gate_open_q[gate_of[i]]) gate_wrong = 1'b1;
+      if (gate_held[i] && order_root_retire_valid && order_root_retire.gate_id == gate_of[i]) begin
+        gate_wrong = 1'b1;
+      end
+      for (int j = 0; j < i; j++) begin
+        if (gate_held[i] && gate_held[j] && gate_of[i] == gate_of[j]) gate_wrong = 1'b1;
+      end
+      if (leaf_open_q[i] && (issued_has_gate_q[i] != (kind_q[i] inside {OP_START, OP_RESTART})
+                             || issued_gate_q[i] != gate_of[i])) gate_wrong = 1'b1;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (k < 32'(op_count_q)) begin
+        logic [WIN_BITS-1:0] index;
+        index = op_buffer_q[op_read_q^1'(k)].win;
+        if (32'(index) < ENTRIES
+            && (op_buffer_q[op_read_q^1'(k)].gate != (kind_q[index] inside {OP_START, OP_RESTART})
+                || op_buffer_q[op_read_q^1'(k)].gate_id != gate_of[index])) gate_wrong = 1'b1;
+      end
+    end
+  end
+
+  // the age and match matrices agree with the entry order and the blocks of
+  // every pair of entries waiting or in flight
+  logic order_wrong;
+
+  always_comb begin
+    order_wrong = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (j < i && valid_q[i] && valid_q[j] && state_q[i] inside {WS_IDLE, WS_ISSUED, WS_PARKED}
+            && state_q[j] inside {WS_IDLE, WS_ISSUED, WS_PARKED}) begin
+          if (age_q[j*(2*ENTRIES-j-1)/2+(i-j-1)] != before_q[j][i]) order_wrong = 1'b1;
+          if (before_q[j][i] == before_q[i][j]) order_wrong = 1'b1;
+          if (match_q[j*(2*ENTRIES-j-1)/2+(i-j-1)] != (block_q[i] == block_q[j])) order_wrong = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n && !init_q) begin
+      a_block_state : assert (!order_wrong);
+      a_gate_held : assert (!gate_wrong);
+      a_owed : assert (cpl_wrong == '0);
+      a_free_list : assert (!free_wrong);
+      a_flight : assert (!flight_wrong);
+      a_issue_buffer : assert (!buffer_wrong);
+      a_wait_queue : assert (!wait_wrong);
+      a_sweep_open : assert (sweep_open_q == sweep_pending
+                             && sweep_finished == 4'(order_sweep_done_valid));
+      a_merge_tail : assert (!tail_twice);
+      a_pend_kind : assert (!pend_wrong);
+      a_merge_stage : assert (cand_any_s1 == (cand_s1 != '0)
+                              && (!cand_any_s1 || (cand_s1 == (ENTRIES'(1) << cand_index_s1)
+                                                   && 32'(new_s1) < ENTRIES && new_s1 != cand_index_s1
+                                                   && valid_q[new_s1] && kind_q[new_s1] == OP_RESTART
+                                                   && state_q[new_s1] == WS_IDLE && !merged_q[new_s1])));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !init_q) begin
+      a_age_order : assert (age_rank_seen == '1);
+      a_pick_any : assert (pick_any == (pick != '0) && (pick & (pick - 1'b1)) == '0);
       a_fence_held : assert (!valid_q[FENCE_HELD] || kind_q[FENCE_HELD] == OP_FENCE_CLEAR);
       a_fence_only_held : assert ((fence_entry & ~(ENTRIES'(1) << FENCE_HELD)) == '0);
       a_sweep_shared : assert ((sweep_entry >> SHARED_ENTRIES) == '0);
@@ -369,6 +731,20 @@ module utm_order_props
           order_lcache_op
       )));
       a_cpl_progress : assert (cpl_late == '0);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Covers
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !init_q) begin
+      c_window_full : cover (ingress_order_cmd_valid && !order_ingress_cmd_ready
+                             && valid_q[SHARED_ENTRIES-1:0] == '1);
+      c_retry_issue : cover ((issue & retried_q) != '0);
+      c_expire_full : cover (root_order_expire_valid && !order_root_expire_ready);
+      c_pick_two_ready : cover (pick_any && issue == '0);
     end
   end
 
@@ -424,5 +800,35 @@ bind utm_order utm_order_props #(
     .merge_pend_q             (merge_pend_q),
     .retried_q                (retried_q),
     .result_parked            (result_parked),
-    .result_retry             (result_retry)
+    .result_retry             (result_retry),
+    .pick                     (pick),
+    .pick_any                 (pick_any),
+    .age_q                    (u_deps.age_q),
+    .free_first_q             (free_first_q),
+    .free_last_q              (free_last_q),
+    .free_first_index_q       (free_first_index_q),
+    .free_any_q               (free_any_q),
+    .free_two_q               (free_two_q),
+    .wait_fifo_q              (wait_fifo_q),
+    .wait_head_q              (wait_head_q),
+    .wait_tail_q              (wait_tail_q),
+    .wait_count_q             (wait_count_q),
+    .wait_head_index_q        (wait_head_index_q),
+    .wait_head_vector_q       (wait_head_vector_q),
+    .op_count_q               (u_issue.op_count_q),
+    .op_read_q                (u_issue.op_read_q),
+    .op_write_q               (u_issue.op_write_q),
+    .op_vector_q              (u_issue.op_vector_q),
+    .op_buffer_q              (u_issue.op_buffer_q),
+    .buffer_head_q            (u_issue.head_q),
+    .cand_s1                  (u_merge.cand_s1),
+    .cand_any_s1              (u_merge.cand_any_s1),
+    .cand_index_s1            (u_merge.cand_index_s1),
+    .tail_q                   (u_merge.tail_q),
+    .merged_q                 (merged_q),
+    .new_s1                   (u_merge.new_s1),
+    .merge_slot_q             (merge_slot_q),
+    .cpl_send                 (cpl_send),
+    .merge_send               (merge_send),
+    .match_q                  (u_deps.match_q)
 );
