@@ -8,8 +8,8 @@ from cocotb.triggers import RisingEdge, Timer
 
 from order_bench import Command, OrderBench
 from order_model import (OP_EXPIRE, OP_FENCE_CLEAR, OP_REBUILD, OP_RESTART, OP_STOP, OP_SWEEP,
-                         OPC_RESTART, OPC_START, OPC_STOP, RES_PARKED, RES_RETRY, ST_FENCED,
-                         ST_FULL, ST_OK, ST_STALE, WIN_COMMAND, WIN_EXPIRE, handle_of)
+                         OPC_RESTART, OPC_START, OPC_STOP, RES_PARKED, RES_RETRY, RESERVED,
+                         ST_FENCED, ST_FULL, ST_OK, ST_STALE, WIN_COMMAND, WIN_EXPIRE, handle_of)
 import watchdog
 
 WATCHDOG_CYCLES = 200_000
@@ -447,6 +447,49 @@ async def test_fenced_start_completes(dut):
     assert start.completion == (ST_OK, handle_of(10, slot))
     assert bench.responder.leaf.lost == [(slot, 10, 1234)]
     assert any(op["kind"] == 0 and op["block"] == block for op in bench.issue_log)
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_clear_harvest_start(dut):
+    """A fence clear, a HARVEST and a START of one block enter in that order
+    while the stash still offers a slot of the block, as in the cycles before
+    the allocator's fence notice. The slot must not go to the START, because
+    the clear frees it and the HARVEST reserves it again for the stash. Every
+    slot that the HARVEST reserved must still be RESERVED at the end."""
+    bench = OrderBench(dut, seed=39)
+    block = 1 % bench.geometry.blocks
+    other = 2 % bench.geometry.blocks
+    bench.responder.resident.discard(block)
+    bench.responder.fill_latency = (30, 30)
+    await bench.start()
+    slot = slot_in(bench, block, 2)
+    bench.free_slot(slot, gen=7)
+    bench.fence(block)
+
+    bench.fence_clears.append(block)
+    await wait_for(bench, lambda: not bench.fence_clears, limit=20)
+    bench.harvests.append(block)
+    await wait_for(bench, lambda: not bench.harvests, limit=20)
+    start = bench.send(Command(OPC_START, owner=3, deadline=777, tag=5))
+    await wait_for(bench, lambda: start.accept_cycle is not None, limit=20)
+    await cycles(bench, 4)
+
+    # the fence notice drops the block's slots, and a harvest of another
+    # block brings one
+    bench.stash = type(bench.stash)(item for item in bench.stash
+                                    if item[0] // bench.geometry.d != block)
+    spare = slot_in(bench, other, 5)
+    bench.free_slot(spare, gen=3)
+    await bench.drain()
+    bench.check()
+    harvested = [item for _, slots in bench.harvested for item in slots]
+    assert any(item[0] == slot for item in harvested), f"HARVEST reserved {harvested}"
+    for item in harvested:
+        entry = bench.responder.leaf.entry(item[0])
+        assert entry.state == RESERVED, \
+            f"slot {item[0]:#x} reserved for the stash is in state {entry.state}"
+    assert start.completion == (ST_OK, handle_of(4, spare)), \
+        f"START answered {start.completion}, slot {spare:#x} expected"
 
 
 # ----------------------------------------------------------------------------
