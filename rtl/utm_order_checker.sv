@@ -29,6 +29,7 @@ module utm_order_checker
     input logic         order_root_retire_valid,
     input gate_retire_t order_root_retire,
     input logic         alloc_order_stash_valid,
+    input stash_slot_t  alloc_order_stash,
     input logic         order_alloc_stash_take,
     input logic         alloc_order_harvest_valid,
     input logic         order_alloc_harvest_ready,
@@ -51,6 +52,9 @@ module utm_order_checker
     input logic [              ENTRIES-1:0][BLOCK_BITS-1:0] block_q,
     input logic [              SOURCES-1:0][   ENTRIES-1:0] enter,
     input logic [              ENTRIES-1:0][           3:0] kind_q,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input utm_order_pkg::win_entry_t [ENTRIES-1:0] entry_q,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [              ENTRIES-1:0]                 issue,
     input logic [              ENTRIES-1:0]                 cpl_pend_q,
     input logic [              ENTRIES-1:0]                 merge_pend_q,
@@ -71,6 +75,7 @@ module utm_order_checker
   localparam logic [2:0] WS_IDLE = 3'd1;
   localparam logic [2:0] WS_ISSUED = 3'd2;
   localparam logic [2:0] WS_PARKED = 3'd3;
+  localparam logic [2:0] WS_DONE = 3'd4;
   localparam int unsigned SEQ_BITS = 32;
   localparam int unsigned CPL_SLOTS = (1 << PORT_BITS) * RSP_DEPTH;
   localparam int unsigned CPL_BOUND = 2 * ENTRIES + 2;
@@ -305,6 +310,38 @@ module utm_order_checker
   else $error("stash taken while empty");
 
   // --------------------------------------------------------------------------
+  // Stash slots against the window
+  // --------------------------------------------------------------------------
+
+  // A START holds its slot from the take until its leaf write is answered
+  // RES_DONE. Until then the slot is RESERVED in its block and in no stash.
+  logic [BLOCK_BITS-1:0] take_block;
+  logic [    D_BITS-1:0] take_offset;
+  logic [   ENTRIES-1:0] slot_held;
+  logic                  take_behind_clear;
+
+  assign take_block  = alloc_order_stash.slot[SLOT_BITS-1:D_BITS];
+  assign take_offset = alloc_order_stash.slot[D_BITS-1:0];
+  assign take_behind_clear = valid_q[FENCE_HELD] && block_q[FENCE_HELD] == take_block;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      slot_held[i] = valid_q[i] && kind_q[i] == OP_START
+                     && state_q[i] != WS_WAIT && state_q[i] != WS_DONE
+                     && block_q[i] == take_block && entry_q[i].offset == take_offset;
+    end
+  end
+
+  a_take_unique :
+  assert property (order_alloc_stash_take |-> slot_held == '0)
+  else $error("stash slot %0h taken while the START in entries %b still holds it",
+              $sampled(alloc_order_stash.slot), $sampled(slot_held));
+
+  a_take_behind_clear :
+  assert property (order_alloc_stash_take |-> !take_behind_clear)
+  else $error("stash slot of block %0d taken behind its fence clear", $sampled(take_block));
+
+  // --------------------------------------------------------------------------
   // Window invariants
   // --------------------------------------------------------------------------
 
@@ -532,6 +569,10 @@ module utm_order_checker
   c_expire_full :
   cover property (root_order_expire_valid && !order_root_expire_ready);
 
+  c_take_held_back :
+  cover property (alloc_order_stash_valid && take_behind_clear
+                  && ingress_order_cmd_valid && ingress_order_cmd.opcode == OPC_START);
+
   // --------------------------------------------------------------------------
   // Completions owed
   // --------------------------------------------------------------------------
@@ -601,6 +642,7 @@ bind utm_order utm_order_checker #(
     .order_root_retire_valid  (order_root_retire_valid),
     .order_root_retire        (order_root_retire),
     .alloc_order_stash_valid  (alloc_order_stash_valid),
+    .alloc_order_stash        (alloc_order_stash),
     .order_alloc_stash_take   (order_alloc_stash_take),
     .alloc_order_harvest_valid(alloc_order_harvest_valid),
     .order_alloc_harvest_ready(order_alloc_harvest_ready),
@@ -622,6 +664,7 @@ bind utm_order utm_order_checker #(
     .block_q                  (block_q),
     .enter                    (enter),
     .kind_q                   (kind_q),
+    .entry_q                  (entry_q),
     .issue                    (issue),
     .cpl_pend_q               (cpl_pend_q),
     .merge_pend_q             (merge_pend_q),

@@ -56,7 +56,7 @@ def sample_merge(size):
 @CoverPoint("order.cases", xf=lambda name: name,
             bins=["restart_expire_restart", "expire_with_command", "full_harvest",
                   "full_expire", "reset", "sweep_full", "fence_busy", "fenced_start",
-                  "sweep_with_command"])
+                  "sweep_with_command", "start_behind_clear"])
 def sample_case(name):
     pass
 
@@ -159,6 +159,8 @@ class OrderBench:
         self.fence_done_cycle = -10
         self.fence_requests = deque()
         self.fence_pending = []
+        self.notices = []
+        self.harvest_requests = deque()
         self.sweeps_open = 0
         self.sweep_results = []
         self.sweep_dones = 0
@@ -272,11 +274,19 @@ class OrderBench:
             self.sweep_results.remove(result)
             self.sweep_dones += 1
 
+        armed = [slot for slot, _ in self.stash if self.leaf.get(slot)[0] == ARMED]
+        assert not armed, f"cycle {self.cycle}: stash holds slot {armed[0]}, which is ARMED"
         if int(dut.order_alloc_stash_take.value):
             assert self.stash, f"cycle {self.cycle}: stash take while the head is not valid"
             slot, gen = self.stash.popleft()
+            self._check_take(slot, gen)
             self.takes.append((slot, gen, self.cycle))
             self.note(f"stash take slot {slot} gen {gen}")
+        elif self.stash and self.cmd_offer is not None and self.cmd_offer["opcode"] == OPC_START:
+            head = self.stash[0][0] >> self.g.d_bits
+            if any(o.kind == OP_FENCE_CLEAR and o.block == head and o.state != "done"
+                   for o in self.ref.pending(head)):
+                sample_case("start_behind_clear")
 
         # The window commits an operation to the leaf cache when it enters the
         # issue buffer, which may be some cycles before its handshake.
@@ -637,6 +647,9 @@ class OrderBench:
         self.full_driven = int(not self.stash and (k["full"] or used + fenced_free
                                                    == g.blocks * g.d))
         dut.alloc_order_full.value = self.full_driven
+        if self.harvest_offer is None and self.harvest_requests:
+            self.harvest_offer = self.harvest_requests.popleft()
+            self.harvests_open += 1
         if (self.harvest_offer is None and k["harvest"]
                 and len(self.stash) + HARVEST_TAKE * (self.harvests_open + 1) <= STASH_DEPTH
                 and rng.random() < 0.2):
@@ -691,6 +704,11 @@ class OrderBench:
         is still on its way."""
         self.fence_pending.append((block, notice))
 
+    def fence_notice(self, block, delay):
+        """The allocator's fence notice of a block fenced earlier, delay
+        cycles from now: the block's slots leave the stash then."""
+        self.notices.append((self.cycle + delay, block))
+
     def _apply_fences(self):
         for block, notice in self.fence_pending:
             self.leaf.fenced.add(block)
@@ -698,6 +716,45 @@ class OrderBench:
                 self.stash = deque(item for item in self.stash
                                    if item[0] >> self.g.d_bits != block)
         self.fence_pending = []
+        due = [block for cycle, block in self.notices if cycle <= self.cycle]
+        self.notices = [(cycle, block) for cycle, block in self.notices if cycle > self.cycle]
+        for block in due:
+            self.note(f"fence notice block {block}")
+            self.stash = deque(item for item in self.stash
+                               if item[0] >> self.g.d_bits != block)
+
+    def _check_take(self, slot, gen):
+        """A handle is never handed out while its slot holds a live timer or
+        belongs to another START whose leaf write is still to come."""
+        state = self.leaf.get(slot)[0]
+        assert state != ARMED, \
+            f"cycle {self.cycle}: slot {slot} gen {gen} handed out while it holds live timer " \
+            f"gen {self.leaf.get(slot)[1]}"
+        held = [f"take at cycle {cycle}" for take_slot, _, cycle in self.takes
+                if take_slot == slot]
+        held += [str(o) for o in self.all if o.kind == OP_START and o.slot == slot
+                 and o not in self.waiting_starts and o.state not in ("done", "merged")]
+        assert not held, \
+            f"cycle {self.cycle}: slot {slot} gen {gen} handed out while {held[0]} holds it"
+
+    def race_harvest(self, block):
+        """Ask for a HARVEST of the block, as an allocator that has not yet
+        heard of its fence would."""
+        self.harvest_requests.append(block)
+
+    def plant_slot(self, block):
+        """A RESERVED slot of the block at the head of the stash, as a harvest
+        of the block before its fence would leave it."""
+        d = self.g.d
+        for offset in self.rng.sample(range(d), d):
+            slot = block * d + offset
+            state, gen = self.leaf.get(slot)[:2]
+            if state == 0 and len(self.stash) < STASH_DEPTH and \
+                    all(s != slot for s, _ in self.stash):
+                self.leaf.set(slot, RESERVED, gen)
+                self.stash.appendleft((slot, (gen + 1) & GEN_MASK))
+                return slot
+        return None
 
     def _execute(self, o):
         status, taken = self.leaf.execute(o, self.rng)
@@ -818,7 +875,7 @@ class OrderBench:
                 self.knobs["harvest"] = False
             if not (self.commands or self.cmd_offer or self.expire_request or self.expire_offer
                     or self.harvest_offer or self.fence_offer or self.sweep_offer
-                    or self.fence_requests
+                    or self.fence_requests or self.harvest_requests
                     or any(o.state not in ("done", "merged") for o in self.all)
                     or any(o.completions == 0 and o.is_command for o in self.all)):
                 break

@@ -349,7 +349,13 @@ class LeafEntries:
             return ST_OK, freed
         if o.kind == OP_START:
             state, gen = self.get(o.slot)[:2]
-            assert state == RESERVED, f"{o}: slot not RESERVED at its leaf write"
+            if state == FREE:
+                # a fence clear ordered ahead freed the slot, so the START
+                # leaves as a LOST event and the slot keeps its generation
+                self.lost.append((o.slot, o.gen, o.deadline))
+                self.set(o.slot, FREE, o.gen)
+                return ST_OK, []
+            assert state == RESERVED, f"{o}: slot in state {state} at its leaf write"
             self.set(o.slot, ARMED, o.gen, o.owner, o.deadline, o.tag)
             return ST_OK, []
         if o.kind in (OP_STOP, OP_RESTART):

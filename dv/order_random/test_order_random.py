@@ -195,6 +195,49 @@ class SweepsAndFences(OrderTest):
 
 
 @pyuvm.test()
+class FenceRace(OrderTest):
+    """A fill error, a fence clear, a HARVEST and STARTs of one block within a
+    few cycles of each other, while the stash still offers a slot of the
+    block because the allocator's fence notice is on its way. No handle may
+    be handed out while its slot holds a live timer or belongs to another
+    START."""
+
+    async def scenario(self, bench):
+        rng = bench.rng
+        bench.set_knobs(fill=(12, 60), mshrs=4, park=0.9, expire=0.01)
+        bench.seed_stash(8)
+        bench.queue_random(40, mix=(0.6, 0.2, 0.2))
+        await bench.run(400)
+        rounds = 0
+        while rounds < 48:
+            block = rng.choice(bench.hot_blocks)
+            if block in bench.leaf.fenced or bench.fence_open or bench.fence_requests:
+                await bench.run(20)
+                continue
+            rounds += 1
+            bench.plant_slot(block)
+            bench.touched.add(block)
+            bench.resident.discard(block)
+            clear_at = rng.randint(0, 3)
+            harvest_at = clear_at + rng.randint(0, 2)
+            start_at = harvest_at + rng.randint(0, 2) if rng.random() < 0.7 \
+                else rng.randint(0, 6)
+            bench.fence_block(block, notice=False)
+            bench.fence_notice(block, rng.randint(2, 7))
+            for step in range(10):
+                if step == clear_at:
+                    bench.fence_requests.append(block)
+                if step == harvest_at:
+                    bench.race_harvest(block)
+                if step == start_at:
+                    for _ in range(rng.randint(1, 3)):
+                        bench.commands.appendleft({"opcode": OPC_START})
+                await bench.step()
+            bench.queue_random(rng.randint(2, 8), mix=(0.8, 0.1, 0.1))
+            await bench.run(rng.randint(80, 250))
+
+
+@pyuvm.test()
 class ResetInTraffic(OrderTest):
     """Reset with operations in flight, then a command in the first cycle
     after reset."""
