@@ -681,6 +681,87 @@ async def test_resident_handover_order(dut):
     check(bench)
 
 
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_evicted_handover_room(dut):
+    """Every slot is armed, and STOPs hand slots of blocks that then leave the
+    cache over until the stash is full of them (12 at D = 4, LEVELS = 2,
+    which has four blocks). A resident block then frees two slots. Takes make
+    room, the harvest of the resident block reaches the stash and its slots
+    are handed out first, and every handed-over slot is still handed out in
+    the end, so no stash room is lost for good."""
+    bench = await started(dut, seed=29)
+    geometry = bench.geometry
+    d = geometry.d
+    for slot in range(geometry.blocks * d):
+        bench.occupy(slot, gen=11)
+    await wait_for(bench, lambda: not bench.counts, limit=geometry.blocks * d + 1000)
+    await quiet(bench, 20)
+    assert dut_value(bench, "root_count_q") == 0
+
+    # rounds of handed-over slots, each from a block that leaves the cache at
+    # once, and none from the last block
+    per_round = min(HANDOVER_MAX, d)
+    target = min(STASH_DEPTH, (geometry.blocks - 1) * d) // per_round * per_round
+    handed = []
+    while len(handed) < target:
+        await wait_for(bench, lambda: bench.credits >= per_round)
+        block = len(handed) // d
+        offsets = [offset for offset in range(d)
+                   if bench.leaf.entry(block * d + offset).state == ARMED][:per_round]
+        for offset in offsets:
+            bench.hand_over(block * d + offset)
+            handed.append(block * d + offset)
+        await wait_for(bench, lambda: not bench.handovers and bench.deferred is None
+                       and not bench.notices)
+        await cycles(bench, 4)
+    bench.harvest_ready_rate = 0.0
+    await cycles(bench, 40)
+    assert bench.held() == target, f"{bench.held()} slots held, {target} handed over"
+    assert not bench.lines, f"lines still resident: {bench.lines}"
+
+    # a resident block frees two slots; with a full stash nothing is asked for
+    bench.transient_lines = False
+    resident = geometry.blocks - 1
+    bench.install(0, resident)
+    freed = [resident * d, resident * d + 1]
+    for slot in freed:
+        bench.stop(slot)
+    bench.harvest_asked.clear()
+    await quiet(bench, 40)
+    if target == STASH_DEPTH:
+        assert not bench.harvest_asked, "harvest or credit asked for with a full stash"
+
+    # takes make room, and they get handed-over slots, the only ones held
+    bench.takes_wanted = HARVEST_TAKE
+    await wait_for(bench, lambda: not bench.takes_wanted)
+    early = [slot for _, slot, _ in bench.taken]
+    assert all(slot in handed for slot in early), f"takes {early}, handed-over slots expected"
+
+    # the resident block is harvested and offered first
+    bench.requests.clear()
+    bench.harvest_ready_rate = 1.0
+    await wait_for(bench, lambda: any(block == resident for _, block in bench.requests),
+                   limit=200)
+    await quiet(bench, 10)
+    bench.taken.clear()
+    bench.takes_wanted = len(freed)
+    await wait_for(bench, lambda: not bench.takes_wanted)
+    first = sorted(slot for _, slot, _ in bench.taken)
+    assert first == freed, f"takes {first} after the harvest, resident slots {freed} expected"
+
+    # every slot left is still handed out
+    bench.taken.clear()
+    bench.take_rate = 1.0
+    await cycles(bench, 60)
+    bench.take_rate = 0.0
+    rest = sorted(slot for _, slot, _ in bench.taken)
+    left = sorted(slot for slot in handed if slot not in early)
+    assert rest == left, f"takes {rest}, handed-over slots {left} expected"
+    lost = sorted(s for s, e in bench.leaf.entries.items() if e.state == RESERVED)
+    assert not lost, f"slots RESERVED but never handed out: {lost[:16]}"
+    check(bench)
+
+
 # ----------------------------------------------------------------------------
 # Notice stage
 # ----------------------------------------------------------------------------
