@@ -412,8 +412,17 @@ clock miss or minor.
        generation g + 1, the live timer's handle. Its leaf write finds the
        slot ARMED, so it is delivered LOST with that handle.
      - data corruption
-     - None in this release. A window that answers a HARVEST of a block with
-       no slots while a fence clear of that block is in the window would
-       close it, because the START would then find its slot FREE and end
-       LOST as in R25.
-     - none, found by reasoning; listed in the README's known issues
+     - While a FENCE_CLEAR of a block is in the window, the window takes
+       no stash slot and no HARVEST request of that block. No START is then
+       ordered behind a clear that frees its slot, which also closes the
+       case with a STOP handover in place of the HARVEST, and the case of
+       R25 no longer ends LOST. The held HARVEST runs after the clear, and
+       the allocator counts it in flight again at the unfence notice, so
+       its slots have room in the stash. Answering the HARVEST with no
+       slots would have left the handover case open.
+     - test-order_* (test_clear_harvest_start), test-order_random_*
+       (FenceRace, which checks every cycle that no stash slot is ARMED
+       and at every take that no other START holds the slot), window
+       checker assertions a_take_behind_clear and a_take_unique,
+       test-alloc_* (test_request_through_clear),
+       test-top-measure-fence-harvest (ClearHarvestStart)

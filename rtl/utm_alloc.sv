@@ -711,10 +711,16 @@ module utm_alloc
   logic [INFLIGHT-1:0]                 flight_fenced;
   logic                                req_fenced_q;
   logic                                req_fenced;
+  logic                                req_unfenced;
 
   // A harvest of a block that is fenced before it executes may bring no
   // result at all, so it stops counting as in flight at the fence notice.
+  // A request still waiting when a fence clear unfences its block counts
+  // again, because the window holds it until the clear has left, so it
+  // executes on the open block and brings its slots.
   assign req_fenced = fence_drop && req_block_q == lcache_alloc_fence.block;
+  assign req_unfenced = fence_valid && !lcache_alloc_fence.fenced
+                        && req_block_q == lcache_alloc_fence.block;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -723,6 +729,8 @@ module utm_alloc
       req_fenced_q <= 1'b0;
     end else if (req_valid_q && !req_handover_q && req_fenced) begin
       req_fenced_q <= 1'b1;
+    end else if (req_valid_q && !req_handover_q && req_unfenced) begin
+      req_fenced_q <= 1'b0;
     end
   end
 
@@ -744,7 +752,8 @@ module utm_alloc
     end
     flight_push = '0;
     for (int f = INFLIGHT - 1; f >= 0; f--) begin
-      if (req_fire && !req_handover_q && !req_fenced_q && !req_fenced && !flight_valid_q[f]) begin
+      if (req_fire && !req_handover_q && (!req_fenced_q || req_unfenced) && !req_fenced
+          && !flight_valid_q[f]) begin
         flight_push = '0;
         flight_push[f] = 1'b1;
       end

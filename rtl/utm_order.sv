@@ -174,6 +174,7 @@ module utm_order
   logic                      cmd_yield;
   logic                      sweep_yield;
   logic [   CREDIT_BITS-1:0] credit_count_q;
+  logic                      harvest_behind_clear;
 
   assign expire_free = ~valid_q[EXPIRE_FIRST+:EXPIRE_ENTRIES];
   assign held_harvest_free = !valid_q[HARVEST_HELD];
@@ -189,11 +190,18 @@ module utm_order
   assign order_root_expire_ready = |expire_free;
   assign order_csr_fence_ready = !valid_q[FENCE_HELD];
 
-  // A handover credit takes no entry and waits in the credit count
+  // A handover credit takes no entry and waits in the credit count. A
+  // HARVEST of a block whose FENCE_CLEAR is in the window waits until the
+  // clear has left, because the allocator stops counting it at the fence
+  // notice and it would bring slots after the clear.
+  assign harvest_behind_clear = valid_q[FENCE_HELD]
+                                && block_q[FENCE_HELD] == alloc_order_harvest.block;
+
   assign order_alloc_harvest_ready = alloc_order_harvest.handover
                                      ? credit_count_q < CREDIT_BITS'(HANDOVER_MAX)
                                      : harvest_count_q < HCOUNT_BITS'(HARVEST_MAX)
-                                       && (held_harvest_free || free_two_q);
+                                       && (held_harvest_free || free_two_q)
+                                       && !harvest_behind_clear;
 
   assign cmd_index   = free_first_index_q;
   assign cmd_vector  = ENTRIES'(free_first_q);

@@ -337,6 +337,13 @@ module utm_order_checker
   else $error("stash slot %0h taken while the START in entries %b still holds it",
               $sampled(alloc_order_stash.slot), $sampled(slot_held));
 
+  a_harvest_behind_clear :
+  assert property (alloc_order_harvest_valid && order_alloc_harvest_ready
+                   && !alloc_order_harvest.handover
+                   |-> !(valid_q[FENCE_HELD] && block_q[FENCE_HELD] == alloc_order_harvest.block))
+  else $error("HARVEST of block %0d taken behind its fence clear",
+              $sampled(alloc_order_harvest.block));
+
   a_take_behind_clear :
   assert property (order_alloc_stash_take |-> !take_behind_clear)
   else $error("stash slot of block %0d taken behind its fence clear", $sampled(take_block));

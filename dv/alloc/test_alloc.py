@@ -445,6 +445,48 @@ async def test_fenced_harvest_silent(dut):
     check(bench)
 
 
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_request_through_clear(dut):
+    """A HARVEST request of a block waits at the window while the block is
+    fenced and cleared again, as the window holds it while the block's fence
+    clear is in the window. Once taken it executes on the open block, so it
+    counts as in flight and its slots reach the stash."""
+    bench = await started(dut, seed=31)
+    geometry = bench.geometry
+    d = geometry.d
+    target = 1
+    spare = [target * d, target * d + 1]
+    for slot in range(geometry.blocks * d):
+        if slot not in spare:
+            bench.occupy(slot, gen=6)
+    await wait_for(bench, lambda: not bench.counts, limit=geometry.blocks * d + 1000)
+    await wait_for(bench, lambda: bench.held() == len(spare) and bench.credits == HANDOVER_MAX)
+    await quiet(bench, 20)
+
+    # a freed slot makes the allocator ask for a harvest of the block, which
+    # the window does not take yet
+    bench.harvest_ready_rate = 0.0
+    bench.stop(target * d + 2)
+    await quiet(bench, 10)
+    assert int(dut.alloc_order_harvest_valid.value) == 1, "no harvest asked for"
+    assert bench.formats.harvest.unpack(int(dut.alloc_order_harvest.value))["block"] == target
+
+    # fence and clear the block while the request waits
+    bench.fence(target)
+    await quiet(bench, 4)
+    bench.fence_clear(target)
+    await quiet(bench, 4)
+    bench.requests.clear()
+    bench.harvest_ready_rate = 1.0
+    await wait_for(bench, lambda: any(block == target for _, block in bench.requests), limit=50)
+    await quiet(bench, 10)
+    assert bench.held() >= HARVEST_TAKE, f"{bench.held()} slots held after the harvest"
+    bench.takes_wanted = bench.held()
+    await wait_for(bench, lambda: not bench.takes_wanted, limit=400)
+    assert all(slot // d == target for _, slot, _ in bench.taken), f"takes {bench.taken}"
+    check(bench)
+
+
 # ----------------------------------------------------------------------------
 # Handover
 # ----------------------------------------------------------------------------

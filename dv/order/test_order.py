@@ -4,7 +4,7 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import RisingEdge, Timer
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from order_bench import Command, OrderBench
 from order_model import (OP_EXPIRE, OP_FENCE_CLEAR, OP_REBUILD, OP_RESTART, OP_STOP, OP_SWEEP,
@@ -449,28 +449,46 @@ async def test_fenced_start_completes(dut):
     assert any(op["kind"] == 0 and op["block"] == block for op in bench.issue_log)
 
 
+async def harvest_after_clear(dut, fence_held, limit=2000):
+    """Wait for the next HARVEST handshake and fail if the held fence clear
+    entry is valid in its cycle."""
+    for _ in range(limit):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        clear_in = (int(dut.valid_q.value) >> fence_held) & 1
+        harvest_in = int(dut.alloc_order_harvest_valid.value) \
+            and int(dut.order_alloc_harvest_ready.value)
+        assert not (clear_in and harvest_in), "HARVEST entered behind the fence clear of its block"
+        if harvest_in:
+            return
+    raise AssertionError(f"HARVEST not taken within {limit} cycles")
+
+
 @watchdog.test(WATCHDOG_CYCLES)
 async def test_clear_harvest_start(dut):
-    """A fence clear, a HARVEST and a START of one block enter in that order
-    while the stash still offers a slot of the block, as in the cycles before
-    the allocator's fence notice. The slot must not go to the START, because
-    the clear frees it and the HARVEST reserves it again for the stash. Every
-    slot that the HARVEST reserved must still be RESERVED at the end. At
-    D = 4 the HARVEST reserves the whole block, the START's slot with it."""
+    """A fence clear, a HARVEST and a START of one block are offered in that
+    order while the stash still offers a slot of the block, as in the cycles
+    before the allocator's fence notice. The HARVEST must wait until the
+    clear has left the window, and the START must not take the slot, because
+    the clear frees it and a HARVEST between them could reserve it again for
+    the stash. Every slot that the HARVEST reserved must still be RESERVED
+    at the end. At D = 4 the HARVEST reserves the whole block, the START's
+    slot with it."""
     bench = OrderBench(dut, seed=39)
     block = 1 % bench.geometry.blocks
     other = 2 % bench.geometry.blocks
     bench.responder.resident.discard(block)
     bench.responder.fill_latency = (30, 30)
     await bench.start()
+    fence_held = len(dut.valid_q) - 1
     slot = slot_in(bench, block, 2)
     bench.free_slot(slot, gen=7)
     bench.fence(block)
 
     bench.fence_clears.append(block)
     await wait_for(bench, lambda: not bench.fence_clears, limit=20)
+    watch = cocotb.start_soon(harvest_after_clear(dut, fence_held))
     bench.harvests.append(block)
-    await wait_for(bench, lambda: not bench.harvests, limit=20)
     start = bench.send(Command(OPC_START, owner=3, deadline=777, tag=5))
     await wait_for(bench, lambda: start.accept_cycle is not None, limit=20)
     await cycles(bench, 4)
@@ -481,8 +499,11 @@ async def test_clear_harvest_start(dut):
                                     if item[0] // bench.geometry.d != block)
     spare = slot_in(bench, other, 5)
     bench.free_slot(spare, gen=3)
+    await watch
     await bench.drain()
     bench.check()
+    assert start.completion == (ST_OK, handle_of(4, spare)), \
+        f"START answered {start.completion}, slot {spare:#x} expected"
     harvested = [item for _, slots in bench.harvested for item in slots]
     if bench.geometry.d <= 4:
         assert any(item[0] == slot for item in harvested), f"HARVEST reserved {harvested}"
@@ -490,8 +511,6 @@ async def test_clear_harvest_start(dut):
         entry = bench.responder.leaf.entry(item[0])
         assert entry.state == RESERVED, \
             f"slot {item[0]:#x} reserved for the stash is in state {entry.state}"
-    assert start.completion == (ST_OK, handle_of(4, spare)), \
-        f"START answered {start.completion}, slot {spare:#x} expected"
 
 
 # ----------------------------------------------------------------------------
