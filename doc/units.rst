@@ -218,14 +218,14 @@ same cycle. No slot of a block is offered after the cycle of its fence
 notice, and FULL may stay low in that cycle for the slots being dropped.
 
 While a FENCE_CLEAR of a block holds the held entry, from the cycle after
-the clear enters until its entry is released, the window takes no stash
-head of that block and no HARVEST request of it. A START that finds such a
-head waits in the window, with the STARTs behind it, until the fence notice
-drops the slot or the clear has left. The clear frees every RESERVED entry
-of its block ahead of any START ordered behind it, and a HARVEST or a STOP
-with handover ordered between the two could then reserve the freed slot
-again and hand it to the stash while the START still has to arm it, so two
-STARTs would hold one handle. A HARVEST request of the block waits on
+the clear enters until its entry is released, the window takes no stash head
+of that block and no HARVEST request of it. A START that finds such a head
+waits in the window, with the STARTs behind it, until the fence notice drops
+the slot or the clear has left. The clear frees every RESERVED entry of its
+block ahead of any START ordered behind it, and a HARVEST or a STOP with
+handover ordered between the two could then reserve the freed slot again and
+hand it to the stash while the START still has to arm it, so two STARTs
+would hold one handle. A HARVEST request of the block waits on
 ``order_alloc_harvest_ready``, and the credit requests behind it wait too.
 The allocator stops counting a HARVEST as in flight at its block's fence
 notice, so a HARVEST behind the clear would bring slots that no room was
@@ -236,9 +236,8 @@ which the clear enters is ordered ahead of the clear and meets the fence at
 the leaf. A fence that the clear acts on reaches the leaf cache at most two
 cycles after the clear enters (section 8), and its notice follows within a
 few cycles, long before the clear's refill returns, so a START waits only a
-few cycles. A HARVEST request waits until the
-clear completes, and so does a START after a clear of a block that is not
-fenced.
+few cycles. A HARVEST request waits until the clear completes, and so does a
+START after a clear of a block that is not fenced.
 
 ``alloc_order_harvest`` (``harvest_req_t``, handshake) asks for one HARVEST of
 a block when ``handover`` is clear. The allocator asks only while its stash has
@@ -710,14 +709,17 @@ START's generation, through a writeback entry whose dirty mask holds that
 entry alone, so the burst carries the 8 byte strobes of one entry. The START
 is answered RES_RETRY while no writeback entry is free, which waits only on
 write responses. A block can therefore have several writeback entries open,
-and a miss waits for the write response of every entry of its block that
-was open when the miss opened (C4 of the interface specification). The
-refill of a fence clear therefore reads every generation that LOST STARTs
-wrote. The first of those writes to fail drops the miss as a failed
-writeback does. A failed entry of a LOST START holds no
-ARMED entry and delivers no event, but it logs the error, sends the fence
-notice and invalidates the block's last-level entry, all of which the fence
-has already done.
+and a miss waits for the write response of every entry of its block that was
+open when the miss opened (C4 of the interface specification). The refill of
+a fence clear therefore reads every generation that LOST STARTs wrote. The
+first of those writes to fail drops the miss as a failed writeback does. A
+failed entry of a LOST START holds no ARMED entry and delivers no event, but
+it logs the error, sends the fence notice and invalidates the block's
+last-level entry, all of which the fence has already done. The entry may
+then keep the generation before the LOST one. The refill of a fence clear
+cannot tell a block that software zeroed from one it did not, so the clear
+does not check it, and software must zero the block before the clear, as the
+interface specification requires (section 12.1).
 
 A START that executes on its line and finds its entry FREE or never written,
 because a fence clear ordered ahead of it freed the entry, is delivered as a

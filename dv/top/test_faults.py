@@ -7,7 +7,7 @@ import os
 
 import cocotb
 import pyuvm
-from cocotb.triggers import FallingEdge, RisingEdge, Timer as SimTimer
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer as SimTimer
 
 from bench import DECERR, LEAF_BASE, OKAY, PROD_REGION, RING_REGION, RING_SPAN, SLVERR
 from env import UtmTest
@@ -1044,6 +1044,258 @@ class FenceClearRace(UtmTest):
         bench.log.info("model disagreements by kind: %s", kinds)
         bench.check(judged["before"] and judged["after"],
                     f"the offsets did not straddle the fence: {judged}")
+
+
+@pyuvm.test()
+class LostStartWriteError(UtmTest):
+    """A START takes a slot of a block whose fill then fails, so it is
+    delivered as a LOST event, and the write of its entry that keeps the
+    LOST generation in the slot fails too. Software follows the rule for a
+    failed write: it zeroes the block before the fence clear. The heap is
+    then filled again, and the model checks that every handle handed out
+    names no live timer and carries the generation that follows the zeroed
+    block."""
+
+    watchdog_cycles = 2_000_000
+
+    async def body(self, bench):
+        await errors_on(bench, quota=64, ring_log2=6, prescale=0)
+        await fill_heap(bench)
+        geo = bench.geo
+        block = fresh_block(bench, set())
+        owners = await free_slots(bench, block, geo.d)
+        await bench.quiesce(consume=False)
+
+        # the STOPs left the block dirty, so other blocks push it out
+        before = bench.cycle
+        for _ in range(12):
+            blocks = timers_by_block(bench)
+            others = sorted(other for other in blocks if other != block)
+            bench.random.shuffle(others)
+            for index, other in enumerate(others[:3 * geo.cache_blocks]):
+                timer = blocks[other][0]
+                bench.send(index % geo.ports, fmt.RESTART, timer.owner, timer.handle,
+                           LONG + bench.random.randrange(1000))
+            await bench.drain()
+            await bench.cycles(2 * bench.write_latency + 64)
+            if bench.leaf_writes.get(block, 0) > before \
+                    and bench.leaf_reads.get(block, 0) < bench.leaf_writes[block]:
+                break
+        bench.check(bench.leaf_writes.get(block, 0) > before
+                    and bench.leaf_reads.get(block, 0) < bench.leaf_writes[block],
+                    f"block {block} was not written back and left alone")
+        writes = bench.leaf_writes.get(block, 0)
+        bench.inject_block("read", block)
+        rule = bench.inject_block("write", block)
+        rsp = await bench.expect(0, fmt.START, fmt.OK, owners[0], 0, LONG, 0x3A6)
+        bench.check(in_block(bench, rsp.handle, block),
+                    f"START took slot {fmt.handle_slot(rsp.handle):#x}, outside block {block}, "
+                    f"the only one with free slots")
+        await wait_ended(bench, [rsp.handle])
+        state = bench.model.timers[rsp.handle].state
+        bench.check(state == "lost", f"START {rsp.handle:#010x} in fenced block ended {state}")
+        await bench.quiesce()
+        bench.check(len(rule.hits) == 1 and bench.leaf_writes.get(block, 0) > writes,
+                    f"the LOST START's write of block {block} did not meet its error "
+                    f"({len(rule.hits)} hits)")
+        bench.check(bench.model.fence(block) is not None, f"block {block} not fenced")
+        bench.zero_block(block)
+        bench.check(await bench.fence_clear(block), f"block {block} not fenced in the model")
+        await settle_lost(bench)
+        await bench.quiesce()
+        await fill_heap(bench)
+        reused = [timer for timer in bench.model.live.values()
+                  if timer.slot // geo.d == block]
+        bench.check(len(reused) == geo.d, f"{len(reused)} timers in the cleared block after "
+                                          f"the heap was filled, {geo.d} expected")
+        bench.check(all(timer.handle != rsp.handle for timer in reused),
+                    f"the LOST handle {rsp.handle:#010x} was handed out again")
+
+
+# Offsets from the fill error response, in cycles, at which ClearHarvestStart
+# writes its fence clear and STARTs, one round each
+HARVEST_RACE_OFFSETS = (-1, 0, 1, 2, 3)
+
+
+class ClearRaceWatch:
+    """Follows the window and the allocator around a fence clear of one block:
+    the cycle the clear enters, the allocator's HARVEST request of the block
+    placed in the next cycle, HARVEST requests and STARTs that meet the
+    clear in the window, and the fence notice."""
+
+    def __init__(self, bench, block):
+        self.bench = bench
+        self.block = block
+        self.entered = None
+        self.notice = None
+        self.placed = None
+        self.harvest_held = 0
+        self.harvest_behind = 0
+        self.start_held = 0
+        self.take_behind = 0
+        self.done = False
+
+    def slot_block(self, slot):
+        return slot >> self.bench.geo.d_bits
+
+    @staticmethod
+    def top_field(signal, width):
+        """The most significant width bits of a packed struct."""
+        return int(signal.value) >> (len(signal) - width)
+
+    async def run(self):
+        bench = self.bench
+        order = bench.dut.u_order
+        alloc = bench.dut.u_alloc
+        fence_held = len(order.valid_q) - 1
+        block_bits = bench.geo.slot_bits - bench.geo.d_bits
+        block_mask = (1 << block_bits) - 1
+        place = 0
+        while not self.done:
+            await RisingEdge(bench.dut.clk)
+            await ReadOnly()
+            held_block = (int(order.block_q.value) >> (fence_held * block_bits)) & block_mask
+            clear_in = (int(order.valid_q.value) >> fence_held) & 1 and held_block == self.block
+            if self.entered is None and int(order.csr_order_fence_valid.value) \
+                    and int(order.order_csr_fence_ready.value) \
+                    and int(order.csr_order_fence.value) == self.block:
+                # the handshake is sampled at the next edge, so the request is
+                # placed a cycle later to reach the window behind the clear
+                self.entered = bench.cycle + 1
+                place = 2
+            if int(alloc.lcache_alloc_fence_valid.value) and self.notice is None:
+                notice = self.top_field(alloc.lcache_alloc_fence, block_bits + 1)
+                if notice == (self.block << 1 | 1):
+                    self.notice = bench.cycle
+            if clear_in and self.notice is None:
+                request = int(order.alloc_order_harvest_valid.value)
+                harvest = int(order.alloc_order_harvest.value)
+                if request and harvest == self.block:
+                    if int(order.order_alloc_harvest_ready.value):
+                        self.harvest_behind += 1
+                    else:
+                        self.harvest_held += 1
+                head = self.top_field(order.alloc_order_stash, bench.geo.slot_bits)
+                offered = int(order.alloc_order_stash_valid.value) \
+                    and self.slot_block(head) == self.block
+                if offered and int(order.order_alloc_stash_take.value):
+                    self.take_behind += 1
+                elif offered and int(order.ingress_order_cmd_valid.value) \
+                        and self.top_field(order.ingress_order_cmd, 8) == fmt.START:
+                    self.start_held += 1
+            await FallingEdge(bench.dut.clk)
+            if place == 1:
+                # The allocator asks for a HARVEST of the block, as a descent
+                # would that read its count before the fence notice. It is
+                # placed only while the allocator asks for nothing else.
+                if not int(alloc.req_valid_q.value) and not int(alloc.descent_busy_q.value):
+                    alloc.req_block_q.value = self.block
+                    alloc.req_handover_q.value = 0
+                    alloc.req_from_line_q.value = 0
+                    alloc.req_valid_q.value = 1
+                    self.placed = bench.cycle
+            place -= int(place > 0)
+
+    def exact(self):
+        """The clear entered, the HARVEST was asked for behind it and a START
+        met a slot of the block, all before the fence notice."""
+        return (self.placed is not None and self.harvest_held + self.harvest_behind > 0
+                and self.start_held + self.take_behind > 0)
+
+
+@pyuvm.test()
+class ClearHarvestStart(UtmTest):
+    """A fill error fences a block whose slots are all that the stash holds.
+    Around the error response a fence clear of the block enters the window,
+    the allocator asks for a HARVEST of the block in the next cycle and
+    STARTs arrive while the stash still offers the block's slots, before the
+    fence notice (R32 of the design review). The HARVEST must wait until the
+    clear has left, no START may take a slot of the block behind the clear,
+    and the model checks every handle handed out then and when the heap is
+    filled again. The test fails unless some round placed the exact
+    sequence."""
+
+    watchdog_cycles = 4_000_000
+
+    async def body(self, bench):
+        await errors_on(bench, quota=64, ring_log2=6, prescale=0)
+        bench.model.strict = False
+        await fill_heap(bench)
+        geo = bench.geo
+        used = set()
+        exact = 0
+        for offset in HARVEST_RACE_OFFSETS:
+            block = fresh_block(bench, used)
+            used.add(block)
+            owners = await free_slots(bench, block, FREED)
+            await bench.quiesce(consume=False)
+            await evicted(bench, block)
+            mark = bench.leaf_reads.get(block, 0)
+            bench.inject_block("read", block)
+            watch = ClearRaceWatch(bench, block)
+            watcher = cocotb.start_soon(watch.run())
+
+            first = bench.send(0, fmt.START, owners[0], 0, LONG, 0x200 | offset & 0xFF)
+            while bench.leaf_reads.get(block, 0) <= mark:
+                await RisingEdge(bench.dut.clk)
+            error_at = bench.leaf_reads[block] + bench.read_latency
+            while bench.cycle < error_at + offset - 2:
+                await RisingEdge(bench.dut.clk)
+            cookies = []
+            result = []
+            clear = None
+            for index, owner in enumerate(owners[1:]):
+                if index == 1:
+                    clear = cocotb.start_soon(racing_clear(bench, block, result))
+                port = 1 + index % (geo.ports - 1)
+                cookies.append((port, bench.send(port, fmt.START, owner, 0, LONG, index).cookie))
+                await RisingEdge(bench.dut.clk)
+            await clear
+            await bench.drain()
+            while bench.cycle < error_at + 64:
+                await RisingEdge(bench.dut.clk)
+            last = bench.model._last_fence(block)
+            bench.check(last is not None and last.start >= error_at - 8,
+                        f"the read of block {block} fenced nothing")
+            fenced_at = last.start
+            await bench.cycles(1500)
+            fence = bench.model.fence(block)
+            if fence is not None and fence.end is None and fence.issued is not None \
+                    and bench.leaf_reads[block] <= fenced_at:
+                fence.racing = True
+                bench.model.racing_clear_unused(block)
+            watch.done = True
+            await watcher
+            handles = [bench.answers[(0, first.cookie)][0].handle]
+            statuses = []
+            for port, cookie in cookies:
+                reply = bench.answers[(port, cookie)][0]
+                statuses.append(fmt.STATUS_NAMES.get(reply.status, reply.status))
+                if reply.status == fmt.OK:
+                    handles.append(reply.handle)
+            bench.log.info("offset %+d: error at %d, clear entered %s, HARVEST placed %s, "
+                           "notice %s; HARVEST held %d and taken %d cycles behind the clear, "
+                           "STARTs held %d cycles, slots taken behind it %d; STARTs %s",
+                           offset, fenced_at, watch.entered, watch.placed, watch.notice,
+                           watch.harvest_held, watch.harvest_behind, watch.start_held,
+                           watch.take_behind, statuses)
+            bench.check(watch.harvest_behind == 0,
+                        f"HARVEST of block {block} taken behind its fence clear")
+            bench.check(watch.take_behind == 0,
+                        f"slot of block {block} taken behind its fence clear")
+            exact += int(watch.exact())
+            await settle_lost(bench)
+            if bench.model.fence(block) is not None:
+                await bench.fence_clear(block)
+                await settle_lost(bench)
+            await bench.quiesce()
+            bench.log.info("offset %+d: STARTs ended %s", offset,
+                           [bench.model.timers[handle].state for handle in handles])
+            await fill_heap(bench)
+        bench.log.info("%d of %d rounds placed the clear, the HARVEST and a START before "
+                       "the fence notice", exact, len(HARVEST_RACE_OFFSETS))
+        bench.check(exact > 0, "no round placed the clear, the HARVEST and a START before "
+                               "the fence notice")
 
 
 # ----------------------------------------------------------------------------

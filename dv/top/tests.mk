@@ -207,6 +207,16 @@ test-top-measure-fence-race-b: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-fence-race-b: export COCOTB_TEST_FILTER = FenceClearRace
 test-top-measure-fence-race-b: export UTM_RACE_OFFSETS = 2,4,8,-2,-6
 
+# A fence clear, a HARVEST and STARTs of one block before the fence notice
+$(eval $(call cocotb_test,top-measure-fence-harvest,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
+test-top-measure-fence-harvest: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-fence-harvest: export COCOTB_TEST_FILTER = ClearHarvestStart
+
+# A LOST START whose entry write fails, then zeroing, fence clear and STARTs
+$(eval $(call cocotb_test,top-measure-fence-lost-write,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
+test-top-measure-fence-lost-write: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-fence-lost-write: export COCOTB_TEST_FILTER = LostStartWriteError
+
 $(eval $(call cocotb_test,top-measure-reset,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
 test-top-measure-reset: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-reset: export COCOTB_TEST_FILTER = ResetExpiryFull
