@@ -728,7 +728,8 @@ async def test_evicted_handover_room(dut):
     """Every slot is armed, and STOPs hand slots of blocks that then leave the
     cache over until the stash is full of them (12 at D = 4, LEVELS = 2,
     which has four blocks). A resident block then frees two slots. Takes make
-    room, the harvest of the resident block reaches the stash and its slots
+    room, once the handover credits that the allocator asks for first are
+    out the harvest of the resident block reaches the stash and its slots
     are handed out first, and every handed-over slot is still handed out in
     the end, so no stash room is lost for good."""
     bench = await started(dut, seed=29)
@@ -773,17 +774,21 @@ async def test_evicted_handover_room(dut):
     if target == STASH_DEPTH:
         assert not bench.harvest_asked, "harvest or credit asked for with a full stash"
 
-    # takes make room, and they get handed-over slots, the only ones held
-    bench.takes_wanted = HARVEST_TAKE
-    await wait_for(bench, lambda: not bench.takes_wanted)
-    early = [slot for _, slot, _ in bench.taken]
-    assert all(slot in handed for slot in early), f"takes {early}, handed-over slots expected"
-
-    # the resident block is harvested and offered first
+    # takes make room one at a time, and they get handed-over slots, the only
+    # ones held, until there is room for a harvest beyond the credits out
     bench.requests.clear()
     bench.harvest_ready_rate = 1.0
-    await wait_for(bench, lambda: any(block == resident for _, block in bench.requests),
-                   limit=200)
+    early = []
+    while not any(block == resident for _, block in bench.requests):
+        assert len(early) < len(handed), "no harvest of the resident block with the stash empty"
+        bench.takes_wanted = 1
+        await wait_for(bench, lambda: not bench.takes_wanted)
+        early.append(bench.taken[-1][1])
+        await cycles(bench, 3 * geometry.levels + 8)
+    assert all(slot in handed for slot in early), f"takes {early}, handed-over slots expected"
+    dut._log.info("harvest of resident block %d asked for after %d takes", resident, len(early))
+
+    # the resident block's slots are handed out first
     await quiet(bench, 10)
     bench.taken.clear()
     bench.takes_wanted = len(freed)
