@@ -413,16 +413,17 @@ clock miss or minor.
        slot ARMED, so it is delivered LOST with that handle.
      - data corruption
      - While a FENCE_CLEAR of a block is in the window, the window takes
-       no stash slot and no HARVEST request of that block. No START is then
-       ordered behind a clear that frees its slot, which also closes the
-       case with a STOP handover in place of the HARVEST, and the case of
-       R25 no longer ends LOST. The held HARVEST runs after the clear, and
-       the allocator counts it in flight again at the unfence notice, so
+       no HARVEST request of that block, so no HARVEST is ordered between
+       the clear and a START behind it. A STOP with handover cannot take
+       the HARVEST's place, because it needs an ARMED entry and every
+       ARMED entry after the clear was reserved by a HARVEST first. The
+       START finds its slot FREE and ends LOST as in R25. The allocator
+       counts the held request in flight again at the unfence notice, so
        its slots have room in the stash. Answering the HARVEST with no
-       slots would have left the handover case open.
+       slots would have needed a new notice to the allocator.
      - test-order_* (test_clear_harvest_start), test-order_random_*
        (FenceRace, which checks every cycle that no stash slot is ARMED
        and at every take that no other START holds the slot), window
-       checker assertions a_take_behind_clear and a_take_unique,
+       checker assertions a_harvest_behind_clear and a_take_unique,
        test-alloc_* (test_request_through_clear),
        test-top-measure-fence-harvest (ClearHarvestStart)

@@ -218,26 +218,25 @@ same cycle. No slot of a block is offered after the cycle of its fence
 notice, and FULL may stay low in that cycle for the slots being dropped.
 
 While a FENCE_CLEAR of a block holds the held entry, from the cycle after
-the clear enters until its entry is released, the window takes no stash head
-of that block and no HARVEST request of it. A START that finds such a head
-waits in the window, with the STARTs behind it, until the fence notice drops
-the slot or the clear has left. The clear frees every RESERVED entry of its
-block ahead of any START ordered behind it, and a HARVEST or a STOP with
-handover ordered between the two could then reserve the freed slot again and
-hand it to the stash while the START still has to arm it, so two STARTs
-would hold one handle. A HARVEST request of the block waits on
-``order_alloc_harvest_ready``, and the credit requests behind it wait too.
-The allocator stops counting a HARVEST as in flight at its block's fence
-notice, so a HARVEST behind the clear would bring slots that no room was
-kept for. A request that was waiting when its block was fenced counts as in
-flight again when the unfence notice of the block arrives before it is
-taken, which the hold makes certain. A take or a HARVEST in the cycle in
-which the clear enters is ordered ahead of the clear and meets the fence at
-the leaf. A fence that the clear acts on reaches the leaf cache at most two
-cycles after the clear enters (section 8), and its notice follows within a
-few cycles, long before the clear's refill returns, so a START waits only a
-few cycles. A HARVEST request waits until the clear completes, and so does a
-START after a clear of a block that is not fenced.
+the clear enters until its entry is released, the window takes no HARVEST
+request of that block. The request waits on ``order_alloc_harvest_ready``,
+and the credit requests behind it wait too, until the clear has completed.
+The clear frees every RESERVED entry of its block, also the slot of a START
+that took it from the stash before the fence notice and is ordered behind
+the clear. A HARVEST ordered between the two could reserve that slot again
+and hand it to the stash before the START arms it, so that a later START
+would be answered with the live timer's handle. No other operation reserves
+a slot that a clear has freed: a STOP with handover needs an ARMED entry,
+and every ARMED entry of the block after the clear was reserved by a HARVEST
+first. A HARVEST in the cycle in which the clear enters is ordered ahead of
+the clear and meets the fence at the leaf. The allocator stops counting a
+HARVEST as in flight at its block's fence notice. A request that waited when
+its block was fenced counts as in flight again when the unfence notice of
+the block arrives before it is taken, which the hold makes certain, so its
+slots have room in the stash. The rule relies on the fence notice reaching
+the allocator before the clear's refill returns. A fence that the clear acts
+on reaches the leaf cache at most two cycles after the clear enters (section
+8), and its notice follows within a few cycles.
 
 ``alloc_order_harvest`` (``harvest_req_t``, handshake) asks for one HARVEST of
 a block when ``handover`` is clear. The allocator asks only while its stash has
@@ -725,9 +724,8 @@ A START that executes on its line and finds its entry FREE or never written,
 because a fence clear ordered ahead of it freed the entry, is delivered as a
 LOST event as well. It writes its generation into the entry and leaves it
 FREE, and the entry is marked dirty, so neither the FREE count nor the line
-notices change. The take rule of section 3.4 orders no START behind a clear
-of its own block, so this case is kept in the leaf cache but the window
-does not produce it.
+notices change. The HARVEST hold of section 3.4 keeps the freed entry FREE
+until such a START has run.
 
 A write of FENCE_CLEAR reaches the window on ``csr_order_fence``
 (``fence_clear_t``, handshake ``csr_order_fence_valid`` and

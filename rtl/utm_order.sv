@@ -192,8 +192,10 @@ module utm_order
 
   // A handover credit takes no entry and waits in the credit count. A
   // HARVEST of a block whose FENCE_CLEAR is in the window waits until the
-  // clear has left, because the allocator stops counting it at the fence
-  // notice and it would bring slots after the clear.
+  // clear has left. Behind the clear it could reserve a slot that the clear
+  // freed while a START ordered behind both still holds it, and the
+  // allocator, which stops counting it at the fence notice, would get slots
+  // that no stash room was kept for.
   assign harvest_behind_clear = valid_q[FENCE_HELD]
                                 && block_q[FENCE_HELD] == alloc_order_harvest.block;
 
@@ -223,8 +225,6 @@ module utm_order
   logic   [SLOT_BITS-1:0] cmd_slot;
   logic   [SLOT_BITS-1:0] stash_slot;
   logic                   take_fire;
-  logic                   take_blocked;
-  logic                   stash_open;
   logic                   full_fire;
   index_t                 wait_head;
   logic                   wait_empty;
@@ -243,18 +243,10 @@ module utm_order
   assign cmd_slot = ingress_order_cmd.handle.slot[SLOT_BITS-1:0];
   assign stash_slot = alloc_order_stash.slot;
 
-  // A START takes no slot of a block whose FENCE_CLEAR is in the window,
-  // because the clear frees that slot ahead of the START's leaf write and a
-  // HARVEST between them could hand the same slot out again. It waits until
-  // the fence notice drops the slot from the stash or the clear has left.
-  assign take_blocked = valid_q[FENCE_HELD]
-                        && block_q[FENCE_HELD] == stash_slot[SLOT_BITS-1:D_BITS];
-  assign stash_open = alloc_order_stash_valid && !take_blocked;
-
   // A START takes the stash head at entry only when no older START waits.
-  assign cmd_take = cmd_fire && cmd_start && wait_empty && stash_open;
+  assign cmd_take = cmd_fire && cmd_start && wait_empty && alloc_order_stash_valid;
   assign cmd_wait = cmd_fire && cmd_start && !cmd_take;
-  assign take_fire = !wait_empty && stash_open;
+  assign take_fire = !wait_empty && alloc_order_stash_valid;
 
   // FULL retires its gate entry, so it yields the retire port to a merge.
   assign full_fire = !wait_empty && !alloc_order_stash_valid && alloc_order_full && !cand_any_s1;

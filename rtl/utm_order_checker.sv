@@ -344,10 +344,6 @@ module utm_order_checker
   else $error("HARVEST of block %0d taken behind its fence clear",
               $sampled(alloc_order_harvest.block));
 
-  a_take_behind_clear :
-  assert property (order_alloc_stash_take |-> !take_behind_clear)
-  else $error("stash slot of block %0d taken behind its fence clear", $sampled(take_block));
-
   // --------------------------------------------------------------------------
   // Window invariants
   // --------------------------------------------------------------------------
@@ -576,9 +572,12 @@ module utm_order_checker
   c_expire_full :
   cover property (root_order_expire_valid && !order_root_expire_ready);
 
-  c_take_held_back :
-  cover property (alloc_order_stash_valid && take_behind_clear
-                  && ingress_order_cmd_valid && ingress_order_cmd.opcode == OPC_START);
+  c_take_behind_clear :
+  cover property (order_alloc_stash_take && take_behind_clear);
+
+  c_harvest_held :
+  cover property (alloc_order_harvest_valid && !alloc_order_harvest.handover
+                  && valid_q[FENCE_HELD] && block_q[FENCE_HELD] == alloc_order_harvest.block);
 
   // --------------------------------------------------------------------------
   // Completions owed

@@ -468,15 +468,13 @@ async def harvest_after_clear(dut, fence_held, limit=2000):
 async def test_clear_harvest_start(dut):
     """A fence clear, a HARVEST and a START of one block are offered in that
     order while the stash still offers a slot of the block, as in the cycles
-    before the allocator's fence notice. The HARVEST must wait until the
-    clear has left the window, and the START must not take the slot, because
-    the clear frees it and a HARVEST between them could reserve it again for
-    the stash. Every slot that the HARVEST reserved must still be RESERVED
-    at the end. At D = 4 the HARVEST reserves the whole block, the START's
-    slot with it."""
+    before the allocator's fence notice. The START takes the slot behind the
+    clear, which frees it. The HARVEST must wait until the clear has left the
+    window, so it cannot reserve that slot again for the stash ahead of the
+    START's leaf write. Every slot that the HARVEST reserved must still be
+    RESERVED at the end and none may be the START's."""
     bench = OrderBench(dut, seed=39)
     block = 1 % bench.geometry.blocks
-    other = 2 % bench.geometry.blocks
     bench.responder.resident.discard(block)
     bench.responder.fill_latency = (30, 30)
     await bench.start()
@@ -493,20 +491,17 @@ async def test_clear_harvest_start(dut):
     await wait_for(bench, lambda: start.accept_cycle is not None, limit=20)
     await cycles(bench, 4)
 
-    # the fence notice drops the block's slots, and a harvest of another
-    # block brings one
+    # the fence notice drops the block's other slots
     bench.stash = type(bench.stash)(item for item in bench.stash
                                     if item[0] // bench.geometry.d != block)
-    spare = slot_in(bench, other, 5)
-    bench.free_slot(spare, gen=3)
     await watch
     await bench.drain()
     bench.check()
-    assert start.completion == (ST_OK, handle_of(4, spare)), \
-        f"START answered {start.completion}, slot {spare:#x} expected"
+    assert start.completion == (ST_OK, handle_of(8, slot)), \
+        f"START answered {start.completion}, slot {slot:#x} expected"
     harvested = [item for _, slots in bench.harvested for item in slots]
-    if bench.geometry.d <= 4:
-        assert any(item[0] == slot for item in harvested), f"HARVEST reserved {harvested}"
+    assert harvested and all(item[0] != slot for item in harvested), \
+        f"HARVEST reserved {harvested}, START slot {slot:#x}"
     for item in harvested:
         entry = bench.responder.leaf.entry(item[0])
         assert entry.state == RESERVED, \

@@ -1167,6 +1167,21 @@ class ClearRaceWatch:
                 notice = self.top_field(alloc.lcache_alloc_fence, block_bits + 1)
                 if notice == (self.block << 1 | 1):
                     self.notice = bench.cycle
+            await FallingEdge(bench.dut.clk)
+            if place == 1:
+                # The allocator asks for a HARVEST of the block, as a descent
+                # would that read its count before the fence notice. It is
+                # placed only while the allocator asks for nothing else.
+                if not int(alloc.req_valid_q.value) and not int(alloc.descent_busy_q.value):
+                    alloc.req_block_q.value = self.block
+                    alloc.req_handover_q.value = 0
+                    alloc.req_from_line_q.value = 0
+                    alloc.req_valid_q.value = 1
+                    self.placed = bench.cycle
+            place -= int(place > 0)
+
+            # handshakes as the next edge samples them
+            await ReadOnly()
             if clear_in and self.notice is None:
                 request = int(order.alloc_order_harvest_valid.value)
                 harvest = int(order.alloc_order_harvest.value)
@@ -1183,18 +1198,6 @@ class ClearRaceWatch:
                 elif offered and int(order.ingress_order_cmd_valid.value) \
                         and self.top_field(order.ingress_order_cmd, 8) == fmt.START:
                     self.start_held += 1
-            await FallingEdge(bench.dut.clk)
-            if place == 1:
-                # The allocator asks for a HARVEST of the block, as a descent
-                # would that read its count before the fence notice. It is
-                # placed only while the allocator asks for nothing else.
-                if not int(alloc.req_valid_q.value) and not int(alloc.descent_busy_q.value):
-                    alloc.req_block_q.value = self.block
-                    alloc.req_handover_q.value = 0
-                    alloc.req_from_line_q.value = 0
-                    alloc.req_valid_q.value = 1
-                    self.placed = bench.cycle
-            place -= int(place > 0)
 
     def exact(self):
         """The clear entered, the HARVEST was asked for behind it and a START
@@ -1210,9 +1213,9 @@ class ClearHarvestStart(UtmTest):
     the allocator asks for a HARVEST of the block in the next cycle and
     STARTs arrive while the stash still offers the block's slots, before the
     fence notice (R32 of the design review). The HARVEST must wait until the
-    clear has left, no START may take a slot of the block behind the clear,
-    and the model checks every handle handed out then and when the heap is
-    filled again. The test fails unless some round placed the exact
+    clear has left, so that it cannot reserve a slot that the clear frees
+    while a START behind both still holds it. The model checks every handle
+    handed out then and when the heap is filled again. The test fails unless some round placed the exact
     sequence."""
 
     watchdog_cycles = 4_000_000
@@ -1275,14 +1278,13 @@ class ClearHarvestStart(UtmTest):
                     handles.append(reply.handle)
             bench.log.info("offset %+d: error at %d, clear entered %s, HARVEST placed %s, "
                            "notice %s; HARVEST held %d and taken %d cycles behind the clear, "
-                           "STARTs held %d cycles, slots taken behind it %d; STARTs %s",
+                           "STARTs offered a slot of the block %d cycles, slots taken behind "
+                           "it %d; STARTs %s",
                            offset, fenced_at, watch.entered, watch.placed, watch.notice,
                            watch.harvest_held, watch.harvest_behind, watch.start_held,
                            watch.take_behind, statuses)
             bench.check(watch.harvest_behind == 0,
                         f"HARVEST of block {block} taken behind its fence clear")
-            bench.check(watch.take_behind == 0,
-                        f"slot of block {block} taken behind its fence clear")
             exact += int(watch.exact())
             await settle_lost(bench)
             if bench.model.fence(block) is not None:
