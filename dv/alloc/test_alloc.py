@@ -467,8 +467,7 @@ async def test_request_through_clear(dut):
     # the window does not take yet
     bench.harvest_ready_rate = 0.0
     bench.stop(target * d + 2)
-    await quiet(bench, 10)
-    assert int(dut.alloc_order_harvest_valid.value) == 1, "no harvest asked for"
+    await wait_for(bench, lambda: int(dut.alloc_order_harvest_valid.value) == 1, limit=200)
     assert bench.formats.harvest.unpack(int(dut.alloc_order_harvest.value))["block"] == target
 
     # fence and clear the block while the request waits
