@@ -282,10 +282,9 @@ class OrderBench:
             self._check_take(slot, gen)
             self.takes.append((slot, gen, self.cycle))
             self.note(f"stash take slot {slot} gen {gen}")
-        elif self.stash and self.cmd_offer is not None and self.cmd_offer["opcode"] == OPC_START:
-            head = self.stash[0][0] >> self.g.d_bits
-            if any(o.kind == OP_FENCE_CLEAR and o.block == head and o.state != "done"
-                   for o in self.ref.pending(head)):
+            block = slot >> self.g.d_bits
+            if any(o.kind == OP_FENCE_CLEAR and o.state != "done"
+                   for o in self.ref.pending(block)):
                 sample_case("start_behind_clear")
 
         # The window commits an operation to the leaf cache when it enters the
