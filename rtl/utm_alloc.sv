@@ -717,10 +717,10 @@ module utm_alloc
   // result at all, so it stops counting as in flight at the fence notice.
   // A request still waiting when a fence clear unfences its block counts
   // again, because the window holds it until the clear has left, so it
-  // executes on the open block and brings its slots.
+  // executes on the open block and brings its slots. A fence notice of the
+  // block also sets req_unfenced, and req_fenced takes precedence over it.
   assign req_fenced = fence_drop && req_block_q == lcache_alloc_fence.block;
-  assign req_unfenced = fence_valid && !lcache_alloc_fence.fenced
-                        && req_block_q == lcache_alloc_fence.block;
+  assign req_unfenced = fence_valid && req_block_q == lcache_alloc_fence.block;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
