@@ -255,6 +255,27 @@ and from the notice stage, and the slots of a result of that block in the
 same cycle. No slot of a block is offered after the cycle of its fence
 notice, and FULL may stay low in that cycle for the slots being dropped.
 
+While a FENCE_CLEAR of a block holds the held entry, from the cycle after
+the clear enters until its entry is released, the window takes no HARVEST
+request of that block. The request waits on ``order_alloc_harvest_ready``,
+and the credit requests behind it wait too, until the clear has completed.
+The clear frees every RESERVED entry of its block, also the slot of a START
+that took it from the stash before the fence notice and is ordered behind
+the clear. A HARVEST ordered between the two could reserve that slot again
+and hand it to the stash before the START arms it, so that a later START
+would be answered with the live timer's handle. No other operation reserves
+a slot that a clear has freed: a STOP with handover needs an ARMED entry,
+and every ARMED entry of the block after the clear was reserved by a HARVEST
+first. A HARVEST in the cycle in which the clear enters is ordered ahead of
+the clear and meets the fence at the leaf. The allocator stops counting a
+HARVEST as in flight at its block's fence notice. A request that waited when
+its block was fenced counts as in flight again when the unfence notice of
+the block arrives before it is taken, which the hold makes certain, so its
+slots have room in the stash. The rule relies on the fence notice reaching
+the allocator before the clear's refill returns. A fence that the clear acts
+on reaches the leaf cache at most two cycles after the clear enters (section
+8), and its notice follows within a few cycles.
+
 ``alloc_order_harvest`` (``harvest_req_t``, handshake) asks for one HARVEST of
 a block when ``handover`` is clear. The allocator asks only while its stash has
 room for four more slots beyond every HARVEST in flight and every handover
@@ -774,20 +795,24 @@ START's generation, through a writeback entry whose dirty mask holds that
 entry alone, so the burst carries the 8 byte strobes of one entry. The START
 is answered RES_RETRY while no writeback entry is free, which waits only on
 write responses. A block can therefore have several writeback entries open,
-and a miss waits for the write response of every entry of its block that
-was open when the miss opened (C4 of the interface specification). The
-refill of a fence clear therefore reads every generation that LOST STARTs
-wrote. The first of those writes to fail drops the miss as a failed
-writeback does. A failed entry of a LOST START holds no
-ARMED entry and delivers no event, but it logs the error, sends the fence
-notice and invalidates the block's last-level entry, all of which the fence
-has already done.
+and a miss waits for the write response of every entry of its block that was
+open when the miss opened (C4 of the interface specification). The refill of
+a fence clear therefore reads every generation that LOST STARTs wrote. The
+first of those writes to fail drops the miss as a failed writeback does. A
+failed entry of a LOST START holds no ARMED entry and delivers no event, but
+it logs the error, sends the fence notice and invalidates the block's
+last-level entry, all of which the fence has already done. The entry may
+then keep the generation before the LOST one. The refill of a fence clear
+cannot tell a block that software zeroed from one it did not, so the clear
+does not check it, and software must zero the block before the clear, as the
+interface specification requires (section 12.1).
 
 A START that executes on its line and finds its entry FREE or never written,
 because a fence clear ordered ahead of it freed the entry, is delivered as a
 LOST event as well. It writes its generation into the entry and leaves it
 FREE, and the entry is marked dirty, so neither the FREE count nor the line
-notices change.
+notices change. The HARVEST hold of section 3.4 keeps the freed entry FREE
+until such a START has run.
 
 A write of FENCE_CLEAR reaches the window on ``csr_order_fence``
 (``fence_clear_t``, handshake ``csr_order_fence_valid`` and

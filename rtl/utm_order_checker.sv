@@ -30,6 +30,7 @@ module utm_order_checker
     input logic         order_root_retire_valid,
     input gate_retire_t order_root_retire,
     input logic         alloc_order_stash_valid,
+    input stash_slot_t  alloc_order_stash,
     input logic         order_alloc_stash_take,
     input logic         alloc_order_harvest_valid,
     input logic         order_alloc_harvest_ready,
@@ -52,6 +53,9 @@ module utm_order_checker
     input logic [              ENTRIES-1:0][BLOCK_BITS-1:0] block_q,
     input logic [              SOURCES-1:0][   ENTRIES-1:0] enter,
     input logic [              ENTRIES-1:0][           3:0] kind_q,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input utm_order_pkg::win_entry_t [ENTRIES-1:0] entry_q,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [              ENTRIES-1:0]                 issue,
     input logic [              ENTRIES-1:0]                 cpl_pend_q,
     input logic [              ENTRIES-1:0]                 merge_pend_q,
@@ -493,6 +497,41 @@ module utm_order_checker
   else $error("stash taken while empty");
 
   // --------------------------------------------------------------------------
+  // Stash slots against the window
+  // --------------------------------------------------------------------------
+
+  // A START holds its slot from the take until its leaf write is answered
+  // RES_DONE. Until then the slot is RESERVED in its block and in no stash.
+  logic [BLOCK_BITS-1:0] take_block;
+  logic [    D_BITS-1:0] take_offset;
+  logic [   ENTRIES-1:0] slot_held;
+  logic                  take_behind_clear;
+
+  assign take_block  = alloc_order_stash.slot[SLOT_BITS-1:D_BITS];
+  assign take_offset = alloc_order_stash.slot[D_BITS-1:0];
+  assign take_behind_clear = valid_q[FENCE_HELD] && block_q[FENCE_HELD] == take_block;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      slot_held[i] = valid_q[i] && kind_q[i] == OP_START
+                     && state_q[i] != WS_WAIT && state_q[i] != WS_DONE
+                     && block_q[i] == take_block && entry_q[i].offset == take_offset;
+    end
+  end
+
+  a_take_unique :
+  assert property (order_alloc_stash_take |-> slot_held == '0)
+  else $error("stash slot %0h taken while the START in entries %b still holds it",
+              $sampled(alloc_order_stash.slot), $sampled(slot_held));
+
+  a_harvest_behind_clear :
+  assert property (alloc_order_harvest_valid && order_alloc_harvest_ready
+                   && !alloc_order_harvest.handover
+                   |-> !(valid_q[FENCE_HELD] && block_q[FENCE_HELD] == alloc_order_harvest.block))
+  else $error("HARVEST of block %0d taken behind its fence clear",
+              $sampled(alloc_order_harvest.block));
+
+  // --------------------------------------------------------------------------
   // Window invariants
   // --------------------------------------------------------------------------
 
@@ -720,6 +759,13 @@ module utm_order_checker
   c_expire_full :
   cover property (root_order_expire_valid && !order_root_expire_ready);
 
+  c_take_behind_clear :
+  cover property (order_alloc_stash_take && take_behind_clear);
+
+  c_harvest_held :
+  cover property (alloc_order_harvest_valid && !alloc_order_harvest.handover
+                  && valid_q[FENCE_HELD] && block_q[FENCE_HELD] == alloc_order_harvest.block);
+
   // --------------------------------------------------------------------------
   // Completions owed
   // --------------------------------------------------------------------------
@@ -790,6 +836,7 @@ bind utm_order utm_order_checker #(
     .order_root_retire_valid  (order_root_retire_valid),
     .order_root_retire        (order_root_retire),
     .alloc_order_stash_valid  (alloc_order_stash_valid),
+    .alloc_order_stash        (alloc_order_stash),
     .order_alloc_stash_take   (order_alloc_stash_take),
     .alloc_order_harvest_valid(alloc_order_harvest_valid),
     .order_alloc_harvest_ready(order_alloc_harvest_ready),
@@ -811,6 +858,7 @@ bind utm_order utm_order_checker #(
     .block_q                  (block_q),
     .enter                    (enter),
     .kind_q                   (kind_q),
+    .entry_q                  (entry_q),
     .issue                    (issue),
     .cpl_pend_q               (cpl_pend_q),
     .merge_pend_q             (merge_pend_q),
