@@ -277,9 +277,12 @@ module utm_root_walk
 
       // A group takes the levels at once, because the scan reads the level's
       // answer register. The walk reads its row again after the group and
-      // goes on from the entries not yet scanned.
+      // goes on from the entries not yet scanned. A resumed row whose answer
+      // arrives as the next group starts stays resumed, because its mask
+      // still holds only the entries not yet scanned.
       if (walk_hold && (walk_state_q == WALK_WAIT || walk_state_q == WALK_ANSWER)) begin
-        walk_state_q <= WALK_REQUEST;
+        walk_state_q  <= WALK_REQUEST;
+        walk_resume_q <= walk_resume_q;
       end else if (walk_hold && walk_state_q == WALK_SCAN) begin
         walk_state_q  <= WALK_REQUEST;
         walk_resume_q <= 1'b1;
@@ -439,10 +442,11 @@ module utm_root_walk
 
   // The last level may still show a block at the deadline just popped, until
   // the EXPIRE's update passes it. Such an entry is dropped, because a new
-  // timer of the block always lies later. The last WIN_EXPIRE pops are
-  // remembered, which hold every pop still outstanding. A block sent lately
-  // is not sent again until RESEND_CYCLES have passed or a pop has been
-  // decided.
+  // timer of the block always lies later. Only the last WIN_EXPIRE pops are
+  // remembered, so a block whose EXPIRE still waits for an MSHR behind more
+  // pops can be prefetched, which merges into the EXPIRE's MSHR. A block sent
+  // lately is not sent again until RESEND_CYCLES have passed or a pop has
+  // been raised.
   localparam int unsigned POPPED       = WIN_EXPIRE;
   localparam int unsigned SENT         = 4;
   localparam int unsigned SENT_BITS    = $clog2(SENT);

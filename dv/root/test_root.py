@@ -6,7 +6,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from root_bench import GATE_ENTRIES, TIME_MASK, HeapDriver, RootBench, key
 import watchdog
@@ -1121,3 +1121,60 @@ async def test_enum_window_stalled(dut):
         second_runs = driver.runs[bench.pops_max][0]
         assert all(c < second_runs for c, _, _ in groups[0]), \
             f"pops {groups[0]}, first run of the second round at {second_runs}"
+
+
+async def watch_walk_list(bench, seen):
+    """Count the cycles in which a group starts while the walk takes a
+    resumed row's answer, and record every walk list that holds a block
+    twice."""
+    walk = bench.dut.u_walk
+    walk_answer = 3  # position of WALK_ANSWER in the walk's state type
+    while True:
+        await FallingEdge(bench.dut.clk)
+        await ReadOnly()
+        if not int(bench.dut.rst_n.value):
+            continue
+        if (int(walk.walk_hold.value) and int(walk.walk_resume_q.value)
+                and int(walk.walk_state_q.value) == walk_answer
+                and int(walk.answer_ack.value)):
+            seen["resumed_answers"] += 1
+        valid = int(walk.list_valid_q.value)
+        nodes = [int(walk.list_node_q[j].value) for j in range(len(walk.list_node_q))
+                 if (valid >> j) & 1]
+        if len(set(nodes)) != len(nodes):
+            seen["duplicates"].append((bench.cycle, nodes))
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_walk_group_at_resumed_answer(dut):
+    """Single-block groups at many spacings while the walk scans a row full
+    of near entries. A group that starts just as the answer of a row read
+    again after the previous group arrives must not make the walk scan that
+    row's earlier entries a second time."""
+    bench = await bench_for(dut, prescaler=0)
+    bench.level_answers = True
+    bench.prefetch_ready_share = 1.0
+    seen = {"resumed_answers": 0, "duplicates": []}
+    watcher = cocotb.start_soon(watch_walk_list(bench, seen))
+    d = 1 << bench.d_bits
+    blocks = 1 << bench.block_bits
+    for trial, hit in enumerate(range(6, 40)):
+        await bench.reset()
+        await set_now(bench, 5000)
+        bench.set_prescaler(200)
+        bench.refuse_share = 0.25
+        bench.rng = random.Random(trial)
+        driver = HeapDriver(bench, hit=hit, seed=trial)
+        for block in range(min(d, blocks)):
+            driver.add(block, 5001, block % d)
+        # with a single row the groups take the row's own blocks
+        others = list(range(d, min(d + 24, blocks))) or list(range(blocks))
+        for index in range(24):
+            driver.add(others[index % len(others)], 4976 + index, 0)
+        await driver.publish()
+        await driver.drain()
+        driver.check_events()
+    watcher.cancel()
+    dut._log.info("%d resumed answers met a group", seen["resumed_answers"])
+    assert seen["resumed_answers"] > 0, "no group started at a resumed row's answer"
+    assert not seen["duplicates"], f"walk lists with a block twice: {seen['duplicates'][:4]}"
