@@ -632,14 +632,19 @@ which asks for them earliest first while the walk starts again at once. A
 request that the leaf cache has not taken is kept until it is taken, and the
 blocks behind it are replaced by those of the next walk, so a slow leaf
 cache never holds the walk. Three kinds of block are skipped. A block asked
-for within the last 255 cycles is skipped unless the root has decided a pop
-since, so a resident block does not take leaf cache slots on every walk, and
-a line installed without protection can gain it once an EXPIRE has freed a
-protected way. The block of the request still waiting is skipped. A block
-whose entry is not later than a deadline that the root popped from it in one
-of its last WIN_EXPIRE pops is skipped, because the level can still show that
-deadline until the EXPIRE's update passes it. The last WIN_EXPIRE pops hold
-every pop still outstanding.
+for within the last 255 cycles is skipped unless a pop has been raised since,
+whether decided from the root or taken from the group's list, so a resident
+block does not take leaf cache slots on every walk, and a line installed
+without protection can gain it once an EXPIRE has freed a protected way. The
+block of the request still waiting is skipped. A block whose entry is not
+later than a deadline that the root popped from it in one of its last
+WIN_EXPIRE pops is skipped, because the level can still show that deadline
+until the EXPIRE's update passes it.
+
+In a group of more than WIN_EXPIRE blocks, an EXPIRE that still waits for an
+MSHR can be followed by WIN_EXPIRE further pops, which push its block out of
+the popped list. The walk can then prefetch that block. No harm follows,
+because the prefetch and the EXPIRE merge into one MSHR.
 
 The entry of a block whose EXPIRE is parked is not valid in the levels, so
 the walk reads past it. Once the group of T has been enumerated and waits for
