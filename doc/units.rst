@@ -167,10 +167,22 @@ shows T rises through the root.
 The root keeps a filter of the blocks raised since the group's decision, up to
 2 x WIN_EXPIRE of them, and clears it with the next decision. A listed block
 or a root register block that is in the filter is not asked for again within
-the group. A block that shows T again after its EXPIRE ran, for example after
-a RESTART of duration 0, is therefore popped by the next decision, once the
-group's last marker has returned. A block popped twice costs one EXPIRE that
-finds nothing. The window admits each EXPIRE into one
+the group. A block popped twice costs one EXPIRE that finds nothing.
+
+The filter keeps a block after its EXPIRE has run and drops it only after
+2 x WIN_EXPIRE later raises. This has two consequences:
+
+* A block that shows T again after its EXPIRE ran, for example after a
+  RESTART of duration 0 accepted while ``now`` equals T, is popped only by
+  the next decision, once the group's last marker has returned. A block of T
+  that was never listed and lies behind it at the root waits as well.
+* A block whose EXPIRE misses shows T at the root until the update that
+  hides it (below) has arrived there, and this holds for an EXPIRE that waits
+  for an MSHR too. If 2 x WIN_EXPIRE further blocks of a larger group are
+  raised in that time, a second EXPIRE of the block can be raised while the
+  first is outstanding.
+
+The window admits each EXPIRE into one
 of its WIN_EXPIRE EXPIRE entries, and ``order_root_expire_ready`` is high
 exactly while one of them is free. It depends on no command, sweep or leaf
 state. When an EXPIRE and a command reach the window in the same cycle, the
