@@ -99,7 +99,9 @@ module utm_root_enum
 
   assign write_valid = lcache_root_upd_valid && lcache_root_upd.upd;
   assign write_block = lcache_root_upd.node;
-  assign write_row   = BLOCK_BITS'(write_block >> D_BITS);
+  // The block is widened first, because at LEVELS = 2 a block is exactly
+  // D_BITS wide and lint rejects a shift by the full width.
+  assign write_row   = BLOCK_BITS'({D_BITS'(0), write_block} >> D_BITS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
