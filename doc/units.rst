@@ -167,10 +167,22 @@ shows T rises through the root.
 The root keeps a filter of the blocks raised since the group's decision, up to
 2 x WIN_EXPIRE of them, and clears it with the next decision. A listed block
 or a root register block that is in the filter is not asked for again within
-the group. A block that shows T again after its EXPIRE ran, for example after
-a RESTART of duration 0, is therefore popped by the next decision, once the
-group's last marker has returned. A block popped twice costs one EXPIRE that
-finds nothing. The window admits each EXPIRE into one
+the group. A block popped twice costs one EXPIRE that finds nothing.
+
+The filter keeps a block after its EXPIRE has run and drops it only after
+2 x WIN_EXPIRE later raises. This has two consequences:
+
+* A block that shows T again after its EXPIRE ran, for example after a
+  RESTART of duration 0 accepted while ``now`` equals T, is popped only by
+  the next decision, once the group's last marker has returned. A block of T
+  that was never listed and lies behind it at the root waits as well.
+* A block whose EXPIRE misses shows T at the root until the update that
+  hides it (below) has arrived there, and this holds for an EXPIRE that waits
+  for an MSHR too. If 2 x WIN_EXPIRE further blocks of a larger group are
+  raised in that time, a second EXPIRE of the block can be raised while the
+  first is outstanding.
+
+The window admits each EXPIRE into one
 of its WIN_EXPIRE EXPIRE entries, and ``order_root_expire_ready`` is high
 exactly while one of them is free. It depends on no command, sweep or leaf
 state. When an EXPIRE and a command reach the window in the same cycle, the
@@ -653,14 +665,19 @@ which asks for them earliest first while the walk starts again at once. A
 request that the leaf cache has not taken is kept until it is taken, and the
 blocks behind it are replaced by those of the next walk, so a slow leaf
 cache never holds the walk. Three kinds of block are skipped. A block asked
-for within the last 255 cycles is skipped unless the root has decided a pop
-since, so a resident block does not take leaf cache slots on every walk, and
-a line installed without protection can gain it once an EXPIRE has freed a
-protected way. The block of the request still waiting is skipped. A block
-whose entry is not later than a deadline that the root popped from it in one
-of its last WIN_EXPIRE pops is skipped, because the level can still show that
-deadline until the EXPIRE's update passes it. The last WIN_EXPIRE pops hold
-every pop still outstanding.
+for within the last 255 cycles is skipped unless a pop has been raised since,
+whether decided from the root or taken from the group's list, so a resident
+block does not take leaf cache slots on every walk, and a line installed
+without protection can gain it once an EXPIRE has freed a protected way. The
+block of the request still waiting is skipped. A block whose entry is not
+later than a deadline that the root popped from it in one of its last
+WIN_EXPIRE pops is skipped, because the level can still show that deadline
+until the EXPIRE's update passes it.
+
+In a group of more than WIN_EXPIRE blocks, an EXPIRE that still waits for an
+MSHR can be followed by WIN_EXPIRE further pops, which push its block out of
+the popped list. The walk can then prefetch that block. No harm follows,
+because the prefetch and the EXPIRE merge into one MSHR.
 
 The entry of a block whose EXPIRE is parked is not valid in the levels, so
 the walk reads past it. Once the group of T has been enumerated and waits for
