@@ -360,7 +360,8 @@ clock miss or minor.
      - target miss
      - A held prefetch fill gives up its MSHR to an EXPIRE miss that finds
        none free. The fill is then installed as an ordinary prefetch or
-       dropped.
+       dropped. Since E8 the EXPIRE waits in the leaf cache for that MSHR
+       instead of being retried, and no command miss can take it first.
      - test-lcache_random_* (HeldPrefetchYields), test-top-measure-expiry-review
        (ExpiryUnderCommandMisses)
    * - R29
@@ -427,3 +428,104 @@ clock miss or minor.
        checker assertions a_harvest_behind_clear and a_take_unique,
        test-alloc_* (test_request_through_clear),
        test-top-measure-fence-harvest (ClearHarvestStart)
+   * - E6
+     - A level that gives a walk read one read cycle in two while updates
+       flow takes only half the updates it is sent. A group's EXPIREs send
+       hit and hiding updates at up to one a cycle, and a level has no
+       input queue and may not stall its sender, so an update is lost and
+       with it a pop marker (the group never ends) or a gate marker (the
+       gate never opens).
+     - hang, lost minimum
+     - Walk and enumeration reads take idle read cycles only. A level
+       signals ``root_rd_ready`` in every cycle in which no update enters
+       it, and an update always has the read port first.
+     - test-level_* (test_reads_under_full_load, 1,200 cycles with an
+       update every cycle), level checker assertion on refused updates,
+       test-top-measure-group (HeavyTick)
+   * - E7
+     - With 8 pops outstanding, ticks of 13 or more blocks (one in
+       sixteen) need a second fill round trip, the wait takes 3 to 4 ticks
+       to drain, and a second heavy tick inside the drain makes late
+       events.
+     - target miss
+     - 16 pops outstanding, 16 EXPIRE entries in the window and a list of
+       16 blocks, so one round trip covers ticks of up to about 15 blocks.
+     - test-top-measure-group (HeavyTick, WideTick),
+       make test-top-measure-timeliness at seeds 1 to 3
+   * - E8
+     - Commands hold the 14 shared MSHRs. A group's first two misses take
+       the held MSHRs, and when they install, prefetches of the next
+       deadline take them and keep them until their EXPIREs join, which
+       can only happen after the group ends. The group's other misses wait
+       until a held fill times out, so commands starve expiry.
+     - starvation of expiry, target miss
+     - An EXPIRE that finds no free MSHR waits in one of WIN_EXPIRE
+       waiting entries of the leaf cache and takes the next MSHR that
+       frees. While one waits, no other miss opens an MSHR and no
+       prefetch is taken, and held prefetch fills give up their MSHRs.
+     - test-lcache_* (test_expire_register_priority,
+       test_held_fill_gives_up), test-lcache_random_* (MshrsFull,
+       HeldPrefetchYields), test-top-measure-group-races
+       (GroupBeyondHeldMshrs), make model (utm_pipeline_priority)
+   * - E9
+     - EXPIRE(B, T) runs at now = T, then a RESTART or START of deadline T
+       into B makes B show T again. A filter of recently popped blocks
+       drops B from the group and again from the next decision of T, and
+       if it ages only with pops, expiry stops.
+     - hang
+     - A decision from the root register is never filtered. Walk reads see
+       the updates of their row still in the level's pipeline, and a
+       listed block whose entry is written after it was read is dropped
+       from the list. The filter is cleared at every decision.
+     - test-root_* (test_enum_rearmed_block), test-top-measure-group-races
+       (RestartAfterPop)
+   * - R33
+     - The filter of an enumeration keeps a popped block for the rest of
+       its group, not only while the block's EXPIRE is outstanding. B1
+       is popped and hits, a RESTART of duration 0 re-arms it at T while
+       another block of the group waits about 200 cycles for its fill, and
+       B1 is popped again only at the next decision, about 190 cycles late.
+     - minor
+     - None in this release, and the unit rules (section 3.3) state the
+       limit. A sound fix clears a block from the filter when its pop
+       marker reaches the root, which needs the blocks of the leaf cache's
+       pop updates queued and matched to the markers in order.
+     - test-root_* (test_enum_rearmed_block) shows the block popped at the
+       next decision; listed in the README's known issues
+   * - R34
+     - The filter holds the last 2 x WIN_EXPIRE raises. In a group of more
+       than 32 blocks a block whose hiding update has not yet reached the
+       root can leave it and be asked for a second time.
+     - minor
+     - None. The second EXPIRE finds nothing, and the unit rules (section
+       3.3) state the limit. An EXPIRE that waits for an MSHR is answered
+       RES_PARKED and hides its block like any other parked EXPIRE.
+     - test-root_* (test_enum_random)
+   * - R35
+     - A second group decided in the cycle in which the paused walk's
+       re-read is answered clears the walk's resume flag, so the entries
+       it scanned before the first group are listed again and one of the
+       four prefetch picks is lost or repeated.
+     - minor
+     - The walk keeps its resume flag through the second pause.
+     - test-root_* (test_walk_group_at_resumed_answer, failed before the
+       fix at D = 8, LEVELS = 4)
+   * - R36
+     - Two sentences of the prefetch rules (unit rules, section 4.6) do
+       not match the design. The last WIN_EXPIRE pops need not hold every
+       outstanding pop in a group of more than 16 blocks, and a block sent
+       recently is sent again after any raise, not only after a decision.
+     - minor (text)
+     - The text states the design as built. A block prefetched while its
+       EXPIRE waits for an MSHR merges into the same MSHR.
+     - none (text)
+   * - R37
+     - Commands older than an EXPIRE miss while the 14 command MSHRs are
+       full, are answered RES_RETRY and are ready again at every issue
+       slot. The window issues the oldest ready entry first, so the
+       EXPIRE reaches the leaf cache only after they drain, and the leaf
+       cache's waiting entries (E8) cannot help it.
+     - target miss
+     - The window issues a ready EXPIRE ahead of every other ready entry,
+       keeping it behind older operations of its own block (O1).
+     - test-order_*
