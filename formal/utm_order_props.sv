@@ -707,6 +707,9 @@ module utm_order_props
       a_pick_any : assert (pick_any == (pick != '0) && (pick & (pick - 1'b1)) == '0);
       a_fence_held : assert (!valid_q[FENCE_HELD] || kind_q[FENCE_HELD] == OP_FENCE_CLEAR);
       a_fence_only_held : assert ((fence_entry & ~(ENTRIES'(1) << FENCE_HELD)) == '0);
+      a_harvest_behind_clear : assert (!(alloc_order_harvest_valid && order_alloc_harvest_ready
+                                         && !alloc_order_harvest.handover && valid_q[FENCE_HELD]
+                                         && block_q[FENCE_HELD] == alloc_order_harvest.block));
       a_sweep_shared : assert ((sweep_entry >> SHARED_ENTRIES) == '0);
       a_sweep_max : assert (32'(sweep_entries) <= WIN_SWEEP && 32'(sweep_count_q) == 32'(sweep_entries));
       a_sweep_done_once : assert (!order_sweep_done_valid || sweep_open_q != '0);
