@@ -5,7 +5,8 @@
 
 # jobs of make formal, which CI runs
 FORMAL_JOBS := order order_prove order_kind order_cover \
-               alloc_resident alloc_prove alloc alloc_fence alloc_stash
+               alloc_resident alloc_prove alloc alloc_fence alloc_stash \
+               alloc_stash_fence
 
 # jobs that take longer than CI allows, each run by its own target
 FORMAL_LONG := alloc_race

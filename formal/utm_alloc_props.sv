@@ -62,6 +62,7 @@ module utm_alloc_props
     input logic        [                2:0]             credit_count_q,
     input logic                                          req_handover_q,
     input logic                                          req_fenced_q,
+    input logic        [BLOCK_BITS-1:0]                  req_block_q,
     input logic        [INFLIGHT-1:0][BLOCK_BITS-1:0]    flight_block_q,
     input logic                                          descent_read_q,
     input logic                                          descent_wait_q,
@@ -105,7 +106,7 @@ module utm_alloc_props
   logic [       SLOTS-1:0][          1:0] leaf_q;
   logic [      BLOCKS-1:0]                fenced_q;
   logic [      BLOCKS-1:0]                resident_q;
-  logic [      BLOCKS-1:0][          2:0] asked_q;
+  logic [      BLOCKS-1:0][          3:0] asked_q;
   logic [      BLOCKS-1:0][     D_BITS:0] free_ref;
   logic [   ROOT_BITS-1:0]                root_ref;
   logic                                   harvest_fire;
@@ -136,6 +137,18 @@ module utm_alloc_props
         free_ref[b] += (D_BITS + 1)'(leaf_q[b*D+o] == FREE && !fenced_q[b]);
       end
       root_ref += ROOT_BITS'(free_ref[b]);
+    end
+  end
+
+  // harvests in flight of each block
+  logic [BLOCKS-1:0][2:0] block_flights;
+
+  always_comb begin
+    for (int b = 0; b < BLOCKS; b++) begin
+      block_flights[b] = '0;
+      for (int f = 0; f < INFLIGHT; f++) begin
+        block_flights[b] += 3'(flight_valid_q[f] && flight_block_q[f] == BLOCK_BITS'(b));
+      end
     end
   end
 
@@ -208,6 +221,13 @@ module utm_alloc_props
     if (lcache_alloc_harvest_valid && fenced_q[lcache_alloc_harvest.block]) begin
       assume (harvest_count == '0);
     end
+
+    // The window holds a HARVEST of a block behind its fence clear and
+    // executes the older ones first, so a harvest dropped from the flights at
+    // the fence notice has been answered before the unfence notice.
+    if (lcache_alloc_fence_valid && !lcache_alloc_fence.fenced) begin
+      assume (asked_q[lcache_alloc_fence.block] == 4'(block_flights[lcache_alloc_fence.block]));
+    end
     if (stop_valid) begin
       assume (!fenced_q[lcache_alloc_count.block]);
     end
@@ -230,7 +250,9 @@ module utm_alloc_props
   // With UTM_FORMAL_EARLY_CLEAR the leaf cache may run the fence clear of a
   // block before the allocator has heard of its fence, as after a fill error
   // whose notice is still on its way. The clear frees the block's RESERVED
-  // slots, which harvests may then hand out again.
+  // slots, which harvests may then hand out again. The window executes the
+  // harvests of the block taken before the clear ahead of it and holds later
+  // ones until the clear has left, so none is open in the leaf at the clear.
   logic                  early_clear_valid;
   logic [BLOCK_BITS-1:0] early_clear_block;
 
@@ -238,6 +260,7 @@ module utm_alloc_props
   always_comb begin
     if (early_clear_valid) begin
       assume (init_done && !fenced_q[early_clear_block]);
+      assume (asked_q[early_clear_block] == '0);
       assume (!lcache_alloc_harvest_valid || lcache_alloc_harvest.block != early_clear_block);
       assume (!order_alloc_stash_take
               || alloc_order_stash.slot[SLOT_BITS-1:D_BITS] != early_clear_block);
@@ -472,12 +495,12 @@ module utm_alloc_props
 
     // each harvest asked for is in flight until answered or fenced
     for (int b = 0; b < BLOCKS; b++) begin
-      logic [2:0] flights;
-      flights = '0;
-      for (int f = 0; f < INFLIGHT; f++) begin
-        flights += 3'(flight_valid_q[f] && flight_block_q[f] == BLOCK_BITS'(b));
-      end
-      asked_wrong[b] = fenced_q[b] ? asked_q[b] < flights : asked_q[b] != flights;
+      // a fence drops at most every flight and the waiting request
+      asked_wrong[b] = fenced_q[b] ? asked_q[b] < 4'(block_flights[b])
+                                     || 32'(asked_q[b]) > 32'(block_flights[b]) + INFLIGHT + 1
+                                        - 32'(req_valid_q && !req_handover_q && req_fenced_q
+                                              && req_block_q == BLOCK_BITS'(b))
+                                   : asked_q[b] != 4'(block_flights[b]);
     end
 
     room_used = 8'(stash_count_q) + 8'(stage_count_q) + 8'(credit_count_q)
@@ -498,6 +521,7 @@ module utm_alloc_props
       a_harvest_room : assert (32'(room_used) <= STASH_DEPTH);
       a_credits : assert (32'(credits_q) + 32'(req_valid_q && req_handover_q) == 32'(credit_count_q) && 32'(credit_count_q) <= HANDOVER_MAX);
       a_asked : assert (asked_wrong == '0);
+      a_req_fenced : assert (!(req_valid_q && !req_handover_q && req_fenced_q) || fenced_q[req_block_q]);
       a_sweep_read : assert (unit_sweep_read_q == sweep_read_q[0]);
       a_enable_seen : assert (unit_enable_seen_q == enable_seen_q
                               && (enable_seen_q || (!req_valid_q && !descent_busy_q
@@ -602,6 +626,7 @@ bind utm_alloc utm_alloc_props u_props (
     .credit_count_q            (credit_count_q),
     .req_handover_q            (req_handover_q),
     .req_fenced_q              (req_fenced_q),
+    .req_block_q               (req_block_q),
     .flight_block_q            (flight_block_q),
     .descent_read_q            (descent_read_q),
     .descent_wait_q            (descent_wait_q),

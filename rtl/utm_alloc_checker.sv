@@ -64,6 +64,8 @@ module utm_alloc_checker
     input logic        [ BLOCK_BITS-1:0]                 descent_block,
     input logic                                          req_valid_q,
     input logic                                          req_handover_q,
+    input logic                                          req_fenced_q,
+    input logic        [ BLOCK_BITS-1:0]                 req_block_q,
     input logic                                          descent_busy_q,
     input logic        [$clog2(HANDOVER_MAX+1)-1:0]      credit_count_q,
 
@@ -511,6 +513,10 @@ module utm_alloc_checker
                    && (!descent_line_mode_q || 32'(descent_level_q) == LEVELS - 1))
   else $error("descent state out of step");
 
+  a_req_fenced :
+  assert property (req_valid_q && !req_handover_q && req_fenced_q |-> fenced_raw_q[req_block_q])
+  else $error("request marked fenced while block %0d is open", req_block_q);
+
   a_stash_unique :
   assert property (!stash_duplicate)
   else $error("one slot held twice in the stash");
@@ -817,6 +823,8 @@ bind utm_alloc utm_alloc_checker u_checker (
     .descent_block             (descent_block),
     .req_valid_q               (req_valid_q),
     .req_handover_q            (req_handover_q),
+    .req_fenced_q              (req_fenced_q),
+    .req_block_q               (req_block_q),
     .descent_busy_q            (descent_busy_q),
     .credit_count_q            (credit_count_q),
     .alloc_order_stash         (alloc_order_stash),
