@@ -1404,7 +1404,12 @@ them out. One job without sweep reads and STOPs reaches two harvests and an
 eviction. With ``UTM_FORMAL_EARLY_CLEAR`` the leaf model may also run the
 fence clear of a block before the allocator has heard of its fence, which
 frees the block's RESERVED slots for later harvests. That is the fence race
-of the design review (R32) as the allocator sees it.
+of the design review (R32) as the allocator sees it. The window executes
+the harvests of a block taken before its fence clear ahead of the clear and
+takes no new one while the clear is held (a_harvest_behind_clear), so the
+leaf model keeps to that order. No harvest of the block is open at an early
+clear, and every harvest that the allocator stopped counting at a fence
+notice has been answered by the unfence notice of its block.
 
 A property is proved when k-induction (smtbmc) or abc pdr closes it from
 every state, and bounded when only bounded model checking from reset has
@@ -1418,7 +1423,7 @@ reset to its depth.
 
 The jobs are listed below with the last result and run time of each, from
 single runs of their make targets on a machine shared with other
-simulations. ``make formal`` runs the first nine and is part of CI.
+simulations. ``make formal`` runs the first ten and is part of CI.
 ``make formal-reach`` and ``make formal-long`` run the last four, which take
 longer than CI allows. A job fails on a time-out, an undecided proof, an
 unreached cover or a crash. A reach job states a cover as an assertion for
@@ -1428,35 +1433,39 @@ cover engine does not reach such depths in reasonable time.
 ====================== ============================ ================= ======= =====================
 Job                    Environment                  Engine            Depth   Last result
 ====================== ============================ ================= ======= =====================
-order                  window                       abc bmc3          10      pass, 37 s
-order_prove            window                       abc pdr           300 s   pass, 16 s
-order_kind             window                       smtbmc bitwuzla   2       pass, 16 s
+order                  window                       abc bmc3          10      pass, 46 s
+order_prove            window                       abc pdr           300 s   pass, 21 s
+order_kind             window                       smtbmc bitwuzla   2       pass, 17 s
 order_cover            window                       smtbmc yices      16      pass, 13 s
-alloc                  allocator, no fence notices  abc bmc3          16      pass, 34 s
-alloc_fence            allocator with fence notices abc bmc3          12      pass, 40 s
+alloc                  allocator, no fence notices  abc bmc3          16      pass, 32 s
+alloc_fence            allocator with fence notices abc bmc3          12      pass, 33 s
 alloc_resident         allocator, no sweep reads or abc bmc3          21      pass, 85 s
                        STOPs
-alloc_prove            allocator with fence notices abc pdr           300 s   pass, 25 s
-alloc_stash            allocator, no fence notices  smtbmc bitwuzla   2       pass, 35 s
+alloc_prove            allocator with fence notices abc pdr           300 s   pass, 21 s
+alloc_stash            allocator, no fence notices  smtbmc bitwuzla   2       pass, 28 s
+alloc_stash_fence      allocator with fence notices smtbmc bitwuzla   2       pass, 19 s
 alloc_reach_heap       allocator, no fence notices  abc bmc3          40      not finished: no
                                                                               trace to frame 29 in
                                                                               13 minutes, stopped
 alloc_reach_stash      allocator, no fence notices  abc bmc3          40      not run
-alloc_reach_fence_take allocator with fence notices abc bmc3          30      not run
+alloc_reach_fence_take allocator with fence notices abc bmc3          30      pass, reached at step
+                                                                              17 in 4 s
 alloc_race             allocator with early clears, abc bmc3          32      not finished: no
                        no sweep reads or STOPs                                failure to frame 21
                                                                               in 21 minutes,
                                                                               stopped
 ====================== ============================ ================= ======= =====================
 
-The proof jobs order_kind and alloc_stash run k-induction at depth 2, which
-means that every property and invariant of the job holding in one cycle
-implies that all hold in the next. The nine jobs of ``make formal`` took
-301 seconds one after another, the longest being alloc_resident at 85
-seconds. CI runs them in parallel, which was not timed. The results of the
-reach and early-clear jobs come from runs of their scripts by hand, stopped
-after the time given. order_kind was also run with WIN_EXPIRE set to 16 in a copy of the
-package and passed.
+The proof jobs order_kind, alloc_stash and alloc_stash_fence run
+k-induction at depth 2, which means that every property and invariant of
+the job holding in one cycle implies that all hold in the next. With the
+merged R32 fix and WIN_EXPIRE = 16, ``make -j2 formal`` passed its first
+nine jobs in 159 seconds of wall time, the longest being alloc_resident at
+85 seconds. alloc_stash_fence was added afterwards and passed in 19 seconds
+on its own, and order_prove and order_kind were run again with
+a_harvest_behind_clear. CI runs the jobs in parallel on 8 cores, which was
+not timed. The results of the reach and early-clear jobs come from runs of
+their scripts by hand, stopped after the time given.
 
 The early-clear job looks for R32. By the path below, its shortest trace
 needs about 28 cycles, so the job was raised to depth 32, with sweep reads
@@ -1528,6 +1537,9 @@ a_sweep_max            at most WIN_SWEEP sweep entries, a_sweep_max, a_sweep_cou
                        matching the sweep count
 a_sweep_done_once      sweep done only for an open      a_sweep_done_once            proved, order_kind
                        sweep operation
+a_harvest_behind_clear no HARVEST of a block is taken   a_harvest_behind_clear       proved, order_prove,
+                       while a FENCE_CLEAR of that                                   order_kind
+                       block is in the window
 a_stash_unique         no slot twice in the stash       a_stash_unique               depths 16, 12, 21
 a_stash_not_armed      no slot of the stash or its      a_stash_reserved             depths 16, 12, 21;
                        notice stage is ARMED                                         21 with early clears
@@ -1543,9 +1555,8 @@ a_sweep_answer         a sweep read is answered two     a_sweep_rd_answer       
 a_full                 FULL only with no free slot      a_full                       depths 16, 12, 21
                        outside fenced blocks and an
                        empty stash
-a_stash_room           the stash and its notice stage   a_stash_bound                proved without fence
-                       never overflow                                                notices, alloc_stash;
-                                                                                     depth 12 with them
+a_stash_room           the stash and its notice stage   a_stash_bound                proved, alloc_stash
+                       never overflow                                                and alloc_stash_fence
 a_reserved_kept        every RESERVED slot of an        a_reserved_kept              depths 16, 12, 21
                        unfenced block is in the stash
                        or its notice stage
@@ -1560,8 +1571,9 @@ a_progress             a harvest is asked for within    a_progress              
 a_quiet_before_enable  no harvest before ENABLE         a_quiet_before_enable        proved, alloc_prove
 ====================== ================================ ============================ =====================
 
-Of the 34 properties, 23 are proved (a_stash_room without fence notices
-only) and 11 are bounded. The harness judges the block order by a matrix
+Of the 35 properties, 24 are proved and 11 are bounded. a_stash_room is
+proved with fence notices under the leaf model's order around a fence clear
+given in section 9. The harness judges the block order by a matrix
 of which entry joined its block's order first, where it used 8-bit
 sequence numbers before, because numbers of any width wrap in an unbounded
 proof while an entry waits. The checker's a_full also requires that no
@@ -1614,20 +1626,26 @@ a_gate_held     a START or RESTART short of DONE holds its   a_gate_held        
 a_block_state   the age and match matrices agree with the    a_block_state      proved, order_kind
                 harness's entry order and the blocks, for
                 every pair of entries waiting or in flight
-a_stash_count   the stash count equals the live entries      a_stash_count      proved, alloc_stash
-a_stash_targets push targets are free, ranked 0 to n - 1,    a_stash_targets    proved, alloc_stash
-                and at least as many as the staged slots
-a_harvest_room  held and staged slots, credits and four      a_harvest_room     proved, alloc_stash
-                slots for every harvest requested, in
+a_stash_count   the stash count equals the live entries      a_stash_count      proved, alloc_stash,
+                                                                                alloc_stash_fence
+a_stash_targets push targets are free, ranked 0 to n - 1,    a_stash_targets    proved, alloc_stash,
+                and at least as many as the staged slots                        alloc_stash_fence
+a_harvest_room  held and staged slots, credits and four      a_harvest_room     proved, alloc_stash,
+                slots for every harvest requested, in                           alloc_stash_fence
                 descent or in flight fit the stash
-a_credits       credits out equal the model's credits plus   a_credit_bound     proved, alloc_stash
-                a credit request, at most HANDOVER_MAX
-a_asked         the model's open harvests of each block                         proved, alloc_stash
-                equal the flights of that block
-a_descent       request and descent exclusive, the read flag a_descent          proved, alloc_stash
-                follows the wait flag, the level in range
-a_enable_seen   the unit's and the harness's ENABLE flags                       proved, alloc_stash
-                agree, and nothing is requested before it
+a_credits       credits out equal the model's credits plus   a_credit_bound     proved, alloc_stash,
+                a credit request, at most HANDOVER_MAX                          alloc_stash_fence
+a_asked         the model's open harvests of each open                          proved, alloc_stash,
+                block equal the flights of that block, and                      alloc_stash_fence
+                of a fenced block exceed them by at most
+                INFLIGHT + 1 (INFLIGHT while its fenced
+                request waits)
+a_req_fenced    a waiting request marked fenced is of a      a_req_fenced       proved,
+                fenced block                                                    alloc_stash_fence
+a_descent       request and descent exclusive, the read flag a_descent          proved, alloc_stash,
+                follows the wait flag, the level in range                       alloc_stash_fence
+a_enable_seen   the unit's and the harness's ENABLE flags                       proved, alloc_stash,
+                agree, and nothing is requested before it                       alloc_stash_fence
 a_no_fence      no fenced block and no fenced request                           proved, alloc_stash
                 without fence notices
 a_sweep_read    the unit's sweep read flag follows the                          depths 16, 12, 21
@@ -1641,10 +1659,14 @@ a_stage_slots   staged slots are distinct, of the staged     a_stage_slots      
                 staged residency
 =============== ============================================ ================== ==================
 
-With fence notices a_asked holds only as an inequality, because a harvest
-of a block fenced while it is requested stops counting as in flight. The
-leaf model may still answer it, so the stash room was not proved with fence
-notices.
+With fence notices a_asked holds only as an inequality on a fenced block,
+because the allocator stops counting a harvest as in flight at the fence
+notice of its block, and a request that fires while marked fenced is not
+counted at all. The leaf model answers such a harvest with no slots while
+the block is fenced and has answered all of them by the unfence notice, so
+the stash room follows from a_harvest_room. Without a_req_fenced, and with
+a 3-bit count of open harvests that wrapped, the induction step failed on
+a_asked.
 
 9.4 Covers
 ----------
