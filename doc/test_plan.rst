@@ -1673,20 +1673,21 @@ a_asked.
 
 The cases below were shown reached, each at the depth of its trace.
 
-==================================== ================= ============= =====
-Case                                 Cover             Job           Depth
-==================================== ================= ============= =====
-window full, a command refused       c_window_full     order_cover   4
-EXPIRE entries full, the root        c_expire_full     order_cover   4
+==================================== ================= ====================== =====
+Case                                 Cover             Job                    Depth
+==================================== ================= ====================== =====
+window full, a command refused       c_window_full     order_cover            4
+EXPIRE entries full, the root        c_expire_full     order_cover            4
 refused
-a ready entry not issued             c_pick_two_ready  order_cover   5
-retried entry issued after RES_RETRY c_retry_issue     order_cover   6
-==================================== ================= ============= =====
+a ready entry not issued             c_pick_two_ready  order_cover            5
+retried entry issued after RES_RETRY c_retry_issue     order_cover            6
+fence notice meeting a take of its   r_fence_take      alloc_reach_fence_take 17
+block
+==================================== ================= ====================== =====
 
-A full heap, a full stash and a fence notice meeting a take of its block
-were not shown reached. The reach job for the full heap found no trace up
-to frame 29, and the cover engine found no full stash or full heap up to
-step 29 and no fence notice meeting a take up to step 16. A first
+A full heap and a full stash were not shown reached. The reach job for the
+full heap found no trace up to frame 29, and the cover engine found no full
+stash or full heap up to step 29. A first
 harvest result needs about 16 cycles, because the allocator takes its four
 handover credits first, and the stash room keeps one slot for each credit
 out, so a full stash also needs the credits returned. a_full has therefore
@@ -1715,6 +1716,12 @@ the reason.
   one.
 - a_progress (depths 16, 12 and 21). It needs the descent pointers and the
   count tree, so it waits on a_counts.
+
+a_full has therefore been checked only on the states reachable from reset
+within those depths, which include no heap without a FREE entry. In this
+round the count tree, a_cpl_progress and an arbitrary-state proof of a_full
+were not attempted again, and no smaller instance was tried. The stash
+properties were not run again under k-induction with fence notices.
 
 9.6 Checker assertions seen to fire
 -----------------------------------
