@@ -1436,18 +1436,20 @@ Job                    Environment                  Engine            Depth   La
 order                  window                       abc bmc3          10      pass, 46 s
 order_prove            window                       abc pdr           300 s   pass, 21 s
 order_kind             window                       smtbmc bitwuzla   2       pass, 17 s
-order_cover            window                       smtbmc yices      16      pass, 13 s
-alloc                  allocator, no fence notices  abc bmc3          16      pass, 32 s
+order_cover            window                       smtbmc yices      16      pass, 16 s
+alloc                  allocator, no fence notices  abc bmc3          16      pass, 31 s
 alloc_fence            allocator with fence notices abc bmc3          12      pass, 33 s
-alloc_resident         allocator, no sweep reads or abc bmc3          21      pass, 85 s
+alloc_resident         allocator, no sweep reads or abc bmc3          21      pass, 94 s
                        STOPs
 alloc_prove            allocator with fence notices abc pdr           300 s   pass, 21 s
-alloc_stash            allocator, no fence notices  smtbmc bitwuzla   2       pass, 28 s
+alloc_stash            allocator, no fence notices  smtbmc bitwuzla   2       pass, 32 s
 alloc_stash_fence      allocator with fence notices smtbmc bitwuzla   2       pass, 19 s
 alloc_reach_heap       allocator, no fence notices  abc bmc3          40      not finished: no
                                                                               trace to frame 29 in
                                                                               13 minutes, stopped
-alloc_reach_stash      allocator, no fence notices  abc bmc3          40      not run
+alloc_reach_stash      allocator, no fence notices  abc bmc3          40      not finished: no
+                                                                              trace to frame 28 in
+                                                                              5 minutes, stopped
 alloc_reach_fence_take allocator with fence notices abc bmc3          30      pass, reached at step
                                                                               17 in 4 s
 alloc_race             allocator with early clears, abc bmc3          32      not finished: no
@@ -1461,23 +1463,27 @@ k-induction at depth 2, which means that every property and invariant of
 the job holding in one cycle implies that all hold in the next. With the
 merged R32 fix and WIN_EXPIRE = 16, ``make -j2 formal`` passed its first
 nine jobs in 159 seconds of wall time, the longest being alloc_resident at
-85 seconds. alloc_stash_fence was added afterwards and passed in 19 seconds
-on its own, and order_prove and order_kind were run again with
-a_harvest_behind_clear. CI runs the jobs in parallel on 8 cores, which was
+85 seconds. After a_harvest_behind_clear, a_req_fenced and the leaf model's
+order around a fence clear were added, all ten jobs were run again one or
+two at a time and passed, with the times in the table (about 5.5 minutes
+of job time in all). CI runs the jobs in parallel on 8 cores, which was
 not timed. The results of the reach and early-clear jobs come from runs of
 their scripts by hand, stopped after the time given.
 
 The early-clear job looks for R32. By the path below, its shortest trace
 needs about 28 cycles, so the job was raised to depth 32, with sweep reads
 and STOPs off, after a run at depth 24 with them found nothing to frame 21
-in 25 minutes: the four handover credits, a first harvest of a
-block that leaves a slot of it in the stash, a second harvest of the same
-block, the early clear, the second result handing out that slot again, and a
-START taking one of the two copies. It has therefore not yet shown whether
-the allocator lets a slot be in the stash while it is ARMED. The early
-clear is an assumption of the environment. A fix of R32 that keeps the
-clear behind the allocator's fence notice makes that assumption false, and
-the job then shows only what the allocator does if the ordering breaks.
+in 25 minutes: the four handover credits, a first harvest of a block that
+leaves a slot of it in the stash, the early clear, a second harvest of the
+same block taken after it, that result handing out the slot again, and a
+START taking one of the two copies. With the merged R32 fix the leaf model
+no longer lets a harvest of the block be open at the early clear, because
+the window executes older harvests of the block ahead of the clear. A
+harvest taken once the clear has left the window may still run before the
+allocator's fence notice, so the job keeps that case. Its last run, with
+that assumption, found no failure of a_stash_not_armed up to frame RACE_FRAME
+and was stopped after RACE_MINUTES minutes. It has therefore not shown whether
+the allocator lets a slot be in the stash while it is ARMED.
 
 9.2 Properties
 --------------
@@ -1687,7 +1693,9 @@ block
 
 A full heap and a full stash were not shown reached. The reach job for the
 full heap found no trace up to frame 29, and the cover engine found no full
-stash or full heap up to step 29. A first
+stash or full heap up to step 29. The reach job for the full stash, run
+once in this round, found no trace up to frame 28 before it was stopped to
+free the machine for the proof jobs. A first
 harvest result needs about 16 cycles, because the allocator takes its four
 handover credits first, and the stash room keeps one slot for each credit
 out, so a full stash also needs the credits returned. a_full has therefore
