@@ -89,8 +89,7 @@ module utm_order_checker
     input logic [             WIN_BITS-1:0]                 new_s1,
     input logic [              ENTRIES-1:0]                 tail_q,
     input logic [              ENTRIES-1:0]                 merged_q,
-    input logic [ENTRIES*(ENTRIES-1)/2-1:0]                 match_q,
-    input logic [              ENTRIES-1:0][ENTRY_BITS-1:0] entry_q
+    input logic [ENTRIES*(ENTRIES-1)/2-1:0]                 match_q
 );
 
   localparam logic [2:0] WS_WAIT = 3'd0;
@@ -888,6 +887,5 @@ bind utm_order utm_order_checker #(
     .new_s1                   (u_merge.new_s1),
     .tail_q                   (u_merge.tail_q),
     .merged_q                 (merged_q),
-    .match_q                  (u_deps.match_q),
-    .entry_q                  (entry_q)
+    .match_q                  (u_deps.match_q)
 );
