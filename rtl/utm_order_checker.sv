@@ -8,7 +8,6 @@ module utm_order_checker
 #(
     parameter int unsigned SHARED_ENTRIES = WIN_COMMAND,
     parameter int unsigned EXPIRE_ENTRIES = WIN_EXPIRE,
-    parameter int unsigned ENTRY_BITS = 64,
     localparam int unsigned ENTRIES = SHARED_ENTRIES + EXPIRE_ENTRIES + WIN_HARVEST + WIN_FENCE,
     localparam int unsigned SOURCES = 6
 ) (
@@ -819,8 +818,7 @@ endmodule
 
 bind utm_order utm_order_checker #(
     .SHARED_ENTRIES(SHARED_ENTRIES),
-    .EXPIRE_ENTRIES(EXPIRE_ENTRIES),
-    .ENTRY_BITS    ($bits(win_entry_t))
+    .EXPIRE_ENTRIES(EXPIRE_ENTRIES)
 ) u_checker (
     .clk                      (clk),
     .rst_n                    (rst_n),
