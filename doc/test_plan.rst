@@ -1588,6 +1588,12 @@ reference as a_stash_reserved. The checker's a_stash_reserved implies
 a_stash_not_armed, which is kept apart in the proofs because it is the
 statement that the early-clear job checks.
 
+With the checkers as they stand (a_req_fenced added to the allocator's),
+test-alloc_d4_l2, test-order_d4_l2 and test-order_random_d4_l2 were run at
+seed 1 and passed (23, 28 and 10 tests). The window checker first failed
+to compile in the simulator, because the merge of the R32 fix had declared
+its entry_q port twice. The duplicate was removed.
+
 9.3 Invariants
 --------------
 
