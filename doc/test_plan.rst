@@ -1453,8 +1453,8 @@ alloc_reach_stash      allocator, no fence notices  abc bmc3          40      no
 alloc_reach_fence_take allocator with fence notices abc bmc3          30      pass, reached at step
                                                                               17 in 4 s
 alloc_race             allocator with early clears, abc bmc3          32      not finished: no
-                       no sweep reads or STOPs                                failure to frame 21
-                                                                              in 21 minutes,
+                       no sweep reads or STOPs                                failure to frame 20
+                                                                              in 20 minutes,
                                                                               stopped
 ====================== ============================ ================= ======= =====================
 
@@ -1481,8 +1481,8 @@ no longer lets a harvest of the block be open at the early clear, because
 the window executes older harvests of the block ahead of the clear. A
 harvest taken once the clear has left the window may still run before the
 allocator's fence notice, so the job keeps that case. Its last run, with
-that assumption, found no failure of a_stash_not_armed up to frame RACE_FRAME
-and was stopped after RACE_MINUTES minutes. It has therefore not shown whether
+that assumption, found no failure of a_stash_not_armed up to frame 20
+and was stopped after 20 minutes. It has therefore not shown whether
 the allocator lets a slot be in the stash while it is ARMED.
 
 9.2 Properties
@@ -1548,7 +1548,7 @@ a_harvest_behind_clear no HARVEST of a block is taken   a_harvest_behind_clear  
                        block is in the window
 a_stash_unique         no slot twice in the stash       a_stash_unique               depths 16, 12, 21
 a_stash_not_armed      no slot of the stash or its      a_stash_reserved             depths 16, 12, 21;
-                       notice stage is ARMED                                         21 with early clears
+                       notice stage is ARMED                                         20 with early clears
 a_stash_reserved       every slot in the stash is       a_stash_reserved             depths 16, 12, 21
                        RESERVED in the leaf
 a_counts               free counts exact at the last    a_counts_exact,              depths 16, 12, 21
