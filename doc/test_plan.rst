@@ -1650,8 +1650,8 @@ a_credits       credits out equal the model's credits plus   a_credit_bound     
 a_asked         the model's open harvests of each open                          proved, alloc_stash,
                 block equal the flights of that block, and                      alloc_stash_fence
                 of a fenced block exceed them by at most
-                INFLIGHT + 1 (INFLIGHT while its fenced
-                request waits)
+                five (four while its fenced request
+                waits)
 a_req_fenced    a waiting request marked fenced is of a      a_req_fenced       proved,
                 fenced block                                                    alloc_stash_fence
 a_descent       request and descent exclusive, the read flag a_descent          proved, alloc_stash,
