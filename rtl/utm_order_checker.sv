@@ -8,7 +8,6 @@ module utm_order_checker
 #(
     parameter int unsigned SHARED_ENTRIES = WIN_COMMAND,
     parameter int unsigned EXPIRE_ENTRIES = WIN_EXPIRE,
-    parameter int unsigned ENTRY_BITS = 64,
     localparam int unsigned ENTRIES = SHARED_ENTRIES + EXPIRE_ENTRIES + WIN_HARVEST + WIN_FENCE,
     localparam int unsigned SOURCES = 6
 ) (
@@ -89,8 +88,7 @@ module utm_order_checker
     input logic [             WIN_BITS-1:0]                 new_s1,
     input logic [              ENTRIES-1:0]                 tail_q,
     input logic [              ENTRIES-1:0]                 merged_q,
-    input logic [ENTRIES*(ENTRIES-1)/2-1:0]                 match_q,
-    input logic [              ENTRIES-1:0][ENTRY_BITS-1:0] entry_q
+    input logic [ENTRIES*(ENTRIES-1)/2-1:0]                 match_q
 );
 
   localparam logic [2:0] WS_WAIT = 3'd0;
@@ -451,7 +449,7 @@ module utm_order_checker
     for (int i = 0; i < ENTRIES; i++) begin
       logic [GATE_BITS-1:0] gate;
       logic                 held;
-      gate = entry_q[i][PORT_BITS+ROB_BITS+:GATE_BITS];
+      gate = entry_q[i].gate_id;
       held = valid_q[i] && kind_q[i] inside {OP_START, OP_RESTART} && state_q[i] != WS_DONE;
       if (held && !gate_open_q[gate]) gate_held_wrong = 1'b1;
       if (held && order_root_retire_valid && order_root_retire.gate_id == gate) gate_held_wrong = 1'b1;
@@ -459,7 +457,7 @@ module utm_order_checker
                              || issued_gate_q[i] != gate)) gate_held_wrong = 1'b1;
       for (int j = 0; j < i; j++) begin
         if (held && valid_q[j] && kind_q[j] inside {OP_START, OP_RESTART} && state_q[j] != WS_DONE
-            && entry_q[j][PORT_BITS+ROB_BITS+:GATE_BITS] == gate) gate_held_wrong = 1'b1;
+            && entry_q[j].gate_id == gate) gate_held_wrong = 1'b1;
       end
     end
   end
@@ -820,8 +818,7 @@ endmodule
 
 bind utm_order utm_order_checker #(
     .SHARED_ENTRIES(SHARED_ENTRIES),
-    .EXPIRE_ENTRIES(EXPIRE_ENTRIES),
-    .ENTRY_BITS    ($bits(win_entry_t))
+    .EXPIRE_ENTRIES(EXPIRE_ENTRIES)
 ) u_checker (
     .clk                      (clk),
     .rst_n                    (rst_n),
@@ -888,6 +885,5 @@ bind utm_order utm_order_checker #(
     .new_s1                   (u_merge.new_s1),
     .tail_q                   (u_merge.tail_q),
     .merged_q                 (merged_q),
-    .match_q                  (u_deps.match_q),
-    .entry_q                  (entry_q)
+    .match_q                  (u_deps.match_q)
 );
