@@ -1,6 +1,6 @@
 // ============================================================================
 // utm_order_deps.sv
-// Window age and block-match matrices, oldest-ready pick
+// Window age and block-match matrices, EXPIRE-first pick
 // ============================================================================
 
 module utm_order_deps
@@ -25,6 +25,7 @@ module utm_order_deps
     input  logic [ENTRIES-1:0] in_flight,
     input  logic [ENTRIES-1:0] retried,
     input  logic [ENTRIES-1:0] event_kind,
+    input  logic [ENTRIES-1:0] expire_kind,
     input  logic [ENTRIES-1:0] buffer_head,
     input  logic [        1:0] buffer_count,
     output logic [ENTRIES-1:0] pick,
@@ -125,6 +126,10 @@ module utm_order_deps
   logic [ENTRIES-1:0]              head_same;
   logic [ENTRIES-1:0]              follow_ok;
   logic [ENTRIES-1:0]              ready;
+  logic [ENTRIES-1:0]              expire_ready;
+  logic                            expire_any;
+  logic [ENTRIES-1:0]              pick_expire;
+  logic [ENTRIES-1:0]              pick_other;
 
   // older[i][j]: entry j is older than entry i
   always_comb begin
@@ -150,8 +155,8 @@ module utm_order_deps
   // follow, since the leaf cache may hold them back for event room.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      blocked[i]     = |(older_same[i] & waiting);
-      older_busy[i]  = |(older_same[i] & in_flight);
+      blocked[i] = |(older_same[i] & waiting);
+      older_busy[i] = |(older_same[i] & in_flight);
       head_same[i]   = |(older_same[i] & buffer_head)
                        && !(|(older_same[i] & in_flight & ~buffer_head));
       younger_busy[i] = 1'b0;
@@ -164,9 +169,24 @@ module utm_order_deps
                  && (retried[i] ? !(older_busy[i] || younger_busy[i])
                                 : (!older_busy[i] || follow_ok[i]));
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // EXPIRE-first pick
+  // --------------------------------------------------------------------------
+
+  // A ready EXPIRE goes ahead of every other ready entry, so a group's misses
+  // reach the leaf cache together even while older commands are retried on
+  // every slot. Both oldest picks are formed in parallel and the last gate
+  // selects one, which keeps the pick one level deeper than oldest-first.
+  always_comb begin
+    expire_ready = ready & expire_kind;
+    expire_any   = |expire_ready;
     for (int i = 0; i < ENTRIES; i++) begin
-      pick[i] = ready[i] && !(|(older[i] & ready));
+      pick_expire[i] = expire_ready[i] && !(|(older[i] & expire_ready));
+      pick_other[i]  = ready[i] && !(|(older[i] & ready));
     end
+    pick = expire_any ? pick_expire : pick_other;
   end
 
   // The oldest ready entry always exists when any entry is ready, so the

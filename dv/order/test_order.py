@@ -925,3 +925,101 @@ async def test_expires_with_full_window(dut):
     await bench.drain()
     bench.check()
     assert not bench.expires
+
+
+# ----------------------------------------------------------------------------
+# EXPIRE priority at issue
+# ----------------------------------------------------------------------------
+
+# An EXPIRE whose block has nothing older waiting is picked ahead of every
+# other ready entry. It then takes at most one cycle to enter the issue
+# buffer and one to reach the leaf cache, plus the operation ahead of it.
+EXPIRE_ISSUE_CYCLES = 4
+
+
+def retry_forever(bench, blocks, first_port=0):
+    """Send one STOP on each block, which the leaf cache misses and, with no
+    free MSHR, answers RES_RETRY on every issue."""
+    resp = bench.responder
+    resp.mshrs = 0
+    commands = []
+    for index, block in enumerate(blocks):
+        resp.resident.discard(block)
+        slot = slot_in(bench, block, 0)
+        bench.arm(slot, gen=1, owner=0, deadline=900 + block)
+        commands.append(bench.send(Command(OPC_STOP, slot=slot, gen=1, owner=0,
+                                           port=(first_port + index) % bench.geometry.ports)))
+    return commands
+
+
+async def expire_issue_cycle(bench, block, limit):
+    """Wait for the EXPIRE to enter the window and return the cycles from its
+    entry to its first issue, or None when it is not issued within limit."""
+    await wait_for(bench, lambda: not bench.expires)
+    entered = bench.cycle
+    for _ in range(limit):
+        ops = [op for op in bench.issue_log if op["kind"] == OP_EXPIRE and op["block"] == block]
+        if ops:
+            return ops[0]["cycle"] - entered
+        await RisingEdge(bench.dut.clk)
+    return None
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_expire_ahead_of_retried_commands(dut):
+    """Older commands that the leaf cache answers RES_RETRY on every issue do
+    not hold back a younger EXPIRE of another block."""
+    bench = OrderBench(dut, seed=67)
+    resp = bench.responder
+    resp.latency = (1, 1)
+    await bench.start()
+    target = bench.geometry.blocks - 1
+    retry_forever(bench, list(range(min(target, 10))))
+    bench.arm(slot_in(bench, target, 1), gen=1, owner=0, deadline=400)
+    await cycles(bench, 40)
+    assert resp.retries >= 20, f"only {resp.retries} retries"
+
+    bench.expires.append((target, 400))
+    delay = await expire_issue_cycle(bench, target, 60)
+    assert delay is not None and delay <= EXPIRE_ISSUE_CYCLES, \
+        f"EXPIRE issued {delay} cycles after entry behind retried commands"
+    resp.mshrs = 16
+    await bench.drain()
+    bench.check()
+    assert len(resp.leaf.events) == 1
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_expire_behind_own_block(dut):
+    """With older commands retried on every issue, an EXPIRE whose block holds
+    an older retried STOP waits for that STOP, while an EXPIRE of another block
+    issues at once."""
+    bench = OrderBench(dut, seed=71)
+    resp = bench.responder
+    resp.latency = (1, 1)
+    await bench.start()
+    target = bench.geometry.blocks - 1
+    free = bench.geometry.blocks - 2
+    commands = retry_forever(bench, list(range(min(free, 8))) + [target])
+    stop = commands[-1]
+    bench.arm(slot_in(bench, free, 0), gen=1, owner=0, deadline=900 + target)
+    await cycles(bench, 40)
+
+    bench.expires.append((target, 900 + target))
+    bench.expires.append((free, 900 + target))
+    delay = await expire_issue_cycle(bench, free, 60)
+    assert delay is not None and delay <= EXPIRE_ISSUE_CYCLES, \
+        f"EXPIRE of a free block issued {delay} cycles after entry"
+    await cycles(bench, 40)
+    assert not any(op["kind"] == OP_EXPIRE and op["block"] == target
+                   for op in bench.issue_log), "EXPIRE issued ahead of an older STOP of its block"
+
+    resp.mshrs = 16
+    await bench.drain()
+    bench.check()
+    ops = [op for op in bench.issue_log if op["block"] == target]
+    expire = [op for op in ops if op["kind"] == OP_EXPIRE]
+    last_stop = [op for op in ops if op["kind"] == OP_STOP][-1]
+    assert len(expire) == 1 and expire[0]["cycle"] > last_stop["cycle"], ops
+    assert stop.completion[0] == ST_OK, stop.completion
+    assert len(resp.leaf.events) == 1
