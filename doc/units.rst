@@ -312,12 +312,25 @@ filled without a HARVEST.
 --------------------
 
 ``order_lcache_op`` (``leaf_op_t``, handshake) issues one operation on one
-block. The window picks the oldest ready entry each cycle into a two-entry
-issue buffer, whose head drives ``order_lcache_op``. An operation counts as
-issued from the cycle it enters the buffer. The window picks while the buffer
-held fewer than two operations at the start of the cycle, so
-``lcache_order_op_ready`` moves only the buffer, and an operation picked into
-an empty buffer is offered in the next cycle.
+block. Each cycle the window picks one ready entry into a two-entry issue
+buffer, whose head drives ``order_lcache_op``. The oldest ready EXPIRE is
+picked when any EXPIRE is ready, and otherwise the oldest ready entry of any
+kind. An operation counts as issued from the cycle it enters the buffer. The
+window picks while the buffer held fewer than two operations at the start of
+the cycle, so ``lcache_order_op_ready`` moves only the buffer, and an
+operation picked into an empty buffer is offered in the next cycle.
+
+EXPIREs go first because a command that misses while the command MSHRs are
+taken is answered RES_RETRY and is ready again a few cycles later. Picked by
+age alone, a few such commands older than an EXPIRE take every issue slot,
+and the EXPIRE reaches the leaf cache only once they have drained. With the
+EXPIRE first, the group's misses reach the leaf cache together and wait for
+MSHRs in parallel (section 4.6). The priority never overrides the rules
+below, so an EXPIRE still waits behind older operations of its own block.
+Commands cannot be held off for long by it: at most WIN_EXPIRE EXPIREs are
+in the window, the root decides no later group until every marker of the
+current one has returned (section 3.3), and so every group ends and the
+slots between groups go to the other entries by age.
 
 The window keeps these rules for the operations of one block:
 
