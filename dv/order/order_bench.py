@@ -205,6 +205,7 @@ class OrderBench:
         self.retired = []
         self.gate_ends = {}
         self.issue_log = []
+        self.expire_entered = []
         self.harvested = []
         self.credit_offers = 0
         self.credit_offered = False
@@ -388,6 +389,7 @@ class OrderBench:
         # expiry enters ahead of a command of the same cycle
         if self.expires and int(dut.order_root_expire_ready.value):
             block, deadline = self.expires.popleft()
+            self.expire_entered.append((cycle, block))
             self.reference.expire(block, deadline)
             self.leaf_owed += 1
 

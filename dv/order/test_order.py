@@ -956,7 +956,7 @@ async def expire_issue_cycle(bench, block, limit):
     """Wait for the EXPIRE to enter the window and return the cycles from its
     entry to its first issue, or None when it is not issued within limit."""
     await wait_for(bench, lambda: not bench.expires)
-    entered = bench.cycle
+    entered = [cycle for cycle, entry_block in bench.expire_entered if entry_block == block][-1]
     for _ in range(limit):
         ops = [op for op in bench.issue_log if op["kind"] == OP_EXPIRE and op["block"] == block]
         if ops:
