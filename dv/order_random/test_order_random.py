@@ -119,6 +119,11 @@ class WindowFullWithExpire(OrderTest):
         await bench.run(400)
         bench.set_knobs(expire=0.0)
         await bench.expire_idle()
+        # Sweep steps take shared entries first. With four ports the response
+        # slots run out as commands fill the window, so no command would be
+        # offered into the full window otherwise.
+        bench.set_knobs(op_ready=0.0, expire=0.0, harvest=False, sweep=1.0)
+        await bench.run(20)
         bench.set_knobs(op_ready=0.0, expire=0.0, harvest=False)
         bench.queue_random(80, mix=(0.0, 0.5, 0.5))
         await bench.run(300)
