@@ -479,6 +479,7 @@ module utm_order
   logic [ENTRIES-1:0] waiting;
   logic [ENTRIES-1:0] in_flight;
   logic [ENTRIES-1:0] event_kind;
+  logic [ENTRIES-1:0] expire_kind;
   logic [ENTRIES-1:0] pick;
   logic               pick_any;
   logic [ENTRIES-1:0] issue;
@@ -498,6 +499,7 @@ module utm_order
                                      || result_parked[i] || result_retry[i]);
       in_flight[i]  = valid_q[i] && state_q[i] == WS_ISSUED;
       event_kind[i] = entry_q[i].kind == OP_EXPIRE || entry_q[i].kind == OP_FENCE_CLEAR;
+      expire_kind[i] = entry_q[i].kind == OP_EXPIRE;
     end
   end
 
@@ -517,6 +519,7 @@ module utm_order
       .in_flight   (in_flight),
       .retried     (retried_q),
       .event_kind  (event_kind),
+      .expire_kind (expire_kind),
       .buffer_head (buffer_head),
       .buffer_count(buffer_count),
       .pick        (pick),

@@ -449,7 +449,7 @@ module utm_order_checker
     for (int i = 0; i < ENTRIES; i++) begin
       logic [GATE_BITS-1:0] gate;
       logic                 held;
-      gate = entry_q[i][PORT_BITS+ROB_BITS+:GATE_BITS];
+      gate = entry_q[i].gate_id;
       held = valid_q[i] && kind_q[i] inside {OP_START, OP_RESTART} && state_q[i] != WS_DONE;
       if (held && !gate_open_q[gate]) gate_held_wrong = 1'b1;
       if (held && order_root_retire_valid && order_root_retire.gate_id == gate) gate_held_wrong = 1'b1;
@@ -457,7 +457,7 @@ module utm_order_checker
                              || issued_gate_q[i] != gate)) gate_held_wrong = 1'b1;
       for (int j = 0; j < i; j++) begin
         if (held && valid_q[j] && kind_q[j] inside {OP_START, OP_RESTART} && state_q[j] != WS_DONE
-            && entry_q[j][PORT_BITS+ROB_BITS+:GATE_BITS] == gate) gate_held_wrong = 1'b1;
+            && entry_q[j].gate_id == gate) gate_held_wrong = 1'b1;
       end
     end
   end
