@@ -415,11 +415,9 @@ EXPIRE is never retried for want of an MSHR. While any EXPIRE waits:
 
 An operation of a block whose EXPIRE waits merges into the waiting entry and
 is answered RES_PARKED, as on an open MSHR, and the fill notice follows the
-install as usual. The EXPIRE is parked rather than retried because the
-window issues the oldest ready operation first. Commands retried for want of
-an MSHR are older than the EXPIRE and are reissued ahead of it, so a retried
-EXPIRE could stay away from the leaf cache while the MSHR kept for it stood
-free. Every EXPIRE in flight belongs to the current group, so the group's
+install as usual. The EXPIRE is parked rather than retried, so the MSHR
+kept for it never waits on its reissue, whatever the window issues in the
+meantime. Every EXPIRE in flight belongs to the current group, so the group's
 misses take MSHRs ahead of commands and wait in parallel. Waiting entries are
 cleared by reset and leave only by taking an MSHR.
 
