@@ -493,10 +493,10 @@ command throughput, random handles  15.38 cycles (25.0 M/s)  16 cycles (24 M/s) 
 start latency at 10% fill           9.00 cycles              reference
 start latency at 95% fill           9.00 cycles              11.2 cycles (1.25x)    met
 burst of 4,096 deadlines on a tick  6.75 cycles (56.9 M/s)   32 cycles (12 M/s)     met
-expiry timeliness at half load      84.27% within 2 ticks    99.9% within 2 ticks   missed
-median lateness at half load        1.37 ticks               2 ticks                met
-99.9th percentile lateness          3.21 ticks               2 ticks                missed
-latest lateness                     3.21 ticks               2 ticks                missed
+expiry timeliness at half load      99.75% within 2 ticks    99.9% within 2 ticks   missed
+median lateness at half load        0.74 ticks               2 ticks                met
+99.9th percentile lateness          2.10 ticks               2 ticks                missed
+latest lateness                     2.20 ticks               2 ticks                missed
 pop loop on a cache hit             30 cycles                48 cycles (budget)     met
 =================================== ======================== ====================== =========
 
@@ -622,29 +622,31 @@ latest lateness, the run prints these figures from the ports:
   chip. A block evicted and read again after the deadline counts as a miss.
 
 The runs at three seeds are listed below, each from
-``make test-top-measure-timeliness SEED=N`` on the RTL of this release.
-Lateness is in ticks, group time in cycles, and the EXPIREs are counted by
-block and deadline.
+``make test-top-measure-timeliness SEED=N`` on the RTL of this release, with
+group enumeration, 16 pops outstanding, EXPIREs first in the window's issue
+and the leaf cache's waiting entries. Lateness is in ticks, group time in
+cycles, and the EXPIREs are counted by block and deadline.
 
 ==== ======= ====== ====== ====== ====== ======= ====== ====== ====== ==== ====== =======
 Seed Within  Median 99.9th Latest Events Largest Groups Missed In     On   Group  Group
      2 ticks                             group   of 13+        flight chip median longest
 ==== ======= ====== ====== ====== ====== ======= ====== ====== ====== ==== ====== =======
-1    95.81%  1.06   2.78   2.85   4,436  17      30     2,955  917    482  586    1,094
-2    77.62%  1.29   4.47   4.57   4,429  18      31     3,302  645    416  668    1,756
-3    95.69%  1.08   2.72   2.84   4,404  17      25     3,073  761    488  605    1,090
+1    99.75%  0.74   2.10   2.20   4,419  19      23     2,273  1,186  893  464    844
+2    99.66%  0.74   2.14   2.57   4,401  22      25     2,246  1,225  863  464    988
+3    99.91%  0.73   1.98   2.07   4,420  16      26     2,224  1,207  913  454    794
 ==== ======= ====== ====== ====== ====== ======= ====== ====== ====== ==== ====== =======
 
-Each run took 4 rounds (6,400 measured commands, 536 or 537 ticks of
-windows, about 8.2 events per tick) and about 25 minutes of wall time beside
-three other simulations on a loaded machine. The groups of seed 2 took
-longer than those of the other seeds (a median of 668 cycles and a longest
-of 1,756), and its share within 2 ticks fell to 77.62%. The cause was not
-traced. The target is missed at every seed on this
-RTL, which has at most 8 pops outstanding: most EXPIREs find their block
-read after the deadline, and a group of 13 or more blocks needs a second
-fill round trip. The test itself passes, because a missed target is
-reported and does not fail it (section 4).
+Each run took 4 rounds (6,400 measured commands, 536 to 538 ticks of
+windows, about 8.2 events per tick) and about 30 minutes of wall time beside
+a CI run on a loaded machine. The target is met at seed 3 and missed at
+seeds 1 and 2, by 11 and 15 late events. About half of the EXPIREs still
+find their block read after the deadline, so a group waits for one fill
+round trip, and a group's median time from the deadline to its last event
+(about 460 cycles) is longer than the 384-cycle tick. The late events fall
+in the ticks behind the heaviest groups, whose backlog the queue of groups
+drains only slowly. On the RTL before group enumeration the same runs gave
+95.81%, 77.62% and 95.69%. The test itself passes, because a missed target
+is reported and does not fail it (section 4).
 
 5 Expiry tests
 ==============

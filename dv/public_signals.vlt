@@ -10,6 +10,7 @@
 // probe holds the counters that the performance tests read.
 public_flat_rd -module "utm_lcache" -var "*"
 public_flat_rd -module "utm_root" -var "*"
+public_flat_rd -module "utm_root_walk" -var "*"
 public_flat_rd -module "utm_perf_probe" -var "*"
 
 // The register bench writes the error counter near its limit to test the

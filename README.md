@@ -15,10 +15,11 @@ the review of the plan in `doc/design_review.rst` and the top-level tests in
 ## Release
 
 This is version 1.0 of the RTL and testbench. It is not yet fit to be
-released. A fence clear that meets a fill error in the few cycles before the
-allocator hears of the fence can hand out a handle that names a live timer
-(a data corruption case found by reasoning, under Known issues), and the
-expiry timeliness target and the layout sign-off are missed. Every feature
+released. The layout sign-off has not been reached on this RTL, synthesis of
+the default build misses the clock before repair on paths added by the group
+enumeration, the expiry timeliness target is met at one seed of three, and
+11 of the window and allocator proof properties are proved only to a bound
+(all under Known issues). No data corruption or hang is known. Every feature
 of the specification is built.
 
 ## Block diagram
@@ -72,7 +73,7 @@ rings.
 - 4-way write-back leaf cache with 16 MSHRs, two of them held for expiry and
   prefetch, a 16-entry writeback buffer, and back-to-back operations on one
   block with the row forwarded from the write stage
-- Ordering window of 64 command entries and 8 EXPIRE entries, with per-block
+- Ordering window of 64 command entries and 16 EXPIRE entries, with per-block
   order, younger operations of a block issued behind older ones in flight,
   and restart coalescing
 - Slot stash filled by STOPs that hand their slot over, and by harvests of
@@ -87,16 +88,21 @@ rings.
   counted, quota returned), an error log, an error interrupt and per-owner
   START, STOP, EXPIRE and ERROR counters
 - Owner flush and minimum rebuild walks that run beside live traffic
-- Up to 8 pops of one deadline in flight together, EXPIRE misses hidden from
-  the heap while they wait for their fill, and a prefetch walk that fills the
-  blocks of the next deadline and may hold a prefetched fill for its EXPIRE
+- Expiry in groups of one deadline: a walk of the levels lists every block
+  of the due deadline and the root asks for up to 16 EXPIREs of them at once,
+  EXPIRE misses are hidden from the heap while they wait for their fill, and
+  a prefetch walk fills the blocks of the next deadline meanwhile
+- EXPIREs ahead of other work: the window issues a ready EXPIRE first, and
+  an EXPIRE that finds no free MSHR waits in the leaf cache for the next one
+  that frees, ahead of commands and prefetches
 
 ## Running the tests
 
-The command below runs, in turn, lint, every test, the elaboration check, the
-proofs and the mutant runs, and writes the time of each to
-`build/ci_times.txt`. The CI script `.ci/run` installs the Python packages and
-runs the same command.
+The command below runs lint, every test, the elaboration check, the
+coverage run, the proofs and the mutant runs under one make, side by side on
+the job slots that make is given, and writes the time of each check to
+`build/ci_times.txt` and of each target to `build/ci_targets.txt`. The CI
+script `.ci/run` installs the Python packages and runs the same command.
 
 ```
 make ci
@@ -109,11 +115,12 @@ Verilator with line and branch coverage and the cover points, reported in
 `build/coverage/`), `make model` (protocol models), `make synth` (the default build with memory macros), `make pnr`
 (place and route of the D = 8, LEVELS = 3 build), `make equiv` (the routed
 netlist against the RTL), `make equiv-units` (the same synthesis unit by
-unit against the RTL) and the gate-level tests `make test-gates-statuses` and
-`make test-gates-reset` (the synthesized d4l2 netlist). `make coverage`,
-`make model`, `make synth`, `make pnr`, the equivalence checks and the
-gate-level tests run outside CI, because each takes from tens of minutes to
-hours. The tools that run each step and their versions are listed in
+unit against the RTL), the gate-level tests `make test-gates-statuses` and
+`make test-gates-reset` (the synthesized d4l2 netlist), and the long
+measurement `make test-top-measure-timeliness` (events within 2 ticks over at
+least 4,000 events). `make model`, `make synth`, `make pnr`, the equivalence
+checks, the gate-level tests and the timeliness measurement run outside CI,
+because each takes from tens of minutes to hours. The tools that run each step and their versions are listed in
 `tools/README.rst`. Failing test
 cases that are kept in the suite are listed in `dv/known_failures.txt`, which
 the result check reads, and below.
@@ -134,34 +141,37 @@ The shipped builds are listed in `rtl/build_*.f`.
 The table below gives each figure with the make target that measured it. The
 performance figures are taken at the measurement build at seed 1, with
 200-cycle reads and write responses and 16 reads in flight, from the last
-full run of `make ci` on this release.
+full run of `make ci` on this release, except the timeliness figure, which
+`make test-top-measure-timeliness` measures at seeds 1 to 3.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 3.58 cycles (107.2 M/s) at 89.3% hits, met | `make test-top-measure-perf` |
+| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 3.65 cycles (105.2 M/s) at 89.5% hits, met | `make test-top-measure-perf` |
 | Command throughput, random handles | 16 cycles per command (24 M/s) | 15.38 cycles (25.0 M/s), met | `make test-top-measure-perf` |
 | Start latency at 95% fill over 10% fill | at most 1.25 | 9.00 over 9.00 cycles, met | `make test-top-measure-latency` |
-| Burst of 4,096 deadlines on one tick | 12 M events per second | 6.75 cycles per event (56.9 M/s), met | `make test-top-measure-burst` |
-| Events within 2 ticks at half load | 99.9% | 84.27% (median 1.37, 99.9th percentile and latest 3.21 ticks late), missed | `make test-top-measure-perf` |
+| Burst of 4,096 deadlines on one tick | 12 M events per second | 7.36 cycles per event (52.2 M/s), met | `make test-top-measure-burst` |
+| Events within 2 ticks at half load | 99.9% | 99.75%, 99.66% and 99.91% at seeds 1, 2 and 3 (median 0.74 ticks late, latest 2.20, 2.57 and 2.07), missed at seeds 1 and 2 | `make test-top-measure-timeliness` |
+| Heavy tick: 16 missing blocks due on one deadline under full command load | every event within 2 ticks (768 cycles) | last event 406 cycles after the deadline, met | `make test-top-measure-group` |
 | Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
 | Random-handle throughput while one owner is flushed | none | 18.37 against 13.99 cycles per command without the flush (1.31 times) | `make test-top-measure-flush` |
 | Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,460 cycles | `make test-top-measure-flush` |
-| Cells and registers, default build with macros | none | 620,077 cells (124,883 registers), 184,098 µm², by unit below | `make synth` |
-| Clock, default build with macros | 384 MHz (2,604 ps) | met: +7.5 ps worst path before repair, no failing endpoint, and the synthesis layout estimate meets the clock with 39 ps to spare | `make synth` |
-| Mutants caught | every row, at most two waived | 57 of 59 caught, 2 waived (M33 as equivalent, M70 as changing only where harvests are found); 10 rows drawn from the logic added in this release, 7 rows dropped whose lines are gone | `make mutants` |
-| Protocol models | pass | pass: utm_message 2,036,487 states, utm_pipeline 383,905 states | `make model` |
-| Proofs of window and allocator | pass | pass: 12 of 32 properties proved (8 of the window's, 4 of the allocator's), 20 bounded at depths 10 (window), 16, 12 (allocator with fence notices) and 21 (stash residency order), listed in known issues | `make formal` |
-| Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 99.9% of lines, 99.5% of branches, all 13 corner-case bins hit, in one call on this release's RTL before its last model change (one run failed on the model bound that change corrects) | `make coverage` |
+| Cells and registers, default build with macros | none | 651,496 cells (128,473 registers), 188,530 µm², by unit below | `make synth` |
+| Clock, default build with macros | 384 MHz (2,604 ps) | missed before repair: 369 failing endpoints, worst -370.7 ps (paths listed in known issues); the synthesis layout estimate meets the clock with 7 ps to spare | `make synth` |
+| Mutants caught | every row, at most two waived | 75 of 77 caught, 2 waived (M33 as equivalent, M70 as changing only where harvests are found); 19 rows drawn from the logic added in this release, 1 row (M32) dropped because its line is gone | `make mutants` |
+| Protocol models | pass | pass: the message model, its back-to-back instance, the pipeline model with group listings and the MSHR priority, and its priority instance (doc/protocol_models.rst) | `make model` |
+| Proofs of window and allocator | pass | pass: 24 of 35 properties proved (every window property but a_cpl_progress, and 5 of the allocator's), 11 bounded at depths 10 (window), 16, 12 (allocator with fence notices) and 21 (stash residency order), listed in known issues | `make formal` |
+| Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 99.9% of lines (3,867 of 3,871) and 99.7% of branches (1,522 of 1,526), 64 of 65 cover-point bins hit with all 13 corner cases, from the coverage check of the last full run of `make ci`; that check failed, because two root unit runs stopped at their last case on Verilator (below) | `make coverage` |
 | Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | not reached on RTL de50b77 (437,260 cells): with a 60 ps hold margin the repair after the clock tree stopped at its limit of 101,356 hold buffers with 32,458 endpoints short of hold, and global routing still left -211 ps, so the run was stopped there, missed; the earlier release with a 30 ps margin routed with 0 router DRC errors, setup +315 ps and hold -4.9 ps at 16 endpoints | `make pnr` |
 | Equivalence of the routed netlist to the RTL | proved | not reached: no routed netlist of this release; a run by hand of its RTL-to-netlist job on the whole design was ended when the machine ran out of memory (checker at 10 GB) | `make equiv` |
-| Equivalence of the layout build's synthesis to the RTL, unit by unit | proved | proved, every job: the top with the levels and the nine units as black boxes, and each of the nine units (RTL de50b77; one run for the top and utm_ingress, then runs with `EQ_UNIT_LIST` naming the other units) | `make equiv-units` |
+| Equivalence of the layout build's synthesis to the RTL, unit by unit | proved | proved, every job: the top with the levels and the nine units as black boxes, and each of the nine units (RTL of the last release, de50b77; one run for the top and utm_ingress, then runs with `EQ_UNIT_LIST` naming the other units) | `make equiv-units` |
 | Control outputs out of reset from X, synthesized d4l2 netlist | all known | known in every cycle of reset and of the 4,000 cycles after it, with the write data still unknown (RTL de50b77) | `make test-gates-reset` |
 | Directed test on the synthesized d4l2 netlist (Statuses) | pass | not reached: the last finished run (RTL de50b77) agreed with the model in every response and account check up to the first leaf check at 16,510 ns, where the bench's gate-level cache reader failed: the simulator shows no object inside the data macro's model, so its array cannot be read by name (three runs) | `make test-gates-statuses` |
-| CI time on 8 cores | about half an hour | 2,732 s (46 minutes): lint 96 s, test 1,682 s, elab 8 s, formal 292 s, mutants 654 s, with three other simulations sharing the cores during the test step, missed | `make ci` |
+| CI time on 8 cores | about half an hour | 3,355 s (56 minutes) on a machine shared with three long simulations, a synthesis and other test runs; the targets took 23,753 s of wall time in all, missed as measured | `make ci` |
 
-At seeds 2 and 3 the throughput at 90% hits was 3.85 cycles at 86.7% hits
-and 3.86 cycles at 90.9% hits. The hit rate is the bench's count of block
-reads on the memory port against the leaf operations of the window.
+At seeds 1, 2 and 3 the steering of the 90%-hit run held the window at
+89.5%, 90.0% and 90.4% hits, at 3.65, 3.58 and 3.59 cycles per command. The
+hit rate is the bench's count of block reads on the memory port against the
+leaf operations of the window.
 
 ### Synthesis by unit
 
@@ -170,25 +180,28 @@ The table below gives the default build by unit, as `make synth` writes it to
 module is kept as a module, but logic is still optimized across the borders,
 so the rows add up to the netlist of a flat synthesis. The row of `utm_top`
 holds the cells that synthesis left between the modules after optimizing
-across their borders, most of them inverters.
+across their borders, most of them inverters. The last two columns give the
+change against the last release, whose default build had 620,077 cells and
+124,883 registers. Most of it is the window's 8 further EXPIRE entries and
+its EXPIRE-first pick, and the root's group enumeration.
 
-| Unit | Cells | Area (µm²) | Registers | Macros |
-|---|---:|---:|---:|---:|
-| utm_alloc | 25,976 | 11,625.5 | 5,042 | 30 |
-| utm_axim | 5,321 | 938.3 | 1,890 | 0 |
-| utm_csr | 54,845 | 9,585.1 | 13,102 | 2 |
-| utm_evq | 61,571 | 10,714.6 | 12,760 | 4 |
-| utm_ingress | 64,908 | 9,413.5 | 13,107 | 0 |
-| utm_lcache | 102,066 | 48,090.7 | 21,895 | 52 |
-| utm_level 1 | 46,609 | 8,242.0 | 14,707 | 0 |
-| utm_level 2 | 42,982 | 11,780.9 | 10,653 | 23 |
-| utm_level 3 | 44,714 | 50,805.4 | 9,781 | 160 |
-| utm_order | 114,020 | 15,925.2 | 14,765 | 0 |
-| utm_reset_sync | 3 | 0.8 | 2 | 0 |
-| utm_root | 38,548 | 5,666.6 | 6,881 | 0 |
-| utm_sweep | 2,062 | 285.4 | 298 | 0 |
-| utm_top (own logic) | 16,452 | 1,024.2 | 0 | 0 |
-| total | 620,077 | 184,098.3 | 124,883 | 271 |
+| Unit | Cells | Area (µm²) | Registers | Macros | Cells added | Registers added |
+|---|---:|---:|---:|---:|---:|---:|
+| utm_alloc | 25,681 | 11,577.6 | 5,042 | 30 | -295 | +0 |
+| utm_axim | 5,333 | 939.1 | 1,890 | 0 | +12 | +0 |
+| utm_csr | 54,780 | 9,610.2 | 13,102 | 2 | -65 | +0 |
+| utm_evq | 60,361 | 10,597.4 | 12,760 | 4 | -1,210 | +0 |
+| utm_ingress | 64,743 | 9,396.3 | 13,107 | 0 | -165 | +0 |
+| utm_lcache | 98,935 | 47,987.5 | 22,539 | 52 | -3,131 | +644 |
+| utm_level 1 | 48,417 | 8,494.2 | 14,711 | 0 | +1,808 | +4 |
+| utm_level 2 | 46,027 | 12,157.6 | 10,657 | 23 | +3,045 | +4 |
+| utm_level 3 | 46,257 | 51,109.0 | 9,785 | 160 | +1,543 | +4 |
+| utm_order | 133,629 | 18,370.9 | 16,461 | 0 | +19,609 | +1,696 |
+| utm_reset_sync | 3 | 0.8 | 2 | 0 | +0 | +0 |
+| utm_root | 47,754 | 6,699.9 | 8,119 | 0 | +9,206 | +1,238 |
+| utm_sweep | 2,041 | 284.5 | 298 | 0 | -21 | +0 |
+| utm_top (own logic) | 17,535 | 1,304.8 | 0 | 0 | +1,083 | +0 |
+| total | 651,496 | 188,529.7 | 128,473 | 271 | +31,419 | +3,590 |
 
 ### Register groups
 
@@ -247,181 +260,127 @@ resets. The gate-level tests run the d4l2 build, the smallest whole design
 
 ### Coverage
 
-The coverage figures per unit are listed below, from one call of
-`make coverage` with 6 jobs on this release's RTL before its timing repairs
-(1,676 s on a machine shared with other simulations). The call merges the 50
-runs of the coverage list (test plan, section 7.1). Every run passed but
-HotReset of top-d4l2-hot, which failed on the reference model's FULL bound
-that this release then corrected. Lines and branches are the points that
-Verilator counts, and the bound checkers are left out.
+The coverage figures per unit are listed below, from the coverage check of
+the last full run of `make ci` on this release. The check merges the runs of
+the coverage list (test plan, section 7.1), the unit benches and 50
+functional cases of the top-level testbench, all on Verilator. Lines and
+branches are the points that Verilator counts, and the bound checkers are
+left out. In that run test-root_d4_l2 and test-root_d8_l4 stopped at their
+last case (test_walk_group_at_resumed_answer), which reads the walk's
+registers by name, because the Verilator build did not make them visible,
+so the check failed. The walk's registers are now opened to the benches in
+`dv/public_signals.vlt`; the two runs were repeated under coverage alone
+after that change (below), and the full check was not run again.
 
 | Unit | Lines | Branches |
 |---|---|---|
-| ingress | 323 of 323 (100.0%) | 119 of 120 (99.2%) |
-| order | 438 of 438 (100.0%) | 198 of 198 (100.0%) |
-| alloc | 377 of 377 (100.0%) | 161 of 162 (99.4%) |
-| lcache | 885 of 886 (99.9%) | 326 of 328 (99.4%) |
+| ingress | 323 of 323 (100.0%) | 120 of 120 (100.0%) |
+| order | 457 of 457 (100.0%) | 202 of 202 (100.0%) |
+| alloc | 407 of 407 (100.0%) | 166 of 166 (100.0%) |
+| lcache | 942 of 944 (99.8%) | 347 of 350 (99.1%) |
 | axim | 75 of 75 (100.0%) | 46 of 46 (100.0%) |
-| level | 130 of 130 (100.0%) | 68 of 68 (100.0%) |
-| root | 365 of 368 (99.2%) | 108 of 110 (98.2%) |
+| level | 137 of 137 (100.0%) | 70 of 70 (100.0%) |
+| root | 478 of 480 (99.6%) | 159 of 160 (99.4%) |
 | evq | 445 of 445 (100.0%) | 200 of 200 (100.0%) |
-| sweep | 125 of 126 (99.2%) | 61 of 62 (98.4%) |
+| sweep | 125 of 125 (100.0%) | 62 of 62 (100.0%) |
 | csr | 436 of 436 (100.0%) | 134 of 134 (100.0%) |
 | ram | 23 of 23 (100.0%) | 14 of 14 (100.0%) |
 | reset_sync | 7 of 7 (100.0%) | 2 of 2 (100.0%) |
-| pkg | 10 of 10 (100.0%) | 0 of 0 (100.0%) |
-| **total** | 3,639 of 3,644 (99.9%) | 1,437 of 1,444 (99.5%) |
+| pkg | 12 of 12 (100.0%) | 0 of 0 (100.0%) |
+| **total** | 3,867 of 3,871 (99.9%) | 1,522 of 1,526 (99.7%) |
 
-The points not reached were `utm_alloc.sv` line 377, `utm_ingress.sv` line
-562, `utm_lcache_reduce.sv` lines 33 and 34, `utm_lcache_wb.sv` line 176,
-`utm_root.sv` lines 303 and 304, `utm_root_walk.sv` lines 273, 504 and 505,
-and `utm_sweep.sv` lines 120 and 130. Two of them (`utm_root_walk.sv` line
-273 and `utm_sweep.sv` line 130) are case defaults. No test was written for
-the others in this release. All 13 corner-case bins of the cover points were
-hit.
+The points not reached were, in the leaf cache, an operation that merges into
+a waiting EXPIRE entry and a writeback error while an EXPIRE waits
+(`utm_lcache_mshr.sv` lines 218 to 222 and 483), and, in the root, the
+early return of the filter look-up (`utm_root_enum.sv` lines 339 and 340),
+which Verilator does not count when the function returns early, and a case
+default of the walk (`utm_root_walk.sv` line 271). 64 of the 65 cover-point
+bins were hit, all 13 corner cases among them. The bin of events 4,096 or
+more cycles late is listed in `dv/coverage/unhit.csv`, because no case of
+the coverage list delays an event that long.
 
 ## Known issues
 
 Targets missed:
 
-- Events within 2 ticks at half the random-handle load: 84.27% at seed 1,
-  the median event 1.37 ticks late and the latest 3.21
-  (`make test-top-measure-perf`). The share was 95.98% on this release
-  before the timing repairs of the leaf cache, window and allocator, and
-  97.90%, 93.20% and 65.66% at seeds 1, 2 and 3 on the last release. The
-  cause of the drop was not looked for, and seeds 2 and 3 were not run on
-  this release. Pops of one deadline go out together (up to 8), a missed
-  EXPIRE hides its block so that the next block of the deadline reaches the
-  root within one heap latency, and the walk prefetches the next deadline's
-  blocks. The rest is set by the groups, which stay serialized. The blocks
-  of a deadline that were not among the walk's four earliest entries reach
-  the root one at a time, about 35 cycles apart, and most of them miss the
-  4-block cache and wait about 220 cycles for a fill, so a group of 7 or 8
-  blocks takes about a tick (Uglich-TMU Design Review Record, E2 and R31).
-- ThroughputHits steers its traffic to 90% hits within one point at seeds 1
-  and 3 but not at seed 2, where the window ran at 86.7% hits (3.85 cycles
-  per command), so the case fails its own hit-rate check there
-  (`make test-top-measure-perf SEED=2`, not run by CI). On the RTL before
-  this release's allocator and timing changes, seed 3 took 4.94 cycles per
-  command at 89.9% hits, with the slot stash empty in most cycles. On this
-  release seed 3 takes 3.86 cycles at 90.9%.
+- Events within 2 ticks at half the random-handle load: 99.75%, 99.66% and
+  99.91% at seeds 1, 2 and 3, against 99.9% (`make test-top-measure-timeliness`,
+  over 4,401 to 4,420 events each). The median event is 0.74 ticks late, and
+  the latest 2.20, 2.57 and 2.07 ticks. About half of the EXPIREs find their
+  block read after the deadline and wait one fill round trip, so a group
+  takes about 460 cycles from its deadline to its last event (median),
+  longer than the 384-cycle tick, and the late events fall behind the
+  heaviest groups (up to 22 blocks). The figures were 95.81%, 77.62% and
+  95.69% before group enumeration, and 84.27% at seed 1 in the last release.
+- Synthesis of the default build with macros does not meet the clock before
+  repair: 369 endpoints with negative slack, worst -370.7 ps, and the
+  synthesis layout estimate meets the clock with 7 ps to spare (`make synth`).
+  The paths run from the pop decision's snapshot keys through the start of
+  the group enumeration to the read enables of the level 2 and 3 macros
+  (275 endpoints, down to -371 ps), from the unpin register of the leaf
+  cache tags into the MSHR states through the new EXPIRE waiting entries
+  (64, down to -89 ps), and from the walk's time base into its popped keys
+  (30, down to -65 ps). The last release had no failing endpoint.
 - With all 8 ports saturated by short timers (SaturationTimeliness in
   test-top-measure-expiry-load), and at twice the rated miss throughput
   (ExpiryUnderCommandMisses in test-top-measure-expiry-review), expiry falls
-  behind the commands. No event and 8 of 32 events were written within 2
-  ticks. The lateness bound of the interface specification, which grows with
-  the backlog, held in both. The requirement sets the 2-tick figure at half
-  load only.
-- The layout build of this release did not reach routing with hold met
-  (`make pnr`, run on the RTL before this release's changes). With a 60 ps
-  hold margin, 89,117 endpoints needed hold repair after the clock tree and
-  the repair stopped at its buffer limit. In global routing the worst hold
-  path was -298 ps before repair and -211 ps after, at ingress registers fed
-  from the command ports. The input ports' minimum delay (130 ps) is small
-  against the clock insertion delay (up to 600 ps at the slow corner), so an
-  input bit such as `s_cmd_tdata[909]` needs up to 500 ps of hold buffers.
-  The input delays of `syn/utm.sdc` must be set against the clock insertion
-  delay. The margin is back at 30 ps, which routed the earlier release
-  4.9 ps short at 16 endpoints, and the run has not been repeated.
+  behind the commands. The lateness bound of the interface specification,
+  which grows with the backlog, holds in both. The requirement sets the
+  2-tick figure at half load only.
+- The layout build was not laid out on this RTL (`make pnr`). On the RTL of
+  the last release, with a 60 ps hold margin, 89,117 endpoints needed hold
+  repair after the clock tree and the repair stopped at its buffer limit;
+  in global routing the worst hold path was -211 ps, at ingress registers
+  fed from the command ports. The input ports' minimum delay (130 ps) is
+  small against the clock insertion delay (up to 600 ps at the slow
+  corner), so the input delays of `syn/utm.sdc` must be set against the
+  clock insertion delay.
 - The routed netlist has not been proved equal to the RTL, because no
-  layout of this release was finished. A run by hand of the RTL-to-netlist
-  job of `make equiv` on the whole design ran out of memory with the
-  checker at 10 GB. The units were proved from a synthesis that keeps their
-  ports (`make equiv-units`, 441,974 cells), not from the flat netlist that
-  is laid out.
+  layout of this RTL was finished. A run by hand of the RTL-to-netlist job
+  of `make equiv` on the whole design ran out of memory with the checker at
+  10 GB. The units were proved, on the last release's RTL, from a synthesis
+  that keeps their ports (`make equiv-units`).
 - The directed test on the d4l2 netlist (`make test-gates-statuses`) has not
-  run to its end. It agreed with the model up to the first leaf check, where
-  the bench's gate-level reader of the leaf region failed, because the
-  simulator shows no object inside the data macro's model. A view bound into
-  the macro model by module name would expose the rows.
-- `make coverage` is not part of CI. One call of it on this release's RTL,
-  on a machine shared with other simulations, took 1,676 s with 6 jobs, and
-  on 8 idle cores it would add about 12 minutes to the 46 minutes that the
-  other checks took in the last full run, against the half hour that CI
-  aims at. In that call every run passed but HotReset of top-d4l2-hot,
-  which failed on the reference model's FULL bound that this release
-  corrects.
-- The last full run of `make ci` took 46 minutes against the half hour
-  that CI aims at. The test step took 28 minutes of it, with three other
-  simulations sharing the cores, and its last target to finish was the
-  Verilator run of test-top-d4l2, whose model is built after the simulator
-  targets. In that run FenceClearRace of test-top-measure-fence-race-b
-  failed its own check that its rounds straddle the fence, and three mutant
-  rows of the leaf cache tags pointed one line above their text. The -6
-  round now runs in both halves and the three rows were moved, and each
-  was run again alone and passed or was caught. The run was not repeated as
-  a whole.
+  run to its end. On the last release it agreed with the model up to the
+  first leaf check, where the bench's gate-level reader of the leaf region
+  failed, because the simulator shows no object inside the data macro's
+  model.
 - The leaf cache alone takes 16.9 cycles per miss end to end on all-miss
   traffic in its own test, close to the 16-cycle budget.
 
-Faults found and not fixed:
-
-- Found by reasoning and not tested: a fence clear, a HARVEST and a START
-  of one block that all enter the window, in that order, in the few cycles
-  between a fill error and the allocator's fence notice. The START took its
-  slot from the stash before the notice. The clear frees the slot, the
-  HARVEST reserves it again with the same generation, and the START then
-  arms it. The stash hands the same slot and generation to a later START,
-  whose leaf write is delivered LOST with the handle of the live timer. This
-  blocks the release. A window that answers a HARVEST of a block with no
-  slots while a fence clear of that block is in the window would close it.
-
 Weaknesses found and not fixed:
 
-- Synthesis of the default build meets the clock before repair by only
-  7.5 ps, in the window's issue buffer, and the layout estimate by 39 ps.
-  From one synthesis to the next, after small changes elsewhere in the
-  design, paths of 20 to 210 ps before repair came and went in other units.
-  In the runs before the last one these were the carry chain into the
-  popped keys of the prefetch walk (-42 ps), the prescaler write of the
-  registers (-22 ps) and the second level of the level tree in the layout
-  estimate (-40 ps). They were not changed, so they may show again.
+- 11 of the 35 proof properties are proved only to a bound (doc/test_plan.rst,
+  section 9.5): the window's a_cpl_progress at depth 10, and the
+  allocator's a_counts, a_root, a_full, a_progress, a_stash_unique,
+  a_stash_reserved, a_reserved_kept, a_stash_offer, a_stash_resident_first
+  and a_stash_not_armed at depths 16, 12 and 21. The count tree needs an
+  invariant over the 16 queued count changes of every block, which was not
+  written, and the stash induction did not finish in 150 to 600 seconds.
+  a_full has therefore never met a heap with no FREE entry in a proof; FULL
+  against a full heap is checked by simulation (FullOccupancy of
+  test-top-d4l2, and the allocator's unit tests).
+- The filter of an enumeration keeps a popped block for the rest of its
+  group, not only while its EXPIRE is outstanding. A block re-armed at the
+  group's deadline after its EXPIRE ran is popped at the next decision, up
+  to a fill round trip late, and a block never listed that sits behind it at
+  the root waits too (Uglich-TMU Design Review Record, R33). The filter
+  holds the last 32 raises, so in a group of more than 32 blocks a block can
+  be asked for twice, the second EXPIRE finding nothing (R34).
 - A START delivered LOST at a fenced block writes its entry to memory so
   that its slot keeps the LOST handle's generation. If that write fails, the
-  entry may keep the generation before it. The failure is logged as a
-  writeback error of the block, for which software must zero the block
-  before the fence clear (interface specification, sections 12.1 and 12.3).
-  A clear without that zeroing hands the slot out again with the LOST
-  handle's generation.
+  entry may keep the generation before it. The hardware cannot tell a zeroed
+  block from one that was not, so software must zero the block before the
+  fence clear (interface specification, sections 12.1 and 12.3), as
+  LostStartWriteError of test-top-measure-fence-lost-write does.
 - A rule that held the allocator to one HARVEST in flight after a returned
-  handover credit raised the 90%-hit throughput (3.42 cycles at seed 1), but
-  its FULL failures in test-top-d4l2 RandomTraffic were judged by the
-  reference model's FULL bound that this release corrects. The rule was not
-  tried again.
+  handover credit raised the 90%-hit throughput (3.42 cycles at seed 1) in
+  an earlier release. It was not tried again.
 - The window keeps at most one follower of a block in its issue buffer,
   because the leaf cache's retry record covers one handshake after a
-  RES_RETRY. The proofs cover the window side only, and the message model's
-  back-to-back form passed its safety checks but its progress pass did not
-  finish in 5 minutes.
-- The window pushes its issue buffer from the OR of the ready entries, which
-  is right only while the pick holds exactly one entry whenever any is
-  ready. The checker's a_pick_any asserts it in simulation, and no proof
-  covers it.
-- The filter of recently popped blocks holds twice the outstanding limit
-  (16), because a walk can read a block's row before its EXPIRE runs.
-- A slot that a STOP handed over stays in the stash after its block leaves
-  the leaf cache, and is handed out only when no resident slot is left. Such
-  slots take stash room that harvests of resident blocks could use.
-- 20 of the 32 proof properties are proved only to a bound. They are the
-  window's a_block_order, a_retry_alone, a_open_once, a_cpl_once,
-  a_not_lost, a_cpl_progress, a_retire_once, a_marker_once, a_sweep_max and
-  a_sweep_done_once at depth 10, and the allocator's a_stash_unique,
-  a_stash_reserved, a_counts, a_root, a_full, a_stash_resident_first,
-  a_stash_offer, a_progress, a_stash_room and a_reserved_kept at depths
-  16, 12 (with fence notices) and 21 (stash residency order). abc pdr left
-  them undecided in 10 minutes (a_stash_room, which now counts the harvest
-  notice stage, in 15 minutes alone), and k-induction failed its induction
-  step on the window's a_cpl_once and on the allocator's a_counts and
-  a_root. The other 12 are proved by abc pdr (`doc/test_plan.rst`, section
-  9). At depth 16 the allocator proof cannot fill the 16 slots of its heap,
-  so a_full never meets a heap with no FREE entry. FULL against a slot in
-  the notice stage is checked by the allocator's unit tests
-  (test_stage_meets_last_take).
-- The reference model judges each START's OK and FULL on its own, so two
-  answers that are each legal alone but impossible together are not caught
-  (a FULL behind another FULL is). Its OK bound counts a timer with any
-  RESTART in flight, and every timer of an owner being flushed, as possibly
-  ended, which is looser than the specification needs.
+  RES_RETRY. The message model's back-to-back form passed its safety and
+  progress checks at full size in one run by hand (11.86 million states,
+  1,601 s); `make model` runs a reduced instance of it.
 - Mutant M70 survives and is waived: it only changes where harvests are
   found, which no unit check measures (`dv/mutants/waivers.csv`).
 - The builds with 64 cache lines cannot be made to miss from the ports
@@ -431,12 +390,12 @@ Weaknesses found and not fixed:
   misses.
 - ERROR_COUNT stays in flip-flops (2,048 bits at 64 owners), because it adds
   whole batches of discarded events at once.
-- A prefetch that the leaf cache cannot take holds the walk, so its later
-  candidates go stale, and a walk that crosses a tick uses a horizon one tick
-  short for its later rows.
 - The first START after ENABLE waits about one memory round trip for the
   first harvest, and its deadline may be fixed up to that long before its
   response (interface specification, section 4.1). A test that times a
   command from a START's latest deadline must allow for it.
+- Coverage runs the unit benches and a list of 50 functional cases of the
+  top-level testbench on Verilator (test plan, section 7.1), not every
+  top-level test on every build.
 
 No test case is listed in `dv/known_failures.txt`.
