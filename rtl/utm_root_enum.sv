@@ -208,7 +208,11 @@ module utm_root_enum
     assign scan_used = (SCAN_BITS + 1)'($countones(scan_valid_q)) + (SCAN_BITS + 1)'(sent_q[0])
                        + (SCAN_BITS + 1)'(sent_q[1]);
 
-    assign enum_level_rd_valid[l] = active_q && !flush && queue_count_q != '0
+    // The request is formed from registers only, because it drives the RAM
+    // read enable in the same cycle. group_active stands in for !flush. A
+    // start comes only after a cycle without a pending group, in which flush
+    // has cleared active_q, so the request is low in the start cycle either way.
+    assign enum_level_rd_valid[l] = active_q && group_active && queue_count_q != '0
                                     && scan_used < (SCAN_BITS + 1)'(SCAN);
     assign enum_level_rd_row[l]   = queue_row_q[queue_head_q];
     assign issue                  = enum_level_rd_valid[l] && level_enum_rd_ready[l];
