@@ -85,12 +85,12 @@ module utm_lcache_tags
 
   // A replay's pin release is registered and written to the count one cycle
   // later, which keeps the tag compare out of the count's write path. The
-  // pinned bits forward the release, so the operation behind the replay sees
+  // pinned flag forwards the release, so the operation behind the replay sees
   // the count it would have seen had the write been made at once.
   logic                    unpin_valid_q;
   logic [   LINE_BITS-1:0] unpin_line_q;
   logic                    unpin_last;
-  logic [CACHE_BLOCKS-1:0] line_pinned;
+  logic [    PIN_BITS-1:0] s0_pins;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,13 +107,6 @@ module utm_lcache_tags
   end
 
   assign unpin_last = unpin_valid_q && line_pins_q[unpin_line_q] == PIN_BITS'(1);
-
-  always_comb begin
-    for (int line = 0; line < CACHE_BLOCKS; line++) begin
-      line_pinned[line] = line_pins_q[line] != '0
-                          && !(unpin_last && unpin_line_q == LINE_BITS'(line));
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Lookup
@@ -151,7 +144,12 @@ module utm_lcache_tags
 
   assign s0_hit          = |s0_way_hit;
   assign s0_line         = line_of(s0_set, s0_way);
-  assign s0_pinned       = line_pinned[s0_line];
+  assign s0_pins         = line_pins_q[s0_line];
+
+  // The release is forwarded on the looked-up line alone, because a per-line
+  // forward puts the count mux of the released line in front of the MSHR open.
+  assign s0_pinned       = s0_pins != '0
+                           && !(unpin_valid_q && unpin_line_q == s0_line && s0_pins == PIN_BITS'(1));
   assign s0_protect_room = protect_count(line_protect_q, s0_set) < PROTECT_MAX;
   assign s0_dirty_mask   = line_dirty_q[s0_install_line];
 
