@@ -481,10 +481,30 @@ module utm_root_walk
     end
   end
 
+  // Deadline minus now by bytes, each byte formed for both borrows and
+  // picked by a borrow from byte compares. Synthesis builds the plain
+  // subtract as a ripple chain, which is too slow behind the wide fanout of
+  // walk_now_q.
+  function automatic logic [TIME_BITS-1:0] key_of_bytewise(logic [TIME_BITS-1:0] deadline,
+                                                           logic [TIME_BITS-1:0] base);
+    logic [TIME_BITS-1:0] key;
+    logic [          7:0] diff;
+    logic                 borrow;
+
+    borrow = 1'b0;
+    for (int c = 0; c < TIME_BITS / 8; c++) begin
+      diff         = deadline[8*c+:8] - base[8*c+:8];
+      key[8*c+:8]  = borrow ? diff - 8'd1 : diff;
+      borrow       = deadline[8*c+:8] < base[8*c+:8]
+                     || (deadline[8*c+:8] == base[8*c+:8] && borrow);
+    end
+    return key;
+  endfunction
+
   // subtract of now
   always_ff @(posedge clk) begin
     for (int k = 0; k < POPPED; k++) begin
-      popped_key_q[k] <= key_of(popped_deadline_q[k], walk_now_q);
+      popped_key_q[k] <= key_of_bytewise(popped_deadline_q[k], walk_now_q);
     end
   end
 
