@@ -15,10 +15,8 @@ the review of the plan in `doc/design_review.rst` and the top-level tests in
 ## Release
 
 This is version 1.0 of the RTL and testbench. It is not yet fit to be
-released. The layout sign-off has not been reached on this RTL, synthesis of
-the default build misses the clock before repair on paths added by the group
-enumeration, the expiry timeliness target is met at one seed of three, and
-11 of the window and allocator proof properties are proved only to a bound
+released. The layout sign-off has not been reached on this RTL, the expiry
+timeliness target is met at one seed of three, and 11 of the window and allocator proof properties are proved only to a bound
 (all under Known issues). No data corruption or hang is known. Every feature
 of the specification is built.
 
@@ -142,7 +140,11 @@ The table below gives each figure with the make target that measured it. The
 performance figures are taken at the measurement build at seed 1, with
 200-cycle reads and write responses and 16 reads in flight, from the last
 full run of `make ci` on this release, except the timeliness figure, which
-`make test-top-measure-timeliness` measures at seeds 1 to 3.
+`make test-top-measure-timeliness` measures at seeds 1 to 3. Both runs came
+before the last timing repair of the root and the leaf cache tags, which
+changes no cycle of the design; after it, lint, the elaboration check, the
+root and leaf cache unit tests, the mutants of the three changed files and
+a set of top-level targets were run again and passed.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
@@ -155,8 +157,8 @@ full run of `make ci` on this release, except the timeliness figure, which
 | Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
 | Random-handle throughput while one owner is flushed | none | 18.37 against 13.99 cycles per command without the flush (1.31 times) | `make test-top-measure-flush` |
 | Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,460 cycles | `make test-top-measure-flush` |
-| Cells and registers, default build with macros | none | 651,496 cells (128,473 registers), 188,530 µm², by unit below | `make synth` |
-| Clock, default build with macros | 384 MHz (2,604 ps) | missed before repair: 369 failing endpoints, worst -370.7 ps (paths listed in known issues); the synthesis layout estimate meets the clock with 7 ps to spare | `make synth` |
+| Cells and registers, default build with macros | none | 653,887 cells (128,473 registers), 188,808 µm², by unit below | `make synth` |
+| Clock, default build with macros | 384 MHz (2,604 ps) | met: +20.0 ps worst path before repair, no failing endpoint, and the synthesis layout estimate meets the clock with 17 ps to spare | `make synth` |
 | Mutants caught | every row, at most two waived | 75 of 77 caught, 2 waived (M33 as equivalent, M70 as changing only where harvests are found); 19 rows drawn from the logic added in this release, 1 row (M32) dropped because its line is gone | `make mutants` |
 | Protocol models | pass | pass: the message model, its back-to-back instance, the pipeline model with group listings and the MSHR priority, and its priority instance (doc/protocol_models.rst) | `make model` |
 | Proofs of window and allocator | pass | pass: 24 of 35 properties proved (every window property but a_cpl_progress, and 5 of the allocator's), 11 bounded at depths 10 (window), 16, 12 (allocator with fence notices) and 21 (stash residency order), listed in known issues | `make formal` |
@@ -187,21 +189,21 @@ its EXPIRE-first pick, and the root's group enumeration.
 
 | Unit | Cells | Area (µm²) | Registers | Macros | Cells added | Registers added |
 |---|---:|---:|---:|---:|---:|---:|
-| utm_alloc | 25,681 | 11,577.6 | 5,042 | 30 | -295 | +0 |
-| utm_axim | 5,333 | 939.1 | 1,890 | 0 | +12 | +0 |
-| utm_csr | 54,780 | 9,610.2 | 13,102 | 2 | -65 | +0 |
-| utm_evq | 60,361 | 10,597.4 | 12,760 | 4 | -1,210 | +0 |
-| utm_ingress | 64,743 | 9,396.3 | 13,107 | 0 | -165 | +0 |
-| utm_lcache | 98,935 | 47,987.5 | 22,539 | 52 | -3,131 | +644 |
-| utm_level 1 | 48,417 | 8,494.2 | 14,711 | 0 | +1,808 | +4 |
-| utm_level 2 | 46,027 | 12,157.6 | 10,657 | 23 | +3,045 | +4 |
-| utm_level 3 | 46,257 | 51,109.0 | 9,785 | 160 | +1,543 | +4 |
-| utm_order | 133,629 | 18,370.9 | 16,461 | 0 | +19,609 | +1,696 |
+| utm_alloc | 25,739 | 11,579.9 | 5,042 | 30 | -237 | +0 |
+| utm_axim | 5,335 | 940.9 | 1,890 | 0 | +14 | +0 |
+| utm_csr | 54,729 | 9,604.1 | 13,102 | 2 | -116 | +0 |
+| utm_evq | 60,697 | 10,628.8 | 12,760 | 4 | -874 | +0 |
+| utm_ingress | 64,861 | 9,405.3 | 13,107 | 0 | -47 | +0 |
+| utm_lcache | 99,853 | 48,110.2 | 22,539 | 52 | -2,213 | +644 |
+| utm_level 1 | 48,630 | 8,522.1 | 14,711 | 0 | +2,021 | +4 |
+| utm_level 2 | 46,598 | 12,201.9 | 10,657 | 23 | +3,616 | +4 |
+| utm_level 3 | 46,025 | 51,100.3 | 9,785 | 160 | +1,311 | +4 |
+| utm_order | 133,734 | 18,342.3 | 16,461 | 0 | +19,714 | +1,696 |
 | utm_reset_sync | 3 | 0.8 | 2 | 0 | +0 | +0 |
-| utm_root | 47,754 | 6,699.9 | 8,119 | 0 | +9,206 | +1,238 |
-| utm_sweep | 2,041 | 284.5 | 298 | 0 | -21 | +0 |
-| utm_top (own logic) | 17,535 | 1,304.8 | 0 | 0 | +1,083 | +0 |
-| total | 651,496 | 188,529.7 | 128,473 | 271 | +31,419 | +3,590 |
+| utm_root | 50,957 | 7,116.5 | 8,119 | 0 | +12,409 | +1,238 |
+| utm_sweep | 2,053 | 286.1 | 298 | 0 | -9 | +0 |
+| utm_top (own logic) | 14,673 | 968.7 | 0 | 0 | -1,779 | +0 |
+| total | 653,887 | 188,807.6 | 128,473 | 271 | +33,810 | +3,590 |
 
 ### Register groups
 
@@ -312,15 +314,6 @@ Targets missed:
   longer than the 384-cycle tick, and the late events fall behind the
   heaviest groups (up to 22 blocks). The figures were 95.81%, 77.62% and
   95.69% before group enumeration, and 84.27% at seed 1 in the last release.
-- Synthesis of the default build with macros does not meet the clock before
-  repair: 369 endpoints with negative slack, worst -370.7 ps, and the
-  synthesis layout estimate meets the clock with 7 ps to spare (`make synth`).
-  The paths run from the pop decision's snapshot keys through the start of
-  the group enumeration to the read enables of the level 2 and 3 macros
-  (275 endpoints, down to -371 ps), from the unpin register of the leaf
-  cache tags into the MSHR states through the new EXPIRE waiting entries
-  (64, down to -89 ps), and from the walk's time base into its popped keys
-  (30, down to -65 ps). The last release had no failing endpoint.
 - With all 8 ports saturated by short timers (SaturationTimeliness in
   test-top-measure-expiry-load), and at twice the rated miss throughput
   (ExpiryUnderCommandMisses in test-top-measure-expiry-review), expiry falls
@@ -349,6 +342,17 @@ Targets missed:
   traffic in its own test, close to the 16-cycle budget.
 
 Weaknesses found and not fixed:
+
+- Synthesis of the default build meets the clock before repair by 20.0 ps,
+  and the layout estimate by 17 ps (`make synth`). Paths came and went
+  between runs after small changes elsewhere: the group enumeration first
+  brought 369 failing endpoints (worst -370.7 ps, from the pop decision to
+  the read enables of the level macros, from the leaf cache's unpin register
+  into the MSHR states, and from the walk's time base into its popped keys),
+  which were repaired in RTL without a change of cycle timing, and one run
+  during that repair showed 224 endpoints down to -231 ps from the leaf
+  cache's result into the window's issue buffer and entry states, which the
+  final run does not show.
 
 - 11 of the 35 proof properties are proved only to a bound (doc/test_plan.rst,
   section 9.5): the window's a_cpl_progress at depth 10, and the
