@@ -271,8 +271,9 @@ left out. In that run test-root_d4_l2 and test-root_d8_l4 stopped at their
 last case (test_walk_group_at_resumed_answer), which reads the walk's
 registers by name, because the Verilator build did not make them visible,
 so the check failed. The walk's registers are now opened to the benches in
-`dv/public_signals.vlt`; the two runs were repeated under coverage alone
-after that change (below), and the full check was not run again.
+`dv/public_signals.vlt`. After that change test-root_d8_l4 was run again
+under coverage and passed all 35 cases; test-root_d4_l2 and the full check
+were not run again.
 
 | Unit | Lines | Branches |
 |---|---|---|
