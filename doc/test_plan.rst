@@ -871,41 +871,37 @@ timer, PRESCALE 1, 2 and 3          START and RESTART at PRESCALE 1, 2 and 3,
                                     deadline before T written first
 =================================== ============================================= ==========================
 
-The group tests of section 5.3 gave the figures below at seed 1 on the RTL
-of this release, which has at most 8 pops outstanding. The times run from
-the cycle in which ``now`` reaches T to the last event of T, against the
-bound of 768 cycles.
+The group tests of section 5.3 gave the figures below at seed 1 in the last
+full run of ``make ci`` on this release, with group enumeration and 16 pops
+outstanding. The times run from the cycle in which ``now`` reaches T to the
+last event of T, against the bound of 768 cycles.
 
 ======================== ============================================== ===========================
 Test                     Result                                         Make target
 ======================== ============================================== ===========================
-HeavyTick                16 blocks, 12 read after T and 4 before it,    test-top-measure-group
-                         last event 964 cycles after T, 198 commands
+HeavyTick                16 blocks, 13 read after T and 4 before it,    test-top-measure-group
+                         last event 406 cycles after T, 196 commands
                          answered meanwhile
 WideTick                 24 blocks, 20 read after T and 4 before it,    test-top-measure-group
-                         last event 698 cycles after T
+                         last event 576 cycles after T
 GroupBeyondHeldMshrs     10 blocks of T, 6 read after T, last event     test-top-measure-group-races
-                         716 cycles after T. All 4 blocks of T + 1
-                         read before that, last event of T + 1 502
+                         332 cycles after T. All 4 blocks of T + 1
+                         read before that, last event of T + 1 70
                          cycles after T + 1
 RestartAfterPop          RESTART answered 19 cycles after the held      test-top-measure-group-races
                          block's event, with the 3 slow blocks of T
-                         waiting. The restarted timer fired 641
+                         waiting. The restarted timer fired 633
                          cycles after the event, with deadline T
 GroupFlushFence          flush written 4 cycles after T, the fenced     test-top-measure-group-races
-                         block read 84 cycles after T and fenced 285
+                         block read 48 cycles after T and fenced 249
                          cycles after T. Of the other timers of T, 7 of
-                         owner 0 fired, and 6 of owner 1 fired and 1
-                         was flushed
+                         owner 0 fired, and 4 of owner 1 fired and 3
+                         were flushed
 ======================== ============================================== ===========================
 
-HeavyTick is listed as a known failure. Its group waits for EXPIRE fills
-that queue behind the command fills, 8 pops at a time. The architecture's
-budget for this case counts on 16 pops outstanding and on EXPIREs taking
-every freed MSHR first, which this RTL does not have yet. WideTick
-passed by 70 cycles with 8 pops outstanding, and GroupBeyondHeldMshrs by
-52. Each target took about 5 minutes of wall time beside three other
-simulations on a loaded machine.
+On the RTL before group enumeration, with at most 8 pops outstanding and no
+MSHR priority for EXPIREs, HeavyTick failed with its last event 964 cycles
+after T, and WideTick and GroupBeyondHeldMshrs took 698 and 716 cycles.
 
 In every run of GateSweepAtTick the deadline followed the acceptance cycle
 with the same shift of 5 cycles from the latest cycle that the bench allows
