@@ -719,7 +719,7 @@ memory ready and a ring write error                          top-default-expiry,
                                                              top-d64l3-expiry,
                                                              top-p1o1-expiry,
                                                              top-pnr-expiry
-16 missing blocks due on one tick   HeavyTick                top-measure-group          failing
+16 missing blocks due on one tick   HeavyTick                top-measure-group          passing
 under full command load, every
 event within 2 ticks
 24 missing blocks due on one tick,  WideTick                 top-measure-group          passing
