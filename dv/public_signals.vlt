@@ -9,6 +9,8 @@
 // performance tests watch pipeline signals of these modules, and the perf
 // probe holds the counters that the performance tests read.
 public_flat_rd -module "utm_lcache" -var "*"
+public_flat_rd -module "utm_lcache_mshr" -var "wait_valid_q"
+public_flat_rd -module "utm_lcache_tags" -var "line_protect_q"
 public_flat_rd -module "utm_root" -var "*"
 public_flat_rd -module "utm_root_walk" -var "*"
 public_flat_rd -module "utm_perf_probe" -var "*"

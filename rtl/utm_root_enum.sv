@@ -339,12 +339,12 @@ module utm_root_enum
 
   function automatic logic in_filter(logic [BLOCK_BITS-1:0] block, logic [FILTER-1:0] valid,
                                      logic [FILTER-1:0][BLOCK_BITS-1:0] blocks);
+    logic found;
+    found = 1'b0;
     for (int g = 0; g < FILTER; g++) begin
-      if (valid[g] && blocks[g] == block) begin
-        return 1'b1;
-      end
+      found |= valid[g] && blocks[g] == block;
     end
-    return 1'b0;
+    return found;
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin

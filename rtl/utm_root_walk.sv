@@ -268,7 +268,11 @@ module utm_root_walk
           walk_state_q <= WALK_START;
         end
 
+        // The eighth encoding is never entered, so coverage leaves the
+        // default out. It sends the walk back to its start.
+        /* verilator coverage_off */
         default: walk_state_q <= WALK_START;
+        /* verilator coverage_on */
       endcase
 
       if (send_load) begin
