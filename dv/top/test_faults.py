@@ -930,6 +930,39 @@ async def racing_clear(bench, block, result):
     result.extend((issued, bench.cycle))
 
 
+async def race_clear_round(bench, block, owners, mark, offset, tag_base, clear_at):
+    """One round of a fence clear racing a fill error. The first START's
+    leaf write reads the block and gets the error. The other STARTs follow
+    from offset cycles before the error response, one a cycle over the
+    other ports, and the clear is written beside the one at index clear_at.
+    Returns the first START, the other STARTs' ports and cookies, the
+    clear's issue and answer cycles, and the cycle of the fence."""
+    first = bench.send(0, fmt.START, owners[0], 0, LONG, tag_base | offset & 0xFF)
+    while bench.leaf_reads.get(block, 0) <= mark:
+        await RisingEdge(bench.dut.clk)
+    error_at = bench.leaf_reads[block] + bench.read_latency
+    while bench.cycle < error_at + offset - 2:
+        await RisingEdge(bench.dut.clk)
+    cookies = []
+    result = []
+    clear = None
+    for index, owner in enumerate(owners[1:]):
+        if index == clear_at:
+            clear = cocotb.start_soon(racing_clear(bench, block, result))
+        port = 1 + index % (bench.geo.ports - 1)
+        cookies.append((port, bench.send(port, fmt.START, owner, 0, LONG, index).cookie))
+        await RisingEdge(bench.dut.clk)
+    await clear
+    await bench.drain()
+    while bench.cycle < error_at + 64:
+        await RisingEdge(bench.dut.clk)
+    last = bench.model._last_fence(block)
+    bench.check(last is not None and last.start >= error_at - 8,
+                f"the read of block {block} at cycle {error_at - bench.read_latency} "
+                f"fenced nothing")
+    return first, cookies, result, last.start
+
+
 @pyuvm.test()
 class FenceClearRace(UtmTest):
     """A fill error fences a block whose slots are all that the allocator
@@ -951,7 +984,6 @@ class FenceClearRace(UtmTest):
         await errors_on(bench, quota=64, ring_log2=6, prescale=0)
         bench.model.strict = False
         await fill_heap(bench)
-        geo = bench.geo
         used = set()
         judged = {"before": 0, "after": 0}
         lost_starts = 0
@@ -973,32 +1005,9 @@ class FenceClearRace(UtmTest):
 
             bench.memory.on_read = note
 
-            # the first START's leaf write reads the block and gets the error
-            first = bench.send(0, fmt.START, owners[0], 0, LONG, 0x100 | offset & 0xFF)
-            while bench.leaf_reads.get(block, 0) <= mark:
-                await RisingEdge(bench.dut.clk)
-            error_at = bench.leaf_reads[block] + bench.read_latency
-            while bench.cycle < error_at + offset - 2:
-                await RisingEdge(bench.dut.clk)
-            cookies = []
-            result = []
-            clear = None
-            for index, owner in enumerate(owners[1:]):
-                if index == 2:
-                    clear = cocotb.start_soon(racing_clear(bench, block, result))
-                port = 1 + index % (geo.ports - 1)
-                cookies.append((port, bench.send(port, fmt.START, owner, 0, LONG, index).cookie))
-                await RisingEdge(bench.dut.clk)
-            await clear
-            await bench.drain()
-            while bench.cycle < error_at + 64:
-                await RisingEdge(bench.dut.clk)
-            last = bench.model._last_fence(block)
-            bench.check(last is not None and last.start >= error_at - 8,
-                        f"the read of block {block} at cycle {error_at - bench.read_latency} "
-                        f"fenced nothing")
+            first, cookies, result, fenced_at = await race_clear_round(
+                bench, block, owners, mark, offset, 0x100, clear_at=2)
             fence = bench.model.fence(block)
-            fenced_at = last.start
             await bench.cycles(1500)
             if fence is not None and fence.end is None and fence.issued is not None \
                     and bench.leaf_reads[block] <= fenced_at:
@@ -1224,7 +1233,6 @@ class ClearHarvestStart(UtmTest):
         await errors_on(bench, quota=64, ring_log2=6, prescale=0)
         bench.model.strict = False
         await fill_heap(bench)
-        geo = bench.geo
         used = set()
         exact = 0
         for offset in HARVEST_RACE_OFFSETS:
@@ -1238,29 +1246,8 @@ class ClearHarvestStart(UtmTest):
             watch = ClearRaceWatch(bench, block)
             watcher = cocotb.start_soon(watch.run())
 
-            first = bench.send(0, fmt.START, owners[0], 0, LONG, 0x200 | offset & 0xFF)
-            while bench.leaf_reads.get(block, 0) <= mark:
-                await RisingEdge(bench.dut.clk)
-            error_at = bench.leaf_reads[block] + bench.read_latency
-            while bench.cycle < error_at + offset - 2:
-                await RisingEdge(bench.dut.clk)
-            cookies = []
-            result = []
-            clear = None
-            for index, owner in enumerate(owners[1:]):
-                if index == 1:
-                    clear = cocotb.start_soon(racing_clear(bench, block, result))
-                port = 1 + index % (geo.ports - 1)
-                cookies.append((port, bench.send(port, fmt.START, owner, 0, LONG, index).cookie))
-                await RisingEdge(bench.dut.clk)
-            await clear
-            await bench.drain()
-            while bench.cycle < error_at + 64:
-                await RisingEdge(bench.dut.clk)
-            last = bench.model._last_fence(block)
-            bench.check(last is not None and last.start >= error_at - 8,
-                        f"the read of block {block} fenced nothing")
-            fenced_at = last.start
+            first, cookies, result, fenced_at = await race_clear_round(
+                bench, block, owners, mark, offset, 0x200, clear_at=1)
             await bench.cycles(1500)
             fence = bench.model.fence(block)
             if fence is not None and fence.end is None and fence.issued is not None \
