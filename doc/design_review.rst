@@ -9,8 +9,8 @@ The plan of the block was read by reviewers who had only the requirements and
 the plan. Each worked concrete cases through it step by step (operations that
 meet on the same state, full queues, errors and resets in mid-operation) and
 recomputed its budgets. Only faults shown with a failing case are recorded.
-Every fix below is part of the design that doc/interface.rst and
-doc/units.rst describe.
+Every fix below is part of the design that the Uglich-TMU Interface
+Specification and the Uglich-TMU Unit Interfaces describe.
 
 2 Findings
 ==========
@@ -109,7 +109,9 @@ clock miss or minor.
      - target miss
      - Blocks due within one tick plus 256 cycles are prefetched and protected
        until their EXPIRE, at most two ways per set.
-     - test-lcache_* (test_protect_limit, test_protect_release). The prefetch walk is not implemented in this release, so test-top-measure-perf (RandomHandles) measures without it
+     - test-lcache_* (test_protect_limit, test_protect_release),
+       test-root_* (test_prefetch_horizon), test-top-measure-prefetch
+       (PrefetchHalfLoad, PrefetchEvicted)
    * - R11
      - The first tree stage holds forward mux, merge mux, subtract of now, a
        compare and the winner mux, about 2.8 ns against 2.60 ns.
@@ -201,7 +203,7 @@ clock miss or minor.
        starts a new group with an empty record, and the record filters only
        further EXPIREs of a group whose pops are outstanding. The root already
        decided so, and the unit rules now say it.
-     - test-root_* (test_pops_of_one_deadline, test_many_blocks_of_one_deadline);
+     - test-root_* (test_recent_filter, test_enum_rearmed_block);
        protocol model utm_pipeline, which reaches an insert of deadline T
        behind a parked EXPIRE of T and passes; test-top-measure-expiry
        (StartIntoParkedExpire: RESTARTs and STARTs of T into a block whose
@@ -528,4 +530,5 @@ clock miss or minor.
      - target miss
      - The window issues a ready EXPIRE ahead of every other ready entry,
        keeping it behind older operations of its own block (O1).
-     - test-order_*
+     - test-order_* (test_expire_ahead_of_retried_commands,
+       test_expire_behind_own_block)
