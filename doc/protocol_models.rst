@@ -34,8 +34,9 @@ cycle by cycle. An operation passes a tag stage (verdict from tags, MSHRs,
 pins, the retry rules of L2), a read stage (RAM read) and a write stage (RAM
 write, result and update message). The window sees a result in the cycle
 after the write stage, issues at most one operation every other cycle, and
-follows the back-to-back rules W1 to W3 of doc/units.rst section 4.1, so
-several operations of one block can be in the leaf cache at once. Update
+follows the back-to-back rules W1 to W3 of the Uglich-TMU Unit Interfaces,
+section 4.1, so several operations of one block can be in the leaf cache at
+once. Update
 messages pass one on-chip level, which holds one entry per block, and reach
 the root register, one cycle for each step. The root decides pops as the
 interface specifies. With none outstanding, a due root register whose

@@ -452,8 +452,8 @@ answered RES_RETRY on the pinned line. This also holds for an operation of a
 fenced block and for a fence clear that finds no fence, which otherwise
 complete at once.
 
-Installs follow three rules, which the protocol models of
-doc/protocol_models.rst showed to be needed. An install counts the operation
+Installs follow three rules, which the Uglich-TMU Protocol Models showed to
+be needed. An install counts the operation
 in the tag stage as in flight and waits while that operation is on the filled
 block or on the victim's block. An install takes the data RAM ahead of new
 operations, so a stream of retried operations can never starve it. A replay
