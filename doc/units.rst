@@ -576,9 +576,8 @@ LEVELS = 4 and 21 at the default build.
 
 The pop loop runs from one pop decision of the root to the next. On a leaf
 cache hit it takes 30 cycles at the measurement build (D = 8, LEVELS = 4,
-measured by ``make test-top-measure-pop-loop`` at seed 1 after the timing
-repairs of the leaf cache, window and allocator, the same figure as before
-them), made up as the table below shows. The window and leaf cache shares assume
+measured by ``make test-top-measure-pop-loop`` at seed 1), made up as the
+table below shows. The window and leaf cache shares assume
 that the EXPIRE finds the window's held entry free, the leaf cache slot not
 taken by an install and the event buffer with room. A miss adds the fill,
 about 200 cycles of read latency and the install, so a missed pop takes
@@ -595,12 +594,9 @@ each on-chip level                            5       ceil(log2 D / 2) + 3
 marker at the root to the next decision       2       root snapshot and compare
 ============================================ ======= ===========================
 
-The drop of timeliness from 95.98% to 84.27% that came with those timing
-repairs is therefore not a cycle of the pop loop on a hit, whose steps are
-all as the table gives. The hiding update shares the pop loop's window and
-level steps, and the loop from a decision to its hiding update at the root
-was not measured on its own. The cause lies in the miss path of the leaf
-cache or the window and was not found.
+The hiding update of a missed EXPIRE shares the window and level steps of
+the pop loop. The loop from a decision to its hiding update at the root was
+not measured on its own.
 
 A level serves root row reads (section 4.6) only in cycles in which no entry
 update enters it, so an update always has the read port and a level takes
@@ -645,12 +641,12 @@ high.
 ``root_lcache_prefetch_block`` (handshake) asks for a fill of a block with no
 operation. The leaf cache takes it only while no EXPIRE waits for an MSHR and
 a free MSHR (held or shared) can hold it, or when the block is resident or
-already being filled, and drops it otherwise. Each level offers the root a
-row read (``root_rd_valid``, ``root_rd_row``) and signals ``root_rd_ready``
-in every cycle in which no entry update enters it. A read is served in a
-cycle in which both are high, and is answered 2 cycles later on
-``root_rd_ack`` with the row's D entries, their full slots and every update
-of the row still in the pipeline applied.
+already being filled, and drops it otherwise. The root offers each level a
+row read (``root_level_rd_valid``, ``root_level_rd_row``), and the level
+raises ``level_root_rd_ready`` in every cycle in which no entry update enters
+it. A read is served in a cycle in which both are high, and is answered 2
+cycles later on ``level_root_rd_valid`` with the row's D entries, their full
+slots and every update of the row still in the pipeline applied.
 
 Between groups the root walks the levels without pause and prefetches the
 blocks behind the four earliest entries of the last on-chip level. These lie
@@ -766,8 +762,9 @@ on ``ingress_csr_count``.
 
 Each level and the allocator run their own walk after reset (rows cleared,
 free counts full) and raise ``init_done`` when it ends. The leaf cache keeps
-its tags in reset flops and clears its fence bits by a walk of BLOCKS / 64
-cycles, and raises ``init_done`` when that walk ends. Until then it takes
+its tags in reset flops and clears its fence bits in words of 64 blocks, or
+of BLOCKS / 2 blocks below 128 blocks, one word per cycle, and raises
+``init_done`` when that walk ends. Until then it takes
 no operation and no prefetch, and issues no read. ``utm_top`` gives the AND of the three to ingress and the registers.
 
 8 Errors and fences
