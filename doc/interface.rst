@@ -87,9 +87,9 @@ The streams and both AXI interfaces follow the AMBA handshake rules. A
 command is accepted in the cycle where ``s_cmd_tvalid`` and ``s_cmd_tready``
 are both high. The AXI4 master has no lock, cache, protection, QoS or user
 signals, always drives ``awburst`` and ``arburst`` as INCR, and keeps
-``bready`` and ``rready`` high from the second cycle after reset, so it never
-stalls a read data beat or a write response. It uses read and write IDs freely and accepts
-responses of different IDs in any order.
+``bready`` and ``rready`` high from the end of reset (section 10) on, so it
+never stalls a read data beat or a write response. It uses read and write IDs
+freely and accepts responses of different IDs in any order.
 
 3 Formats
 =========
@@ -217,8 +217,9 @@ deadline of a START or RESTART is the value of ``now`` plus the duration,
 modulo 2^32, with ``now`` taken in one cycle between acceptance and the
 response. That cycle is the one in which the command takes its hold on expiry
 (C7). The block holds at most 64 such inserts at once, and while all 64 are
-held a START or RESTART that has passed the checks below waits at ingress
-with no deadline yet, and the commands of every port behind it wait too. Its
+held a START or RESTART that has passed checks 1 to 4 below waits at
+ingress with no deadline yet, even a START that will then fail its QUOTA
+check, and the commands of every port behind it wait too. Its
 deadline is then fixed when a hold becomes free, so it is never earlier than
 the deadline of an expiry that was decided while it waited.
 
@@ -275,7 +276,10 @@ deadline and keeps the tag and the handle. Both echo the command's handle.
 ------------------------------
 
 Each port answers its commands in the order it accepted them. Ports are
-served by a weighted round-robin, with weights set in WRR_WEIGHT. The order
+served by a weighted round-robin, with weights set in WRR_WEIGHT. A port of
+weight w is granted up to w commands in a row while it has commands waiting,
+and the grant then passes to the next port in index order that has a command
+waiting. The order
 in which commands of different ports take effect is free to the design. Every
 command takes effect at one point between its acceptance and its response,
 and commands of one port on one handle take effect in port order.
@@ -296,7 +300,8 @@ close to the wrap. The write is accepted only while ENABLE is clear and the
 heap is idle (section 8.1). An accepted write sets ``now`` to the written
 value and restarts the count of cycles towards the next tick, so ``now``
 holds the written value for exactly N cycles before it advances, or for good
-with PRESCALE = 0. The new value is in place before the write response.
+with PRESCALE = 0. A read of NOW issued after the write response returns the
+new value or a later one.
 
 5.2 Serial order
 ----------------
@@ -531,7 +536,8 @@ The following notes complete the table.
   4    producer writeback    PROD_ADDR of the owner              the ring's
   ==== ===================== =================================== ===========
 
-* Addresses 0x002C, 0x003C, 0x0048, 0x004C and 0x0060 to 0x0FFF are unmapped.
+* Addresses 0x002C, 0x003C, 0x0048, 0x004C, 0x0060 to 0x0FFF and 0x2000 to
+  0xFFFF are unmapped.
 
 8.2 Owner registers
 -------------------
@@ -638,10 +644,15 @@ After reset the block runs an initialization walk over its on-chip state.
 STATUS.INIT_DONE is set when it ends. Each command port holds ``s_cmd_tready``
 low until INIT_DONE and ENABLE are both set. The block issues no memory
 access before ENABLE is first set after a reset, because until then the leaf
-region may hold stale entries and LEAF_BASE may not be programmed. The register port serves
-requests from the first cycle after ``rst_n`` rises. A request presented in
-that cycle is held by the master until the register port accepts it (at most
-a few cycles of reset synchronization) and is then answered normally.
+region may hold stale entries and LEAF_BASE may not be programmed.
+
+The release of ``rst_n`` passes a two-stage synchronizer, so the logic leaves
+reset at the second rising edge of ``clk`` after ``rst_n`` rises. From the
+third rising edge on, ``s_axil_awready``, ``s_axil_wready`` and
+``s_axil_arready`` are high while the register port is idle, and the memory
+master holds ``bready`` and ``rready`` high. A register request presented
+earlier, for example in the first cycle after ``rst_n`` rises, is held by the
+master until the register port accepts it and is then answered normally.
 
 11 Concurrency
 ==============
