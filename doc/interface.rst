@@ -437,7 +437,8 @@ value has bits set at or above bit k + 1.
 
 The interrupt ``irq_event[o]`` is a level. An event of owner o counts towards
 it once a producer-index writeback that covers the event has received its
-write response. The interrupt is raised when the number of events counted
+write response. An error response counts as well, and it also fails the ring
+(section 12.3). The interrupt is raised when the number of events counted
 since it was last cleared reaches the moderation count (MODERATION[7:0],
 where 0 or 1 means every event), or when a counted event has waited the
 moderation ticks (MODERATION[31:16], where 0 means no timeout). An accepted
