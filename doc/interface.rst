@@ -50,6 +50,7 @@ Value          Definition                       Default build
 SLOT_BITS      LEVELS x log2 D (at most 20)     20
 SLOTS          D^LEVELS                         1,048,576
 BLOCKS         D^(LEVELS-1), leaf blocks        32,768
+BLOCK_BITS     (LEVELS-1) x log2 D (at most 16) 15
 BLOCK_BYTES    8 x D                            256
 LEAF_BYTES     BLOCKS x BLOCK_BYTES             8 MiB
 ============== ================================ ==============================
@@ -559,9 +560,9 @@ Offset  Name           Access Reset        Fields
                                            read as zero
 +0x18   PROD_ADDR_HI   RW     0x00000000   [7:0] writeback address [39:32]
 +0x1C   MODERATION     RW     0x00000000   [7:0] event count, [31:16] ticks
-+0x20   PROD_INDEX     RO     0x00000000   producer index
-+0x24   CONS_INDEX     RW     0x00000000   consumer index
-+0x28   COUNT          RO     0x00000000   quota count
++0x20   PROD_INDEX     RO     0x00000000   [20:0] producer index
++0x24   CONS_INDEX     RW     0x00000000   [20:0] consumer index
++0x28   COUNT          RO     0x00000000   [20:0] quota count
 +0x2C   RING_STATUS    RO     0x00000000   [0] failed
 +0x30   START_COUNT    RO     0x00000000   successful STARTs
 +0x34   STOP_COUNT     RO     0x00000000   successful STOPs

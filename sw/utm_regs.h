@@ -87,6 +87,8 @@
 #define UTM_WRR_WEIGHT_SHIFT(port)       (4u * (uint32_t)(port))
 #define UTM_WRR_WEIGHT_MASK(port)        (0xFu << UTM_WRR_WEIGHT_SHIFT(port))
 
+#define UTM_FENCE_CLEAR_BLOCK_MASK       0x0000FFFFu  /* bits at or above BLOCK_BITS are ignored */
+
 #define UTM_SWEEP_CTRL_OWNER_MASK        0x0000003Fu
 #define UTM_SWEEP_CTRL_FLUSH             0x00000100u
 #define UTM_SWEEP_CTRL_REBUILD           0x00000200u
@@ -118,6 +120,8 @@
 #define UTM_MODERATION_COUNT_MASK        0x000000FFu
 #define UTM_MODERATION_TICKS_SHIFT       16
 #define UTM_MODERATION_TICKS_MASK        0xFFFF0000u
+#define UTM_RING_INDEX_MASK              0x001FFFFFu  /* PROD_INDEX, CONS_INDEX */
+#define UTM_COUNT_MASK                   0x001FFFFFu
 #define UTM_RING_STATUS_FAILED           0x00000001u
 #define UTM_SWEEP_CTRL_MASK              0x0000033Fu
 
