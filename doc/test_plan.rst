@@ -500,15 +500,15 @@ latest lateness                     2.20 ticks               2 ticks            
 pop loop on a cache hit             30 cycles                48 cycles (budget)     met
 =================================== ======================== ====================== =========
 
-The figures above are those of the last full run of ``make ci`` at seed 1.
-The hit window ran at 161 block reads against 1,500 leaf operations (89.3%
-hits). Of the timeliness run, 815 of the 988 EXPIREs missed the leaf cache.
-There were 987 pops, 848 of them beside another of the same deadline, and
-the walk sent 1,212 prefetches. The timeliness rows were measured then by
-RandomHandles in test-top-measure-perf, over 1,500 commands, before that
-measurement moved to test-top-measure-timeliness (section 4.5). The first
-event of the burst was written 236 cycles after its deadline and the last
-27,648 cycles after it.
+The figures above are those of the last full run of ``make ci`` at seed 1,
+except the timeliness rows, which are those of seed 1 in section 4.5 from
+test-top-measure-timeliness. The hit window ran at 161 block reads against
+1,500 leaf operations (89.3% hits). The first event of the burst was written
+236 cycles after its deadline and the last 27,648 cycles after it. Before
+the timeliness measurement moved to its own target, RandomHandles in
+test-top-measure-perf measured it over 1,500 commands, in a run in which
+815 of the 988 EXPIREs missed the leaf cache, 848 of the 987 pops went out
+beside another of the same deadline, and the walk sent 1,212 prefetches.
 
 The figures of ThroughputHits at three seeds are listed below, each from
 ``make test-top-measure-perf SEED=N COCOTB_TEST_FILTER=ThroughputHits`` on
@@ -1355,11 +1355,12 @@ Run                        Result
 ========================== ====================================================
 PM-17                      STOP answered OK in all 23 runs, from 7 cycles
                            before the tick to 97 after it
-PM-18                      at PRESCALE 1 the first run put the START 1 tick
-                           before the root (deadline 6602 against 6603), and
-                           its event was written after the root's. An earlier
-                           version of the test failed the same way at 3 ticks
-                           (6580 against 6583)
+PM-18                      passing since ingress fixes the deadline with
+                           the gate entry. Before that fix the first run at
+                           PRESCALE 1 put the START 1 tick before the root
+                           (deadline 6602 against 6603) and its event was
+                           written after the root's. The per-run figures of
+                           the passing runs are not recorded here
 PM-19                      RESTART OK in all 15 runs, event at T + 5
 R28 at one per 16 cycles   events at most 28 cycles after their tick, all 32
                            within 2 ticks
@@ -1380,8 +1381,9 @@ first.
 
 A run of test-top-measure-models (235,000 simulated cycles) took 4 minutes
 with one other simulation running on the machine and up to 14 minutes on a
-busier one. test-top-measure-expiry-review took 3 minutes and
-test-top-d4l2-models under a minute, where its test fails early.
+busier one. test-top-measure-expiry-review took 3 minutes.
+test-top-d4l2-models was timed only while its test still failed early, so
+no time of its passing run is given.
 
 9 Proofs
 ========
