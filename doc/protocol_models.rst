@@ -679,9 +679,17 @@ of the next deadline then starve the current group.
 
 The directed tests below follow from the counterexamples and decisions. The
 leaf-cache testbench drives ``order_lcache_op`` and memory directly, and the
-window testbench drives the leaf-cache interface from a model of it. PM-17 to
-PM-19 and PM-22 come from the pipeline model and are not written yet. Tests
-PM-10 to PM-16 check memory errors and fence clears.
+window testbench drives the leaf-cache interface from a model of it. Tests
+PM-10 to PM-16 check memory errors and fence clears. PM-1 to PM-8 run in the
+random leaf-cache bench (test-lcache_random_*) as HarvestStartStop,
+RetryThenFreedMshr and RetryThenFailedFill (PM-2), InstallUnderHit,
+FillAmongRetries, FillErrorInFlight, FillAfterWriteback and WritebackError
+(PM-7), and MissOnPrefetch. PM-17 to PM-19 come from the pipeline model and
+run as StopRetryAtExpiry, ZeroDurationAtTick and RestartAtMissedPop in
+test-top-measure-models. PM-22 is run as GroupBeyondHeldMshrs in
+test-top-measure-group-races, which checks every event of the group and of
+the next deadline against the 2-tick bound rather than the hold limit of a
+prefetch fill.
 
 ======= ========== ============================================================
 Test    Testbench  Stimulus and check
