@@ -512,7 +512,8 @@ The following notes complete the table.
 * LEAF_BASE must be written while ENABLE is clear and before it is first set,
   and must not change afterwards until a reset.
 * In WRR_WEIGHT, a weight of 0 acts as 1. Fields of ports at or beyond PORTS
-  read as zero.
+  read as zero and ignore writes, so a build with fewer than 8 ports resets
+  only the fields of its own ports to 1.
 * GEOMETRY holds D itself in [7:0] (not its logarithm).
 * FENCE_CLEAR and SWEEP_CTRL are described in sections 12.2 and 13. A write
   of FENCE_CLEAR is answered once the fence clear has entered the operation

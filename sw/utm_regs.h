@@ -130,7 +130,7 @@
  * -------------------------------------------------------------------------- */
 
 #define UTM_PRESCALE_RESET               0x00000001u
-#define UTM_WRR_WEIGHT_RESET             0x11111111u
+#define UTM_WRR_WEIGHT_RESET             0x11111111u  /* fields of ports at or beyond PORTS read 0 */
 #define UTM_OWNER_CTRL_RESET             0x0000FF00u
 #define UTM_RING_SIZE_RESET              0x00000004u
 
