@@ -661,8 +661,7 @@ master until the register port accepts it and is then answered normally.
 ==============
 
 This section gives the outcome, or states that the order is free, wherever
-requests can meet on one timer, block or resource. Rules C1 to C13 are
-covered by the tests.
+requests can meet on one timer, block or resource.
 
 11.1 Timers and blocks
 ----------------------
