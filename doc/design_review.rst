@@ -2,6 +2,11 @@
 Uglich-TMU Design Review Record
 =====================================
 
+.. ============================================================================
+.. design_review.rst
+.. Review findings, fixes and the runs that cover them
+.. ============================================================================
+
 1 Method
 ========
 

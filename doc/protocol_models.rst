@@ -2,6 +2,11 @@
 Uglich-TMU Protocol Models
 =====================================
 
+.. ============================================================================
+.. protocol_models.rst
+.. Murphi models of the window and leaf cache protocol
+.. ============================================================================
+
 1 Models
 ========
 

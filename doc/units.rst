@@ -2,6 +2,11 @@
 Uglich-TMU Unit Interfaces
 =====================================
 
+.. ============================================================================
+.. units.rst
+.. Nets, rules and pipelines between the units
+.. ============================================================================
+
 1 Conventions
 =============
 
