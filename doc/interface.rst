@@ -164,7 +164,8 @@ Code   Name         Meaning
 A handle is 32 bits. Bits [19:0] hold the leaf slot and bits [31:20] the
 generation. The slot number is the block number times D plus the entry's
 offset within the block. Slot bits at or above SLOT_BITS are zero in every
-handle that the block returns.
+handle that a START returns and in every event. A STOP or RESTART answered
+BAD_HANDLE echoes its handle with those bits as sent.
 
 Each slot keeps the generation of its last timer. The generation of a new
 handle is the slot's generation plus one, modulo 4,096. An entry zeroed by
