@@ -345,7 +345,10 @@ LOST events (section 12) are outside the deadline order.
 A timer is created by a successful START and ends in exactly one of three
 ways: an EXPIRED event, a LOST event, or one successful STOP. A successful
 RESTART changes the deadline and the timer goes on. After the end the handle
-is stale, and every later STOP or RESTART of it answers STALE.
+is stale, and a later STOP or RESTART of it answers STALE, or FENCED while
+its block is fenced. The generation has 12 bits, so this holds until the
+slot has handed out 4,095 further handles and the generation comes round to
+the stale one again.
 
 The table below lists the states of a slot as software sees them.
 
