@@ -347,8 +347,8 @@ ways: an EXPIRED event, a LOST event, or one successful STOP. A successful
 RESTART changes the deadline and the timer goes on. After the end the handle
 is stale, and a later STOP or RESTART of it answers STALE, or FENCED while
 its block is fenced. The generation has 12 bits, so this holds until the
-slot has handed out 4,095 further handles and the generation comes round to
-the stale one again.
+slot hands out its 4,096th further handle, whose generation equals the
+stale one.
 
 The table below lists the states of a slot as software sees them.
 
