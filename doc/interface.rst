@@ -221,9 +221,9 @@ response. That cycle is the one in which the command takes its hold on expiry
 (C7). The block holds at most 64 such inserts at once, and while all 64 are
 held a START or RESTART that has passed checks 1 to 4 below waits at
 ingress with no deadline yet, even a START that will then fail its QUOTA
-check, and the commands of every port behind it wait too. Its
-deadline is then fixed when a hold becomes free, so it is never earlier than
-the deadline of an expiry that was decided while it waited.
+check, and the commands of every port behind it wait too. Its deadline is
+then fixed when a hold becomes free, so it is never earlier than the
+deadline of an expiry that was decided while it waited.
 
 Ingress checks every command in the order below, and the first check that
 fails gives the status. A command that fails here is answered without
@@ -280,11 +280,11 @@ deadline and keeps the tag and the handle. Both echo the command's handle.
 Each port answers its commands in the order it accepted them. Ports are
 served by a weighted round-robin, with weights set in WRR_WEIGHT. A port of
 weight w is granted up to w commands in a row while it has commands waiting,
-and the grant then passes to the next port in index order that has a command
-waiting. The order
-in which commands of different ports take effect is free to the design. Every
-command takes effect at one point between its acceptance and its response,
-and commands of one port on one handle take effect in port order.
+and the grant then passes to the next port after it, in index order wrapping
+from the last port to port 0, that has a command waiting. The order in which
+commands of different ports take effect is free to the design. Every command
+takes effect at one point between its acceptance and its response, and
+commands of one port on one handle take effect in port order.
 
 5 Time base and deadlines
 =========================
