@@ -50,6 +50,7 @@ Value          Definition                       Default build
 SLOT_BITS      LEVELS x log2 D (at most 20)     20
 SLOTS          D^LEVELS                         1,048,576
 BLOCKS         D^(LEVELS-1), leaf blocks        32,768
+BLOCK_BITS     (LEVELS-1) x log2 D (at most 16) 15
 BLOCK_BYTES    8 x D                            256
 LEAF_BYTES     BLOCKS x BLOCK_BYTES             8 MiB
 ============== ================================ ==============================
@@ -87,9 +88,9 @@ The streams and both AXI interfaces follow the AMBA handshake rules. A
 command is accepted in the cycle where ``s_cmd_tvalid`` and ``s_cmd_tready``
 are both high. The AXI4 master has no lock, cache, protection, QoS or user
 signals, always drives ``awburst`` and ``arburst`` as INCR, and keeps
-``bready`` and ``rready`` high from the second cycle after reset, so it never
-stalls a read data beat or a write response. It uses read and write IDs freely and accepts
-responses of different IDs in any order.
+``bready`` and ``rready`` high from the end of reset (section 10) on, so it
+never stalls a read data beat or a write response. It uses read and write IDs
+freely and accepts responses of different IDs in any order.
 
 3 Formats
 =========
@@ -163,7 +164,8 @@ Code   Name         Meaning
 A handle is 32 bits. Bits [19:0] hold the leaf slot and bits [31:20] the
 generation. The slot number is the block number times D plus the entry's
 offset within the block. Slot bits at or above SLOT_BITS are zero in every
-handle that the block returns.
+handle that a START returns and in every event. A STOP or RESTART answered
+BAD_HANDLE echoes its handle with those bits as sent.
 
 Each slot keeps the generation of its last timer. The generation of a new
 handle is the slot's generation plus one, modulo 4,096. An entry zeroed by
@@ -217,10 +219,11 @@ deadline of a START or RESTART is the value of ``now`` plus the duration,
 modulo 2^32, with ``now`` taken in one cycle between acceptance and the
 response. That cycle is the one in which the command takes its hold on expiry
 (C7). The block holds at most 64 such inserts at once, and while all 64 are
-held a START or RESTART that has passed the checks below waits at ingress
-with no deadline yet, and the commands of every port behind it wait too. Its
-deadline is then fixed when a hold becomes free, so it is never earlier than
-the deadline of an expiry that was decided while it waited.
+held a START or RESTART that has passed checks 1 to 4 below waits at
+ingress with no deadline yet, even a START that will then fail its QUOTA
+check, and the commands of every port behind it wait too. Its deadline is
+then fixed when a hold becomes free, so it is never earlier than the
+deadline of an expiry that was decided while it waited.
 
 Ingress checks every command in the order below, and the first check that
 fails gives the status. A command that fails here is answered without
@@ -275,10 +278,13 @@ deadline and keeps the tag and the handle. Both echo the command's handle.
 ------------------------------
 
 Each port answers its commands in the order it accepted them. Ports are
-served by a weighted round-robin, with weights set in WRR_WEIGHT. The order
-in which commands of different ports take effect is free to the design. Every
-command takes effect at one point between its acceptance and its response,
-and commands of one port on one handle take effect in port order.
+served by a weighted round-robin, with weights set in WRR_WEIGHT. A port of
+weight w is granted up to w commands in a row while it has commands waiting,
+and the grant then passes to the next port after it, in index order wrapping
+from the last port to port 0, that has a command waiting. The order in which
+commands of different ports take effect is free to the design. Every command
+takes effect at one point between its acceptance and its response, and
+commands of one port on one handle take effect in port order.
 
 5 Time base and deadlines
 =========================
@@ -296,7 +302,8 @@ close to the wrap. The write is accepted only while ENABLE is clear and the
 heap is idle (section 8.1). An accepted write sets ``now`` to the written
 value and restarts the count of cycles towards the next tick, so ``now``
 holds the written value for exactly N cycles before it advances, or for good
-with PRESCALE = 0. The new value is in place before the write response.
+with PRESCALE = 0. A read of NOW issued after the write response returns the
+new value or a later one.
 
 5.2 Serial order
 ----------------
@@ -338,7 +345,10 @@ LOST events (section 12) are outside the deadline order.
 A timer is created by a successful START and ends in exactly one of three
 ways: an EXPIRED event, a LOST event, or one successful STOP. A successful
 RESTART changes the deadline and the timer goes on. After the end the handle
-is stale, and every later STOP or RESTART of it answers STALE.
+is stale, and a later STOP or RESTART of it answers STALE, or FENCED while
+its block is fenced. The generation has 12 bits, so this holds until the
+slot hands out its 4,096th further handle, whose generation equals the
+stale one.
 
 The table below lists the states of a slot as software sees them.
 
@@ -432,7 +442,8 @@ value has bits set at or above bit k + 1.
 
 The interrupt ``irq_event[o]`` is a level. An event of owner o counts towards
 it once a producer-index writeback that covers the event has received its
-write response. The interrupt is raised when the number of events counted
+write response. An error response counts as well, and it also fails the ring
+(section 12.3). The interrupt is raised when the number of events counted
 since it was last cleared reaches the moderation count (MODERATION[7:0],
 where 0 or 1 means every event), or when a counted event has waited the
 moderation ticks (MODERATION[31:16], where 0 means no timeout). An accepted
@@ -505,7 +516,8 @@ The following notes complete the table.
 * LEAF_BASE must be written while ENABLE is clear and before it is first set,
   and must not change afterwards until a reset.
 * In WRR_WEIGHT, a weight of 0 acts as 1. Fields of ports at or beyond PORTS
-  read as zero.
+  read as zero and ignore writes, so a build with fewer than 8 ports resets
+  only the fields of its own ports to 1.
 * GEOMETRY holds D itself in [7:0] (not its logarithm).
 * FENCE_CLEAR and SWEEP_CTRL are described in sections 12.2 and 13. A write
   of FENCE_CLEAR is answered once the fence clear has entered the operation
@@ -531,7 +543,8 @@ The following notes complete the table.
   4    producer writeback    PROD_ADDR of the owner              the ring's
   ==== ===================== =================================== ===========
 
-* Addresses 0x002C, 0x003C, 0x0048, 0x004C and 0x0060 to 0x0FFF are unmapped.
+* Addresses 0x002C, 0x003C, 0x0048, 0x004C, 0x0060 to 0x0FFF and 0x2000 to
+  0xFFFF are unmapped.
 
 8.2 Owner registers
 -------------------
@@ -552,9 +565,9 @@ Offset  Name           Access Reset        Fields
                                            read as zero
 +0x18   PROD_ADDR_HI   RW     0x00000000   [7:0] writeback address [39:32]
 +0x1C   MODERATION     RW     0x00000000   [7:0] event count, [31:16] ticks
-+0x20   PROD_INDEX     RO     0x00000000   producer index
-+0x24   CONS_INDEX     RW     0x00000000   consumer index
-+0x28   COUNT          RO     0x00000000   quota count
++0x20   PROD_INDEX     RO     0x00000000   [20:0] producer index
++0x24   CONS_INDEX     RW     0x00000000   [20:0] consumer index
++0x28   COUNT          RO     0x00000000   [20:0] quota count
 +0x2C   RING_STATUS    RO     0x00000000   [0] failed
 +0x30   START_COUNT    RO     0x00000000   successful STARTs
 +0x34   STOP_COUNT     RO     0x00000000   successful STOPs
@@ -638,17 +651,21 @@ After reset the block runs an initialization walk over its on-chip state.
 STATUS.INIT_DONE is set when it ends. Each command port holds ``s_cmd_tready``
 low until INIT_DONE and ENABLE are both set. The block issues no memory
 access before ENABLE is first set after a reset, because until then the leaf
-region may hold stale entries and LEAF_BASE may not be programmed. The register port serves
-requests from the first cycle after ``rst_n`` rises. A request presented in
-that cycle is held by the master until the register port accepts it (at most
-a few cycles of reset synchronization) and is then answered normally.
+region may hold stale entries and LEAF_BASE may not be programmed.
+
+The release of ``rst_n`` passes a two-stage synchronizer, so the logic leaves
+reset at the second rising edge of ``clk`` after ``rst_n`` rises. From the
+third rising edge on, ``s_axil_awready``, ``s_axil_wready`` and
+``s_axil_arready`` are high while the register port is idle, and the memory
+master holds ``bready`` and ``rready`` high. A register request presented
+earlier, for example in the first cycle after ``rst_n`` rises, is held by the
+master until the register port accepts it and is then answered normally.
 
 11 Concurrency
 ==============
 
 This section gives the outcome, or states that the order is free, wherever
-requests can meet on one timer, block or resource. Rules C1 to C13 are
-covered by the tests.
+requests can meet on one timer, block or resource.
 
 11.1 Timers and blocks
 ----------------------

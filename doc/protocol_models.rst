@@ -2,6 +2,11 @@
 Uglich-TMU Protocol Models
 =====================================
 
+.. ============================================================================
+.. protocol_models.rst
+.. Murphi models of the window and leaf cache protocol
+.. ============================================================================
+
 1 Models
 ========
 
@@ -34,8 +39,9 @@ cycle by cycle. An operation passes a tag stage (verdict from tags, MSHRs,
 pins, the retry rules of L2), a read stage (RAM read) and a write stage (RAM
 write, result and update message). The window sees a result in the cycle
 after the write stage, issues at most one operation every other cycle, and
-follows the back-to-back rules W1 to W3 of doc/units.rst section 4.1, so
-several operations of one block can be in the leaf cache at once. Update
+follows the back-to-back rules W1 to W3 of the Uglich-TMU Unit Interfaces,
+section 4.1, so several operations of one block can be in the leaf cache at
+once. Update
 messages pass one on-chip level, which holds one entry per block, and reach
 the root register, one cycle for each step. The root decides pops as the
 interface specifies. With none outstanding, a due root register whose
@@ -678,9 +684,17 @@ of the next deadline then starve the current group.
 
 The directed tests below follow from the counterexamples and decisions. The
 leaf-cache testbench drives ``order_lcache_op`` and memory directly, and the
-window testbench drives the leaf-cache interface from a model of it. PM-17 to
-PM-19 and PM-22 come from the pipeline model and are not written yet. Tests
-PM-10 to PM-16 check memory errors and fence clears.
+window testbench drives the leaf-cache interface from a model of it. Tests
+PM-10 to PM-16 check memory errors and fence clears. PM-1 to PM-8 run in the
+random leaf-cache bench (test-lcache_random_*) as HarvestStartStop,
+RetryThenFreedMshr and RetryThenFailedFill (PM-2), InstallUnderHit,
+FillAmongRetries, FillErrorInFlight, FillAfterWriteback and WritebackError
+(PM-7), and MissOnPrefetch. PM-17 to PM-19 come from the pipeline model and
+run as StopRetryAtExpiry, ZeroDurationAtTick and RestartAtMissedPop in
+test-top-measure-models. PM-22 is run as GroupBeyondHeldMshrs in
+test-top-measure-group-races, which checks every event of the group and of
+the next deadline against the 2-tick bound rather than the hold limit of a
+prefetch fill.
 
 ======= ========== ============================================================
 Test    Testbench  Stimulus and check
