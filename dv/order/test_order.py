@@ -1023,3 +1023,114 @@ async def test_expire_behind_own_block(dut):
     assert len(expire) == 1 and expire[0]["cycle"] > last_stop["cycle"], ops
     assert stop.completion[0] == ST_OK, stop.completion
     assert len(resp.leaf.events) == 1
+
+
+# ----------------------------------------------------------------------------
+# Protocol model cases
+# ----------------------------------------------------------------------------
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_retry_reissued_first(dut):
+    """After the window sees RES_RETRY for an operation, it issues no younger
+    operation of that block before it has issued the retried one again
+    (PM-3). Three commands of one block are retried for want of an MSHR,
+    the younger ones by the retry shadow, for 60 cycles before MSHRs free."""
+    bench = OrderBench(dut, seed=73)
+    resp = bench.responder
+    resp.latency = (4, 4)
+    resp.mshrs = 0
+    block = 2 % bench.geometry.blocks
+    resp.resident.discard(block)
+    await bench.start()
+    d = bench.geometry.d
+    offsets = [0, 1 % d, 2 % d]
+    for offset in offsets:
+        bench.arm(slot_in(bench, block, offset), gen=3, owner=1, deadline=600 + offset)
+    bench.ops_held = True
+    plan = [bench.send(Command(OPC_RESTART, slot=slot_in(bench, block, offsets[0]), gen=3,
+                               owner=1, deadline=900)),
+            bench.send(Command(OPC_STOP, slot=slot_in(bench, block, offsets[1]), gen=3, owner=1,
+                               port=1 % bench.geometry.ports)),
+            bench.send(Command(OPC_RESTART, slot=slot_in(bench, block, offsets[2]), gen=3,
+                               owner=1, deadline=950, port=2 % bench.geometry.ports))]
+    await wait_for(bench, lambda: plan[-1].accept_cycle is not None)
+    await cycles(bench, 2)
+    bench.ops_held = False
+    await cycles(bench, 60)
+    resp.mshrs = 2
+    await bench.drain()
+    bench.check()
+
+    # window order of the three entries, known from their offsets
+    ops = [op for op in bench.issue_log if op["block"] == block]
+    age = {}
+    for op in ops:
+        age.setdefault(op["win"], offsets.index(op["offset"]))
+    retries = [(cycle, win) for cycle, win, result in resp.result_log
+               if result == RES_RETRY and win in age]
+    assert len(retries) >= 4, f"only {len(retries)} retries of block {block}"
+    for seen, win in retries:
+        later = [op for op in ops if op["picked"] >= seen]
+        reissue = next((n for n, op in enumerate(later) if op["win"] == win), None)
+        assert reissue is not None, f"entry {win} retried at {seen} and never issued again"
+        ahead = [(op["picked"], op["win"]) for op in later[:reissue] if age[op["win"]] > age[win]]
+        assert not ahead, \
+            f"entry {win} retried at cycle {seen}; younger entries issued first at {ahead}"
+    assert all(command.completion[0] == ST_OK for command in plan), \
+        [command.completion for command in plan]
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_clear_behind_parked_expire(dut):
+    """An EXPIRE misses and parks, its fill fails and fences the block, and a
+    fence clear of the block enters before the window has seen the
+    EXPIRE's RES_PARKED (PM-16, case 6.6 of the protocol models). The clear
+    must be issued only after the EXPIRE's replay, and complete after it.
+    The block's timer is not due, so the EXPIRE frees nothing and the clear
+    delivers it as a LOST event."""
+    bench = OrderBench(dut, seed=79)
+    resp = bench.responder
+    resp.latency = (10, 10)
+    resp.fill_latency = (2, 2)
+    block = 3 % bench.geometry.blocks
+    resp.resident.discard(block)
+
+    # the fill of the block fails: both leaf copies fence it as it returns
+    fill_due = resp.fill_due
+
+    def failing_fill(cycle):
+        if resp.mshr.get(block, cycle + 1) <= cycle:
+            bench.fence(block)
+        return fill_due(cycle)
+
+    resp.fill_due = failing_fill
+    await bench.start()
+    slot = slot_in(bench, block, 1)
+    bench.arm(slot, gen=6, owner=3, deadline=900)
+
+    bench.expires.append((block, 500))
+    await wait_for(bench, lambda: block in bench.reference.fenced, limit=200)
+    bench.fence_clears.append(block)
+    await wait_for(bench, lambda: not bench.fence_clears, limit=50)
+    entered = bench.cycle
+    await bench.drain()
+    bench.check()
+
+    ops = [op for op in bench.issue_log if op["block"] == block]
+    expire = [op for op in ops if op["kind"] == OP_EXPIRE]
+    clear = [op for op in ops if op["kind"] == OP_FENCE_CLEAR]
+    assert len(expire) == 2 and expire[1]["replay"] and len(clear) == 1, \
+        [(op["cycle"], op["kind"], op["replay"]) for op in ops]
+    parked = [cycle for cycle, result in results_of(bench, expire[0]["win"])
+              if result == RES_PARKED]
+    assert parked and entered < parked[0], \
+        f"clear entered at {entered}, after the EXPIRE's RES_PARKED at {parked}; test is void"
+    assert clear[0]["picked"] > expire[1]["picked"], \
+        f"clear issued at {clear[0]['picked']}, EXPIRE replayed at {expire[1]['picked']}"
+    replay_done = [cycle for cycle, _ in results_of(bench, expire[0]["win"])][-1]
+    clear_done = [cycle for cycle, _ in results_of(bench, clear[0]["win"])][-1]
+    assert clear_done > replay_done, \
+        f"clear completed at {clear_done}, EXPIRE replay at {replay_done}"
+    assert not resp.leaf.events, f"EXPIRE of a fenced block fired {resp.leaf.events}"
+    assert resp.leaf.lost == [(slot, 6, 900)], resp.leaf.lost
+    assert block not in resp.leaf.fenced
