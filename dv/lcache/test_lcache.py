@@ -1230,3 +1230,162 @@ async def test_reset_clears_fences(dut):
     await env.drain()
     assert results_of(env, stop) == [RES_PARKED, RES_DONE]
     assert statuses_of(env, stop) == [ST_OK, ST_OK], "a fence outlived the reset"
+
+
+# ----------------------------------------------------------------------------
+# Protocol model cases
+# ----------------------------------------------------------------------------
+
+
+def lost_in(env, block):
+    return [item for item in env.log if item[0] == "lost" and item[2] // env.geo.d == block]
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_fence_clear_refill_error(dut):
+    """PM-12. A fence clear of a block fenced by a fill error, with one ARMED
+    and one RESERVED entry, whose refill is answered SLVERR: the clear
+    completes, the block stays fenced, no LOST event is sent and the error
+    is reported again, and a STOP still answers FENCED without a read. A
+    second clear with the refill answered OKAY then delivers the one LOST
+    event, frees both entries with their generations and unfences the block
+    with its FREE count (PM-11), and the old handle answers STALE."""
+    env = await started(dut, read_latency=30)
+    block = 3
+    entries = [Entry(state=ENT_FREE, gen=offset) for offset in range(env.geo.d)]
+    entries[0] = armed(env.now + 40, tag=0x1C3)
+    entries[1] = Entry(state=ENT_RESERVED, gen=31)
+    await fenced_block(env, block, entries)
+    reads = len(reads_of(env, block))
+
+    failed = env.issue(OP_FENCE_CLEAR, block)
+    await env.drain()
+    assert results_of(env, failed) == [RES_PARKED, RES_DONE], results_of(env, failed)
+    assert statuses_of(env, failed)[-1] == ST_FENCED
+    assert len(reads_of(env, block)) == reads + 1, "the clear did not refill the block once"
+    assert env.errors_seen.count((ERR_FILL, block)) == 2, env.errors_seen
+    assert block in env.model.fenced and not lost_in(env, block)
+    assert not [item for kind, _, item in env.fences if kind == "clear"], env.fences
+    stop = env.issue(OP_STOP, block, offset=0, gen=GEN, owner=OWNER)
+    await env.drain()
+    assert results_of(env, stop) == [RES_DONE] and statuses_of(env, stop) == [ST_FENCED]
+    assert len(reads_of(env, block)) == reads + 1, "a STOP read the fenced block"
+
+    env.fill_errors.discard(block)
+    clear = env.issue(OP_FENCE_CLEAR, block)
+    await env.drain()
+    assert results_of(env, clear) == [RES_PARKED, RES_DONE], results_of(env, clear)
+    assert statuses_of(env, clear)[-1] == ST_OK
+    assert len(lost_in(env, block)) == 1, f"LOST events {lost_in(env, block)}"
+    assert [item for kind, _, item in env.fences if kind == "clear"] == [block]
+    assert block not in env.model.fenced
+    assert [(entry.state, entry.gen) for entry in env.model.entries(block)[:2]] == \
+        [(ENT_FREE, GEN), (ENT_FREE, 31)]
+    old = env.issue(OP_STOP, block, offset=0, gen=GEN, owner=OWNER)
+    await env.drain()
+    assert statuses_of(env, old)[-1] == ST_STALE, statuses_of(env, old)
+
+    # the cleared row reaches memory with its generations
+    for other in same_set(env, block, 12):
+        env.load_block(other, mixed_block(env, 70))
+        stale_stop(env, other)
+        await env.drain()
+        if not is_resident(env, block):
+            break
+    assert not is_resident(env, block), "cleared block not evicted"
+    env.check_memory([block])
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_lost_start_each_fence(dut):
+    """PM-13. A START into the RESERVED slot of a block fenced by a fill
+    error, and one into a block fenced by a writeback error. Neither reads
+    its block, and each is delivered as one LOST event with its own
+    deadline, owner, tag and handle."""
+    env = await started(dut, read_latency=20, write_latency=100)
+
+    # fenced by a fill error
+    filled = 6
+    entries = mixed_block(env, 40)
+    entries[1] = Entry(state=ENT_RESERVED, gen=40)
+    await fenced_block(env, filled, entries)
+    reads = len(reads_of(env, filled))
+    start = env.issue(OP_START, filled, offset=1, gen=41, owner=OWNER + 1,
+                      deadline=env.now + 300, tag=0x2A1, gate=1, gate_id=9)
+    await env.drain()
+    assert results_of(env, start) == [RES_DONE] and statuses_of(env, start) == [ST_FENCED]
+    assert len(reads_of(env, filled)) == reads, "a START read a block fenced by its fill"
+    assert [item[2] for item in lost_in(env, filled)] == [filled * env.geo.d + 1]
+
+    # fenced by a writeback error
+    victim = same_set(env, 1, 1)[0]
+    others = same_set(env, 1, 6)[1:]
+    entries = mixed_block(env, 500)
+    entries[1] = Entry(state=ENT_RESERVED, gen=70)
+    env.load_block(victim, entries)
+    for block in others:
+        env.load_block(block, mixed_block(env, 500))
+    env.wb_errors.add(victim)
+    env.issue(OP_STOP, victim, offset=0, gen=GEN, owner=OWNER)
+    await env.drain(2000)
+    for _ in range(6):
+        ops = [stale_stop(env, block) for block in others]
+        await env.wait_until(lambda: (ERR_WRITEBACK, victim) in env.errors_seen
+                             or results_of(env, ops[-1])[-1:] == [RES_DONE], 2000)
+        if victim in [item[2] for item in env.events("aw")]:
+            break
+    await env.wait_until(lambda: (ERR_WRITEBACK, victim) in env.errors_seen, 2000)
+    await env.drain()
+    env.wb_errors.discard(victim)
+    armed_lost = len(lost_in(env, victim))
+    assert armed_lost > 0, "the failed writeback delivered no LOST event; test is void"
+    reads = len(reads_of(env, victim))
+    start = env.issue(OP_START, victim, offset=1, gen=71, owner=OWNER + 2,
+                      deadline=env.now + 900, tag=0x3B2, gate=1, gate_id=10)
+    await env.drain()
+    assert results_of(env, start) == [RES_DONE] and statuses_of(env, start) == [ST_FENCED]
+    assert len(reads_of(env, victim)) == reads, "a START read a block fenced by its writeback"
+    assert [item[2] for item in lost_in(env, victim)][armed_lost:] == [victim * env.geo.d + 1]
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_fence_clear_mshr_pool(dut):
+    """PM-15. With the 14 command MSHRs open and the two held ones free, a
+    fence clear of a fenced block is answered RES_RETRY and reads nothing,
+    and the two EXPIRE misses issued next still open the held MSHRs. Once
+    the reads return, the clear runs."""
+    env = await started(dut, read_latency=30)
+    pool = pool_of(dut)
+    fenced = 5
+    await fenced_block(env, fenced, mixed_block(env, 40))
+    env.fill_errors.discard(fenced)
+    reads = len(reads_of(env, fenced))
+    commands = [10 + n for n in range(14)]
+    expires = [30, 31]
+    for block in commands + expires:
+        env.load_block(block, mixed_block(env, 300))
+    env.hold_reads = True
+
+    ops = [stale_stop(env, block) for block in commands]
+    await env.wait_until(lambda: all(results_of(env, op) for op in ops), 400)
+    for op in ops:
+        assert results_of(env, op) == [pool.miss(OP_STOP, op["block"])], results_of(env, op)
+
+    clear = env.issue(OP_FENCE_CLEAR, fenced)
+    await env.wait_until(lambda: results_of(env, clear), 400)
+    assert results_of(env, clear) == [pool.miss(OP_FENCE_CLEAR, fenced)] == [RES_RETRY]
+    late = [env.issue(OP_EXPIRE, block, deadline=env.now + 300) for block in expires]
+    await env.wait_until(lambda: all(results_of(env, op) for op in late), 400)
+    for op in late:
+        assert results_of(env, op) == [pool.miss(OP_EXPIRE, op["block"])] == [RES_PARKED]
+    for _ in range(40):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert block_reads(env)[-len(pool.reads):] == pool.reads, (block_reads(env), pool.reads)
+    assert len(reads_of(env, fenced)) == reads, "the retried clear read its block"
+    assert set(results_of(env, clear)) == {RES_RETRY}, results_of(env, clear)
+
+    env.hold_reads = False
+    await env.drain()
+    assert results_of(env, clear)[-2:] == [RES_PARKED, RES_DONE], results_of(env, clear)
+    assert statuses_of(env, clear)[-1] == ST_OK and fenced not in env.model.fenced
