@@ -685,16 +685,53 @@ of the next deadline then starve the current group.
 The directed tests below follow from the counterexamples and decisions. The
 leaf-cache testbench drives ``order_lcache_op`` and memory directly, and the
 window testbench drives the leaf-cache interface from a model of it. Tests
-PM-10 to PM-16 check memory errors and fence clears. PM-1 to PM-8 run in the
-random leaf-cache bench (test-lcache_random_*) as HarvestStartStop,
-RetryThenFreedMshr and RetryThenFailedFill (PM-2), InstallUnderHit,
-FillAmongRetries, FillErrorInFlight, FillAfterWriteback and WritebackError
-(PM-7), and MissOnPrefetch. PM-17 to PM-19 come from the pipeline model and
-run as StopRetryAtExpiry, ZeroDurationAtTick and RestartAtMissedPop in
-test-top-measure-models. PM-22 is run as GroupBeyondHeldMshrs in
-test-top-measure-group-races, which checks every event of the group and of
-the next deadline against the 2-tick bound rather than the hold limit of a
-prefetch fill.
+PM-10 to PM-16 check memory errors and fence clears. Cases of the leaf cache
+run in its directed bench (the test-lcache_d* targets) or in its random
+bench (test-lcache_random_*), cases of the window in the test-order_d*
+targets, and top-level cases on the measurement build.
+
+PM-3 has two parts. The first runs alone in test-order_protocol_d4_l2,
+whose leaf-cache model breaks the result order on purpose. That target
+passes only when the cocotb test passes and the run then ends on the
+checker assertion ``a_result_in_order`` and on no other. PM-11 is run by two
+tests, because test_fence_clear reads the cleared row back from memory only
+where the cache has more than one set, and test_fence_clear_refill_error
+does so at every size. GroupBeyondHeldMshrs (PM-22) checks every event of
+the group and of the next deadline against the 2-tick bound rather than the
+hold limit of a prefetch fill.
+
+The test and make target of each case are listed below.
+
+======= ================================================= =============================
+Case    Test                                              Target
+======= ================================================= =============================
+PM-1    HarvestStartStop                                  test-lcache_random_*
+PM-2    RetryThenFreedMshr, RetryThenFailedFill           test-lcache_random_*
+PM-3    test_done_behind_retry                            test-order_protocol_d4_l2
+PM-3    test_retry_reissued_first                         test-order_d*
+PM-4    InstallUnderHit                                   test-lcache_random_*
+PM-5    FillAmongRetries                                  test-lcache_random_*
+PM-6    FillErrorInFlight                                 test-lcache_random_*
+PM-7    FillAfterWriteback, WritebackError                test-lcache_random_*
+PM-8    MissOnPrefetch                                    test-lcache_random_*
+PM-9    test_expire_against_stop_and_restart              test-order_d*
+PM-10   ClearAheadOfWritebackError                        test-top-measure-fences-ahead
+PM-11   test_fence_clear, test_fence_clear_refill_error   test-lcache_d*
+PM-12   test_fence_clear_refill_error                     test-lcache_d*
+PM-13   test_lost_start_each_fence                        test-lcache_d*
+PM-14   test_fill_error_fence                             test-lcache_d*
+PM-15   test_fence_clear_mshr_pool                        test-lcache_d*
+PM-16   test_clear_behind_parked_expire                   test-order_d*
+PM-17   StopRetryAtExpiry                                 test-top-measure-models
+PM-18   ZeroDurationAtTick                                test-top-measure-models,
+                                                          test-top-d4l2-models
+PM-19   RestartAtMissedPop                                test-top-measure-models
+PM-20   test_expire_register_priority                     test-lcache_d*
+PM-21   test_held_fill_gives_up                           test-lcache_d*
+PM-22   GroupBeyondHeldMshrs                              test-top-measure-group-races
+======= ================================================= =============================
+
+The stimulus and checks of each case are as follows.
 
 ======= ========== ============================================================
 Test    Testbench  Stimulus and check
