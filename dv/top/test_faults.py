@@ -919,6 +919,104 @@ class StartBehindClear(UtmTest):
         await bench.quiesce()
 
 
+
+@pyuvm.test()
+class ClearAheadOfWritebackError(UtmTest):
+    """Case 6.5 of the protocol models (PM-10). The one free slot of the
+    heap lies in a dirty block, whose writeback is held and then answered
+    SLVERR. A STOP of the block waits for the writeback, and a fence clear
+    is answered while the block is still open, ahead of a START that takes
+    the free slot. The clear must read nothing and leave the fence in
+    place, the STOP answers FENCED and the START ends as one LOST event.
+    After software zeroes the block, a second clear unfences it with no
+    further LOST event, and a START then takes and frees its slot again."""
+
+    watchdog_cycles = 2_000_000
+
+    async def body(self, bench):
+        await errors_on(bench, quota=64, ring_log2=6, prescale=0)
+        await fill_heap(bench)
+        geo = bench.geo
+        block = fresh_block(bench, set())
+        owners = await free_slots(bench, block, 1)
+        await bench.quiesce(consume=False)
+
+        # dirty the block and hold its writeback until the clear is answered
+        address = bench.block_address(block)
+        rule = bench.memory.inject("write", SLVERR, address, address + geo.block_bytes,
+                                   delay=6000)
+        old = [timer.handle for timer in timers_by_block(bench)[block]]
+        victim = timers_by_block(bench)[block][0]
+        await bench.expect(0, fmt.RESTART, fmt.OK, victim.owner, victim.handle, LONG)
+        for _ in range(12):
+            if any(burst.addr == address for burst in bench.memory.open_writes):
+                break
+            blocks = timers_by_block(bench)
+            others = [other for other in blocks if other != block]
+            bench.random.shuffle(others)
+            for index, other in enumerate(others[:3 * geo.cache_blocks]):
+                timer = blocks[other][0]
+                bench.send(index % geo.ports, fmt.RESTART, timer.owner, timer.handle,
+                           LONG + bench.random.randrange(1000))
+            await bench.drain()
+        bench.check(rule.hits, f"the writeback of block {block} was not issued")
+
+        stopped = timers_by_block(bench)[block][-1]
+        stop = bench.send(1 % geo.ports, fmt.STOP, stopped.owner, stopped.handle)
+        await bench.cycles(16)
+        resp = await bench.write(fmt.REG_FENCE_CLEAR, block)
+        bench.check(resp == OKAY, f"FENCE_CLEAR of open block {block} answered {resp}")
+        answered = bench.cycle
+        bench.check(bench.model.fence(block) is None,
+                    f"block {block} fenced before the clear was answered; the case is void")
+        start = await bench.call(0, fmt.START, owners[0], 0, LONG, 0x65)
+        bench.check(start.status == fmt.OK and in_block(bench, start.handle, block),
+                    f"START behind the clear answered {fmt.STATUS_NAMES.get(start.status)} with "
+                    f"slot {fmt.handle_slot(start.handle):#x}, block {block} expected")
+
+        # the writeback fails after the clear was judged
+        while bench.model.fence(block) is None:
+            bench.check(bench.cycle - answered < 20_000, f"block {block} never fenced")
+            await bench.cycles(64)
+        fenced_at = bench.model.fence(block).start
+        await bench.drain()
+        status = bench.answers[(1 % geo.ports, stop.cookie)][0].status
+        bench.check(status == fmt.FENCED,
+                    f"STOP behind the failed writeback answered {fmt.STATUS_NAMES.get(status)}")
+        await settle_lost(bench)
+        await wait_ended(bench, [start.handle])
+        ended = {hex(handle): bench.model.timers[handle].state
+                 for handle in old + [start.handle] if handle != stopped.handle}
+        bench.check(all(state == "lost" for state in ended.values()),
+                    f"timers of block {block} and the START behind the clear ended {ended}")
+
+        # the early clear read nothing and left the fence
+        await bench.cycles(1000)
+        bench.check(bench.leaf_reads.get(block, -1) < fenced_at,
+                    f"block {block} read at cycle {bench.leaf_reads.get(block)}, fenced at "
+                    f"{fenced_at} with no clear since")
+        await bench.expect(0, fmt.STOP, fmt.FENCED, stopped.owner, stopped.handle)
+        await bench.expect(0, fmt.RESTART, fmt.FENCED, owners[0], start.handle, LONG)
+        await bench.quiesce()
+
+        # zeroed, then cleared: no LOST event, and the block takes timers again
+        lost = []
+        bench.event_listeners.append(
+            lambda owner, event, cycle: lost.append(event.handle)
+            if event.status == fmt.LOST and in_block(bench, event.handle, block) else None)
+        bench.zero_block(block)
+        bench.check(await bench.fence_clear(block), f"block {block} not fenced in the model")
+        await settle_lost(bench)
+        await bench.quiesce()
+        bench.check(not lost, f"LOST events {[hex(h) for h in lost]} after the block was zeroed")
+        await bench.expect(0, fmt.STOP, fmt.STALE, stopped.owner, stopped.handle)
+        again = await bench.call(0, fmt.START, owners[0], 0, LONG, 0x66)
+        bench.check(again.status == fmt.OK and in_block(bench, again.handle, block),
+                    f"START after the clear answered {fmt.STATUS_NAMES.get(again.status)} with "
+                    f"slot {fmt.handle_slot(again.handle):#x}, block {block} expected")
+        await bench.expect(0, fmt.STOP, fmt.OK, owners[0], again.handle)
+        await bench.quiesce()
+
 async def racing_clear(bench, block, result):
     """FENCE_CLEAR written while a fill error of the block may land before
     the clear enters the window."""

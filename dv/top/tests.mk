@@ -208,6 +208,10 @@ $(eval $(call cocotb_test,top-measure-fences-behind,utm_top,dv/top,test_faults,d
 test-top-measure-fences-behind: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-fences-behind: export COCOTB_TEST_FILTER = StartBehindClear
 
+$(eval $(call cocotb_test,top-measure-fences-ahead,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
+test-top-measure-fences-ahead: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-fences-ahead: export COCOTB_TEST_FILTER = ClearAheadOfWritebackError
+
 # The rounds of FenceClearRace run in two targets side by side, and each
 # half holds offsets on both sides of the fence.
 $(eval $(call cocotb_test,top-measure-fence-race-a,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
@@ -266,7 +270,8 @@ measure-top: $(TOP_MEASUREMENTS)
 # A parallel make starts its goals in list order, and the folders of the
 # unit benches come first. The longest top-level targets are moved to the
 # front, so that none of them is started last and holds up the end.
-TOP_LONG_TESTS := test-top-measure-fences-behind test-top-measure-fences \
+TOP_LONG_TESTS := test-top-measure-fences-behind test-top-measure-fences-ahead \
+                  test-top-measure-fences \
                   test-top-measure-fence-race-a test-top-measure-fence-race-b \
                   test-top-measure-flush test-top-measure-burst \
                   test-top-measure-latency test-top-measure-perf \
