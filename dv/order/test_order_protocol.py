@@ -6,7 +6,7 @@
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from order_bench import Command, OrderBench
-from order_model import OPC_RESTART, OPC_STOP, RES_DONE, RES_RETRY
+from order_model import OP_STOP, OPC_RESTART, OPC_STOP, RES_DONE, RES_RETRY
 import watchdog
 
 WATCHDOG_CYCLES = 20_000
@@ -30,7 +30,7 @@ async def test_done_behind_retry(dut):
     broken = []
 
     def accept_breaking(cycle, op):
-        if op["kind"] == 1 and not broken:
+        if op["kind"] == OP_STOP and not broken:
             broken.append(op["win"])
             resp.issued.append(op)
             resp.open_blocks.setdefault(op["block"], []).append(op["win"])
