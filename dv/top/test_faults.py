@@ -979,6 +979,8 @@ class ClearAheadOfWritebackError(UtmTest):
             bench.check(bench.cycle - answered < 20_000, f"block {block} never fenced")
             await bench.cycles(64)
         fenced_at = bench.model.fence(block).start
+        bench.log.info("block %d: clear answered at cycle %d, fenced at %d", block, answered,
+                       fenced_at)
         await bench.drain()
         status = bench.answers[(1 % geo.ports, stop.cookie)][0].status
         bench.check(status == fmt.FENCED,
