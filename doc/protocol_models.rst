@@ -690,13 +690,13 @@ run in its directed bench (the test-lcache_d* targets) or in its random
 bench (test-lcache_random_*), cases of the window in the test-order_d*
 targets, and top-level cases on the measurement build.
 
-PM-3 has two parts. The first runs alone in test-order_protocol_d4_l2,
-whose leaf-cache model breaks the result order on purpose. That target
-passes only when the cocotb test passes and the run then ends on the
-checker assertion ``a_result_in_order`` and on no other. PM-11 is run by two
-tests, because test_fence_clear reads the cleared row back from memory only
-where the cache has more than one set, and test_fence_clear_refill_error
-does so at every size. GroupBeyondHeldMshrs (PM-22) checks every event of
+PM-3 has two parts. The first runs alone in test-order_protocol_d4_l2, whose
+leaf-cache model breaks the result order on purpose. That target passes only
+when the cocotb test passes and the run then ends on the checker assertion
+``a_result_in_order`` and on no other. PM-11 is run by two tests, because
+the memory check of test_fence_clear is void where the cache has one set,
+and test_fence_clear_refill_error makes that check at every size once it has
+seen the block evicted. GroupBeyondHeldMshrs (PM-22) checks every event of
 the group and of the next deadline against the 2-tick bound rather than the
 hold limit of a prefetch fill.
 
