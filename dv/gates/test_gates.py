@@ -228,6 +228,7 @@ def cached_lines(self):
         self.check(set(row) <= {"0", "1"}, f"cache line {line} of block {block} holds {row[:16]}...")
         self.check(block not in lines, f"block {block} valid in two cache lines")
         lines[block] = int(row, 2).to_bytes(geo.block_bytes, "little")
+    self.log.info("netlist cache: blocks %s valid", sorted(lines))
     return lines
 
 
