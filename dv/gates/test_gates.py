@@ -4,7 +4,6 @@
 # ============================================================================
 
 import os
-import pathlib
 import re
 
 from cocotb.handle import ArrayObject, HierarchyObject
