@@ -3,8 +3,8 @@
 # Gate-level tests of the synthesized d4l2 build
 # ============================================================================
 
-# The d4l2 build is the smallest whole design. The directed test takes hours
-# on the netlist, so these runs stay out of the CI's test list.
+# The d4l2 build is the smallest whole design. The directed test takes about
+# twenty minutes on the netlist, so these runs stay out of the CI's test list.
 GATES_BUILD := rtl/build_d4l2.f
 
 $(eval $(call gates_cocotb_test,gates-statuses,dv/gates,test_gates$(comma)test_top,dv/gates/cells.f))
