@@ -379,6 +379,117 @@ async def test_held_fill_gives_up(dut):
     assert env.events_seen == 1
 
 
+def spare_blocks(env, count, used):
+    blocks = [block for block in range(8, env.geo.blocks) if block not in used]
+    assert len(blocks) >= count, "too few blocks at this geometry"
+    return blocks[:count]
+
+
+async def fill_registers(env, pool, blocks):
+    """Commands take the 14 shared registers and two EXPIREs the held ones,
+    and no read is answered."""
+    env.hold_reads = True
+    ops = [stale_stop(env, block) for block in blocks[:14]]
+    await env.wait_until(lambda: len(results_of(env, ops[-1])) > 0, 400)
+    ops += [env.issue(OP_EXPIRE, block, deadline=env.now + 300) for block in blocks[14:16]]
+    await env.wait_until(lambda: len(results_of(env, ops[-1])) > 0, 400)
+    for op in ops:
+        assert results_of(env, op) == [pool.miss(op["kind"], op["block"])], \
+            (op["block"], results_of(env, op))
+
+
+def expire_waiting(dut):
+    return int(dut.u_lcache.u_mshr.wait_valid_q.value) != 0
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_expire_wait_merge(dut):
+    """Operations that reach a block whose EXPIRE waits for a register park
+    on the waiting entry and replay behind the EXPIRE on its one read."""
+    env = await started(dut, read_latency=30)
+    pool = pool_of(dut)
+    block = 5
+    fillers = spare_blocks(env, 16, {block})
+    for item in fillers + [block]:
+        env.load_block(item, mixed_block(env, 300))
+    await fill_registers(env, pool, fillers)
+
+    # the STOPs follow the EXPIRE before its result, as the window issues them
+    ops = [env.issue(OP_EXPIRE, block, deadline=env.now + 300),
+           env.issue(OP_STOP, block, offset=2 % env.geo.d, gen=GEN, owner=OWNER),
+           stale_stop(env, block, 4 % env.geo.d)]
+    await env.wait_until(lambda: len(results_of(env, ops[-1])) > 0, 400)
+    for op in ops:
+        assert results_of(env, op) == [pool.miss(op["kind"], block)], results_of(env, op)
+    assert expire_waiting(dut), "the EXPIRE took a register with none free"
+    assert not reads_of(env, block), "a waiting EXPIRE read its block"
+
+    env.hold_reads = False
+    await env.drain()
+    for op in ops:
+        assert results_of(env, op) == [RES_PARKED, RES_DONE], results_of(env, op)
+    done = [result_cycles(env, op)[-1] for op in ops]
+    assert done == sorted(done), f"replays out of order: {done}"
+    assert len(reads_of(env, block)) == 1, "merged operations read the block again"
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_expire_wait_writeback_error(dut):
+    """An EXPIRE that waits for a register behind the writeback of its own
+    block, whose write then fails, is dropped without a read when it takes a
+    register, and replays on the fenced block."""
+    env = await started(dut, read_latency=20, write_latency=3000)
+    pool = pool_of(dut)
+    victim = same_set(env, 1, 1)[0]
+    others = same_set(env, 1, 6)[1:]
+    fillers = spare_blocks(env, 16, set([victim] + others))
+    for block in [victim] + others + fillers:
+        env.load_block(block, mixed_block(env, 500))
+    env.wb_errors.add(victim)
+
+    env.issue(OP_STOP, victim, offset=0, gen=GEN, owner=OWNER)
+    await env.wait_until(lambda: is_resident(env, victim) and not env.inflight, 2000)
+
+    def written():
+        return victim in [item[2] for item in env.events("aw")]
+
+    def responded():
+        return victim in [item[2] for item in env.events("b")]
+
+    for _ in range(6):
+        ops = [stale_stop(env, block) for block in others]
+        await env.wait_until(lambda: results_of(env, ops[-1])[-1:] == [RES_DONE], 2000)
+        if written():
+            break
+    assert written(), "victim never written back"
+    await env.wait_until(lambda: not env.inflight and not env.pending, 2000)
+    assert not responded(), "the write response came before the registers were taken"
+
+    await fill_registers(env, pool, fillers)
+    waiting = env.issue(OP_EXPIRE, victim, deadline=env.now + 500)
+    await env.wait_until(lambda: results_of(env, waiting), 400)
+    assert results_of(env, waiting) == [pool.miss(OP_EXPIRE, victim)]
+    assert expire_waiting(dut), "the EXPIRE took a register with none free"
+
+    # the failed write response arrives while the EXPIRE still waits
+    await env.wait_until(responded, 4000)
+    for _ in range(10):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert expire_waiting(dut), "the EXPIRE stopped waiting with every register open"
+    assert results_of(env, waiting) == [RES_PARKED], "the EXPIRE replayed before a register freed"
+
+    env.hold_reads = False
+    await env.drain(8000)
+    assert results_of(env, waiting) == [RES_PARKED, RES_DONE], results_of(env, waiting)
+    assert statuses_of(env, waiting)[-1] == ST_FENCED
+    assert (ERR_WRITEBACK, victim) in env.errors_seen
+    assert len(reads_of(env, victim)) == 1, "fenced block read again"
+    lost = [item for item in env.log if item[0] == "lost" and item[2] // env.geo.d == victim]
+    armed = sum(1 for entry in env.evicted_rows[victim] if entry.state == ENT_ARMED)
+    assert len(lost) == armed and armed > 0, f"{len(lost)} LOST events, {armed} ARMED"
+
+
 @watchdog.test(WATCHDOG_CYCLES)
 async def test_prefetch_during_init(dut):
     """A prefetch offered from the first cycle after reset is taken only once
