@@ -86,7 +86,10 @@ COVERAGE_LATER    := $(filter-out $(COVERAGE_FIRST),\
                        $(foreach case,$(COVERAGE_UNIT_CASES),$(call coverage_target,$(case))) $(COVERAGE_UNITS))
 COVERAGE_TESTS     = $(addprefix test-,$(COVERAGE_FIRST) $(COVERAGE_LATER))
 
-ifneq ($(CODE_COVERAGE),)
+# Only the coverage target sets COVERAGE_ORDER, so that a unit run by hand
+# under CODE_COVERAGE=1 does not build the top-level models first.
+COVERAGE_ORDER ?=
+ifneq ($(COVERAGE_ORDER),)
 $(addprefix compile-,$(COVERAGE_LATER)): | $(addprefix compile-,$(COVERAGE_TOP_RUNS))
 endif
 
@@ -100,7 +103,7 @@ coverage:
 	@mkdir -p $(COVERAGE_BUILD)
 	@status=0; \
 	$(MAKE) --no-print-directory -k $(COVERAGE_MAKE_JOBS) --output-sync=target \
-	  CODE_COVERAGE=1 BUILD=$(COVERAGE_BUILD) coverage-runs \
+	  CODE_COVERAGE=1 COVERAGE_ORDER=1 BUILD=$(COVERAGE_BUILD) coverage-runs \
 	  > $(COVERAGE_BUILD)/runs.log 2>&1 || status=$$?; \
 	grep -E '^(PASS|FAIL|KNOWN) ' $(COVERAGE_BUILD)/runs.log | sed 's/^/  /'; \
 	runs=$$(ls $(COVERAGE_BUILD)/test/*/coverage.dat 2>/dev/null | wc -l); \
