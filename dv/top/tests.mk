@@ -242,6 +242,11 @@ $(eval $(call cocotb_test,top-measure-cover,utm_top,dv/top,test_cover,dv/top/sim
 test-top-measure-cover: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-cover: export COCOTB_TEST_FILTER = RootMatchOutcomes|FirstTimerRestart
 
+# Event write responses held back, for events 4,096 cycles late and more
+$(eval $(call cocotb_test,top-measure-late-events,utm_top,dv/top,test_cover,dv/top/sim_measure.f,,))
+test-top-measure-late-events: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-late-events: export COCOTB_TEST_FILTER = LateEventWrites
+
 # ----------------------------------------------------------------------------
 # Measurements outside make test
 # ----------------------------------------------------------------------------
