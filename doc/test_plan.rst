@@ -1128,46 +1128,103 @@ D = 4, LEVELS = 2 only, because the window holds the same 74 entries at every
 geometry and each window model takes about 13 minutes of processor time to
 build. A top-level model on
 Verilator runs about 150 clock cycles per second of processor time, as the
-simulator does, so the top-level part of ``make test`` alone would take
-about 20 minutes of the 8 cores. The coverage run therefore takes the
-functional cases that reach the corner cases of section 7.2 and the paths
-between the units, and leaves the performance runs and the long random
-runs to ``make test``. The cases that run under coverage are listed below.
+simulator does, and under coverage a case takes about 1.5 to 2 times its
+time on the simulator. The coverage run takes every case of the
+measurement, d4l2 and default builds that took under about 30 seconds on the
+simulator in the last full run, and longer functional cases chosen for the
+corner bins of section 7.2 and for the paths between the units. The cases
+are listed below.
 
 ============ ========================================= ===================== =====================
 Module       Measurement build                         d4l2 build            Default build
 ============ ========================================= ===================== =====================
 test_top     Statuses, LongDurations, RingToQuota,     Statuses,             Smoke
-             RingRegisters, Interrupts, StopAtExpiry,  StaleAfterReuse,
-             RestartRaise                              FullOccupancy,
-                                                       TickWrap
-test_faults  FillErrorLoad, FenceClearCases,           NowWriteInFlight      RingWriteErrors,
-             WritebackError, RingWriteErrors,                                RebuildUnderTraffic
-             FlushUnderTraffic, SweepRefusals
-test_expiry  ParkedExpireFillError                     StartIntoParkedExpire BurstMisses
+             RingRegisters, Interrupts, RegisterMap,   StaleAfterReuse,
+             QuietBeforeEnable, StopAtExpiry,          FullOccupancy,
+             RestartRaise, FailedInserts               TickWrap,
+                                                       FailedInserts
+test_faults  FillErrorLoad, FenceClearCases,           NowWriteInFlight,     RingWriteErrors,
+             WritebackError, RingWriteErrors,          FlushExpiryRace       FlushExpiryRace,
+             FillDecerr, FenceReserved,                                      FlushReenable,
+             FenceAfterClear, FlushUnderTraffic,                             SweepRefusals,
+             SweepRefusals, FlushExpiryRace,                                 NowWriteInFlight,
+             FlushReenable, FlushFenced,                                     RebuildUnderTraffic,
+             NowWriteInFlight, CrossPortHandles                              CrossPortHandles
+test_expiry  ParkedExpireFillError,                    StartIntoParkedExpire BurstMisses,
+             ResetParkedExpires,                       FlushParkedExpire,    ResetParkedExpires
+             FenceClearParkedExpire,                   ResetParkedExpires,
+             FlushParkedExpire, RestartAfterPop        BurstMisses
 test_hot     HotReset                                  HotReset              HotReset
 test_models  ExpireFillError                           not run               no target
 test_perf    PopLoop                                   no target             no target
-test_cover   RootMatchOutcomes                         no target             no target
+test_cover   RootMatchOutcomes, FirstTimerRestart,     no target             no target
+             LateEventWrites
 ============ ========================================= ===================== =====================
 
 RootMatchOutcomes (``dv/top/test_cover.py``) was written for two corner bins
-that no other case hit in this run: in each of 8 rounds it sends a STOP just
-after a timer's event, which must be answered STALE, and a RESTART one and a
-half ticks before the earliest deadline the model allows for another timer,
+that no other case hit: in each of 8 rounds it sends a STOP just after a
+timer's event, which must be answered STALE, and a RESTART one and a half
+ticks before the earliest deadline the model allows for another timer,
 which must be answered OK. FirstTimerRestart sends the same RESTART to the
 first timer after ENABLE. That START waits at ingress for the first
 harvested slots, and its deadline can be fixed anywhere in the wait (interface
 specification, section 4.1), so its earliest and latest deadlines differ by
-several ticks. It runs in test-top-measure-cover, but not in the coverage run.
+several ticks. LateEventWrites (test-top-measure-late-events) reaches the
+bin of events 4,096 cycles late or more. It holds the write responses of 48
+event writes for 4,500 cycles while 48 timers of one owner fall due on one
+tick, so the events that follow the open writes leave about 4,700 cycles
+late. The lateness bound of the interface specification (section 5.3) takes
+the longest memory answer as L, and the model checks every event against it.
 
-The d4l2 run of test_models is left out, because ZeroDurationAtTick repeats
-its START up to 24 times at each PRESCALE. The performance tests are written
-for the measurement geometry (section 4.2) and have no target on the other
-builds. No case was left out because Verilator cannot run it. The
-reference model self-test (test-top-model) runs no RTL, and
-test-top-d4l2-verilator and test-sweep_d8_l3_verilator repeat cases that the
-run already holds, so these three are left out too.
+The cases left out of the coverage run are listed below with their time on
+the simulator in the last full run of ``make ci`` (seed 1, on a loaded
+machine). Together they took about 8,100 seconds there, which under coverage
+would be over four hours of processor time, more than the 8 cores give the
+whole CI in half an hour. Every one of them runs in ``make test``
+on the simulator, with the assertions of the bound checkers and the unique
+and priority case checks on, so their checks are made in every CI run and
+only their line and branch hits are missing from the merged figures.
+
+=============================================== ================ ==========================================
+Cases                                           Simulator time   Reason
+=============================================== ================ ==========================================
+ThroughputHits, RandomHandles, StartLatency,    82 to 492 s      performance measurements of section 4 at
+FillAndBurst, FlushCost, PrefetchHalfLoad,                       full load
+PrefetchEvicted, PrefetchRace (measurement)
+Timeliness (measurement)                        not in make test over 4,000 events at half load, run by
+                                                                 hand (make measure-top)
+RandomTraffic, RandomBackpressure,              42 to 140 s      long random runs
+RandomShortTimers (measurement, d4l2, default),
+QuotaRace (d4l2)
+SaturationTimeliness, ExpiryUnderCommandMisses  142 and 170 s    load runs of section 4.4
+(measurement)
+HeavyTick, WideTick, GroupBeyondHeldMshrs,      42 to 101 s      groups of 8 to 24 missing blocks on one
+GroupFlushFence (measurement)                                    tick, most under saturating commands
+HotBlocks, HotFillErrors (all three builds)     50 to 113 s      random traffic on a few hot blocks with
+                                                                 ready withheld or fills failing
+FenceClearRace (two targets),                   223 to 395 s     races repeated over many offsets or rounds
+StartInFencedBlock, StartBehindClear,
+ClearHarvestStart, LostStartWriteError,
+ResetExpiryFull, GateSweepAtTick (measurement)
+StopRetryAtExpiry, ZeroDurationAtTick,          142 to 389 s     protocol model counterexamples, repeated
+RestartAtMissedPop (measurement),                                over every PRESCALE and offset
+ZeroDurationAtTick (d4l2)
+StartIntoParkedExpire, PrefetchMovedOut,        31 to 236 s      functional cases left out for time.
+BurstMisses, GateFullStart,                                      StartIntoParkedExpire and TickWrap run
+StopOfPrefetchedBlock, ExpiryOrder, TickWrap,                    under coverage on d4l2, BurstMisses on
+ResetInTraffic, ResetInFenceClear,                               d4l2 and default, FillErrorLoad and
+RebuildUnderTraffic, ResetMidWalk,                               FlushUnderTraffic on the measurement build
+ProducerBound (measurement), FillErrorLoad,                      and FlushParkedExpire on the measurement
+FlushUnderTraffic, FlushParkedExpire,
+ResetMidWalk, ProducerBound (default),                           and d4l2 builds
+FullFenced (d4l2)
+=============================================== ================ ==========================================
+
+No case was left out because Verilator cannot run it. The reference model
+self-test (test-top-model) runs no RTL. test-top-d4l2-verilator (Statuses,
+StaleAfterReuse, FailedInserts and RandomTraffic on d4l2) and
+test-sweep_d8_l3_verilator run on Verilator without coverage in ``make
+test``, with the case checks on, and are not part of the coverage run.
 
 The model of each build is compiled once and shared by every run of that
 build. Its C++ is compiled file by file under the job limit of the run,

@@ -44,29 +44,33 @@ COVERAGE_UNIT_CASES := lcache_d32_c64:evictions
 
 # Top-level cases run under coverage, as target:filter. A top-level model
 # runs about 150 cycles per second, so the run takes the functional cases
-# that reach the corner cases and the units' own paths, on the measurement,
-# d4l2 and default builds, and leaves out the performance and long random
-# runs (test plan, section 7.1). The filter replaces the target's own
-# in coverage mode only.
+# of the measurement, d4l2 and default builds and leaves out the performance
+# measurements and the long random and race runs (test plan, section 7.1).
+# The filter replaces the target's own in coverage mode only. The longest
+# runs come first.
 COVERAGE_TOP := \
-  top-measure-directed:Statuses|LongDurations|RingToQuota|RingRegisters|Interrupts \
-  top-measure-races:StopAtExpiry|RestartRaise \
-  top-measure-faults:FillErrorLoad|FenceClearCases|WritebackError|RingWriteErrors \
-  top-measure-sweep:FlushUnderTraffic|SweepRefusals \
-  top-measure-pop-loop:PopLoop \
-  top-measure-expiry-review:ExpireFillError \
-  top-measure-expiry:ParkedExpireFillError \
+  top-measure-faults:FillErrorLoad|FenceClearCases|WritebackError|RingWriteErrors|FillDecerr|FenceReserved|FenceAfterClear \
+  top-d4l2:Statuses|StaleAfterReuse|FullOccupancy|TickWrap|FailedInserts \
+  top-measure-races:StopAtExpiry|RestartRaise|FailedInserts \
   top-measure-hot:HotReset \
-  top-measure-cover:RootMatchOutcomes \
-  top-d4l2:Statuses|StaleAfterReuse|FullOccupancy|TickWrap \
-  top-d4l2-faults:NowWriteInFlight \
-  top-d4l2-expiry:StartIntoParkedExpire \
+  top-measure-sweep:FlushUnderTraffic|SweepRefusals|FlushExpiryRace|FlushReenable|FlushFenced \
+  top-default-hot:HotReset \
+  top-default-faults:RingWriteErrors|FlushExpiryRace|FlushReenable|SweepRefusals|NowWriteInFlight \
+  top-measure-directed:Statuses|LongDurations|RingToQuota|RingRegisters|Interrupts|RegisterMap|QuietBeforeEnable \
   top-d4l2-hot:HotReset \
-  top-default:Smoke \
-  top-default-faults:RingWriteErrors \
-  top-default-sweep:RebuildUnderTraffic \
-  top-default-expiry:BurstMisses \
-  top-default-hot:HotReset
+  top-measure-expiry-races:ResetParkedExpires|FenceClearParkedExpire|FlushParkedExpire \
+  top-default-sweep:RebuildUnderTraffic|CrossPortHandles \
+  top-measure-order:NowWriteInFlight|CrossPortHandles \
+  top-measure-late-events:LateEventWrites \
+  top-default-expiry:BurstMisses|ResetParkedExpires \
+  top-d4l2-expiry:StartIntoParkedExpire|FlushParkedExpire|ResetParkedExpires|BurstMisses \
+  top-measure-cover:RootMatchOutcomes|FirstTimerRestart \
+  top-measure-expiry:ParkedExpireFillError \
+  top-measure-group-races:RestartAfterPop \
+  top-measure-expiry-review:ExpireFillError \
+  top-measure-pop-loop:PopLoop \
+  top-d4l2-faults:NowWriteInFlight|FlushExpiryRace \
+  top-default:Smoke
 
 coverage_target = $(word 1,$(subst :, ,$(1)))
 coverage_filter = $(word 2,$(subst :, ,$(1)))

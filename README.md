@@ -264,8 +264,9 @@ resets. The gate-level tests run the d4l2 build, the smallest whole design
 
 The coverage figures per unit are listed below, from the coverage check of
 the last full run of `make ci` on this release. The check merges the runs of
-the coverage list (test plan, section 7.1), the unit benches and 50
-functional cases of the top-level testbench, all on Verilator. Lines and
+the coverage list (test plan, section 7.1), the unit benches and the
+functional cases of the top-level testbench that were in the list then, all
+on Verilator. Lines and
 branches are the points that Verilator counts, and the bound checkers are
 left out. In that run test-root_d4_l2 and test-root_d8_l4 stopped at their
 last case (test_walk_group_at_resumed_answer), which reads the walk's
@@ -299,8 +300,19 @@ early return of the filter look-up (`utm_root_enum.sv` lines 339 and 340),
 which Verilator does not count when the function returns early, and a case
 default of the walk (`utm_root_walk.sv` line 271). 64 of the 65 cover-point
 bins were hit, all 13 corner cases among them. The bin of events 4,096 or
-more cycles late is listed in `dv/coverage/unhit.csv`, because no case of
-the coverage list delays an event that long.
+more cycles late was not hit, because no case of the coverage list delayed
+an event that long.
+
+Since that run the two root points were mended in the RTL, and two leaf
+cache cases were added for the other points (test_expire_wait_merge and
+test_expire_wait_writeback_error). Run alone under coverage,
+test-lcache_d8_c4 reaches `utm_lcache_mshr.sv` lines 218 to 222 and both
+arms of line 483. LateEventWrites (`make test-top-measure-late-events`)
+holds the write responses of event writes for 4,500 cycles, and its latest
+event was 4,772 cycles late on the simulator. The coverage list now holds
+58 top-level cases on the measurement, d4l2 and default builds, and the
+test plan (section 7.1) lists the cases left out and why. The full coverage
+check has not been run since these changes.
 
 ## Known issues
 
