@@ -48,10 +48,23 @@ all: lint test elab
 
 # The checks share one set of job slots and run side by side, so that the
 # short jobs of one check fill the slots that the long jobs of another leave
-# free. Make starts prerequisites in list order, so the coverage run, whose
-# top-level models are the longest chain, and the proofs start first.
-CI_CHECKS := lint test elab coverage formal mutants
-CI_ORDER  := coverage formal test mutants lint elab
+# free. Make starts prerequisites in list order and waits for a free slot at
+# each, so the longest jobs go first: the coverage run, whose window and
+# top-level models are the longest chain, the proofs, the top-level tests
+# that took over about 220 seconds in the last full run, longest first, and
+# the mutants. The Verilator build of the d4l2 top level takes about ten
+# minutes before its run, so it leads. The short tests, lint and
+# elaboration fill the end.
+CI_CHECKS     := lint test elab coverage formal mutants
+CI_LONG_TESTS := test-top-d4l2-verilator test-top-measure-models test-top-measure-flush \
+                 test-top-measure-fence-harvest test-top-measure-fence-race-b \
+                 test-top-measure-fence-race-a test-top-measure-expiry test-top-measure-burst \
+                 test-top-default-hot test-top-measure-hot test-top-measure-fences-behind \
+                 test-top-measure-fence-lost-write test-top-measure-fences \
+                 test-top-measure-prefetch test-top-measure-expiry-review \
+                 test-top-measure-latency test-top-d4l2-hot test-top-measure-perf \
+                 test-top-measure-gate test-top-measure-reset test-top-d4l2 test-top-measure-random
+CI_ORDER      := coverage formal test-long mutants test lint elab
 
 # Under make ci every recipe line is timed into CI_TIMES, sub-makes included
 CI_TIMES ?=
@@ -71,6 +84,9 @@ ci:
 	exit $$status
 
 ci-checks: $(CI_ORDER)
+
+.PHONY: test-long
+test-long: $(foreach name,$(CI_LONG_TESTS),$(filter $(name),$(TESTS)))
 
 test: $(TESTS)
 
@@ -142,7 +158,15 @@ MUTANT_WALL ?= 1800
 # Each mutant is a target of its own, so that under make ci the mutants take
 # job slots like every other run. Without -j they run on every core.
 MUTANT_MAKE_JOBS = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j $(shell nproc))
-MUTANT_IDS       = $(shell $(PYTHON) dv/mutants/mutate.py list | awk '/[(]enabled[)]$$/ {print $$1}')
+# The mutants of the window and of the leaf cache run the longest benches
+# (about 190 seconds each in the last full run against under 60 for most
+# others), so they are started first
+MUTANT_FIRST     := test-order_d8_l3 test-lcache_d8_c4
+MUTANT_IDS       = $(shell $(PYTHON) dv/mutants/mutate.py list | \
+                     awk -v first="$(MUTANT_FIRST)" \
+                       'BEGIN { count = split(first, names, " "); for (i = 1; i <= count; i++) rank[names[i]] = i } \
+                        /[(]enabled[)]$$/ { print (($$4 in rank) ? rank[$$4] : count + 1), NR, $$1 }' | \
+                     sort -n -k1,1 -k2,2 | awk '{ print $$3 }')
 
 .PHONY: mutants-table
 

@@ -19,9 +19,12 @@ CHECK_OF_PREFIX = [("lint", "lint"), ("elab", "elab"), ("formal", "formal"), ("t
 
 # Targets whose recipe runs another make
 PARENTS = ("ci", "ci-checks", "coverage", "mutants")
+COVERAGE_PARENTS = ("coverage-long", "coverage-short")
 
 
 def is_parent(build, target, top_build):
+    if target in COVERAGE_PARENTS:
+        return True
     return build == top_build and (target in PARENTS or target.startswith("mutant-"))
 
 

@@ -79,27 +79,27 @@ ifneq ($(CODE_COVERAGE),)
 $(foreach case,$(COVERAGE_TOP) $(COVERAGE_UNIT_CASES),$(eval test-$(call coverage_target,$(case)): export COCOTB_TEST_FILTER = $(call coverage_filter,$(case))))
 endif
 
-# The top-level runs and the window runs, whose models are the largest, come
-# first. Make passes on to later goals while those models build, and comes
-# back to a goal that waited only after it has been through the whole list,
-# so the other runs wait for the top-level models. The longest runs then
-# start as soon as their models are built, and not after every unit run.
+# The window and top-level runs, whose models take longest to build, run in
+# a make of their own beside the unit runs, and both makes share the job
+# slots. A parallel make starts a goal whose model has been built only when
+# its walk through the goal list comes back to it, and in one make with the
+# unit goals the window model sat built for 330 seconds before its runs
+# started. A make of a few goals comes back to them at once.
 COVERAGE_TOP_RUNS := $(foreach case,$(COVERAGE_TOP),$(call coverage_target,$(case)))
-COVERAGE_FIRST    := $(COVERAGE_TOP_RUNS) order_d4_l2 order_random_d4_l2
-COVERAGE_LATER    := $(filter-out $(COVERAGE_FIRST),\
+COVERAGE_LONG     := order_random_d4_l2 order_d4_l2 $(COVERAGE_TOP_RUNS)
+COVERAGE_SHORT    := $(filter-out $(COVERAGE_LONG),\
                        $(foreach case,$(COVERAGE_UNIT_CASES),$(call coverage_target,$(case))) $(COVERAGE_UNITS))
-COVERAGE_TESTS     = $(addprefix test-,$(COVERAGE_FIRST) $(COVERAGE_LATER))
 
-# Only the coverage target sets COVERAGE_ORDER, so that a unit run by hand
-# under CODE_COVERAGE=1 does not build the top-level models first.
-COVERAGE_ORDER ?=
-ifneq ($(COVERAGE_ORDER),)
-$(addprefix compile-,$(COVERAGE_LATER)): | $(addprefix compile-,$(COVERAGE_TOP_RUNS))
-endif
+.PHONY: coverage coverage-runs coverage-long coverage-short coverage-long-runs coverage-short-runs
 
-.PHONY: coverage coverage-runs
+coverage-runs: coverage-long coverage-short
 
-coverage-runs: $(COVERAGE_TESTS)
+# the run-time library is shared, so it is built before both makes start
+coverage-long coverage-short: $(VERILATOR_RUNTIME)/Vtop
+	@$(MAKE) --no-print-directory -k $@-runs
+
+coverage-long-runs: $(addprefix test-,$(COVERAGE_LONG))
+coverage-short-runs: $(addprefix test-,$(COVERAGE_SHORT))
 
 # Every run must pass, because a failed run leaves a partial count.
 coverage:
@@ -107,7 +107,7 @@ coverage:
 	@mkdir -p $(COVERAGE_BUILD)
 	@status=0; \
 	$(MAKE) --no-print-directory -k $(COVERAGE_MAKE_JOBS) --output-sync=target \
-	  CODE_COVERAGE=1 COVERAGE_ORDER=1 BUILD=$(COVERAGE_BUILD) coverage-runs \
+	  CODE_COVERAGE=1 BUILD=$(COVERAGE_BUILD) coverage-runs \
 	  > $(COVERAGE_BUILD)/runs.log 2>&1 || status=$$?; \
 	grep -E '^(PASS|FAIL|KNOWN) ' $(COVERAGE_BUILD)/runs.log | sed 's/^/  /'; \
 	runs=$$(ls $(COVERAGE_BUILD)/test/*/coverage.dat 2>/dev/null | wc -l); \
