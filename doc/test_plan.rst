@@ -1227,7 +1227,9 @@ test-sweep_d8_l3_verilator run on Verilator without coverage in ``make
 test``, with the case checks on, and are not part of the coverage run.
 
 The model of each build is compiled once and shared by every run of that
-build. Its C++ is compiled file by file under the job limit of the run,
+build. The window and top-level runs, whose models take longest to build,
+run in a make of their own beside the unit runs, so that their runs start
+as soon as their models are built. Its C++ is compiled file by file under the job limit of the run,
 because Verilator by default joins about fifty files into each compile unit
 and gcc took over ten minutes on one such unit of the top level. The
 run-time library of Verilator is compiled once for all cocotb models. The
