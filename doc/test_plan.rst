@@ -1128,12 +1128,14 @@ D = 4, LEVELS = 2 only, because the window holds the same 74 entries at every
 geometry and each window model takes about 13 minutes of processor time to
 build. A top-level model on
 Verilator runs about 150 clock cycles per second of processor time, as the
-simulator does, and under coverage a case takes about 1.5 to 2 times its
-time on the simulator. The coverage run takes every case of the
+simulator does, and under coverage the cases measured took 1.2 to 4 times
+their time on the simulator (both on loaded machines). The coverage run takes every case of the
 measurement, d4l2 and default builds that took under about 30 seconds on the
 simulator in the last full run, and longer functional cases chosen for the
 corner bins of section 7.2 and for the paths between the units. The cases
-are listed below.
+are listed below. The 28 cases added to the list for this release took 3 to
+71 seconds each under coverage at seed 1, and 974 seconds together, on a
+machine loaded with other runs.
 
 ============ ========================================= ===================== =====================
 Module       Measurement build                         d4l2 build            Default build
@@ -1179,8 +1181,8 @@ the longest memory answer as L, and the model checks every event against it.
 The cases left out of the coverage run are listed below with their time on
 the simulator in the last full run of ``make ci`` (seed 1, on a loaded
 machine). Together they took about 8,100 seconds there, which under coverage
-would be over four hours of processor time, more than the 8 cores give the
-whole CI in half an hour. Every one of them runs in ``make test``
+would be between about three and nine hours of processor time, against the
+four hours that 8 cores give the whole CI in half an hour. Every one of them runs in ``make test``
 on the simulator, with the assertions of the bound checkers and the unique
 and priority case checks on, so their checks are made in every CI run and
 only their line and branch hits are missing from the merged figures.
