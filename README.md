@@ -307,7 +307,15 @@ Since that run the two root points were mended in the RTL, and two leaf
 cache cases were added for the other points (test_expire_wait_merge and
 test_expire_wait_writeback_error). Run alone under coverage,
 test-lcache_d8_c4 reaches `utm_lcache_mshr.sv` lines 218 to 222 and both
-arms of line 483. LateEventWrites (`make test-top-measure-late-events`)
+arms of line 483. The counts of that full run for the leaf cache files that
+have not changed since, merged with runs of test-lcache_d4_c4,
+test-lcache_d8_c4 and the eviction case of test-lcache_d32_c64 on the
+current RTL, give the leaf cache 940 of 940 lines and 350 of 350 branches
+(`utm_lcache_tags.sv` was shortened by four lines since that run). With the
+top-level runs of that full run and the LateEventWrites run, all 65
+cover-point bins are hit. Of the 83 cover properties of the bound checkers,
+`c_w_first` of the register checker (a register write whose data comes
+before its address) is still not hit. LateEventWrites (`make test-top-measure-late-events`)
 holds the write responses of event writes for 4,500 cycles, and its latest
 event was 4,772 cycles late on the simulator. The coverage list now holds
 58 top-level cases on the measurement, d4l2 and default builds, and the
