@@ -158,10 +158,10 @@ MUTANT_WALL ?= 1800
 # Each mutant is a target of its own, so that under make ci the mutants take
 # job slots like every other run. Without -j they run on every core.
 MUTANT_MAKE_JOBS = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j $(shell nproc))
-# The mutants of the window and of the leaf cache run the longest benches
-# (about 190 seconds each in the last full run against under 60 for most
-# others), so they are started first
-MUTANT_FIRST     := test-order_d8_l3 test-lcache_d8_c4
+# In the last full run the window mutants took 180 seconds on average and up
+# to 612, and the leaf cache and ingress mutants up to 216 and 146, against
+# at most 69 for the others, so these three are started first
+MUTANT_FIRST     := test-order_d8_l3 test-lcache_d8_c4 test-ingress_p8_o64
 MUTANT_IDS       = $(shell $(PYTHON) dv/mutants/mutate.py list | \
                      awk -v first="$(MUTANT_FIRST)" \
                        'BEGIN { count = split(first, names, " "); for (i = 1; i <= count; i++) rank[names[i]] = i } \
