@@ -307,13 +307,15 @@ Since that run the two root points were mended in the RTL, and two leaf
 cache cases were added for the other points (test_expire_wait_merge and
 test_expire_wait_writeback_error). Run alone under coverage,
 test-lcache_d8_c4 reaches `utm_lcache_mshr.sv` lines 218 to 222 and both
-arms of line 483. The counts of that full run for the leaf cache files that
-have not changed since, merged with runs of test-lcache_d4_c4,
-test-lcache_d8_c4 and the eviction case of test-lcache_d32_c64 on the
-current RTL, give the leaf cache 940 of 940 lines and 350 of 350 branches
-(`utm_lcache_tags.sv` was shortened by four lines since that run). With the
-top-level runs of that full run and the LateEventWrites run, all 65
-cover-point bins are hit. Of the 83 cover properties of the bound checkers,
+arms of line 483. The counts of that full run for the RTL files that have
+not changed since (all but `utm_lcache_tags.sv`, `utm_root_enum.sv` and
+`utm_root_walk.sv`), merged with runs under coverage on the current RTL of
+test-lcache_d4_c4, test-lcache_d8_c4, the eviction case of
+test-lcache_d32_c64, test-root_d4_l2, test-root_d8_l4 and the 28 top-level
+cases added to the list, give 3,878 of 3,878 lines and 1,526 of 1,526
+branches, among them the leaf cache with 940 of 940 lines and 350 of 350
+branches and the root with 491 of 491 and 160 of 160. The top-level runs of
+that full run and the added cases hit all 65 cover-point bins. Of the 83 cover properties of the bound checkers,
 `c_w_first` of the register checker (a register write whose data comes
 before its address) is still not hit. LateEventWrites (`make test-top-measure-late-events`)
 holds the write responses of event writes for 4,500 cycles, and its latest
