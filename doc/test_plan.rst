@@ -1178,14 +1178,15 @@ tick, so the events that follow the open writes leave about 4,700 cycles
 late. The lateness bound of the interface specification (section 5.3) takes
 the longest memory answer as L, and the model checks every event against it.
 
-The cases left out of the coverage run are listed below with their time on
-the simulator in the last full run of ``make ci`` (seed 1, on a loaded
-machine). Together they took about 8,100 seconds there, which under coverage
-would be between about three and nine hours of processor time, against the
-four hours that 8 cores give the whole CI in half an hour. Every one of them but Timeliness runs in
-``make test`` on the simulator, with the assertions of the bound checkers and the unique
-and priority case checks on, so their checks are made in every CI run and
-only their line and branch hits are missing from the merged figures.
+The cases left out of the coverage run are listed below with their time on the
+simulator in the last full run of ``make ci`` (seed 1, on a loaded machine).
+Together they took about 8,100 seconds there, which under coverage would be
+between about three and nine hours of processor time, against the four hours
+that 8 cores give the whole CI in half an hour. Every one of them but
+Timeliness runs in ``make test`` on the simulator, with the assertions of the
+bound checkers and the unique and priority case checks on, so their checks are
+made in every CI run and only their line and branch hits are missing from the
+merged figures.
 
 =============================================== ================ ==========================================
 Cases                                           Simulator time   Reason
