@@ -52,11 +52,9 @@ all: lint test elab
 # each, so the longest jobs go first: the coverage run, whose window and
 # top-level models are the longest chain, the proofs, the top-level tests
 # that took over about 220 seconds in the last full run, longest first, and
-# the mutants. The Verilator build of the d4l2 top level takes about ten
-# minutes before its run, so it leads. The short tests, lint and
-# elaboration fill the end.
+# the mutants. The short tests, lint and elaboration fill the end.
 CI_CHECKS     := lint test elab coverage formal mutants
-CI_LONG_TESTS := test-top-d4l2-verilator test-top-measure-models test-top-measure-flush \
+CI_LONG_TESTS := test-top-measure-models test-top-measure-flush \
                  test-top-measure-fence-harvest test-top-measure-fence-race-b \
                  test-top-measure-fence-race-a test-top-measure-expiry test-top-measure-burst \
                  test-top-default-hot test-top-measure-hot test-top-measure-fences-behind \
@@ -64,7 +62,12 @@ CI_LONG_TESTS := test-top-d4l2-verilator test-top-measure-models test-top-measur
                  test-top-measure-prefetch test-top-measure-expiry-review \
                  test-top-measure-latency test-top-d4l2-hot test-top-measure-perf \
                  test-top-measure-gate test-top-measure-reset test-top-d4l2 test-top-measure-random
-CI_ORDER      := coverage formal test-long mutants test lint elab
+CI_ORDER      := coverage formal test-long mutants ci-test lint elab
+
+# The coverage check runs the d4l2 top level on Verilator with the case
+# checks on, and its cases hold those of test-top-d4l2-verilator, so make ci
+# leaves out that test's own Verilator build of the same model.
+CI_SHARED     := test-top-d4l2-verilator
 
 # Under make ci every recipe line is timed into CI_TIMES, sub-makes included
 CI_TIMES ?=
@@ -85,8 +88,9 @@ ci:
 
 ci-checks: $(CI_ORDER)
 
-.PHONY: test-long
+.PHONY: test-long ci-test
 test-long: $(foreach name,$(CI_LONG_TESTS),$(filter $(name),$(TESTS)))
+ci-test: $(filter-out $(CI_SHARED),$(TESTS))
 
 test: $(TESTS)
 

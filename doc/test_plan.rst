@@ -1133,8 +1133,8 @@ their time on the simulator (both on loaded machines). The coverage run takes ev
 measurement, d4l2 and default builds that took under about 30 seconds on the
 simulator in the last full run, and longer functional cases chosen for the
 corner bins of section 7.2 and for the paths between the units. The cases
-are listed below. The 28 cases added to the list for this release took 3 to
-71 seconds each under coverage at seed 1, and 974 seconds together, on a
+are listed below. The 29 cases added to the list for this release took 3 to
+71 seconds each under coverage at seed 1, and 1,038 seconds together, on a
 machine loaded with other runs.
 
 ============ ========================================= ===================== =====================
@@ -1144,7 +1144,8 @@ test_top     Statuses, LongDurations, RingToQuota,     Statuses,             Smo
              RingRegisters, Interrupts, RegisterMap,   StaleAfterReuse,
              QuietBeforeEnable, StopAtExpiry,          FullOccupancy,
              RestartRaise, FailedInserts               TickWrap,
-                                                       FailedInserts
+                                                       FailedInserts,
+                                                       RandomTraffic
 test_faults  FillErrorLoad, FenceClearCases,           NowWriteInFlight,     RingWriteErrors,
              WritebackError, RingWriteErrors,          FlushExpiryRace       FlushExpiryRace,
              FillDecerr, FenceReserved,                                      FlushReenable,
@@ -1196,9 +1197,9 @@ FillAndBurst, FlushCost, PrefetchHalfLoad,                       full load
 PrefetchEvicted, PrefetchRace (measurement)
 Timeliness (measurement)                        not in make test over 4,000 events at half load, run by
                                                                  hand (make measure-top)
-RandomTraffic, RandomBackpressure,              42 to 140 s      long random runs
-RandomShortTimers (measurement, d4l2, default),
-QuotaRace (d4l2)
+RandomTraffic, RandomBackpressure               42 to 140 s      long random runs
+(measurement), RandomShortTimers (all three
+builds), QuotaRace (d4l2)
 SaturationTimeliness, ExpiryUnderCommandMisses  142 and 170 s    load runs of section 4.4
 (measurement)
 HeavyTick, WideTick, GroupBeyondHeldMshrs,      42 to 101 s      groups of 8 to 24 missing blocks on one
@@ -1224,25 +1225,29 @@ FullFenced (d4l2)
 =============================================== ================ ==========================================
 
 No case was left out because Verilator cannot run it. The reference model
-self-test (test-top-model) runs no RTL. test-top-d4l2-verilator (Statuses,
-StaleAfterReuse, FailedInserts and RandomTraffic on d4l2) and
-test-sweep_d8_l3_verilator run on Verilator without coverage in ``make
-test``, with the case checks on, and are not part of the coverage run.
+self-test (test-top-model) runs no RTL. test-sweep_d8_l3_verilator runs on
+Verilator without coverage in ``make test``. test-top-d4l2-verilator runs
+Statuses, StaleAfterReuse, FailedInserts and RandomTraffic on the d4l2 build
+on Verilator without coverage in ``make test``. Under ``make ci`` it is left
+out, because the coverage run holds the same four cases on the same build with
+the same assertions and case checks, and its separate model build took about
+ten minutes in the last full run.
 
 The model of each build is compiled once and shared by every run of that
-build. The window and top-level runs, whose models take longest to build,
-run in a make of their own beside the unit runs, so that their runs start
-as soon as their models are built. Its C++ is compiled file by file under the job limit of the run,
+build. Its C++ is compiled file by file under the job limit of the run,
 because Verilator by default joins about fifty files into each compile unit
-and gcc took over ten minutes on one such unit of the top level. The
-run-time library of Verilator is compiled once for all cocotb models. The
-top-level models do not count ``utm_order_deps.sv``, whose pair matrices
-hold one process per pair of window entries (2,701 pairs) and made up 70% of
-the coverage points of a top-level model. The window's unit benches have the
-same number of entries and count that file in full. Verilator checks unique
-and priority case from time 0, on register values that the reset has not yet
-reached, so these checks are off in coverage mode and are made by the
-simulator runs of ``make test``.
+and gcc took over ten minutes on one such unit of the top level. The run-time
+library of Verilator is compiled once for all cocotb models. The window and
+top-level runs, whose models take longest to build, run in a make of their own
+beside the unit runs, so that their runs start as soon as their models are
+built. The top-level models do not count ``utm_order_deps.sv``, whose pair
+matrices hold one process per pair of window entries (2,701 pairs) and made up
+70% of the coverage points of a top-level model. The window's unit benches
+have the same number of entries and count that file in full. Verilator checks
+unique and priority case from time 0, on register values that the reset has
+not yet reached, so these checks are off in coverage mode and are made by the
+simulator runs of ``make test``. The d4l2 top-level model keeps them, and its
+coverage cases passed with them at seed 1.
 
 7.2 Cover points
 ----------------

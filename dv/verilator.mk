@@ -56,10 +56,18 @@ VERILATOR_MAKE = OPT_FAST="$(VERILATOR_OPT)" OPT_SLOW="$(VERILATOR_SLOW)" OPT_GL
 # values that the registers hold before the reset reaches them, and stopped
 # lcache_random_d8_c4 at time 0 on a unique case of utm_lcache_exec.sv. The
 # check is turned off in coverage mode only, and the simulator runs of make
-# test keep it.
-CODE_COVERAGE  ?=
-COVERAGE_FLAGS := --coverage-line --coverage-user --no-assert-case
-COVERAGE_TOP   := $(CURDIR)/dv/coverage/top.vlt
+# test keep it. The d4l2 top-level model keeps it, because under make ci its
+# coverage runs take the place of test-top-d4l2-verilator, and its coverage
+# cases passed with it at seed 1.
+CODE_COVERAGE         ?=
+COVERAGE_FLAGS        := --coverage-line --coverage-user
+COVERAGE_CASE         := --no-assert-case
+COVERAGE_CASE_CHECKED := dv/top/sim_d4l2.f
+COVERAGE_TOP_CONFIG   := $(CURDIR)/dv/coverage/top.vlt
+
+# coverage options of a cocotb model   $(1) toplevel   $(2) file list
+coverage_flags = $(COVERAGE_FLAGS) $(if $(filter $(COVERAGE_CASE_CHECKED),$(2)),,$(COVERAGE_CASE)) \
+  $(if $(filter utm_top,$(1)),$(COVERAGE_TOP_CONFIG))
 
 verilator_key = $(subst /,_,$(subst =,-,$(strip $(2) $(basename $(5)) $(6) $(7))))
 verilator_obj = $(if $(CODE_COVERAGE),$(BUILD)/model/$(subst $() ,_,$(call verilator_key,$(1),$(2),$(3),$(4),$(5),$(6),$(7))),$(BUILD)/test/$(1)/obj)
@@ -77,7 +85,7 @@ VERILATOR_RUNTIME = $(BUILD)/model/runtime
 $(VERILATOR_RUNTIME)/Vtop:
 	@mkdir -p $(@D)
 	@printf 'module utm_runtime_stub (input logic clk);\nendmodule\n' > $(@D)/stub.sv
-	@(cd $(@D) && $(VERILATOR) --cc --exe --vpi $(VERILATOR_FLAGS) $(COVERAGE_FLAGS) \
+	@(cd $(@D) && $(VERILATOR) --cc --exe --vpi $(VERILATOR_FLAGS) $(COVERAGE_FLAGS) $(COVERAGE_CASE) \
 	    --prefix Vtop -o Vtop -Mdir . --top-module utm_runtime_stub stub.sv \
 	    -LDFLAGS "-Wl,-rpath,$(COCOTB_LIBS) -L$(COCOTB_LIBS) -lcocotbvpi_verilator" \
 	    $(COCOTB_SHARE)/lib/verilator/verilator.cpp && \
@@ -95,7 +103,7 @@ VERILATOR_MODELS += $(1)
 $(1)/Vtop: $(if $(CODE_COVERAGE),| $(VERILATOR_RUNTIME)/Vtop,verilator-always)
 	@mkdir -p $(1)
 	@(cd $(1) && $(VERILATOR) --cc --exe --vpi --public-depth 1 \
-	    $(VERILATOR_FLAGS) $(if $(CODE_COVERAGE),$(COVERAGE_FLAGS) $(if $(filter utm_top,$(2)),$(COVERAGE_TOP))) \
+	    $(VERILATOR_FLAGS) $(if $(CODE_COVERAGE),$(call coverage_flags,$(2),$(5))) \
 	    --prefix Vtop -o Vtop -Mdir . --top-module $(2) \
 	    -F $(call sim_list,$(5)) $(addprefix +define+,$(6)) $(addprefix -G,$(7)) \
 	    -LDFLAGS "-Wl,-rpath,$$(COCOTB_LIBS) -L$$(COCOTB_LIBS) -lcocotbvpi_verilator" \
@@ -148,7 +156,7 @@ TESTS += test-$(1)
 .PHONY: test-$(1) compile-$(1)
 compile-$(1):
 	@mkdir -p $(BUILD)/test/$(1)/obj
-	@(cd $(BUILD)/test/$(1)/obj && $(VERILATOR) --main --exe $(VERILATOR_FLAGS) $(COVERAGE_FLAGS) -Wno-fatal \
+	@(cd $(BUILD)/test/$(1)/obj && $(VERILATOR) --main --exe $(VERILATOR_FLAGS) $(COVERAGE_FLAGS) $(COVERAGE_CASE) -Wno-fatal \
 	    --prefix Vtop -o Vtop -Mdir . --top-module $(2) \
 	    -F $(call sim_list,$(3)) $(addprefix +define+,$(4)) && \
 	  $$(MAKE) --no-print-directory -f Vtop.mk $(VERILATOR_MAKE) Vtop) \

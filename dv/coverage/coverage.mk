@@ -50,7 +50,7 @@ COVERAGE_UNIT_CASES := lcache_d32_c64:evictions
 # runs come first.
 COVERAGE_TOP := \
   top-measure-faults:FillErrorLoad|FenceClearCases|WritebackError|RingWriteErrors|FillDecerr|FenceReserved|FenceAfterClear \
-  top-d4l2:Statuses|StaleAfterReuse|FullOccupancy|TickWrap|FailedInserts \
+  top-d4l2:Statuses|StaleAfterReuse|FullOccupancy|TickWrap|FailedInserts|RandomTraffic \
   top-measure-races:StopAtExpiry|RestartRaise|FailedInserts \
   top-measure-hot:HotReset \
   top-measure-sweep:FlushUnderTraffic|SweepRefusals|FlushExpiryRace|FlushReenable|FlushFenced \

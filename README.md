@@ -320,8 +320,10 @@ that full run and the added cases hit all 65 cover-point bins. Of the 83 cover p
 before its address) is still not hit. LateEventWrites (`make test-top-measure-late-events`)
 holds the write responses of event writes for 4,500 cycles, and its latest
 event was 4,772 cycles late on the simulator. The coverage list now holds
-58 top-level cases on the measurement, d4l2 and default builds, and the
-test plan (section 7.1) lists the cases left out and why. The full coverage
+59 top-level cases on the measurement, d4l2 and default builds, and the
+test plan (section 7.1) lists the cases left out and why. The d4l2 model of
+the coverage run keeps the unique and priority case checks and runs the four
+cases of test-top-d4l2-verilator, so `make ci` leaves that test out. The full coverage
 check has not been run since these changes.
 
 ## Known issues
