@@ -48,10 +48,26 @@ all: lint test elab
 
 # The checks share one set of job slots and run side by side, so that the
 # short jobs of one check fill the slots that the long jobs of another leave
-# free. Make starts prerequisites in list order, so the coverage run, whose
-# top-level models are the longest chain, and the proofs start first.
-CI_CHECKS := lint test elab coverage formal mutants
-CI_ORDER  := coverage formal test mutants lint elab
+# free. Make starts prerequisites in list order and waits for a free slot at
+# each, so the longest jobs go first: the coverage run, whose window and
+# top-level models are the longest chain, the proofs, the top-level tests
+# that took over about 220 seconds in the last full run, longest first, and
+# the mutants. The short tests, lint and elaboration fill the end.
+CI_CHECKS     := lint test elab coverage formal mutants
+CI_LONG_TESTS := test-top-measure-models test-top-measure-flush \
+                 test-top-measure-fence-harvest test-top-measure-fence-race-b \
+                 test-top-measure-fence-race-a test-top-measure-expiry test-top-measure-burst \
+                 test-top-default-hot test-top-measure-hot test-top-measure-fences-behind \
+                 test-top-measure-fence-lost-write test-top-measure-fences \
+                 test-top-measure-prefetch test-top-measure-expiry-review \
+                 test-top-measure-latency test-top-d4l2-hot test-top-measure-perf \
+                 test-top-measure-gate test-top-measure-reset test-top-d4l2 test-top-measure-random
+CI_ORDER      := coverage formal test-long mutants ci-test lint elab
+
+# The coverage check runs the d4l2 top level on Verilator with the case
+# checks on, and its cases hold those of test-top-d4l2-verilator, so make ci
+# leaves out that test's own Verilator build of the same model.
+CI_SHARED     := test-top-d4l2-verilator
 
 # Under make ci every recipe line is timed into CI_TIMES, sub-makes included
 CI_TIMES ?=
@@ -71,6 +87,10 @@ ci:
 	exit $$status
 
 ci-checks: $(CI_ORDER)
+
+.PHONY: test-long ci-test
+test-long: $(foreach name,$(CI_LONG_TESTS),$(filter $(name),$(TESTS)))
+ci-test: $(filter-out $(CI_SHARED),$(TESTS))
 
 test: $(TESTS)
 
@@ -142,7 +162,15 @@ MUTANT_WALL ?= 1800
 # Each mutant is a target of its own, so that under make ci the mutants take
 # job slots like every other run. Without -j they run on every core.
 MUTANT_MAKE_JOBS = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j $(shell nproc))
-MUTANT_IDS       = $(shell $(PYTHON) dv/mutants/mutate.py list | awk '/[(]enabled[)]$$/ {print $$1}')
+# In the last full run the window mutants took 180 seconds on average and up
+# to 612, and the leaf cache and ingress mutants up to 216 and 146, against
+# at most 69 for the others, so these three are started first
+MUTANT_FIRST     := test-order_d8_l3 test-lcache_d8_c4 test-ingress_p8_o64
+MUTANT_IDS       = $(shell $(PYTHON) dv/mutants/mutate.py list | \
+                     awk -v first="$(MUTANT_FIRST)" \
+                       'BEGIN { count = split(first, names, " "); for (i = 1; i <= count; i++) rank[names[i]] = i } \
+                        /[(]enabled[)]$$/ { print (($$4 in rank) ? rank[$$4] : count + 1), NR, $$1 }' | \
+                     sort -n -k1,1 -k2,2 | awk '{ print $$3 }')
 
 .PHONY: mutants-table
 

@@ -44,29 +44,33 @@ COVERAGE_UNIT_CASES := lcache_d32_c64:evictions
 
 # Top-level cases run under coverage, as target:filter. A top-level model
 # runs about 150 cycles per second, so the run takes the functional cases
-# that reach the corner cases and the units' own paths, on the measurement,
-# d4l2 and default builds, and leaves out the performance and long random
-# runs (test plan, section 7.1). The filter replaces the target's own
-# in coverage mode only.
+# of the measurement, d4l2 and default builds and leaves out the performance
+# measurements and the long random and race runs (test plan, section 7.1).
+# The filter replaces the target's own in coverage mode only. The longest
+# runs come first.
 COVERAGE_TOP := \
-  top-measure-directed:Statuses|LongDurations|RingToQuota|RingRegisters|Interrupts \
-  top-measure-races:StopAtExpiry|RestartRaise \
-  top-measure-faults:FillErrorLoad|FenceClearCases|WritebackError|RingWriteErrors \
-  top-measure-sweep:FlushUnderTraffic|SweepRefusals \
-  top-measure-pop-loop:PopLoop \
-  top-measure-expiry-review:ExpireFillError \
-  top-measure-expiry:ParkedExpireFillError \
+  top-measure-faults:FillErrorLoad|FenceClearCases|WritebackError|RingWriteErrors|FillDecerr|FenceReserved|FenceAfterClear \
+  top-d4l2:Statuses|StaleAfterReuse|FullOccupancy|TickWrap|FailedInserts|RandomTraffic \
+  top-measure-races:StopAtExpiry|RestartRaise|FailedInserts \
   top-measure-hot:HotReset \
-  top-measure-cover:RootMatchOutcomes \
-  top-d4l2:Statuses|StaleAfterReuse|FullOccupancy|TickWrap \
-  top-d4l2-faults:NowWriteInFlight \
-  top-d4l2-expiry:StartIntoParkedExpire \
+  top-measure-sweep:FlushUnderTraffic|SweepRefusals|FlushExpiryRace|FlushReenable|FlushFenced \
+  top-default-hot:HotReset \
+  top-default-faults:RingWriteErrors|FlushExpiryRace|FlushReenable|SweepRefusals|NowWriteInFlight \
+  top-measure-directed:Statuses|LongDurations|RingToQuota|RingRegisters|Interrupts|RegisterMap|QuietBeforeEnable \
   top-d4l2-hot:HotReset \
-  top-default:Smoke \
-  top-default-faults:RingWriteErrors \
-  top-default-sweep:RebuildUnderTraffic \
-  top-default-expiry:BurstMisses \
-  top-default-hot:HotReset
+  top-measure-expiry-races:ResetParkedExpires|FenceClearParkedExpire|FlushParkedExpire \
+  top-default-sweep:RebuildUnderTraffic|CrossPortHandles \
+  top-measure-order:NowWriteInFlight|CrossPortHandles \
+  top-measure-late-events:LateEventWrites \
+  top-default-expiry:BurstMisses|ResetParkedExpires \
+  top-d4l2-expiry:StartIntoParkedExpire|FlushParkedExpire|ResetParkedExpires|BurstMisses \
+  top-measure-cover:RootMatchOutcomes|FirstTimerRestart \
+  top-measure-expiry:ParkedExpireFillError \
+  top-measure-group-races:RestartAfterPop \
+  top-measure-expiry-review:ExpireFillError \
+  top-measure-pop-loop:PopLoop \
+  top-d4l2-faults:NowWriteInFlight|FlushExpiryRace \
+  top-default:Smoke
 
 coverage_target = $(word 1,$(subst :, ,$(1)))
 coverage_filter = $(word 2,$(subst :, ,$(1)))
@@ -75,24 +79,27 @@ ifneq ($(CODE_COVERAGE),)
 $(foreach case,$(COVERAGE_TOP) $(COVERAGE_UNIT_CASES),$(eval test-$(call coverage_target,$(case)): export COCOTB_TEST_FILTER = $(call coverage_filter,$(case))))
 endif
 
-# The top-level runs and the window runs, whose models are the largest, come
-# first. Make passes on to later goals while those models build, and comes
-# back to a goal that waited only after it has been through the whole list,
-# so the other runs wait for the top-level models. The longest runs then
-# start as soon as their models are built, and not after every unit run.
+# The window and top-level runs, whose models take longest to build, run in
+# a make of their own beside the unit runs, and both makes share the job
+# slots. A parallel make starts a goal whose model has been built only when
+# its walk through the goal list comes back to it, and in one make with the
+# unit goals the window model sat built for 330 seconds before its runs
+# started. A make of a few goals comes back to them at once.
 COVERAGE_TOP_RUNS := $(foreach case,$(COVERAGE_TOP),$(call coverage_target,$(case)))
-COVERAGE_FIRST    := $(COVERAGE_TOP_RUNS) order_d4_l2 order_random_d4_l2
-COVERAGE_LATER    := $(filter-out $(COVERAGE_FIRST),\
+COVERAGE_LONG     := order_random_d4_l2 order_d4_l2 $(COVERAGE_TOP_RUNS)
+COVERAGE_SHORT    := $(filter-out $(COVERAGE_LONG),\
                        $(foreach case,$(COVERAGE_UNIT_CASES),$(call coverage_target,$(case))) $(COVERAGE_UNITS))
-COVERAGE_TESTS     = $(addprefix test-,$(COVERAGE_FIRST) $(COVERAGE_LATER))
 
-ifneq ($(CODE_COVERAGE),)
-$(addprefix compile-,$(COVERAGE_LATER)): | $(addprefix compile-,$(COVERAGE_TOP_RUNS))
-endif
+.PHONY: coverage coverage-runs coverage-long coverage-short coverage-long-runs coverage-short-runs
 
-.PHONY: coverage coverage-runs
+coverage-runs: coverage-long coverage-short
 
-coverage-runs: $(COVERAGE_TESTS)
+# the run-time library is shared, so it is built before both makes start
+coverage-long coverage-short: $(VERILATOR_RUNTIME)/Vtop
+	@$(MAKE) --no-print-directory -k $@-runs
+
+coverage-long-runs: $(addprefix test-,$(COVERAGE_LONG))
+coverage-short-runs: $(addprefix test-,$(COVERAGE_SHORT))
 
 # Every run must pass, because a failed run leaves a partial count.
 coverage:
