@@ -635,6 +635,46 @@ async def test_first_cycle(dut):
     tb.check_outputs()
 
 
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_write_data_first(dut):
+    """Write data offered ahead of its address is taken and held, and the
+    write is answered and takes effect once the address arrives."""
+    tb = CsrTb(dut, seed=8)
+    await tb.start()
+    address = global_address("PRESCALE")
+    value = 0x2345
+
+    # data alone for four cycles
+    dut.s_axil_wdata.value = value
+    dut.s_axil_wstrb.value = 0xF
+    dut.s_axil_wvalid.value = 1
+    taken = False
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+        if not taken and int(dut.s_axil_wready.value):
+            taken = True
+            dut.s_axil_wvalid.value = 0
+        assert not int(dut.s_axil_bvalid.value), "write answered before its address"
+    assert taken, "write data not taken ahead of its address"
+
+    # then the address, and the response
+    dut.s_axil_awaddr.value = address
+    dut.s_axil_awvalid.value = 1
+    resp = None
+    for _ in range(16):
+        await RisingEdge(dut.clk)
+        if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+            dut.s_axil_awvalid.value = 0
+        if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value):
+            resp = int(dut.s_axil_bresp.value)
+            break
+    assert resp is not None, "no write response within 16 cycles of the address"
+    want, _ = tb.model.write(address, value)
+    assert resp == want, f"write {address:#06x}: {resp}, expected {want}"
+    await tb.check_read(address)
+    tb.check_outputs()
+
+
 # ----------------------------------------------------------------------------
 # Errors, counters, fence clear and sweep
 # ----------------------------------------------------------------------------
