@@ -93,7 +93,8 @@ module utm_order_props
     input logic [ENTRIES-1:0][PORT_BITS+ROB_BITS-1:0] merge_slot_q,
     input logic [ENTRIES-1:0]                        cpl_send,
     input logic [ENTRIES-1:0]                        merge_send,
-    input logic [ENTRIES*(ENTRIES-1)/2-1:0]          match_q
+    input logic [ENTRIES*(ENTRIES-1)/2-1:0]          match_q,
+    input logic [ENTRIES-1:0]                        cpl_mask_q
 );
 
   localparam logic [2:0] WS_IDLE = 3'd1;
@@ -738,6 +739,45 @@ module utm_order_props
   end
 
   // --------------------------------------------------------------------------
+  // Completion pick
+  // --------------------------------------------------------------------------
+
+  // The pick mask covers the entries at or after the pointer, or none, which
+  // starts the search at entry 0. Every cycle with a completion pending moves
+  // the pointer past one entry or, on the first of a merged pair, clears that
+  // entry's merge completion. An entry's age plus twice its distance from the
+  // pointer, plus one while the entry at the pointer owes a merge completion,
+  // therefore never grows, and stays within 2 x ENTRIES - 1.
+  localparam int unsigned CPL_REACH = 2 * ENTRIES - 1;
+  localparam int unsigned ENTRY_BITS_IDX = $clog2(ENTRIES);
+
+  logic                      cpl_mask_wrong;
+  logic [ENTRY_BITS_IDX-1:0] cpl_pointer;
+  logic [       ENTRIES-1:0] cpl_reach_wrong;
+
+  always_comb begin
+    cpl_mask_wrong = ((cpl_mask_q << 1) & ~cpl_mask_q) != '0;
+    cpl_pointer    = '0;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (cpl_mask_q[i]) cpl_pointer = ENTRY_BITS_IDX'(i);
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      int distance;
+      distance = (i >= 32'(cpl_pointer)) ? i - 32'(cpl_pointer) : i + ENTRIES - 32'(cpl_pointer);
+      cpl_reach_wrong[i] = (cpl_pend_q[i] || merge_pend_q[i])
+                           && 32'(cpl_age_q[i]) + 2 * distance + 32'(merge_pend_q[cpl_pointer])
+                              > CPL_REACH;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !init_q) begin
+      a_cpl_mask : assert (!cpl_mask_wrong);
+      a_cpl_reach : assert (cpl_reach_wrong == '0);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Covers
   // --------------------------------------------------------------------------
 
@@ -833,5 +873,6 @@ bind utm_order utm_order_props #(
     .merge_slot_q             (merge_slot_q),
     .cpl_send                 (cpl_send),
     .merge_send               (merge_send),
-    .match_q                  (u_deps.match_q)
+    .match_q                  (u_deps.match_q),
+    .cpl_mask_q               (u_cpl.cpl_mask_q)
 );

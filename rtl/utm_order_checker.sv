@@ -88,7 +88,8 @@ module utm_order_checker
     input logic [             WIN_BITS-1:0]                 new_s1,
     input logic [              ENTRIES-1:0]                 tail_q,
     input logic [              ENTRIES-1:0]                 merged_q,
-    input logic [ENTRIES*(ENTRIES-1)/2-1:0]                 match_q
+    input logic [ENTRIES*(ENTRIES-1)/2-1:0]                 match_q,
+    input logic [              ENTRIES-1:0]                 cpl_mask_q
 );
 
   localparam logic [2:0] WS_WAIT = 3'd0;
@@ -583,6 +584,51 @@ module utm_order_checker
     else $error("completion of entry %0d not sent within %0d cycles", i, CPL_BOUND);
   end
 
+  // Completion pick. An entry's age plus twice its distance from the pick
+  // pointer, plus one while the entry at the pointer owes a merge
+  // completion, never grows, so it bounds the wait.
+  localparam int unsigned CPL_REACH = 2 * ENTRIES - 1;
+
+  logic [ENTRIES-1:0][7:0]       cpl_age_q;
+  logic [ $clog2(ENTRIES)-1:0]   cpl_pointer;
+  logic [          ENTRIES-1:0]  cpl_reach_wrong;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_age_q <= '0;
+    end else begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (!(cpl_pend_q[i] || merge_pend_q[i])) begin
+          cpl_age_q[i] <= '0;
+        end else if (cpl_age_q[i] != '1) begin
+          cpl_age_q[i] <= cpl_age_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    cpl_pointer = '0;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (cpl_mask_q[i]) cpl_pointer = $clog2(ENTRIES)'(i);
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      int distance;
+      distance = (i >= 32'(cpl_pointer)) ? i - 32'(cpl_pointer) : i + ENTRIES - 32'(cpl_pointer);
+      cpl_reach_wrong[i] = (cpl_pend_q[i] || merge_pend_q[i])
+                           && 32'(cpl_age_q[i]) + 2 * distance + 32'(merge_pend_q[cpl_pointer])
+                              > CPL_REACH;
+    end
+  end
+
+  a_cpl_mask :
+  assert property (((cpl_mask_q << 1) & ~cpl_mask_q) == '0)
+  else $error("completion pick mask %b is not a suffix", cpl_mask_q);
+
+  a_cpl_reach :
+  assert property (cpl_reach_wrong == '0)
+  else $error("pending completion too far from the pick pointer (entries %b)", cpl_reach_wrong);
+
   // --------------------------------------------------------------------------
   // Held entries, fence clear and sweeps
   // --------------------------------------------------------------------------
@@ -885,5 +931,6 @@ bind utm_order utm_order_checker #(
     .new_s1                   (u_merge.new_s1),
     .tail_q                   (u_merge.tail_q),
     .merged_q                 (merged_q),
-    .match_q                  (u_deps.match_q)
+    .match_q                  (u_deps.match_q),
+    .cpl_mask_q               (u_cpl.cpl_mask_q)
 );
