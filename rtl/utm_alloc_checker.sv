@@ -53,6 +53,9 @@ module utm_alloc_checker
     input logic        [   INFLIGHT-1:0]                 flight_match,
     input logic        [   INFLIGHT-1:0]                 flight_valid_q,
     input logic        [  CHANGE_BITS:0]                 change_count_q,
+    input logic        [CHANGE_BITS-1:0]                 change_head_q,
+    input logic        [CHANGE_BITS-1:0]                 change_tail_q,
+    input logic [(1<<CHANGE_BITS)-1:0][BLOCK_BITS+DELTA_BITS+1:0] change_q,
     input logic                                          change_valid,
     input logic        [ BLOCK_BITS-1:0]                 change_head_block,
     input logic        [            1:0]                 change_head_kind,
@@ -261,6 +264,78 @@ module utm_alloc_checker
                      |-> level_upd_after_s1[l-1] - level_upd_before_s1[l-1] <= ROOT_BITS'(D))
     else $error("level %0d count went below zero", l);
   end
+
+  // --------------------------------------------------------------------------
+  // Change queue
+  // --------------------------------------------------------------------------
+
+  // Each block's count as the last level has applied it, followed by the
+  // changes of that block still queued, ends at the notice reference. The
+  // blocks checked are those in the queue and the one that left it last, so
+  // that the check stays cheap at the full block count.
+  localparam int unsigned CHANGE_WIDTH = BLOCK_BITS + DELTA_BITS + 2;
+  localparam int unsigned CHANGE_DEPTH = 1 << CHANGE_BITS;
+
+  function automatic logic [CHANGE_WIDTH-1:0] queued(int position);
+    return change_q[CHANGE_BITS'(change_head_q + CHANGE_BITS'(position))];
+  endfunction
+
+  logic                  popped_valid_q;
+  logic [BLOCK_BITS-1:0] popped_block_q;
+  logic [CHANGE_DEPTH:0] queue_wrong;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      popped_valid_q <= 1'b0;
+    end else begin
+      popped_valid_q <= change_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (change_valid) begin
+      popped_block_q <= change_head_block;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c <= CHANGE_DEPTH; c++) begin
+      logic [BLOCK_BITS-1:0] block;
+      logic [ ROOT_BITS-1:0] count;
+      logic                  checked;
+      checked = (c < CHANGE_DEPTH) ? c < 32'(change_count_q) : popped_valid_q;
+      block   = (c < CHANGE_DEPTH) ? queued(c)[CHANGE_WIDTH-1-:BLOCK_BITS] : popped_block_q;
+      count   = g_level[LAST].count_ref_q[block];
+      for (int i = 0; i < CHANGE_DEPTH; i++) begin
+        logic [CHANGE_WIDTH-1:0] change;
+        logic [             1:0] kind;
+        logic [  DELTA_BITS-1:0] value;
+        change = queued(i);
+        kind   = change[DELTA_BITS+:2];
+        value  = change[DELTA_BITS-1:0];
+        if (i < 32'(change_count_q) && change[CHANGE_WIDTH-1-:BLOCK_BITS] == block) begin
+          if (kind == CHANGE_FENCE) begin
+            count = FENCED;
+          end else if (kind == CHANGE_UNFENCE) begin
+            count = ROOT_BITS'(value[D_BITS:0]);
+          end else if (count != FENCED) begin
+            count = count + ROOT_BITS'($signed(value));
+          end
+        end
+      end
+      queue_wrong[c] = checked
+                       && count != (fenced_raw_q[block] ? FENCED : ROOT_BITS'(free_raw_q[block]));
+    end
+  end
+
+  a_change_pointers :
+  assert property (32'(change_count_q) <= (1 << CHANGE_BITS)
+                   && change_tail_q == change_head_q + CHANGE_BITS'(change_count_q))
+  else $error("change queue pointers disagree with its count");
+
+  a_change_queue :
+  assert property (!init_done || queue_wrong == '0)
+  else $error("applied counts and queued changes disagree with the notices (%b)", queue_wrong);
 
   // --------------------------------------------------------------------------
   // Stash
@@ -812,6 +887,9 @@ bind utm_alloc utm_alloc_checker u_checker (
     .flight_match              (flight_match),
     .flight_valid_q            (flight_valid_q),
     .change_count_q            (change_count_q),
+    .change_head_q             (change_head_q),
+    .change_tail_q             (change_tail_q),
+    .change_q                  (change_q),
     .change_valid              (change_valid),
     .change_head_block         (change_head.block),
     .change_head_kind          (change_head.kind),
