@@ -9,7 +9,7 @@ FORMAL_JOBS := order order_prove order_kind order_cover \
                alloc_stash_fence
 
 # jobs that take longer than CI allows, each run by its own target
-FORMAL_LONG := alloc_race
+FORMAL_LONG := alloc_count alloc_race
 
 # Bounded jobs whose assertion is the negation of a cover, so they pass only
 # when the assertion fails and its trace reaches the case.

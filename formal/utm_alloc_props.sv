@@ -11,7 +11,12 @@ module utm_alloc_props
     localparam int unsigned STASH_BITS = $clog2(STASH_DEPTH),
     localparam int unsigned INFLIGHT   = STASH_DEPTH / HARVEST_TAKE,
     localparam int unsigned TAKE_BITS  = $clog2(HARVEST_TAKE + 1),
-    localparam int unsigned TARGET_BITS = $clog2(HARVEST_TAKE)
+    localparam int unsigned TARGET_BITS = $clog2(HARVEST_TAKE),
+    localparam int unsigned DELTA_BITS = D_BITS + 2,
+    localparam int unsigned NODE_BITS  = D_BITS + 1,
+    localparam int unsigned CHANGE_DEPTH = 16,
+    localparam int unsigned CHANGE_BITS = $clog2(CHANGE_DEPTH),
+    localparam int unsigned CHANGE_WIDTH = BLOCK_BITS + 2 + DELTA_BITS
 ) (
     input logic clk,
     input logic rst_n,
@@ -71,7 +76,18 @@ module utm_alloc_props
     input logic                                          unit_enable_seen_q,
     input logic                                          unit_sweep_read_q,
     input logic        [BLOCK_BITS-1:0]                  stage_block_q,
-    input logic                                          stage_resident_q
+    input logic                                          stage_resident_q,
+
+    // change queue and the last level's write stage
+    input logic        [CHANGE_DEPTH-1:0][CHANGE_WIDTH-1:0] change_q,
+    input logic        [ CHANGE_BITS-1:0]                 change_head_q,
+    input logic        [ CHANGE_BITS-1:0]                 change_tail_q,
+    input logic                                          upd_row_q,
+    input logic        [            1:0]                  upd_kind_q,
+    input logic        [ DELTA_BITS-1:0]                  upd_value_q,
+    input logic        [D-1:0][NODE_BITS-1:0]             upd_row_s1,
+    input logic        [D-1:0][NODE_BITS-1:0]             count_row,
+    input logic        [ DELTA_BITS-1:0]                  applied_value_q
 );
 
   // The environment is a leaf model of every slot: FREE, ARMED or RESERVED.
@@ -231,6 +247,12 @@ module utm_alloc_props
     if (stop_valid) begin
       assume (!fenced_q[lcache_alloc_count.block]);
     end
+
+    // The leaf cache never sends more notices than the change queue holds,
+    // which the checker's a_change_room asserts in the benches.
+    assume (32'(change_count_q) + 32'(lcache_alloc_count_valid && init_done)
+            + 32'(lcache_alloc_fence_valid && init_done)
+            <= CHANGE_DEPTH + 32'(change_count_q != '0));
 
     // every count change comes from a leaf result in the same cycle
     if (stop_valid) begin
@@ -476,14 +498,14 @@ module utm_alloc_props
       end
     end
 
-    // staged slots: distinct, RESERVED unless fenced, and none in the stash
+    // staged slots: distinct, RESERVED in an open block, and none in the stash
     stage_wrong = 32'(stage_count_q) > HARVEST_TAKE
-                  || (stage_count_q != '0 && stage_resident_q != resident_q[stage_block_q]);
+                  || (stage_count_q != '0 && (stage_resident_q != resident_q[stage_block_q]
+                                              || fenced_q[stage_block_q]));
     for (int r = 0; r < HARVEST_TAKE; r++) begin
       if (TAKE_BITS'(r) < stage_count_q) begin
         if (stage_slot_q[r].slot[SLOT_BITS-1:D_BITS] != stage_block_q) stage_wrong = 1'b1;
-        if (leaf_q[stage_slot_q[r].slot] != RESERVED
-            && !fenced_q[stage_slot_q[r].slot[SLOT_BITS-1:D_BITS]]) stage_wrong = 1'b1;
+        if (leaf_q[stage_slot_q[r].slot] != RESERVED) stage_wrong = 1'b1;
         for (int e = 0; e < STASH_DEPTH; e++) begin
           if (stash_live_q[e] && stash_q[e].slot == stage_slot_q[r].slot) stage_wrong = 1'b1;
         end
@@ -509,11 +531,47 @@ module utm_alloc_props
                                       + 8'(descent_busy_q));
   end
 
+  // The same order stated pairwise, which the solvers take more easily than
+  // the ranks: antisymmetric and transitive on the live entries, and the
+  // head the one resident entry, or with none resident the one entry, that
+  // no other candidate is older than.
+  logic order_wrong;
+  logic head_wrong;
+
+  always_comb begin
+    logic [STASH_DEPTH-1:0] candidate;
+    order_wrong = 1'b0;
+    for (int a = 0; a < STASH_DEPTH; a++) begin
+      for (int b = 0; b < STASH_DEPTH; b++) begin
+        if (a != b && stash_live_q[a] && stash_live_q[b]) begin
+          if (stash_older_q[a][b] == stash_older_q[b][a]) order_wrong = 1'b1;
+          for (int c = 0; c < STASH_DEPTH; c++) begin
+            if (c != a && c != b && stash_live_q[c] && stash_older_q[a][b]
+                && stash_older_q[b][c] && !stash_older_q[a][c]) begin
+              order_wrong = 1'b1;
+            end
+          end
+        end
+      end
+    end
+    candidate  = |(stash_live_q & stash_resident_q) ? stash_live_q & stash_resident_q
+                                                     : stash_live_q;
+    head_wrong = (head_onehot_q & ~candidate) != '0
+                 || $countones(head_onehot_q) != (candidate != '0 ? 1 : 0);
+    for (int e = 0; e < STASH_DEPTH; e++) begin
+      for (int o = 0; o < STASH_DEPTH; o++) begin
+        if (o != e && head_onehot_q[e] && candidate[o] && !stash_older_q[e][o]) head_wrong = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n && !init_q) begin
       a_stash_count : assert (stash_count_q == live_count);
       a_stash_age : assert (!older_clash && live_rank_seen == (STASH_DEPTH + 1)'((1 << live_count) - 1));
       a_stash_head : assert (head_onehot_q == head_ref(stash_live_q, stash_resident_q, stash_older_q));
+      a_stash_order : assert (!order_wrong);
+      a_stash_pick : assert (!head_wrong);
       a_stash_targets : assert ((target_valid_q & stash_live_q) == '0
                                 && target_rank_seen == (HARVEST_TAKE + 1)'((1 << target_count) - 1)
                                 && 32'(target_count) >= 32'(stage_count_q));
@@ -540,6 +598,8 @@ module utm_alloc_props
     if (rst_n && !init_q) begin
       a_stash_unique : assert (!duplicate);
       a_stash_not_armed : assert ((held & armed) == '0);
+      a_take_reserved : assert (!order_alloc_stash_take || (leaf_q[alloc_order_stash.slot] == RESERVED
+                                && !fenced_q[alloc_order_stash.slot[SLOT_BITS-1:D_BITS]]));
       a_stash_reserved : assert (!not_reserved);
       a_counts : assert (!count_wrong);
       a_root : assert (!init_done || !tree_idle || root_count_q == root_ref);
@@ -555,6 +615,128 @@ module utm_alloc_props
                                                                          || live[stash_pick]));
       a_progress : assert (idle_q <= PROGRESS);
       a_quiet_before_enable : assert (!alloc_order_harvest_valid || enable_seen_q);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Count tree invariants
+  // --------------------------------------------------------------------------
+
+  // Written for LEVELS = 2, where the last level is one RAM row below the
+  // root. Every block's count as stored, or as written by the stage this
+  // cycle, followed by the changes of that block still queued, must end at
+  // the leaf model's count, and pass only through counts in range.
+  localparam logic [NODE_BITS-1:0] NODE_FULL = NODE_BITS'(D);
+  localparam logic [NODE_BITS-1:0] NODE_FENCED = '1;
+
+  function automatic logic [NODE_BITS-1:0] change_apply(logic [NODE_BITS-1:0] count,
+                                                        logic [1:0] kind,
+                                                        logic [DELTA_BITS-1:0] value);
+    unique case (kind)
+      2'd1:    change_apply = NODE_FENCED;
+      2'd2:    change_apply = NODE_BITS'(value);
+      default: change_apply = (count == NODE_FENCED) ? count : count + NODE_BITS'(value);
+    endcase
+  endfunction
+
+  function automatic logic node_in_range(logic [NODE_BITS-1:0] count);
+    node_in_range = count <= NODE_FULL || count == NODE_FENCED;
+  endfunction
+
+  // an addition that stays within 0 to FULL, with no wrap of the count
+  function automatic logic change_fits(logic [NODE_BITS-1:0] count, logic [1:0] kind,
+                                       logic [DELTA_BITS-1:0] value);
+    logic signed [DELTA_BITS:0] sum;
+    sum = $signed({2'b00, count}) + $signed({value[DELTA_BITS-1], value});
+    change_fits = kind == 2'd1 || kind == 2'd2 || count == NODE_FENCED
+                  || (!sum[DELTA_BITS] && sum <= $signed((DELTA_BITS + 1)'(NODE_FULL)));
+  endfunction
+
+  // a change as the leaf cache can send it
+  function automatic logic change_sound(logic [1:0] kind, logic [DELTA_BITS-1:0] value);
+    unique case (kind)
+      2'd0:    change_sound = $signed(value) >= -$signed(DELTA_BITS'(HARVEST_TAKE))
+                              && $signed(value) <= $signed(DELTA_BITS'(1));
+      2'd1:    change_sound = 1'b1;
+      2'd2:    change_sound = value == DELTA_BITS'(D);
+      default: change_sound = 1'b0;
+    endcase
+  endfunction
+
+  // The count that each queued change leaves its block with, as the leaf
+  // model had it when the change arrived
+  logic [CHANGE_DEPTH-1:0][NODE_BITS-1:0] expect_q;
+
+  always_ff @(posedge clk) begin
+    logic [NODE_BITS-1:0] delta_after;
+    delta_after = NODE_BITS'(free_ref[lcache_alloc_count.block])
+                  + (lcache_alloc_count.dec ? -NODE_BITS'(lcache_alloc_count.amount)
+                                            : NODE_BITS'(lcache_alloc_count.amount));
+    if (lcache_alloc_count_valid && init_done) begin
+      expect_q[change_tail_q] <= delta_after;
+    end
+    if (lcache_alloc_fence_valid && init_done) begin
+      expect_q[change_tail_q+CHANGE_BITS'(lcache_alloc_count_valid)] <=
+          lcache_alloc_fence.fenced ? NODE_FENCED : NODE_BITS'(lcache_alloc_fence.free_count);
+    end
+  end
+
+  logic                 tree_wrong;
+  logic                 row_wrong;
+  logic [   D_BITS-1:0] upd_column;
+
+  assign upd_column = D_BITS'(level_upd_node_s1[LEVELS-2]);
+  logic [ROOT_BITS-1:0] row_sum;
+  logic                 init_wrong;
+
+  always_comb begin
+    tree_wrong = 1'b0;
+    row_sum    = '0;
+    for (int b = 0; b < BLOCKS; b++) begin
+      logic [NODE_BITS-1:0] count;
+      count = (level_upd_valid_s1[LEVELS-2] && level_upd_node_s1[LEVELS-2] == BLOCK_BITS'(b))
+              ? NODE_BITS'(level_upd_after_s1[LEVELS-2]) : count_row[b];
+      if (!node_in_range(count) || !node_in_range(count_row[b])) tree_wrong = 1'b1;
+      for (int i = 0; i < CHANGE_DEPTH; i++) begin
+        logic [ CHANGE_BITS-1:0] position;
+        logic [CHANGE_WIDTH-1:0] change;
+        position = change_head_q + CHANGE_BITS'(i);
+        change   = change_q[position];
+        if (32'(i) < 32'(change_count_q)
+            && change[CHANGE_WIDTH-1-:BLOCK_BITS] == BLOCK_BITS'(b)) begin
+          if (!change_sound(change[DELTA_BITS+:2], change[DELTA_BITS-1:0])
+              || !change_fits(count, change[DELTA_BITS+:2], change[DELTA_BITS-1:0])
+              || change_apply(count, change[DELTA_BITS+:2], change[DELTA_BITS-1:0])
+                 != expect_q[position]
+              || !node_in_range(expect_q[position])) begin
+            tree_wrong = 1'b1;
+          end
+          count = expect_q[position];
+        end
+      end
+      if (count != (fenced_q[b] ? NODE_FENCED : NODE_BITS'(free_ref[b]))) tree_wrong = 1'b1;
+      if (count_row[b] != NODE_FENCED) row_sum += ROOT_BITS'(count_row[b]);
+    end
+
+    row_wrong = level_upd_valid_s1[LEVELS-2] && (upd_row_q != '0 || upd_row_s1 != count_row
+                                                 || !change_sound(upd_kind_q, upd_value_q)
+                                                 || !change_fits(upd_row_s1[upd_column], upd_kind_q,
+                                                                 upd_value_q));
+
+    init_wrong = !init_done && (leaf_q != '0 || fenced_q != '0 || change_count_q != '0
+                                || level_upd_valid_s1 != '0 || applied_valid_q
+                                || root_count_q != ROOT_BITS'(SLOTS));
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !init_q) begin
+      a_change_room : assert (32'(change_count_q) <= CHANGE_DEPTH
+                              && change_tail_q == change_head_q + CHANGE_BITS'(change_count_q));
+      a_tree_init : assert (!init_wrong);
+      a_tree_row : assert (!row_wrong);
+      a_tree_queue : assert (!init_done || !tree_wrong);
+      a_tree_root : assert (!init_done || root_count_q + (applied_valid_q ? ROOT_BITS'($signed(
+          applied_value_q)) : '0) == row_sum);
     end
   end
 
@@ -635,5 +817,14 @@ bind utm_alloc utm_alloc_props u_props (
     .unit_enable_seen_q        (enable_seen_q),
     .unit_sweep_read_q         (sweep_read_q),
     .stage_block_q             (u_stash.stage_block_q),
-    .stage_resident_q          (u_stash.stage_resident_q)
+    .stage_resident_q          (u_stash.stage_resident_q),
+    .change_q                  (change_q),
+    .change_head_q             (change_head_q),
+    .change_tail_q             (change_tail_q),
+    .upd_row_q                 (g_level[LEVELS-1].u_count.row_q),
+    .upd_row_s1                (g_level[LEVELS-1].u_count.row_s1),
+    .upd_kind_q                (g_level[LEVELS-1].u_count.kind_q),
+    .upd_value_q               (g_level[LEVELS-1].u_count.value_q),
+    .count_row                 (g_level[LEVELS-1].u_count.u_ram.g_registers.mem[0]),
+    .applied_value_q           (applied_value_q)
 );
