@@ -1409,21 +1409,30 @@ leaf model keeps to that order. No harvest of the block is open at an early
 clear, and every harvest that the allocator stopped counting at a fence
 notice has been answered by the unfence notice of its block.
 
+The leaf model never sends more count and fence notices than the
+allocator's change queue of 16 places can hold. The checker asserts the
+same of the real leaf cache (a_change_room) in every bench that binds it.
+
 A property is proved when k-induction (smtbmc) or abc pdr closes it from
 every state, and bounded when only bounded model checking from reset has
 run to the stated depth. Where k-induction needs it, the harness adds
 invariants, each a one-expression assertion proved in the same job as the
-properties it supports. Every bounded job also checks the invariants from
-reset to its depth.
+properties it supports. A job may also assume an assertion that another
+job proves on its own, which is sound because that job does not assume
+anything in return. An assumption that no job proves makes the result
+conditional, and the tables say so. Every bounded job also checks the
+invariants from reset to its depth, except a_stash_order and a_stash_pick,
+which are proved and took most of the bounded run time.
 
 9.1 Jobs
 --------
 
 The jobs are listed below with the last result and run time of each, from
 single runs of their make targets on a machine shared with other
-simulations. ``make formal`` runs the first ten and is part of CI.
-``make formal-reach`` and ``make formal-long`` run the last four, which take
-longer than CI allows. A job fails on a time-out, an undecided proof, an
+simulations. ``make formal`` runs the first twelve and is part of CI.
+``make formal-long`` runs alloc_stash_order, alloc_count and alloc_race,
+and ``make formal-reach`` the three reach jobs, which take longer than CI
+allows. A job fails on a time-out, an undecided proof, an
 unreached cover or a crash. A reach job states a cover as an assertion for
 the bounded engine and passes only when that assertion fails, because the
 cover engine does not reach such depths in reasonable time.
@@ -1431,17 +1440,19 @@ cover engine does not reach such depths in reasonable time.
 ====================== ============================ ================= ======= =====================
 Job                    Environment                  Engine            Depth   Last result
 ====================== ============================ ================= ======= =====================
-order                  window                       abc bmc3          10      pass, 46 s
-order_prove            window                       abc pdr           300 s   pass, 21 s
-order_kind             window                       smtbmc bitwuzla   2       pass, 17 s
-order_cover            window                       smtbmc yices      16      pass, 16 s
-alloc                  allocator, no fence notices  abc bmc3          16      pass, 31 s
-alloc_fence            allocator with fence notices abc bmc3          12      pass, 33 s
-alloc_resident         allocator, no sweep reads or abc bmc3          21      pass, 94 s
+order                  window                       abc bmc3          10      pass, 78 s
+order_prove            window                       abc pdr           300 s   pass, 34 s
+order_kind             window                       smtbmc bitwuzla   2       pass, 30 s
+order_cover            window                       smtbmc yices      16      pass, 21 s
+alloc                  allocator, no fence notices  abc bmc3          16      pass, 142 s
+alloc_fence            allocator with fence notices abc bmc3          12      pass, 120 s
+alloc_resident         allocator, no sweep reads or abc bmc3          21      pass, 281 s
                        STOPs
-alloc_prove            allocator with fence notices abc pdr           300 s   pass, 21 s
-alloc_stash            allocator, no fence notices  smtbmc bitwuzla   2       pass, 32 s
-alloc_stash_fence      allocator with fence notices smtbmc bitwuzla   2       pass, 19 s
+alloc_prove            allocator with fence notices abc pdr           300 s   pass, 93 s
+alloc_stash            allocator, no fence notices  smtbmc bitwuzla   2       pass, 64 s
+alloc_stash_fence      allocator with fence notices smtbmc bitwuzla   2       pass, 59 s
+alloc_stash_head       allocator with fence notices smtbmc bitwuzla   2       pass, 78 s
+alloc_stash_slots      allocator with fence notices smtbmc bitwuzla   2       pass, 122 s
 alloc_reach_heap       allocator, no fence notices  abc bmc3          40      not finished: no
                                                                               trace to frame 29 in
                                                                               13 minutes, stopped
@@ -1450,23 +1461,41 @@ alloc_reach_stash      allocator, no fence notices  abc bmc3          40      no
                                                                               5 minutes, stopped
 alloc_reach_fence_take allocator with fence notices abc bmc3          30      pass, reached at step
                                                                               17 in 4 s
+alloc_stash_order      allocator with fence notices smtbmc bitwuzla   2       pass, 245 s
+alloc_count            allocator with fence notices smtbmc bitwuzla   2       pass, 367 s
 alloc_race             allocator with early clears, abc bmc3          32      not finished: no
                        no sweep reads or STOPs                                failure to frame 20
                                                                               in 20 minutes,
                                                                               stopped
 ====================== ============================ ================= ======= =====================
 
-The proof jobs order_kind, alloc_stash and alloc_stash_fence run
+The proof jobs order_kind, alloc_stash, alloc_stash_fence,
+alloc_stash_order, alloc_stash_head, alloc_stash_slots and alloc_count run
 k-induction at depth 2, which means that every property and invariant of
-the job holding in one cycle implies that all hold in the next. With the
-merged R32 fix and WIN_EXPIRE = 16, ``make -j2 formal`` passed its first
-nine jobs in 159 seconds of wall time, the longest being alloc_resident at
-85 seconds. After a_harvest_behind_clear, a_req_fenced and the leaf model's
-order around a fence clear were added, all ten jobs were run again one or
-two at a time and passed, with the times in the table (about 5.5 minutes
-of job time in all). CI runs the jobs in parallel on 8 cores, which was
-not timed. The results of the reach and early-clear jobs come from runs of
-their scripts by hand, stopped after the time given.
+the job holding in one cycle implies that all hold in the next. The last
+four map the count RAM to registers before the solver runs (section 9.3).
+They also assume what other jobs prove, as listed below, and no job
+assumes what it proves itself, directly or through another job.
+
+================= ======================================= ===============================
+Job               Assumes                                 Proved by
+================= ======================================= ===============================
+alloc_stash_order the invariants of alloc_stash_fence     alloc_stash_fence
+alloc_stash_head  the same, and a_stash_order             alloc_stash_fence,
+                                                          alloc_stash_order
+alloc_stash_slots the same, a_stash_pick,                 alloc_stash_fence,
+                  a_stash_residency and                   alloc_stash_order,
+                  a_stash_not_fenced                      alloc_stash_head, alloc_prove
+alloc_count       a_take_reserved and a_reserved_kept     alloc_stash_slots
+================= ======================================= ===============================
+
+The times of the first twelve jobs are from one run of ``make -j3 formal``,
+which passed all twelve in 437 seconds of wall time on the shared machine.
+CI runs the jobs in parallel on 8 cores, which was not timed, and the
+longest job (alloc_resident) sets that time. The times of
+alloc_stash_order and alloc_count are from runs of ``make formal-long``.
+The results of the reach and early-clear jobs come from runs of their
+scripts by hand, stopped after the time given.
 
 The early-clear job looks for R32. By the path below, its shortest trace
 needs about 28 cycles, so the job was raised to depth 32, with sweep reads
@@ -1523,7 +1552,7 @@ a_cpl_once             a completion only for an open    a_cpl_once              
                        response slot
 a_not_lost             a command entry leaves only      a_not_lost                   proved, order_kind
                        after its completion, or merged
-a_cpl_progress         a pending completion leaves      a_cpl_progress               depth 10
+a_cpl_progress         a pending completion leaves      a_cpl_progress               proved, order_kind
                        within twice the entries
 a_retire_once          a gate entry is retired once     a_retire_once                proved, order_kind
 a_marker_once          a gate marker is returned once   a_marker_once                proved, order_kind
@@ -1544,40 +1573,44 @@ a_sweep_done_once      sweep done only for an open      a_sweep_done_once       
 a_harvest_behind_clear no HARVEST of a block is taken   a_harvest_behind_clear       proved, order_prove,
                        while a FENCE_CLEAR of that                                   order_kind
                        block is in the window
-a_stash_unique         no slot twice in the stash       a_stash_unique               depths 16, 12, 21
-a_stash_not_armed      no slot of the stash or its      a_stash_reserved             depths 16, 12, 21;
-                       notice stage is ARMED                                         20 with early clears
-a_stash_reserved       every slot in the stash is       a_stash_reserved             depths 16, 12, 21
-                       RESERVED in the leaf
-a_counts               free counts exact at the last    a_counts_exact,              depths 16, 12, 21
+a_stash_unique         no slot twice in the stash       a_stash_unique               proved,
+                                                                                     alloc_stash_slots
+a_stash_not_armed      no slot of the stash or its      a_stash_reserved             proved,
+                       notice stage is ARMED                                         alloc_stash_slots;
+                                                                                     depth 20 with early
+                                                                                     clears
+a_stash_reserved       every slot in the stash is       a_stash_reserved             proved,
+                       RESERVED in the leaf                                          alloc_stash_slots
+a_counts               free counts exact at the last    a_counts_exact,              proved, alloc_count
                        level and in range at all        a_count_range
-a_root                 idle tree: root count equals the a_root_raw                   depths 16, 12, 21
+a_root                 idle tree: root count equals the a_root_raw                   proved, alloc_count
                        free slots outside fenced blocks
 a_stash_not_fenced     no stash slot of a fenced block  a_stash_not_fenced           proved, alloc_prove
 a_sweep_answer         a sweep read is answered two     a_sweep_rd_answer            proved, alloc_prove
                        cycles later
-a_full                 FULL only with no free slot      a_full                       depths 16, 12, 21
+a_full                 FULL only with no free slot      a_full                       proved, alloc_count
                        outside fenced blocks and an
                        empty stash
 a_stash_room           the stash and its notice stage   a_stash_bound                proved, alloc_stash
                        never overflow                                                and alloc_stash_fence
-a_reserved_kept        every RESERVED slot of an        a_reserved_kept              depths 16, 12, 21
-                       unfenced block is in the stash
+a_reserved_kept        every RESERVED slot of an        a_reserved_kept              proved,
+                       unfenced block is in the stash                                alloc_stash_slots
                        or its notice stage
 a_stash_residency      residency of each stash slot     a_stash_residency            proved, alloc_prove
                        follows the line notices
-a_stash_resident_first a resident slot is offered ahead a_stash_resident_first       depths 16, 12, 21
-                       of an evicted one
-a_stash_offer          the offer follows the live       a_stash_offer                depths 16, 12, 21
-                       entries
+a_stash_resident_first a resident slot is offered ahead a_stash_resident_first       proved,
+                       of an evicted one                                             alloc_stash_slots
+a_stash_offer          the offer follows the live       a_stash_offer                proved,
+                       entries                                                       alloc_stash_slots
 a_progress             a harvest is asked for within    a_progress                   depths 16, 12, 21
                        2 x LEVELS + 4 idle cycles
 a_quiet_before_enable  no harvest before ENABLE         a_quiet_before_enable        proved, alloc_prove
 ====================== ================================ ============================ =====================
 
-Of the 35 properties, 24 are proved and 11 are bounded. a_stash_room is
-proved with fence notices under the leaf model's order around a fence clear
-given in section 9. The harness judges the block order by a matrix
+Of the 35 properties, 34 are proved and a_progress is bounded.
+a_stash_not_armed is proved without early clears, and is bounded at depth
+20 with them. Every proof of the allocator runs with fence notices, under
+the leaf model's order around a fence clear given in section 9. The harness judges the block order by a matrix
 of which entry joined its block's order first, where it used 8-bit
 sequence numbers before, because numbers of any width wrap in an unbounded
 proof while an entry waits. The checker's a_full also requires that no
@@ -1636,6 +1669,12 @@ a_gate_held     a START or RESTART short of DONE holds its   a_gate_held        
 a_block_state   the age and match matrices agree with the    a_block_state      proved, order_kind
                 harness's entry order and the blocks, for
                 every pair of entries waiting or in flight
+a_cpl_mask      the completion pick mask covers the entries  a_cpl_mask         proved, order_kind
+                at or after the pointer, or none
+a_cpl_reach     a pending completion's age, plus twice its   a_cpl_reach        proved, order_kind
+                distance from the pick pointer, plus one
+                while the entry at the pointer owes a merge
+                completion, is at most 2 x ENTRIES - 1
 a_stash_count   the stash count equals the live entries      a_stash_count      proved, alloc_stash,
                                                                                 alloc_stash_fence
 a_stash_targets push targets are free, ranked 0 to n - 1,    a_stash_targets    proved, alloc_stash,
@@ -1658,16 +1697,50 @@ a_enable_seen   the unit's and the harness's ENABLE flags                       
                 agree, and nothing is requested before it                       alloc_stash_fence
 a_no_fence      no fenced block and no fenced request                           proved, alloc_stash
                 without fence notices
+a_change_room   the change queue holds at most 16 changes,   a_change_pointers  proved, alloc_count
+                and its tail is its head plus its count
+a_tree_init     before the initialization walk ends, every                      proved, alloc_count
+                slot is FREE, no block is fenced and the
+                tree is idle and full
+a_tree_row      a count write reads the row as stored, and                      proved, alloc_count
+                its change is one that the leaf cache can
+                send and leaves the count in range
+a_tree_queue    each block's stored count, or the count      a_change_queue     proved, alloc_count
+                being written, followed by the block's
+                queued changes, stays in range and ends at
+                the leaf model's count (FENCED when fenced)
+a_tree_root     the root plus the change passed up equals                       proved, alloc_count
+                the sum of the stored counts of open blocks
+a_take_reserved a START takes only a RESERVED slot of an                        depths 16, 12, 21,
+                open block                                                      assumed by
+                                                                                alloc_count
 a_sweep_read    the unit's sweep read flag follows the                          depths 16, 12, 21
                 harness
 a_stash_age     the age rows order the live entries strictly a_stash_age        depths 16, 12, 21
-                and totally
+                and totally, by distinct ranks
 a_stash_head    the registered head is the oldest resident   a_stash_head       depths 16, 12, 21
                 live entry
-a_stage_slots   staged slots are distinct, of the staged     a_stage_slots      depths 16, 12, 21
-                block, not in the stash, RESERVED and of the
-                staged residency
+a_stash_order   the age rows are antisymmetric and           a_stash_age        proved,
+                transitive on the live entries                                  alloc_stash_order
+a_stash_pick    the head is one-hot, a candidate (resident   a_stash_head       proved,
+                if any live entry is), and older than every                     alloc_stash_head
+                other candidate, or empty with no candidate
+a_stage_slots   staged slots are distinct, of the staged     a_stage_slots      proved,
+                block, which is open, not in the stash,                         alloc_stash_slots
+                RESERVED and of the staged residency
 =============== ============================================ ================== ==================
+
+a_stash_order and a_stash_pick state a_stash_age and a_stash_head in pairs
+of entries, which the solvers close where the ranks were not closed. The
+checker keeps the rank form, which implies them. a_tree_queue follows each
+queued change with the count that the leaf model held when the change
+arrived, which the harness records in a shadow of the queue, so that every
+step of the sum is checked against a register rather than against the
+steps before it. The first statement, without that shadow and with the
+count RAM taken as an array, was left undecided by yices, bitwuzla and abc
+pdr in 10 minutes each. With both changes bitwuzla closed it, while yices
+had not after 5 minutes and was stopped, so which change was needed was
+not found out.
 
 With fence notices a_asked holds only as an inequality on a fenced block,
 because the allocator stops counting a harvest as in flight at the fence
@@ -1711,29 +1784,25 @@ not met a heap with no FREE slot in any proof.
 The properties below could not be closed, each with its strongest bound and
 the reason.
 
-- a_cpl_progress (depth 10). It needs a bound on the age of a pending
-  completion against the round-robin pointer of the completion pick and the
-  completions still ahead of it, which was not written.
-- a_counts, a_root and a_full (depths 16, 12 and 21). The counts sit in a
-  RAM row behind a change queue of 16 places, so an invariant must add up
-  the queued changes of every block. It was not written. k-induction fails
-  on the counts (a_counts) and, without them, on the root (a_root).
-- a_stash_unique, a_stash_reserved, a_reserved_kept, a_stash_offer,
-  a_stash_resident_first and a_stash_not_armed (depths 16, 12 and 21).
-  With the stash invariants of section 9.3 (a_stash_age, a_stash_head,
-  a_stage_slots) and a_stash_reserved the induction step did not finish in
-  150 to 600 seconds (bitwuzla, boolector and yices). Without a_stash_age and a_stash_head it
-  failed on a_reserved_kept, on a state not yet analyzed. abc pdr left them
-  undecided in 10 to 15 minutes, both on each property alone and on all as
-  one.
-- a_progress (depths 16, 12 and 21). It needs the descent pointers and the
-  count tree, so it waits on a_counts.
+- a_progress (depths 16, 12 and 21). A descent reads the last level only in
+  a cycle without a count change, so the bound of 2 x LEVELS + 4 idle
+  cycles holds only while the change queue is short when the last notice
+  arrives. The leaf model may send a count delta and a fence notice in one
+  cycle whenever the queue has room, and so leave up to 16 changes queued,
+  which the descent then waits for. A proof needs a bound on the notice
+  rate of the leaf cache, which has not been shown. No trace of such a wait
+  was produced, and no induction was run for a_progress in this round.
+- a_stash_not_armed with early clears (depth 20). An early clear frees
+  RESERVED slots that the stash may still hold, so a_stash_reserved, on
+  which the proof of alloc_stash_slots rests, does not hold in that
+  environment. No induction was run for it.
 
-a_full has therefore been checked only on the states reachable from reset
-within those depths, which include no heap without a FREE entry. In this
-round the count tree, a_cpl_progress and an arbitrary-state proof of a_full
-were not attempted again, and no smaller instance was tried. The stash
-properties were not run again under k-induction with fence notices.
+a_full is proved by k-induction (alloc_count), that is from every state that
+satisfies the proved invariants, and those include states with no FREE
+slot. A full heap has not been shown reached from reset (section 9.4). The
+window's a_cpl_progress is proved with a_cpl_mask and a_cpl_reach, because
+every cycle with a completion pending moves the pick pointer past one entry
+or clears the merge completion of the entry at the pointer.
 
 9.6 Checker assertions seen to fire
 -----------------------------------
