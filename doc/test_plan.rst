@@ -1446,23 +1446,23 @@ order_kind             window                       smtbmc bitwuzla   2       pa
 order_cover            window                       smtbmc yices      16      pass, 21 s
 alloc                  allocator, no fence notices  abc bmc3          16      pass, 142 s
 alloc_fence            allocator with fence notices abc bmc3          12      pass, 120 s
-alloc_resident         allocator, no sweep reads or abc bmc3          21      pass, 281 s
+alloc_resident         allocator, no sweep reads or abc bmc3          21      pass, 210 s
                        STOPs
 alloc_prove            allocator with fence notices abc pdr           300 s   pass, 93 s
 alloc_stash            allocator, no fence notices  smtbmc bitwuzla   2       pass, 64 s
 alloc_stash_fence      allocator with fence notices smtbmc bitwuzla   2       pass, 59 s
 alloc_stash_head       allocator with fence notices smtbmc bitwuzla   2       pass, 78 s
 alloc_stash_slots      allocator with fence notices smtbmc bitwuzla   2       pass, 122 s
-alloc_reach_heap       allocator, no fence notices  abc bmc3          40      not finished: no
-                                                                              trace to frame 29 in
-                                                                              13 minutes, stopped
-alloc_reach_stash      allocator, no fence notices  abc bmc3          40      not finished: no
-                                                                              trace to frame 28 in
-                                                                              5 minutes, stopped
+alloc_reach_heap       allocator, no fence notices, abc bmc3          40      not finished: no
+                       sweep reads or STOPs                                   trace to frame 33 in
+                                                                              12 minutes, stopped
+alloc_reach_stash      allocator, no fence notices, abc bmc3          40      not finished: no
+                       sweep reads or STOPs                                   trace to frame 29 in
+                                                                              12 minutes, stopped
 alloc_reach_fence_take allocator with fence notices abc bmc3          30      pass, reached at step
-                                                                              17 in 4 s
+                                                                              17 in 46 s
 alloc_stash_order      allocator with fence notices smtbmc bitwuzla   2       pass, 245 s
-alloc_count            allocator with fence notices smtbmc bitwuzla   2       pass, 367 s
+alloc_count            allocator with fence notices smtbmc bitwuzla   2       pass, 254 s
 alloc_race             allocator with early clears, abc bmc3          32      not finished: no
                        no sweep reads or STOPs                                failure to frame 20
                                                                               in 20 minutes,
@@ -1491,6 +1491,9 @@ alloc_count       a_take_reserved and a_reserved_kept     alloc_stash_slots
 
 The times of the first twelve jobs are from one run of ``make -j3 formal``,
 which passed all twelve in 437 seconds of wall time on the shared machine.
+alloc_resident was then run again alone, without a_stash_order and
+a_stash_pick, and its time is from that run. The other bounded jobs were
+not run again after that change.
 CI runs the jobs in parallel on 8 cores, which was not timed, and the
 longest job (alloc_resident) sets that time. The times of
 alloc_stash_order and alloc_count are from runs of ``make formal-long``.
@@ -1619,9 +1622,14 @@ reference as a_stash_reserved. The checker's a_stash_reserved implies
 a_stash_not_armed, which is kept apart in the proofs because it is the
 statement that the early-clear job checks.
 
-With the checkers as they stand (a_req_fenced added to the allocator's),
-test-alloc_d4_l2, test-order_d4_l2 and test-order_random_d4_l2 were run at
-seed 1 and passed (23, 28 and 10 tests). The window checker first failed
+The checker assertions a_cpl_mask, a_cpl_reach, a_change_pointers and
+a_change_queue were added for the invariants of section 9.3. With them,
+test-order_d4_l2, test-alloc_d4_l2 and test-alloc_d8_l3 were run at seed 1
+and passed (30, 23 and 23 tests). test-order_random_d4_l2 was not run
+again, and the four were not tried against planted faults. Before that,
+with a_req_fenced added to the allocator's checker, test-alloc_d4_l2,
+test-order_d4_l2 and test-order_random_d4_l2 were run at seed 1 and passed
+(23, 28 and 10 tests). The window checker first failed
 to compile in the simulator, because the merge of the R32 fix had declared
 its entry_q port twice. The duplicate was removed.
 
@@ -1711,9 +1719,8 @@ a_tree_queue    each block's stored count, or the count      a_change_queue     
                 the leaf model's count (FENCED when fenced)
 a_tree_root     the root plus the change passed up equals                       proved, alloc_count
                 the sum of the stored counts of open blocks
-a_take_reserved a START takes only a RESERVED slot of an                        depths 16, 12, 21,
-                open block                                                      assumed by
-                                                                                alloc_count
+a_take_reserved a START takes only a RESERVED slot of an                        proved,
+                open block                                                      alloc_stash_slots
 a_sweep_read    the unit's sweep read flag follows the                          depths 16, 12, 21
                 harness
 a_stash_age     the age rows order the live entries strictly a_stash_age        depths 16, 12, 21
@@ -1768,15 +1775,17 @@ fence notice meeting a take of its   r_fence_take      alloc_reach_fence_take 17
 block
 ==================================== ================= ====================== =====
 
-A full heap and a full stash were not shown reached. The reach job for the
-full heap found no trace up to frame 29, and the cover engine found no full
-stash or full heap up to step 29. The reach job for the full stash, run
-once in this round, found no trace up to frame 28 before it was stopped to
-free the machine for the proof jobs. A first
-harvest result needs about 16 cycles, because the allocator takes its four
-handover credits first, and the stash room keeps one slot for each credit
-out, so a full stash also needs the credits returned. a_full has therefore
-not met a heap with no FREE slot in any proof.
+A full heap and a full stash were not shown reached. The reach jobs for
+them now run without sweep reads and STOPs, which took the full-heap job
+from frame 29 in 13 minutes to frame 33 in 12. In their last runs, stopped
+after 12 minutes each, the full-heap job found no trace up to frame 33 and
+the full-stash job none up to frame 29. The cover engine had found neither
+up to step 29 before. A full heap needs every slot ARMED by a START, so at
+least 16 takes behind four harvests, and a first harvest result needs
+about 16 cycles, because the allocator takes its four handover credits
+first. The stash room keeps one slot for each credit out, so a full stash
+also needs the credits returned. a_full is proved by induction instead
+(section 9.5).
 
 9.5 Properties left bounded
 ---------------------------
