@@ -1429,13 +1429,13 @@ which are proved and took most of the bounded run time.
 
 The jobs are listed below with the last result and run time of each, from
 single runs of their make targets on a machine shared with other
-simulations. ``make formal`` runs the first twelve and is part of CI.
-``make formal-long`` runs alloc_stash_order, alloc_count and alloc_race,
-and ``make formal-reach`` the three reach jobs, which take longer than CI
-allows. A job fails on a time-out, an undecided proof, an
-unreached cover or a crash. A reach job states a cover as an assertion for
-the bounded engine and passes only when that assertion fails, because the
-cover engine does not reach such depths in reasonable time.
+simulations. ``make formal`` runs the first thirteen and is part of CI.
+``make formal-reach`` runs the three reach jobs and ``make formal-long``
+runs alloc_count and alloc_race, which take longer than CI allows. A job
+fails on a time-out, an undecided proof, an unreached cover or a crash. A
+reach job states a cover as an assertion for the bounded engine and passes
+only when that assertion fails, because the cover engine does not reach
+such depths in reasonable time.
 
 ====================== ============================ ================= ======= =====================
 Job                    Environment                  Engine            Depth   Last result
@@ -1451,6 +1451,7 @@ alloc_resident         allocator, no sweep reads or abc bmc3          21      pa
 alloc_prove            allocator with fence notices abc pdr           300 s   pass, 93 s
 alloc_stash            allocator, no fence notices  smtbmc bitwuzla   2       pass, 64 s
 alloc_stash_fence      allocator with fence notices smtbmc bitwuzla   2       pass, 59 s
+alloc_stash_order      allocator with fence notices smtbmc bitwuzla   2       pass, 141 s
 alloc_stash_head       allocator with fence notices smtbmc bitwuzla   2       pass, 78 s
 alloc_stash_slots      allocator with fence notices smtbmc bitwuzla   2       pass, 122 s
 alloc_reach_heap       allocator, no fence notices, abc bmc3          40      not finished: no
@@ -1461,7 +1462,6 @@ alloc_reach_stash      allocator, no fence notices, abc bmc3          40      no
                                                                               12 minutes, stopped
 alloc_reach_fence_take allocator with fence notices abc bmc3          30      pass, reached at step
                                                                               17 in 46 s
-alloc_stash_order      allocator with fence notices smtbmc bitwuzla   2       pass, 245 s
 alloc_count            allocator with fence notices smtbmc bitwuzla   2       pass, 254 s
 alloc_race             allocator with early clears, abc bmc3          32      not finished: no
                        no sweep reads or STOPs                                failure to frame 20
@@ -1489,16 +1489,17 @@ alloc_stash_slots the same, a_stash_pick,                 alloc_stash_fence,
 alloc_count       a_take_reserved and a_reserved_kept     alloc_stash_slots
 ================= ======================================= ===============================
 
-The times of the first twelve jobs are from one run of ``make -j3 formal``,
-which passed all twelve in 437 seconds of wall time on the shared machine.
-alloc_resident was then run again alone, without a_stash_order and
-a_stash_pick, and its time is from that run. The other bounded jobs were
-not run again after that change.
-CI runs the jobs in parallel on 8 cores, which was not timed, and the
-longest job (alloc_resident) sets that time. The times of
-alloc_stash_order and alloc_count are from runs of ``make formal-long``.
-The results of the reach and early-clear jobs come from runs of their
-scripts by hand, stopped after the time given.
+The times of the CI jobs are from one run of ``make -j3 formal``, which
+passed all of them in 437 seconds of wall time on the shared machine,
+before alloc_stash_order joined them. alloc_resident was then run again
+alone, without a_stash_order and a_stash_pick, and alloc_stash_order by its
+own target, and their times are from those runs. The other bounded jobs
+were not run again after that change. CI runs the jobs in parallel on 8
+cores, which was not timed, and the longest job (alloc_resident) sets that
+time. The time of alloc_count is from a run of its own target, and an
+earlier run of the same proof by hand took 367 seconds. The results of the
+reach and early-clear jobs come from runs of their scripts by hand, stopped
+after the time given.
 
 The early-clear job looks for R32. By the path below, its shortest trace
 needs about 28 cycles, so the job was raised to depth 32, with sweep reads

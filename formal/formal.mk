@@ -6,10 +6,11 @@
 # jobs of make formal, which CI runs
 FORMAL_JOBS := order order_prove order_kind order_cover \
                alloc_resident alloc_prove alloc alloc_fence alloc_stash \
-               alloc_stash_fence alloc_stash_head alloc_stash_slots
+               alloc_stash_fence alloc_stash_order alloc_stash_head \
+               alloc_stash_slots
 
 # jobs that take longer than CI allows, each run by its own target
-FORMAL_LONG := alloc_stash_order alloc_count alloc_race
+FORMAL_LONG := alloc_count alloc_race
 
 # Bounded jobs whose assertion is the negation of a cover, so they pass only
 # when the assertion fails and its trace reaches the case.

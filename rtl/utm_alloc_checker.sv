@@ -55,7 +55,7 @@ module utm_alloc_checker
     input logic        [  CHANGE_BITS:0]                 change_count_q,
     input logic        [CHANGE_BITS-1:0]                 change_head_q,
     input logic        [CHANGE_BITS-1:0]                 change_tail_q,
-    input logic [(1<<CHANGE_BITS)-1:0][BLOCK_BITS+DELTA_BITS+1:0] change_q,
+    input logic        [(1<<CHANGE_BITS)-1:0][BLOCK_BITS+DELTA_BITS+1:0] change_q,
     input logic                                          change_valid,
     input logic        [ BLOCK_BITS-1:0]                 change_head_block,
     input logic        [            1:0]                 change_head_kind,
@@ -277,7 +277,7 @@ module utm_alloc_checker
   localparam int unsigned CHANGE_DEPTH = 1 << CHANGE_BITS;
 
   function automatic logic [CHANGE_WIDTH-1:0] queued(int position);
-    return change_q[CHANGE_BITS'(change_head_q + CHANGE_BITS'(position))];
+    return change_q[CHANGE_BITS'(change_head_q+CHANGE_BITS'(position))];
   endfunction
 
   logic                  popped_valid_q;
@@ -304,7 +304,7 @@ module utm_alloc_checker
       logic [ ROOT_BITS-1:0] count;
       logic                  checked;
       checked = (c < CHANGE_DEPTH) ? c < 32'(change_count_q) : popped_valid_q;
-      block   = (c < CHANGE_DEPTH) ? queued(c)[CHANGE_WIDTH-1-:BLOCK_BITS] : popped_block_q;
+      block   = (c < CHANGE_DEPTH) ? queued(c) [CHANGE_WIDTH-1-:BLOCK_BITS] : popped_block_q;
       count   = g_level[LAST].count_ref_q[block];
       for (int i = 0; i < CHANGE_DEPTH; i++) begin
         logic [CHANGE_WIDTH-1:0] change;

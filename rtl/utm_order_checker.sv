@@ -589,9 +589,9 @@ module utm_order_checker
   // completion, never grows, so it bounds the wait.
   localparam int unsigned CPL_REACH = 2 * ENTRIES - 1;
 
-  logic [ENTRIES-1:0][7:0]       cpl_age_q;
-  logic [ $clog2(ENTRIES)-1:0]   cpl_pointer;
-  logic [          ENTRIES-1:0]  cpl_reach_wrong;
+  logic [        ENTRIES-1:0][7:0] cpl_age_q;
+  logic [$clog2(ENTRIES)-1:0]      cpl_pointer;
+  logic [        ENTRIES-1:0]      cpl_reach_wrong;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
