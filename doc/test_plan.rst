@@ -1613,11 +1613,12 @@ a_quiet_before_enable  no harvest before ENABLE         a_quiet_before_enable   
 
 Of the 35 properties, 34 are proved and a_progress is bounded.
 a_stash_not_armed is proved without early clears, and is bounded at depth
-20 with them. Every proof of the allocator runs with fence notices, under
-the leaf model's order around a fence clear given in section 9. The harness judges the block order by a matrix
-of which entry joined its block's order first, where it used 8-bit
-sequence numbers before, because numbers of any width wrap in an unbounded
-proof while an entry waits. The checker's a_full also requires that no
+20 with them. Every allocator proof but alloc_stash runs with fence
+notices, under the leaf model's order around a fence clear given in
+section 9. The harness judges the block order by a matrix of which entry
+joined its block's order first, where it used 8-bit sequence numbers
+before, because numbers of any width wrap in an unbounded proof while an
+entry waits. The checker's a_full also requires that no
 RESERVED slot lies outside a fenced block, which it counts from the same
 reference as a_stash_reserved. The checker's a_stash_reserved implies
 a_stash_not_armed, which is kept apart in the proofs because it is the
@@ -1630,9 +1631,9 @@ and passed (30, 23 and 23 tests). test-order_random_d4_l2 was not run
 again, and the four were not tried against planted faults. Before that,
 with a_req_fenced added to the allocator's checker, test-alloc_d4_l2,
 test-order_d4_l2 and test-order_random_d4_l2 were run at seed 1 and passed
-(23, 28 and 10 tests). The window checker first failed
-to compile in the simulator, because the merge of the R32 fix had declared
-its entry_q port twice. The duplicate was removed.
+(23, 28 and 10 tests). The window checker first failed to compile in the
+simulator, because the merge of the R32 fix had declared its entry_q port
+twice. The duplicate was removed.
 
 9.3 Invariants
 --------------
@@ -1739,8 +1740,22 @@ a_stage_slots   staged slots are distinct, of the staged     a_stage_slots      
 =============== ============================================ ================== ==================
 
 a_stash_order and a_stash_pick state a_stash_age and a_stash_head in pairs
-of entries, which the solvers close where the ranks were not closed. The
-checker keeps the rank form, which implies them. a_tree_queue follows each
+of entries. bitwuzla closed the pairwise form with the count RAM mapped to
+registers, one invariant a job. Before that, yices left the pairwise form
+with every stash property undecided in 10 minutes, as did abc pdr, and
+the rank form was stopped after 2 minutes of yices. The rank form was not
+run with bitwuzla. The checker keeps the rank form, which implies the
+pairwise one. The first run of alloc_stash_slots failed on a notice stage
+that held slots of a fenced block when the block's unfence notice freed
+them, a state that cannot be reached because a result of a fenced block
+brings no slots. a_stage_slots was then made to require an open block.
+
+The induction steps of the count tree failed in turn on a change queue
+whose tail was not its head plus its count, on a START taking a FREE slot
+(so alloc_count assumes a_take_reserved), on a queued change that the leaf
+cache cannot send, and on a count that a queued decrement took below zero.
+Each is excluded by a_change_room, a_take_reserved, a_tree_row and
+a_tree_queue. a_tree_queue follows each
 queued change with the count that the leaf model held when the change
 arrived, which the harness records in a shadow of the queue, so that every
 step of the sum is checked against a register rather than against the
