@@ -1816,7 +1816,11 @@ the reason.
   cycle whenever the queue has room, and so leave up to 16 changes queued,
   which the descent then waits for. A proof needs a bound on the notice
   rate of the leaf cache, which has not been shown. No trace of such a wait
-  was produced, and no induction was run for a_progress in this round.
+  was produced. One induction without fence notices, assuming the proved
+  invariants, failed at once on a state with 11 queued changes and 8 idle
+  cycles. Without fence notices the queue holds at most one change, but
+  that invariant and a bound of the idle count against the descent state
+  were not written.
 - a_stash_not_armed with early clears (depth 20). An early clear frees
   RESERVED slots that the stash may still hold, so a_stash_reserved, on
   which the proof of alloc_stash_slots rests, does not hold in that
