@@ -21,10 +21,10 @@ module utm_alloc
     output harvest_req_t alloc_order_harvest,
 
     // leaf cache
-    input logic         lcache_alloc_harvest_valid,
-    input harvest_rsp_t lcache_alloc_harvest,
-    input logic         lcache_alloc_count_valid,
-    input count_delta_t lcache_alloc_count,
+    input logic          lcache_alloc_harvest_valid,
+    input harvest_rsp_t  lcache_alloc_harvest,
+    input logic          lcache_alloc_count_valid,
+    input count_delta_t  lcache_alloc_count,
     input logic          lcache_alloc_line_valid,
     input line_notice_t  lcache_alloc_line,
     input logic          lcache_alloc_fence_valid,
@@ -114,7 +114,7 @@ module utm_alloc
 
   assign delta_valid = lcache_alloc_count_valid && init_done_q;
   assign fence_valid = lcache_alloc_fence_valid && init_done_q;
-  assign fence_drop  = fence_valid && lcache_alloc_fence.fenced;
+  assign fence_drop = fence_valid && lcache_alloc_fence.fenced;
 
   assign delta_change.block = lcache_alloc_count.block;
   assign delta_change.kind = CHANGE_ADD;
@@ -126,7 +126,7 @@ module utm_alloc
   assign fence_position = change_tail_q + CHANGE_BITS'(delta_valid);
 
   assign change_valid = change_count_q != '0;
-  assign change_head  = change_q[change_head_q];
+  assign change_head = change_q[change_head_q];
 
   always_ff @(posedge clk) begin
     if (delta_valid) begin
@@ -143,8 +143,8 @@ module utm_alloc
       change_tail_q  <= '0;
       change_count_q <= '0;
     end else begin
-      change_tail_q  <= change_tail_q + CHANGE_BITS'(delta_valid) + CHANGE_BITS'(fence_valid);
-      change_head_q  <= change_head_q + CHANGE_BITS'(change_valid);
+      change_tail_q <= change_tail_q + CHANGE_BITS'(delta_valid) + CHANGE_BITS'(fence_valid);
+      change_head_q <= change_head_q + CHANGE_BITS'(change_valid);
       change_count_q <= change_count_q + (CHANGE_BITS + 1)'(delta_valid)
                         + (CHANGE_BITS + 1)'(fence_valid) - (CHANGE_BITS + 1)'(change_valid);
     end
@@ -202,14 +202,14 @@ module utm_alloc
     if (l == LAST) begin : g_last
       assign level_change_valid = change_valid;
       assign level_change_block = change_head.block;
-      assign level_change_kind  = change_head.kind;
+      assign level_change_kind = change_head.kind;
       assign level_change_value = change_head.value;
-      assign level_probe_valid  = (descent_issue && descent_level_q == LEVEL_BITS'(l)) || sweep_fire;
+      assign level_probe_valid = (descent_issue && descent_level_q == LEVEL_BITS'(l)) || sweep_fire;
       assign level_probe_row    = sweep_fire ? ROW_BITS'(sweep_alloc_rd_row)
                                              : ROW_BITS'(descent_prefix_q);
-      assign applied_valid_s1   = level_applied_valid_s1;
-      assign applied_block_s1   = level_applied_block_s1;
-      assign applied_value_s1   = level_applied_value_s1;
+      assign applied_valid_s1 = level_applied_valid_s1;
+      assign applied_block_s1 = level_applied_block_s1;
+      assign applied_value_s1 = level_applied_value_s1;
     end else begin : g_upper
       assign level_change_valid = applied_valid_q;
       assign level_change_block = applied_block_q;
@@ -276,17 +276,17 @@ module utm_alloc
   // Slot stash
   // --------------------------------------------------------------------------
 
-  stash_slot_t [STASH_DEPTH-1:0] stash_q;
-  logic        [STASH_DEPTH-1:0] stash_live_q;
-  logic        [STASH_DEPTH-1:0] stash_resident_q;
-  logic        [ STASH_BITS-1:0] stash_pick;
-  logic        [   STASH_BITS:0] stash_count_q;
+  stash_slot_t [ STASH_DEPTH-1:0] stash_q;
+  logic        [ STASH_DEPTH-1:0] stash_live_q;
+  logic        [ STASH_DEPTH-1:0] stash_resident_q;
+  logic        [  STASH_BITS-1:0] stash_pick;
+  logic        [    STASH_BITS:0] stash_count_q;
   logic        [   TAKE_BITS-1:0] stage_count_q;
   // staged slots, read by the proofs only
   /* verilator lint_off UNUSEDSIGNAL */
   stash_slot_t [HARVEST_TAKE-1:0] stage_slot_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [   STASH_BITS:0] stash_held;
+  logic        [    STASH_BITS:0] stash_held;
 
   utm_alloc_stash u_stash (
       .clk                       (clk),
@@ -390,7 +390,7 @@ module utm_alloc
       line_refused_q <= line_refused_now & ~line_unfenced;
       line_pending_q <= line_pending & ~pending_fenced;
       if (lcache_alloc_line_valid) begin
-        line_refused_q[lcache_alloc_line.line] <= 1'b0;
+        line_refused_q[lcache_alloc_line.line]  <= 1'b0;
         line_resident_q[lcache_alloc_line.line] <= lcache_alloc_line.resident;
         line_free_q[lcache_alloc_line.line]     <= lcache_alloc_line.free_count != '0;
       end
@@ -570,11 +570,14 @@ module utm_alloc
     end
   end
 
-  assign descent_child = descent_line_mode_q ? descent_column_q
-                       : |descent_upper ? first_child(descent_upper) : first_child(descent_nonzero);
+  assign descent_child = descent_line_mode_q ? descent_column_q : |descent_upper ? first_child(
+      descent_upper
+  ) : first_child(
+      descent_nonzero
+  );
   assign descent_prefix_d = BLOCK_BITS'({descent_prefix_q, descent_child});
   assign descent_found = descent_read_q && descent_last && descent_nonzero[descent_child];
-  assign descent_wrap  = !(|descent_upper) || descent_child == D_BITS'(D - 1);
+  assign descent_wrap = !(|descent_upper) || descent_child == D_BITS'(D - 1);
 
   // an upper level steps on when every level below it has wrapped
   always_comb begin
@@ -719,7 +722,7 @@ module utm_alloc
   // again, because the window holds it until the clear has left, so it
   // executes on the open block and brings its slots. A fence notice of the
   // block also sets req_unfenced, and req_fenced takes precedence over it.
-  assign req_fenced = fence_drop && req_block_q == lcache_alloc_fence.block;
+  assign req_fenced   = fence_drop && req_block_q == lcache_alloc_fence.block;
   assign req_unfenced = fence_valid && req_block_q == lcache_alloc_fence.block;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -16,76 +16,76 @@ module utm_alloc_checker
     input logic rst_n,
 
     // ports
-    input logic                     enable,
-    input logic                     init_done,
-    input logic                     alloc_order_stash_valid,
-    input logic                     order_alloc_stash_take,
-    input logic                     alloc_order_full,
-    input logic                     alloc_order_harvest_valid,
-    input logic                     order_alloc_harvest_ready,
-    input harvest_req_t             alloc_order_harvest,
-    input logic                     lcache_alloc_harvest_valid,
-    input harvest_rsp_t             lcache_alloc_harvest,
-    input logic                     lcache_alloc_count_valid,
-    input count_delta_t             lcache_alloc_count,
-    input logic                     lcache_alloc_fence_valid,
-    input fence_notice_t            lcache_alloc_fence,
-    input logic                     sweep_alloc_rd_valid,
-    input logic                     alloc_sweep_rd_ready,
-    input logic [ROW_BITS_LEAF-1:0] sweep_alloc_rd_row,
-    input logic                     alloc_sweep_rd_valid,
-    input logic [            D-1:0] alloc_sweep_rd_used,
+    input logic                              enable,
+    input logic                              init_done,
+    input logic                              alloc_order_stash_valid,
+    input logic                              order_alloc_stash_take,
+    input logic                              alloc_order_full,
+    input logic                              alloc_order_harvest_valid,
+    input logic                              order_alloc_harvest_ready,
+    input harvest_req_t                      alloc_order_harvest,
+    input logic                              lcache_alloc_harvest_valid,
+    input harvest_rsp_t                      lcache_alloc_harvest,
+    input logic                              lcache_alloc_count_valid,
+    input count_delta_t                      lcache_alloc_count,
+    input logic                              lcache_alloc_fence_valid,
+    input fence_notice_t                     lcache_alloc_fence,
+    input logic                              sweep_alloc_rd_valid,
+    input logic                              alloc_sweep_rd_ready,
+    input logic          [ROW_BITS_LEAF-1:0] sweep_alloc_rd_row,
+    input logic                              alloc_sweep_rd_valid,
+    input logic          [            D-1:0] alloc_sweep_rd_used,
 
     // allocator state
-    input logic        [     LEVELS-2:0]                 level_upd_valid_s1,
-    input logic        [     LEVELS-2:0][BLOCK_BITS-1:0] level_upd_node_s1,
-    input logic        [     LEVELS-2:0][ ROOT_BITS-1:0] level_upd_before_s1,
-    input logic        [     LEVELS-2:0][ ROOT_BITS-1:0] level_upd_after_s1,
-    input logic        [  ROOT_BITS-1:0]                 root_count_q,
-    input stash_slot_t [STASH_DEPTH-1:0]                 stash_q,
-    input logic        [STASH_DEPTH-1:0]                 stash_live_q,
-    input logic        [STASH_DEPTH-1:0]                 stash_resident_q,
-    input logic        [ STASH_BITS-1:0]                 stash_pick,
-    input logic        [   STASH_BITS:0]                 stash_count_q,
-    input logic        [ $clog2(HARVEST_TAKE+1)-1:0]     stage_count_q,
-    input logic                                          lcache_alloc_line_valid,
-    input line_notice_t                                  lcache_alloc_line,
-    input logic        [   INFLIGHT-1:0]                 flight_match,
-    input logic        [   INFLIGHT-1:0]                 flight_valid_q,
-    input logic        [  CHANGE_BITS:0]                 change_count_q,
-    input logic        [CHANGE_BITS-1:0]                 change_head_q,
-    input logic        [CHANGE_BITS-1:0]                 change_tail_q,
-    input logic        [(1<<CHANGE_BITS)-1:0][BLOCK_BITS+DELTA_BITS+1:0] change_q,
-    input logic                                          change_valid,
-    input logic        [ BLOCK_BITS-1:0]                 change_head_block,
-    input logic        [            1:0]                 change_head_kind,
-    input logic        [ DELTA_BITS-1:0]                 change_head_value,
-    input logic                                          applied_valid_q,
-    input logic        [ BLOCK_BITS-1:0]                 applied_block_q,
-    input logic        [ DELTA_BITS-1:0]                 applied_value_q,
-    input logic                                          descent_found,
-    input logic        [ BLOCK_BITS-1:0]                 descent_block,
-    input logic                                          req_valid_q,
-    input logic                                          req_handover_q,
-    input logic                                          req_fenced_q,
-    input logic        [ BLOCK_BITS-1:0]                 req_block_q,
-    input logic                                          descent_busy_q,
-    input logic        [$clog2(HANDOVER_MAX+1)-1:0]      credit_count_q,
+    input logic [LEVELS-2:0] level_upd_valid_s1,
+    input logic [LEVELS-2:0][BLOCK_BITS-1:0] level_upd_node_s1,
+    input logic [LEVELS-2:0][ROOT_BITS-1:0] level_upd_before_s1,
+    input logic [LEVELS-2:0][ROOT_BITS-1:0] level_upd_after_s1,
+    input logic [ROOT_BITS-1:0] root_count_q,
+    input stash_slot_t [STASH_DEPTH-1:0] stash_q,
+    input logic [STASH_DEPTH-1:0] stash_live_q,
+    input logic [STASH_DEPTH-1:0] stash_resident_q,
+    input logic [STASH_BITS-1:0] stash_pick,
+    input logic [STASH_BITS:0] stash_count_q,
+    input logic [$clog2(HARVEST_TAKE+1)-1:0] stage_count_q,
+    input logic lcache_alloc_line_valid,
+    input line_notice_t lcache_alloc_line,
+    input logic [INFLIGHT-1:0] flight_match,
+    input logic [INFLIGHT-1:0] flight_valid_q,
+    input logic [CHANGE_BITS:0] change_count_q,
+    input logic [CHANGE_BITS-1:0] change_head_q,
+    input logic [CHANGE_BITS-1:0] change_tail_q,
+    input logic [(1<<CHANGE_BITS)-1:0][BLOCK_BITS+DELTA_BITS+1:0] change_q,
+    input logic change_valid,
+    input logic [BLOCK_BITS-1:0] change_head_block,
+    input logic [1:0] change_head_kind,
+    input logic [DELTA_BITS-1:0] change_head_value,
+    input logic applied_valid_q,
+    input logic [BLOCK_BITS-1:0] applied_block_q,
+    input logic [DELTA_BITS-1:0] applied_value_q,
+    input logic descent_found,
+    input logic [BLOCK_BITS-1:0] descent_block,
+    input logic req_valid_q,
+    input logic req_handover_q,
+    input logic req_fenced_q,
+    input logic [BLOCK_BITS-1:0] req_block_q,
+    input logic descent_busy_q,
+    input logic [$clog2(HANDOVER_MAX+1)-1:0] credit_count_q,
 
     // stash head
-    input stash_slot_t                                   alloc_order_stash,
+    input stash_slot_t alloc_order_stash,
 
     // stash order, push targets and descent, for the proof invariants
-    input logic        [STASH_DEPTH-1:0]                 head_onehot_q,
-    input logic        [STASH_DEPTH-1:0][STASH_DEPTH-1:0] stash_older_q,
-    input logic        [STASH_DEPTH-1:0]                 target_valid_q,
-    input logic        [STASH_DEPTH-1:0][$clog2(HARVEST_TAKE)-1:0] target_rank_q,
-    input stash_slot_t [HARVEST_TAKE-1:0]                stage_slot_q,
-    input logic        [ BLOCK_BITS-1:0]                 stage_block_q,
-    input logic                                          descent_read_q,
-    input logic                                          descent_wait_q,
-    input logic        [ $clog2(LEVELS)-1:0]             descent_level_q,
-    input logic                                          descent_line_mode_q
+    input logic        [   STASH_DEPTH-1:0]                           head_onehot_q,
+    input logic        [   STASH_DEPTH-1:0][         STASH_DEPTH-1:0] stash_older_q,
+    input logic        [   STASH_DEPTH-1:0]                           target_valid_q,
+    input logic        [   STASH_DEPTH-1:0][$clog2(HARVEST_TAKE)-1:0] target_rank_q,
+    input stash_slot_t [  HARVEST_TAKE-1:0]                           stage_slot_q,
+    input logic        [    BLOCK_BITS-1:0]                           stage_block_q,
+    input logic                                                       descent_read_q,
+    input logic                                                       descent_wait_q,
+    input logic        [$clog2(LEVELS)-1:0]                           descent_level_q,
+    input logic                                                       descent_line_mode_q
 );
 
   localparam int unsigned LAST = LEVELS - 1;
@@ -100,9 +100,9 @@ module utm_alloc_checker
   logic reset_seen_q;
 
   utm_reset_seen u_reset_seen (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .seen (reset_seen_q)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen_q)
   );
 
   default disable iff (!rst_n || !reset_seen_q);
@@ -115,7 +115,7 @@ module utm_alloc_checker
   // of the same cycle. The tree must agree whenever no change is under way.
   logic [ROOT_BITS-1:0] root_raw_q;
   logic [   BLOCKS-1:0] fenced_raw_q;
-  logic [     D_BITS:0] free_raw_q    [BLOCKS];
+  logic [     D_BITS:0] free_raw_q   [BLOCKS];
   logic                 tree_idle;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -211,8 +211,8 @@ module utm_alloc_checker
         end else if (change_head_kind == CHANGE_UNFENCE) begin
           count_ref_q[input_node] <= ROOT_BITS'(change_head_value[D_BITS:0]);
         end else if (count_ref_q[input_node] != FENCED) begin
-          count_ref_q[input_node] <= count_ref_q[input_node]
-                                     + ROOT_BITS'($signed(change_head_value));
+          count_ref_q[input_node] <= count_ref_q[input_node] +
+              ROOT_BITS'($signed(change_head_value));
         end
       end
     end
@@ -386,11 +386,11 @@ module utm_alloc_checker
 
   // Each read is answered two cycles later. Its answer is checked against
   // the notice reference when the tree was idle at the read.
-  logic [          1:0] sweep_read_q;
-  logic [          1:0] sweep_exact_q;
-  logic [        D-1:0] sweep_expect_q [2];
-  logic [        D-1:0] sweep_expect;
-  logic                 sweep_fire;
+  logic [  1:0] sweep_read_q;
+  logic [  1:0] sweep_exact_q;
+  logic [D-1:0] sweep_expect_q[2];
+  logic [D-1:0] sweep_expect;
+  logic         sweep_fire;
 
   assign sweep_fire = sweep_alloc_rd_valid && alloc_sweep_rd_ready;
 
@@ -407,9 +407,10 @@ module utm_alloc_checker
       sweep_read_q  <= '0;
       sweep_exact_q <= '0;
     end else begin
-      sweep_read_q  <= {sweep_read_q[0], sweep_fire};
-      sweep_exact_q <= {sweep_exact_q[0], tree_idle && !lcache_alloc_count_valid
-                                          && !lcache_alloc_fence_valid};
+      sweep_read_q <= {sweep_read_q[0], sweep_fire};
+      sweep_exact_q <= {
+        sweep_exact_q[0], tree_idle && !lcache_alloc_count_valid && !lcache_alloc_fence_valid
+      };
     end
   end
 
@@ -489,9 +490,9 @@ module utm_alloc_checker
   // by a request stays held until its result or its fence notice.
   a_harvest_room :
   assert property (32'(stash_count_q) + 32'(stage_count_q) + 32'(credit_count_q)
-                   + HARVEST_TAKE * (32'($countones(flight_valid_q))
-                                     + 32'(req_valid_q && !req_handover_q)
-                                     + 32'(descent_busy_q)) <= STASH_DEPTH)
+                   + HARVEST_TAKE * (32'($countones(
+      flight_valid_q
+  )) + 32'(req_valid_q && !req_handover_q) + 32'(descent_busy_q)) <= STASH_DEPTH)
   else $error("harvest asked for beyond the stash room");
 
   // --------------------------------------------------------------------------
@@ -499,8 +500,7 @@ module utm_alloc_checker
   // --------------------------------------------------------------------------
 
   function automatic logic [STASH_DEPTH-1:0] head_ref(
-      logic [STASH_DEPTH-1:0]                  live,
-      logic [STASH_DEPTH-1:0]                  resident,
+      logic [STASH_DEPTH-1:0] live, logic [STASH_DEPTH-1:0] resident,
       logic [STASH_DEPTH-1:0][STASH_DEPTH-1:0] older);
     logic [STASH_DEPTH-1:0] candidate;
     candidate = |(live & resident) ? live & resident : live;
@@ -512,12 +512,12 @@ module utm_alloc_checker
     end
   endfunction
 
-  logic [   STASH_BITS:0] live_count;
-  logic [  STASH_DEPTH:0] live_rank_seen;
-  logic                   older_clash;
-  logic [ HARVEST_TAKE:0] target_rank_seen;
-  logic [            3:0] target_count;
-  logic                   stage_wrong;
+  logic [  STASH_BITS:0] live_count;
+  logic [ STASH_DEPTH:0] live_rank_seen;
+  logic                  older_clash;
+  logic [HARVEST_TAKE:0] target_rank_seen;
+  logic [           3:0] target_count;
+  logic                  stage_wrong;
 
   always_comb begin
     live_count     = '0;
@@ -722,8 +722,8 @@ module utm_alloc_checker
   logic [          D-1:0] reserved_q       [BLOCKS];
   logic [STASH_DEPTH-1:0] stash_unreserved;
 
-  logic [BLOCK_BITS-1:0] take_block;
-  logic [    D_BITS-1:0] take_offset;
+  logic [ BLOCK_BITS-1:0] take_block;
+  logic [     D_BITS-1:0] take_offset;
 
   assign take_block  = alloc_order_stash.slot[SLOT_BITS-1:D_BITS];
   assign take_offset = alloc_order_stash.slot[D_BITS-1:0];
@@ -775,8 +775,7 @@ module utm_alloc_checker
     end
     fence_block = lcache_alloc_fence_valid
                   && lcache_alloc_fence.block == lcache_alloc_harvest.block;
-    fence_next  = fence_block ? lcache_alloc_fence.fenced
-                              : fenced_raw_q[lcache_alloc_harvest.block];
+    fence_next = fence_block ? lcache_alloc_fence.fenced : fenced_raw_q[lcache_alloc_harvest.block];
     if (lcache_alloc_harvest_valid && !fence_next) begin
       for (int k = 0; k < HARVEST_TAKE; k++) begin
         if (lcache_alloc_harvest.valid[k]
@@ -833,15 +832,17 @@ module utm_alloc_checker
                                        && !alloc_order_stash_valid)
   else
     $error(
-        "FULL while %0d slots outside fenced blocks are free and %0d RESERVED",
-        root_raw_q,
-        open_q
+        "FULL while %0d slots outside fenced blocks are free and %0d RESERVED", root_raw_q, open_q
     );
 
   a_reserved_kept :
   assert property (32'(open_q) == 32'(stash_count_q) + 32'(stage_count_q))
-  else $error("%0d RESERVED slots outside fenced blocks, %0d held", open_q,
-              32'(stash_count_q) + 32'(stage_count_q));
+  else
+    $error(
+        "%0d RESERVED slots outside fenced blocks, %0d held",
+        open_q,
+        32'(stash_count_q) + 32'(stage_count_q)
+    );
 
   a_progress :
   assert property (32'(idle_q) <= PROGRESS)

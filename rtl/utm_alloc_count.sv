@@ -204,9 +204,9 @@ module utm_alloc_count
   assign applied_block_s1 = block_q;
   assign applied_value_s1 = applied_s1;
 
-  assign upd_valid_s1  = upd_valid_q;
-  assign upd_node_s1   = BLOCK_BITS'({row_q, column_q});
+  assign upd_valid_s1 = upd_valid_q;
+  assign upd_node_s1 = BLOCK_BITS'({row_q, column_q});
   assign upd_before_s1 = count_s1;
-  assign upd_after_s1  = count_new;
+  assign upd_after_s1 = count_new;
 
 endmodule

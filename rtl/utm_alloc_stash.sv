@@ -14,14 +14,14 @@ module utm_alloc_stash
     input logic rst_n,
 
     // leaf cache, of which the stash reads the slots and the blocks
-    input logic                  lcache_alloc_harvest_valid,
+    input logic                          lcache_alloc_harvest_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input harvest_rsp_t          lcache_alloc_harvest,
-    input logic                  lcache_alloc_line_valid,
-    input line_notice_t          lcache_alloc_line,
+    input harvest_rsp_t                  lcache_alloc_harvest,
+    input logic                          lcache_alloc_line_valid,
+    input line_notice_t                  lcache_alloc_line,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                  fence_drop,
-    input logic [BLOCK_BITS-1:0] fence_block,
+    input logic                          fence_drop,
+    input logic         [BLOCK_BITS-1:0] fence_block,
 
     // window
     output logic        alloc_order_stash_valid,
@@ -29,12 +29,12 @@ module utm_alloc_stash
     input  logic        order_alloc_stash_take,
 
     // state, also read by the checkers
-    output stash_slot_t [STASH_DEPTH-1:0] stash_q,
-    output logic        [STASH_DEPTH-1:0] stash_live_q,
-    output logic        [STASH_DEPTH-1:0] stash_resident_q,
-    output logic        [ STASH_BITS-1:0] stash_pick,
-    output logic        [   STASH_BITS:0] stash_count_q,
-    output logic        [  TAKE_BITS-1:0] stage_count_q,
+    output stash_slot_t [ STASH_DEPTH-1:0] stash_q,
+    output logic        [ STASH_DEPTH-1:0] stash_live_q,
+    output logic        [ STASH_DEPTH-1:0] stash_resident_q,
+    output logic        [  STASH_BITS-1:0] stash_pick,
+    output logic        [    STASH_BITS:0] stash_count_q,
+    output logic        [   TAKE_BITS-1:0] stage_count_q,
     output stash_slot_t [HARVEST_TAKE-1:0] stage_slot_q
 );
 
@@ -52,20 +52,20 @@ module utm_alloc_stash
   // the free-entry rank and the bump of their generation start from flops.
   // A fence of their block drops them in the cycle of the notice or the next,
   // and a line notice of either cycle sets their residency.
-  logic [      BLOCK_BITS-1:0]             stage_block_q;
-  logic                                    stage_resident_q;
-  logic [    HARVEST_TAKE-1:0]             notice_valid;
-  logic [       TAKE_BITS-1:0]             notice_count;
-  stash_slot_t [HARVEST_TAKE-1:0]          notice_slot;
-  logic                                    notice_fenced;
-  logic                                    notice_line_match;
-  logic                                    notice_load;
+  logic        [  BLOCK_BITS-1:0] stage_block_q;
+  logic                           stage_resident_q;
+  logic        [HARVEST_TAKE-1:0] notice_valid;
+  logic        [   TAKE_BITS-1:0] notice_count;
+  stash_slot_t [HARVEST_TAKE-1:0] notice_slot;
+  logic                           notice_fenced;
+  logic                           notice_line_match;
+  logic                           notice_load;
 
-  assign notice_fenced     = fence_drop && lcache_alloc_harvest.block == fence_block;
+  assign notice_fenced = fence_drop && lcache_alloc_harvest.block == fence_block;
   assign notice_line_match = lcache_alloc_line_valid
                              && lcache_alloc_line.block == lcache_alloc_harvest.block;
-  assign notice_valid      = lcache_alloc_harvest_valid ? lcache_alloc_harvest.valid : '0;
-  assign notice_load       = lcache_alloc_harvest_valid;
+  assign notice_valid = lcache_alloc_harvest_valid ? lcache_alloc_harvest.valid : '0;
+  assign notice_load = lcache_alloc_harvest_valid;
 
   always_comb begin
     logic [TAKE_BITS-1:0] rank;
@@ -73,9 +73,10 @@ module utm_alloc_stash
     notice_slot = '0;
     for (int k = 0; k < HARVEST_TAKE; k++) begin
       if (notice_valid[k]) begin
-        notice_slot[rank[SOURCE_BITS-1:0]].slot = {lcache_alloc_harvest.block,
-                                                   lcache_alloc_harvest.offset[k]};
-        notice_slot[rank[SOURCE_BITS-1:0]].gen  = lcache_alloc_harvest.gen[k];
+        notice_slot[rank[SOURCE_BITS-1:0]].slot = {
+          lcache_alloc_harvest.block, lcache_alloc_harvest.offset[k]
+        };
+        notice_slot[rank[SOURCE_BITS-1:0]].gen = lcache_alloc_harvest.gen[k];
       end
       rank += TAKE_BITS'(notice_valid[k]);
     end
@@ -110,7 +111,7 @@ module utm_alloc_stash
   logic [ STASH_DEPTH-1:0]                  target_valid_q;
   logic [ STASH_DEPTH-1:0][SOURCE_BITS-1:0] target_rank_q;
   logic [ STASH_DEPTH-1:0]                  free_next;
-  logic [ STASH_DEPTH-1:0][ STASH_BITS:0]   free_below;
+  logic [ STASH_DEPTH-1:0][   STASH_BITS:0] free_below;
   logic [ STASH_DEPTH-1:0]                  push_onehot;
   logic [ STASH_DEPTH-1:0][SOURCE_BITS-1:0] push_rank;
   logic [HARVEST_TAKE-1:0][   GEN_BITS-1:0] stage_gen_next;
@@ -169,8 +170,7 @@ module utm_alloc_stash
 
   always_comb begin
     for (int e = 0; e < STASH_DEPTH; e++) begin
-      stash_fenced[e] = fence_drop
-                        && stash_q[e].slot[SLOT_BITS-1:D_BITS] == fence_block;
+      stash_fenced[e] = fence_drop && stash_q[e].slot[SLOT_BITS-1:D_BITS] == fence_block;
       notice_match[e] = lcache_alloc_line_valid
                         && stash_q[e].slot[SLOT_BITS-1:D_BITS] == lcache_alloc_line.block;
     end
@@ -178,8 +178,7 @@ module utm_alloc_stash
 
   // oldest resident entry first, else the oldest entry
   function automatic logic [STASH_DEPTH-1:0] head_of(
-      logic [STASH_DEPTH-1:0]                  live,
-      logic [STASH_DEPTH-1:0]                  resident,
+      logic [STASH_DEPTH-1:0] live, logic [STASH_DEPTH-1:0] resident,
       logic [STASH_DEPTH-1:0][STASH_DEPTH-1:0] older);
     logic [STASH_DEPTH-1:0] candidate;
     logic [STASH_DEPTH-1:0] onehot;
@@ -199,9 +198,8 @@ module utm_alloc_stash
                         | (push_onehot & {STASH_DEPTH{!stage_fenced}});
   assign stash_live_d = order_alloc_stash_take ? stash_kept_d & ~head_onehot_q : stash_kept_d;
 
-  assign head_keep       = head_of(stash_kept_d, stash_resident_d, stash_older_d);
-  assign head_after_take = head_of(stash_kept_d & ~head_onehot_q, stash_resident_d,
-                                   stash_older_d);
+  assign head_keep = head_of(stash_kept_d, stash_resident_d, stash_older_d);
+  assign head_after_take = head_of(stash_kept_d & ~head_onehot_q, stash_resident_d, stash_older_d);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

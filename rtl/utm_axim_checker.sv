@@ -72,9 +72,9 @@ module utm_axim_checker
   logic reset_seen_q;
 
   utm_reset_seen u_reset_seen (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .seen (reset_seen_q)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen_q)
   );
 
   /* verilator lint_off SYNCASYNCNET */

@@ -111,17 +111,17 @@ module utm_csr
   // Write channel
   // --------------------------------------------------------------------------
 
-  logic                             live_q;
-  logic                             aw_full_q;
-  logic        [AXIL_ADDR_BITS-1:2] aw_addr_q;
-  logic                             w_full_q;
-  logic        [     DATA_BITS-1:0] w_data_q;
-  logic                             b_valid_q;
-  logic        [               1:0] b_resp_q;
-  logic                             cons_valid_q;
-  cons_write_t                      cons_q;
-  logic                             fence_valid_q;
-  fence_clear_t                     fence_q;
+  logic                              live_q;
+  logic                              aw_full_q;
+  logic         [AXIL_ADDR_BITS-1:2] aw_addr_q;
+  logic                              w_full_q;
+  logic         [     DATA_BITS-1:0] w_data_q;
+  logic                              b_valid_q;
+  logic         [               1:0] b_resp_q;
+  logic                              cons_valid_q;
+  cons_write_t                       cons_q;
+  logic                              fence_valid_q;
+  fence_clear_t                      fence_q;
 
   // the ports accept from the cycle after the unit's reset ends
   always_ff @(posedge clk or negedge rst_n) begin
@@ -230,7 +230,7 @@ module utm_csr
   end
 
   assign write_forward = write_go && !write_refused && write_target.name == REG_CONS_INDEX;
-  assign write_fence   = write_go && write_target.name == REG_FENCE_CLEAR;
+  assign write_fence = write_go && write_target.name == REG_FENCE_CLEAR;
   assign write_apply   = write_go && !write_refused &&
                          write_target.name != REG_CONS_INDEX && write_target.name != REG_FENCE_CLEAR;
 
@@ -248,11 +248,11 @@ module utm_csr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_full_q    <= 1'b0;
-      w_full_q     <= 1'b0;
-      b_valid_q    <= 1'b0;
-      b_resp_q     <= RESP_OKAY;
-      cons_valid_q <= 1'b0;
+      aw_full_q     <= 1'b0;
+      w_full_q      <= 1'b0;
+      b_valid_q     <= 1'b0;
+      b_resp_q      <= RESP_OKAY;
+      cons_valid_q  <= 1'b0;
       fence_valid_q <= 1'b0;
     end else begin
       if (s_axil_awvalid && s_axil_awready) begin
@@ -379,9 +379,9 @@ module utm_csr
 
   localparam int unsigned SWEEP_CTRL_BITS = 10;
 
-  logic                       write_sweep;
-  logic [SWEEP_CTRL_BITS-1:0] sweep_ctrl_q;
-  sweep_ctrl_t                sweep_start_data_q;
+  logic                              write_sweep;
+  logic        [SWEEP_CTRL_BITS-1:0] sweep_ctrl_q;
+  sweep_ctrl_t                       sweep_start_data_q;
 
   assign write_sweep = write_apply && write_target.name == REG_SWEEP_CTRL;
 
@@ -414,10 +414,10 @@ module utm_csr
   // Error interrupt and error log
   // --------------------------------------------------------------------------
 
-  logic                 irq_status;
-  logic                 irq_enable;
-  err_report_t          error_log;
-  logic [DATA_BITS-1:0] error_count;
+  logic                        irq_status;
+  logic                        irq_enable;
+  err_report_t                 error_log;
+  logic        [DATA_BITS-1:0] error_count;
 
   utm_csr_errors u_errors (
       .clk                 (clk),
@@ -509,7 +509,7 @@ module utm_csr
   assign read_counter       = read_target.name inside {REG_START_COUNT, REG_STOP_COUNT,
                                                        REG_EXPIRE_COUNT, REG_ERROR_COUNT};
   assign counter_read_valid = ar_full_q && read_counter;
-  assign read_ready         = !read_counter || counter_read_done;
+  assign read_ready = !read_counter || counter_read_done;
 
   always_comb begin
     case (read_target.name)
@@ -544,8 +544,9 @@ module utm_csr
       REG_IRQ_STATUS:   read_data = DATA_BITS'(irq_status);
       REG_IRQ_ENABLE:   read_data = DATA_BITS'(irq_enable);
       REG_ERR_INFO: begin
-        read_data = {irq_status, 14'h0000, error_log.owner_known, 2'b00,
-                     error_log.owner, 4'h0, error_log.kind};
+        read_data = {
+          irq_status, 14'h0000, error_log.owner_known, 2'b00, error_log.owner, 4'h0, error_log.kind
+        };
       end
       REG_ERR_ADDR_LO:  read_data = error_log.addr[31:0];
       REG_ERR_ADDR_HI:  read_data = DATA_BITS'(error_log.addr[ADDR_BITS-1:32]);

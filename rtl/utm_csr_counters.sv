@@ -30,10 +30,10 @@ module utm_csr_counters
     output logic [ DATA_BITS-1:0] read_data
 );
 
-  localparam int unsigned FIELD_START  = 0;
-  localparam int unsigned FIELD_STOP   = 1;
+  localparam int unsigned FIELD_START = 0;
+  localparam int unsigned FIELD_STOP = 1;
   localparam int unsigned FIELD_EXPIRE = 2;
-  localparam int unsigned FIELD_ERROR  = 3;
+  localparam int unsigned FIELD_ERROR = 3;
 
   typedef logic [FIELDS-1:0][HIGH_BITS-1:0] high_row_t;
 
@@ -49,14 +49,14 @@ module utm_csr_counters
   // --------------------------------------------------------------------------
 
   // The owner is decoded before the register, so the selects below are AND-OR.
-  logic                      command_valid_q;
-  logic                      command_start_q;
-  logic                      command_stop_q;
-  logic [    OWNERS-1:0]     command_owner_q;
-  logic                      event_valid_q;
-  logic                      event_expired_q;
-  logic [COUNT_BITS-1:0]     event_discarded_q;
-  logic [    OWNERS-1:0]     event_owner_q;
+  logic                  command_valid_q;
+  logic                  command_start_q;
+  logic                  command_stop_q;
+  logic [    OWNERS-1:0] command_owner_q;
+  logic                  event_valid_q;
+  logic                  event_expired_q;
+  logic [COUNT_BITS-1:0] event_discarded_q;
+  logic [    OWNERS-1:0] event_owner_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,8 +127,8 @@ module utm_csr_counters
   end
 
   // ERROR adds whole batches of discarded events, so it stays in registers.
-  logic [OWNERS-1:0][DATA_BITS-1:0] error_events_q;
-  logic [DATA_BITS-1:0]             error_events_next;
+  logic [   OWNERS-1:0][DATA_BITS-1:0] error_events_q;
+  logic [DATA_BITS-1:0]                error_events_next;
 
   always_comb begin
     error_events_next = '0;
@@ -282,8 +282,8 @@ module utm_csr_counters
     read_error = '0;
     for (int o = 0; o < OWNERS; o++) begin
       if (s1_owner_q == OWNER_BITS'(o)) begin
-        row_low    |= low_q[o];
-        row_carry  |= carry_q[o];
+        row_low |= low_q[o];
+        row_carry |= carry_q[o];
         read_error |= error_events_q[o];
       end
     end
@@ -291,7 +291,7 @@ module utm_csr_counters
     read_carry = 1'b0;
     for (int f = 0; f < FIELDS; f++) begin
       if (s1_field_q == 2'(f)) begin
-        read_low   |= row_low[f];
+        read_low |= row_low[f];
         read_carry |= row_carry[f];
       end
     end

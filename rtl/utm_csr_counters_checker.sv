@@ -8,17 +8,17 @@ module utm_csr_counters_checker
 #(
     localparam int unsigned FIELDS = 3
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           init_done_q,
-    input logic [OWNERS-1:0][FIELDS-1:0]  carry_q,
-    input logic [OWNERS-1:0][FIELDS-1:0]  carry_new,
-    input logic [OWNERS-1:0][FIELDS-1:0]  carry_taken,
-    input logic                           read_valid,
-    input logic                           read_pending_q,
-    input logic                           read_done,
-    input logic                           s2_valid_q,
-    input logic                           s2_update_q
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          init_done_q,
+    input logic [OWNERS-1:0][FIELDS-1:0] carry_q,
+    input logic [OWNERS-1:0][FIELDS-1:0] carry_new,
+    input logic [OWNERS-1:0][FIELDS-1:0] carry_taken,
+    input logic                          read_valid,
+    input logic                          read_pending_q,
+    input logic                          read_done,
+    input logic                          s2_valid_q,
+    input logic                          s2_update_q
 );
 
   default clocking cb @(posedge clk);
@@ -27,14 +27,12 @@ module utm_csr_counters_checker
   logic reset_seen_q;
 
   utm_reset_seen u_reset_seen (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .seen (reset_seen_q)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen_q)
   );
 
-  default disable iff (!rst_n || !reset_seen_q);
-
-  a_carry_kept :
+  default disable iff (!rst_n || !reset_seen_q); a_carry_kept :
   assert property ((carry_new & carry_q & ~carry_taken) == '0)
   else $error("a counter carried again before its last carry reached the RAM");
 

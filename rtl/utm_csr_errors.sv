@@ -7,35 +7,35 @@ module utm_csr_errors
   import utm_pkg::*;
   import utm_csr_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      write_valid,
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             write_valid,
     // the owner field is not used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  reg_write_t                write,
+    input  reg_write_t                       write,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                      lcache_csr_err_valid,
-    input  err_report_t               lcache_csr_err,
-    input  logic                      evq_csr_err_valid,
-    input  err_report_t               evq_csr_err,
-    output logic                      irq_status,
-    output logic                      irq_enable,
-    output logic                      irq_error,
-    output err_report_t               error_log,
-    output logic [AXIL_DATA_BITS-1:0] error_count
+    input  logic                             lcache_csr_err_valid,
+    input  err_report_t                      lcache_csr_err,
+    input  logic                             evq_csr_err_valid,
+    input  err_report_t                      evq_csr_err,
+    output logic                             irq_status,
+    output logic                             irq_enable,
+    output logic                             irq_error,
+    output err_report_t                      error_log,
+    output logic        [AXIL_DATA_BITS-1:0] error_count
 );
 
   localparam int unsigned DATA_BITS = AXIL_DATA_BITS;
 
-  logic                 irq_status_q;
-  logic                 irq_enable_q;
-  logic                 irq_clear;
-  logic                 error_any;
-  err_report_t          error_first;
-  logic [DATA_BITS:0]   error_sum;
-  logic [          1:0] error_new_q;
-  logic [DATA_BITS-1:0] error_count_q;
-  err_report_t          error_log_q;
+  logic                        irq_status_q;
+  logic                        irq_enable_q;
+  logic                        irq_clear;
+  logic                        error_any;
+  err_report_t                 error_first;
+  logic        [  DATA_BITS:0] error_sum;
+  logic        [          1:0] error_new_q;
+  logic        [DATA_BITS-1:0] error_count_q;
+  err_report_t                 error_log_q;
 
   assign irq_clear   = write_valid && write.name == REG_IRQ_STATUS && write.data[0];
   assign error_any   = lcache_csr_err_valid || evq_csr_err_valid;

@@ -7,10 +7,10 @@ module utm_csr_owner
   import utm_pkg::*;
   import utm_csr_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   write_valid,
-    input  reg_write_t             write,
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    write_valid,
+    input  reg_write_t              write,
     input  logic       [OWNERS-1:0] evq_csr_ring_fail,
     output owner_cfg_t [OWNERS-1:0] owner_cfg
 );

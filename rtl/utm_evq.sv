@@ -73,31 +73,31 @@ module utm_evq
   // Per-owner state
   // --------------------------------------------------------------------------
 
-  ring_idx_t [OWNERS-1:0] issue_q;
-  ring_idx_t [OWNERS-1:0] done_q;
-  ring_idx_t [OWNERS-1:0] cons_q;
-  ring_idx_t [OWNERS-1:0] sent_q;
-  ring_idx_t [OWNERS-1:0] written_q;
-  ring_idx_t [OWNERS-1:0] acked_q;
-  ring_idx_t [OWNERS-1:0] prod_shown;
-  logic      [OWNERS-1:0] fail_pending_q;
-  logic      [OWNERS-1:0] flush_reset;
-  logic      [OWNERS-1:0] ring_fail_q;
+  ring_idx_t  [    OWNERS-1:0]                issue_q;
+  ring_idx_t  [    OWNERS-1:0]                done_q;
+  ring_idx_t  [    OWNERS-1:0]                cons_q;
+  ring_idx_t  [    OWNERS-1:0]                sent_q;
+  ring_idx_t  [    OWNERS-1:0]                written_q;
+  ring_idx_t  [    OWNERS-1:0]                acked_q;
+  ring_idx_t  [    OWNERS-1:0]                prod_shown;
+  logic       [    OWNERS-1:0]                fail_pending_q;
+  logic       [    OWNERS-1:0]                flush_reset;
+  logic       [    OWNERS-1:0]                ring_fail_q;
 
   // failed rings and flushes, decided after the write responses
-  logic                  fail_take;
-  owner_idx_t            fail_owner;
-  logic                  drain_release_valid;
-  owner_idx_t            drain_release_owner;
-  logic [COUNT_BITS-1:0] drain_release_amount;
-  logic      [OWNERS-1:0] dirty_q;
-  logic      [OWNERS-1:0] busy_q;
-  logic      [OWNERS-1:0] stale_q;
-  logic      [OWNERS-1:0] failed_q;
-  logic      [OWNERS-1:0] ring_reset;
+  logic                                       fail_take;
+  owner_idx_t                                 fail_owner;
+  logic                                       drain_release_valid;
+  owner_idx_t                                 drain_release_owner;
+  logic       [COUNT_BITS-1:0]                drain_release_amount;
+  logic       [    OWNERS-1:0]                dirty_q;
+  logic       [    OWNERS-1:0]                busy_q;
+  logic       [    OWNERS-1:0]                stale_q;
+  logic       [    OWNERS-1:0]                failed_q;
+  logic       [    OWNERS-1:0]                ring_reset;
 
-  logic [OWNERS-1:0][          4:0] ring_log2;
-  logic [OWNERS-1:0][ADDR_BITS-1:2] prod_addr;
+  logic       [    OWNERS-1:0][          4:0] ring_log2;
+  logic       [    OWNERS-1:0][ADDR_BITS-1:2] prod_addr;
 
   for (genvar o = 0; o < OWNERS; o++) begin : g_ring_cfg
     assign ring_log2[o] = owner_cfg[o].ring_log2;
@@ -156,9 +156,9 @@ module utm_evq
   assign slot_owner_s2 = owner_idx_t'(head_event.owner);
 
   // Events of a failed ring take no ring index and are counted as they go.
-  assign head_discard  = head_valid && slot_failed_s2;
-  assign head_take     = head_discard ? discard_room : head_valid && (!event_s3_valid_q || event_leave);
-  assign head_to_s3    = head_take && !head_discard;
+  assign head_discard = head_valid && slot_failed_s2;
+  assign head_take = head_discard ? discard_room : head_valid && (!event_s3_valid_q || event_leave);
+  assign head_to_s3 = head_take && !head_discard;
 
   always_comb begin
     slot_issue_s2  = '0;
@@ -168,9 +168,9 @@ module utm_evq
     for (int o = 0; o < OWNERS; o++) begin
       if (slot_owner_s2 == owner_idx_t'(o)) begin
         slot_failed_s2 = failed_q[o];
-        slot_issue_s2 = issue_q[o];
-        slot_base_s2  = owner_cfg[o].ring_base[ADDR_BITS-1:4];
-        slot_log2_s2  = owner_cfg[o].ring_log2;
+        slot_issue_s2  = issue_q[o];
+        slot_base_s2   = owner_cfg[o].ring_base[ADDR_BITS-1:4];
+        slot_log2_s2   = owner_cfg[o].ring_log2;
       end
     end
   end
@@ -381,15 +381,15 @@ module utm_evq
       end else if (ring_reset[o] || flush_reset[o]) begin
         // A writeback already picked still completes, and its response must
         // not count towards the interrupt of the new ring.
-        issue_q[o]        <= '0;
-        written_q[o]      <= '0;
-        done_q[o]         <= '0;
-        acked_q[o]        <= '0;
-        cons_q[o]         <= '0;
-        sent_q[o]         <= '0;
-        dirty_q[o]        <= 1'b0;
-        busy_q[o]         <= (busy_q[o] || pick_hit) && !prod_ack;
-        stale_q[o]        <= (busy_q[o] || pick_hit) && !prod_ack;
+        issue_q[o]   <= '0;
+        written_q[o] <= '0;
+        done_q[o]    <= '0;
+        acked_q[o]   <= '0;
+        cons_q[o]    <= '0;
+        sent_q[o]    <= '0;
+        dirty_q[o]   <= 1'b0;
+        busy_q[o]    <= (busy_q[o] || pick_hit) && !prod_ack;
+        stale_q[o]   <= (busy_q[o] || pick_hit) && !prod_ack;
         if (ring_reset[o]) begin
           failed_q[o]       <= 1'b0;
           fail_pending_q[o] <= 1'b0;

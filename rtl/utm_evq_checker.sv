@@ -66,9 +66,9 @@ module utm_evq_checker
   logic reset_seen_q;
 
   utm_reset_seen u_reset_seen (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .seen (reset_seen_q)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen_q)
   );
 
   default disable iff (!rst_n || !reset_seen_q);

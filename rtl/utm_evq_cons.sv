@@ -31,11 +31,11 @@ module utm_evq_cons
     output logic [ RING_IDX_BITS-1:0] apply_index,
 
     // quota release, shared with the drain of failed rings and flushes
-    input  logic                      drain_release_valid,
-    input  logic [OWNER_IDX_BITS-1:0] drain_release_owner,
-    input  logic [    COUNT_BITS-1:0] drain_release_amount,
-    output logic                      evq_ingress_release_valid,
-    output quota_release_t            evq_ingress_release
+    input  logic                                drain_release_valid,
+    input  logic           [OWNER_IDX_BITS-1:0] drain_release_owner,
+    input  logic           [    COUNT_BITS-1:0] drain_release_amount,
+    output logic                                evq_ingress_release_valid,
+    output quota_release_t                      evq_ingress_release
 );
 
   typedef logic [OWNER_IDX_BITS-1:0] owner_idx_t;
@@ -95,9 +95,9 @@ module utm_evq_cons
     end
   end
 
-  assign cons_mask_s1    = index_mask(cons_log2_s1_q);
-  assign cons_amount_s1  = (cons_index_s1_q - cons_old_s1_q) & cons_mask_s1;
-  assign cons_avail_s1   = (cons_done_s1_q - cons_old_s1_q) & cons_mask_s1;
+  assign cons_mask_s1 = index_mask(cons_log2_s1_q);
+  assign cons_amount_s1 = (cons_index_s1_q - cons_old_s1_q) & cons_mask_s1;
+  assign cons_avail_s1 = (cons_done_s1_q - cons_old_s1_q) & cons_mask_s1;
   assign cons_refused_s1 = (cons_index_s1_q & ~cons_mask_s1) != '0
                            || cons_amount_s1 > cons_avail_s1
                            || cons_ring_reset_s1;
@@ -153,8 +153,8 @@ module utm_evq_cons
   // decided only while no write is in the consumer-index check.
   logic cons_release;
 
-  assign cons_release               = cons_s2_valid_q && cons_amount_s2_q != '0;
-  assign evq_ingress_release_valid  = cons_release || drain_release_valid;
+  assign cons_release = cons_s2_valid_q && cons_amount_s2_q != '0;
+  assign evq_ingress_release_valid = cons_release || drain_release_valid;
   assign evq_ingress_release.owner  = cons_release ? OWNER_BITS'(cons_owner_s2_q)
                                                    : OWNER_BITS'(drain_release_owner);
   assign evq_ingress_release.amount = cons_release ? COUNT_BITS'(cons_amount_s2_q)

@@ -12,17 +12,17 @@ module utm_evq_drain
     input logic rst_n,
 
     // ring state
-    input logic [OWNERS-1:0][               4:0] ring_log2,
+    input logic [OWNERS-1:0][              4:0] ring_log2,
     input logic [OWNERS-1:0][RING_IDX_BITS-1:0] issue,
     input logic [OWNERS-1:0][RING_IDX_BITS-1:0] written,
     input logic [OWNERS-1:0][RING_IDX_BITS-1:0] done,
     input logic [OWNERS-1:0][RING_IDX_BITS-1:0] acked,
     input logic [OWNERS-1:0][RING_IDX_BITS-1:0] cons,
     input logic [OWNERS-1:0][RING_IDX_BITS-1:0] prod_shown,
-    input logic [OWNERS-1:0]                     busy,
-    input logic [OWNERS-1:0]                     dirty,
-    input logic [OWNERS-1:0]                     failed,
-    input logic [OWNERS-1:0]                     fail_pending,
+    input logic [OWNERS-1:0]                    busy,
+    input logic [OWNERS-1:0]                    dirty,
+    input logic [OWNERS-1:0]                    failed,
+    input logic [OWNERS-1:0]                    fail_pending,
 
     // event pipeline
     input  logic                      push,
@@ -60,11 +60,11 @@ module utm_evq_drain
     output logic                  flush_done,
 
     // releases and counter reports
-    output logic                      release_valid,
-    output logic [OWNER_IDX_BITS-1:0] release_owner,
-    output logic [    COUNT_BITS-1:0] release_amount,
-    output logic                      stat_valid,
-    output event_stat_t               stat
+    output logic                             release_valid,
+    output logic        [OWNER_IDX_BITS-1:0] release_owner,
+    output logic        [    COUNT_BITS-1:0] release_amount,
+    output logic                             stat_valid,
+    output event_stat_t                      stat
 );
 
   typedef logic [OWNER_IDX_BITS-1:0] owner_idx_t;
@@ -81,20 +81,19 @@ module utm_evq_drain
   // A failed ring is discarded once none of its writes is outstanding, so
   // the last successful writeback is known. Every event from there to the
   // issue index is discarded with its quota.
-  logic      [OWNERS-1:0] fail_ready;
-  logic      [OWNERS-1:0] owner_in_s3;
-  logic                   fail_pick_valid;
-  owner_idx_t             fail_pick_owner;
-  logic                   fail_s1_valid_q;
-  logic                   fail_pending_s1;
-  ring_idx_t              fail_amount_s1;
-  logic                   fail_go;
-  owner_idx_t             fail_owner_s1_q;
+  logic       [OWNERS-1:0] fail_ready;
+  logic       [OWNERS-1:0] owner_in_s3;
+  logic                    fail_pick_valid;
+  owner_idx_t              fail_pick_owner;
+  logic                    fail_s1_valid_q;
+  logic                    fail_pending_s1;
+  ring_idx_t               fail_amount_s1;
+  logic                    fail_go;
+  owner_idx_t              fail_owner_s1_q;
 
   for (genvar o = 0; o < OWNERS; o++) begin : g_fail_ready
     assign owner_in_s3[o] = s3_valid && s3_owner == owner_idx_t'(o);
-    assign fail_ready[o]  = fail_pending[o] && !busy[o] && !owner_in_s3[o]
-                            && written[o] == done[o];
+    assign fail_ready[o]  = fail_pending[o] && !busy[o] && !owner_in_s3[o] && written[o] == done[o];
   end
 
   always_comb begin
@@ -107,8 +106,8 @@ module utm_evq_drain
     end
   end
 
-  ring_idx_t  fail_issue_s1;
-  ring_idx_t  fail_acked_s1;
+  ring_idx_t fail_issue_s1;
+  ring_idx_t fail_acked_s1;
   logic [4:0] fail_log2_s1;
 
   always_comb begin
@@ -148,10 +147,10 @@ module utm_evq_drain
   // Failed rings: events arriving after the failure
   // --------------------------------------------------------------------------
 
-  logic                  late_valid_q;
-  owner_idx_t            late_owner_q;
-  logic [COUNT_BITS-1:0] late_count_q;
-  logic                  late_go;
+  logic                        late_valid_q;
+  owner_idx_t                  late_owner_q;
+  logic       [COUNT_BITS-1:0] late_count_q;
+  logic                        late_go;
 
   assign discard_room = !late_valid_q || late_owner_q == head_owner;
 
@@ -184,18 +183,18 @@ module utm_evq_drain
 
   localparam int unsigned BUFFERED_BITS = $clog2(2 * D + 8) + 1;
 
-  logic                     push_fire;
-  logic [BUFFERED_BITS-1:0] buffered_q;
-  logic [BUFFERED_BITS-1:0] buffered_next;
-  logic                     flush_active_q;
-  owner_idx_t               flush_owner_q;
-  logic [BUFFERED_BITS-1:0] flush_wait_q;
-  logic                     flush_accept;
-  logic                     flush_ready;
-  ring_idx_t                flush_amount;
-  logic                     flush_some;
-  logic                     flush_go;
-  logic                     cons_quiet;
+  logic                           push_fire;
+  logic       [BUFFERED_BITS-1:0] buffered_q;
+  logic       [BUFFERED_BITS-1:0] buffered_next;
+  logic                           flush_active_q;
+  owner_idx_t                     flush_owner_q;
+  logic       [BUFFERED_BITS-1:0] flush_wait_q;
+  logic                           flush_accept;
+  logic                           flush_ready;
+  ring_idx_t                      flush_amount;
+  logic                           flush_some;
+  logic                           flush_go;
+  logic                           cons_quiet;
 
   assign push_fire     = push;
   assign buffered_next = buffered_q + BUFFERED_BITS'(push_fire) - BUFFERED_BITS'(head_take);
@@ -230,8 +229,8 @@ module utm_evq_drain
 
   // Every event and writeback of the owner has its response, and a failed
   // ring has had its discard.
-  ring_idx_t  flush_prod;
-  ring_idx_t  flush_cons;
+  ring_idx_t flush_prod;
+  ring_idx_t flush_cons;
   logic [4:0] flush_log2;
 
   // The event and discard stage terms are kept out of the owner mux, because
@@ -247,9 +246,9 @@ module utm_evq_drain
       if (flush_owner_q == owner_idx_t'(o)) begin
         flush_state_ready = written[o] == done[o] && !busy[o]
                             && (!dirty[o] || failed[o]) && !fail_pending[o];
-        flush_prod        = prod_shown[o];
-        flush_cons        = cons[o];
-        flush_log2        = ring_log2[o];
+        flush_prod = prod_shown[o];
+        flush_cons = cons[o];
+        flush_log2 = ring_log2[o];
       end
     end
   end
@@ -293,16 +292,16 @@ module utm_evq_drain
   // One release and one report a cycle: a flush first, then a failed ring,
   // then late events. A discard shares the report with an EXPIRED response
   // only of the same owner.
-  logic                  expired_now;
-  logic                  release_free;
-  logic                  flush_done_q;
-  logic                  stat_valid_q;
-  event_stat_t           stat_q;
-  logic                  drain_release_valid_q;
-  owner_idx_t            drain_release_owner_q;
-  logic [COUNT_BITS-1:0] drain_release_amount_q;
+  logic                         expired_now;
+  logic                         release_free;
+  logic                         flush_done_q;
+  logic                         stat_valid_q;
+  event_stat_t                  stat_q;
+  logic                         drain_release_valid_q;
+  owner_idx_t                   drain_release_owner_q;
+  logic        [COUNT_BITS-1:0] drain_release_amount_q;
 
-  assign expired_now  = b_event && !b_error && b_expired;
+  assign expired_now = b_event && !b_error && b_expired;
   assign release_free = !cons_check;
   assign fail_go      = fail_s1_valid_q && fail_pending_s1 && release_free && !flush_go
                         && (!expired_now || b_owner == fail_owner_s1_q);
@@ -317,8 +316,8 @@ module utm_evq_drain
     end else begin
       drain_release_valid_q <= (flush_go && flush_some) || (fail_take && fail_amount_s1 != '0)
                                || late_go;
-      flush_done_q          <= flush_go;
-      stat_valid_q          <= expired_now || (fail_take && fail_amount_s1 != '0) || late_go;
+      flush_done_q <= flush_go;
+      stat_valid_q <= expired_now || (fail_take && fail_amount_s1 != '0) || late_go;
     end
   end
 
@@ -347,12 +346,12 @@ module utm_evq_drain
     end
   end
 
-  assign stat_valid       = stat_valid_q;
-  assign stat             = stat_q;
-  assign flush_done       = flush_done_q;
-  assign fail_owner       = fail_owner_s1_q;
-  assign release_valid    = drain_release_valid_q;
-  assign release_owner    = drain_release_owner_q;
-  assign release_amount   = drain_release_amount_q;
+  assign stat_valid     = stat_valid_q;
+  assign stat           = stat_q;
+  assign flush_done     = flush_done_q;
+  assign fail_owner     = fail_owner_s1_q;
+  assign release_valid  = drain_release_valid_q;
+  assign release_owner  = drain_release_owner_q;
+  assign release_amount = drain_release_amount_q;
 
 endmodule

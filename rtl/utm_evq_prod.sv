@@ -18,7 +18,7 @@ module utm_evq_prod
     input logic [OWNERS-1:0][RING_IDX_BITS-1:0] done,
     input logic [OWNERS-1:0][RING_IDX_BITS-1:0] sent,
     input logic [OWNERS-1:0][              4:0] ring_log2,
-    input logic [OWNERS-1:0][  ADDR_BITS-1:2]   prod_addr,
+    input logic [OWNERS-1:0][    ADDR_BITS-1:2] prod_addr,
 
     // pick, and the index sent when the pick is read
     output logic                      pick,
@@ -33,7 +33,7 @@ module utm_evq_prod
     output logic [OWNER_IDX_BITS-1:0] s3_owner,
     output logic [ RING_IDX_BITS-1:0] s3_value,
     output logic [               7:0] s3_count,
-    output logic [  ADDR_BITS-1:2]    s3_addr
+    output logic [     ADDR_BITS-1:2] s3_addr
 );
 
   typedef logic [OWNER_IDX_BITS-1:0] owner_idx_t;
@@ -141,15 +141,15 @@ module utm_evq_prod
   // saturates at 255
   assign prod_delta_s2 = (prod_value_s2_q - prod_sent_s2_q) & index_mask(prod_log2_s2_q);
 
-  assign pick       = prod_pick;
-  assign pick_owner = prod_pick_owner;
-  assign sent_valid = prod_s1_take;
-  assign sent_owner = prod_owner_s1_q;
-  assign sent_value = prod_value_s1;
-  assign s3_valid   = prod_s3_valid_q;
-  assign s3_owner   = prod_owner_s3_q;
-  assign s3_value   = prod_value_s3_q;
-  assign s3_count   = prod_count_s3_q;
-  assign s3_addr    = prod_addr_s3_q;
+  assign pick          = prod_pick;
+  assign pick_owner    = prod_pick_owner;
+  assign sent_valid    = prod_s1_take;
+  assign sent_owner    = prod_owner_s1_q;
+  assign sent_value    = prod_value_s1;
+  assign s3_valid      = prod_s3_valid_q;
+  assign s3_owner      = prod_owner_s3_q;
+  assign s3_value      = prod_value_s3_q;
+  assign s3_count      = prod_count_s3_q;
+  assign s3_addr       = prod_addr_s3_q;
 
 endmodule

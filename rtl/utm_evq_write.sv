@@ -14,21 +14,21 @@ module utm_evq_write
     input logic rst_n,
 
     // event ready to write
-    input  logic                      event_valid,
-    input  event_t                    event_data,
-    input  logic [OWNER_IDX_BITS-1:0] event_owner,
-    input  logic [     BASE_BITS-1:0] event_base,
-    input  logic [ SLOT_MAX_BITS-1:0] event_slot,
-    input  logic [        OWNERS-1:0] failed,
-    output logic                      event_go,
-    output logic                      event_drop,
+    input  logic                        event_valid,
+    input  event_t                      event_data,
+    input  logic   [OWNER_IDX_BITS-1:0] event_owner,
+    input  logic   [     BASE_BITS-1:0] event_base,
+    input  logic   [ SLOT_MAX_BITS-1:0] event_slot,
+    input  logic   [        OWNERS-1:0] failed,
+    output logic                        event_go,
+    output logic                        event_drop,
 
     // producer index ready to write
     input  logic                      prod_valid,
     input  logic [OWNER_IDX_BITS-1:0] prod_owner,
     input  logic [ RING_IDX_BITS-1:0] prod_value,
     input  logic [               7:0] prod_count,
-    input  logic [  ADDR_BITS-1:2]    prod_addr,
+    input  logic [     ADDR_BITS-1:2] prod_addr,
     output logic                      prod_go,
 
     // memory master
@@ -161,28 +161,28 @@ module utm_evq_write
 
   // Responses of one ID return in issue order, so each queue head names the
   // owner of the next response.
-  event_write_t                    event_wr_q       [EVENT_WRITES];
-  event_write_t                    event_wr_in;
-  logic        [EVENT_WR_BITS-1:0] event_wr_write_q;
-  logic        [EVENT_WR_BITS-1:0] event_wr_read_q;
-  logic        [  EVENT_WR_BITS:0] event_wr_count_q;
-  logic        [ PROD_WR_BITS-1:0] prod_wr_write_q;
-  logic        [ PROD_WR_BITS-1:0] prod_wr_read_q;
-  logic        [ PROD_WR_BITS-1:0] prod_wr_read_next;
-  logic        [ PROD_WR_BITS-1:0] prod_wr_read_addr;
-  logic        [   PROD_WR_BITS:0] prod_wr_count_q;
-  logic                            b_event;
-  logic                            b_prod;
-  prod_write_t                     prod_wr_in;
+  event_write_t                     event_wr_q        [EVENT_WRITES];
+  event_write_t                     event_wr_in;
+  logic         [EVENT_WR_BITS-1:0] event_wr_write_q;
+  logic         [EVENT_WR_BITS-1:0] event_wr_read_q;
+  logic         [  EVENT_WR_BITS:0] event_wr_count_q;
+  logic         [ PROD_WR_BITS-1:0] prod_wr_write_q;
+  logic         [ PROD_WR_BITS-1:0] prod_wr_read_q;
+  logic         [ PROD_WR_BITS-1:0] prod_wr_read_next;
+  logic         [ PROD_WR_BITS-1:0] prod_wr_read_addr;
+  logic         [   PROD_WR_BITS:0] prod_wr_count_q;
+  logic                             b_event;
+  logic                             b_prod;
+  prod_write_t                      prod_wr_in;
 
-  assign event_room       = event_wr_count_q != (EVENT_WR_BITS + 1)'(EVENT_WRITES);
-  assign b_event          = axim_evq_b_valid && axim_evq_b.id == WID_EVENT;
-  assign b_prod           = axim_evq_b_valid && axim_evq_b.id == WID_PROD;
+  assign event_room          = event_wr_count_q != (EVENT_WR_BITS + 1)'(EVENT_WRITES);
+  assign b_event             = axim_evq_b_valid && axim_evq_b.id == WID_EVENT;
+  assign b_prod              = axim_evq_b_valid && axim_evq_b.id == WID_PROD;
 
-  assign prod_wr_in.owner = prod_owner;
-  assign prod_wr_in.count = prod_count;
-  assign prod_wr_in.value = prod_value;
-  assign prod_wr_in.addr  = prod_addr;
+  assign prod_wr_in.owner    = prod_owner;
+  assign prod_wr_in.count    = prod_count;
+  assign prod_wr_in.value    = prod_value;
+  assign prod_wr_in.addr     = prod_addr;
 
   assign event_wr_in.owner   = event_owner;
   assign event_wr_in.expired = event_data.status == EV_EXPIRED;
@@ -257,16 +257,16 @@ module utm_evq_write
   // Write responses
   // --------------------------------------------------------------------------
 
-  logic                       b_event_s1_q;
-  logic                       b_prod_s1_q;
-  logic                       b_error_s1_q;
-  owner_idx_t                 b_owner_s1_q;
-  logic       [          7:0] b_count_s1_q;
-  logic                       b_expired_s1_q;
-  ring_idx_t                  b_value_s1_q;
-  logic       [ADDR_BITS-1:0] b_addr_s1_q;
-  prod_write_t                prod_wr_head;
-  event_write_t               event_wr_head;
+  logic                         b_event_s1_q;
+  logic                         b_prod_s1_q;
+  logic                         b_error_s1_q;
+  owner_idx_t                   b_owner_s1_q;
+  logic         [          7:0] b_count_s1_q;
+  logic                         b_expired_s1_q;
+  ring_idx_t                    b_value_s1_q;
+  logic         [ADDR_BITS-1:0] b_addr_s1_q;
+  prod_write_t                  prod_wr_head;
+  event_write_t                 event_wr_head;
 
   assign event_wr_head = event_wr_q[event_wr_read_q];
   assign prod_wr_head  = prod_write_t'(prod_ram_rd_data);

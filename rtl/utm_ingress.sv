@@ -47,10 +47,10 @@ module utm_ingress
     output logic           [OWNERS-1:0][COUNT_BITS-1:0] ingress_csr_count,
 
     // commands in flight and counters
-    output logic                  ingress_csr_idle,
-    output logic     [OWNERS-1:0] ingress_sweep_busy,
-    output logic                  ingress_csr_stat_valid,
-    output cmd_stat_t             ingress_csr_stat
+    output logic                   ingress_csr_idle,
+    output logic      [OWNERS-1:0] ingress_sweep_busy,
+    output logic                   ingress_csr_stat_valid,
+    output cmd_stat_t              ingress_csr_stat
 );
 
   // --------------------------------------------------------------------------
@@ -183,13 +183,13 @@ module utm_ingress
   // Decode: opcode, owner, handle range, horizon and deadline
   // --------------------------------------------------------------------------
 
-  port_entry_t                  decode_entry;
-  logic                         decode_is_start;
-  logic                         decode_is_stop;
-  logic                         decode_is_restart;
-  logic                         decode_handle_ok;
-  logic                         decode_horizon_ok;
-  status_e                      decode_status;
+  port_entry_t decode_entry;
+  logic        decode_is_start;
+  logic        decode_is_stop;
+  logic        decode_is_restart;
+  logic        decode_handle_ok;
+  logic        decode_horizon_ok;
+  status_e     decode_status;
 
   assign decode_entry      = decode_q.entry;
   assign decode_is_start   = decode_entry.opcode == OPC_START;
@@ -251,24 +251,24 @@ module utm_ingress
   // Commit: quota, gate entry and window or reorder buffer
   // --------------------------------------------------------------------------
 
-  logic     [    OWNERS-1:0][COUNT_BITS-1:0] count_q;
-  logic     [    OWNERS-1:0]                 below_quota_q;
-  logic                                      quota_fresh_q;
-  logic                                      commit_below_quota;
-  logic                                      commit_checks_ok;
-  logic                                      commit_quota_fail;
-  status_e                                   commit_status;
-  logic                                      commit_pass;
-  logic                                      commit_needs_gate;
-  logic                                      gate_taken_q;
-  logic     [ GATE_BITS-1:0]                 gate_id_q;
-  logic     [ TIME_BITS-1:0]                 gate_deadline_q;
-  logic     [ TIME_BITS-1:0]                 commit_deadline;
-  logic                                      gate_fire;
-  logic                                      window_room;
-  logic                                      window_push;
-  win_cmd_t                                  window_cmd;
-  logic                                      commit_take;
+  logic     [   OWNERS-1:0][COUNT_BITS-1:0] count_q;
+  logic     [   OWNERS-1:0]                 below_quota_q;
+  logic                                     quota_fresh_q;
+  logic                                     commit_below_quota;
+  logic                                     commit_checks_ok;
+  logic                                     commit_quota_fail;
+  status_e                                  commit_status;
+  logic                                     commit_pass;
+  logic                                     commit_needs_gate;
+  logic                                     gate_taken_q;
+  logic     [GATE_BITS-1:0]                 gate_id_q;
+  logic     [TIME_BITS-1:0]                 gate_deadline_q;
+  logic     [TIME_BITS-1:0]                 commit_deadline;
+  logic                                     gate_fire;
+  logic                                     window_room;
+  logic                                     window_push;
+  win_cmd_t                                 window_cmd;
+  logic                                     commit_take;
 
   // In the first cycle after reset every count is zero, and the flags have
   // not yet seen the quotas.
@@ -295,7 +295,7 @@ module utm_ingress
   // The deadline is fixed from now in the cycle that takes the gate entry,
   // and held from then on. An insert whose deadline was fixed while the gate
   // was full could fall due before a pop that the gate did not hold back.
-  assign commit_deadline            = now + commit_q.duration;
+  assign commit_deadline = now + commit_q.duration;
   assign ingress_root_gate_valid    = commit_valid_q && commit_needs_gate &&
                                       !commit_quota_fail && !gate_taken_q;
   assign ingress_root_gate_deadline = commit_deadline;
@@ -499,12 +499,11 @@ module utm_ingress
   logic [    OWNERS-1:0][COUNT_BITS-1:0] count_release;
   logic [    OWNERS-1:0]                 count_update;
 
-  assign release_same       = evq_ingress_release.owner == sweep_ingress_release.owner;
-  assign release_merge      = evq_ingress_release_valid && sweep_ingress_release_valid
-                              && release_same;
-  assign release_sum        = evq_ingress_release.amount + sweep_ingress_release.amount;
-  assign release_sum_plus   = evq_ingress_release.amount + sweep_ingress_release.amount + 1'b1;
-  assign release_evq_plus   = evq_ingress_release.amount + 1'b1;
+  assign release_same = evq_ingress_release.owner == sweep_ingress_release.owner;
+  assign release_merge = evq_ingress_release_valid && sweep_ingress_release_valid && release_same;
+  assign release_sum = evq_ingress_release.amount + sweep_ingress_release.amount;
+  assign release_sum_plus = evq_ingress_release.amount + sweep_ingress_release.amount + 1'b1;
+  assign release_evq_plus = evq_ingress_release.amount + 1'b1;
   assign release_sweep_plus = sweep_ingress_release.amount + 1'b1;
 
   always_comb begin
@@ -535,7 +534,7 @@ module utm_ingress
     if (evq_ingress_release_valid || sweep_ingress_release_valid) begin
       release_a_owner_q       <= evq_ingress_release_valid ? evq_ingress_release.owner
                                                            : sweep_ingress_release.owner;
-      release_a_amount_q      <= release_a_amount;
+      release_a_amount_q <= release_a_amount;
       release_a_amount_plus_q <= release_a_amount_plus;
     end
     if (sweep_ingress_release_valid) begin
@@ -552,8 +551,8 @@ module utm_ingress
       logic a_hit;
       logic b_hit;
       logic cpl_hit;
-      a_hit   = release_a_valid_q && release_a_owner_q == OWNER_BITS'(o);
-      b_hit   = release_b_valid_q && release_b_owner_q == OWNER_BITS'(o);
+      a_hit = release_a_valid_q && release_a_owner_q == OWNER_BITS'(o);
+      b_hit = release_b_valid_q && release_b_owner_q == OWNER_BITS'(o);
       cpl_hit = release_cpl_valid_q && release_cpl_owner_q == OWNER_BITS'(o);
       count_take[o] = commit_take && commit_q.owner == OWNER_BITS'(o);
       if (a_hit) begin
@@ -598,7 +597,7 @@ module utm_ingress
   always_comb begin
     for (int o = 0; o < OWNERS; o++) begin
       logic [COUNT_BITS-1:0] quota_less_one;
-      quota_less_one      = owner_cfg[o].quota - 1'b1;
+      quota_less_one = owner_cfg[o].quota - 1'b1;
       below_quota_next[o] = count_take[o] ? owner_cfg[o].quota != '0 && count_base[o] < quota_less_one
                                           : count_base[o] < owner_cfg[o].quota;
     end
@@ -697,8 +696,8 @@ module utm_ingress
   always_comb begin
     flight_next = flight_q + flight_t'($countones(accept_q)) - flight_t'($countones(response_q));
     for (int o = 0; o < OWNERS; o++) begin
-      owner_flight_next[o] = owner_flight_q[o] + flight_t'($countones(owner_accepts[o]))
-                             - flight_t'($countones(owner_responses[o]));
+      owner_flight_next[o] = owner_flight_q[o] + flight_t'($countones(owner_accepts[o])) -
+          flight_t'($countones(owner_responses[o]));
     end
   end
 

@@ -6,45 +6,45 @@
 module utm_ingress_checker
   import utm_pkg::*;
 (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     enable,
-    input logic                                     init_done,
-    input logic     [TIME_BITS-1:0]                 now,
-    input logic     [    PORTS-1:0]                 s_cmd_tvalid,
-    input logic     [    PORTS-1:0]                 s_cmd_tready,
-    input logic     [    PORTS-1:0]                 m_rsp_tvalid,
-    input logic     [    PORTS-1:0]                 m_rsp_tready,
-    input logic     [    PORTS-1:0][          63:0] m_rsp_tdata,
-    input logic                                     ingress_order_cmd_valid,
-    input logic                                     order_ingress_cmd_ready,
-    input win_cmd_t                                 ingress_order_cmd,
-    input logic                                     order_ingress_cpl_valid,
-    input logic     [PORT_BITS-1:0]                 cpl_port,
-    input logic     [ ROB_BITS-1:0]                 cpl_rob,
-    input logic                                     ingress_root_gate_valid,
-    input logic     [TIME_BITS-1:0]                 ingress_root_gate_deadline,
-    input logic                                     root_ingress_gate_ready,
-    input logic     [    PORTS-1:0]                 grant,
-    input logic     [    PORTS-1:0]                 rob_full,
-    input logic                                     gate_taken_q,
-    input logic     [TIME_BITS-1:0]                 gate_deadline_q,
-    input logic     [   OWNERS-1:0][COUNT_BITS-1:0] count_q,
-    input logic     [   OWNERS-1:0]                 count_take,
-    input logic     [   OWNERS-1:0][COUNT_BITS-1:0] count_release,
-    input owner_cfg_t [ OWNERS-1:0]                 owner_cfg,
-    input logic     [   OWNERS-1:0]                 below_quota_q,
-    input logic                                     quota_fresh_q,
-    input logic                                     release_a_valid_q,
-    input logic                                     release_cpl_valid_q,
-    input logic                                     release_b_valid_q,
-    input logic                                     release_slots_differ,
-    input logic                                     sweep_ingress_release_valid,
-    input quota_release_t                           sweep_ingress_release,
-    input logic                                     ingress_csr_idle,
-    input logic     [   OWNERS-1:0]                 ingress_sweep_busy,
-    input logic                                     ingress_csr_stat_valid,
-    input cmd_stat_t                                ingress_csr_stat
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           enable,
+    input logic                                           init_done,
+    input logic           [TIME_BITS-1:0]                 now,
+    input logic           [    PORTS-1:0]                 s_cmd_tvalid,
+    input logic           [    PORTS-1:0]                 s_cmd_tready,
+    input logic           [    PORTS-1:0]                 m_rsp_tvalid,
+    input logic           [    PORTS-1:0]                 m_rsp_tready,
+    input logic           [    PORTS-1:0][          63:0] m_rsp_tdata,
+    input logic                                           ingress_order_cmd_valid,
+    input logic                                           order_ingress_cmd_ready,
+    input win_cmd_t                                       ingress_order_cmd,
+    input logic                                           order_ingress_cpl_valid,
+    input logic           [PORT_BITS-1:0]                 cpl_port,
+    input logic           [ ROB_BITS-1:0]                 cpl_rob,
+    input logic                                           ingress_root_gate_valid,
+    input logic           [TIME_BITS-1:0]                 ingress_root_gate_deadline,
+    input logic                                           root_ingress_gate_ready,
+    input logic           [    PORTS-1:0]                 grant,
+    input logic           [    PORTS-1:0]                 rob_full,
+    input logic                                           gate_taken_q,
+    input logic           [TIME_BITS-1:0]                 gate_deadline_q,
+    input logic           [   OWNERS-1:0][COUNT_BITS-1:0] count_q,
+    input logic           [   OWNERS-1:0]                 count_take,
+    input logic           [   OWNERS-1:0][COUNT_BITS-1:0] count_release,
+    input owner_cfg_t     [   OWNERS-1:0]                 owner_cfg,
+    input logic           [   OWNERS-1:0]                 below_quota_q,
+    input logic                                           quota_fresh_q,
+    input logic                                           release_a_valid_q,
+    input logic                                           release_cpl_valid_q,
+    input logic                                           release_b_valid_q,
+    input logic                                           release_slots_differ,
+    input logic                                           sweep_ingress_release_valid,
+    input quota_release_t                                 sweep_ingress_release,
+    input logic                                           ingress_csr_idle,
+    input logic           [   OWNERS-1:0]                 ingress_sweep_busy,
+    input logic                                           ingress_csr_stat_valid,
+    input cmd_stat_t                                      ingress_csr_stat
 );
 
   default clocking cb @(posedge clk);
@@ -56,9 +56,9 @@ module utm_ingress_checker
   logic reset_seen_q;
 
   utm_reset_seen u_reset_seen (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .seen (reset_seen_q)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen_q)
   );
 
   default disable iff (!rst_n || !reset_seen_q);
@@ -102,14 +102,22 @@ module utm_ingress_checker
   assert property (
     ingress_root_gate_valid && !root_ingress_gate_ready |=>
       ingress_root_gate_valid &&
-      ingress_root_gate_deadline - $past(ingress_root_gate_deadline) == now - $past(now))
+      ingress_root_gate_deadline - $past(
+      ingress_root_gate_deadline
+  ) == now - $past(
+      now
+  ))
   else $error("gate request changed while stalled");
 
   // once the entry is taken the deadline no longer moves
   a_gate_deadline_kept :
-  assert property (
-    gate_taken_q |-> gate_deadline_q == ($past(gate_taken_q) ? $past(gate_deadline_q)
-                                                               : $past(ingress_root_gate_deadline)))
+  assert property (gate_taken_q |-> gate_deadline_q == ($past(
+      gate_taken_q
+  ) ? $past(
+      gate_deadline_q
+  ) : $past(
+      ingress_root_gate_deadline
+  )))
   else $error("deadline changed after its gate entry was taken");
 
   a_known :
@@ -170,7 +178,9 @@ module utm_ingress_checker
 
   for (genvar o = 0; o < OWNERS; o++) begin : g_headroom
     a_below_quota :
-    assert property (!quota_fresh_q |-> below_quota_q[o] == (count_q[o] < $past(owner_cfg[o].quota)))
+    assert property (!quota_fresh_q |-> below_quota_q[o] == (count_q[o] < $past(
+        owner_cfg[o].quota
+    )))
     else $error("quota headroom flag of owner %0d disagrees with its count", o);
   end
 
@@ -215,43 +225,43 @@ module utm_ingress_checker
 endmodule
 
 bind utm_ingress utm_ingress_checker u_checker (
-    .clk                       (clk),
-    .rst_n                     (rst_n),
-    .enable                    (cfg.enable),
-    .init_done                 (init_done),
-    .now                       (now),
-    .s_cmd_tvalid              (s_cmd_tvalid),
-    .s_cmd_tready              (s_cmd_tready),
-    .m_rsp_tvalid              (m_rsp_tvalid),
-    .m_rsp_tready              (m_rsp_tready),
-    .m_rsp_tdata               (m_rsp_tdata),
-    .ingress_order_cmd_valid   (ingress_order_cmd_valid),
-    .order_ingress_cmd_ready   (order_ingress_cmd_ready),
-    .ingress_order_cmd         (ingress_order_cmd),
-    .order_ingress_cpl_valid   (order_ingress_cpl_valid),
-    .cpl_port                  (order_ingress_cpl.port),
-    .cpl_rob                   (order_ingress_cpl.rob),
-    .ingress_root_gate_valid   (ingress_root_gate_valid),
-    .ingress_root_gate_deadline(ingress_root_gate_deadline),
-    .root_ingress_gate_ready   (root_ingress_gate_ready),
-    .grant                     (grant),
-    .rob_full                  (rob_full),
-    .gate_taken_q              (gate_taken_q),
-    .gate_deadline_q           (gate_deadline_q),
-    .count_q                   (count_q),
-    .count_take                (count_take),
-    .count_release             (count_release),
-    .owner_cfg                 (owner_cfg),
-    .below_quota_q             (below_quota_q),
-    .quota_fresh_q             (quota_fresh_q),
-    .release_a_valid_q         (release_a_valid_q),
-    .release_cpl_valid_q       (release_cpl_valid_q),
-    .release_b_valid_q         (release_b_valid_q),
-    .release_slots_differ      (release_a_owner_q != release_b_owner_q),
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .enable                     (cfg.enable),
+    .init_done                  (init_done),
+    .now                        (now),
+    .s_cmd_tvalid               (s_cmd_tvalid),
+    .s_cmd_tready               (s_cmd_tready),
+    .m_rsp_tvalid               (m_rsp_tvalid),
+    .m_rsp_tready               (m_rsp_tready),
+    .m_rsp_tdata                (m_rsp_tdata),
+    .ingress_order_cmd_valid    (ingress_order_cmd_valid),
+    .order_ingress_cmd_ready    (order_ingress_cmd_ready),
+    .ingress_order_cmd          (ingress_order_cmd),
+    .order_ingress_cpl_valid    (order_ingress_cpl_valid),
+    .cpl_port                   (order_ingress_cpl.port),
+    .cpl_rob                    (order_ingress_cpl.rob),
+    .ingress_root_gate_valid    (ingress_root_gate_valid),
+    .ingress_root_gate_deadline (ingress_root_gate_deadline),
+    .root_ingress_gate_ready    (root_ingress_gate_ready),
+    .grant                      (grant),
+    .rob_full                   (rob_full),
+    .gate_taken_q               (gate_taken_q),
+    .gate_deadline_q            (gate_deadline_q),
+    .count_q                    (count_q),
+    .count_take                 (count_take),
+    .count_release              (count_release),
+    .owner_cfg                  (owner_cfg),
+    .below_quota_q              (below_quota_q),
+    .quota_fresh_q              (quota_fresh_q),
+    .release_a_valid_q          (release_a_valid_q),
+    .release_cpl_valid_q        (release_cpl_valid_q),
+    .release_b_valid_q          (release_b_valid_q),
+    .release_slots_differ       (release_a_owner_q != release_b_owner_q),
     .sweep_ingress_release_valid(sweep_ingress_release_valid),
-    .sweep_ingress_release     (sweep_ingress_release),
-    .ingress_csr_idle          (ingress_csr_idle),
-    .ingress_sweep_busy        (ingress_sweep_busy),
-    .ingress_csr_stat_valid    (ingress_csr_stat_valid),
-    .ingress_csr_stat          (ingress_csr_stat)
+    .sweep_ingress_release      (sweep_ingress_release),
+    .ingress_csr_idle           (ingress_csr_idle),
+    .ingress_sweep_busy         (ingress_sweep_busy),
+    .ingress_csr_stat_valid     (ingress_csr_stat_valid),
+    .ingress_csr_stat           (ingress_csr_stat)
 );

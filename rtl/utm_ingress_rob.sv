@@ -43,18 +43,18 @@ module utm_ingress_rob
   // Slots
   // --------------------------------------------------------------------------
 
-  rob_meta_t                 meta_q         [RSP_DEPTH];
-  status_e                   status_q       [RSP_DEPTH];
-  logic      [RSP_DEPTH-1:0] filled_q;
-  logic      [ ROB_BITS-1:0] head_q;
-  logic      [ ROB_BITS-1:0] tail_q;
-  logic      [   ROB_BITS:0] used_q;
-  logic                      out_valid_q;
-  rsp_beat_t                 out_q;
-  logic                      out_counted_q;
+  rob_meta_t                  meta_q         [RSP_DEPTH];
+  status_e                    status_q       [RSP_DEPTH];
+  logic      [ RSP_DEPTH-1:0] filled_q;
+  logic      [  ROB_BITS-1:0] head_q;
+  logic      [  ROB_BITS-1:0] tail_q;
+  logic      [    ROB_BITS:0] used_q;
+  logic                       out_valid_q;
+  rsp_beat_t                  out_q;
+  logic                       out_counted_q;
   logic      [OWNER_BITS-1:0] out_owner_q;
-  logic                      load;
-  logic                      cpl_new_handle;
+  logic                       load;
+  logic                       cpl_new_handle;
 
   assign cpl_meta       = meta_q[cpl_index];
   assign cpl_new_handle = cpl_meta.is_start && cpl_status == ST_OK;

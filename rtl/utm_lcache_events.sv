@@ -123,7 +123,7 @@ module utm_lcache_events
 
   assign advance       = (pending_q != '0 || queue_count_q != '0)
                          && (!lcache_evq_event_valid || evq_lcache_event_ready);
-  assign single_pop    = advance && queue_count_q != '0;
+  assign single_pop = advance && queue_count_q != '0;
   assign block_advance = advance && queue_count_q == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -169,7 +169,6 @@ module utm_lcache_events
   end
 
   // The last event of the held block has been taken
-  assign done = lcache_evq_event_valid && evq_lcache_event_ready && from_block_q
-                && pending_q == '0;
+  assign done = lcache_evq_event_valid && evq_lcache_event_ready && from_block_q && pending_q == '0;
 
 endmodule

@@ -36,12 +36,12 @@ module utm_lcache_exec
     // Pipeline state seen by s0
     // --------------------------------------------------------------------------
 
-    output logic [1:0]                busy_valid,
-    output logic [1:0][LINE_BITS-1:0] busy_line,
-    output logic                      events_none,
-    output logic                      start_leave,
-    output logic                      single_push,
-    output lost_start_t               single,
+    output logic        [1:0]                busy_valid,
+    output logic        [1:0][LINE_BITS-1:0] busy_line,
+    output logic                             events_none,
+    output logic                             start_leave,
+    output logic                             single_push,
+    output lost_start_t                      single,
 
     // --------------------------------------------------------------------------
     // Line and reduction updates from s3
@@ -69,14 +69,14 @@ module utm_lcache_exec
     // Results and notices
     // --------------------------------------------------------------------------
 
-    output logic         lcache_order_result_valid,
-    output leaf_result_t lcache_order_result,
-    output logic         lcache_order_fill_valid,
-    output fill_notice_t lcache_order_fill,
-    output logic         lcache_alloc_harvest_valid,
-    output harvest_rsp_t lcache_alloc_harvest,
-    output logic         lcache_alloc_count_valid,
-    output count_delta_t lcache_alloc_count,
+    output logic          lcache_order_result_valid,
+    output leaf_result_t  lcache_order_result,
+    output logic          lcache_order_fill_valid,
+    output fill_notice_t  lcache_order_fill,
+    output logic          lcache_alloc_harvest_valid,
+    output harvest_rsp_t  lcache_alloc_harvest,
+    output logic          lcache_alloc_count_valid,
+    output count_delta_t  lcache_alloc_count,
     output logic          lcache_alloc_line_valid,
     output line_notice_t  lcache_alloc_line,
     output logic          lcache_alloc_fence_valid,
@@ -326,8 +326,7 @@ module utm_lcache_exec
           end
           // A LOST START keeps its generation in the slot that a fence clear
           // freed, so the next handle of the slot is a new one
-          if (own_s2_q[index] && start_lost_s2_q
-              && is_free(row_s2_q[index].state)) begin
+          if (own_s2_q[index] && start_lost_s2_q && is_free(row_s2_q[index].state)) begin
             row_s2[index].gen   = s2_q.op.gen;
             row_s2[index].state = ENT_FREE;
             change_s2[index]    = 1'b1;
@@ -379,18 +378,18 @@ module utm_lcache_exec
     end
   end
 
-  status_e                           status_s3_q;
-  logic    [           D-1:0]        change_s3_q;
-  logic    [           D-1:0]        match_s3_q;
-  logic    [           D-1:0]        pick_s3_q;
-  logic    [HARVEST_TAKE-1:0][D-1:0] pick_onehot_s3_q;
-  logic                              stop_ok_s3_q;
-  logic                              start_lost_s3_q;
-  logic                              handover_own_s3_q;
+  status_e                               status_s3_q;
+  logic        [           D-1:0]        change_s3_q;
+  logic        [           D-1:0]        match_s3_q;
+  logic        [           D-1:0]        pick_s3_q;
+  logic        [HARVEST_TAKE-1:0][D-1:0] pick_onehot_s3_q;
+  logic                                  stop_ok_s3_q;
+  logic                                  start_lost_s3_q;
+  logic                                  handover_own_s3_q;
 
   // The row of a failed writeback arrives from its buffer in s2
-  leaf_entry_t [D-1:0] lost_row_s2;
-  logic        [D-1:0] lost_armed_s2;
+  leaf_entry_t [           D-1:0]        lost_row_s2;
+  logic        [           D-1:0]        lost_armed_s2;
 
   always_comb begin
     lost_row_s2 = s2_lost_row;
@@ -442,7 +441,7 @@ module utm_lcache_exec
   assign wb_write       = s2_valid_q && ((s2_q.install && s2_q.victim_read && s2_q.evict)
                                          || s2_q.start_write);
   assign wb_write_index = s2_q.wb;
-  assign wb_write_row   = s2_q.start_write ? start_row_s2 : row_s2_q;
+  assign wb_write_row = s2_q.start_write ? start_row_s2 : row_s2_q;
 
   // --------------------------------------------------------------------------
   // s3: write, counts and notices
@@ -469,15 +468,15 @@ module utm_lcache_exec
   logic                                delta_s3;
   logic [HARVEST_TAKE-1:0][D_BITS-1:0] take_offset_s3;
 
-  assign s3_exec    = s3_valid_q && s3_q.exec;
-  assign s3_expire  = s3_exec && s3_q.op.kind == OP_EXPIRE;
+  assign s3_exec = s3_valid_q && s3_q.exec;
+  assign s3_expire = s3_exec && s3_q.op.kind == OP_EXPIRE;
   assign s3_harvest = s3_exec && s3_q.op.kind == OP_HARVEST;
-  assign s3_sweep   = s3_exec && s3_q.op.kind == OP_SWEEP;
+  assign s3_sweep = s3_exec && s3_q.op.kind == OP_SWEEP;
   assign s3_rebuild = s3_exec && s3_q.op.kind == OP_REBUILD;
-  assign s3_clear   = s3_exec && s3_q.op.kind == OP_FENCE_CLEAR;
-  assign s3_fenced  = s3_valid_q && s3_q.fenced;
-  assign s3_fence   = s3_valid_q && s3_q.fence;
-  assign s3_start   = s3_valid_q && s3_q.result && s3_q.op.kind == OP_START;
+  assign s3_clear = s3_exec && s3_q.op.kind == OP_FENCE_CLEAR;
+  assign s3_fenced = s3_valid_q && s3_q.fenced;
+  assign s3_fence = s3_valid_q && s3_q.fence;
+  assign s3_start = s3_valid_q && s3_q.result && s3_q.op.kind == OP_START;
 
   // A HARVEST of a fenced block reports that it reserved nothing
   assign s3_harvest_notice = s3_harvest || (s3_fenced && s3_q.op.kind == OP_HARVEST);
@@ -525,8 +524,8 @@ module utm_lcache_exec
   end
 
   assign dirty_valid = s3_exec;
-  assign dirty_line = s3_q.line;
-  assign dirty_set = change_s3_q;
+  assign dirty_line  = s3_q.line;
+  assign dirty_set   = change_s3_q;
 
   // START delivered as LOST, by a fence or by a slot a fence clear freed
   assign single_push = s3_start && (s3_fenced || (s3_exec && start_lost_s3_q));
@@ -577,11 +576,11 @@ module utm_lcache_exec
   // Events
   // --------------------------------------------------------------------------
 
-  assign event_load  = (s3_expire || s3_clear || (s3_valid_q && s3_q.lost)) && match_s3_q != '0;
-  assign event_mask  = match_s3_q;
-  assign event_row   = row_s3_q;
+  assign event_load = (s3_expire || s3_clear || (s3_valid_q && s3_q.lost)) && match_s3_q != '0;
+  assign event_mask = match_s3_q;
+  assign event_row = row_s3_q;
   assign event_block = s3_q.op.block;
-  assign event_lost  = !s3_expire;
+  assign event_lost = !s3_expire;
   assign events_none = s3_valid_q && s3_q.reserve && !event_load;
 
   // --------------------------------------------------------------------------

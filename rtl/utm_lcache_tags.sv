@@ -87,10 +87,10 @@ module utm_lcache_tags
   // later, which keeps the tag compare out of the count's write path. The
   // pinned flag forwards the release, so the operation behind the replay sees
   // the count it would have seen had the write been made at once.
-  logic                    unpin_valid_q;
-  logic [   LINE_BITS-1:0] unpin_line_q;
-  logic                    unpin_last;
-  logic [    PIN_BITS-1:0] s0_pins;
+  logic                                    unpin_valid_q;
+  logic [   LINE_BITS-1:0]                 unpin_line_q;
+  logic                                    unpin_last;
+  logic [    PIN_BITS-1:0]                 s0_pins;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,14 +112,14 @@ module utm_lcache_tags
   // Lookup
   // --------------------------------------------------------------------------
 
-  logic [  CACHE_WAYS-1:0]                 s0_way_hit;
-  logic [    WAY_BITS-1:0]                 s0_way;
-  logic [    SET_BITS-1:0]                 s0_set;
-  logic [    SET_BITS-1:0]                 stage_set;
-  logic                                    s0_protect_room;
+  logic [CACHE_WAYS-1:0] s0_way_hit;
+  logic [  WAY_BITS-1:0] s0_way;
+  logic [  SET_BITS-1:0] s0_set;
+  logic [  SET_BITS-1:0] stage_set;
+  logic                  s0_protect_room;
 
   // Only the set of the staged block matters here
-  logic                                    unused_stage_block;
+  logic                  unused_stage_block;
 
   // A geometry can have more sets than blocks (D = 4, LEVELS = 2). Only the
   // low sets are used then.
@@ -142,19 +142,19 @@ module utm_lcache_tags
     end
   end
 
-  assign s0_hit          = |s0_way_hit;
-  assign s0_line         = line_of(s0_set, s0_way);
-  assign s0_pins         = line_pins_q[s0_line];
+  assign s0_hit = |s0_way_hit;
+  assign s0_line = line_of(s0_set, s0_way);
+  assign s0_pins = line_pins_q[s0_line];
 
   // The release is forwarded on the looked-up line alone, because a per-line
   // forward puts the count mux of the released line in front of the MSHR open.
   assign s0_pinned       = s0_pins != '0
                            && !(unpin_valid_q && unpin_line_q == s0_line && s0_pins == PIN_BITS'(1));
   assign s0_protect_room = protect_count(line_protect_q, s0_set) < PROTECT_MAX;
-  assign s0_dirty_mask   = line_dirty_q[s0_install_line];
+  assign s0_dirty_mask = line_dirty_q[s0_install_line];
 
   function automatic int unsigned protect_count(logic [CACHE_BLOCKS-1:0] protect,
-                                                logic [    SET_BITS-1:0] set);
+                                                logic [SET_BITS-1:0] set);
     int unsigned count;
     count = 0;
     for (int way = 0; way < CACHE_WAYS; way++) begin
@@ -171,11 +171,11 @@ module utm_lcache_tags
 
   // Classes in order of preference: empty, not recently used and clean, not
   // recently used, clean, any way that may be evicted.
-  logic [CACHE_WAYS-1:0]                 way_ok;
-  logic [CACHE_WAYS-1:0]                 way_empty;
-  logic                                  hold_valid_q;
-  logic [ LINE_BITS-1:0]                 hold_line_q;
-  logic [ HOLD_BITS-1:0]                 hold_count_q;
+  logic [CACHE_WAYS-1:0] way_ok;
+  logic [CACHE_WAYS-1:0] way_empty;
+  logic                  hold_valid_q;
+  logic [ LINE_BITS-1:0] hold_line_q;
+  logic [ HOLD_BITS-1:0] hold_count_q;
 
   // A line is kept for HOLD_CYCLES after the replay that releases its last
   // pin. Without the hold an install could take it in the few cycles before
@@ -197,12 +197,12 @@ module utm_lcache_tags
     end
   end
 
-  logic [CACHE_WAYS-1:0]                 way_clean;
-  logic [CACHE_WAYS-1:0]                 way_old;
-  logic [           4:0][CACHE_WAYS-1:0] way_class;
-  logic [  WAY_BITS-1:0]                 victim_way;
-  logic [CACHE_BLOCKS-1:0]               line_free;
-  logic [CACHE_BLOCKS-1:0]               line_clean;
+  logic [  CACHE_WAYS-1:0]                 way_clean;
+  logic [  CACHE_WAYS-1:0]                 way_old;
+  logic [             4:0][CACHE_WAYS-1:0] way_class;
+  logic [    WAY_BITS-1:0]                 victim_way;
+  logic [CACHE_BLOCKS-1:0]                 line_free;
+  logic [CACHE_BLOCKS-1:0]                 line_clean;
 
   // Line flags first, so the staged block's set only selects among them
   always_comb begin

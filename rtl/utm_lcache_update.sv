@@ -37,7 +37,7 @@ module utm_lcache_update
   // a newly fenced block, the hide of a parked EXPIRE) pass the tree but
   // leave the stored minima alone. Their minimum is sent as invalid, and
   // only the invalidation and the hide set upd.
-  min_t reduce_result;
+  min_t                            reduce_result;
 
   assign reduce_result = reduce_side.clear_min ? '0 : reduce_min;
 
@@ -75,7 +75,7 @@ module utm_lcache_update
   // A change of minimum by anything but an EXPIRE ends the line's protection
   assign release_valid = compare_valid_q && !compare_side_q.fill && !compare_side_q.pop
                          && min_changed;
-  assign release_line  = compare_side_q.line;
+  assign release_line = compare_side_q.line;
   assign release_block = compare_side_q.block;
 
   always_ff @(posedge clk or negedge rst_n) begin

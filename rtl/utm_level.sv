@@ -6,25 +6,25 @@
 module utm_level
   import utm_pkg::*;
 #(
-  parameter int unsigned LEVEL = 1
+    parameter int unsigned LEVEL = 1
 ) (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  logic [TIME_BITS-1:0] now,
-  output logic                 init_done,
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic [TIME_BITS-1:0] now,
+    output logic                 init_done,
 
-  // updates from the level below and to the level above
-  input  logic    child_upd_valid,
-  input  update_t child_upd,
-  output logic    parent_upd_valid,
-  output update_t parent_upd,
+    // updates from the level below and to the level above
+    input  logic    child_upd_valid,
+    input  update_t child_upd,
+    output logic    parent_upd_valid,
+    output update_t parent_upd,
 
-  // row reads of the root walks
-  input  logic                  root_rd_valid,
-  input  logic [BLOCK_BITS-1:0] root_rd_row,
-  output logic                  root_rd_ready,
-  output logic                  root_rd_ack,
-  output min_t [         D-1:0] root_rd_data
+    // row reads of the root walks
+    input  logic                  root_rd_valid,
+    input  logic [BLOCK_BITS-1:0] root_rd_row,
+    output logic                  root_rd_ready,
+    output logic                  root_rd_ack,
+    output min_t [         D-1:0] root_rd_data
 );
 
   // --------------------------------------------------------------------------
@@ -92,16 +92,16 @@ module utm_level
 
   if (USE_RAM) begin : g_ram
     utm_ram_1r1w #(
-      .WIDTH(ROW_WORD_BITS),
-      .DEPTH(ROWS)
+        .WIDTH(ROW_WORD_BITS),
+        .DEPTH(ROWS)
     ) u_rows (
-      .clk    (clk),
-      .rd_en  (store_rd_en),
-      .rd_addr(store_rd_addr),
-      .rd_data(store_rd_data),
-      .wr_en  (store_wr_en),
-      .wr_addr(store_wr_addr),
-      .wr_data(store_wr_data)
+        .clk    (clk),
+        .rd_en  (store_rd_en),
+        .rd_addr(store_rd_addr),
+        .rd_data(store_rd_data),
+        .wr_en  (store_wr_en),
+        .wr_addr(store_wr_addr),
+        .wr_data(store_wr_data)
     );
   end else begin : g_registers
     row_t rows_q    [ROWS];
@@ -150,14 +150,14 @@ module utm_level
 
   // Stage k holds the update that is k-1 stages ahead of s1. Rows are kept as
   // merged in s1, so a younger update to the same row can take them.
-  logic                           stage_valid_q    [  1:WR];
-  logic                           stage_write_q    [  1:WR];
-  stage_msg_t                     stage_msg_q      [  1:WR];
-  entry_t     [            D-1:0] stage_entry_q    [2:ECHO];
+  logic                           stage_valid_q       [  1:WR];
+  logic                           stage_write_q       [  1:WR];
+  stage_msg_t                     stage_msg_q         [  1:WR];
+  entry_t     [            D-1:0] stage_entry_q       [2:ECHO];
 
   // s1 forward choice and stored minimum, carried to WR
-  logic       [       FORWARDS:1] stage_forward_q  [  1:WR];
-  row_min_t                       stage_old_min_q  [  2:WR];
+  logic       [       FORWARDS:1] stage_forward_q     [  1:WR];
+  row_min_t                       stage_old_min_q     [  2:WR];
 
   // --------------------------------------------------------------------------
   // s0: read
@@ -173,8 +173,8 @@ module utm_level
   logic       [       FORWARDS:1] forward_s0;
   logic                           prefetch_s0;
   logic       [ROW_ADDR_BITS-1:0] prefetch_row_s0;
-  logic       [         FORWARDS:1] prefetch_match_s0;
-  logic       [         FORWARDS:1] prefetch_forward_s0;
+  logic       [       FORWARDS:1] prefetch_match_s0;
+  logic       [       FORWARDS:1] prefetch_forward_s0;
 
   if (LEVEL > 1) begin : g_row
     assign msg_s0.row      = child_upd.node[NODE_BITS-1:D_BITS];
@@ -237,8 +237,8 @@ module utm_level
     end
   end
 
-  assign store_rd_en      = write_s0 || prefetch_s0;
-  assign store_rd_addr    = write_s0 ? msg_s0.row : prefetch_row_s0;
+  assign store_rd_en   = write_s0 || prefetch_s0;
+  assign store_rd_addr = write_s0 ? msg_s0.row : prefetch_row_s0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -354,19 +354,19 @@ module utm_level
   end
 
   utm_level_tree #(
-    .LEAVES    (D),
-    .INDEX_BITS(INDEX_BITS)
+      .LEAVES    (D),
+      .INDEX_BITS(INDEX_BITS)
   ) u_tree (
-    .clk            (clk),
-    .in_load        (tree_load),
-    .in_entry_valid (tree_entry_valid),
-    .in_key         (key_s2),
-    .in_deadline    (tree_deadline),
-    .in_index       (tree_index),
-    .out_entry_valid(tree_entry_valid_wr),
-    .out_deadline   (tree_deadline_wr),
-    .out_index      (tree_index_wr),
-    .out_pos        (tree_pos_wr)
+      .clk            (clk),
+      .in_load        (tree_load),
+      .in_entry_valid (tree_entry_valid),
+      .in_key         (key_s2),
+      .in_deadline    (tree_deadline),
+      .in_index       (tree_index),
+      .out_entry_valid(tree_entry_valid_wr),
+      .out_deadline   (tree_deadline_wr),
+      .out_index      (tree_index_wr),
+      .out_pos        (tree_pos_wr)
   );
 
   for (genvar k = 3; k <= WR; k++) begin : g_carry
@@ -488,7 +488,7 @@ module utm_level
   // --------------------------------------------------------------------------
 
   logic                       prefetch_s1;
-  logic   [     FORWARDS:1]   prefetch_forward_s1;
+  logic   [       FORWARDS:1] prefetch_forward_s1;
   logic   [ROW_ADDR_BITS-1:0] prefetch_row_s1;
   entry_t [            D-1:0] prefetch_entry_s1;
   min_t   [            D-1:0] prefetch_data_s1;

@@ -6,23 +6,23 @@
 module utm_level_checker
   import utm_pkg::*;
 #(
-  parameter int unsigned LEVEL = 1
+    parameter int unsigned LEVEL = 1
 ) (
-  input logic                     clk,
-  input logic                     rst_n,
-  input logic                     init_done,
-  input logic                     child_upd_valid,
-  input update_t                  child_upd,
-  input logic                     parent_upd_valid,
-  input update_t                  parent_upd,
-  input logic                     root_rd_valid,
-  input logic    [BLOCK_BITS-1:0] root_rd_row,
-  input logic                     root_rd_ready,
-  input logic                     root_rd_ack,
-  input min_t    [         D-1:0] root_rd_data,
-  input logic                     store_rd_en,
-  input logic                     write_s0,
-  input logic                     prefetch_s0
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     init_done,
+    input logic                     child_upd_valid,
+    input update_t                  child_upd,
+    input logic                     parent_upd_valid,
+    input update_t                  parent_upd,
+    input logic                     root_rd_valid,
+    input logic    [BLOCK_BITS-1:0] root_rd_row,
+    input logic                     root_rd_ready,
+    input logic                     root_rd_ack,
+    input min_t    [         D-1:0] root_rd_data,
+    input logic                     store_rd_en,
+    input logic                     write_s0,
+    input logic                     prefetch_s0
 );
 
   // verilog_format: off
@@ -46,9 +46,9 @@ module utm_level_checker
   logic reset_seen_q;
 
   utm_reset_seen u_reset_seen (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .seen (reset_seen_q)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen_q)
   );
 
   default disable iff (!rst_n || !reset_seen_q);
@@ -172,21 +172,21 @@ module utm_level_checker
 endmodule
 
 bind utm_level utm_level_checker #(
-  .LEVEL(LEVEL)
+    .LEVEL(LEVEL)
 ) u_checker (
-  .clk             (clk),
-  .rst_n           (rst_n),
-  .init_done       (init_done),
-  .child_upd_valid (child_upd_valid),
-  .child_upd       (child_upd),
-  .parent_upd_valid(parent_upd_valid),
-  .parent_upd      (parent_upd),
-  .root_rd_valid   (root_rd_valid),
-  .root_rd_row     (root_rd_row),
-  .root_rd_ready   (root_rd_ready),
-  .root_rd_ack     (root_rd_ack),
-  .root_rd_data    (root_rd_data),
-  .store_rd_en     (store_rd_en),
-  .write_s0        (write_s0),
-  .prefetch_s0     (prefetch_s0)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .init_done       (init_done),
+    .child_upd_valid (child_upd_valid),
+    .child_upd       (child_upd),
+    .parent_upd_valid(parent_upd_valid),
+    .parent_upd      (parent_upd),
+    .root_rd_valid   (root_rd_valid),
+    .root_rd_row     (root_rd_row),
+    .root_rd_ready   (root_rd_ready),
+    .root_rd_ack     (root_rd_ack),
+    .root_rd_data    (root_rd_data),
+    .store_rd_en     (store_rd_en),
+    .write_s0        (write_s0),
+    .prefetch_s0     (prefetch_s0)
 );

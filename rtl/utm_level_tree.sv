@@ -6,27 +6,27 @@
 module utm_level_tree
   import utm_pkg::*;
 #(
-  parameter  int unsigned LEAVES     = 32,
-  parameter  int unsigned INDEX_BITS = 15,
-  localparam int unsigned POS_BITS   = $clog2(LEAVES),
-  localparam int unsigned STAGES     = (POS_BITS + 1) / 2
+    parameter  int unsigned LEAVES     = 32,
+    parameter  int unsigned INDEX_BITS = 15,
+    localparam int unsigned POS_BITS   = $clog2(LEAVES),
+    localparam int unsigned STAGES     = (POS_BITS + 1) / 2
 ) (
-  input logic clk,
+    input logic clk,
 
-  // stage k loads while it holds a row
-  input logic [STAGES-1:0] in_load,
+    // stage k loads while it holds a row
+    input logic [STAGES-1:0] in_load,
 
-  // leaves, in position order
-  input logic [LEAVES-1:0]                 in_entry_valid,
-  input logic [LEAVES-1:0][ TIME_BITS-1:0] in_key,
-  input logic [LEAVES-1:0][ TIME_BITS-1:0] in_deadline,
-  input logic [LEAVES-1:0][INDEX_BITS-1:0] in_index,
+    // leaves, in position order
+    input logic [LEAVES-1:0]                 in_entry_valid,
+    input logic [LEAVES-1:0][ TIME_BITS-1:0] in_key,
+    input logic [LEAVES-1:0][ TIME_BITS-1:0] in_deadline,
+    input logic [LEAVES-1:0][INDEX_BITS-1:0] in_index,
 
-  // winner, STAGES cycles later
-  output logic                  out_entry_valid,
-  output logic [ TIME_BITS-1:0] out_deadline,
-  output logic [INDEX_BITS-1:0] out_index,
-  output logic [  POS_BITS-1:0] out_pos
+    // winner, STAGES cycles later
+    output logic                  out_entry_valid,
+    output logic [ TIME_BITS-1:0] out_deadline,
+    output logic [INDEX_BITS-1:0] out_index,
+    output logic [  POS_BITS-1:0] out_pos
 );
 
   // --------------------------------------------------------------------------
@@ -91,21 +91,22 @@ module utm_level_tree
         assign quad_key[q]   = node[4*i+q].key;
       end
 
-      assign first_left  = left_wins(quad_valid[0], quad_key[0], quad_valid[1], quad_key[1]);
+      assign first_left = left_wins(quad_valid[0], quad_key[0], quad_valid[1], quad_key[1]);
       assign second_left = left_wins(quad_valid[2], quad_key[2], quad_valid[3], quad_key[3]);
-      assign left_left   = left_wins(quad_valid[0], quad_key[0], quad_valid[2], quad_key[2]);
-      assign left_right  = left_wins(quad_valid[0], quad_key[0], quad_valid[3], quad_key[3]);
-      assign right_left  = left_wins(quad_valid[1], quad_key[1], quad_valid[2], quad_key[2]);
+      assign left_left = left_wins(quad_valid[0], quad_key[0], quad_valid[2], quad_key[2]);
+      assign left_right = left_wins(quad_valid[0], quad_key[0], quad_valid[3], quad_key[3]);
+      assign right_left = left_wins(quad_valid[1], quad_key[1], quad_valid[2], quad_key[2]);
       assign right_right = left_wins(quad_valid[1], quad_key[1], quad_valid[3], quad_key[3]);
       assign upper_left  = first_left ? (second_left ? left_left : left_right)
                                       : (second_left ? right_left : right_right);
-      assign winner      = upper_left ? node[2*i] : node[2*i+1];
+      assign winner = upper_left ? node[2*i] : node[2*i+1];
     end else begin : g_single
       logic left_first;
 
-      assign left_first = left_wins(node[2*i].valid, node[2*i].key, node[2*i+1].valid,
-                                    node[2*i+1].key);
-      assign winner     = left_first ? node[2*i] : node[2*i+1];
+      assign left_first = left_wins(
+          node[2*i].valid, node[2*i].key, node[2*i+1].valid, node[2*i+1].key
+      );
+      assign winner = left_first ? node[2*i] : node[2*i+1];
     end
 
     if (STEP % 2 == 1 || DEPTH == 0) begin : g_flop

@@ -127,19 +127,19 @@ module utm_order
   endfunction
 
   // window state, named here for the bound checkers
-  logic         [ENTRIES-1:0]                 valid_q;
-  win_state_e   [ENTRIES-1:0]                 state_q;
-  logic         [ENTRIES-1:0]                 replay_q;
-  logic         [ENTRIES-1:0]                 retried_q;
-  logic         [ENTRIES-1:0]                 merged_q;
-  logic         [ENTRIES-1:0]                 cpl_pend_q;
-  logic         [ENTRIES-1:0]                 merge_pend_q;
-  win_entry_t   [ENTRIES-1:0]                 entry_q;
-  logic         [ENTRIES-1:0][BLOCK_BITS-1:0] block_q;
-  status_e      [ENTRIES-1:0]                 status_q;
-  win_cpl_slot_t [ENTRIES-1:0]                merge_slot_q;
-  op_e          [ENTRIES-1:0]                 kind_q;
-  logic         [ENTRIES-1:0]                 release_vector;
+  logic          [ENTRIES-1:0]                 valid_q;
+  win_state_e    [ENTRIES-1:0]                 state_q;
+  logic          [ENTRIES-1:0]                 replay_q;
+  logic          [ENTRIES-1:0]                 retried_q;
+  logic          [ENTRIES-1:0]                 merged_q;
+  logic          [ENTRIES-1:0]                 cpl_pend_q;
+  logic          [ENTRIES-1:0]                 merge_pend_q;
+  win_entry_t    [ENTRIES-1:0]                 entry_q;
+  logic          [ENTRIES-1:0][BLOCK_BITS-1:0] block_q;
+  status_e       [ENTRIES-1:0]                 status_q;
+  win_cpl_slot_t [ENTRIES-1:0]                 merge_slot_q;
+  op_e           [ENTRIES-1:0]                 kind_q;
+  logic          [ENTRIES-1:0]                 release_vector;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -151,38 +151,38 @@ module utm_order
   // Admission
   // --------------------------------------------------------------------------
 
-  logic [EXPIRE_ENTRIES-1:0] expire_free;
-  logic [EXPIRE_ENTRIES-1:0] expire_pick;
-  logic                      held_harvest_free;
-  logic [SHARED_ENTRIES-1:0] free_next;
-  logic [SHARED_ENTRIES-1:0] free_first_next;
-  logic [SHARED_ENTRIES-1:0] free_last_next;
-  logic [SHARED_ENTRIES-1:0] free_first_q;
-  logic [SHARED_ENTRIES-1:0] free_last_q;
-  index_t                    free_first_index_q;
-  logic                      free_any_q;
-  logic                      free_two_q;
-  logic                      harvest_shared;
-  index_t                    cmd_index;
-  logic [       ENTRIES-1:0] cmd_vector;
-  logic [       ENTRIES-1:0] expire_vector;
-  logic [       ENTRIES-1:0] harvest_vector;
-  logic [   HCOUNT_BITS-1:0] harvest_count_q;
-  logic [   SCOUNT_BITS-1:0] sweep_count_q;
-  logic                      sweep_turn_q;
-  logic                      sweep_room;
-  logic                      cmd_yield;
-  logic                      sweep_yield;
-  logic [   CREDIT_BITS-1:0] credit_count_q;
-  logic                      harvest_behind_clear;
+  logic   [EXPIRE_ENTRIES-1:0] expire_free;
+  logic   [EXPIRE_ENTRIES-1:0] expire_pick;
+  logic                        held_harvest_free;
+  logic   [SHARED_ENTRIES-1:0] free_next;
+  logic   [SHARED_ENTRIES-1:0] free_first_next;
+  logic   [SHARED_ENTRIES-1:0] free_last_next;
+  logic   [SHARED_ENTRIES-1:0] free_first_q;
+  logic   [SHARED_ENTRIES-1:0] free_last_q;
+  index_t                      free_first_index_q;
+  logic                        free_any_q;
+  logic                        free_two_q;
+  logic                        harvest_shared;
+  index_t                      cmd_index;
+  logic   [       ENTRIES-1:0] cmd_vector;
+  logic   [       ENTRIES-1:0] expire_vector;
+  logic   [       ENTRIES-1:0] harvest_vector;
+  logic   [   HCOUNT_BITS-1:0] harvest_count_q;
+  logic   [   SCOUNT_BITS-1:0] sweep_count_q;
+  logic                        sweep_turn_q;
+  logic                        sweep_room;
+  logic                        cmd_yield;
+  logic                        sweep_yield;
+  logic   [   CREDIT_BITS-1:0] credit_count_q;
+  logic                        harvest_behind_clear;
 
   assign expire_free = ~valid_q[EXPIRE_FIRST+:EXPIRE_ENTRIES];
   assign held_harvest_free = !valid_q[HARVEST_HELD];
 
   // Commands and sweeps compete for the first free shared entry and take
   // turns when both are offered, so neither can starve the other.
-  assign sweep_room  = sweep_count_q < SCOUNT_BITS'(WIN_SWEEP);
-  assign cmd_yield   = sweep_turn_q && sweep_order_op_valid && sweep_room;
+  assign sweep_room = sweep_count_q < SCOUNT_BITS'(WIN_SWEEP);
+  assign cmd_yield = sweep_turn_q && sweep_order_op_valid && sweep_room;
   assign sweep_yield = !sweep_turn_q && ingress_order_cmd_valid;
 
   assign order_ingress_cmd_ready = free_any_q && !cmd_yield;
@@ -205,12 +205,13 @@ module utm_order
                                        && (held_harvest_free || free_two_q)
                                        && !harvest_behind_clear;
 
-  assign cmd_index   = free_first_index_q;
-  assign cmd_vector  = ENTRIES'(free_first_q);
+  assign cmd_index = free_first_index_q;
+  assign cmd_vector = ENTRIES'(free_first_q);
   assign expire_pick = expire_free & ~(expire_free - 1'b1);
   assign expire_vector = ENTRIES'(expire_pick) << EXPIRE_FIRST;
-  assign harvest_vector = held_harvest_free ? one_hot(index_t'(HARVEST_HELD))
-                                            : ENTRIES'(free_last_q);
+  assign harvest_vector = held_harvest_free ? one_hot(
+      index_t'(HARVEST_HELD)
+  ) : ENTRIES'(free_last_q);
 
   logic                   cmd_fire;
   logic                   expire_fire;
@@ -494,10 +495,10 @@ module utm_order
   // cache after that answer.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      issuable[i]   = valid_q[i] && state_q[i] == WS_IDLE && !hold_s1[i];
+      issuable[i] = valid_q[i] && state_q[i] == WS_IDLE && !hold_s1[i];
       waiting[i]    = valid_q[i] && (state_q[i] == WS_IDLE || state_q[i] == WS_PARKED
                                      || result_parked[i] || result_retry[i]);
-      in_flight[i]  = valid_q[i] && state_q[i] == WS_ISSUED;
+      in_flight[i] = valid_q[i] && state_q[i] == WS_ISSUED;
       event_kind[i] = entry_q[i].kind == OP_EXPIRE || entry_q[i].kind == OP_FENCE_CLEAR;
       expire_kind[i] = entry_q[i].kind == OP_EXPIRE;
     end
@@ -558,28 +559,28 @@ module utm_order
   // Entries
   // --------------------------------------------------------------------------
 
-  logic [ENTRIES-1:0] cpl_send;
-  logic [ENTRIES-1:0] merge_send;
-  logic [ENTRIES-1:0] alloc_cmd;
-  logic [ENTRIES-1:0] alloc_expire;
-  logic [ENTRIES-1:0] alloc_harvest;
-  logic [ENTRIES-1:0] alloc_fence;
-  logic [ENTRIES-1:0] alloc_sweep;
-  win_entry_t         cmd_entry;
+  logic       [ENTRIES-1:0] cpl_send;
+  logic       [ENTRIES-1:0] merge_send;
+  logic       [ENTRIES-1:0] alloc_cmd;
+  logic       [ENTRIES-1:0] alloc_expire;
+  logic       [ENTRIES-1:0] alloc_harvest;
+  logic       [ENTRIES-1:0] alloc_fence;
+  logic       [ENTRIES-1:0] alloc_sweep;
+  win_entry_t               cmd_entry;
 
-  assign alloc_cmd     = cmd_fire ? cmd_vector : '0;
+  assign alloc_cmd = cmd_fire ? cmd_vector : '0;
 
   // A waiting START keeps a zero handle until it takes its slot
   always_comb begin
-    cmd_entry.kind     = cmd_start ? OP_START : cmd_restart ? OP_RESTART : OP_STOP;
-    cmd_entry.offset   = cmd_wait ? '0 : cmd_take ? stash_slot[D_BITS-1:0] : cmd_slot[D_BITS-1:0];
-    cmd_entry.gen      = cmd_wait ? '0 : cmd_take ? alloc_order_stash.gen : ingress_order_cmd.handle.gen;
-    cmd_entry.owner    = ingress_order_cmd.owner;
+    cmd_entry.kind = cmd_start ? OP_START : cmd_restart ? OP_RESTART : OP_STOP;
+    cmd_entry.offset = cmd_wait ? '0 : cmd_take ? stash_slot[D_BITS-1:0] : cmd_slot[D_BITS-1:0];
+    cmd_entry.gen = cmd_wait ? '0 : cmd_take ? alloc_order_stash.gen : ingress_order_cmd.handle.gen;
+    cmd_entry.owner = ingress_order_cmd.owner;
     cmd_entry.deadline = ingress_order_cmd.deadline;
-    cmd_entry.tag      = ingress_order_cmd.tag;
-    cmd_entry.gate_id  = ingress_order_cmd.gate_id;
-    cmd_entry.port     = ingress_order_cmd.port;
-    cmd_entry.rob      = ingress_order_cmd.rob;
+    cmd_entry.tag = ingress_order_cmd.tag;
+    cmd_entry.gate_id = ingress_order_cmd.gate_id;
+    cmd_entry.port = ingress_order_cmd.port;
+    cmd_entry.rob = ingress_order_cmd.rob;
   end
   assign alloc_expire  = enter[SRC_EXPIRE];
   assign alloc_harvest = enter[SRC_HARVEST];
@@ -596,47 +597,47 @@ module utm_order
       .SRC_FENCE (SRC_FENCE),
       .SRC_SWEEP (SRC_SWEEP)
   ) u_entries (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .enter_block      (enter_block),
-      .alloc_cmd        (alloc_cmd),
-      .alloc_expire     (alloc_expire),
-      .alloc_harvest    (alloc_harvest),
-      .alloc_fence      (alloc_fence),
-      .alloc_sweep      (alloc_sweep),
-      .cmd_take         (cmd_take),
-      .cmd_wait         (cmd_wait),
-      .cmd_entry        (cmd_entry),
-      .stash_offset     (stash_slot[D_BITS-1:0]),
-      .stash_gen        (alloc_order_stash.gen),
-      .expire_deadline  (root_order_expire.deadline),
-      .sweep_kind       (sweep_order_op.kind),
-      .sweep_owner      (sweep_order_op.owner),
-      .take_hit         (take_hit),
-      .full_hit         (full_hit),
-      .issue            (issue),
-      .result_done      (result_done),
-      .result_parked    (result_parked),
-      .result_retry     (result_retry),
-      .result_status    (lcache_order_result.status),
-      .fill_ready       (fill_ready),
-      .merge_kill       (merge_kill),
-      .merge_new        (merge_new),
-      .merge_slot       (cand_slot),
-      .cpl_send         (cpl_send),
-      .merge_send       (merge_send),
-      .valid_q          (valid_q),
-      .state_q          (state_q),
-      .replay_q         (replay_q),
-      .retried_q        (retried_q),
-      .merged_q         (merged_q),
-      .cpl_pend_q       (cpl_pend_q),
-      .merge_pend_q     (merge_pend_q),
-      .entry_q          (entry_q),
-      .block_q          (block_q),
-      .status_q         (status_q),
-      .merge_slot_q     (merge_slot_q),
-      .release_entry    (release_vector)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enter_block    (enter_block),
+      .alloc_cmd      (alloc_cmd),
+      .alloc_expire   (alloc_expire),
+      .alloc_harvest  (alloc_harvest),
+      .alloc_fence    (alloc_fence),
+      .alloc_sweep    (alloc_sweep),
+      .cmd_take       (cmd_take),
+      .cmd_wait       (cmd_wait),
+      .cmd_entry      (cmd_entry),
+      .stash_offset   (stash_slot[D_BITS-1:0]),
+      .stash_gen      (alloc_order_stash.gen),
+      .expire_deadline(root_order_expire.deadline),
+      .sweep_kind     (sweep_order_op.kind),
+      .sweep_owner    (sweep_order_op.owner),
+      .take_hit       (take_hit),
+      .full_hit       (full_hit),
+      .issue          (issue),
+      .result_done    (result_done),
+      .result_parked  (result_parked),
+      .result_retry   (result_retry),
+      .result_status  (lcache_order_result.status),
+      .fill_ready     (fill_ready),
+      .merge_kill     (merge_kill),
+      .merge_new      (merge_new),
+      .merge_slot     (cand_slot),
+      .cpl_send       (cpl_send),
+      .merge_send     (merge_send),
+      .valid_q        (valid_q),
+      .state_q        (state_q),
+      .replay_q       (replay_q),
+      .retried_q      (retried_q),
+      .merged_q       (merged_q),
+      .cpl_pend_q     (cpl_pend_q),
+      .merge_pend_q   (merge_pend_q),
+      .entry_q        (entry_q),
+      .block_q        (block_q),
+      .status_q       (status_q),
+      .merge_slot_q   (merge_slot_q),
+      .release_entry  (release_vector)
   );
 
   // --------------------------------------------------------------------------
@@ -675,8 +676,8 @@ module utm_order
     sweep_done    = 1'b0;
     sweep_release = 1'b0;
     for (int i = 0; i < ENTRIES; i++) begin
-      harvest_done  |= result_done[i] && kind_q[i] == OP_HARVEST;
-      sweep_done    |= result_done[i] && (kind_q[i] == OP_SWEEP || kind_q[i] == OP_REBUILD);
+      harvest_done |= result_done[i] && kind_q[i] == OP_HARVEST;
+      sweep_done |= result_done[i] && (kind_q[i] == OP_SWEEP || kind_q[i] == OP_REBUILD);
       sweep_release |= valid_q[i] && release_vector[i]
                        && (kind_q[i] == OP_SWEEP || kind_q[i] == OP_REBUILD);
     end

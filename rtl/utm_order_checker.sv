@@ -47,49 +47,49 @@ module utm_order_checker
     input logic         order_sweep_done_valid,
 
     // window state
-    input logic [              ENTRIES-1:0]                 valid_q,
-    input logic [              ENTRIES-1:0][           2:0] state_q,
-    input logic [              ENTRIES-1:0][BLOCK_BITS-1:0] block_q,
-    input logic [              SOURCES-1:0][   ENTRIES-1:0] enter,
-    input logic [              ENTRIES-1:0][           3:0] kind_q,
+    input logic                      [              ENTRIES-1:0]                 valid_q,
+    input logic                      [              ENTRIES-1:0][           2:0] state_q,
+    input logic                      [              ENTRIES-1:0][BLOCK_BITS-1:0] block_q,
+    input logic                      [              SOURCES-1:0][   ENTRIES-1:0] enter,
+    input logic                      [              ENTRIES-1:0][           3:0] kind_q,
     /* verilator lint_off UNUSEDSIGNAL */
-    input utm_order_pkg::win_entry_t [ENTRIES-1:0] entry_q,
+    input utm_order_pkg::win_entry_t [              ENTRIES-1:0]                 entry_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [              ENTRIES-1:0]                 issue,
-    input logic [              ENTRIES-1:0]                 cpl_pend_q,
-    input logic [              ENTRIES-1:0]                 merge_pend_q,
-    input logic [              ENTRIES-1:0]                 cand_s1,
-    input logic [              ENTRIES-1:0]                 replay_q,
-    input logic [              ENTRIES-1:0]                 retried_q,
-    input logic [$clog2(HARVEST_MAX+1)-1:0]                 harvest_count_q,
-    input logic [  $clog2(WIN_SWEEP+1)-1:0]                 sweep_count_q,
+    input logic                      [              ENTRIES-1:0]                 issue,
+    input logic                      [              ENTRIES-1:0]                 cpl_pend_q,
+    input logic                      [              ENTRIES-1:0]                 merge_pend_q,
+    input logic                      [              ENTRIES-1:0]                 cand_s1,
+    input logic                      [              ENTRIES-1:0]                 replay_q,
+    input logic                      [              ENTRIES-1:0]                 retried_q,
+    input logic                      [$clog2(HARVEST_MAX+1)-1:0]                 harvest_count_q,
+    input logic                      [  $clog2(WIN_SWEEP+1)-1:0]                 sweep_count_q,
 
     // admission and merge
-    input logic [             WIN_BITS-1:0]                 cmd_index,
-    input logic [              ENTRIES-1:0]                 merge_kill,
-    input logic [              ENTRIES-1:0]                 pick,
-    input logic                                             pick_any,
-    input logic [ENTRIES*(ENTRIES-1)/2-1:0]                 age_q,
+    input logic [             WIN_BITS-1:0] cmd_index,
+    input logic [              ENTRIES-1:0] merge_kill,
+    input logic [              ENTRIES-1:0] pick,
+    input logic                             pick_any,
+    input logic [ENTRIES*(ENTRIES-1)/2-1:0] age_q,
 
     // admission, waiting STARTs and merge stage, for the proof invariants
-    input logic [       SHARED_ENTRIES-1:0]                 free_first_q,
-    input logic [       SHARED_ENTRIES-1:0]                 free_last_q,
-    input logic [             WIN_BITS-1:0]                 free_first_index_q,
-    input logic                                             free_any_q,
-    input logic                                             free_two_q,
-    input logic [       SHARED_ENTRIES-1:0][WIN_BITS-1:0]   wait_fifo_q,
-    input logic [$clog2(SHARED_ENTRIES+1)-1:0]              wait_head_q,
-    input logic [$clog2(SHARED_ENTRIES+1)-1:0]              wait_tail_q,
-    input logic [$clog2(SHARED_ENTRIES+1)-1:0]              wait_count_q,
-    input logic [             WIN_BITS-1:0]                 wait_head_index_q,
-    input logic [              ENTRIES-1:0]                 wait_head_vector_q,
-    input logic                                             cand_any_s1,
-    input logic [             WIN_BITS-1:0]                 cand_index_s1,
-    input logic [             WIN_BITS-1:0]                 new_s1,
-    input logic [              ENTRIES-1:0]                 tail_q,
-    input logic [              ENTRIES-1:0]                 merged_q,
-    input logic [ENTRIES*(ENTRIES-1)/2-1:0]                 match_q,
-    input logic [              ENTRIES-1:0]                 cpl_mask_q
+    input logic [          SHARED_ENTRIES-1:0]               free_first_q,
+    input logic [          SHARED_ENTRIES-1:0]               free_last_q,
+    input logic [                WIN_BITS-1:0]               free_first_index_q,
+    input logic                                              free_any_q,
+    input logic                                              free_two_q,
+    input logic [          SHARED_ENTRIES-1:0][WIN_BITS-1:0] wait_fifo_q,
+    input logic [$clog2(SHARED_ENTRIES+1)-1:0]               wait_head_q,
+    input logic [$clog2(SHARED_ENTRIES+1)-1:0]               wait_tail_q,
+    input logic [$clog2(SHARED_ENTRIES+1)-1:0]               wait_count_q,
+    input logic [                WIN_BITS-1:0]               wait_head_index_q,
+    input logic [                 ENTRIES-1:0]               wait_head_vector_q,
+    input logic                                              cand_any_s1,
+    input logic [                WIN_BITS-1:0]               cand_index_s1,
+    input logic [                WIN_BITS-1:0]               new_s1,
+    input logic [                 ENTRIES-1:0]               tail_q,
+    input logic [                 ENTRIES-1:0]               merged_q,
+    input logic [   ENTRIES*(ENTRIES-1)/2-1:0]               match_q,
+    input logic [                 ENTRIES-1:0]               cpl_mask_q
 );
 
   localparam logic [2:0] WS_WAIT = 3'd0;
@@ -111,9 +111,9 @@ module utm_order_checker
   logic reset_seen_q;
 
   utm_reset_seen u_reset_seen (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .seen (reset_seen_q)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen_q)
   );
 
   default disable iff (!rst_n || !reset_seen_q);
@@ -367,23 +367,21 @@ module utm_order_checker
     logic [SHARED_ENTRIES-1:0] valid_shared;
     valid_shared = valid_q[SHARED_ENTRIES-1:0];
     free_wrong = (free_first_q & valid_shared) != '0 || (free_last_q & valid_shared) != '0
-                 || !$onehot0(free_first_q) || !$onehot0(free_last_q)
-                 || free_any_q != (free_first_q != '0)
-                 || (free_first_q == '0) != (free_last_q == '0)
-                 || free_first_q > free_last_q
-                 || free_two_q != (free_first_q != free_last_q)
-                 || free_first_index_q != index_of(ENTRIES'(free_first_q));
+                 || !$onehot0(free_first_q) || !$onehot0(free_last_q) ||
+        free_any_q != (free_first_q != '0) || (free_first_q == '0) != (free_last_q == '0) ||
+        free_first_q > free_last_q || free_two_q != (free_first_q != free_last_q) ||
+        free_first_index_q != index_of(ENTRIES'(free_first_q));
   end
 
   always_comb begin
     logic [ENTRIES-1:0] queued;
-    queued     = '0;
+    queued = '0;
     wait_wrong = 32'(wait_count_q) > SHARED_ENTRIES || 32'(wait_head_q) >= SHARED_ENTRIES
                  || 32'(wait_tail_q) >= SHARED_ENTRIES
                  || 32'(wait_tail_q) != (32'(wait_head_q) + 32'(wait_count_q)) % SHARED_ENTRIES;
     for (int k = 0; k < SHARED_ENTRIES; k++) begin
       logic [WIN_BITS-1:0] index;
-      index = wait_fifo_q[(32'(wait_head_q) + k) % SHARED_ENTRIES];
+      index = wait_fifo_q[(32'(wait_head_q)+k)%SHARED_ENTRIES];
       if (k < 32'(wait_count_q)) begin
         if (32'(index) >= SHARED_ENTRIES || queued[index]) wait_wrong = 1'b1;
         else queued[index] = 1'b1;
@@ -407,7 +405,8 @@ module utm_order_checker
         if (tail_q[i] && tail_q[j] && block_q[i] == block_q[j]) tail_twice = 1'b1;
       end
       if ((cpl_pend_q[i] || merge_pend_q[i])
-          && !(valid_q[i] && kind_q[i] inside {OP_START, OP_STOP, OP_RESTART})) pend_wrong = 1'b1;
+          && !(valid_q[i] && kind_q[i] inside {OP_START, OP_STOP, OP_RESTART}))
+        pend_wrong = 1'b1;
       if ((cpl_pend_q[i] || merge_pend_q[i]) && kind_q[i] != OP_START && state_q[i] != WS_DONE) begin
         pend_wrong = 1'b1;
       end
@@ -453,12 +452,15 @@ module utm_order_checker
       gate = entry_q[i].gate_id;
       held = valid_q[i] && kind_q[i] inside {OP_START, OP_RESTART} && state_q[i] != WS_DONE;
       if (held && !gate_open_q[gate]) gate_held_wrong = 1'b1;
-      if (held && order_root_retire_valid && order_root_retire.gate_id == gate) gate_held_wrong = 1'b1;
+      if (held && order_root_retire_valid && order_root_retire.gate_id == gate)
+        gate_held_wrong = 1'b1;
       if (leaf_open_q[i] && (issued_has_gate_q[i] != (kind_q[i] inside {OP_START, OP_RESTART})
-                             || issued_gate_q[i] != gate)) gate_held_wrong = 1'b1;
+                             || issued_gate_q[i] != gate))
+        gate_held_wrong = 1'b1;
       for (int j = 0; j < i; j++) begin
         if (held && valid_q[j] && kind_q[j] inside {OP_START, OP_RESTART} && state_q[j] != WS_DONE
-            && entry_q[j].gate_id == gate) gate_held_wrong = 1'b1;
+            && entry_q[j].gate_id == gate)
+          gate_held_wrong = 1'b1;
       end
     end
   end
@@ -506,7 +508,7 @@ module utm_order_checker
   logic [   ENTRIES-1:0] slot_held;
   logic                  take_behind_clear;
 
-  assign take_block  = alloc_order_stash.slot[SLOT_BITS-1:D_BITS];
+  assign take_block = alloc_order_stash.slot[SLOT_BITS-1:D_BITS];
   assign take_offset = alloc_order_stash.slot[D_BITS-1:0];
   assign take_behind_clear = valid_q[FENCE_HELD] && block_q[FENCE_HELD] == take_block;
 
@@ -520,15 +522,25 @@ module utm_order_checker
 
   a_take_unique :
   assert property (order_alloc_stash_take |-> slot_held == '0)
-  else $error("stash slot %0h taken while the START in entries %b still holds it",
-              $sampled(alloc_order_stash.slot), $sampled(slot_held));
+  else
+    $error(
+        "stash slot %0h taken while the START in entries %b still holds it",
+        $sampled(
+            alloc_order_stash.slot
+        ),
+        $sampled(
+            slot_held
+        )
+    );
 
   a_harvest_behind_clear :
   assert property (alloc_order_harvest_valid && order_alloc_harvest_ready
                    && !alloc_order_harvest.handover
                    |-> !(valid_q[FENCE_HELD] && block_q[FENCE_HELD] == alloc_order_harvest.block))
-  else $error("HARVEST of block %0d taken behind its fence clear",
-              $sampled(alloc_order_harvest.block));
+  else
+    $error(
+        "HARVEST of block %0d taken behind its fence clear", $sampled(alloc_order_harvest.block)
+    );
 
   // --------------------------------------------------------------------------
   // Window invariants
@@ -633,12 +645,12 @@ module utm_order_checker
   // Held entries, fence clear and sweeps
   // --------------------------------------------------------------------------
 
-  logic                     fence_fire;
-  logic                     sweep_fire;
-  logic [ENTRIES-1:0]       is_sweep;
-  logic [ENTRIES-1:0]       is_fence;
+  logic                         fence_fire;
+  logic                         sweep_fire;
+  logic [          ENTRIES-1:0] is_sweep;
+  logic [          ENTRIES-1:0] is_fence;
   logic [$clog2(ENTRIES+1)-1:0] sweep_entries;
-  logic [              7:0] sweep_open_q;
+  logic [                  7:0] sweep_open_q;
 
   assign fence_fire = csr_order_fence_valid && order_csr_fence_ready;
   assign sweep_fire = sweep_order_op_valid && order_sweep_op_ready;

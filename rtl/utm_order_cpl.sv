@@ -63,10 +63,13 @@ module utm_order_cpl
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      cpl_entry[i].port   = merge_pend[i] ? merge_slot[i].port : entry[i].port;
-      cpl_entry[i].rob    = merge_pend[i] ? merge_slot[i].rob : entry[i].rob;
+      cpl_entry[i].port = merge_pend[i] ? merge_slot[i].port : entry[i].port;
+      cpl_entry[i].rob = merge_pend[i] ? merge_slot[i].rob : entry[i].rob;
       cpl_entry[i].status = status[i];
-      cpl_entry[i].handle = '{gen: entry[i].gen, slot: HSLOT_BITS'({entry_block[i], entry[i].offset})};
+      cpl_entry[i].handle = '{
+          gen: entry[i].gen,
+          slot: HSLOT_BITS'({entry_block[i], entry[i].offset})
+      };
     end
     cpl_bits = '0;
     for (int i = 0; i < ENTRIES; i++) begin

@@ -155,8 +155,8 @@ module utm_order_deps
   // follow, since the leaf cache may hold them back for event room.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      blocked[i]     = |(older_same[i] & waiting);
-      older_busy[i]  = |(older_same[i] & in_flight);
+      blocked[i] = |(older_same[i] & waiting);
+      older_busy[i] = |(older_same[i] & in_flight);
       head_same[i]   = |(older_same[i] & buffer_head)
                        && !(|(older_same[i] & in_flight & ~buffer_head));
       younger_busy[i] = 1'b0;

@@ -13,16 +13,16 @@ module utm_order_issue
     input logic rst_n,
 
     // pick from the window
-    input  logic       [ENTRIES-1:0]                 pick,
-    input  logic                                     pick_any,
-    input  win_entry_t [ENTRIES-1:0]                 entry,
-    input  logic       [ENTRIES-1:0][BLOCK_BITS-1:0] entry_block,
-    input  logic       [ENTRIES-1:0]                 replay,
-    input  logic       [$clog2(HANDOVER_MAX+1)-1:0]  credit_count,
-    output logic       [ENTRIES-1:0]                 issue,
-    output logic                                     credit_use,
-    output logic       [ENTRIES-1:0]                 buffer_head,
-    output logic       [        1:0]                 buffer_count,
+    input  logic       [               ENTRIES-1:0]                 pick,
+    input  logic                                                    pick_any,
+    input  win_entry_t [               ENTRIES-1:0]                 entry,
+    input  logic       [               ENTRIES-1:0][BLOCK_BITS-1:0] entry_block,
+    input  logic       [               ENTRIES-1:0]                 replay,
+    input  logic       [$clog2(HANDOVER_MAX+1)-1:0]                 credit_count,
+    output logic       [               ENTRIES-1:0]                 issue,
+    output logic                                                    credit_use,
+    output logic       [               ENTRIES-1:0]                 buffer_head,
+    output logic       [                       1:0]                 buffer_count,
 
     // leaf cache
     output logic     order_lcache_op_valid,
@@ -32,23 +32,23 @@ module utm_order_issue
 
   localparam int unsigned OP_BITS = $bits(leaf_op_t);
 
-  logic                           issue_load;
-  logic                           issue_push;
-  leaf_op_t [ENTRIES-1:0]         op_entry;
-  logic     [OP_BITS-1:0]         op_bits;
-  leaf_op_t                       op_d;
-  leaf_op_t [        1:0]         op_buffer_q;
+  logic                                issue_load;
+  logic                                issue_push;
+  leaf_op_t [ENTRIES-1:0]              op_entry;
+  logic     [OP_BITS-1:0]              op_bits;
+  leaf_op_t                            op_d;
+  leaf_op_t [        1:0]              op_buffer_q;
   logic     [        1:0][ENTRIES-1:0] op_vector_q;
-  logic     [        1:0]         op_count_q;
-  logic                           op_write_q;
-  logic                           op_read_q;
-  logic                           op_pop;
-  logic     [        1:0]         count_d;
-  logic                           read_d;
-  logic                           head_pick;
-  logic     [ENTRIES-1:0]         head_d;
-  logic     [ENTRIES-1:0]         head_q;
-  logic     [ENTRIES-1:0]         entry_stop;
+  logic     [        1:0]              op_count_q;
+  logic                                op_write_q;
+  logic                                op_read_q;
+  logic                                op_pop;
+  logic     [        1:0]              count_d;
+  logic                                read_d;
+  logic                                head_pick;
+  logic     [ENTRIES-1:0]              head_d;
+  logic     [ENTRIES-1:0]              head_q;
+  logic     [ENTRIES-1:0]              entry_stop;
 
   // --------------------------------------------------------------------------
   // Operation select
@@ -99,10 +99,10 @@ module utm_order_issue
     end
   end
 
-  assign issue_load = op_count_q != 2'd2;
-  assign issue      = issue_load ? pick : '0;
-  assign issue_push = issue_load && pick_any;
-  assign credit_use = issue_load && |(pick & entry_stop) && credit_count != '0;
+  assign issue_load      = op_count_q != 2'd2;
+  assign issue           = issue_load ? pick : '0;
+  assign issue_push      = issue_load && pick_any;
+  assign credit_use      = issue_load && |(pick & entry_stop) && credit_count != '0;
 
   assign op_pop          = order_lcache_op_valid && lcache_order_op_ready;
   assign order_lcache_op = op_buffer_q[op_read_q];

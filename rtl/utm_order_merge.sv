@@ -21,16 +21,16 @@ module utm_order_merge
     input logic [SOURCES-1:0][SOURCES-1:0] enter_cross,
 
     // command at entry
-    input logic                      cmd_fire,
-    input logic                      cmd_restart,
-    input logic                      cmd_wait,
-    input logic [       ENTRIES-1:0] cmd_vector,
-    input logic [      WIN_BITS-1:0] cmd_index,
-    input logic [      GEN_BITS-1:0] cmd_gen,
-    input logic [        D_BITS-1:0] cmd_offset,
-    input logic [    OWNER_BITS-1:0] cmd_owner,
-    input logic                      full_fire,
-    input logic [     GATE_BITS-1:0] full_gate_id,
+    input logic                  cmd_fire,
+    input logic                  cmd_restart,
+    input logic                  cmd_wait,
+    input logic [   ENTRIES-1:0] cmd_vector,
+    input logic [  WIN_BITS-1:0] cmd_index,
+    input logic [  GEN_BITS-1:0] cmd_gen,
+    input logic [    D_BITS-1:0] cmd_offset,
+    input logic [OWNER_BITS-1:0] cmd_owner,
+    input logic                  full_fire,
+    input logic [ GATE_BITS-1:0] full_gate_id,
 
     // entries
     input logic       [ENTRIES-1:0] valid,
@@ -124,15 +124,15 @@ module utm_order_merge
   // after the handle and owner compare. Both entries sit out issue for that
   // cycle and block their block, so nothing younger overtakes them. The
   // younger entry survives, so it keeps its deadline and gate entry.
-  logic [   ENTRIES-1:0] fresh;
-  logic [   ENTRIES-1:0] cand_vector;
-  logic                  cand_load;
-  index_t                cand_index_s1;
-  index_t                new_s1;
-  logic [  GEN_BITS-1:0] new_gen_s1;
-  logic [    D_BITS-1:0] new_offset_s1;
-  logic [OWNER_BITS-1:0] new_owner_s1;
-  logic                  merge_s1;
+  logic   [   ENTRIES-1:0] fresh;
+  logic   [   ENTRIES-1:0] cand_vector;
+  logic                    cand_load;
+  index_t                  cand_index_s1;
+  index_t                  new_s1;
+  logic   [  GEN_BITS-1:0] new_gen_s1;
+  logic   [    D_BITS-1:0] new_offset_s1;
+  logic   [OWNER_BITS-1:0] new_owner_s1;
+  logic                    merge_s1;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -172,8 +172,8 @@ module utm_order_merge
                       && entry[cand_index_s1].offset == new_offset_s1
                       && entry[cand_index_s1].owner == new_owner_s1;
   assign merge_kill = merge_s1 ? cand_s1 : '0;
-  assign merge_new  = merge_s1 ? one_hot(new_s1) : '0;
-  assign hold_s1    = cand_any_s1 ? (cand_s1 | one_hot(new_s1)) : '0;
+  assign merge_new = merge_s1 ? one_hot(new_s1) : '0;
+  assign hold_s1 = cand_any_s1 ? (cand_s1 | one_hot(new_s1)) : '0;
 
   // --------------------------------------------------------------------------
   // Gate retirement

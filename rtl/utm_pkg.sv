@@ -25,60 +25,60 @@ package utm_pkg;
   // Geometry
   // --------------------------------------------------------------------------
 
-  localparam int unsigned D            = `UTM_D;
-  localparam int unsigned LEVELS       = `UTM_LEVELS;
-  localparam int unsigned PORTS        = `UTM_PORTS;
-  localparam int unsigned OWNERS       = `UTM_OWNERS;
+  localparam int unsigned D = `UTM_D;
+  localparam int unsigned LEVELS = `UTM_LEVELS;
+  localparam int unsigned PORTS = `UTM_PORTS;
+  localparam int unsigned OWNERS = `UTM_OWNERS;
   localparam int unsigned CACHE_BLOCKS = `UTM_CACHE_BLOCKS;
 
-  localparam int unsigned D_BITS       = $clog2(D);
-  localparam int unsigned SLOT_BITS    = LEVELS * D_BITS;
-  localparam int unsigned BLOCK_BITS   = SLOT_BITS - D_BITS;
-  localparam int unsigned BLOCKS       = 1 << BLOCK_BITS;
-  localparam int unsigned PORT_BITS    = (PORTS > 1) ? $clog2(PORTS) : 1;
-  localparam int unsigned CACHE_WAYS   = 4;
-  localparam int unsigned CACHE_SETS   = CACHE_BLOCKS / CACHE_WAYS;
-  localparam int unsigned SET_BITS     = (CACHE_SETS > 1) ? $clog2(CACHE_SETS) : 1;
-  localparam int unsigned LINE_BITS    = $clog2(CACHE_BLOCKS);
+  localparam int unsigned D_BITS = $clog2(D);
+  localparam int unsigned SLOT_BITS = LEVELS * D_BITS;
+  localparam int unsigned BLOCK_BITS = SLOT_BITS - D_BITS;
+  localparam int unsigned BLOCKS = 1 << BLOCK_BITS;
+  localparam int unsigned PORT_BITS = (PORTS > 1) ? $clog2(PORTS) : 1;
+  localparam int unsigned CACHE_WAYS = 4;
+  localparam int unsigned CACHE_SETS = CACHE_BLOCKS / CACHE_WAYS;
+  localparam int unsigned SET_BITS = (CACHE_SETS > 1) ? $clog2(CACHE_SETS) : 1;
+  localparam int unsigned LINE_BITS = $clog2(CACHE_BLOCKS);
 
   // --------------------------------------------------------------------------
   // Fixed formats
   // --------------------------------------------------------------------------
 
-  localparam int unsigned TIME_BITS    = 32;
-  localparam int unsigned GEN_BITS     = 12;
-  localparam int unsigned OWNER_BITS   = 6;
-  localparam int unsigned TAG_BITS     = 12;
-  localparam int unsigned COOKIE_BITS  = 16;
-  localparam int unsigned HSLOT_BITS   = 20;
-  localparam int unsigned ADDR_BITS    = 40;
-  localparam int unsigned ENTRY_BYTES  = 8;
-  localparam int unsigned BLOCK_BYTES  = D * ENTRY_BYTES;
+  localparam int unsigned TIME_BITS = 32;
+  localparam int unsigned GEN_BITS = 12;
+  localparam int unsigned OWNER_BITS = 6;
+  localparam int unsigned TAG_BITS = 12;
+  localparam int unsigned COOKIE_BITS = 16;
+  localparam int unsigned HSLOT_BITS = 20;
+  localparam int unsigned ADDR_BITS = 40;
+  localparam int unsigned ENTRY_BYTES = 8;
+  localparam int unsigned BLOCK_BYTES = D * ENTRY_BYTES;
 
   // --------------------------------------------------------------------------
   // Resource sizes
   // --------------------------------------------------------------------------
 
-  localparam int unsigned WIN_COMMAND  = 64;
-  localparam int unsigned WIN_EXPIRE   = 16;
-  localparam int unsigned WIN_HARVEST  = 1;
-  localparam int unsigned WIN_FENCE    = 1;
-  localparam int unsigned WINDOW       = WIN_COMMAND + WIN_EXPIRE + WIN_HARVEST + WIN_FENCE;
-  localparam int unsigned WIN_BITS     = $clog2(WINDOW);
-  localparam int unsigned HARVEST_MAX  = 4;
+  localparam int unsigned WIN_COMMAND = 64;
+  localparam int unsigned WIN_EXPIRE = 16;
+  localparam int unsigned WIN_HARVEST = 1;
+  localparam int unsigned WIN_FENCE = 1;
+  localparam int unsigned WINDOW = WIN_COMMAND + WIN_EXPIRE + WIN_HARVEST + WIN_FENCE;
+  localparam int unsigned WIN_BITS = $clog2(WINDOW);
+  localparam int unsigned HARVEST_MAX = 4;
   localparam int unsigned GATE_ENTRIES = 64;
-  localparam int unsigned GATE_BITS    = $clog2(GATE_ENTRIES);
-  localparam int unsigned RSP_DEPTH    = 16;
-  localparam int unsigned ROB_BITS     = $clog2(RSP_DEPTH);
-  localparam int unsigned STASH_DEPTH  = 16;
+  localparam int unsigned GATE_BITS = $clog2(GATE_ENTRIES);
+  localparam int unsigned RSP_DEPTH = 16;
+  localparam int unsigned ROB_BITS = $clog2(RSP_DEPTH);
+  localparam int unsigned STASH_DEPTH = 16;
   localparam int unsigned HARVEST_TAKE = 4;
   localparam int unsigned HANDOVER_MAX = 4;
-  localparam int unsigned MSHRS        = 16;
-  localparam int unsigned MSHR_BITS    = $clog2(MSHRS);
-  localparam int unsigned MSHR_HELD    = 2;
-  localparam int unsigned WB_ENTRIES   = 16;
-  localparam int unsigned WB_BITS      = $clog2(WB_ENTRIES);
-  localparam int unsigned COUNT_BITS   = 21;
+  localparam int unsigned MSHRS = 16;
+  localparam int unsigned MSHR_BITS = $clog2(MSHRS);
+  localparam int unsigned MSHR_HELD = 2;
+  localparam int unsigned WB_ENTRIES = 16;
+  localparam int unsigned WB_BITS = $clog2(WB_ENTRIES);
+  localparam int unsigned COUNT_BITS = 21;
   localparam int unsigned RING_IDX_BITS = 21;
   localparam int unsigned RING_LOG_MIN = 4;
   localparam int unsigned RING_LOG_MAX = 20;
@@ -89,15 +89,15 @@ package utm_pkg;
 
   localparam int unsigned AXI_DATA_BITS = 512;
   localparam int unsigned AXI_STRB_BITS = AXI_DATA_BITS / 8;
-  localparam int unsigned AXI_ID_BITS   = 5;
+  localparam int unsigned AXI_ID_BITS = 5;
   localparam int unsigned AXIL_ADDR_BITS = 16;
   localparam int unsigned AXIL_DATA_BITS = 32;
-  localparam int unsigned BEAT_BYTES    = AXI_DATA_BITS / 8;
-  localparam int unsigned BLOCK_BEATS   = (BLOCK_BYTES > BEAT_BYTES) ? BLOCK_BYTES / BEAT_BYTES : 1;
+  localparam int unsigned BEAT_BYTES = AXI_DATA_BITS / 8;
+  localparam int unsigned BLOCK_BEATS = (BLOCK_BYTES > BEAT_BYTES) ? BLOCK_BYTES / BEAT_BYTES : 1;
 
   // Write IDs: writebacks use their buffer entry, the event path its own two
   localparam logic [AXI_ID_BITS-1:0] WID_EVENT = 5'd16;
-  localparam logic [AXI_ID_BITS-1:0] WID_PROD  = 5'd17;
+  localparam logic [AXI_ID_BITS-1:0] WID_PROD = 5'd17;
 
   typedef enum logic [1:0] {
     RESP_OKAY   = 2'd0,
@@ -197,13 +197,13 @@ package utm_pkg;
   } rsp_beat_t;
 
   typedef struct packed {
-    logic [3:0]            reserved;
-    logic [TAG_BITS-1:0]   tag;
-    logic [7:0]            owner;
-    logic [7:0]            status;
-    logic [TIME_BITS-1:0]  fire_tick;
-    logic [TIME_BITS-1:0]  deadline;
-    handle_t               handle;
+    logic [3:0]           reserved;
+    logic [TAG_BITS-1:0]  tag;
+    logic [7:0]           owner;
+    logic [7:0]           status;
+    logic [TIME_BITS-1:0] fire_tick;
+    logic [TIME_BITS-1:0] deadline;
+    handle_t              handle;
   } event_t;
 
   // Minimum of a subtree: the slot is the full leaf slot of the minimum timer
@@ -220,12 +220,12 @@ package utm_pkg;
   // node is the entry index at the receiving level, right-aligned. Markers
   // ride with the update of the operation that produced them.
   typedef struct packed {
-    logic                 upd;
+    logic                  upd;
     logic [BLOCK_BITS-1:0] node;
-    min_t                 min;
-    logic                 pop;
-    logic                 gate;
-    logic [GATE_BITS-1:0] gate_id;
+    min_t                  min;
+    logic                  pop;
+    logic                  gate;
+    logic [GATE_BITS-1:0]  gate_id;
   } update_t;
 
   // --------------------------------------------------------------------------
@@ -259,9 +259,7 @@ package utm_pkg;
   } expire_req_t;
 
   // order -> root, gate retirement of an insert that never reaches the leaf
-  typedef struct packed {
-    logic [GATE_BITS-1:0] gate_id;
-  } gate_retire_t;
+  typedef struct packed {logic [GATE_BITS-1:0] gate_id;} gate_retire_t;
 
   // order -> lcache; handover lets a successful STOP reserve a slot of its
   // block for the stash
@@ -289,9 +287,7 @@ package utm_pkg;
   } leaf_result_t;
 
   // lcache -> order, a fill was installed and its parked operations may replay
-  typedef struct packed {
-    logic [BLOCK_BITS-1:0] block;
-  } fill_notice_t;
+  typedef struct packed {logic [BLOCK_BITS-1:0] block;} fill_notice_t;
 
   // --------------------------------------------------------------------------
   // Allocator
@@ -313,11 +309,11 @@ package utm_pkg;
   // lcache -> alloc, slots turned RESERVED by a HARVEST or by a STOP with
   // handover, with their current generations
   typedef struct packed {
-    logic                                   handover;
-    logic [BLOCK_BITS-1:0]                  block;
-    logic [HARVEST_TAKE-1:0]                valid;
-    logic [HARVEST_TAKE-1:0][D_BITS-1:0]    offset;
-    logic [HARVEST_TAKE-1:0][GEN_BITS-1:0]  gen;
+    logic                                  handover;
+    logic [BLOCK_BITS-1:0]                 block;
+    logic [HARVEST_TAKE-1:0]               valid;
+    logic [HARVEST_TAKE-1:0][D_BITS-1:0]   offset;
+    logic [HARVEST_TAKE-1:0][GEN_BITS-1:0] gen;
   } harvest_rsp_t;
 
   // lcache -> alloc, change of a block's FREE count from a leaf result
@@ -347,14 +343,12 @@ package utm_pkg;
   // Fence clear and sweep
   // --------------------------------------------------------------------------
 
-  localparam int unsigned WIN_SWEEP     = 4;
+  localparam int unsigned WIN_SWEEP = 4;
   localparam int unsigned ROW_BITS_LEAF = (BLOCK_BITS > D_BITS) ? BLOCK_BITS - D_BITS : 1;
-  localparam int unsigned FENCED_BITS   = 24;
+  localparam int unsigned FENCED_BITS = 24;
 
   // csr -> order, a write of FENCE_CLEAR
-  typedef struct packed {
-    logic [BLOCK_BITS-1:0] block;
-  } fence_clear_t;
+  typedef struct packed {logic [BLOCK_BITS-1:0] block;} fence_clear_t;
 
   // csr -> sweep, an accepted write of SWEEP_CTRL
   typedef struct packed {
@@ -451,21 +445,21 @@ package utm_pkg;
   // --------------------------------------------------------------------------
 
   typedef struct packed {
-    logic                     enable;
-    logic [TIME_BITS-1:0]     prescaler;
-    logic [ADDR_BITS-1:0]     leaf_base;
-    logic [PORTS-1:0][3:0]    wrr_weight;
+    logic                  enable;
+    logic [TIME_BITS-1:0]  prescaler;
+    logic [ADDR_BITS-1:0]  leaf_base;
+    logic [PORTS-1:0][3:0] wrr_weight;
   } global_cfg_t;
 
   typedef struct packed {
-    logic                     enable;
-    logic [7:0]               port_mask;
-    logic [COUNT_BITS-1:0]    quota;
-    logic [ADDR_BITS-1:0]     ring_base;
-    logic [4:0]               ring_log2;
-    logic [ADDR_BITS-1:0]     prod_addr;
-    logic [7:0]               mod_count;
-    logic [15:0]              mod_ticks;
+    logic                  enable;
+    logic [7:0]            port_mask;
+    logic [COUNT_BITS-1:0] quota;
+    logic [ADDR_BITS-1:0]  ring_base;
+    logic [4:0]            ring_log2;
+    logic [ADDR_BITS-1:0]  prod_addr;
+    logic [7:0]            mod_count;
+    logic [15:0]           mod_ticks;
   } owner_cfg_t;
 
   // csr -> evq, consumer index written by software
@@ -483,8 +477,8 @@ package utm_pkg;
 
   // evq -> ingress, quota units released for one owner
   typedef struct packed {
-    logic [OWNER_BITS-1:0]    owner;
-    logic [COUNT_BITS-1:0]    amount;
+    logic [OWNER_BITS-1:0] owner;
+    logic [COUNT_BITS-1:0] amount;
   } quota_release_t;
 
   // --------------------------------------------------------------------------

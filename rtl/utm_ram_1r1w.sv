@@ -6,17 +6,17 @@
 module utm_ram_1r1w
   import utm_ram_pkg::*;
 #(
-  parameter  int unsigned WIDTH     = 32,
-  parameter  int unsigned DEPTH     = 64,
-  localparam int unsigned ADDR_BITS = $clog2(DEPTH)
+    parameter  int unsigned WIDTH     = 32,
+    parameter  int unsigned DEPTH     = 64,
+    localparam int unsigned ADDR_BITS = $clog2(DEPTH)
 ) (
-  input  logic                 clk,
-  input  logic                 rd_en,
-  input  logic [ADDR_BITS-1:0] rd_addr,
-  output logic [    WIDTH-1:0] rd_data,
-  input  logic                 wr_en,
-  input  logic [ADDR_BITS-1:0] wr_addr,
-  input  logic [    WIDTH-1:0] wr_data
+    input  logic                 clk,
+    input  logic                 rd_en,
+    input  logic [ADDR_BITS-1:0] rd_addr,
+    output logic [    WIDTH-1:0] rd_data,
+    input  logic                 wr_en,
+    input  logic [ADDR_BITS-1:0] wr_addr,
+    input  logic [    WIDTH-1:0] wr_data
 );
 
   if (WIDTH < 1 || DEPTH < 2) begin : g_bad_size
@@ -37,16 +37,16 @@ module utm_ram_1r1w
 
   if (MACROS && WIDTH * DEPTH > REG_BITS_MAX) begin : g_macros
     utm_ram_1r1w_tiles #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
     ) u_tiles (
-      .clk    (clk),
-      .rd_en  (rd_en),
-      .rd_addr(rd_addr),
-      .rd_data(array_rd_data),
-      .wr_en  (wr_en),
-      .wr_addr(wr_addr),
-      .wr_data(wr_data)
+        .clk    (clk),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(array_rd_data),
+        .wr_en  (wr_en),
+        .wr_addr(wr_addr),
+        .wr_data(wr_data)
     );
   end else begin : g_registers
     logic [WIDTH-1:0] mem       [DEPTH];

@@ -6,17 +6,17 @@
 // Simulation only
 `ifndef SYNTHESIS
 module utm_ram_1r1w_checker #(
-  parameter  int unsigned WIDTH     = 32,
-  parameter  int unsigned DEPTH     = 64,
-  localparam int unsigned ADDR_BITS = $clog2(DEPTH)
+    parameter  int unsigned WIDTH     = 32,
+    parameter  int unsigned DEPTH     = 64,
+    localparam int unsigned ADDR_BITS = $clog2(DEPTH)
 ) (
-  input logic                 clk,
-  input logic                 rd_en,
-  input logic [ADDR_BITS-1:0] rd_addr,
-  input logic [    WIDTH-1:0] rd_data,
-  input logic                 wr_en,
-  input logic [ADDR_BITS-1:0] wr_addr,
-  input logic [    WIDTH-1:0] wr_data
+    input logic                 clk,
+    input logic                 rd_en,
+    input logic [ADDR_BITS-1:0] rd_addr,
+    input logic [    WIDTH-1:0] rd_data,
+    input logic                 wr_en,
+    input logic [ADDR_BITS-1:0] wr_addr,
+    input logic [    WIDTH-1:0] wr_data
 );
 
   // --------------------------------------------------------------------------
@@ -71,7 +71,7 @@ module utm_ram_1r1w_checker #(
 
   a_read_known :
   assert property (@(posedge clk) driven && rd_en && !collision && written[rd_addr] |=> !$isunknown(
-    rd_data
+      rd_data
   ))
   else $error("read data is X after a read of a written row");
 
@@ -93,16 +93,16 @@ module utm_ram_1r1w_checker #(
 endmodule
 
 bind utm_ram_1r1w utm_ram_1r1w_checker #(
-  .WIDTH(WIDTH),
-  .DEPTH(DEPTH)
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
 ) u_checker (
-  .clk    (clk),
-  .rd_en  (rd_en),
-  .rd_addr(rd_addr),
-  .rd_data(rd_data),
-  .wr_en  (wr_en),
-  .wr_addr(wr_addr),
-  .wr_data(wr_data)
+    .clk    (clk),
+    .rd_en  (rd_en),
+    .rd_addr(rd_addr),
+    .rd_data(rd_data),
+    .wr_en  (wr_en),
+    .wr_addr(wr_addr),
+    .wr_data(wr_data)
 );
 
 `endif

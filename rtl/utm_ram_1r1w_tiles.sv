@@ -6,17 +6,17 @@
 module utm_ram_1r1w_tiles
   import utm_ram_pkg::*;
 #(
-  parameter  int unsigned WIDTH     = 32,
-  parameter  int unsigned DEPTH     = 1024,
-  localparam int unsigned ADDR_BITS = $clog2(DEPTH)
+    parameter  int unsigned WIDTH     = 32,
+    parameter  int unsigned DEPTH     = 1024,
+    localparam int unsigned ADDR_BITS = $clog2(DEPTH)
 ) (
-  input  logic                 clk,
-  input  logic                 rd_en,
-  input  logic [ADDR_BITS-1:0] rd_addr,
-  output logic [    WIDTH-1:0] rd_data,
-  input  logic                 wr_en,
-  input  logic [ADDR_BITS-1:0] wr_addr,
-  input  logic [    WIDTH-1:0] wr_data
+    input  logic                 clk,
+    input  logic                 rd_en,
+    input  logic [ADDR_BITS-1:0] rd_addr,
+    output logic [    WIDTH-1:0] rd_data,
+    input  logic                 wr_en,
+    input  logic [ADDR_BITS-1:0] wr_addr,
+    input  logic [    WIDTH-1:0] wr_data
 );
 
   // --------------------------------------------------------------------------
@@ -63,15 +63,15 @@ module utm_ram_1r1w_tiles
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     for (genvar c = 0; c < COLUMNS; c++) begin : g_column
       utm_ram_1r1w_macro #(
-        .KIND(KIND)
+          .KIND(KIND)
       ) u_tile (
-        .clk    (clk),
-        .rd_en  (rd_en && rd_bank == BANK_BITS'(b)),
-        .rd_addr(rd_macro_addr),
-        .rd_data(bank_rd_data[b][c*MACRO_WIDTH+:MACRO_WIDTH]),
-        .wr_en  (wr_en && wr_bank == BANK_BITS'(b)),
-        .wr_addr(wr_macro_addr),
-        .wr_data(wr_data_padded[c*MACRO_WIDTH+:MACRO_WIDTH])
+          .clk    (clk),
+          .rd_en  (rd_en && rd_bank == BANK_BITS'(b)),
+          .rd_addr(rd_macro_addr),
+          .rd_data(bank_rd_data[b][c*MACRO_WIDTH+:MACRO_WIDTH]),
+          .wr_en  (wr_en && wr_bank == BANK_BITS'(b)),
+          .wr_addr(wr_macro_addr),
+          .wr_data(wr_data_padded[c*MACRO_WIDTH+:MACRO_WIDTH])
       );
     end
   end

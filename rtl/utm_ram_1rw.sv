@@ -6,16 +6,16 @@
 module utm_ram_1rw
   import utm_ram_pkg::*;
 #(
-  parameter  int unsigned WIDTH     = 32,
-  parameter  int unsigned DEPTH     = 64,
-  localparam int unsigned ADDR_BITS = $clog2(DEPTH)
+    parameter  int unsigned WIDTH     = 32,
+    parameter  int unsigned DEPTH     = 64,
+    localparam int unsigned ADDR_BITS = $clog2(DEPTH)
 ) (
-  input  logic                 clk,
-  input  logic                 en,
-  input  logic                 we,
-  input  logic [ADDR_BITS-1:0] addr,
-  input  logic [    WIDTH-1:0] wdata,
-  output logic [    WIDTH-1:0] rdata
+    input  logic                 clk,
+    input  logic                 en,
+    input  logic                 we,
+    input  logic [ADDR_BITS-1:0] addr,
+    input  logic [    WIDTH-1:0] wdata,
+    output logic [    WIDTH-1:0] rdata
 );
 
   if (WIDTH < 1 || DEPTH < 2) begin : g_bad_size
@@ -36,15 +36,15 @@ module utm_ram_1rw
 
   if (MACROS && WIDTH * DEPTH > REG_BITS_MAX) begin : g_macros
     utm_ram_1rw_tiles #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
     ) u_tiles (
-      .clk  (clk),
-      .en   (en),
-      .we   (we),
-      .addr (addr),
-      .wdata(wdata),
-      .rdata(array_rdata)
+        .clk  (clk),
+        .en   (en),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(array_rdata)
     );
   end else begin : g_registers
     logic [WIDTH-1:0] mem     [DEPTH];

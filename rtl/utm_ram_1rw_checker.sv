@@ -6,16 +6,16 @@
 // Simulation only
 `ifndef SYNTHESIS
 module utm_ram_1rw_checker #(
-  parameter  int unsigned WIDTH     = 32,
-  parameter  int unsigned DEPTH     = 64,
-  localparam int unsigned ADDR_BITS = $clog2(DEPTH)
+    parameter  int unsigned WIDTH     = 32,
+    parameter  int unsigned DEPTH     = 64,
+    localparam int unsigned ADDR_BITS = $clog2(DEPTH)
 ) (
-  input logic                 clk,
-  input logic                 en,
-  input logic                 we,
-  input logic [ADDR_BITS-1:0] addr,
-  input logic [    WIDTH-1:0] wdata,
-  input logic [    WIDTH-1:0] rdata
+    input logic                 clk,
+    input logic                 en,
+    input logic                 we,
+    input logic [ADDR_BITS-1:0] addr,
+    input logic [    WIDTH-1:0] wdata,
+    input logic [    WIDTH-1:0] rdata
 );
 
   // --------------------------------------------------------------------------
@@ -79,15 +79,15 @@ module utm_ram_1rw_checker #(
 endmodule
 
 bind utm_ram_1rw utm_ram_1rw_checker #(
-  .WIDTH(WIDTH),
-  .DEPTH(DEPTH)
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
 ) u_checker (
-  .clk  (clk),
-  .en   (en),
-  .we   (we),
-  .addr (addr),
-  .wdata(wdata),
-  .rdata(rdata)
+    .clk  (clk),
+    .en   (en),
+    .we   (we),
+    .addr (addr),
+    .wdata(wdata),
+    .rdata(rdata)
 );
 
 `endif

@@ -6,16 +6,16 @@
 module utm_ram_1rw_tiles
   import utm_ram_pkg::*;
 #(
-  parameter  int unsigned WIDTH     = 32,
-  parameter  int unsigned DEPTH     = 1024,
-  localparam int unsigned ADDR_BITS = $clog2(DEPTH)
+    parameter  int unsigned WIDTH     = 32,
+    parameter  int unsigned DEPTH     = 1024,
+    localparam int unsigned ADDR_BITS = $clog2(DEPTH)
 ) (
-  input  logic                 clk,
-  input  logic                 en,
-  input  logic                 we,
-  input  logic [ADDR_BITS-1:0] addr,
-  input  logic [    WIDTH-1:0] wdata,
-  output logic [    WIDTH-1:0] rdata
+    input  logic                 clk,
+    input  logic                 en,
+    input  logic                 we,
+    input  logic [ADDR_BITS-1:0] addr,
+    input  logic [    WIDTH-1:0] wdata,
+    output logic [    WIDTH-1:0] rdata
 );
 
   // --------------------------------------------------------------------------
@@ -57,14 +57,14 @@ module utm_ram_1rw_tiles
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     for (genvar c = 0; c < COLUMNS; c++) begin : g_column
       utm_ram_1rw_macro #(
-        .KIND(KIND)
+          .KIND(KIND)
       ) u_tile (
-        .clk  (clk),
-        .en   (en && bank == BANK_BITS'(b)),
-        .we   (we),
-        .addr (macro_addr),
-        .wdata(wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
-        .rdata(bank_rdata[b][c*MACRO_WIDTH+:MACRO_WIDTH])
+          .clk  (clk),
+          .en   (en && bank == BANK_BITS'(b)),
+          .we   (we),
+          .addr (macro_addr),
+          .wdata(wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+          .rdata(bank_rdata[b][c*MACRO_WIDTH+:MACRO_WIDTH])
       );
     end
   end

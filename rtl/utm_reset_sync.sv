@@ -4,11 +4,11 @@
 // ============================================================================
 
 module utm_reset_sync #(
-  parameter int unsigned STAGES = 2
+    parameter int unsigned STAGES = 2
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  output logic rst_out_n
+    input  logic clk,
+    input  logic rst_n,
+    output logic rst_out_n
 );
 
   if (STAGES < 2) begin : g_bad_stages

@@ -6,11 +6,11 @@
 // Simulation only
 `ifndef SYNTHESIS
 module utm_reset_sync_checker #(
-  parameter int unsigned STAGES = 2
+    parameter int unsigned STAGES = 2
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic rst_out_n
+    input logic clk,
+    input logic rst_n,
+    input logic rst_out_n
 );
 
   // --------------------------------------------------------------------------
@@ -53,11 +53,11 @@ module utm_reset_sync_checker #(
 endmodule
 
 bind utm_reset_sync utm_reset_sync_checker #(
-  .STAGES(STAGES)
+    .STAGES(STAGES)
 ) u_checker (
-  .clk      (clk),
-  .rst_n    (rst_n),
-  .rst_out_n(rst_out_n)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .rst_out_n(rst_out_n)
 );
 
 `endif

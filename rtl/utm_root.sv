@@ -6,48 +6,48 @@
 module utm_root
   import utm_pkg::*;
 (
-  input logic        clk,
-  input logic        rst_n,
-  input global_cfg_t cfg,
+    input logic        clk,
+    input logic        rst_n,
+    input global_cfg_t cfg,
 
-  // time base and root
-  output logic [TIME_BITS-1:0] now,
-  output logic                 tick,
-  output min_t                 root_min,
+    // time base and root
+    output logic [TIME_BITS-1:0] now,
+    output logic                 tick,
+    output min_t                 root_min,
 
-  // time base writes from the registers
-  input  logic                 csr_root_now_valid,
-  input  logic [TIME_BITS-1:0] csr_root_now,
-  output logic                 root_csr_idle,
+    // time base writes from the registers
+    input  logic                 csr_root_now_valid,
+    input  logic [TIME_BITS-1:0] csr_root_now,
+    output logic                 root_csr_idle,
 
-  // updates from level 1, and those entering the last on-chip level
-  input logic    level_root_upd_valid,
-  input update_t level_root_upd,
-  input logic    lcache_root_upd_valid,
-  input update_t lcache_root_upd,
+    // updates from level 1, and those entering the last on-chip level
+    input logic    level_root_upd_valid,
+    input update_t level_root_upd,
+    input logic    lcache_root_upd_valid,
+    input update_t lcache_root_upd,
 
-  // pop gate
-  input  logic                         ingress_root_gate_valid,
-  input  logic         [TIME_BITS-1:0] ingress_root_gate_deadline,
-  output logic                         root_ingress_gate_ready,
-  output logic         [GATE_BITS-1:0] root_ingress_gate_id,
-  input  logic                         order_root_retire_valid,
-  input  gate_retire_t                 order_root_retire,
+    // pop gate
+    input  logic                         ingress_root_gate_valid,
+    input  logic         [TIME_BITS-1:0] ingress_root_gate_deadline,
+    output logic                         root_ingress_gate_ready,
+    output logic         [GATE_BITS-1:0] root_ingress_gate_id,
+    input  logic                         order_root_retire_valid,
+    input  gate_retire_t                 order_root_retire,
 
-  // expiry requests
-  output logic        root_order_expire_valid,
-  input  logic        order_root_expire_ready,
-  output expire_req_t root_order_expire,
+    // expiry requests
+    output logic        root_order_expire_valid,
+    input  logic        order_root_expire_ready,
+    output expire_req_t root_order_expire,
 
-  // prefetch
-  output logic                                  root_lcache_prefetch_valid,
-  input  logic                                  lcache_root_prefetch_ready,
-  output logic [BLOCK_BITS-1:0]                 root_lcache_prefetch_block,
-  output logic [    LEVELS-2:0]                 root_level_rd_valid,
-  output logic [    LEVELS-2:0][BLOCK_BITS-1:0] root_level_rd_row,
-  input  logic [    LEVELS-2:0]                 level_root_rd_ready,
-  input  logic [    LEVELS-2:0]                 level_root_rd_valid,
-  input  min_t [    LEVELS-2:0][         D-1:0] level_root_rd_data
+    // prefetch
+    output logic                                  root_lcache_prefetch_valid,
+    input  logic                                  lcache_root_prefetch_ready,
+    output logic [BLOCK_BITS-1:0]                 root_lcache_prefetch_block,
+    output logic [    LEVELS-2:0]                 root_level_rd_valid,
+    output logic [    LEVELS-2:0][BLOCK_BITS-1:0] root_level_rd_row,
+    input  logic [    LEVELS-2:0]                 level_root_rd_ready,
+    input  logic [    LEVELS-2:0]                 level_root_rd_valid,
+    input  min_t [    LEVELS-2:0][         D-1:0] level_root_rd_data
 );
 
   // --------------------------------------------------------------------------
@@ -248,7 +248,7 @@ module utm_root
   end
 
   assign decide_block = snap_root_q.slot[SLOT_BITS-1:D_BITS];
-  assign root_due   = snap_root_q.valid && ($signed(snap_root_key_q) <= 0);
+  assign root_due = snap_root_q.valid && ($signed(snap_root_key_q) <= 0);
   assign gate_holds = |gate_earlier;
   assign pop_decide = snap_fresh_q && !pop_pending_q && root_due && !gate_holds;
 
@@ -263,30 +263,30 @@ module utm_root
   // group expires timers of T only. The next group waits for the last marker,
   // because the next minimum of a hidden block is unknown until its EXPIRE
   // runs.
-  localparam int unsigned POPS_MAX       = WIN_EXPIRE;
+  localparam int unsigned POPS_MAX = WIN_EXPIRE;
   localparam int unsigned POP_COUNT_BITS = $clog2(POPS_MAX + 1);
 
-  logic                         expire_valid_q;
-  expire_req_t                  expire_q;
-  logic                         expire_free;
-  logic                         pop_marker;
+  logic                             expire_valid_q;
+  expire_req_t                      expire_q;
+  logic                             expire_free;
+  logic                             pop_marker;
   logic        [POP_COUNT_BITS-1:0] pop_count_q;
   logic        [POP_COUNT_BITS-1:0] pop_count_next;
-  logic                         pop_room;
-  logic                         pop_more;
-  logic                         pop_from_list;
-  logic                         pop_raise;
+  logic                             pop_room;
+  logic                             pop_more;
+  logic                             pop_from_list;
+  logic                             pop_raise;
   logic        [    BLOCK_BITS-1:0] raise_block;
   logic        [     TIME_BITS-1:0] raise_deadline;
   logic        [               1:0] raise_recent_q;
   logic        [     TIME_BITS-1:0] group_deadline_q;
 
-  logic                         root_in_group;
-  logic                         root_match_q;
+  logic                             root_in_group;
+  logic                             root_match_q;
   logic        [    BLOCK_BITS-1:0] root_match_block_q;
-  logic                         list_valid;
+  logic                             list_valid;
   logic        [    BLOCK_BITS-1:0] list_block;
-  logic                         enum_busy;
+  logic                             enum_busy;
 
   assign pop_marker = level_root_upd_valid && level_root_upd.pop;
 
@@ -307,12 +307,12 @@ module utm_root
 
   // The root match waits two cycles after any raise, until the filter holds
   // the raised block. Listed blocks leave the list as they are raised.
-  assign expire_free   = !expire_valid_q || order_root_expire_ready;
-  assign pop_room      = pop_count_q != '0 && pop_count_q < POP_COUNT_BITS'(POPS_MAX);
+  assign expire_free = !expire_valid_q || order_root_expire_ready;
+  assign pop_room = pop_count_q != '0 && pop_count_q < POP_COUNT_BITS'(POPS_MAX);
   assign pop_from_list = pop_room && expire_free && list_valid;
   assign pop_more      = pop_from_list
                          || (pop_room && expire_free && root_match_q && raise_recent_q == '0);
-  assign pop_raise     = pop_decide || pop_more;
+  assign pop_raise = pop_decide || pop_more;
 
   always_comb begin
     if (pop_decide) begin

@@ -6,36 +6,36 @@
 module utm_root_enum
   import utm_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // group of the root
-  input logic                  group_start,
-  input logic [ TIME_BITS-1:0] group_deadline,
-  input logic                  group_active,
-  input logic                  pop_raise,
-  input logic [BLOCK_BITS-1:0] raise_block,
+    // group of the root
+    input logic                  group_start,
+    input logic [ TIME_BITS-1:0] group_deadline,
+    input logic                  group_active,
+    input logic                  pop_raise,
+    input logic [BLOCK_BITS-1:0] raise_block,
 
-  // filter probe for the root register
-  input  logic [BLOCK_BITS-1:0] probe_block,
-  output logic                  probe_in_group,
+    // filter probe for the root register
+    input  logic [BLOCK_BITS-1:0] probe_block,
+    output logic                  probe_in_group,
 
-  // writes of the last on-chip level
-  input logic    lcache_root_upd_valid,
-  input update_t lcache_root_upd,
+    // writes of the last on-chip level
+    input logic    lcache_root_upd_valid,
+    input update_t lcache_root_upd,
 
-  // listed blocks
-  input  logic                  list_take,
-  output logic                  list_valid,
-  output logic [BLOCK_BITS-1:0] list_block,
-  output logic                  enum_busy,
+    // listed blocks
+    input  logic                  list_take,
+    output logic                  list_valid,
+    output logic [BLOCK_BITS-1:0] list_block,
+    output logic                  enum_busy,
 
-  // row reads
-  output logic [LEVELS-2:0]                 enum_level_rd_valid,
-  output logic [LEVELS-2:0][BLOCK_BITS-1:0] enum_level_rd_row,
-  input  logic [LEVELS-2:0]                 level_enum_rd_ready,
-  input  logic [LEVELS-2:0]                 level_enum_rd_ack,
-  input  min_t [LEVELS-2:0][         D-1:0] level_enum_rd_data
+    // row reads
+    output logic [LEVELS-2:0]                 enum_level_rd_valid,
+    output logic [LEVELS-2:0][BLOCK_BITS-1:0] enum_level_rd_row,
+    input  logic [LEVELS-2:0]                 level_enum_rd_ready,
+    input  logic [LEVELS-2:0]                 level_enum_rd_ack,
+    input  min_t [LEVELS-2:0][         D-1:0] level_enum_rd_data
 );
 
   // --------------------------------------------------------------------------
@@ -123,15 +123,15 @@ module utm_root_enum
   // Per level: row queue, reads, answers, scan
   // --------------------------------------------------------------------------
 
-  logic [ONCHIP-1:0]                 queue_push;
-  logic [ONCHIP-1:0][BLOCK_BITS-1:0] queue_push_row;
-  logic [ONCHIP-1:0]                 queue_full;
-  logic [ONCHIP-1:0]                 level_idle;
+  logic [    ONCHIP-1:0]                 queue_push;
+  logic [    ONCHIP-1:0][BLOCK_BITS-1:0] queue_push_row;
+  logic [    ONCHIP-1:0]                 queue_full;
+  logic [    ONCHIP-1:0]                 level_idle;
 
   // scan output of the last level
-  logic                              last_pick_valid;
-  logic [BLOCK_BITS-1:0]             last_pick_block;
-  logic                              last_pick_ready;
+  logic                                  last_pick_valid;
+  logic [BLOCK_BITS-1:0]                 last_pick_block;
+  logic                                  last_pick_ready;
 
   // level 1 is loaded with its one row at the decision
   assign queue_push[0]     = 1'b0;
@@ -147,21 +147,21 @@ module utm_root_enum
     logic                                  queue_pop;
 
     // reads in flight, one bit per cycle of read latency
-    logic [1:0]                            sent_q;
-    logic [1:0][BLOCK_BITS-1:0]            sent_row_q;
+    logic [           1:0]                 sent_q;
+    logic [           1:0][BLOCK_BITS-1:0] sent_row_q;
     logic                                  issue;
 
     // answers waiting for the scan
-    logic [SCAN-1:0]                       scan_valid_q;
-    logic [SCAN-1:0][BLOCK_BITS-1:0]       scan_row_q;
-    logic [SCAN-1:0][D-1:0]                scan_mask_q;
-    logic [SCAN_BITS-1:0]                  scan_head_q;
-    logic [SCAN_BITS-1:0]                  scan_tail_q;
-    logic [SCAN_BITS:0]                    scan_used;
+    logic [      SCAN-1:0]                 scan_valid_q;
+    logic [      SCAN-1:0][BLOCK_BITS-1:0] scan_row_q;
+    logic [      SCAN-1:0][         D-1:0] scan_mask_q;
+    logic [ SCAN_BITS-1:0]                 scan_head_q;
+    logic [ SCAN_BITS-1:0]                 scan_tail_q;
+    logic [   SCAN_BITS:0]                 scan_used;
     logic                                  answer;
-    logic [D-1:0]                          answer_match;
-    logic [D-1:0]                          head_mask;
-    logic [D_BITS-1:0]                     head_pick;
+    logic [         D-1:0]                 answer_match;
+    logic [         D-1:0]                 head_mask;
+    logic [    D_BITS-1:0]                 head_pick;
     logic [BLOCK_BITS-1:0]                 head_node;
     logic                                  head_busy;
     logic                                  head_out;
@@ -205,8 +205,9 @@ module utm_root_enum
 
     // A read goes out only with room for its answer. The level serves it
     // whenever it signals ready, so its answer comes 2 cycles later.
-    assign scan_used = (SCAN_BITS + 1)'($countones(scan_valid_q)) + (SCAN_BITS + 1)'(sent_q[0])
-                       + (SCAN_BITS + 1)'(sent_q[1]);
+    assign scan_used = (SCAN_BITS + 1)'($countones(
+        scan_valid_q
+    )) + (SCAN_BITS + 1)'(sent_q[0]) + (SCAN_BITS + 1)'(sent_q[1]);
 
     // The request is formed from registers only, because it drives the RAM
     // read enable in the same cycle. group_active stands in for !flush. A
@@ -214,8 +215,8 @@ module utm_root_enum
     // has cleared active_q, so the request is low in the start cycle either way.
     assign enum_level_rd_valid[l] = active_q && group_active && queue_count_q != '0
                                     && scan_used < (SCAN_BITS + 1)'(SCAN);
-    assign enum_level_rd_row[l]   = queue_row_q[queue_head_q];
-    assign issue                  = enum_level_rd_valid[l] && level_enum_rd_ready[l];
+    assign enum_level_rd_row[l] = queue_row_q[queue_head_q];
+    assign issue = enum_level_rd_valid[l] && level_enum_rd_ready[l];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -236,7 +237,7 @@ module utm_root_enum
       if (l == ONCHIP - 1) begin : g_last
         logic [BLOCK_BITS-1:0] node;
 
-        assign node    = BLOCK_BITS'({sent_row_q[1], D_BITS'(i)});
+        assign node = BLOCK_BITS'({sent_row_q[1], D_BITS'(i)});
         assign written = (write_valid && write_block == node)
                          || (write_valid_q && write_block_q == node);
       end else begin : g_upper
@@ -334,8 +335,8 @@ module utm_root_enum
   // The filter holds the blocks raised in this group, from its decision on,
   // and restarts with every decision. A block whose EXPIRE ran and that shows
   // the deadline again is popped by the next decision.
-  logic [    FILTER-1:0]                 filter_valid_q;
-  logic [    FILTER-1:0][BLOCK_BITS-1:0] filter_block_q;
+  logic [FILTER-1:0]                 filter_valid_q;
+  logic [FILTER-1:0][BLOCK_BITS-1:0] filter_block_q;
 
   function automatic logic in_filter(logic [BLOCK_BITS-1:0] block, logic [FILTER-1:0] valid,
                                      logic [FILTER-1:0][BLOCK_BITS-1:0] blocks);
@@ -380,10 +381,10 @@ module utm_root_enum
   logic [      LIST-1:0]                 list_drop;
   logic [ LIST_BITS-1:0]                 list_free;
   logic [ LIST_BITS-1:0]                 list_pick;
-  logic [ LIST_BITS:0]                   list_used;
+  logic [   LIST_BITS:0]                 list_used;
 
   // one place is kept for the candidate in flight
-  assign list_used       = (LIST_BITS + 1)'($countones(list_valid_q));
+  assign list_used = (LIST_BITS + 1)'($countones(list_valid_q));
   assign last_pick_ready = !flush && list_used + (LIST_BITS + 1)'(cand_valid_q)
                            < (LIST_BITS + 1)'(LIST);
 
@@ -457,7 +458,7 @@ module utm_root_enum
   // End of the descent
   // --------------------------------------------------------------------------
 
-  assign drained   = (&level_idle) && !cand_valid_q && !group_start;
+  assign drained = (&level_idle) && !cand_valid_q && !group_start;
   assign enum_busy = active_q || group_start || !(&level_idle);
 
 endmodule

@@ -6,32 +6,32 @@
 module utm_root_walk
   import utm_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // time base
-  input logic [TIME_BITS-1:0] prescaler,
-  input logic [TIME_BITS-1:0] prescale_count,
-  input logic [TIME_BITS-1:0] now,
+    // time base
+    input logic [TIME_BITS-1:0] prescaler,
+    input logic [TIME_BITS-1:0] prescale_count,
+    input logic [TIME_BITS-1:0] now,
 
-  // held while a group is enumerated
-  input logic walk_hold,
+    // held while a group is enumerated
+    input logic walk_hold,
 
-  // pops raised by the root
-  input logic                  pop_raise,
-  input logic [BLOCK_BITS-1:0] raise_block,
-  input logic [ TIME_BITS-1:0] raise_deadline,
+    // pops raised by the root
+    input logic                  pop_raise,
+    input logic [BLOCK_BITS-1:0] raise_block,
+    input logic [ TIME_BITS-1:0] raise_deadline,
 
-  // row reads
-  output logic [LEVELS-2:0]                 root_level_rd_valid,
-  output logic [LEVELS-2:0][BLOCK_BITS-1:0] root_level_rd_row,
-  input  logic [LEVELS-2:0]                 level_root_rd_valid,
-  input  min_t [LEVELS-2:0][         D-1:0] level_root_rd_data,
+    // row reads
+    output logic [LEVELS-2:0]                 root_level_rd_valid,
+    output logic [LEVELS-2:0][BLOCK_BITS-1:0] root_level_rd_row,
+    input  logic [LEVELS-2:0]                 level_root_rd_valid,
+    input  min_t [LEVELS-2:0][         D-1:0] level_root_rd_data,
 
-  // prefetch
-  output logic                  root_lcache_prefetch_valid,
-  input  logic                  lcache_root_prefetch_ready,
-  output logic [BLOCK_BITS-1:0] root_lcache_prefetch_block
+    // prefetch
+    output logic                  root_lcache_prefetch_valid,
+    input  logic                  lcache_root_prefetch_ready,
+    output logic [BLOCK_BITS-1:0] root_lcache_prefetch_block
 );
 
   // --------------------------------------------------------------------------
@@ -43,7 +43,7 @@ module utm_root_walk
   // 1 + q, or 2 + q once the next tick is no more than r cycles away. q and r
   // are found by repeated subtraction after every change of the prescaler.
   localparam int unsigned HORIZON_CYCLES = 256;
-  localparam int unsigned HORIZON_BITS   = $clog2(HORIZON_CYCLES) + 1;
+  localparam int unsigned HORIZON_BITS = $clog2(HORIZON_CYCLES) + 1;
 
   logic [   TIME_BITS-1:0] span_prescale_q;
   logic                    span_busy_q;
@@ -53,7 +53,7 @@ module utm_root_walk
   logic                    span_fits;
   logic                    span_start;
   logic                    tick_near_q;
-  logic [HORIZON_BITS:0]   horizon_bound_q;
+  logic [  HORIZON_BITS:0] horizon_bound_q;
 
   assign span_start = prescaler != span_prescale_q;
   assign span_fits  = span_prescale_q != '0 && span_prescale_q < TIME_BITS'(HORIZON_CYCLES + 1)
@@ -106,11 +106,11 @@ module utm_root_walk
   // every lower level. Entries beyond the horizon are skipped, because their
   // subtrees are beyond it too. Keys are taken against now as it was when
   // the walk began, so that a tick in mid-walk cannot reorder them.
-  localparam int unsigned PICKS      = 4;
-  localparam int unsigned ONCHIP     = LEVELS - 1;
+  localparam int unsigned PICKS = 4;
+  localparam int unsigned ONCHIP = LEVELS - 1;
   localparam int unsigned LEVEL_BITS = (ONCHIP > 1) ? $clog2(ONCHIP) : 1;
-  localparam int unsigned PICK_BITS  = $clog2(PICKS);
-  localparam int unsigned ACK_WAIT   = 2;
+  localparam int unsigned PICK_BITS = $clog2(PICKS);
+  localparam int unsigned ACK_WAIT = 2;
 
   typedef enum logic [2:0] {
     WALK_START,
@@ -122,60 +122,60 @@ module utm_root_walk
     WALK_FILTER
   } walk_state_e;
 
-  walk_state_e                       walk_state_q;
-  logic        [     TIME_BITS-1:0] walk_now_q;
-  logic        [     TIME_BITS-1:0] walk_horizon_q;
-  logic        [    LEVEL_BITS-1:0] walk_level_q;
-  logic        [         PICKS-1:0] walk_rows_valid_q;
-  logic        [    BLOCK_BITS-1:0] walk_rows_q       [PICKS];
-  logic        [     PICK_BITS-1:0] walk_row_index_q;
-  logic        [    BLOCK_BITS-1:0] walk_row_q;
-  logic        [               1:0] walk_wait_q;
-  logic                             walk_resume_q;
-  logic                             walk_last_row;
-  logic                             walk_last_level;
-  logic                             walk_drained;
+  walk_state_e                  walk_state_q;
+  logic        [ TIME_BITS-1:0] walk_now_q;
+  logic        [ TIME_BITS-1:0] walk_horizon_q;
+  logic        [LEVEL_BITS-1:0] walk_level_q;
+  logic        [     PICKS-1:0] walk_rows_valid_q;
+  logic        [BLOCK_BITS-1:0] walk_rows_q       [PICKS];
+  logic        [ PICK_BITS-1:0] walk_row_index_q;
+  logic        [BLOCK_BITS-1:0] walk_row_q;
+  logic        [           1:0] walk_wait_q;
+  logic                         walk_resume_q;
+  logic                         walk_last_row;
+  logic                         walk_last_level;
+  logic                         walk_drained;
 
   // row answer
-  min_t        [             D-1:0] answer_data;
-  logic                             answer_ack;
-  logic        [             D-1:0] answer_near;
+  min_t        [         D-1:0] answer_data;
+  logic                         answer_ack;
+  logic        [         D-1:0] answer_near;
 
   // scan and candidate
-  logic        [             D-1:0] scan_mask_q;
-  logic        [             D-1:0] scan_rest;
-  logic        [        D_BITS-1:0] scan_pick;
-  logic                             pick_valid_q;
-  logic        [        D_BITS-1:0] pick_index_q;
-  logic        [    BLOCK_BITS-1:0] pick_row_q;
-  logic        [     TIME_BITS-1:0] pick_deadline_q;
-  logic                             cand_valid_q;
-  logic        [     TIME_BITS-1:0] cand_key_q;
-  logic        [    BLOCK_BITS-1:0] cand_node_q;
+  logic        [         D-1:0] scan_mask_q;
+  logic        [         D-1:0] scan_rest;
+  logic        [    D_BITS-1:0] scan_pick;
+  logic                         pick_valid_q;
+  logic        [    D_BITS-1:0] pick_index_q;
+  logic        [BLOCK_BITS-1:0] pick_row_q;
+  logic        [ TIME_BITS-1:0] pick_deadline_q;
+  logic                         cand_valid_q;
+  logic        [ TIME_BITS-1:0] cand_key_q;
+  logic        [BLOCK_BITS-1:0] cand_node_q;
 
   // four earliest entries of the level, earliest first
-  logic        [         PICKS-1:0] list_valid_q;
-  logic        [     TIME_BITS-1:0] list_key_q        [PICKS];
-  logic        [    BLOCK_BITS-1:0] list_node_q       [PICKS];
-  logic                             list_clear;
+  logic        [     PICKS-1:0] list_valid_q;
+  logic        [ TIME_BITS-1:0] list_key_q        [PICKS];
+  logic        [BLOCK_BITS-1:0] list_node_q       [PICKS];
+  logic                         list_clear;
 
   // prefetch issue
-  logic        [         PICKS-1:0] send_mask_q;
-  logic        [    BLOCK_BITS-1:0] send_node_q       [PICKS];
-  logic                             send_load;
-  logic        [         PICKS-1:0] send_mask;
-  logic        [     PICK_BITS-1:0] send_pick;
-  logic                             prefetch_valid_q;
-  logic        [    BLOCK_BITS-1:0] prefetch_block_q;
-  logic                             prefetch_done;
+  logic        [     PICKS-1:0] send_mask_q;
+  logic        [BLOCK_BITS-1:0] send_node_q       [PICKS];
+  logic                         send_load;
+  logic        [     PICKS-1:0] send_mask;
+  logic        [ PICK_BITS-1:0] send_pick;
+  logic                         prefetch_valid_q;
+  logic        [BLOCK_BITS-1:0] prefetch_block_q;
+  logic                         prefetch_done;
 
   assign walk_last_row   = walk_row_index_q == PICK_BITS'(PICKS - 1)
                            || !walk_rows_valid_q[walk_row_index_q + 1'b1];
   assign walk_last_level = walk_level_q == LEVEL_BITS'(ONCHIP - 1);
-  assign walk_drained    = !pick_valid_q && !cand_valid_q;
-  assign answer_data     = level_root_rd_data[walk_level_q];
-  assign answer_ack      = level_root_rd_valid[walk_level_q];
-  assign prefetch_done   = prefetch_valid_q && lcache_root_prefetch_ready;
+  assign walk_drained = !pick_valid_q && !cand_valid_q;
+  assign answer_data = level_root_rd_data[walk_level_q];
+  assign answer_ack = level_root_rd_valid[walk_level_q];
+  assign prefetch_done = prefetch_valid_q && lcache_root_prefetch_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,7 +246,7 @@ module utm_root_walk
             walk_row_index_q <= walk_row_index_q + 1'b1;
             walk_state_q     <= WALK_REQUEST;
           end else if (walk_drained) begin
-            walk_row_index_q <= '0;
+            walk_row_index_q  <= '0;
             walk_rows_valid_q <= list_valid_q;
             for (int i = 0; i < PICKS; i++) begin
               walk_rows_q[i] <= list_node_q[i];
@@ -339,9 +339,10 @@ module utm_root_walk
       logic [TIME_BITS-1:0] deadline;
       logic                 low_below;
 
-      assign deadline          = level_root_rd_data[l][i].deadline;
-      assign low_below         = below_bytewise({1'b0, deadline[TIME_BITS-2:0]},
-                                                {1'b0, walk_horizon_q[TIME_BITS-2:0]});
+      assign deadline = level_root_rd_data[l][i].deadline;
+      assign low_below = below_bytewise(
+          {1'b0, deadline[TIME_BITS-2:0]}, {1'b0, walk_horizon_q[TIME_BITS-2:0]}
+      );
       assign level_near[l][i]  = level_root_rd_data[l][i].valid
           && (deadline == walk_horizon_q
               || (deadline[TIME_BITS-1] ^ walk_horizon_q[TIME_BITS-1] ^ low_below));
@@ -388,8 +389,8 @@ module utm_root_walk
   // subtract of now
   always_ff @(posedge clk) begin
     if (pick_valid_q) begin
-      cand_key_q      <= key_of(pick_deadline_q, walk_now_q);
-      cand_node_q     <= BLOCK_BITS'({pick_row_q, pick_index_q});
+      cand_key_q  <= key_of(pick_deadline_q, walk_now_q);
+      cand_node_q <= BLOCK_BITS'({pick_row_q, pick_index_q});
     end
   end
 
@@ -430,11 +431,11 @@ module utm_root_walk
     if (cand_valid_q) begin
       for (int j = 0; j < PICKS; j++) begin
         if (cand_place[j]) begin
-          list_key_q[j]      <= cand_key_q;
-          list_node_q[j]     <= cand_node_q;
+          list_key_q[j]  <= cand_key_q;
+          list_node_q[j] <= cand_node_q;
         end else if (j > 0 && cand_before[j-1]) begin
-          list_key_q[j]      <= list_key_q[j-1];
-          list_node_q[j]     <= list_node_q[j-1];
+          list_key_q[j]  <= list_key_q[j-1];
+          list_node_q[j] <= list_node_q[j-1];
         end
       end
     end
@@ -451,19 +452,19 @@ module utm_root_walk
   // pops can be prefetched, which merges into the EXPIRE's MSHR. A block sent
   // lately is not sent again until RESEND_CYCLES have passed or a pop has
   // been raised.
-  localparam int unsigned POPPED       = WIN_EXPIRE;
-  localparam int unsigned SENT         = 4;
-  localparam int unsigned SENT_BITS    = $clog2(SENT);
+  localparam int unsigned POPPED = WIN_EXPIRE;
+  localparam int unsigned SENT = 4;
+  localparam int unsigned SENT_BITS = $clog2(SENT);
   localparam int unsigned RESEND_CYCLES = 255;
-  localparam int unsigned AGE_BITS     = $clog2(RESEND_CYCLES + 1);
+  localparam int unsigned AGE_BITS = $clog2(RESEND_CYCLES + 1);
 
   logic [    POPPED-1:0] popped_valid_q;
-  logic [BLOCK_BITS-1:0] popped_block_q [POPPED];
-  logic [ TIME_BITS-1:0] popped_deadline_q [POPPED];
-  logic [ TIME_BITS-1:0] popped_key_q [POPPED];
+  logic [BLOCK_BITS-1:0] popped_block_q   [POPPED];
+  logic [ TIME_BITS-1:0] popped_deadline_q[POPPED];
+  logic [ TIME_BITS-1:0] popped_key_q     [POPPED];
 
-  logic [  AGE_BITS-1:0] sent_age_q [SENT];
-  logic [BLOCK_BITS-1:0] sent_block_q [SENT];
+  logic [  AGE_BITS-1:0] sent_age_q       [  SENT];
+  logic [BLOCK_BITS-1:0] sent_block_q     [  SENT];
   logic [ SENT_BITS-1:0] sent_next_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -497,10 +498,9 @@ module utm_root_walk
 
     borrow = 1'b0;
     for (int c = 0; c < TIME_BITS / 8; c++) begin
-      diff         = deadline[8*c+:8] - base[8*c+:8];
-      key[8*c+:8]  = borrow ? diff - 8'd1 : diff;
-      borrow       = deadline[8*c+:8] < base[8*c+:8]
-                     || (deadline[8*c+:8] == base[8*c+:8] && borrow);
+      diff        = deadline[8*c+:8] - base[8*c+:8];
+      key[8*c+:8] = borrow ? diff - 8'd1 : diff;
+      borrow      = deadline[8*c+:8] < base[8*c+:8] || (deadline[8*c+:8] == base[8*c+:8] && borrow);
     end
     return key;
   endfunction
@@ -520,8 +520,9 @@ module utm_root_walk
     list_sent   = '0;
     for (int j = 0; j < PICKS; j++) begin
       for (int k = 0; k < POPPED; k++) begin
-        if (popped_valid_q[k] && popped_block_q[k] == list_node_q[j]
-            && !key_before(popped_key_q[k], list_key_q[j])) begin
+        if (popped_valid_q[k] && popped_block_q[k] == list_node_q[j] && !key_before(
+                popped_key_q[k], list_key_q[j]
+            )) begin
           list_popped[j] = 1'b1;
         end
       end

@@ -334,15 +334,21 @@ def command_draw(args):
     write_mutants(rows)
 
 
+def spaced(code):
+    """Code with its white space folded, so that a row still finds its line
+    after the formatter has aligned it again."""
+    return " ".join(code.split())
+
+
 def command_relocate(_args):
     """Moves each row to its line where edits above it shifted the line."""
     rows = read_csv(MUTANTS_CSV)
     for row in rows:
-        lines = [text.strip() for text in (ROOT / row["file"]).read_text().splitlines()]
+        lines = [spaced(text) for text in (ROOT / row["file"]).read_text().splitlines()]
         number = int(row["line"])
-        if number <= len(lines) and lines[number - 1] == row["old"]:
+        if number <= len(lines) and lines[number - 1] == spaced(row["old"]):
             continue
-        matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+        matches = [index + 1 for index, text in enumerate(lines) if text == spaced(row["old"])]
         if len(matches) == 1:
             print(f"{row['id']} {row['file']}: line {number} moved to {matches[0]}")
             row["line"] = str(matches[0])
@@ -366,7 +372,7 @@ def apply_mutant(row, folder):
     target = copy / pathlib.Path(row["file"]).relative_to("rtl")
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+    if number > len(lines) or spaced(lines[number - 1]) != spaced(row["old"]):
         return False
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
