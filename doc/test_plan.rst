@@ -93,6 +93,11 @@ default geometry bring-up           Smoke                  top-default,         
 timers before, at and after the     TickWrap               top-measure-directed, passing
 32-bit tick wrap, restarts and                             top-d4l2
 stops across it, NOW write refusals
+NOW held for PRESCALE cycles after  TickRestart            top-d4l2              passing
+its write, a PRESCALE change (also
+from 0) counting from its write
+CONS_INDEX values with bits at or   ConsumerIndexBits      top-d4l2              passing
+above bit k + 1 refused, COUNT kept
 fill SLVERR under random load on    FillErrorLoad          top-measure-faults,   passing
 every port, fence clears after                             top-default-faults,
                                                            top-d64l3-faults

@@ -616,6 +616,86 @@ class TickWrap(UtmTest):
                     "no event after the first ticks past the wrap")
 
 
+async def next_tick(bench, value, earliest, latest, what):
+    """Poll NOW around the tick that must follow value, and check that it
+    falls in [earliest, latest]. Reads start 64 cycles before the earliest
+    cycle, back to back, so the tick is bracketed to a few cycles."""
+    if bench.cycle < earliest - 64:
+        await bench.cycles(earliest - 64 - bench.cycle)
+    seen = None
+    while True:
+        before, after, now = await bench._sample_now()
+        if now != value:
+            break
+        seen = before
+        bench.check(bench.cycle < latest + 256, f"{what}: NOW still {value:#x} at cycle {bench.cycle}, "
+                                                f"tick due by cycle {latest}")
+    bench.check(now == (value + 1) & fmt.MASK32, f"{what}: NOW went from {value:#x} to {now:#x}")
+    bench.check(seen is not None, f"{what}: NOW already {now:#x} at cycle {before}, "
+                                  f"tick due from cycle {earliest}")
+    # the tick fell after the last read that showed value and by the first
+    # read that showed the next value
+    bench.log.info("%s: tick between cycles %d and %d, expected between %d and %d",
+                   what, seen, after, earliest, latest)
+    bench.check(after >= earliest - 1 and seen <= latest + 1,
+                f"{what}: tick between cycles {seen} and {after}, expected between "
+                f"{earliest} and {latest}")
+    return seen, after
+
+
+@pyuvm.test()
+class TickRestart(UtmTest):
+    """A NOW or PRESCALE write restarts the count towards the next tick."""
+
+    async def body(self, bench):
+        await bench.bring_up(prescale=0, owners=[0], quota=16, ring_log2=4, enable=False)
+
+        # NOW holds its written value for exactly PRESCALE cycles
+        period = 1500
+        await bench.set_prescale(period)
+        await bench.cycles(bench.random.randrange(period))
+        value = 0x7FFFFFF0
+        first = bench.cycle
+        await bench.write_ok(fmt.REG_NOW, value)
+        last = bench.cycle
+        await next_tick(bench, value, first + period, last + period, "NOW write")
+        bench.time.restart(period, first, last, value)
+        await bench.calibrate()
+
+        # a new PRESCALE counts from its write, not from the last tick
+        for old, new in ((1500, 2000), (2000, 700), (0, 900)):
+            await bench.set_prescale(old)
+            if old:
+                # two thirds into a period of the old value
+                tick = bench.time.t_hi
+                while tick + old <= bench.cycle:
+                    tick += old
+                wait = tick + 2 * old // 3 - bench.cycle
+                if wait < 0:
+                    wait += old
+                await bench.cycles(max(wait, 1))
+            else:
+                await bench.cycles(bench.random.randrange(100, 600))
+            value = await bench.read_ok(fmt.REG_NOW)
+            first = bench.cycle
+            await bench.write_ok(fmt.REG_PRESCALE, new)
+            last = bench.cycle
+            bench.prescale = new
+            held = await bench.read_ok(fmt.REG_NOW)
+            bench.check(held == value, f"PRESCALE {old} to {new}: NOW moved from {value:#x} to "
+                                       f"{held:#x} across the write")
+            await next_tick(bench, value, first + new, last + new, f"PRESCALE {old} to {new}")
+            bench.time.restart(new, first, last, value)
+            await bench.calibrate()
+
+        # timers still fire on the time base set above
+        await bench.set_prescale(16)
+        await bench.write_ok(fmt.REG_CTRL, 1)
+        await start_many(bench, 6, 0, 20)
+        await bench.expire_all()
+        await bench.quiesce()
+
+
 # ----------------------------------------------------------------------------
 # Occupancy, quota and rings
 # ----------------------------------------------------------------------------
@@ -734,6 +814,34 @@ class RingToQuota(UtmTest):
             bench.check(count == 11, f"COUNT {count} after consuming five")
             await bench.consume(0)
             await bench.quiesce()
+
+
+@pyuvm.test()
+class ConsumerIndexBits(UtmTest):
+    """CONS_INDEX values with bits at or above bit k + 1 are refused, even
+    where their low bits would be a legal index."""
+
+    async def body(self, bench):
+        await bench.bring_up(prescale=8, owners=[0], quota=16, ring_log2=4)
+        state = bench.model.owners[0]
+        for lap in range(3):
+            for index in range(6):
+                bench.send(index % bench.geo.ports, fmt.START, 0, 0, 10 + index, lap)
+            await bench.drain()
+            await bench.expire_all(consume=False)
+            await bench.quiesce(consume=False)
+            consumed = state.consumed % state.modulus
+            produced = (consumed + state.unconsumed) % state.modulus
+            for value in (produced + state.modulus, consumed + state.modulus,
+                          (consumed + 1) % state.modulus | 1 << 31, produced | 1 << 5 + lap):
+                await bench.owner_write(0, fmt.OWN_CONS_INDEX, value, expect=False)
+            count = await bench.owner_read(0, fmt.OWN_COUNT)
+            bench.check(count == state.count, f"COUNT {count} after refused CONS_INDEX writes, "
+                                              f"model {state.count}")
+            await bench.consume(0, 2 + lap)
+            await bench.quiesce(consume=False)
+        await bench.consume(0)
+        await bench.quiesce()
 
 
 @pyuvm.test()

@@ -105,7 +105,7 @@ test-top-d64l3-sweep: export COCOTB_TEST_FILTER = FlushUnderTraffic|RebuildUnder
 
 $(eval $(call cocotb_test,top-d4l2,utm_top,dv/top,test_top,dv/top/sim_d4l2.f,,))
 test-top-d4l2: export UTM_GEOMETRY = 4,2,8,64,64
-test-top-d4l2: export COCOTB_TEST_FILTER = Statuses|FullOccupancy|StaleAfterReuse|RandomTraffic|FailedInserts|TickWrap|QuotaRace
+test-top-d4l2: export COCOTB_TEST_FILTER = Statuses|FullOccupancy|StaleAfterReuse|RandomTraffic|FailedInserts|TickWrap|QuotaRace|TickRestart|ConsumerIndexBits
 
 $(eval $(call cocotb_test,top-d4l2-faults,utm_top,dv/top,test_faults,dv/top/sim_d4l2.f,,))
 test-top-d4l2-faults: export UTM_GEOMETRY = 4,2,8,64,64
