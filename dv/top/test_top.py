@@ -838,6 +838,15 @@ class ConsumerIndexBits(UtmTest):
             count = await bench.owner_read(0, fmt.OWN_COUNT)
             bench.check(count == state.count, f"COUNT {count} after refused CONS_INDEX writes, "
                                               f"model {state.count}")
+            if bench.model.irq_required(0, bench.cycle):
+                bench.check(int(bench.dut.irq_event.value) & 1,
+                            "irq_event[0] cleared by refused CONS_INDEX writes")
+
+            # an accepted write that consumes nothing still clears the interrupt
+            await bench.owner_write(0, fmt.OWN_CONS_INDEX, consumed, expect=True)
+            await bench.cycles(4)
+            bench.check(not int(bench.dut.irq_event.value) & 1,
+                        "irq_event[0] still high after a CONS_INDEX write of the same index")
             await bench.consume(0, 2 + lap)
             await bench.quiesce(consume=False)
         await bench.consume(0)
