@@ -85,6 +85,11 @@ reset in mid-traffic, access in     ResetInTraffic         top-measure-races    
 the first cycle after reset
 100% occupancy with quota           FullOccupancy          top-d4l2              passing
 exhausted, FULL
+one slot handed out 4,098 times, so  GenerationWrap         top-d4l2-generation   passing
+its generation wraps through 0,
+stale handles around the wrap, a
+timer of the wrapped generation
+fires
 STARTs of one owner on every port   QuotaRace              top-d4l2              passing
 at once near its quota, with STOPs
 and a CONS_INDEX write in flight
@@ -160,6 +165,13 @@ deadline and gate entry are covered by the window's own tests
 (test-order_* and test-order_random_*), because neither can be forced from
 the ports. test-top-d4l2-verilator runs Statuses, StaleAfterReuse,
 FailedInserts and RandomTraffic of the d4l2 build on Verilator.
+
+GenerationWrap starts a timer in every slot of the d4l2 build but one, then
+starts and stops a timer 4,098 times, so that every START must take that
+slot and its generation passes 4,095, 0 and 1. Around the wrap it sends a
+STOP and a RESTART of the previous handle, which must answer STALE. It passed
+at seed 3 in a run of the case alone, in 152,213 cycles and 889 s of wall
+time beside one other simulation, so it has a target of its own.
 
 TickWrap writes NOW to 0xFFFFFF00 while the block is disabled and idle, so
 the wrap comes 256 ticks later. With time held, it reads the root registers

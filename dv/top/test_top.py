@@ -736,6 +736,48 @@ class FullOccupancy(UtmTest):
 
 
 @pyuvm.test()
+class GenerationWrap(UtmTest):
+    """One slot handed out 4,098 times, so its generation wraps through 0."""
+
+    watchdog_cycles = 2_000_000
+
+    async def body(self, bench):
+        await bench.bring_up(prescale=1 << 12, owners=[0], quota=16, ring_log2=4)
+        geo = bench.geo
+        await start_many(bench, geo.slots - 1, 0, LONG)
+        live = {timer.slot for timer in bench.model.live.values()}
+        slot = next(slot for slot in range(geo.slots) if slot not in live)
+
+        # every other slot is live, so each START must take this one
+        previous = None
+        for round_number in range(fmt.GEN_MOD + 2):
+            rsp = await bench.expect(round_number % geo.ports, fmt.START, fmt.OK, 0, 0, LONG,
+                                     round_number & 0xFFF)
+            bench.check(fmt.handle_slot(rsp.handle) == slot,
+                        f"START {round_number} took slot {fmt.handle_slot(rsp.handle):#x}, "
+                        f"only slot {slot:#x} is free")
+            if fmt.handle_gen(rsp.handle) in (0, 1, fmt.GEN_MOD - 1) and previous is not None:
+                await bench.expect(0, fmt.STOP, fmt.STALE, 0, previous)
+                await bench.expect(0, fmt.RESTART, fmt.STALE, 0, previous, 5)
+            await bench.expect(round_number % geo.ports, fmt.STOP, fmt.OK, 0, rsp.handle)
+            previous = rsp.handle
+        bench.log.info("slot %#x handed out %d times, last handle %#010x",
+                       slot, fmt.GEN_MOD + 2, previous)
+
+        # a timer of the wrapped generation fires with its own fields
+        rsp = await bench.expect(0, fmt.START, fmt.OK, 0, 0, 3, 0xA5A)
+        start = bench.cycle
+        while bench.model.timers[rsp.handle].state == "live":
+            bench.check(bench.cycle - start < 40_000,
+                        f"timer {rsp.handle:#010x} of the wrapped slot did not fire")
+            await bench.cycles(256)
+        for handle in bench.live_handles():
+            bench.send(bench.random.randrange(geo.ports), fmt.STOP, 0, handle)
+        await bench.drain()
+        await bench.quiesce()
+
+
+@pyuvm.test()
 class QuotaRace(UtmTest):
     """STARTs of one owner on every port at once a few units below its quota,
     with STOPs and a CONS_INDEX write in flight."""

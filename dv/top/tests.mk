@@ -107,6 +107,12 @@ $(eval $(call cocotb_test,top-d4l2,utm_top,dv/top,test_top,dv/top/sim_d4l2.f,,))
 test-top-d4l2: export UTM_GEOMETRY = 4,2,8,64,64
 test-top-d4l2: export COCOTB_TEST_FILTER = Statuses|FullOccupancy|StaleAfterReuse|RandomTraffic|FailedInserts|TickWrap|QuotaRace|TickRestart|ConsumerIndexBits
 
+# One slot reused until its generation wraps, in a target of its own
+# because its 4,098 rounds take several times as long as the rest of top-d4l2
+$(eval $(call cocotb_test,top-d4l2-generation,utm_top,dv/top,test_top,dv/top/sim_d4l2.f,,))
+test-top-d4l2-generation: export UTM_GEOMETRY = 4,2,8,64,64
+test-top-d4l2-generation: export COCOTB_TEST_FILTER = GenerationWrap
+
 $(eval $(call cocotb_test,top-d4l2-faults,utm_top,dv/top,test_faults,dv/top/sim_d4l2.f,,))
 test-top-d4l2-faults: export UTM_GEOMETRY = 4,2,8,64,64
 test-top-d4l2-faults: export COCOTB_TEST_FILTER = FullFenced|NowWriteInFlight|FlushExpiryRace
@@ -273,6 +279,6 @@ TOP_LONG_TESTS := test-top-measure-fences-behind test-top-measure-fences \
                   test-top-measure-models test-top-measure-hot \
                   test-top-measure-directed test-top-measure-reset \
                   test-top-measure-expiry-load test-top-measure-group \
-                  test-top-measure-group-races
+                  test-top-measure-group-races test-top-d4l2-generation
 TESTS := $(foreach name,$(TOP_LONG_TESTS),$(filter $(name),$(TESTS))) \
          $(filter-out $(TOP_LONG_TESTS),$(TESTS))
