@@ -176,7 +176,7 @@ class LatencyMemory:
             await edge
             self.cycle += 1
             if not int(self.reset_n.value):
-                if self.outstanding() or any(self.driven.values()):
+                if self.outstanding() or any(self.driven.values()) or self.held:
                     self._clear()
                     self._drive_idle()
                 continue
