@@ -9,7 +9,6 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.simtime import get_sim_time
 from cocotb.triggers import ClockCycles, RisingEdge, Timer as SimTimer
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
@@ -75,17 +74,9 @@ class Bench:
         self.leaf_reads = {}
         self.irq_enable_cycle = -100
 
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        dut.rst_n.value = 0
         self._drive_axil_idle()
-        if get_sim_time("ns") == 0:
-            # A reset that is low from time 0 has no falling edge, so flops
-            # with an asynchronous reset would keep their random start values
-            # until the first clock edge. The reset is dropped from high
-            # before the clock starts.
-            dut.rst_n.value = 1
-            cocotb.start_soon(self._power_on())
-        else:
-            cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-            dut.rst_n.value = 0
         self.memory = LatencyMemory(dut, dut.clk, dut.rst_n, read_latency=read_latency,
                                     write_latency=write_latency,
                                     reads_in_flight=reads_in_flight, seed=seed)
@@ -104,12 +95,6 @@ class Bench:
         for name in ("cocotb.utm_top.s_axil", "cocotb.utm_top"):
             logging.getLogger(name).setLevel(logging.WARNING)
         cocotb.start_soon(self._monitor())
-
-    async def _power_on(self):
-        await SimTimer(1, unit="ns")
-        self.dut.rst_n.value = 0
-        await SimTimer(1, unit="ns")
-        cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
 
     def _drive_axil_idle(self):
         for name in ("awvalid", "wvalid", "arvalid"):
