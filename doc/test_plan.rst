@@ -83,6 +83,9 @@ restart raising a block minimum     RestartRaise           top-measure-races    
 during a sibling fill
 reset in mid-traffic, access in     ResetInTraffic         top-measure-races     passing
 the first cycle after reset
+bring-up from the random start      PowerOnReset           top-measure-power-on  failing
+state of seed 12 (fixed by its
+target)
 100% occupancy with quota           FullOccupancy          top-d4l2              passing
 exhausted, FULL
 one slot handed out 4,098 times, so  GenerationWrap         top-d4l2-generation   passing
@@ -172,6 +175,19 @@ slot and its generation passes 4,095, 0 and 1. Around the wrap it sends a
 STOP and a RESTART of the previous handle, which must answer STALE. It passed
 at seed 3 in a run of the case alone, in 152,213 cycles and 889 s of wall
 time beside one other simulation, so it has a target of its own.
+
+PowerOnReset brings the block up and runs eight short timers. Its target
+fixes the seed at 12, where the simulator's random start state of the
+measurement build holds the block's internal reset already asserted at time
+0 with AXI valids high, and the clock starts high. No edge then reaches the
+flops before the first rising clock edge at 10 ns, so they keep those values
+until it, and a_reset_quiet of the AXI master's checker fails at that edge.
+The internal reset is taken to start asserted because a falling edge of
+``rst_n`` at 1 ns, in a run by hand at that seed, cleared no output before
+the next clock edge, while at seeds 13, 14 and 16 it cleared them at once. At
+most seeds the clock starts low, and its rising edge at time 0 clears the
+start state before the checker samples. The case stays listed as a known
+failure until that checker allows for the first edge.
 
 TickWrap writes NOW to 0xFFFFFF00 while the block is disabled and idle, so
 the wrap comes 256 ticks later. With time held, it reads the root registers
@@ -984,6 +1000,10 @@ reset with EXPIREs waiting on       ResetExpiryFull        top-measure-reset    
 fills and back-to-back commands
 on one block, transfers during
 reset and in the first cycle after
+rst_n falling in mid-cycle with     ResetAssertOutputs     top-measure-reset     passing
+response and memory valids held
+high: every handshake output low
+1 ns later
 =================================== ====================== ===================== =========
 
 Sections 6.3 and 6.4 describe the two fence cases.

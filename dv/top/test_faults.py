@@ -1434,3 +1434,58 @@ class ResetExpiryFull(UtmTest):
             await bench.drain()
             await bench.expire_all()
             await bench.quiesce()
+
+
+@pyuvm.test()
+class ResetAssertOutputs(UtmTest):
+    """rst_n falls between two clock edges while responses and memory are
+    held back, so that response and memory valids are high. Every handshake
+    output must be low 1 ns later, before the next edge."""
+
+    async def body(self, bench):
+        dut = bench.dut
+        for round_number in range(2):
+            await bench.bring_up(prescale=4, owners=[0], quota=64, ring_log2=6)
+            geo = bench.geo
+            wanted = ("m_rsp_tvalid", "m_axi_arvalid", "m_axi_awvalid")
+
+            def high_now():
+                return [name for name in wanted if set(str(getattr(dut, name).value)) != {"0"}]
+
+            # responses held first, then memory, with timers falling due
+            for port in range(geo.ports):
+                bench.streams.ready_chance[port] = 0.0
+            for index in range(24):
+                bench.send(index % geo.ports, fmt.START, 0, 0, index % 3, index)
+            start = bench.cycle
+            while "m_rsp_tvalid" not in high_now() and bench.cycle - start < 4000:
+                await RisingEdge(dut.clk)
+            bench.memory.ready_chance = 0.0
+            for index in range(24):
+                bench.send(index % geo.ports, fmt.START, 0, 0, index % 3, index)
+            start = bench.cycle
+            while len(high_now()) < 2 and bench.cycle - start < 4000:
+                await RisingEdge(dut.clk)
+            bench.check(len(high_now()) >= 2, f"only {high_now()} of {wanted} high under back-pressure")
+            await bench.cycles(1 + bench.random.randrange(8))
+
+            # drop rst_n in the middle of a cycle
+            await SimTimer(3 + 2 * round_number, unit="ns")
+            before = [name for name in RESET_QUIET if set(str(getattr(dut, name).value)) != {"0"}]
+            dut.rst_n.value = 0
+            bench.streams.flush()
+            bench.model = None
+            await SimTimer(1, unit="ns")
+            after = [name for name in RESET_QUIET if set(str(getattr(dut, name).value)) != {"0"}]
+            bench.log.info("reset at cycle %d: high before %s, 1 ns after %s",
+                           bench.cycle, before, after)
+            await bench.cycles(8)
+            bench.memory.ready_chance = 1.0
+            for port in range(geo.ports):
+                bench.streams.ready_chance[port] = 1.0
+            bench.check(not after, f"{', '.join(after)} still high 1 ns after rst_n fell")
+
+        await bench.bring_up(prescale=4, owners=[0], quota=64, ring_log2=6)
+        await start_many(bench, 20, 0, 30)
+        await bench.expire_all()
+        await bench.quiesce()

@@ -995,6 +995,19 @@ class ResetInTraffic(UtmTest):
             await bench.quiesce()
 
 
+@pyuvm.test()
+class PowerOnReset(UtmTest):
+    """Bring-up from the simulator's random start state and a few timers.
+    Its target fixes the seed at one whose start state holds a valid output
+    high under a reset that is already asserted at time 0."""
+
+    async def body(self, bench):
+        await bench.bring_up(prescale=4, owners=[0], quota=16, ring_log2=4)
+        await start_many(bench, 8, 0, 20)
+        await bench.expire_all()
+        await bench.quiesce()
+
+
 # ----------------------------------------------------------------------------
 # Smoke test for the large builds
 # ----------------------------------------------------------------------------

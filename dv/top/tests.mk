@@ -236,9 +236,19 @@ $(eval $(call cocotb_test,top-measure-fence-lost-write,utm_top,dv/top,test_fault
 test-top-measure-fence-lost-write: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-fence-lost-write: export COCOTB_TEST_FILTER = LostStartWriteError
 
+# At seeds 12 and 15 the random start state of the measurement build holds
+# an AXI valid high, with the block's reset already asserted at time 0. The
+# rule takes its seed when it is defined, so the seed is fixed around it.
+POWER_ON_SEED := $(SEED)
+override SEED := 12
+$(eval $(call cocotb_test,top-measure-power-on,utm_top,dv/top,test_top,dv/top/sim_measure.f,,))
+override SEED := $(POWER_ON_SEED)
+test-top-measure-power-on: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-power-on: export COCOTB_TEST_FILTER = PowerOnReset
+
 $(eval $(call cocotb_test,top-measure-reset,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
 test-top-measure-reset: export UTM_GEOMETRY = 8,4,8,64,4
-test-top-measure-reset: export COCOTB_TEST_FILTER = ResetExpiryFull
+test-top-measure-reset: export COCOTB_TEST_FILTER = ResetExpiryFull|ResetAssertOutputs
 
 # ----------------------------------------------------------------------------
 # Corner bins of the cover points
