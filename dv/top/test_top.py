@@ -764,7 +764,7 @@ class GenerationWrap(UtmTest):
         bench.log.info("slot %#x handed out %d times, last handle %#010x",
                        slot, fmt.GEN_MOD + 2, previous)
 
-        # a timer of the wrapped generation fires with its own fields
+        # a timer in the slot after the wrap fires with its own fields
         rsp = await bench.expect(0, fmt.START, fmt.OK, 0, 0, 3, 0xA5A)
         start = bench.cycle
         while bench.model.timers[rsp.handle].state == "live":
