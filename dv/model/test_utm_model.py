@@ -361,6 +361,29 @@ class ModelSelfTest(unittest.TestCase):
         with self.assertRaises(ModelError):
             model.event_write(0, RING_BASE + 16, Event(fmt.handle_of(1, 1), 40, 61, fmt.EXPIRED, 0, 0).encode(), 61)
 
+    def late_ties(self, stop_last):
+        """Three timers of deadline 100; the first event is written later
+        than the bound with none ahead, which only the other two as ties
+        written after it can excuse."""
+        model = make_model()
+        handles = [start(model, slot, 100, 30) for slot in (1, 2, 3)]
+        late = model.late_bound(2) - 10
+        for index, handle in enumerate(handles):
+            if stop_last and index == 2:
+                model.accept(0, Command(fmt.STOP, 0, 9, handle).encode(), 100 + late + 4)
+                model.response(0, fmt.Response(fmt.OK, 9, handle).encode(), 100 + late + 6)
+                break
+            deliver(model, Event(handle, 100, 100, fmt.EXPIRED, 0, index + 1), 100 + late + index)
+        return model
+
+    def test_late_event_with_ties(self):
+        model = self.late_ties(stop_last=False)
+        self.assertEqual(model.late_ties, [])
+
+    def test_late_event_without_ties(self):
+        with self.assertRaises(ModelError):
+            self.late_ties(stop_last=True)
+
     def test_stop_and_event(self):
         model = make_model()
         handle = fmt.handle_of(2, 1)

@@ -255,6 +255,7 @@ class UtmModel:
         self.serial = 0
         self.full_mark = None
         self.full_records = []
+        self.late_ties = []
 
     # ------------------------------------------------------------------------
     # Reporting
@@ -1037,10 +1038,12 @@ class UtmModel:
         self._insert(timer)
         self._claim(timer)
 
-    def _end(self, timer, how, cycle):
+    def _end(self, timer, how, cycle, deadline=None):
         timer.state = how
         timer.end_cycle = cycle
         self._remove(timer)
+        if self.late_ties:
+            self._settle_ties(timer, deadline)
         self.frozen.pop(timer.handle, None)
         self.owners[timer.owner].live -= 1
         self._joint_widen(timer.owner)
@@ -1184,6 +1187,43 @@ class UtmModel:
                     self._fire(timer, event, cycle)
                 return
 
+    def _late_event(self, timer, event, where, late, backlog, due_cycle):
+        """An event later than the bound from the events written since its
+        deadline. Events of the same deadline written after it were due and
+        unwritten at that moment too, and each widens its bound. A live timer
+        set by then whose deadline may still be this one is such a tie if it
+        fires with this deadline, so the judgement waits for enough of them."""
+        needed = 0
+        while late > self.late_bound(backlog + needed):
+            needed += 1
+        candidates = {other.handle for other in self.live.values()
+                      if other is not timer and other.set_cycle <= due_cycle
+                      and serial_diff(other.dl_lo, event.deadline) <= 0
+                      and serial_diff(other.dl_hi, event.deadline) >= 0}
+        message = (f"{where}: written {late} cycles after its deadline, bound "
+                   f"{self.late_bound(backlog)} with {backlog} events ahead")
+        if len(candidates) < needed:
+            self.fail(f"{message}, and {len(candidates)} live timers may still fire with "
+                      f"deadline {event.deadline}, {needed} needed")
+            return
+        self.late_ties.append({"message": message, "deadline": event.deadline,
+                               "needed": needed, "ties": 0, "candidates": candidates})
+
+    def _settle_ties(self, timer, deadline=None):
+        """A timer ended, with an EXPIRED event of deadline, or otherwise."""
+        for record in list(self.late_ties):
+            if timer.handle not in record["candidates"]:
+                continue
+            record["candidates"].discard(timer.handle)
+            if deadline == record["deadline"]:
+                record["ties"] += 1
+            if record["ties"] >= record["needed"]:
+                self.late_ties.remove(record)
+            elif record["ties"] + len(record["candidates"]) < record["needed"]:
+                self.late_ties.remove(record)
+                self.fail(f"{record['message']}, and only {record['ties']} events of deadline "
+                          f"{record['deadline']} followed it, {record['needed']} needed")
+
     def _fire(self, timer, event, cycle):
         where = f"event {event.handle:#010x} at cycle {cycle}"
         self.check(event.owner == timer.owner, f"{where}: owner {event.owner}, timer's {timer.owner}")
@@ -1197,10 +1237,9 @@ class UtmModel:
             bound = self.late_bound(max(backlog, 0))
             self.lateness.append(late)
             self.stats["late_max"] = max(self.stats["late_max"], late)
-            self.check(late <= bound,
-                       f"{where}: written {late} cycles after its deadline, bound {bound} "
-                       f"with {backlog} events ahead")
-        self._end(timer, "fired", cycle)
+            if late > bound:
+                self._late_event(timer, event, where, late, backlog, due_cycle)
+        self._end(timer, "fired", cycle, event.deadline)
 
     def late_bound(self, backlog):
         latency = max(self.read_latency, self.write_latency, self.latency_seen())
@@ -1742,6 +1781,10 @@ class UtmModel:
                 self.fail(f"timer {timer.handle:#010x} of fenced block {timer.slot // self.geo.d} "
                           f"never got its LOST event")
         self.check_overdue(cycle)
+        for record in self.late_ties:
+            self.fail(f"{record['message']}, and {record['ties']} events of deadline "
+                      f"{record['deadline']} followed it, {record['needed']} needed")
+        self.late_ties = []
         for index, owner in enumerate(self.owners):
             self.check(len(owner.completed) == owner.issued,
                        f"owner {index}: {owner.issued - len(owner.completed)} event writes unanswered")
