@@ -379,11 +379,15 @@ class Bench:
             self.fail(f"port {port}: command accepted at cycle {cycle}, before ENABLE was set "
                       f"after reset")
         entry = self.model.accept(port, beat, cycle)
+        if TRACE:
+            self.log.info("trace %d: port %d accepts %s", cycle, port, entry.cmd)
         coverage.corners.accepted(self, entry)
 
     def _answered(self, port, beat, cycle):
         entry = self.model.pending[port][0] if self.model.pending[port] else None
         rsp = self.model.response(port, beat, cycle)
+        if TRACE:
+            self.log.info("trace %d: port %d answers %s", cycle, port, rsp)
         if entry is not None and rsp is not None:
             coverage.sample_response(entry.cmd.opcode, rsp.status, port)
             coverage.corners.answered(self, entry, rsp)
@@ -464,6 +468,8 @@ class Bench:
         if self.model is None:
             return
         block = self._leaf_block(burst, "read")
+        if TRACE:
+            self.log.info("trace %d: read of block %s", burst.cycle, block)
         self.check(block is not None, f"read outside the leaf region at {burst.addr:#x}")
         self.leaf_reads[block] = burst.cycle
         coverage.corners.read_started(block)
@@ -507,6 +513,8 @@ class Bench:
                        f"event write at {burst.addr:#x}: len {burst.len} size {burst.size} "
                        f"strobes {strobe:#x}")
             payload = (data >> (8 * lane)).to_bytes(64, "little")[:16]
+            if TRACE:
+                self.log.info("trace %d: event %s", cycle, fmt.Event.decode(payload))
             event = self.model.event_write(owner, burst.addr, payload, cycle)
             burst.kind = ("event", owner, event.status == fmt.EXPIRED)
             for listener in self.event_listeners:
