@@ -74,6 +74,8 @@ every port at once, faults, stale   RandomTraffic          top-measure-random,  
 and foreign handles                                        top-d4l2, top-p1o1
 back-pressure on responses,         RandomBackpressure     top-measure-random    passing
 commands and memory
+the same at seed 13, an event       RandomBackpressure     top-measure-          failing
+later than the lateness bound                              backpressure-13
 stop or restart at the root match   StopAtExpiry           top-measure-races     passing
 failing and merged inserts earlier  FailedInserts          top-measure-races,    passing
 than the root                                              top-d4l2

@@ -35,6 +35,15 @@ $(eval $(call cocotb_test,top-measure-random,utm_top,dv/top,test_top,dv/top/sim_
 test-top-measure-random: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-random: export COCOTB_TEST_FILTER = RandomTraffic|RandomBackpressure
 
+# RandomBackpressure at seed 13, where an event is written later than the
+# specification's lateness bound allows. The seed is fixed around the rule.
+BACKPRESSURE_SEED := $(SEED)
+override SEED := 13
+$(eval $(call cocotb_test,top-measure-backpressure-13,utm_top,dv/top,test_top,dv/top/sim_measure.f,,))
+override SEED := $(BACKPRESSURE_SEED)
+test-top-measure-backpressure-13: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-backpressure-13: export COCOTB_TEST_FILTER = RandomBackpressure
+
 $(eval $(call cocotb_test,top-measure-perf,utm_top,dv/top,test_perf,dv/top/sim_measure.f,,))
 test-top-measure-perf: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-perf: export COCOTB_TEST_FILTER = ThroughputHits|RandomHandles

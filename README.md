@@ -405,6 +405,18 @@ Weaknesses found and not fixed:
 
 Failing test cases kept in the suite (`dv/known_failures.txt`):
 
+- `make test-top-measure-backpressure-13` (RandomBackpressure at seed 13)
+  sees an EXPIRED event written 5,434 cycles after its deadline. The
+  lateness bound of the interface specification (section 5.3) allows 5,288
+  cycles there: the longest memory answer was 501 cycles (350 and up to 150
+  of jitter), three events due earlier were written before it and at most
+  one more of its deadline could follow. The leaf produced the event late
+  (its fire tick is 1,357 ticks past the deadline at PRESCALE 4). Its block
+  and the blocks of the three earlier deadlines were read, evicted dirty and
+  read again several times in the four-line cache before their EXPIREs ran,
+  each read waiting for the block's write response first, with memory ready
+  at 50% and responses back-pressured. The case passes at seeds 1, 11, 12
+  and 14.
 - `make test-top-measure-power-on` (PowerOnReset, seed 12) ends in a failed
   assertion at the first clock edge: a_reset_quiet of the AXI master's
   checker sees a write valid high in reset. The simulator's random start
