@@ -410,7 +410,8 @@ Failing test cases kept in the suite (`dv/known_failures.txt`):
   lateness bound of the interface specification (section 5.3) allows 5,288
   cycles there: the longest memory answer was 501 cycles (350 and up to 150
   of jitter), three events due earlier were written before it and at most
-  one more of its deadline could follow. The leaf produced the event late
+  one more of its deadline could follow (another timer that could have had
+  that deadline was stopped). The leaf produced the event late
   (its fire tick is 1,357 ticks past the deadline at PRESCALE 4). Its block
   and the blocks of the three earlier deadlines were read, evicted dirty and
   read again several times in the four-line cache before their EXPIREs ran,
@@ -425,5 +426,5 @@ Failing test cases kept in the suite (`dv/known_failures.txt`):
   clock edge at 10 ns, and they keep their random values until it. A falling
   edge of `rst_n` in mid-cycle clears every handshake output at once
   (ResetAssertOutputs of `make test-top-measure-reset`). The measurement
-  targets run at seed 12 fail the same way, while every test case in them
-  passes.
+  and d4l2 targets run at seed 12 fail the same way, while every test case
+  in them passes.
