@@ -410,8 +410,7 @@ Failing test cases kept in the suite (`dv/known_failures.txt`):
   lateness bound of the interface specification (section 5.3) allows 5,288
   cycles there: the longest memory answer was 501 cycles (350 and up to 150
   of jitter), three events due earlier were written before it and at most
-  one more of its deadline could follow (another timer that could have had
-  that deadline was stopped). The leaf produced the event late
+  one more of its deadline could follow. The leaf produced the event late
   (its fire tick is 1,357 ticks past the deadline at PRESCALE 4). Its block
   and the blocks of the three earlier deadlines were read, evicted dirty and
   read again several times in the four-line cache before their EXPIREs ran,
