@@ -322,6 +322,11 @@ clear with no new error         clear, or zero; an error between the clear's
                                 issue and response on either side of it
 second SWEEP_CTRL write         refused if a SWEEP_STATUS read after it still
                                 shows busy; either outcome otherwise
+EXPIRED event later than the    accepted once enough EXPIRED events of its
+lateness bound counted from the deadline follow it, each widening the bound
+events written before it        by L + 64, from live timers set before its
+                                deadline whose deadline may be the same; an
+                                error once too few of them can
 NOW write                       refused while ENABLE is set, a command
                                 accepted before it is unanswered or a live
                                 timer is not due; accepted when disabled with
