@@ -74,6 +74,8 @@ every port at once, faults, stale   RandomTraffic          top-measure-random,  
 and foreign handles                                        top-d4l2, top-p1o1
 back-pressure on responses,         RandomBackpressure     top-measure-random    passing
 commands and memory
+the same at seed 13, an event       RandomBackpressure     top-measure-          failing
+later than the lateness bound                              backpressure-13
 stop or restart at the root match   StopAtExpiry           top-measure-races     passing
 failing and merged inserts earlier  FailedInserts          top-measure-races,    passing
 than the root                                              top-d4l2
@@ -83,8 +85,16 @@ restart raising a block minimum     RestartRaise           top-measure-races    
 during a sibling fill
 reset in mid-traffic, access in     ResetInTraffic         top-measure-races     passing
 the first cycle after reset
+bring-up from the random start      PowerOnReset           top-measure-power-on  failing
+state of seed 12 (fixed by its
+target)
 100% occupancy with quota           FullOccupancy          top-d4l2              passing
 exhausted, FULL
+one slot handed out 4,098 times, so  GenerationWrap         top-d4l2-generation   passing
+its generation wraps through 0,
+stale handles around the wrap, a
+timer of the wrapped generation
+fires
 STARTs of one owner on every port   QuotaRace              top-d4l2              passing
 at once near its quota, with STOPs
 and a CONS_INDEX write in flight
@@ -93,6 +103,11 @@ default geometry bring-up           Smoke                  top-default,         
 timers before, at and after the     TickWrap               top-measure-directed, passing
 32-bit tick wrap, restarts and                             top-d4l2
 stops across it, NOW write refusals
+NOW held for PRESCALE cycles after  TickRestart            top-d4l2              passing
+its write, a PRESCALE change (also
+from 0) counting from its write
+CONS_INDEX values with bits at or   ConsumerIndexBits      top-d4l2              passing
+above bit k + 1 refused, COUNT kept
 fill SLVERR under random load on    FillErrorLoad          top-measure-faults,   passing
 every port, fence clears after                             top-default-faults,
                                                            top-d64l3-faults
@@ -155,6 +170,26 @@ deadline and gate entry are covered by the window's own tests
 (test-order_* and test-order_random_*), because neither can be forced from
 the ports. test-top-d4l2-verilator runs Statuses, StaleAfterReuse,
 FailedInserts and RandomTraffic of the d4l2 build on Verilator.
+
+GenerationWrap starts a timer in every slot of the d4l2 build but one, then
+starts and stops a timer 4,098 times, so that every START must take that
+slot and its generation passes 4,095, 0 and 1. Around the wrap it sends a
+STOP and a RESTART of the previous handle, which must answer STALE. It passed
+at seed 3 in a run of the case alone, in 152,213 cycles and 889 s of wall
+time beside one other simulation, so it has a target of its own.
+
+PowerOnReset brings the block up and runs eight short timers. Its target
+fixes the seed at 12, where the simulator's random start state of the
+measurement build holds the block's internal reset already asserted at time
+0 with AXI valids high, and the clock starts high. No edge then reaches the
+flops before the first rising clock edge at 10 ns, so they keep those values
+until it, and a_reset_quiet of the AXI master's checker fails at that edge.
+The internal reset is taken to start asserted because a falling edge of
+``rst_n`` at 1 ns, in a run by hand at that seed, cleared no output before
+the next clock edge, while at seeds 13, 14 and 16 it cleared them at once. At
+most seeds the clock starts low, and its rising edge at time 0 clears the
+start state before the checker samples. The case stays listed as a known
+failure until that checker allows for the first edge.
 
 TickWrap writes NOW to 0xFFFFFF00 while the block is disabled and idle, so
 the wrap comes 256 ticks later. With time held, it reads the root registers
@@ -287,6 +322,11 @@ clear with no new error         clear, or zero; an error between the clear's
                                 issue and response on either side of it
 second SWEEP_CTRL write         refused if a SWEEP_STATUS read after it still
                                 shows busy; either outcome otherwise
+EXPIRED event later than the    accepted once enough EXPIRED events of its
+lateness bound counted from the deadline follow it, each widening the bound
+events written before it        by L + 64, from live timers set before its
+                                deadline whose deadline may be the same; an
+                                error once too few of them can
 NOW write                       refused while ENABLE is set, a command
                                 accepted before it is unanswered or a live
                                 timer is not due; accepted when disabled with
@@ -967,6 +1007,10 @@ reset with EXPIREs waiting on       ResetExpiryFull        top-measure-reset    
 fills and back-to-back commands
 on one block, transfers during
 reset and in the first cycle after
+rst_n falling in mid-cycle with     ResetAssertOutputs     top-measure-reset     passing
+response and memory valids held
+high: every handshake output low
+1 ns later
 =================================== ====================== ===================== =========
 
 Sections 6.3 and 6.4 describe the two fence cases.

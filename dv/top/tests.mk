@@ -35,6 +35,15 @@ $(eval $(call cocotb_test,top-measure-random,utm_top,dv/top,test_top,dv/top/sim_
 test-top-measure-random: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-random: export COCOTB_TEST_FILTER = RandomTraffic|RandomBackpressure
 
+# RandomBackpressure at seed 13, where an event is written later than the
+# specification's lateness bound allows. The seed is fixed around the rule.
+BACKPRESSURE_SEED := $(SEED)
+override SEED := 13
+$(eval $(call cocotb_test,top-measure-backpressure-13,utm_top,dv/top,test_top,dv/top/sim_measure.f,,))
+override SEED := $(BACKPRESSURE_SEED)
+test-top-measure-backpressure-13: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-backpressure-13: export COCOTB_TEST_FILTER = RandomBackpressure
+
 $(eval $(call cocotb_test,top-measure-perf,utm_top,dv/top,test_perf,dv/top/sim_measure.f,,))
 test-top-measure-perf: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-perf: export COCOTB_TEST_FILTER = ThroughputHits|RandomHandles
@@ -105,7 +114,13 @@ test-top-d64l3-sweep: export COCOTB_TEST_FILTER = FlushUnderTraffic|RebuildUnder
 
 $(eval $(call cocotb_test,top-d4l2,utm_top,dv/top,test_top,dv/top/sim_d4l2.f,,))
 test-top-d4l2: export UTM_GEOMETRY = 4,2,8,64,64
-test-top-d4l2: export COCOTB_TEST_FILTER = Statuses|FullOccupancy|StaleAfterReuse|RandomTraffic|FailedInserts|TickWrap|QuotaRace
+test-top-d4l2: export COCOTB_TEST_FILTER = Statuses|FullOccupancy|StaleAfterReuse|RandomTraffic|FailedInserts|TickWrap|QuotaRace|TickRestart|ConsumerIndexBits
+
+# One slot reused until its generation wraps, in a target of its own
+# because its 4,098 rounds take several times as long as the rest of top-d4l2
+$(eval $(call cocotb_test,top-d4l2-generation,utm_top,dv/top,test_top,dv/top/sim_d4l2.f,,))
+test-top-d4l2-generation: export UTM_GEOMETRY = 4,2,8,64,64
+test-top-d4l2-generation: export COCOTB_TEST_FILTER = GenerationWrap
 
 $(eval $(call cocotb_test,top-d4l2-faults,utm_top,dv/top,test_faults,dv/top/sim_d4l2.f,,))
 test-top-d4l2-faults: export UTM_GEOMETRY = 4,2,8,64,64
@@ -234,9 +249,19 @@ $(eval $(call cocotb_test,top-measure-fence-lost-write,utm_top,dv/top,test_fault
 test-top-measure-fence-lost-write: export UTM_GEOMETRY = 8,4,8,64,4
 test-top-measure-fence-lost-write: export COCOTB_TEST_FILTER = LostStartWriteError
 
+# At seeds 12 and 15 the random start state of the measurement build holds
+# an AXI valid high, with the block's reset already asserted at time 0. The
+# rule takes its seed when it is defined, so the seed is fixed around it.
+POWER_ON_SEED := $(SEED)
+override SEED := 12
+$(eval $(call cocotb_test,top-measure-power-on,utm_top,dv/top,test_top,dv/top/sim_measure.f,,))
+override SEED := $(POWER_ON_SEED)
+test-top-measure-power-on: export UTM_GEOMETRY = 8,4,8,64,4
+test-top-measure-power-on: export COCOTB_TEST_FILTER = PowerOnReset
+
 $(eval $(call cocotb_test,top-measure-reset,utm_top,dv/top,test_faults,dv/top/sim_measure.f,,))
 test-top-measure-reset: export UTM_GEOMETRY = 8,4,8,64,4
-test-top-measure-reset: export COCOTB_TEST_FILTER = ResetExpiryFull
+test-top-measure-reset: export COCOTB_TEST_FILTER = ResetExpiryFull|ResetAssertOutputs
 
 # ----------------------------------------------------------------------------
 # Corner bins of the cover points
@@ -283,6 +308,6 @@ TOP_LONG_TESTS := test-top-measure-fences-behind test-top-measure-fences-ahead \
                   test-top-measure-models test-top-measure-hot \
                   test-top-measure-directed test-top-measure-reset \
                   test-top-measure-expiry-load test-top-measure-group \
-                  test-top-measure-group-races
+                  test-top-measure-group-races test-top-d4l2-generation
 TESTS := $(foreach name,$(TOP_LONG_TESTS),$(filter $(name),$(TESTS))) \
          $(filter-out $(TOP_LONG_TESTS),$(TESTS))
