@@ -54,7 +54,7 @@ all: lint test elab
 # that took over about 220 seconds in the last full run, longest first, and
 # the mutants. The short tests, lint and elaboration fill the end.
 CI_CHECKS     := lint test elab coverage formal mutants
-CI_LONG_TESTS := test-top-measure-models test-top-measure-flush \
+CI_LONG_TESTS := test-top-d4l2-generation test-top-measure-models test-top-measure-flush \
                  test-top-measure-fence-harvest test-top-measure-fence-race-b \
                  test-top-measure-fence-race-a test-top-measure-expiry test-top-measure-burst \
                  test-top-default-hot test-top-measure-hot test-top-measure-fences-behind \

@@ -85,7 +85,7 @@ restart raising a block minimum     RestartRaise           top-measure-races    
 during a sibling fill
 reset in mid-traffic, access in     ResetInTraffic         top-measure-races     passing
 the first cycle after reset
-bring-up from the random start      PowerOnReset           top-measure-power-on  failing
+bring-up from the random start      PowerOnReset           top-measure-power-on  passing
 state of seed 12 (fixed by its
 target)
 100% occupancy with quota           FullOccupancy          top-d4l2              passing
@@ -186,10 +186,9 @@ flops before the first rising clock edge at 10 ns, so they keep those values
 until it, and a_reset_quiet of the AXI master's checker fails at that edge.
 The internal reset is taken to start asserted because a falling edge of
 ``rst_n`` at 1 ns, in a run by hand at that seed, cleared no output before
-the next clock edge, while at seeds 13, 14 and 16 it cleared them at once. At
-most seeds the clock starts low, and its rising edge at time 0 clears the
-start state before the checker samples. The case stays listed as a known
-failure until that checker allows for the first edge.
+the next clock edge, while at seeds 13, 14 and 16 it cleared them at once.
+The checker now takes its reset flag as sampled at each edge, so the edge at
+which the flops first take the reset is not checked, and the case passes.
 
 TickWrap writes NOW to 0xFFFFFF00 while the block is disabled and idle, so
 the wrap comes 256 ticks later. With time held, it reads the root registers

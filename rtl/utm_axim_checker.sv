@@ -77,9 +77,12 @@ module utm_axim_checker
       .seen (reset_seen_q)
   );
 
+  // The flag is taken as sampled, so the edge at which the flops first take
+  // the reset is not checked. A random start state that holds the reset at
+  // time zero gives no reset edge before it.
   /* verilator lint_off SYNCASYNCNET */
   a_reset_quiet :
-  assert property (disable iff (!reset_seen_q) !rst_n && $past(
+  assert property (reset_seen_q && !rst_n && $past(
       !rst_n
   ) |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_rready && !m_axi_bready &&
       !axim_lcache_aw_ready && !axim_lcache_w_ready && !axim_lcache_ar_ready && !axim_evq_aw_ready

@@ -441,13 +441,3 @@ Failing test cases kept in the suite (`dv/known_failures.txt`):
   each read waiting for the block's write response first, with memory ready
   at 50% and responses back-pressured. The case passes at seeds 1, 11, 12
   and 14.
-- `make test-top-measure-power-on` (PowerOnReset, seed 12) ends in a failed
-  assertion at the first clock edge: a_reset_quiet of the AXI master's
-  checker sees a write valid high in reset. The simulator's random start
-  state at that seed holds the block's internal reset already asserted at
-  time 0 and the clock high, so no edge reaches the flops before the rising
-  clock edge at 10 ns, and they keep their random values until it. A falling
-  edge of `rst_n` in mid-cycle clears every handshake output at once
-  (ResetAssertOutputs of `make test-top-measure-reset`). The measurement
-  and d4l2 targets run at seed 12 fail the same way, while every test case
-  in them passes.
