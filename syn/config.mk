@@ -44,6 +44,6 @@ export PRE_CTS_TCL                      = $(UTM_SYN_DIR)/time_resets.tcl
 
 # Hold is repaired on global-route parasitics, and the routed clock tree
 # moves the skew at some endpoints, so hold is repaired with a margin. At
-# 60 ps the repair after the clock tree reached its buffer limit with about
-# 32,000 endpoints still short, so the margin stays at 30 ps.
-export HOLD_SLACK_MARGIN = 30
+# 30 ps a few endpoints ended about 5 ps short after routing, and at 60 ps the
+# repair after the clock tree ran out of buffers.
+export HOLD_SLACK_MARGIN = 40
