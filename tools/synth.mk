@@ -52,28 +52,44 @@ synth:
 # Layout of the layout build under the stock flow
 # ----------------------------------------------------------------------------
 
-PNR_DIR   = $(CURDIR)/$(BUILD)/pnr
-PNR_FLOW  = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-              WORK_HOME=$(PNR_DIR) FLOW_VARIANT=base NUM_CORES=$(NPROC) \
-              OPENROAD_EXE=$(LAYOUT_EXE) SYNTH_NETLIST_FILES=$(PNR_DIR)/synth/$(TOP).v
+# The layout takes the synthesis that keeps the units' ports, with its inner
+# stages, so that the unit proofs of equiv-units hold for the very netlist
+# that is laid out. The virtual I/O clock follows the built tree at each
+# corner (align_virtual_clocks -follow).
+EQ_UNITS      = utm_ingress utm_order utm_alloc utm_lcache utm_root utm_evq utm_axim utm_sweep utm_csr
+PNR_DIR       = $(CURDIR)/$(BUILD)/pnr
+PNR_CORES    ?= 6
+PNR_NETLIST   = $(PNR_DIR)/synth/$(TOP).v
+PNR_FLOW      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+                  WORK_HOME=$(PNR_DIR) FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) \
+                  OPENROAD_EXE=$(LAYOUT_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
+                  PNR_ALIGN_VIRTUAL_CLOCKS=1
 
-pnr:
+$(PNR_NETLIST): export SYNTH_STAGES = $(PNR_DIR)/synth/stages
+$(PNR_NETLIST): export SYNTH_KEEP = $(EQ_UNITS)
+$(PNR_NETLIST): $(wildcard rtl/*.sv rtl/*.f) syn/utm.sdc tools/synth.tcl
+	@rm -rf $(PNR_DIR)/synth
 	$(call synth_build,rtl/build_pnr.f,$(PNR_DIR)/synth)
+
+pnr: $(PNR_NETLIST)
 	@test -x "$(LAYOUT_EXE)" || { echo "FAIL pnr: no router"; exit 1; }
-	$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; echo "FAIL pnr: see $(PNR_DIR)/flow.log"; exit 1; }
+	/usr/bin/time -v -o $(PNR_DIR)/flow.time $(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 || \
+	  { tail -30 $(PNR_DIR)/flow.log; echo "FAIL pnr: see $(PNR_DIR)/flow.log"; exit 1; }
+	@grep -E 'Elapsed|Maximum resident' $(PNR_DIR)/flow.time
 	@$(PYTHON) syn/pnr_check.py $(PNR_DIR)/logs/asap7/utm/base $(PNR_DIR)/reports/asap7/utm/base WC BC
 
 # ----------------------------------------------------------------------------
 # Equivalence of the routed netlist of the layout build to its RTL
 # ----------------------------------------------------------------------------
 
-# Two proofs make the chain: the RTL against the netlist that was laid out,
-# guided by the inner stages of its synthesis, and that netlist against the
-# routed one, register by register. The synthesis is run again with its
-# stages and must give the laid-out netlist byte for byte. The checker
-# refuses inputs in its working folder, so they lie one folder below it.
+# The chain has two links, both on the netlist that was laid out: each unit
+# and the top against their RTL (equiv-units), and the netlist against the
+# routed one, register by register (equiv-routed). One job of the whole
+# design against its RTL ran out of memory with the checker at 10 GB. The
+# checker refuses inputs in its working folder, so they lie one folder below.
 EQ_DIR        = $(CURDIR)/$(BUILD)/eqcheck
 EQ_BUDGET    ?= 5400
+EQ_THREADS   ?= 6
 PNR_RESULTS   = $(PNR_DIR)/results/asap7/utm/base
 EQ_LIBS       = $(STD_LIBS_WC) $(MACRO_LIBS)
 
@@ -91,7 +107,7 @@ verilog_design2_top: 'utm_top'
 liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]
 clock: ['clk']
 budget_wall_s: $(EQ_BUDGET)
-threads: $(NPROC)
+threads: $(EQ_THREADS)
 $(3)
 endef
 
@@ -103,65 +119,38 @@ hints: ['in/stages']
 report_json: 'synth.json'
 endef
 
-export eqcheck_synth_job  = $(call eqcheck_job,'in/ref.v'$(comma) 'in/ref.v.boxes','in/synth.v',$(eqcheck_synth_keys))
 export eqcheck_routed_job = $(call eqcheck_job,'in/synth.v','in/routed.v',report_json: 'routed.json')
 
-# run one job in its working folder; only exit 0 passes
-#   $(1) job name
-define eqcheck_run
-	@echo "$$eqcheck_$(1)_job" > $(EQ_DIR)/$(1)/job.yaml
-	@cd $(EQ_DIR)/$(1) && eqcheck --config job.yaml > eqcheck.log 2>&1; rc=$$?; \
-	  tail -4 eqcheck.log; \
-	  if [ $$rc -eq 0 ]; then echo "PASS equiv-$(1)"; \
-	  else echo "FAIL equiv-$(1): exit $$rc, see $(EQ_DIR)/$(1)/eqcheck.log"; exit 1; fi
-endef
+.PHONY: equiv equiv-routed equiv-units
 
-.PHONY: equiv equiv-synth equiv-routed
-
-equiv: equiv-synth equiv-routed
-
-equiv-synth: export SYNTH_STAGES = $(EQ_DIR)/synth/in/stages
-equiv-synth:
-	@test -f $(PNR_DIR)/synth/$(TOP).v || { echo "FAIL equiv-synth: no layout netlist, run make pnr first"; exit 1; }
-	@rm -rf $(EQ_DIR)/synth && mkdir -p $(EQ_DIR)/synth/in
-	$(call synth_build,rtl/build_pnr.f,$(EQ_DIR)/synth/netlist)
-	@cmp -s $(EQ_DIR)/synth/netlist/$(TOP).v $(PNR_DIR)/synth/$(TOP).v || \
-	  { echo "FAIL equiv-synth: synthesis with stages differs from the netlist that was laid out"; exit 1; }
-	$(SYNTH) ref --top $(TOP) $(addprefix --lib ,$(EQ_LIBS)) -D UTM_ASAP7_MACROS -F rtl/build_pnr.f \
-	  -o $(EQ_DIR)/synth/in/ref.v --findings $(EQ_DIR)/synth/in/findings.txt > $(EQ_DIR)/synth/ref.log 2>&1 || \
-	  { tail -20 $(EQ_DIR)/synth/ref.log; echo "FAIL equiv-synth: reference not written"; exit 1; }
-	cp $(PNR_DIR)/synth/$(TOP).v $(EQ_DIR)/synth/in/synth.v
-	$(call eqcheck_run,synth)
+equiv: equiv-units equiv-routed
 
 equiv-routed:
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "FAIL equiv-routed: no routed netlist, run make pnr first"; exit 1; }
 	@rm -rf $(EQ_DIR)/routed && mkdir -p $(EQ_DIR)/routed/in
-	cp $(PNR_DIR)/synth/$(TOP).v $(EQ_DIR)/routed/in/synth.v
+	cp $(PNR_NETLIST) $(EQ_DIR)/routed/in/synth.v
 	cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/routed/in/routed.v
-	$(call eqcheck_run,routed)
+	@echo "$$eqcheck_routed_job" > $(EQ_DIR)/routed/job.yaml
+	@cd $(EQ_DIR)/routed && /usr/bin/time -v -o eqcheck.time eqcheck --config job.yaml > eqcheck.log 2>&1; rc=$$?; \
+	  tail -4 eqcheck.log; grep -E 'Elapsed|Maximum resident' eqcheck.time; \
+	  if [ $$rc -eq 0 ]; then echo "PASS equiv-routed"; \
+	  else echo "FAIL equiv-routed: exit $$rc, see $(EQ_DIR)/routed/eqcheck.log"; exit 1; fi
 
-# Unit by unit: the same script keeps the units' ports, each unit is proved
-# against its RTL, and the top, with the units as black boxes, against the
-# top of the netlist. The levels stay in the top. The top's reset
-# synchronizer feeds the units' reset pins, which the pulse rule cannot pair
-# across the boxes, so the top job drops that rule.
-EQ_UNITS      = utm_ingress utm_order utm_alloc utm_lcache utm_root utm_evq utm_axim utm_sweep utm_csr
+# Unit by unit on the netlist of make pnr: each unit is proved against its
+# RTL, and the top, with the units as black boxes, against the top of the
+# netlist. The levels stay in the top. The top's reset synchronizer feeds the
+# units' reset pins, which the pulse rule cannot pair across the boxes, so the
+# top job drops that rule.
 EQ_UNIT_DIR   = $(EQ_DIR)/units
 EQ_UNIT_LIST ?= $(TOP) $(EQ_UNITS)
 
 export eqcheck_unit_job = $(call eqcheck_job,'in/ref.v'$(comma) 'in/ref.v.boxes','in/netlist.v'$(comma) 'in/ref.v.boxes',$(eqcheck_synth_keys))
 
-.PHONY: equiv-units
-
-$(EQ_UNIT_DIR)/netlist/utm_top.v: export SYNTH_STAGES = $(EQ_UNIT_DIR)/stages
-$(EQ_UNIT_DIR)/netlist/utm_top.v: export SYNTH_KEEP = $(EQ_UNITS)
-$(EQ_UNIT_DIR)/netlist/utm_top.v: $(wildcard rtl/*.sv rtl/*.f) syn/utm.sdc tools/synth.tcl
-	@rm -rf $(EQ_UNIT_DIR) && mkdir -p $(EQ_UNIT_DIR)
-	$(call synth_build,rtl/build_pnr.f,$(EQ_UNIT_DIR)/netlist)
-
-equiv-units: $(EQ_UNIT_DIR)/netlist/utm_top.v
+equiv-units:
+	@test -f $(PNR_NETLIST) || { echo "FAIL equiv-units: no layout netlist, run make pnr first"; exit 1; }
+	@mkdir -p $(EQ_UNIT_DIR)
 	@status=0; for unit in $(EQ_UNIT_LIST); do \
-	  job=$(EQ_UNIT_DIR)/$$unit; rm -rf $$job; mkdir -p $$job/in; cp -r $(EQ_UNIT_DIR)/stages $$job/in/stages; \
+	  job=$(EQ_UNIT_DIR)/$$unit; rm -rf $$job; mkdir -p $$job/in; cp -r $(PNR_DIR)/synth/stages $$job/in/stages; \
 	  if [ $$unit = $(TOP) ]; then boxes="$(addprefix --blackbox ,$(EQ_UNITS))"; rule="control_rule: off"; \
 	  else boxes=; rule=; fi; \
 	  $(SYNTH) ref --top $$unit $(addprefix --lib ,$(EQ_LIBS)) $$boxes -D UTM_ASAP7_MACROS -F rtl/build_pnr.f \
@@ -169,11 +158,13 @@ equiv-units: $(EQ_UNIT_DIR)/netlist/utm_top.v
 	    { echo "FAIL equiv-units $$unit: reference not written"; status=1; continue; }; \
 	  if [ $$unit = $(TOP) ]; then \
 	    awk -v units=" $(EQ_UNITS) " '/^module /{name=$$2; sub(/\(.*/, "", name); skip=index(units, " " name " ")} \
-	      !skip {print} /^endmodule/{skip=0}' $(EQ_UNIT_DIR)/netlist/$(TOP).v > $$job/in/netlist.v; \
-	  else cp $(EQ_UNIT_DIR)/netlist/$(TOP).v $$job/in/netlist.v; fi; \
+	      !skip {print} /^endmodule/{skip=0}' $(PNR_NETLIST) > $$job/in/netlist.v; \
+	  else cp $(PNR_NETLIST) $$job/in/netlist.v; fi; \
 	  { echo "$$eqcheck_unit_job" | sed "s/'$(TOP)'/'$$unit'/"; echo "$$rule"; } > $$job/job.yaml; \
-	  (cd $$job && eqcheck --config job.yaml > eqcheck.log 2>&1); rc=$$?; \
-	  if [ $$rc -eq 0 ]; then echo "PASS equiv-units $$unit"; \
+	  (cd $$job && /usr/bin/time -v -o eqcheck.time eqcheck --config job.yaml > eqcheck.log 2>&1); rc=$$?; \
+	  seconds=$$(awk -F': ' '/Elapsed/ {print $$2}' $$job/eqcheck.time); \
+	  memory=$$(awk -F': ' '/Maximum resident/ {printf "%.1f GB", $$2 / 1048576}' $$job/eqcheck.time); \
+	  if [ $$rc -eq 0 ]; then echo "PASS equiv-units $$unit ($$seconds, $$memory)"; \
 	  else echo "FAIL equiv-units $$unit: exit $$rc, see $$job/eqcheck.log"; status=1; fi; \
 	done; exit $$status
 
