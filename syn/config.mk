@@ -38,6 +38,9 @@ export PLACE_DENSITY    = 0.55
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(UTM_SYN_DIR)/time_resets.tcl
 export PRE_CTS_TCL                      = $(UTM_SYN_DIR)/time_resets.tcl
 
+# Worst paths of each corner for the layout check
+export POST_FINAL_REPORT_TCL            = $(UTM_SYN_DIR)/corners.tcl
+
 # ----------------------------------------------------------------------------
 # Timing repair
 # ----------------------------------------------------------------------------

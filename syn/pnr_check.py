@@ -67,12 +67,32 @@ def read_report(path):
     return figures, faults
 
 
+def read_corners(path, corners):
+    """{(check, corner): worst slack} of the corner report, or a list of faults."""
+    figures, faults = {}, []
+    found = sections(path.read_text())
+    for corner in corners:
+        for check in ("setup", "hold"):
+            title = f"{check} {corner}"
+            body = found.get(title)
+            if body is None:
+                faults.append(f"section '{title}' missing")
+                continue
+            slacks = [float(m.group(1)) for m in map(SLACK.match, body) if m]
+            if not slacks:
+                faults.append(f"section '{title}': no path with a slack")
+            else:
+                figures[(check, corner)] = min(slacks)
+    return figures, faults
+
+
 def main(log_dir, report_dir, corners):
     logs, reports = pathlib.Path(log_dir), pathlib.Path(report_dir)
     try:
         route = json.loads((logs / "5_2_route.json").read_text())
         final = json.loads((logs / "6_report.json").read_text())
         figures, faults = read_report(reports / "6_finish.rpt")
+        corner_figures, corner_faults = read_corners(reports / "6_corners.rpt", corners)
     except (OSError, ValueError) as error:
         print(f"FAIL pnr: reports unreadable ({error})")
         return 1
@@ -89,6 +109,10 @@ def main(log_dir, report_dir, corners):
         ("router DRC errors", route.get("detailedroute__route__drc_errors"), lambda v: v == 0),
         ("flow errors", final.get("finish__flow__errors__count"), lambda v: v == 0),
     ]
+    for corner in corners:
+        for check in ("setup", "hold"):
+            checks.append((f"{check} at {corner} (ps)", corner_figures.get((check, corner)), lambda v: v >= 0))
+    faults += corner_faults
     failed = 0
     for fault in faults:
         failed += 1
