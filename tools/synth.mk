@@ -90,6 +90,7 @@ pnr: $(PNR_NETLIST)
 EQ_DIR        = $(CURDIR)/$(BUILD)/eqcheck
 EQ_BUDGET    ?= 5400
 EQ_THREADS   ?= 6
+EQ_RSS_GB    ?= 8
 PNR_RESULTS   = $(PNR_DIR)/results/asap7/utm/base
 EQ_LIBS       = $(STD_LIBS_WC) $(MACRO_LIBS)
 
@@ -107,6 +108,7 @@ verilog_design2_top: 'utm_top'
 liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]
 clock: ['clk']
 budget_wall_s: $(EQ_BUDGET)
+budget_rss_gb: $(EQ_RSS_GB)
 threads: $(EQ_THREADS)
 $(3)
 endef
