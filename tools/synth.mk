@@ -148,27 +148,26 @@ EQ_UNIT_LIST ?= $(TOP) $(EQ_UNITS)
 
 export eqcheck_unit_job = $(call eqcheck_job,'in/ref.v'$(comma) 'in/ref.v.boxes','in/netlist.v'$(comma) 'in/ref.v.boxes',$(eqcheck_synth_keys))
 
-equiv-units:
-	@test -f $(PNR_NETLIST) || { echo "FAIL equiv-units: no layout netlist, run make pnr first"; exit 1; }
-	@mkdir -p $(EQ_UNIT_DIR)
-	@status=0; for unit in $(EQ_UNIT_LIST); do \
-	  job=$(EQ_UNIT_DIR)/$$unit; rm -rf $$job; mkdir -p $$job/in; cp -r $(PNR_DIR)/synth/stages $$job/in/stages; \
-	  if [ $$unit = $(TOP) ]; then boxes="$(addprefix --blackbox ,$(EQ_UNITS))"; rule="control_rule: off"; \
+equiv-units: $(addprefix equiv-unit-,$(EQ_UNIT_LIST))
+
+equiv-unit-%:
+	@test -f $(PNR_NETLIST) || { echo "FAIL equiv-units $*: no layout netlist, run make pnr first"; exit 1; }
+	@job=$(EQ_UNIT_DIR)/$*; rm -rf $$job; mkdir -p $$job/in; cp -r $(PNR_DIR)/synth/stages $$job/in/stages; \
+	  if [ $* = $(TOP) ]; then boxes="$(addprefix --blackbox ,$(EQ_UNITS))"; rule="control_rule: off"; \
 	  else boxes=; rule=; fi; \
-	  $(SYNTH) ref --top $$unit $(addprefix --lib ,$(EQ_LIBS)) $$boxes -D UTM_ASAP7_MACROS -F rtl/build_pnr.f \
+	  $(SYNTH) ref --top $* $(addprefix --lib ,$(EQ_LIBS)) $$boxes -D UTM_ASAP7_MACROS -F rtl/build_pnr.f \
 	    -o $$job/in/ref.v --findings $$job/in/findings.txt > $$job/ref.log 2>&1 || \
-	    { echo "FAIL equiv-units $$unit: reference not written"; status=1; continue; }; \
-	  if [ $$unit = $(TOP) ]; then \
+	    { echo "FAIL equiv-units $*: reference not written"; exit 1; }; \
+	  if [ $* = $(TOP) ]; then \
 	    awk -v units=" $(EQ_UNITS) " '/^module /{name=$$2; sub(/\(.*/, "", name); skip=index(units, " " name " ")} \
 	      !skip {print} /^endmodule/{skip=0}' $(PNR_NETLIST) > $$job/in/netlist.v; \
 	  else cp $(PNR_NETLIST) $$job/in/netlist.v; fi; \
-	  { echo "$$eqcheck_unit_job" | sed "s/'$(TOP)'/'$$unit'/"; echo "$$rule"; } > $$job/job.yaml; \
+	  { echo "$$eqcheck_unit_job" | sed "s/'$(TOP)'/'$*'/"; echo "$$rule"; } > $$job/job.yaml; \
 	  (cd $$job && /usr/bin/time -v -o eqcheck.time eqcheck --config job.yaml > eqcheck.log 2>&1); rc=$$?; \
 	  seconds=$$(awk -F': ' '/Elapsed/ {print $$2}' $$job/eqcheck.time); \
 	  memory=$$(awk -F': ' '/Maximum resident/ {printf "%.1f GB", $$2 / 1048576}' $$job/eqcheck.time); \
-	  if [ $$rc -eq 0 ]; then echo "PASS equiv-units $$unit ($$seconds, $$memory)"; \
-	  else echo "FAIL equiv-units $$unit: exit $$rc, see $$job/eqcheck.log"; status=1; fi; \
-	done; exit $$status
+	  if [ $$rc -eq 0 ]; then echo "PASS equiv-units $* ($$seconds, $$memory)"; \
+	  else echo "FAIL equiv-units $*: exit $$rc, see $$job/eqcheck.log"; exit 1; fi
 
 # ----------------------------------------------------------------------------
 # Gate-level simulation of a synthesized build
