@@ -6,7 +6,8 @@
 # Times in ps, capacitance in fF
 
 set clock_period    2604
-set clock_insertion 600
+set insertion_slow  600
+set insertion_fast  300
 set input_max       [expr {0.30 * $clock_period}]
 set input_min       [expr {0.05 * $clock_period}]
 set output_max      [expr {0.30 * $clock_period}]
@@ -17,20 +18,27 @@ set output_min      [expr {0.05 * $clock_period}]
 # ----------------------------------------------------------------------------
 
 create_clock -name clk -period $clock_period [get_ports clk]
-create_clock -name clk_io -period $clock_period
-set_clock_uncertainty 50 [get_clocks {clk clk_io}]
+create_clock -name clk_in -period $clock_period
+create_clock -name clk_out -period $clock_period
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_in clk_out}]
+
+# Hold compares one edge at launch and capture, so cycle jitter drops out of
+# it. The 20 ps left cover variation in the tree that the corner libraries
+# do not model.
+set_clock_uncertainty -hold 20 [get_clocks {clk clk_in clk_out}]
 
 # The registers that drive and sample the ports sit on the same clock tree as
-# ours, so the ports are timed against a virtual clock that arrives with the
-# expected insertion delay (600 ps at the slow corner). Against the ideal
-# clock, the input minimum delay would be short of the insertion and every
-# ingress register would need hold padding that the real launch does not.
-set_clock_latency -source $clock_insertion [get_clocks clk_io]
+# ours, so the ports are timed against virtual clocks that carry its insertion
+# delay (about 600 ps at the slow corner and 300 ps at the fast one). Inputs
+# are launched at the slow corner's insertion and outputs captured at the fast
+# one's. Each port check is then either harder than at the real corner, or
+# one whose real slack the minimum port delay covers.
+set_clock_latency -source $insertion_slow [get_clocks clk_in]
+set_clock_latency -source $insertion_fast [get_clocks clk_out]
 
-# Until the tree is built, the real clock carries the same insertion as ideal
-# latency, so that port paths are timed alike before and after it. The
-# propagated clock replaces this value with the tree's own delay.
-set_clock_latency $clock_insertion [get_clocks clk]
+# Until the tree is built, the real clock carries the slow corner's insertion
+# as ideal latency. The propagated clock replaces it with the tree's delay.
+set_clock_latency $insertion_slow [get_clocks clk]
 
 # ----------------------------------------------------------------------------
 # Ports
@@ -39,10 +47,10 @@ set_clock_latency $clock_insertion [get_clocks clk]
 set clock_port   [get_ports clk]
 set other_inputs [delete_from_list [all_inputs] $clock_port]
 
-set_input_delay  -max $input_max  -clock clk_io $other_inputs
-set_input_delay  -min $input_min  -clock clk_io $other_inputs
-set_output_delay -max $output_max -clock clk_io [all_outputs]
-set_output_delay -min $output_min -clock clk_io [all_outputs]
+set_input_delay  -max $input_max  -clock clk_in $other_inputs
+set_input_delay  -min $input_min  -clock clk_in $other_inputs
+set_output_delay -max $output_max -clock clk_out [all_outputs]
+set_output_delay -min $output_min -clock clk_out [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $other_inputs
 set_load 2.0 [all_outputs]
