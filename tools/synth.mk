@@ -54,16 +54,14 @@ synth:
 
 # The layout takes the synthesis that keeps the units' ports, with its inner
 # stages, so that the unit proofs of equiv-units hold for the very netlist
-# that is laid out. The virtual I/O clock follows the built tree at each
-# corner (align_virtual_clocks -follow).
+# that is laid out.
 EQ_UNITS      = utm_ingress utm_order utm_alloc utm_lcache utm_root utm_evq utm_axim utm_sweep utm_csr
 PNR_DIR       = $(CURDIR)/$(BUILD)/pnr
 PNR_CORES    ?= 6
 PNR_NETLIST   = $(PNR_DIR)/synth/$(TOP).v
 PNR_FLOW      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
                   WORK_HOME=$(PNR_DIR) FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) \
-                  OPENROAD_EXE=$(LAYOUT_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
-                  PNR_ALIGN_VIRTUAL_CLOCKS=1
+                  OPENROAD_EXE=$(LAYOUT_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST)
 
 $(PNR_NETLIST): export SYNTH_STAGES = $(PNR_DIR)/synth/stages
 $(PNR_NETLIST): export SYNTH_KEEP = $(EQ_UNITS)
