@@ -19,7 +19,7 @@ SHORT_SECTIONS = {
     "hold_violation_count": re.compile(r"hold violation count (\d+)$"),
 }
 
-# Sections that hold the worst path: its corner and slack are read
+# Sections that hold the worst path of each group: the worst of them is read
 PATH_SECTIONS = ("report_checks -path_delay max", "report_checks -path_delay min")
 CORNER = re.compile(r"^Corner: (\S+)$")
 SLACK = re.compile(rf"^\s*{NUMBER}\s+slack \((MET|VIOLATED)\)$")
@@ -59,11 +59,12 @@ def read_report(path):
         body = found.get(title)
         corners = [m.group(1) for m in map(CORNER.match, body or []) if m]
         slacks = [float(m.group(1)) for m in map(SLACK.match, body or []) if m]
-        if len(corners) != 1 or len(slacks) != 1:
+        if not slacks or len(corners) != len(slacks):
             faults.append(f"section '{title}': missing or unparsed worst path")
         else:
-            figures[(title, "corner")] = corners[0]
-            figures[(title, "slack")] = slacks[0]
+            worst = min(range(len(slacks)), key=slacks.__getitem__)
+            figures[(title, "corner")] = corners[worst]
+            figures[(title, "slack")] = slacks[worst]
     return figures, faults
 
 
