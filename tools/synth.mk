@@ -58,7 +58,7 @@ synth:
 EQ_UNITS      = utm_ingress utm_order utm_alloc utm_lcache utm_root utm_evq utm_axim utm_sweep utm_csr
 PNR_DIR       = $(CURDIR)/$(BUILD)/pnr
 PNR_CORES    ?= 6
-PNR_NETLIST   = $(PNR_DIR)/synth/$(TOP).v
+PNR_NETLIST   = $(PNR_DIR)/synth/utm_top.v
 PNR_FLOW      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
                   WORK_HOME=$(PNR_DIR) FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) \
                   OPENROAD_EXE=$(LAYOUT_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST)
