@@ -47,6 +47,7 @@ export POST_FINAL_REPORT_TCL            = $(UTM_SYN_DIR)/corners.tcl
 
 # Hold is repaired on global-route parasitics, and the routed clock tree
 # moves the skew at some endpoints, so hold is repaired with a margin. At
-# 30 ps a few endpoints ended about 5 ps short after routing, and at 60 ps the
-# repair after the clock tree ran out of buffers.
+# 30 ps a few endpoints ended about 5 ps short after routing. At 40 ps with a
+# hold uncertainty of 50 ps, the repair after the clock tree stopped at its
+# buffer limit, and 20 ps of hold uncertainty left it room.
 export HOLD_SLACK_MARGIN = 40
