@@ -144,11 +144,6 @@ equiv-routed:
 EQ_UNIT_DIR   = $(EQ_DIR)/units
 EQ_UNIT_LIST ?= $(TOP) $(EQ_UNITS)
 
-# Without the reset, the checker found no relation between the registers of
-# utm_order in 5,400 s and gave no answer (exit 2). Its job starts both
-# designs from two cycles of reset.
-EQ_RESET_UNITS = utm_order
-
 export eqcheck_unit_job = $(call eqcheck_job,'in/ref.v'$(comma) 'in/ref.v.boxes','in/netlist.v'$(comma) 'in/ref.v.boxes',$(eqcheck_synth_keys))
 
 equiv-units: $(addprefix equiv-unit-,$(EQ_UNIT_LIST))
@@ -158,7 +153,6 @@ equiv-unit-%:
 	@job=$(EQ_UNIT_DIR)/$*; rm -rf $$job; mkdir -p $$job/in; cp -r $(PNR_DIR)/synth/stages $$job/in/stages; \
 	  if [ $* = $(TOP) ]; then boxes="$(addprefix --blackbox ,$(EQ_UNITS))"; rule="control_rule: off"; \
 	  else boxes=; rule=; fi; \
-	  if echo " $(EQ_RESET_UNITS) " | grep -q " $* "; then rule="reset: {rst_n: 0}\nreset_cycles: 2"; fi; \
 	  $(SYNTH) ref --top $* $(addprefix --lib ,$(EQ_LIBS)) $$boxes -D UTM_ASAP7_MACROS -F rtl/build_pnr.f \
 	    -o $$job/in/ref.v --findings $$job/in/findings.txt > $$job/ref.log 2>&1 || \
 	    { echo "FAIL equiv-units $*: reference not written"; exit 1; }; \
@@ -166,7 +160,7 @@ equiv-unit-%:
 	    awk -v units=" $(EQ_UNITS) " '/^module /{name=$$2; sub(/\(.*/, "", name); skip=index(units, " " name " ")} \
 	      !skip {print} /^endmodule/{skip=0}' $(PNR_NETLIST) > $$job/in/netlist.v; \
 	  else cp $(PNR_NETLIST) $$job/in/netlist.v; fi; \
-	  { echo "$$eqcheck_unit_job" | sed "s/'$(TOP)'/'$*'/"; printf '%b\n' "$$rule"; } > $$job/job.yaml; \
+	  { echo "$$eqcheck_unit_job" | sed "s/'$(TOP)'/'$*'/"; echo "$$rule"; } > $$job/job.yaml; \
 	  (cd $$job && /usr/bin/time -v -o eqcheck.time eqcheck --config job.yaml > eqcheck.log 2>&1); rc=$$?; \
 	  seconds=$$(awk -F': ' '/Elapsed/ {print $$2}' $$job/eqcheck.time); \
 	  memory=$$(awk -F': ' '/Maximum resident/ {printf "%.1f GB", $$2 / 1048576}' $$job/eqcheck.time); \
