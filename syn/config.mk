@@ -38,12 +38,16 @@ export PLACE_DENSITY    = 0.55
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(UTM_SYN_DIR)/time_resets.tcl
 export PRE_CTS_TCL                      = $(UTM_SYN_DIR)/time_resets.tcl
 
+# Worst paths of each corner for the layout check
+export POST_FINAL_REPORT_TCL            = $(UTM_SYN_DIR)/corners.tcl
+
 # ----------------------------------------------------------------------------
 # Timing repair
 # ----------------------------------------------------------------------------
 
 # Hold is repaired on global-route parasitics, and the routed clock tree
 # moves the skew at some endpoints, so hold is repaired with a margin. At
-# 60 ps the repair after the clock tree reached its buffer limit with about
-# 32,000 endpoints still short, so the margin stays at 30 ps.
-export HOLD_SLACK_MARGIN = 30
+# 30 ps a few endpoints ended about 5 ps short after routing. At 40 ps with a
+# hold uncertainty of 50 ps, the repair after the clock tree stopped at its
+# buffer limit, and 20 ps of hold uncertainty left it room.
+export HOLD_SLACK_MARGIN = 40

@@ -19,7 +19,7 @@ SHORT_SECTIONS = {
     "hold_violation_count": re.compile(r"hold violation count (\d+)$"),
 }
 
-# Sections that hold the worst path: its corner and slack are read
+# Sections that hold the worst path of each group: the worst of them is read
 PATH_SECTIONS = ("report_checks -path_delay max", "report_checks -path_delay min")
 CORNER = re.compile(r"^Corner: (\S+)$")
 SLACK = re.compile(rf"^\s*{NUMBER}\s+slack \((MET|VIOLATED)\)$")
@@ -59,11 +59,31 @@ def read_report(path):
         body = found.get(title)
         corners = [m.group(1) for m in map(CORNER.match, body or []) if m]
         slacks = [float(m.group(1)) for m in map(SLACK.match, body or []) if m]
-        if len(corners) != 1 or len(slacks) != 1:
+        if not slacks or len(corners) != len(slacks):
             faults.append(f"section '{title}': missing or unparsed worst path")
         else:
-            figures[(title, "corner")] = corners[0]
-            figures[(title, "slack")] = slacks[0]
+            worst = min(range(len(slacks)), key=slacks.__getitem__)
+            figures[(title, "corner")] = corners[worst]
+            figures[(title, "slack")] = slacks[worst]
+    return figures, faults
+
+
+def read_corners(path, corners):
+    """{(check, corner): worst slack} of the corner report, or a list of faults."""
+    figures, faults = {}, []
+    found = sections(path.read_text())
+    for corner in corners:
+        for check in ("setup", "hold"):
+            title = f"{check} {corner}"
+            body = found.get(title)
+            if body is None:
+                faults.append(f"section '{title}' missing")
+                continue
+            slacks = [float(m.group(1)) for m in map(SLACK.match, body) if m]
+            if not slacks:
+                faults.append(f"section '{title}': no path with a slack")
+            else:
+                figures[(check, corner)] = min(slacks)
     return figures, faults
 
 
@@ -73,6 +93,7 @@ def main(log_dir, report_dir, corners):
         route = json.loads((logs / "5_2_route.json").read_text())
         final = json.loads((logs / "6_report.json").read_text())
         figures, faults = read_report(reports / "6_finish.rpt")
+        corner_figures, corner_faults = read_corners(reports / "6_corners.rpt", corners)
     except (OSError, ValueError) as error:
         print(f"FAIL pnr: reports unreadable ({error})")
         return 1
@@ -89,6 +110,10 @@ def main(log_dir, report_dir, corners):
         ("router DRC errors", route.get("detailedroute__route__drc_errors"), lambda v: v == 0),
         ("flow errors", final.get("finish__flow__errors__count"), lambda v: v == 0),
     ]
+    for corner in corners:
+        for check in ("setup", "hold"):
+            checks.append((f"{check} at {corner} (ps)", corner_figures.get((check, corner)), lambda v: v >= 0))
+    faults += corner_faults
     failed = 0
     for fault in faults:
         failed += 1

@@ -5,18 +5,40 @@
 
 # Times in ps, capacitance in fF
 
-set clock_period 2604
-set input_max    [expr {0.30 * $clock_period}]
-set input_min    [expr {0.05 * $clock_period}]
-set output_max   [expr {0.30 * $clock_period}]
-set output_min   [expr {0.05 * $clock_period}]
+set clock_period    2604
+set insertion_slow  600
+set insertion_fast  300
+set input_max       [expr {0.30 * $clock_period}]
+set input_min       [expr {0.05 * $clock_period}]
+set output_max      [expr {0.30 * $clock_period}]
+set output_min      [expr {0.05 * $clock_period}]
 
 # ----------------------------------------------------------------------------
-# Clock
+# Clocks
 # ----------------------------------------------------------------------------
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+create_clock -name clk_in -period $clock_period
+create_clock -name clk_out -period $clock_period
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_in clk_out}]
+
+# Hold compares one edge at launch and capture, so cycle jitter drops out of
+# it. The 20 ps left cover variation in the tree that the corner libraries
+# do not model.
+set_clock_uncertainty -hold 20 [get_clocks {clk clk_in clk_out}]
+
+# The registers that drive and sample the ports sit on the same clock tree as
+# ours, so the ports are timed against virtual clocks that carry its insertion
+# delay (about 600 ps at the slow corner and 300 ps at the fast one). Inputs
+# are launched at the slow corner's insertion and outputs captured at the fast
+# one's. Each port check is then either harder than at the real corner, or
+# one whose real slack the minimum port delay covers.
+set_clock_latency -source $insertion_slow [get_clocks clk_in]
+set_clock_latency -source $insertion_fast [get_clocks clk_out]
+
+# Until the tree is built, the real clock carries the slow corner's insertion
+# as ideal latency. The propagated clock replaces it with the tree's delay.
+set_clock_latency $insertion_slow [get_clocks clk]
 
 # ----------------------------------------------------------------------------
 # Ports
@@ -25,10 +47,10 @@ set_clock_uncertainty 50 [get_clocks clk]
 set clock_port   [get_ports clk]
 set other_inputs [delete_from_list [all_inputs] $clock_port]
 
-set_input_delay  -max $input_max  -clock clk $other_inputs
-set_input_delay  -min $input_min  -clock clk $other_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay  -max $input_max  -clock clk_in $other_inputs
+set_input_delay  -min $input_min  -clock clk_in $other_inputs
+set_output_delay -max $output_max -clock clk_out [all_outputs]
+set_output_delay -min $output_min -clock clk_out [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $other_inputs
 set_load 2.0 [all_outputs]
