@@ -15,10 +15,25 @@ the review of the plan in `doc/design_review.rst` and the top-level tests in
 ## Release
 
 This is version 1.0 of the RTL and testbench. It is not yet fit to be
-released. The layout sign-off has not been reached on this RTL, the expiry
-timeliness target is met at one seed of three, and 11 of the window and allocator proof properties are proved only to a bound
-(all under Known issues). No data corruption or hang is known. Every feature
-of the specification is built.
+released, for the reasons below, each under Known issues:
+
+- The sign-off is not complete. The layout build was routed with no router
+  DRC error and no negative setup or hold slack at either corner, but that
+  layout was resumed from the placement of an earlier run, whose netlist
+  came from the SDC before its last change, and `make pnr` has not been run
+  from the start with the committed SDC. The routed netlist is proved equal
+  to the netlist that was laid out, and that netlist to the RTL unit by unit
+  for every unit but the window, whose proof gave no answer.
+- Synthesis of the default build misses the clock before repair by
+  114.5 ps in the window's pick path, which must be shortened in the RTL.
+- The expiry timeliness target is met at one seed of three.
+- One proof property (a_progress of the allocator) is proved only to a
+  bound, and three more are proved outside CI.
+
+No data corruption or hang is known. One event of a random run with slow
+and back-pressured memory was written later than the lateness bound of the
+specification (known failures, below). Every feature of the specification
+is built.
 
 ## Block diagram
 
@@ -107,7 +122,8 @@ make ci
 ```
 
 Other targets are `make lint`, `make test`, `make elab`, `make formal`
-(proofs of the window and the allocator), `make mutants`,
+(proofs of the window and the allocator), `make formal-long` (the proofs
+that take longer than CI allows), `make mutants`,
 `make coverage` (the unit benches and the functional top-level cases on
 Verilator with line and branch coverage and the cover points, reported in
 `build/coverage/`), `make model` (protocol models), `make synth` (the default build with memory macros), `make pnr`
@@ -116,8 +132,9 @@ netlist against the RTL), `make equiv-units` (the same synthesis unit by
 unit against the RTL), the gate-level tests `make test-gates-statuses` and
 `make test-gates-reset` (the synthesized d4l2 netlist), and the long
 measurement `make test-top-measure-timeliness` (events within 2 ticks over at
-least 4,000 events). `make model`, `make synth`, `make pnr`, the equivalence
-checks, the gate-level tests and the timeliness measurement run outside CI,
+least 4,000 events). `make model`, `make formal-long`, `make synth`,
+`make pnr`, the equivalence checks, the gate-level tests and the timeliness
+measurement run outside CI,
 because each takes from tens of minutes to hours. The tools that run each step and their versions are listed in
 `tools/README.rst`. Failing test
 cases that are kept in the suite are listed in `dv/known_failures.txt`, which
@@ -157,17 +174,18 @@ a set of top-level targets were run again and passed.
 | Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
 | Random-handle throughput while one owner is flushed | none | 18.37 against 13.99 cycles per command without the flush (1.31 times) | `make test-top-measure-flush` |
 | Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,460 cycles | `make test-top-measure-flush` |
-| Cells and registers, default build with macros | none | 653,887 cells (128,473 registers), 188,808 µm², by unit below | `make synth` |
-| Clock, default build with macros | 384 MHz (2,604 ps) | met: +20.0 ps worst path before repair, no failing endpoint, and the synthesis layout estimate meets the clock with 17 ps to spare | `make synth` |
+| Cells and registers, default build with macros | none | 654,740 cells (128,473 registers), 188,919 µm², by unit below | `make synth` |
+| Clock, default build with macros | 384 MHz (2,604 ps) | missed before repair: worst path -114.5 ps, 35 failing endpoints (total -1,554 ps), all from the window's entry valid flags into its issue buffer and credit count; the synthesis layout estimate meets the clock with 5 ps to spare | `make synth` |
 | Mutants caught | every row, at most two waived | 75 of 77 caught, 2 waived (M33 as equivalent, M70 as changing only where harvests are found); 19 rows drawn from the logic added in this release, 1 row (M32) dropped because its line is gone | `make mutants` |
 | Protocol models | pass | pass: the message model, its back-to-back instance, the pipeline model with group listings and the MSHR priority, and its priority instance (doc/protocol_models.rst) | `make model` |
-| Proofs of window and allocator | pass | pass: 24 of 35 properties proved (every window property but a_cpl_progress, and 5 of the allocator's), 11 bounded at depths 10 (window), 16, 12 (allocator with fence notices) and 21 (stash residency order), listed in known issues | `make formal` |
+| Proofs of window and allocator | pass | pass: 34 of 35 properties proved, 31 of them in CI and a_counts, a_root and a_full in 254 s by `make formal-long`; a_stash_not_armed is proved without early fence clears and bounded at depth 20 with them; a_progress bounded at depths 16, 12 (with fence notices) and 21, listed in known issues | `make formal`, `make formal-long` |
 | Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 99.9% of lines (3,867 of 3,871) and 99.7% of branches (1,522 of 1,526), 64 of 65 cover-point bins hit with all 13 corner cases, from the coverage check of the last full run of `make ci`; that check failed, because two root unit runs stopped at their last case on Verilator (below) | `make coverage` |
-| Layout of the D = 8, LEVELS = 3 build | routed, no DRC, no negative slack | not reached on RTL de50b77 (437,260 cells): with a 60 ps hold margin the repair after the clock tree stopped at its limit of 101,356 hold buffers with 32,458 endpoints short of hold, and global routing still left -211 ps, so the run was stopped there, missed; the earlier release with a 30 ps margin routed with 0 router DRC errors, setup +315 ps and hold -4.9 ps at 16 endpoints | `make pnr` |
-| Equivalence of the routed netlist to the RTL | proved | not reached: no routed netlist of this release; a run by hand of its RTL-to-netlist job on the whole design was ended when the machine ran out of memory (checker at 10 GB) | `make equiv` |
-| Equivalence of the layout build's synthesis to the RTL, unit by unit | proved | proved, every job: the top with the levels and the nine units as black boxes, and each of the nine units (RTL of the last release, de50b77; one run for the top and utm_ingress, then runs with `EQ_UNIT_LIST` naming the other units) | `make equiv-units` |
-| Control outputs out of reset from X, synthesized d4l2 netlist | all known | known in every cycle of reset and of the 4,000 cycles after it, with the write data still unknown (RTL de50b77) | `make test-gates-reset` |
-| Directed test on the synthesized d4l2 netlist (Statuses) | pass | not reached: the last finished run (RTL de50b77) agreed with the model in every response and account check up to the first leaf check at 16,510 ns, where the bench's gate-level cache reader failed: the simulator shows no object inside the data macro's model, so its array cannot be read by name (three runs) | `make test-gates-statuses` |
+| Layout of the D = 8, LEVELS = 3 build, slow and fast corners | routed, no DRC, no negative slack | routed with 0 router DRC errors, setup +283.8 ps (slow) and +929.3 ps (fast), hold +85.1 ps (slow) and +22.9 ps (fast), 746,200 cells with 84,620 hold buffers, the layout check passing; resumed from the placement of the first run, whose netlist (500,420 cells) came from the SDC before its last change, so not a run of `make pnr` from the start, not met as required | `make pnr` |
+| Layout, first run from the start | as above | routed with 0 router DRC errors, setup +157.3 ps, hold -74.1 ps at 546 output ports at the fast corner (hold repair stopped at its limit of 132,214 buffers after the clock tree), 1 h 33 min and 9.5 GB, missed | `make pnr` |
+| Equivalence of the routed netlist to the netlist laid out | proved | proved for both layouts, registers paired one to one and the 16 macros compared at their pins (1 min 48 s, 1.4 GB) | `make equiv-routed` |
+| Equivalence of the netlist laid out to the RTL, unit by unit | proved | proved for the top (units as black boxes) and 8 of the 9 units, each in 45 s to 9 min 28 s and at most 1.1 GB; the window (utm_order) gave no answer in 5,400 s, so the chain from the RTL to the routed netlist is not closed | `make equiv-units` |
+| Control outputs out of reset from X, synthesized d4l2 netlist (406,483 cells) | all known | known in every cycle of reset and of the 4,000 cycles after it (30 s) | `make test-gates-reset` |
+| Directed test on the synthesized d4l2 netlist (Statuses) | pass | pass, every response, account and leaf check against the model, ending at 23,740 ns as the RTL run does (18 min) | `make test-gates-statuses` |
 | CI time on 8 cores | about half an hour | 3,355 s (56 minutes) on a machine shared with three long simulations, a synthesis and other test runs; the targets took 23,753 s of wall time in all, missed as measured | `make ci` |
 
 At seeds 1, 2 and 3 the steering of the 90%-hit run held the window at
@@ -189,21 +207,21 @@ its EXPIRE-first pick, and the root's group enumeration.
 
 | Unit | Cells | Area (µm²) | Registers | Macros | Cells added | Registers added |
 |---|---:|---:|---:|---:|---:|---:|
-| utm_alloc | 25,739 | 11,579.9 | 5,042 | 30 | -237 | +0 |
-| utm_axim | 5,335 | 940.9 | 1,890 | 0 | +14 | +0 |
-| utm_csr | 54,729 | 9,604.1 | 13,102 | 2 | -116 | +0 |
-| utm_evq | 60,697 | 10,628.8 | 12,760 | 4 | -874 | +0 |
-| utm_ingress | 64,861 | 9,405.3 | 13,107 | 0 | -47 | +0 |
-| utm_lcache | 99,853 | 48,110.2 | 22,539 | 52 | -2,213 | +644 |
-| utm_level 1 | 48,630 | 8,522.1 | 14,711 | 0 | +2,021 | +4 |
-| utm_level 2 | 46,598 | 12,201.9 | 10,657 | 23 | +3,616 | +4 |
-| utm_level 3 | 46,025 | 51,100.3 | 9,785 | 160 | +1,311 | +4 |
-| utm_order | 133,734 | 18,342.3 | 16,461 | 0 | +19,714 | +1,696 |
+| utm_alloc | 25,738 | 11,581.8 | 5,042 | 30 | -238 | +0 |
+| utm_axim | 5,348 | 941.9 | 1,890 | 0 | +27 | +0 |
+| utm_csr | 54,710 | 9,588.4 | 13,102 | 2 | -135 | +0 |
+| utm_evq | 60,884 | 10,646.9 | 12,760 | 4 | -687 | +0 |
+| utm_ingress | 64,964 | 9,416.3 | 13,107 | 0 | +56 | +0 |
+| utm_lcache | 100,228 | 48,131.2 | 22,539 | 52 | -1,838 | +644 |
+| utm_level 1 | 48,816 | 8,539.6 | 14,711 | 0 | +2,207 | +4 |
+| utm_level 2 | 46,583 | 12,194.5 | 10,657 | 23 | +3,601 | +4 |
+| utm_level 3 | 45,926 | 51,091.6 | 9,785 | 160 | +1,212 | +4 |
+| utm_order | 133,805 | 18,393.4 | 16,461 | 0 | +19,785 | +1,696 |
 | utm_reset_sync | 3 | 0.8 | 2 | 0 | +0 | +0 |
-| utm_root | 50,957 | 7,116.5 | 8,119 | 0 | +12,409 | +1,238 |
-| utm_sweep | 2,053 | 286.1 | 298 | 0 | -9 | +0 |
-| utm_top (own logic) | 14,673 | 968.7 | 0 | 0 | -1,779 | +0 |
-| total | 653,887 | 188,807.6 | 128,473 | 271 | +33,810 | +3,590 |
+| utm_root | 51,084 | 7,129.0 | 8,119 | 0 | +12,536 | +1,238 |
+| utm_sweep | 2,032 | 284.7 | 298 | 0 | -30 | +0 |
+| utm_top (own logic) | 14,619 | 979.1 | 0 | 0 | -1,833 | +0 |
+| total | 654,740 | 188,919.2 | 128,473 | 271 | +34,663 | +3,590 |
 
 ### Register groups
 
@@ -250,15 +268,23 @@ cycle, if its read is issued a cycle earlier.
 
 `make pnr` lays out the whole design at the reduced D = 8, LEVELS = 3
 geometry with the slow and fast corners, from one configuration and SDC in
-`syn/`. `make equiv` proves the routed netlist equal to the RTL in two
-steps, the RTL against the netlist that was laid out and that netlist against
-the routed one. `make equiv-units` runs the same synthesis with the ports of
-the nine units kept and proves each unit against its RTL, and the top, with
-the units as black boxes, against the top of the netlist. Its proofs allow an
-unknown of the RTL to take any value (reads past the end of an array and one
+`syn/`. It lays out the synthesis that keeps the ports of the nine units,
+so that the proofs of `make equiv-units` hold for the netlist that was laid
+out. The ports are timed against virtual clocks that carry the clock
+insertion delay, inputs at the slow corner's and outputs at the fast
+corner's (`syn/utm.sdc`). `make equiv` proves the chain in two links:
+`make equiv-units` proves each unit of that netlist against its RTL, and the
+top, with the units as black boxes, against the top of the netlist, and
+`make equiv-routed` proves the routed netlist, which the router links flat,
+against the netlist that was laid out. The unit proofs allow an unknown of
+the RTL to take any value (reads past the end of an array and one
 `parallel_case`), and the top's proof does not look for pulses on clocks and
 resets. The gate-level tests run the d4l2 build, the smallest whole design
-(404,826 cells), from unknown registers and memories.
+(406,483 cells), from unknown registers and memories.
+
+The layout and equivalence figures are from the RTL before its last
+formatting pass, which changed white space only, and before the reset flag
+of the AXI master's checker, which is not synthesized.
 
 ### Coverage
 
@@ -345,32 +371,34 @@ Targets missed:
   behind the commands. The lateness bound of the interface specification,
   which grows with the backlog, holds in both. The requirement sets the
   2-tick figure at half load only.
-- The layout build was not laid out on this RTL (`make pnr`). On the RTL of
-  the last release, with a 60 ps hold margin, 89,117 endpoints needed hold
-  repair after the clock tree and the repair stopped at its buffer limit;
-  in global routing the worst hold path was -211 ps, at ingress registers
-  fed from the command ports. The input ports' minimum delay (130 ps) is
-  small against the clock insertion delay (up to 600 ps at the slow
-  corner), so the input delays of `syn/utm.sdc` must be set against the
-  clock insertion delay.
-- The routed netlist has not been proved equal to the RTL, because no
-  layout of this RTL was finished. A run by hand of the RTL-to-netlist job
-  of `make equiv` on the whole design ran out of memory with the checker at
-  10 GB. The units were proved, on the last release's RTL, from a synthesis
-  that keeps their ports (`make equiv-units`).
-- The directed test on the d4l2 netlist (`make test-gates-statuses`) has not
-  run to its end. On the last release it agreed with the model up to the
-  first leaf check, where the bench's gate-level reader of the leaf region
-  failed, because the simulator shows no object inside the data macro's
-  model.
+- `make pnr` has not passed from the start with the committed SDC. Its
+  first run, with the ports timed against the slow corner's insertion only,
+  missed hold by 74.1 ps at 546 output ports at the fast corner. The layout
+  that passes the layout check was resumed from that run's placement with
+  the committed SDC (outputs against the fast corner's insertion, 20 ps of
+  hold uncertainty, 40 ps hold margin), so its netlist came from the
+  earlier SDC. A synthesis with the committed SDC gives 501,144 cells and
+  meets the layout estimate by 32 ps, and was neither laid out nor proved.
+  Two maximum slew violations remain in that layout, which the layout check
+  does not test.
+- The window's unit proof of `make equiv-units` gave no answer in 5,400 s,
+  and again in 3,300 s with its reset named, so the routed netlist is not
+  proved equal to the RTL. Every other link is proved.
 - The leaf cache alone takes 16.9 cycles per miss end to end on all-miss
   traffic in its own test, close to the 16-cycle budget.
 
 Weaknesses found and not fixed:
 
-- Synthesis of the default build meets the clock before repair by 20.0 ps,
-  and the layout estimate by 17 ps (`make synth`). Paths came and went
-  between runs after small changes elsewhere: the group enumeration first
+- Synthesis of the default build misses the clock before repair by
+  114.5 ps at 35 endpoints, from the window's entry valid flags through its
+  pick into the issue buffer and the handover credit count, and its layout
+  estimate meets the clock by 5 ps (`make synth`, with the committed SDC).
+  The same RTL with the SDC before the port constraints were set against
+  the clock insertion missed by 13.7 ps at 7 endpoints (leaf cache victim
+  block, level 3 comparator tree) with a layout estimate of +30 ps, and the
+  last release's RTL met the clock by 20.0 ps. The window's pick path must
+  be shortened in the RTL. Paths came and went
+  between runs after small changes elsewhere before: the group enumeration first
   brought 369 failing endpoints (worst -370.7 ps, from the pop decision to
   the read enables of the level macros, from the leaf cache's unpin register
   into the MSHR states, and from the walk's time base into its popped keys),
@@ -379,16 +407,19 @@ Weaknesses found and not fixed:
   cache's result into the window's issue buffer and entry states, which the
   final run does not show.
 
-- 11 of the 35 proof properties are proved only to a bound (doc/test_plan.rst,
-  section 9.5): the window's a_cpl_progress at depth 10, and the
-  allocator's a_counts, a_root, a_full, a_progress, a_stash_unique,
-  a_stash_reserved, a_reserved_kept, a_stash_offer, a_stash_resident_first
-  and a_stash_not_armed at depths 16, 12 and 21. The count tree needs an
-  invariant over the 16 queued count changes of every block, which was not
-  written, and the stash induction did not finish in 150 to 600 seconds.
-  a_full has therefore never met a heap with no FREE entry in a proof; FULL
-  against a full heap is checked by simulation (FullOccupancy of
-  test-top-d4l2, and the allocator's unit tests).
+- The allocator's a_progress is proved only to depths 16, 12 (with fence
+  notices) and 21 (doc/test_plan.rst, section 9). Its bound of 2 x LEVELS + 4
+  cycles holds only while the change queue is short, the leaf model of the
+  proof may leave all 16 places queued, and the notice rate of the leaf
+  cache that would bound the queue has not been shown. a_stash_not_armed is
+  proved without early fence clears, and with them was checked to depth 20
+  only. The proofs of a_counts, a_root and a_full (alloc_count, 254 s) run
+  in `make formal-long`, outside CI, and assume the leaf cache never sends
+  more notices than the change queue holds, which the allocator's checker
+  asserts in every bench (a_change_room). a_full is proved from every state
+  that meets the proved invariants, full heaps among them; no cover job
+  reached a full heap or a full stash from reset (stopped at frames 33 and
+  29 after 12 minutes).
 - The filter of an enumeration keeps a popped block for the rest of its
   group, not only while its EXPIRE is outstanding. A block re-armed at the
   group's deadline after its EXPIRE ran is popped at the next decision, up
@@ -423,9 +454,13 @@ Weaknesses found and not fixed:
   first harvest, and its deadline may be fixed up to that long before its
   response (interface specification, section 4.1). A test that times a
   command from a START's latest deadline must allow for it.
-- Coverage runs the unit benches and a list of 50 functional cases of the
-  top-level testbench on Verilator (test plan, section 7.1), not every
-  top-level test on every build.
+- Coverage runs the unit benches and 59 top-level cases of the
+  measurement, d4l2 and default builds on Verilator, not every top-level
+  test. The cases left out (performance measurements, long random and
+  protocol-model runs, listed in the test plan, section 7.1) would take
+  about three to nine hours of processor time under coverage. All of them
+  but the timeliness measurement run in `make test` on the simulator with
+  the checkers on.
 
 Failing test cases kept in the suite (`dv/known_failures.txt`):
 
