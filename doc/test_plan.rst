@@ -76,6 +76,9 @@ back-pressure on responses,         RandomBackpressure     top-measure-random   
 commands and memory
 the same at seed 13, an event       RandomBackpressure     top-measure-          failing
 later than the lateness bound                              backpressure-13
+event write responses held 4,500    LateEventWrites        top-measure-late-     passing
+cycles, events over 4,096 cycles                           events
+late within the lateness bound
 stop or restart at the root match   StopAtExpiry           top-measure-races     passing
 failing and merged inserts earlier  FailedInserts          top-measure-races,    passing
 than the root                                              top-d4l2
@@ -1002,6 +1005,11 @@ error fences: every one LOST
 fence clear and STARTs around a     FenceClearRace         top-measure-fence-    passing
 fill error (R25 of the design                              race-a, -race-b
 review)
+FENCE_CLEAR entered behind a STOP   ClearAheadOfWriteback- top-measure-fences-   passing
+that waits on a writeback which     Error                  ahead
+then fails: block stays fenced,
+START LOST once, second clear
+unfences (PM-10)
 reset with EXPIREs waiting on       ResetExpiryFull        top-measure-reset     passing
 fills and back-to-back commands
 on one block, transfers during
