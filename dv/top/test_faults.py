@@ -861,30 +861,7 @@ class StartBehindClear(UtmTest):
         block = fresh_block(bench, set())
         owners = await free_slots(bench, block, 4)
         await bench.quiesce(consume=False)
-        address = bench.block_address(block)
-        rule = bench.memory.inject("write", SLVERR, address, address + geo.block_bytes,
-                                   delay=6000)
-        old = [timer.handle for timer in timers_by_block(bench)[block]]
-        victim = timers_by_block(bench)[block][0]
-        await bench.expect(0, fmt.RESTART, fmt.OK, victim.owner, victim.handle, LONG)
-        for _ in range(12):
-            if any(burst.addr == address for burst in bench.memory.open_writes):
-                break
-            blocks = timers_by_block(bench)
-            others = [other for other in blocks if other != block]
-            bench.random.shuffle(others)
-            for index, other in enumerate(others[:3 * geo.cache_blocks]):
-                timer = blocks[other][0]
-                bench.send(index % geo.ports, fmt.RESTART, timer.owner, timer.handle,
-                           LONG + bench.random.randrange(1000))
-            await bench.drain()
-        bench.check(rule.hits, f"the writeback of block {block} was not issued")
-        stopped = timers_by_block(bench)[block][-1]
-        stop = bench.send(1 % geo.ports, fmt.STOP, stopped.owner, stopped.handle)
-        await bench.cycles(16)
-        resp = await bench.write(fmt.REG_FENCE_CLEAR, block)
-        bench.check(resp == OKAY, f"FENCE_CLEAR of open block {block} answered {resp}")
-        answered = bench.cycle
+        old, stopped, stop, answered = await clear_behind_failing_writeback(bench, block)
         cookies = [(port % geo.ports, bench.send(port % geo.ports, fmt.START, owner, 0, LONG,
                                                  port).cookie)
                    for port, owner in enumerate(owners)]
@@ -941,32 +918,7 @@ class ClearAheadOfWritebackError(UtmTest):
         owners = await free_slots(bench, block, 1)
         await bench.quiesce(consume=False)
 
-        # dirty the block and hold its writeback until the clear is answered
-        address = bench.block_address(block)
-        rule = bench.memory.inject("write", SLVERR, address, address + geo.block_bytes,
-                                   delay=6000)
-        old = [timer.handle for timer in timers_by_block(bench)[block]]
-        victim = timers_by_block(bench)[block][0]
-        await bench.expect(0, fmt.RESTART, fmt.OK, victim.owner, victim.handle, LONG)
-        for _ in range(12):
-            if any(burst.addr == address for burst in bench.memory.open_writes):
-                break
-            blocks = timers_by_block(bench)
-            others = [other for other in blocks if other != block]
-            bench.random.shuffle(others)
-            for index, other in enumerate(others[:3 * geo.cache_blocks]):
-                timer = blocks[other][0]
-                bench.send(index % geo.ports, fmt.RESTART, timer.owner, timer.handle,
-                           LONG + bench.random.randrange(1000))
-            await bench.drain()
-        bench.check(rule.hits, f"the writeback of block {block} was not issued")
-
-        stopped = timers_by_block(bench)[block][-1]
-        stop = bench.send(1 % geo.ports, fmt.STOP, stopped.owner, stopped.handle)
-        await bench.cycles(16)
-        resp = await bench.write(fmt.REG_FENCE_CLEAR, block)
-        bench.check(resp == OKAY, f"FENCE_CLEAR of open block {block} answered {resp}")
-        answered = bench.cycle
+        old, stopped, stop, answered = await clear_behind_failing_writeback(bench, block)
         bench.check(bench.model.fence(block) is None,
                     f"block {block} fenced before the clear was answered; the case is void")
         start = await bench.call(0, fmt.START, owners[0], 0, LONG, 0x65)
@@ -1028,6 +980,40 @@ async def racing_clear(bench, block, result):
     bench.check(resp == OKAY, f"FENCE_CLEAR of block {block} answered {resp}")
     bench.model.fence_clear_entered(block, bench.cycle)
     result.extend((issued, bench.cycle))
+
+
+async def clear_behind_failing_writeback(bench, block):
+    """Dirties the block and evicts it with its writeback answered SLVERR
+    6,000 cycles late, then sends a STOP of one of its timers, which waits on
+    the writeback, and writes FENCE_CLEAR of the still open block behind it.
+    Returns the block's handles, the stopped timer, the STOP and the cycle
+    at which the clear was answered."""
+    geo = bench.geo
+    address = bench.block_address(block)
+    rule = bench.memory.inject("write", SLVERR, address, address + geo.block_bytes,
+                               delay=6000)
+    old = [timer.handle for timer in timers_by_block(bench)[block]]
+    victim = timers_by_block(bench)[block][0]
+    await bench.expect(0, fmt.RESTART, fmt.OK, victim.owner, victim.handle, LONG)
+    for _ in range(12):
+        if any(burst.addr == address for burst in bench.memory.open_writes):
+            break
+        blocks = timers_by_block(bench)
+        others = [other for other in blocks if other != block]
+        bench.random.shuffle(others)
+        for index, other in enumerate(others[:3 * geo.cache_blocks]):
+            timer = blocks[other][0]
+            bench.send(index % geo.ports, fmt.RESTART, timer.owner, timer.handle,
+                       LONG + bench.random.randrange(1000))
+        await bench.drain()
+    bench.check(rule.hits, f"the writeback of block {block} was not issued")
+    stopped = timers_by_block(bench)[block][-1]
+    stop = bench.send(1 % geo.ports, fmt.STOP, stopped.owner, stopped.handle)
+    await bench.cycles(16)
+    resp = await bench.write(fmt.REG_FENCE_CLEAR, block)
+    bench.check(resp == OKAY, f"FENCE_CLEAR of open block {block} answered {resp}")
+    answered = bench.cycle
+    return old, stopped, stop, answered
 
 
 async def race_clear_round(bench, block, owners, mark, offset, tag_base, clear_at):
