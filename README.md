@@ -157,10 +157,11 @@ The table below gives each figure with the make target that measured it. The
 performance figures are taken at the measurement build at seed 1, with
 200-cycle reads and write responses and 16 reads in flight, from the last
 full run of `make ci` on this release, except the timeliness figure, which
-`make test-top-measure-timeliness` measures at seeds 1 to 3 and which was
-taken on the RTL of the last timing repair. The RTL has changed since only
-in its formatting and in one bound checker, so the design's cycles are the
-same.
+`make test-top-measure-timeliness` measures at seeds 1 to 3. The timeliness
+runs came before the last timing repair of the root and the leaf cache
+tags. None of the RTL changes since then (that repair, the filter look-up
+of the root written without an early return, the formatting and the bound
+checkers) changes a cycle of the design.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
