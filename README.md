@@ -186,7 +186,7 @@ checkers) changes a cycle of the design.
 | Equivalence of the netlist laid out to the RTL, unit by unit | proved | proved for the top (units as black boxes) and 8 of the 9 units, each in 45 s to 9 min 28 s and at most 1.1 GB; the window (utm_order) gave no answer in 5,400 s, so the chain from the RTL to the routed netlist is not closed | `make equiv-units` |
 | Control outputs out of reset from X, synthesized d4l2 netlist (406,483 cells) | all known | known in every cycle of reset and of the 4,000 cycles after it (30 s) | `make test-gates-reset` |
 | Directed test on the synthesized d4l2 netlist (Statuses) | pass | pass, every response, account and leaf check against the model, ending at 23,740 ns as the RTL run does (18 min) | `make test-gates-statuses` |
-| CI time on 8 cores | about half an hour | 3,355 s (56 minutes) on a machine shared with three long simulations, a synthesis and other test runs; the targets took 23,753 s of wall time in all, missed as measured | `make ci` |
+| CI time on 8 cores | about half an hour | 3,860 s (64 minutes) for 245 checks, all passing, on a clean clone with an empty HOME; the targets took 30,236 s of processor time in all, so 8 cores need at least 63 minutes, missed (two syntheses and two top-level runs shared the machine for about 15 of those minutes) | `make ci` |
 
 At seeds 1, 2 and 3 the steering of the 90%-hit run held the window at
 89.5%, 90.0% and 90.4% hits, at 3.65, 3.58 and 3.59 cycles per command. The
@@ -423,6 +423,13 @@ Weaknesses found and not fixed:
   first harvest, and its deadline may be fixed up to that long before its
   response (interface specification, section 4.1). A test that times a
   command from a START's latest deadline must allow for it.
+- `make ci` took 3,860 s on 8 cores, against the half hour aimed at. Its
+  targets take 30,236 s of processor time, of which the tests take 14,209 s,
+  the coverage run 9,087 s and the mutants 5,169 s, so no order of the jobs
+  brings it under an hour on 8 cores. In `build/ci_times.txt` the test check
+  shows the state FAIL, because the run of the window's protocol case that
+  must end on an assertion (test-order_protocol_run) exits with an error
+  that its wrapper target checks and passes.
 - Coverage runs the unit benches and 59 top-level cases of the
   measurement, d4l2 and default builds on Verilator, not every top-level
   test. The cases left out (performance measurements, long random and
