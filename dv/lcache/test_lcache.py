@@ -450,18 +450,10 @@ async def test_expire_wait_writeback_error(dut):
     env.issue(OP_STOP, victim, offset=0, gen=GEN, owner=OWNER)
     await env.wait_until(lambda: is_resident(env, victim) and not env.inflight, 2000)
 
-    def written():
-        return victim in [item[2] for item in env.events("aw")]
-
     def responded():
         return victim in [item[2] for item in env.events("b")]
 
-    for _ in range(6):
-        ops = [stale_stop(env, block) for block in others]
-        await env.wait_until(lambda: results_of(env, ops[-1])[-1:] == [RES_DONE], 2000)
-        if written():
-            break
-    assert written(), "victim never written back"
+    assert await evict_by_set(env, victim, others), "victim never written back"
     await env.wait_until(lambda: not env.inflight and not env.pending, 2000)
     assert not responded(), "the write response came before the registers were taken"
 
@@ -485,7 +477,7 @@ async def test_expire_wait_writeback_error(dut):
     assert statuses_of(env, waiting)[-1] == ST_FENCED
     assert (ERR_WRITEBACK, victim) in env.errors_seen
     assert len(reads_of(env, victim)) == 1, "fenced block read again"
-    lost = [item for item in env.log if item[0] == "lost" and item[2] // env.geo.d == victim]
+    lost = lost_in(env, victim)
     armed = sum(1 for entry in env.evicted_rows[victim] if entry.state == ENT_ARMED)
     assert len(lost) == armed and armed > 0, f"{len(lost)} LOST events, {armed} ARMED"
 
@@ -769,16 +761,7 @@ async def writeback_outstanding(dut, error):
     env.issue(OP_STOP, victim, offset=0, gen=GEN, owner=OWNER)
     await env.drain(2000)
 
-    def written():
-        return victim in [item[2] for item in env.events("aw")]
-
-    for _ in range(6):
-        ops = [stale_stop(env, block) for block in others]
-        await env.wait_until(lambda: written() or results_of(env, ops[-1])[-1:] == [RES_DONE],
-                             2000)
-        if written():
-            break
-    assert written(), "victim never written back"
+    assert await evict_by_set(env, victim, others), "victim never written back"
 
     # the miss must wait for the write response of its own writeback
     back = env.issue(OP_STOP, victim, offset=2, gen=GEN, owner=OWNER)
@@ -793,7 +776,7 @@ async def writeback_outstanding(dut, error):
         assert (ERR_WRITEBACK, victim) in env.errors_seen
         assert (ERR_FILL, others[0]) in env.errors_seen
         armed = sum(1 for entry in env.evicted_rows[victim] if entry.state == ENT_ARMED)
-        lost = [item for item in env.log if item[0] == "lost" and item[2] // env.geo.d == victim]
+        lost = lost_in(env, victim)
         assert len(lost) == armed and armed > 0, f"{len(lost)} LOST events, {armed} ARMED"
         env.check_memory(others[1:])
         return
@@ -1143,6 +1126,26 @@ def lost_slots(env):
     return [item[2] for item in env.log if item[0] == "lost"]
 
 
+def lost_in(env, block):
+    return [item for item in env.log if item[0] == "lost" and item[2] // env.geo.d == block]
+
+
+def written_back(env, block):
+    return block in [item[2] for item in env.events("aw")]
+
+
+async def evict_by_set(env, victim, others):
+    """Stale STOPs of the other blocks of the victim's set, round after
+    round, until the dirty victim is written back. Returns whether it was."""
+    for _ in range(6):
+        ops = [stale_stop(env, block) for block in others]
+        await env.wait_until(lambda: written_back(env, victim)
+                             or results_of(env, ops[-1])[-1:] == [RES_DONE], 2000)
+        if written_back(env, victim):
+            break
+    return written_back(env, victim)
+
+
 async def harvest_all(env, block):
     """Harvests until every FREE entry of the block is reserved, and returns
     the generation reported for each slot."""
@@ -1348,10 +1351,6 @@ async def test_reset_clears_fences(dut):
 # ----------------------------------------------------------------------------
 
 
-def lost_in(env, block):
-    return [item for item in env.log if item[0] == "lost" and item[2] // env.geo.d == block]
-
-
 @watchdog.test(WATCHDOG_CYCLES)
 async def test_fence_clear_refill_error(dut):
     """PM-12. A fence clear of a block fenced by a fill error, with one ARMED
@@ -1439,12 +1438,7 @@ async def test_lost_start_each_fence(dut):
     env.wb_errors.add(victim)
     env.issue(OP_STOP, victim, offset=0, gen=GEN, owner=OWNER)
     await env.drain(2000)
-    for _ in range(6):
-        ops = [stale_stop(env, block) for block in others]
-        await env.wait_until(lambda: (ERR_WRITEBACK, victim) in env.errors_seen
-                             or results_of(env, ops[-1])[-1:] == [RES_DONE], 2000)
-        if victim in [item[2] for item in env.events("aw")]:
-            break
+    await evict_by_set(env, victim, others)
     await env.wait_until(lambda: (ERR_WRITEBACK, victim) in env.errors_seen, 2000)
     await env.drain()
     env.wb_errors.discard(victim)
