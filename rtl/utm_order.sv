@@ -174,6 +174,8 @@ module utm_order
   logic                        cmd_yield;
   logic                        sweep_yield;
   logic   [   CREDIT_BITS-1:0] credit_count_q;
+  logic                        credit_use_q;
+  logic   [   CREDIT_BITS-1:0] credit_now;
   logic                        harvest_behind_clear;
 
   assign expire_free = ~valid_q[EXPIRE_FIRST+:EXPIRE_ENTRIES];
@@ -200,7 +202,7 @@ module utm_order
                                 && block_q[FENCE_HELD] == alloc_order_harvest.block;
 
   assign order_alloc_harvest_ready = alloc_order_harvest.handover
-                                     ? credit_count_q < CREDIT_BITS'(HANDOVER_MAX)
+                                     ? credit_now < CREDIT_BITS'(HANDOVER_MAX)
                                      : harvest_count_q < HCOUNT_BITS'(HARVEST_MAX)
                                        && (held_harvest_free || free_two_q)
                                        && !harvest_behind_clear;
@@ -480,9 +482,11 @@ module utm_order
   logic [ENTRIES-1:0] waiting;
   logic [ENTRIES-1:0] in_flight;
   logic [ENTRIES-1:0] event_kind;
-  logic [ENTRIES-1:0] expire_kind;
   logic [ENTRIES-1:0] pick;
   logic               pick_any;
+  logic [ENTRIES-1:0] pick_command;
+  logic [ENTRIES-1:0] pick_expire;
+  logic               expire_any;
   logic [ENTRIES-1:0] issue;
   logic [ENTRIES-1:0] buffer_head;
   logic [        1:0] buffer_count;
@@ -500,13 +504,14 @@ module utm_order
                                      || result_parked[i] || result_retry[i]);
       in_flight[i] = valid_q[i] && state_q[i] == WS_ISSUED;
       event_kind[i] = entry_q[i].kind == OP_EXPIRE || entry_q[i].kind == OP_FENCE_CLEAR;
-      expire_kind[i] = entry_q[i].kind == OP_EXPIRE;
     end
   end
 
   utm_order_deps #(
-      .ENTRIES(ENTRIES),
-      .SOURCES(SOURCES)
+      .ENTRIES       (ENTRIES),
+      .SOURCES       (SOURCES),
+      .EXPIRE_FIRST  (EXPIRE_FIRST),
+      .EXPIRE_ENTRIES(EXPIRE_ENTRIES)
   ) u_deps (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -520,11 +525,13 @@ module utm_order
       .in_flight   (in_flight),
       .retried     (retried_q),
       .event_kind  (event_kind),
-      .expire_kind (expire_kind),
       .buffer_head (buffer_head),
       .buffer_count(buffer_count),
       .pick        (pick),
-      .pick_any    (pick_any)
+      .pick_any    (pick_any),
+      .pick_command(pick_command),
+      .pick_expire (pick_expire),
+      .expire_any  (expire_any)
   );
 
   utm_order_issue #(
@@ -534,10 +541,13 @@ module utm_order
       .rst_n                (rst_n),
       .pick                 (pick),
       .pick_any             (pick_any),
+      .pick_command         (pick_command),
+      .pick_expire          (pick_expire),
+      .expire_any           (expire_any),
       .entry                (entry_q),
       .entry_block          (block_q),
       .replay               (replay_q),
-      .credit_count         (credit_count_q),
+      .credit_count         (credit_now),
       .issue                (issue),
       .credit_use           (credit_use),
       .buffer_head          (buffer_head),
@@ -547,11 +557,19 @@ module utm_order
       .order_lcache_op      (order_lcache_op)
   );
 
+  // The credit taken by an issue is subtracted a cycle later, because the
+  // take comes out of the pick at the end of the cycle.
+  assign credit_now = credit_count_q - CREDIT_BITS'(credit_use_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_count_q <= '0;
-    end else if (credit_fire != credit_use) begin
-      credit_count_q <= credit_fire ? credit_count_q + 1'b1 : credit_count_q - 1'b1;
+      credit_use_q   <= 1'b0;
+    end else begin
+      credit_use_q <= credit_use;
+      if (credit_fire || credit_use_q) begin
+        credit_count_q <= credit_now + CREDIT_BITS'(credit_fire);
+      end
     end
   end
 

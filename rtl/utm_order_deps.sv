@@ -6,8 +6,10 @@
 module utm_order_deps
   import utm_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 63,
-    parameter int unsigned SOURCES = 4
+    parameter int unsigned ENTRIES        = 63,
+    parameter int unsigned SOURCES        = 4,
+    parameter int unsigned EXPIRE_FIRST   = 47,
+    parameter int unsigned EXPIRE_ENTRIES = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,11 +27,13 @@ module utm_order_deps
     input  logic [ENTRIES-1:0] in_flight,
     input  logic [ENTRIES-1:0] retried,
     input  logic [ENTRIES-1:0] event_kind,
-    input  logic [ENTRIES-1:0] expire_kind,
     input  logic [ENTRIES-1:0] buffer_head,
     input  logic [        1:0] buffer_count,
     output logic [ENTRIES-1:0] pick,
-    output logic               pick_any
+    output logic               pick_any,
+    output logic [ENTRIES-1:0] pick_command,
+    output logic [ENTRIES-1:0] pick_expire,
+    output logic               expire_any
 );
 
   // One bit per unordered pair (a < b) for both matrices: age says a is older
@@ -127,9 +131,7 @@ module utm_order_deps
   logic [ENTRIES-1:0]              follow_ok;
   logic [ENTRIES-1:0]              ready;
   logic [ENTRIES-1:0]              expire_ready;
-  logic                            expire_any;
-  logic [ENTRIES-1:0]              pick_expire;
-  logic [ENTRIES-1:0]              pick_other;
+  logic [ENTRIES-1:0]              command_ready;
 
   // older[i][j]: entry j is older than entry i
   always_comb begin
@@ -175,18 +177,25 @@ module utm_order_deps
   // EXPIRE-first pick
   // --------------------------------------------------------------------------
 
+  // EXPIREs live in their own entries, and every valid entry there is an
+  // EXPIRE, so the region splits the ready entries without a kind compare.
+  localparam logic [ENTRIES-1:0] EXPIRE_MASK = ((ENTRIES'(1) << EXPIRE_ENTRIES) - 1'b1) << EXPIRE_FIRST;
+
   // A ready EXPIRE goes ahead of every other ready entry, so a group's misses
   // reach the leaf cache together even while older commands are retried on
-  // every slot. Both oldest picks are formed in parallel and the last gate
-  // selects one, which keeps the pick one level deeper than oldest-first.
+  // every slot. The oldest EXPIRE and the oldest other entry are picked in
+  // parallel, each over its own region, and the issue buffer selects their
+  // operations apart, so the choice between them comes after the payload
+  // select rather than before it.
   always_comb begin
-    expire_ready = ready & expire_kind;
-    expire_any   = |expire_ready;
+    expire_ready  = ready & EXPIRE_MASK;
+    command_ready = ready & ~EXPIRE_MASK;
+    expire_any    = |expire_ready;
     for (int i = 0; i < ENTRIES; i++) begin
-      pick_expire[i] = expire_ready[i] && !(|(older[i] & expire_ready));
-      pick_other[i]  = ready[i] && !(|(older[i] & ready));
+      pick_expire[i]  = expire_ready[i] && !(|(older[i] & expire_ready));
+      pick_command[i] = command_ready[i] && !(|(older[i] & command_ready));
     end
-    pick = expire_any ? pick_expire : pick_other;
+    pick = expire_any ? pick_expire : pick_command;
   end
 
   // The oldest ready entry always exists when any entry is ready, so the

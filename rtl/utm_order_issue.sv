@@ -15,6 +15,9 @@ module utm_order_issue
     // pick from the window
     input  logic       [               ENTRIES-1:0]                 pick,
     input  logic                                                    pick_any,
+    input  logic       [               ENTRIES-1:0]                 pick_command,
+    input  logic       [               ENTRIES-1:0]                 pick_expire,
+    input  logic                                                    expire_any,
     input  win_entry_t [               ENTRIES-1:0]                 entry,
     input  logic       [               ENTRIES-1:0][BLOCK_BITS-1:0] entry_block,
     input  logic       [               ENTRIES-1:0]                 replay,
@@ -35,7 +38,8 @@ module utm_order_issue
   logic                                issue_load;
   logic                                issue_push;
   leaf_op_t [ENTRIES-1:0]              op_entry;
-  logic     [OP_BITS-1:0]              op_bits;
+  logic     [OP_BITS-1:0]              op_command;
+  logic     [OP_BITS-1:0]              op_expire;
   leaf_op_t                            op_d;
   leaf_op_t [        1:0]              op_buffer_q;
   logic     [        1:0][ENTRIES-1:0] op_vector_q;
@@ -49,16 +53,25 @@ module utm_order_issue
   logic     [ENTRIES-1:0]              head_d;
   logic     [ENTRIES-1:0]              head_q;
   logic     [ENTRIES-1:0]              entry_stop;
+  logic                                credit_pick;
 
   // --------------------------------------------------------------------------
   // Operation select
   // --------------------------------------------------------------------------
 
-  // The pick is one-hot, so it selects the operation with one AND-OR level
-  // rather than through an encoded index.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      op_entry[i].handover = 1'b0;
+      entry_stop[i] = entry[i].kind == OP_STOP;
+    end
+  end
+
+  // A STOP takes a handover credit each time it is issued, while the window
+  // holds one. The leaf cache returns the credit with the result of that
+  // issue, so a parked or retried STOP holds none while it waits. The credit
+  // is decided per entry ahead of the select.
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      op_entry[i].handover = entry_stop[i] && credit_count != '0;
       op_entry[i].kind     = entry[i].kind;
       op_entry[i].win      = WIN_BITS'(i);
       op_entry[i].replay   = replay[i];
@@ -71,18 +84,19 @@ module utm_order_issue
       op_entry[i].gate     = entry[i].kind == OP_START || entry[i].kind == OP_RESTART;
       op_entry[i].gate_id  = entry[i].gate_id;
     end
-    op_bits = '0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (pick[i]) op_bits |= op_entry[i];
-    end
   end
 
-  // A STOP takes a handover credit each time it is issued, while the window
-  // holds one. The leaf cache returns the credit with the result of that
-  // issue, so a parked or retried STOP holds none while it waits.
+  // Both picks are one-hot, so each selects its operation with one AND-OR
+  // level. The EXPIRE choice arrives with the two selects and only steers
+  // the last mux.
   always_comb begin
-    op_d          = leaf_op_t'(op_bits);
-    op_d.handover = op_d.kind == OP_STOP && credit_count != '0;
+    op_command = '0;
+    op_expire  = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (pick_command[i]) op_command |= op_entry[i];
+      if (pick_expire[i]) op_expire |= op_entry[i];
+    end
+    op_d = leaf_op_t'(expire_any ? op_expire : op_command);
   end
 
   // --------------------------------------------------------------------------
@@ -93,16 +107,11 @@ module utm_order_issue
   // pointers of a two-entry buffer. The window issues while the buffer held
   // room at the start of the cycle, which keeps one operation a cycle
   // flowing to a leaf cache that takes one every cycle.
-  always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      entry_stop[i] = entry[i].kind == OP_STOP;
-    end
-  end
-
   assign issue_load      = op_count_q != 2'd2;
   assign issue           = issue_load ? pick : '0;
   assign issue_push      = issue_load && pick_any;
-  assign credit_use      = issue_load && |(pick & entry_stop) && credit_count != '0;
+  assign credit_pick     = !expire_any && |(pick_command & entry_stop);
+  assign credit_use      = issue_load && credit_pick && credit_count != '0;
 
   assign op_pop          = order_lcache_op_valid && lcache_order_op_ready;
   assign order_lcache_op = op_buffer_q[op_read_q];
