@@ -277,6 +277,7 @@ module utm_root
   logic                             pop_from_list;
   logic                             pop_raise;
   logic        [    BLOCK_BITS-1:0] raise_block;
+  logic        [    BLOCK_BITS-1:0] more_block;
   logic        [     TIME_BITS-1:0] raise_deadline;
   logic        [               1:0] raise_recent_q;
   logic        [     TIME_BITS-1:0] group_deadline_q;
@@ -314,15 +315,14 @@ module utm_root
                          || (pop_room && expire_free && root_match_q && raise_recent_q == '0);
   assign pop_raise = pop_decide || pop_more;
 
+  assign more_block = pop_from_list ? list_block : root_match_block_q;
+
   always_comb begin
     if (pop_decide) begin
       raise_block    = decide_block;
       raise_deadline = snap_root_q.deadline;
-    end else if (pop_from_list) begin
-      raise_block    = list_block;
-      raise_deadline = group_deadline_q;
     end else begin
-      raise_block    = root_match_block_q;
+      raise_block    = more_block;
       raise_deadline = group_deadline_q;
     end
   end
@@ -360,6 +360,8 @@ module utm_root
       .group_active         (pop_pending_q),
       .pop_raise            (pop_raise),
       .raise_block          (raise_block),
+      .pop_more             (pop_more),
+      .more_block           (more_block),
       .probe_block          (decide_block),
       .probe_in_group       (root_in_group),
       .lcache_root_upd_valid(lcache_root_upd_valid),

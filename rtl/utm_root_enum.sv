@@ -15,6 +15,8 @@ module utm_root_enum
     input logic                  group_active,
     input logic                  pop_raise,
     input logic [BLOCK_BITS-1:0] raise_block,
+    input logic                  pop_more,
+    input logic [BLOCK_BITS-1:0] more_block,
 
     // filter probe for the root register
     input  logic [BLOCK_BITS-1:0] probe_block,
@@ -405,11 +407,13 @@ module utm_root_enum
   assign cand_in_group = in_filter(cand_block_q, filter_valid_q, filter_block_q);
 
   // A candidate written in the cycle of its pick or since is dropped, as is
-  // one raised or raised before in the group.
+  // one raised or raised before in the group. A decision clears the list, so
+  // the list looks only at the later raises of a group, whose blocks come
+  // from registers rather than through the late decision.
   assign cand_keep = cand_valid_q && !flush
                      && !(write_valid && write_block == cand_block_q)
                      && !(write_valid_q && write_block_q == cand_block_q)
-                     && !(pop_raise && raise_block == cand_block_q) && !cand_in_group;
+                     && !(pop_more && more_block == cand_block_q) && !cand_in_group;
 
   always_comb begin
     list_free = '0;
@@ -425,7 +429,7 @@ module utm_root_enum
   end
 
   for (genvar j = 0; j < LIST; j++) begin : g_list_drop
-    assign list_drop[j] = (pop_raise && raise_block == list_block_q[j])
+    assign list_drop[j] = (pop_more && more_block == list_block_q[j])
                           || (write_valid && write_block == list_block_q[j]);
   end
 
