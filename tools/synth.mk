@@ -34,7 +34,7 @@ synth_lint_macros = $(SYNTH) lint --top $(TOP) --rules chip --no-latches -D UTM_
 
 define synth_build
 	@test -n "$(FLOW_HOME)" || { echo "FAIL synthesis: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(2)
+	@rm -rf $(2) && mkdir -p $(2)
 	SYNTH_LIBS="$(STD_LIBS_WC) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" SYNTH_THREADS=$(NPROC) \
 	  $(SYNTH) tools/synth.tcl $(TOP) $(1) syn/utm.sdc $(2) UTM_ASAP7_MACROS \
 	  > $(2)/synth.log 2>&1 || { tail -20 $(2)/synth.log; echo "FAIL synthesis: see $(2)/synth.log"; exit 1; }
