@@ -10,6 +10,7 @@ utm_ram_1r1w_tiles.sv
 utm_ram_1rw.sv
 utm_ram_1r1w.sv
 utm_reset_sync.sv
+utm_first_set.sv
 
 // units
 utm_ingress_pkg.sv

@@ -1,6 +1,7 @@
 // Leaf cache
 utm_pkg.sv
 -F utm_ram.f
+utm_first_set.sv
 utm_lcache_pkg.sv
 utm_lcache_tags.sv
 utm_lcache_mshr.sv

@@ -112,14 +112,12 @@ module utm_lcache_events
   logic [D_BITS-1:0] next;
   logic              from_block_q;
 
-  always_comb begin
-    next = '0;
-    for (int index = D - 1; index >= 0; index--) begin
-      if (pending_q[index]) begin
-        next = D_BITS'(index);
-      end
-    end
-  end
+  utm_first_set #(
+      .WIDTH(D)
+  ) u_next (
+      .bits (pending_q),
+      .index(next)
+  );
 
   assign advance       = (pending_q != '0 || queue_count_q != '0)
                          && (!lcache_evq_event_valid || evq_lcache_event_ready);

@@ -123,17 +123,6 @@ module utm_lcache_mshr
   // Lookup
   // --------------------------------------------------------------------------
 
-  function automatic logic [MSHR_BITS-1:0] first_set(logic [MSHRS-1:0] bits);
-    logic [MSHR_BITS-1:0] index;
-    index = '0;
-    for (int bit_index = MSHRS - 1; bit_index >= 0; bit_index--) begin
-      if (bits[bit_index]) begin
-        index = MSHR_BITS'(bit_index);
-      end
-    end
-    return index;
-  endfunction
-
   int unsigned shared_count;
 
   always_comb begin
@@ -171,27 +160,28 @@ module utm_lcache_mshr
   logic                                    wait_move_drop;
   logic [    PIN_BITS-1:0]                 wait_move_parked;
 
-  function automatic logic [WAIT_BITS-1:0] first_wait(logic [EXPIRE_WAITS-1:0] bits);
-    logic [WAIT_BITS-1:0] index;
-    index = '0;
-    for (int bit_index = EXPIRE_WAITS - 1; bit_index >= 0; bit_index--) begin
-      if (bits[bit_index]) begin
-        index = WAIT_BITS'(bit_index);
-      end
-    end
-    return index;
-  endfunction
-
   always_comb begin
     for (int index = 0; index < EXPIRE_WAITS; index++) begin
       wait_match[index] = wait_valid_q[index] && wait_block_q[index] == s0_block;
     end
   end
 
-  assign expire_waiting = |wait_valid_q;
+  assign expire_waiting   = |wait_valid_q;
   assign expire_wait_room = !(&wait_valid_q);
-  assign wait_push_index = first_wait(~wait_valid_q);
-  assign wait_move_index = first_wait(wait_valid_q);
+
+  utm_first_set #(
+      .WIDTH(EXPIRE_WAITS)
+  ) u_wait_push (
+      .bits (~wait_valid_q),
+      .index(wait_push_index)
+  );
+
+  utm_first_set #(
+      .WIDTH(EXPIRE_WAITS)
+  ) u_wait_move (
+      .bits (wait_valid_q),
+      .index(wait_move_index)
+  );
 
   // The lowest waiting entry takes the first register that is free. Nothing
   // else opens one while an entry waits, so the two never compete.
@@ -236,11 +226,23 @@ module utm_lcache_mshr
     end
   end
 
-  assign s0_match       = (|match) || (|wait_match);
-  assign s0_match_index = first_set(match);
-  assign free_valid     = !(&busy);
-  assign free_index     = first_set(~busy);
-  assign shared_full    = shared_count >= SHARED_MSHRS;
+  assign s0_match    = (|match) || (|wait_match);
+  assign free_valid  = !(&busy);
+  assign shared_full = shared_count >= SHARED_MSHRS;
+
+  utm_first_set #(
+      .WIDTH(MSHRS)
+  ) u_match (
+      .bits (match),
+      .index(s0_match_index)
+  );
+
+  utm_first_set #(
+      .WIDTH(MSHRS)
+  ) u_free (
+      .bits (~busy),
+      .index(free_index)
+  );
 
   // --------------------------------------------------------------------------
   // Read requests
@@ -251,8 +253,14 @@ module utm_lcache_mshr
   logic                 ar_load;
   logic [MSHR_BITS-1:0] ar_index;
 
-  assign ar_index = first_set(issue);
-  assign ar_load  = (|issue) && (!lcache_axim_ar_valid || axim_lcache_ar_ready);
+  utm_first_set #(
+      .WIDTH(MSHRS)
+  ) u_issue (
+      .bits (issue),
+      .index(ar_index)
+  );
+
+  assign ar_load = (|issue) && (!lcache_axim_ar_valid || axim_lcache_ar_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -338,7 +346,13 @@ module utm_lcache_mshr
   logic                  stage_load;
   logic [ MSHR_BITS-1:0] stage_pick;
 
-  assign stage_pick = first_set(filled);
+  utm_first_set #(
+      .WIDTH(MSHRS)
+  ) u_stage (
+      .bits (filled),
+      .index(stage_pick)
+  );
+
   assign stage_load = (|filled) && (!stage_valid_q || s0_install);
 
   always_ff @(posedge clk or negedge rst_n) begin

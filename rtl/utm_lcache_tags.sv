@@ -200,6 +200,7 @@ module utm_lcache_tags
   logic [  CACHE_WAYS-1:0]                 way_clean;
   logic [  CACHE_WAYS-1:0]                 way_old;
   logic [             4:0][CACHE_WAYS-1:0] way_class;
+  logic [  CACHE_WAYS-1:0]                 victim_choice;
   logic [    WAY_BITS-1:0]                 victim_way;
   logic [CACHE_BLOCKS-1:0]                 line_free;
   logic [CACHE_BLOCKS-1:0]                 line_clean;
@@ -232,20 +233,20 @@ module utm_lcache_tags
   end
 
   always_comb begin
-    logic [CACHE_WAYS-1:0] choice;
-    choice = '0;
+    victim_choice = '0;
     for (int class_index = 4; class_index >= 0; class_index--) begin
       if (way_class[class_index] != '0) begin
-        choice = way_class[class_index];
-      end
-    end
-    victim_way = '0;
-    for (int way = CACHE_WAYS - 1; way >= 0; way--) begin
-      if (choice[way]) begin
-        victim_way = WAY_BITS'(way);
+        victim_choice = way_class[class_index];
       end
     end
   end
+
+  utm_first_set #(
+      .WIDTH(CACHE_WAYS)
+  ) u_victim (
+      .bits (victim_choice),
+      .index(victim_way)
+  );
 
   assign victim_found        = way_ok != '0;
   assign victim_line         = line_of(stage_set, victim_way);

@@ -92,6 +92,7 @@ module utm_lcache_wb
   logic      [WB_ENTRIES-1:0]                 failed;
   logic      [WB_ENTRIES-1:0]                 ready;
   logic      [WB_ENTRIES-1:0]                 waiting_lost;
+  logic      [   WB_BITS-1:0]                 send_pick;
 
   // An entry released in this cycle no longer matches, because a miss that
   // waited on it would never see its release. A failed entry matches until
@@ -108,21 +109,30 @@ module utm_lcache_wb
     end
   end
 
-  function automatic logic [WB_BITS-1:0] first_set(logic [WB_ENTRIES-1:0] bits);
-    logic [WB_BITS-1:0] index;
-    index = '0;
-    for (int bit_index = WB_ENTRIES - 1; bit_index >= 0; bit_index--) begin
-      if (bits[bit_index]) begin
-        index = WB_BITS'(bit_index);
-      end
-    end
-    return index;
-  endfunction
+  utm_first_set #(
+      .WIDTH(WB_ENTRIES)
+  ) u_free (
+      .bits (~busy),
+      .index(free_index)
+  );
+
+  utm_first_set #(
+      .WIDTH(WB_ENTRIES)
+  ) u_lost (
+      .bits (waiting_lost),
+      .index(lost_index)
+  );
+
+  utm_first_set #(
+      .WIDTH(WB_ENTRIES)
+  ) u_send (
+      .bits (ready),
+      .index(send_pick)
+  );
 
   assign s0_match_mask  = match;
   assign s0_match_error = |(match & failed);
   assign free_valid     = !(&busy);
-  assign free_index     = first_set(~busy);
 
   assign release_valid  = axim_lcache_b_valid;
   assign release_index  = WB_BITS'(axim_lcache_b.id);
@@ -130,7 +140,6 @@ module utm_lcache_wb
   assign release_block  = block_q[release_index];
 
   assign lost_valid     = |waiting_lost;
-  assign lost_index     = first_set(waiting_lost);
   assign lost_block     = block_q[lost_index];
 
   // --------------------------------------------------------------------------
@@ -179,7 +188,7 @@ module utm_lcache_wb
       end
       if (send_start) begin
         send_active_q <= 1'b1;
-        send_index_q  <= first_set(ready);
+        send_index_q  <= send_pick;
         read_beat_q   <= '0;
         read_all_q    <= 1'b0;
       end else if (queue_pop && lcache_axim_w.last) begin
@@ -198,8 +207,8 @@ module utm_lcache_wb
       lcache_axim_aw       <= '0;
     end else if (send_start) begin
       lcache_axim_aw_valid <= 1'b1;
-      lcache_axim_aw.id    <= AXI_ID_BITS'(first_set(ready));
-      lcache_axim_aw.addr  <= block_addr(leaf_base, block_q[first_set(ready)]);
+      lcache_axim_aw.id    <= AXI_ID_BITS'(send_pick);
+      lcache_axim_aw.addr  <= block_addr(leaf_base, block_q[send_pick]);
       lcache_axim_aw.len   <= BURST_LEN;
       lcache_axim_aw.size  <= BURST_SIZE;
     end else if (axim_lcache_aw_ready) begin
@@ -318,7 +327,7 @@ module utm_lcache_wb
         state_q[s2_index] <= WB_READY;
       end
       if (send_start) begin
-        state_q[first_set(ready)] <= WB_SEND;
+        state_q[send_pick] <= WB_SEND;
       end
       if (queue_pop && lcache_axim_w.last) begin
         state_q[send_index_q] <= WB_RESP;

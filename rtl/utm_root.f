@@ -1,5 +1,6 @@
 // Root, time base and pop gate
 utm_pkg.sv
+utm_first_set.sv
 utm_root.sv
 utm_root_walk.sv
 utm_root_enum.sv

@@ -148,14 +148,12 @@ module utm_root
   logic [   GATE_BITS-1:0]                gate_free_id;
 
   // lowest free entry
-  always_comb begin
-    gate_free_id = '0;
-    for (int i = GATE_ENTRIES - 1; i >= 0; i--) begin
-      if (!gate_valid_q[i]) begin
-        gate_free_id = GATE_BITS'(i);
-      end
-    end
-  end
+  utm_first_set #(
+      .WIDTH(GATE_ENTRIES)
+  ) u_gate_free (
+      .bits (~gate_valid_q),
+      .index(gate_free_id)
+  );
 
   assign root_ingress_gate_ready = !(&gate_valid_q);
   assign root_ingress_gate_id    = gate_free_id;

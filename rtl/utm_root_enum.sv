@@ -254,14 +254,12 @@ module utm_root_enum
     assign head_mask = scan_mask_q[scan_head_q];
     assign head_busy = scan_valid_q[scan_head_q];
 
-    always_comb begin
-      head_pick = '0;
-      for (int i = D - 1; i >= 0; i--) begin
-        if (head_mask[i]) begin
-          head_pick = D_BITS'(i);
-        end
-      end
-    end
+    utm_first_set #(
+        .WIDTH(D)
+    ) u_head (
+        .bits (head_mask),
+        .index(head_pick)
+    );
 
     assign head_node = BLOCK_BITS'({scan_row_q[scan_head_q], head_pick});
 
@@ -411,18 +409,19 @@ module utm_root_enum
                      && !(write_valid_q && write_block_q == cand_block_q)
                      && !(pop_raise && raise_block == cand_block_q) && !cand_in_group;
 
-  always_comb begin
-    list_free = '0;
-    list_pick = '0;
-    for (int j = LIST - 1; j >= 0; j--) begin
-      if (!list_valid_q[j]) begin
-        list_free = LIST_BITS'(j);
-      end
-      if (list_valid_q[j]) begin
-        list_pick = LIST_BITS'(j);
-      end
-    end
-  end
+  utm_first_set #(
+      .WIDTH(LIST)
+  ) u_list_free (
+      .bits (~list_valid_q),
+      .index(list_free)
+  );
+
+  utm_first_set #(
+      .WIDTH(LIST)
+  ) u_list_pick (
+      .bits (list_valid_q),
+      .index(list_pick)
+  );
 
   for (genvar j = 0; j < LIST; j++) begin : g_list_drop
     assign list_drop[j] = (pop_raise && raise_block == list_block_q[j])

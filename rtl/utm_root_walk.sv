@@ -355,13 +355,14 @@ module utm_root_walk
   // Scan and insert
   // --------------------------------------------------------------------------
 
+  utm_first_set #(
+      .WIDTH(D)
+  ) u_scan (
+      .bits (scan_mask_q),
+      .index(scan_pick)
+  );
+
   always_comb begin
-    scan_pick = '0;
-    for (int i = D - 1; i >= 0; i--) begin
-      if (scan_mask_q[i]) begin
-        scan_pick = D_BITS'(i);
-      end
-    end
     scan_rest = scan_mask_q;
     scan_rest[scan_pick] = 1'b0;
   end
@@ -539,14 +540,12 @@ module utm_root_walk
 
   assign send_mask = list_valid_q & ~list_popped & ~list_sent;
 
-  always_comb begin
-    send_pick = '0;
-    for (int j = PICKS - 1; j >= 0; j--) begin
-      if (send_mask_q[j]) begin
-        send_pick = PICK_BITS'(j);
-      end
-    end
-  end
+  utm_first_set #(
+      .WIDTH(PICKS)
+  ) u_send (
+      .bits (send_mask_q),
+      .index(send_pick)
+  );
 
   // A request the leaf cache has not taken yet stays, and the blocks behind
   // it are replaced by those of the next walk.
