@@ -22,7 +22,7 @@ from collections import defaultdict
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 EXCLUSIONS = pathlib.Path(__file__).resolve().parent / "exclusions.csv"
 UNITS = ["ingress", "order", "alloc", "lcache", "axim", "level", "root", "evq", "sweep",
-         "csr", "ram", "reset_sync", "top", "pkg"]
+         "csr", "ram", "first_set", "reset_sync", "top", "pkg"]
 
 # Verilator names each point after its statement. A "block" point marks the
 # body of a process or function and is counted as a line, not a branch.
