@@ -56,6 +56,10 @@ synth:
 # stages, so that the unit proofs of equiv-units hold for the very netlist
 # that is laid out.
 EQ_UNITS      = utm_ingress utm_order utm_alloc utm_lcache utm_root utm_evq utm_axim utm_sweep utm_csr
+
+# The window gave no answer as one proof, so its parts keep their ports too
+EQ_PARTS      = utm_order_merge utm_order_deps utm_order_issue utm_order_entries utm_order_cpl
+
 PNR_DIR       = $(CURDIR)/$(BUILD)/pnr
 PNR_CORES    ?= 6
 PNR_NETLIST   = $(PNR_DIR)/synth/utm_top.v
@@ -64,7 +68,7 @@ PNR_FLOW      = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/con
                   OPENROAD_EXE=$(LAYOUT_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST)
 
 $(PNR_NETLIST): export SYNTH_STAGES = $(PNR_DIR)/synth/stages
-$(PNR_NETLIST): export SYNTH_KEEP = $(EQ_UNITS)
+$(PNR_NETLIST): export SYNTH_KEEP = $(EQ_UNITS) $(EQ_PARTS)
 $(PNR_NETLIST): $(wildcard rtl/*.sv rtl/*.f) syn/utm.sdc tools/synth.tcl
 	@rm -rf $(PNR_DIR)/synth
 	$(call synth_build,rtl/build_pnr.f,$(PNR_DIR)/synth)
@@ -138,11 +142,26 @@ equiv-routed:
 
 # Unit by unit on the netlist of make pnr: each unit is proved against its
 # RTL, and the top, with the units as black boxes, against the top of the
-# netlist. The levels stay in the top. The top's reset synchronizer feeds the
-# units' reset pins, which the pulse rule cannot pair across the boxes, so the
-# top job drops that rule.
+# netlist. The window is proved the same way with its parts as black boxes,
+# and each part alone. The levels stay in the top. The top's reset
+# synchronizer feeds the units' reset pins, which the pulse rule cannot pair
+# across the boxes, so the top job drops that rule.
 EQ_UNIT_DIR   = $(EQ_DIR)/units
-EQ_UNIT_LIST ?= $(TOP) $(EQ_UNITS)
+EQ_UNIT_LIST ?= $(TOP) $(EQ_UNITS) $(EQ_PARTS)
+
+# boxes of each job that has any, taken out of its copy of the netlist
+EQ_BOXES_$(TOP)   = $(EQ_UNITS)
+EQ_BOXES_utm_order = $(EQ_PARTS)
+
+# A part's reference takes the parameters of its one instance in utm_order,
+# whose window holds 64 + 16 + 1 + 1 entries. Other values change the port
+# widths or the logic, so the job then fails.
+EQ_PARAMS_utm_order_merge   = ENTRIES=82 SOURCES=6 SRC_EXPIRE=0 SRC_CMD=1
+EQ_PARAMS_utm_order_deps    = ENTRIES=82 SOURCES=6
+EQ_PARAMS_utm_order_issue   = ENTRIES=82
+EQ_PARAMS_utm_order_entries = ENTRIES=82 SOURCES=6 SRC_EXPIRE=0 SRC_CMD=1 SRC_TAKE=2 SRC_HARVEST=3 \
+                              SRC_FENCE=4 SRC_SWEEP=5
+EQ_PARAMS_utm_order_cpl     = ENTRIES=82
 
 export eqcheck_unit_job = $(call eqcheck_job,'in/ref.v'$(comma) 'in/ref.v.boxes','in/netlist.v'$(comma) 'in/ref.v.boxes',$(eqcheck_synth_keys))
 
@@ -150,16 +169,16 @@ equiv-units: $(addprefix equiv-unit-,$(EQ_UNIT_LIST))
 
 equiv-unit-%:
 	@test -f $(PNR_NETLIST) || { echo "FAIL equiv-units $*: no layout netlist, run make pnr first"; exit 1; }
+	@for part in $(EQ_BOXES_$*); do grep -q "^module $$part(" $(PNR_NETLIST) || \
+	  { echo "FAIL equiv-units $*: $$part has no module of its own in the layout netlist"; exit 1; }; done
 	@job=$(EQ_UNIT_DIR)/$*; rm -rf $$job; mkdir -p $$job/in; cp -r $(PNR_DIR)/synth/stages $$job/in/stages; \
-	  if [ $* = $(TOP) ]; then boxes="$(addprefix --blackbox ,$(EQ_UNITS))"; rule="control_rule: off"; \
-	  else boxes=; rule=; fi; \
-	  $(SYNTH) ref --top $* $(addprefix --lib ,$(EQ_LIBS)) $$boxes -D UTM_ASAP7_MACROS -F rtl/build_pnr.f \
+	  if [ $* = $(TOP) ]; then rule="control_rule: off"; else rule=; fi; \
+	  $(SYNTH) ref --top $* $(addprefix --lib ,$(EQ_LIBS)) $(addprefix --blackbox ,$(EQ_BOXES_$*)) \
+	    $(addprefix -G ,$(EQ_PARAMS_$*)) -D UTM_ASAP7_MACROS -F rtl/build_pnr.f \
 	    -o $$job/in/ref.v --findings $$job/in/findings.txt > $$job/ref.log 2>&1 || \
 	    { echo "FAIL equiv-units $*: reference not written"; exit 1; }; \
-	  if [ $* = $(TOP) ]; then \
-	    awk -v units=" $(EQ_UNITS) " '/^module /{name=$$2; sub(/\(.*/, "", name); skip=index(units, " " name " ")} \
-	      !skip {print} /^endmodule/{skip=0}' $(PNR_NETLIST) > $$job/in/netlist.v; \
-	  else cp $(PNR_NETLIST) $$job/in/netlist.v; fi; \
+	  awk -v boxes=" $(EQ_BOXES_$*) " '/^module /{name=$$2; sub(/\(.*/, "", name); skip=index(boxes, " " name " ")} \
+	    !skip {print} /^endmodule/{skip=0}' $(PNR_NETLIST) > $$job/in/netlist.v; \
 	  { echo "$$eqcheck_unit_job" | sed "s/'$(TOP)'/'$*'/"; echo "$$rule"; } > $$job/job.yaml; \
 	  (cd $$job && /usr/bin/time -v -o eqcheck.time eqcheck --config job.yaml > eqcheck.log 2>&1); rc=$$?; \
 	  seconds=$$(awk -F': ' '/Elapsed/ {print $$2}' $$job/eqcheck.time); \
