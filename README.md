@@ -183,7 +183,7 @@ checkers) changes a cycle of the design.
 | Layout of the D = 8, LEVELS = 3 build, slow and fast corners | routed, no DRC, no negative slack | routed with 0 router DRC errors, setup +283.8 ps (slow) and +929.3 ps (fast), hold +85.1 ps (slow) and +22.9 ps (fast), 746,200 cells with 84,620 hold buffers, the layout check passing; resumed from the placement of the first run, whose netlist (500,420 cells) came from the SDC before its last change, so not a run of `make pnr` from the start, not met as required | `make pnr` |
 | Layout, first run from the start | as above | routed with 0 router DRC errors, setup +157.3 ps, hold -74.1 ps at 546 output ports at the fast corner (hold repair stopped at its limit of 132,214 buffers after the clock tree), 1 h 33 min and 9.5 GB, missed | `make pnr` |
 | Equivalence of the routed netlist to the netlist laid out | proved | proved for both layouts, registers paired one to one and the 16 macros compared at their pins (1 min 48 s, 1.4 GB) | `make equiv-routed` |
-| Equivalence of the netlist laid out to the RTL, unit by unit | proved | proved for the top (units as black boxes) and 8 of the 9 units, each in 45 s to 9 min 28 s and at most 1.1 GB; the window (utm_order) gave no answer in 5,400 s, so the chain from the RTL to the routed netlist is not closed | `make equiv-units` |
+| Equivalence of the netlist laid out to the RTL, unit by unit | proved | proved for the top (units as black boxes) and 8 of the 9 units, each in 45 s to 9 min 28 s and at most 1.1 GB, on the netlist that was laid out. On the 501,144-cell synthesis of the committed SDC, the window as one proof again gave no answer (600 s). Split into its five parts, the window with its parts as black boxes was proved in 6 s, and four parts in 6 s to 47 s (at most 1.5 GB), but the RESTART merge part (utm_order_merge) gave no answer in 900 s, nor in 400 s with its reset named, so the chain is not closed. The top was not decided in the 24 minutes it ran there before it was stopped, and the other eight units were not run again on that netlist | `make equiv-units` |
 | Control outputs out of reset from X, synthesized d4l2 netlist (406,483 cells) | all known | known in every cycle of reset and of the 4,000 cycles after it (30 s) | `make test-gates-reset` |
 | Directed test on the synthesized d4l2 netlist (Statuses) | pass | pass, every response, account and leaf check against the model, ending at 23,740 ns as the RTL run does (18 min) | `make test-gates-statuses` |
 | CI time on 8 cores | about half an hour | 3,860 s (64 minutes) for 245 checks, all passing, on a clean clone with an empty HOME; the targets took 30,236 s of processor time in all, so 8 cores need at least 63 minutes, missed (two syntheses and two top-level runs shared the machine for about 15 of those minutes) | `make ci` |
@@ -268,15 +268,17 @@ cycle, if its read is issued a cycle earlier.
 
 `make pnr` lays out the whole design at the reduced D = 8, LEVELS = 3
 geometry with the slow and fast corners, from one configuration and SDC in
-`syn/`. It lays out the synthesis that keeps the ports of the nine units,
-so that the proofs of `make equiv-units` hold for the netlist that was laid
-out. The ports are timed against virtual clocks that carry the clock
+`syn/`. It lays out the synthesis that keeps the ports of the nine units
+and of the window's five parts, so that the proofs of `make equiv-units`
+hold for the netlist that was laid out. The ports are timed against virtual clocks that carry the clock
 insertion delay, inputs at the slow corner's and outputs at the fast
 corner's (`syn/utm.sdc`). `make equiv` proves the chain in two links:
 `make equiv-units` proves each unit of that netlist against its RTL, and the
-top, with the units as black boxes, against the top of the netlist, and
-`make equiv-routed` proves the routed netlist, which the router links flat,
-against the netlist that was laid out. The unit proofs allow an unknown of
+top, with the units as black boxes, against the top of the netlist. The
+window is proved the same way, with its parts as black boxes, and each part
+alone with the parameters of its instance. `make equiv-routed` then
+proves the routed netlist, which the router links flat, against the
+netlist that was laid out. The unit proofs allow an unknown of
 the RTL to take any value (reads past the end of an array and one
 `parallel_case`), and the top's proof does not look for pulses on clocks and
 resets. The gate-level tests run the d4l2 build, the smallest whole design
@@ -351,8 +353,13 @@ Targets missed:
   Two maximum slew violations remain in that layout, which the layout check
   does not test.
 - The window's unit proof of `make equiv-units` gave no answer in 5,400 s,
-  and again in 3,300 s with its reset named, so the routed netlist is not
-  proved equal to the RTL. Every other link is proved.
+  and again in 3,300 s with its reset named. The window is now proved as
+  five parts and the logic around them, and every piece but the RESTART
+  merge part (`utm_order_merge`) is proved. That part gave no answer in
+  900 s, because no relation was found between its registers. Its output
+  `cand_slot` reads the entries at a registered index that can pass the
+  last entry, where the RTL gives an unknown. The routed netlist is
+  therefore not proved equal to the RTL.
 - The leaf cache alone takes 16.9 cycles per miss end to end on all-miss
   traffic in its own test, close to the 16-cycle budget.
 
