@@ -86,7 +86,6 @@ module utm_order_props
     input logic [ENTRIES-1:0]                        buffer_head_q,
     input logic [ENTRIES-1:0]                        cand_s1,
     input logic                                      cand_any_s1,
-    input logic [WIN_BITS-1:0]                       cand_index_s1,
     input logic [ENTRIES-1:0]                        tail_q,
     input logic [ENTRIES-1:0]                        merged_q,
     input logic [WIN_BITS-1:0]                       new_s1,
@@ -695,8 +694,8 @@ module utm_order_props
       a_merge_tail : assert (!tail_twice);
       a_pend_kind : assert (!pend_wrong);
       a_merge_stage : assert (cand_any_s1 == (cand_s1 != '0)
-                              && (!cand_any_s1 || (cand_s1 == (ENTRIES'(1) << cand_index_s1)
-                                                   && 32'(new_s1) < ENTRIES && new_s1 != cand_index_s1
+                              && (!cand_any_s1 || ((cand_s1 & (cand_s1 - 1'b1)) == '0
+                                                   && 32'(new_s1) < ENTRIES && !cand_s1[new_s1]
                                                    && valid_q[new_s1] && kind_q[new_s1] == OP_RESTART
                                                    && state_q[new_s1] == WS_IDLE && !merged_q[new_s1])));
     end
@@ -866,7 +865,6 @@ bind utm_order utm_order_props #(
     .buffer_head_q            (u_issue.head_q),
     .cand_s1                  (u_merge.cand_s1),
     .cand_any_s1              (u_merge.cand_any_s1),
-    .cand_index_s1            (u_merge.cand_index_s1),
     .tail_q                   (u_merge.tail_q),
     .merged_q                 (merged_q),
     .new_s1                   (u_merge.new_s1),

@@ -84,7 +84,6 @@ module utm_order_checker
     input logic [                WIN_BITS-1:0]               wait_head_index_q,
     input logic [                 ENTRIES-1:0]               wait_head_vector_q,
     input logic                                              cand_any_s1,
-    input logic [                WIN_BITS-1:0]               cand_index_s1,
     input logic [                WIN_BITS-1:0]               new_s1,
     input logic [                 ENTRIES-1:0]               tail_q,
     input logic [                 ENTRIES-1:0]               merged_q,
@@ -487,8 +486,8 @@ module utm_order_checker
 
   a_merge_stage :
   assert property (cand_any_s1 == (cand_s1 != '0)
-                   && (!cand_any_s1 || (cand_s1 == (ENTRIES'(1) << cand_index_s1)
-                                        && 32'(new_s1) < ENTRIES && new_s1 != cand_index_s1
+                   && (!cand_any_s1 || ((cand_s1 & (cand_s1 - 1'b1)) == '0
+                                        && 32'(new_s1) < ENTRIES && !cand_s1[new_s1]
                                         && valid_q[new_s1] && kind_q[new_s1] == OP_RESTART
                                         && state_q[new_s1] == WS_IDLE && !merged_q[new_s1])))
   else $error("merge stage holds no single candidate or no fresh RESTART");
@@ -939,7 +938,6 @@ bind utm_order utm_order_checker #(
     .wait_head_index_q        (wait_head_index_q),
     .wait_head_vector_q       (wait_head_vector_q),
     .cand_any_s1              (u_merge.cand_any_s1),
-    .cand_index_s1            (u_merge.cand_index_s1),
     .new_s1                   (u_merge.new_s1),
     .tail_q                   (u_merge.tail_q),
     .merged_q                 (merged_q),

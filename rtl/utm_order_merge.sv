@@ -55,16 +55,20 @@ module utm_order_merge
 
   typedef logic [WIN_BITS-1:0] index_t;
 
+  // fields of the merge candidate that the merge stage reads
+  typedef struct packed {
+    logic [D_BITS-1:0]     offset;
+    logic [GEN_BITS-1:0]   gen;
+    logic [OWNER_BITS-1:0] owner;
+    logic [GATE_BITS-1:0]  gate_id;
+    win_cpl_slot_t         slot;
+  } cand_t;
+
+  localparam int unsigned CAND_BITS = $bits(cand_t);
+
   function automatic logic [ENTRIES-1:0] one_hot(index_t index);
     one_hot = '0;
     one_hot[index] = 1'b1;
-  endfunction
-
-  function automatic index_t encode(logic [ENTRIES-1:0] vector);
-    encode = '0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (vector[i]) encode |= index_t'(i);
-    end
   endfunction
 
   logic [SOURCES-1:0] enter_any;
@@ -127,7 +131,8 @@ module utm_order_merge
   logic   [   ENTRIES-1:0] fresh;
   logic   [   ENTRIES-1:0] cand_vector;
   logic                    cand_load;
-  index_t                  cand_index_s1;
+  logic   [ CAND_BITS-1:0] cand_bits_s1;
+  cand_t                   cand_entry_s1;
   index_t                  new_s1;
   logic   [  GEN_BITS-1:0] new_gen_s1;
   logic   [    D_BITS-1:0] new_offset_s1;
@@ -157,7 +162,6 @@ module utm_order_merge
 
   always_ff @(posedge clk) begin
     if (cand_load) begin
-      cand_index_s1 <= encode(cand_vector);
       new_s1        <= cmd_index;
       new_gen_s1    <= cmd_gen;
       new_offset_s1 <= cmd_offset;
@@ -165,12 +169,31 @@ module utm_order_merge
     end
   end
 
-  assign cand_slot = '{port: entry[cand_index_s1].port, rob: entry[cand_index_s1].rob};
+  // The candidate is read through its one-hot vector rather than an encoded
+  // index, so no read can point past the last entry.
+  always_comb begin
+    cand_bits_s1 = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (cand_s1[i]) begin
+        cand_bits_s1 |= {
+          entry[i].offset,
+          entry[i].gen,
+          entry[i].owner,
+          entry[i].gate_id,
+          entry[i].port,
+          entry[i].rob
+        };
+      end
+    end
+    cand_entry_s1 = cand_t'(cand_bits_s1);
+  end
 
-  assign merge_s1   = cand_any_s1 && fresh[cand_index_s1]
-                      && entry[cand_index_s1].gen == new_gen_s1
-                      && entry[cand_index_s1].offset == new_offset_s1
-                      && entry[cand_index_s1].owner == new_owner_s1;
+  assign cand_slot = cand_entry_s1.slot;
+
+  assign merge_s1   = cand_any_s1 && |(cand_s1 & fresh)
+                      && cand_entry_s1.gen == new_gen_s1
+                      && cand_entry_s1.offset == new_offset_s1
+                      && cand_entry_s1.owner == new_owner_s1;
   assign merge_kill = merge_s1 ? cand_s1 : '0;
   assign merge_new = merge_s1 ? one_hot(new_s1) : '0;
   assign hold_s1 = cand_any_s1 ? (cand_s1 | one_hot(new_s1)) : '0;
@@ -190,7 +213,7 @@ module utm_order_merge
 
   always_ff @(posedge clk) begin
     if (merge_s1 || full_fire) begin
-      order_root_retire.gate_id <= merge_s1 ? entry[cand_index_s1].gate_id : full_gate_id;
+      order_root_retire.gate_id <= merge_s1 ? cand_entry_s1.gate_id : full_gate_id;
     end
   end
 
