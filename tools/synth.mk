@@ -157,7 +157,7 @@ EQ_BOXES_utm_order = $(EQ_PARTS)
 # whose window holds 64 + 16 + 1 + 1 entries. Other values change the port
 # widths or the logic, so the job then fails.
 EQ_PARAMS_utm_order_merge   = ENTRIES=82 SOURCES=6 SRC_EXPIRE=0 SRC_CMD=1
-EQ_PARAMS_utm_order_deps    = ENTRIES=82 SOURCES=6
+EQ_PARAMS_utm_order_deps    = ENTRIES=82 SOURCES=6 EXPIRE_FIRST=64 EXPIRE_ENTRIES=16
 EQ_PARAMS_utm_order_issue   = ENTRIES=82
 EQ_PARAMS_utm_order_entries = ENTRIES=82 SOURCES=6 SRC_EXPIRE=0 SRC_CMD=1 SRC_TAKE=2 SRC_HARVEST=3 \
                               SRC_FENCE=4 SRC_SWEEP=5
