@@ -308,38 +308,8 @@ class FenceAfterClear(UtmTest):
         # the block of the latest START is the likeliest to have slots in the stash
         latest = max(bench.model.live.values(), key=lambda timer: timer.created_cycle)
         block = latest.slot // bench.geo.d
-        address = bench.block_address(block)
-        old = [timer.handle for timer in timers_by_block(bench)[block]]
+        old, stopped, stop, answered = await clear_behind_failing_writeback(bench, block)
         bench.log.info("block %d holds %d timers", block, len(old))
-
-        # Hold the failing writeback long enough for a STOP, the clear and
-        # the STARTs behind it to be answered before the block is fenced.
-        rule = bench.memory.inject("write", SLVERR, address, address + bench.geo.block_bytes,
-                                   delay=6000)
-        victim = timers_by_block(bench)[block][0]
-        await bench.expect(0, fmt.RESTART, fmt.OK, victim.owner, victim.handle, LONG)
-        for _ in range(12):
-            if any(burst.addr == address for burst in bench.memory.open_writes):
-                break
-            blocks = timers_by_block(bench)
-            others = [other for other in blocks if other != block]
-            bench.random.shuffle(others)
-            for index, other in enumerate(others[:3 * bench.geo.cache_blocks]):
-                timer = blocks[other][0]
-                bench.send(index % bench.geo.ports, fmt.RESTART, timer.owner, timer.handle,
-                           LONG + bench.random.randrange(1000))
-            await bench.drain()
-        bench.check(rule.hits, f"the writeback of block {block} was not issued")
-
-        # a STOP that must read the block waits for the write response
-        stopped = timers_by_block(bench)[block][-1]
-        stop = bench.send(1 % bench.geo.ports, fmt.STOP, stopped.owner, stopped.handle)
-        await bench.cycles(16)
-        bench.check(not bench.model.fence_clear_issued(block, bench.cycle),
-                    f"block {block} fenced in the model before its write response")
-        resp = await bench.write(fmt.REG_FENCE_CLEAR, block)
-        bench.check(resp == OKAY, f"FENCE_CLEAR of block {block} answered {resp}")
-        answered = bench.cycle
 
         # STARTs ordered behind the clear
         cookies = [bench.send(port % bench.geo.ports, fmt.START, 1, 0, LONG, port).cookie
@@ -1010,6 +980,8 @@ async def clear_behind_failing_writeback(bench, block):
     stopped = timers_by_block(bench)[block][-1]
     stop = bench.send(1 % geo.ports, fmt.STOP, stopped.owner, stopped.handle)
     await bench.cycles(16)
+    bench.check(not bench.model.fence_clear_issued(block, bench.cycle),
+                f"block {block} fenced in the model before its write response")
     resp = await bench.write(fmt.REG_FENCE_CLEAR, block)
     bench.check(resp == OKAY, f"FENCE_CLEAR of open block {block} answered {resp}")
     answered = bench.cycle
