@@ -530,11 +530,11 @@ the first event 236 and the last 27,564 cycles after the deadline.
 =================================== ======================== ====================== =========
 Measure                             Result                   Target                 State
 =================================== ======================== ====================== =========
-command throughput, 90% hits        3.58 cycles (107.2 M/s)  4 cycles (96 M/s)      met
+command throughput, 90% hits        3.65 cycles (105.2 M/s)  4 cycles (96 M/s)      met
 command throughput, random handles  15.38 cycles (25.0 M/s)  16 cycles (24 M/s)     met
 start latency at 10% fill           9.00 cycles              reference
 start latency at 95% fill           9.00 cycles              11.2 cycles (1.25x)    met
-burst of 4,096 deadlines on a tick  6.75 cycles (56.9 M/s)   32 cycles (12 M/s)     met
+burst of 4,096 deadlines on a tick  7.36 cycles (52.2 M/s)   32 cycles (12 M/s)     met
 expiry timeliness at half load      99.75% within 2 ticks    99.9% within 2 ticks   missed
 median lateness at half load        0.74 ticks               2 ticks                met
 99.9th percentile lateness          2.10 ticks               2 ticks                missed
@@ -544,9 +544,9 @@ pop loop on a cache hit             30 cycles                48 cycles (budget) 
 
 The figures above are those of the last full run of ``make ci`` at seed 1,
 except the timeliness rows, which are those of seed 1 in section 4.5 from
-test-top-measure-timeliness. The hit window ran at 161 block reads against
-1,500 leaf operations (89.3% hits). The first event of the burst was written
-236 cycles after its deadline and the last 27,648 cycles after it. Before
+test-top-measure-timeliness. The hit window ran at 157 block reads against
+1,500 leaf operations (89.5% hits). The first event of the burst was written
+236 cycles after its deadline and the last 30,154 cycles after it. Before
 the timeliness measurement moved to its own target, RandomHandles in
 test-top-measure-perf measured it over 1,500 commands, in a run in which
 815 of the 988 EXPIREs missed the leaf cache, 848 of the 987 pops went out

@@ -14,26 +14,28 @@ the review of the plan in `doc/design_review.rst` and the top-level tests in
 
 ## Release
 
-This is version 1.0 of the RTL and testbench. It is not yet fit to be
-released, for the reasons below, each under Known issues:
+This is version 1.0 of the RTL and testbench. Every feature of the
+specification is built, and no data corruption or hang is known. The
+sign-off was taken on the RTL of this release:
 
-- The sign-off is not complete. The layout build was routed with no router
-  DRC error and no negative setup or hold slack at either corner, but that
-  layout was resumed from the placement of an earlier run, whose netlist
-  came from the SDC before its last change, and `make pnr` has not been run
-  from the start with the committed SDC. The routed netlist is proved equal
-  to the netlist that was laid out, and that netlist to the RTL unit by unit
-  for every unit but the window, whose proof gave no answer.
-- Synthesis of the default build misses the clock before repair by
-  114.5 ps in the window's pick path, which must be shortened in the RTL.
-- The expiry timeliness target is met at one seed of three.
-- One proof property (a_progress of the allocator) is proved only to a
-  bound, and three more are proved outside CI.
+- `make synth` misses the clock at the slow corner by 89.0 ps before
+  repair, in the ingress arbiter's path into its decode register, and its
+  estimate of the layout meets the clock with 34 ps to spare (Known issues).
+- `make pnr` lays out the D = 8, LEVELS = 3 build from the start with every
+  net routed, no router DRC error and no negative setup or hold slack at
+  the slow and fast corners.
+- `make equiv` proves the routed netlist equal to the RTL, through the
+  netlist that was laid out.
+- The synthesized d4l2 netlist passes a top-level test checked by the
+  reference model, and started from unknown values it leaves reset with
+  every control output known.
 
-No data corruption or hang is known. One event of a random run with slow
-and back-pressured memory was written later than the lateness bound of the
-specification (known failures, below). Every feature of the specification
-is built.
+The release ships with the known issues listed below. Synthesis of the
+default build misses the clock before repair, the expiry timeliness target
+is met at one seed of three, one event of a random run
+with slow and back-pressured memory is written later than the lateness
+bound of the specification, one proof property is proved only to a bound,
+and the CI takes about an hour instead of half an hour.
 
 ## Block diagram
 
@@ -158,10 +160,14 @@ performance figures are taken at the measurement build at seed 1, with
 200-cycle reads and write responses and 16 reads in flight, from the last
 full run of `make ci` on this release, except the timeliness figure, which
 `make test-top-measure-timeliness` measures at seeds 1 to 3. The timeliness
-runs came before the last timing repair of the root and the leaf cache
-tags. None of the RTL changes since then (that repair, the filter look-up
-of the root written without an early return, the formatting and the bound
-checkers) changes a cycle of the design.
+runs came before the last timing repairs. None of the RTL changes since
+then changes a cycle of the design: the repairs of the root, the leaf cache
+tags and the window's pick, the filter look-up of the root written without
+an early return, the merge candidate read through its one-hot vector, the
+lowest-set-bit pickers moved into one module, the formatting and the bound
+checkers. The figures of `make test-top-measure-perf`,
+`make test-top-measure-latency` and `make test-top-measure-burst` were the
+same to the cycle before and after them.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
@@ -174,19 +180,18 @@ checkers) changes a cycle of the design.
 | Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
 | Random-handle throughput while one owner is flushed | none | 18.37 against 13.99 cycles per command without the flush (1.31 times) | `make test-top-measure-flush` |
 | Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,460 cycles | `make test-top-measure-flush` |
-| Cells and registers, default build with macros | none | 654,740 cells (128,473 registers), 188,919 µm², by unit below | `make synth` |
-| Clock, default build with macros | 384 MHz (2,604 ps) | missed before repair: worst path -114.5 ps, 35 failing endpoints (total -1,554 ps), all from the window's entry valid flags into its issue buffer and credit count; the synthesis layout estimate meets the clock with 5 ps to spare | `make synth` |
-| Mutants caught | every row, at most two waived | 75 of 77 caught, 2 waived (M33 as equivalent, M70 as changing only where harvests are found); 19 rows drawn from the logic added in this release, 1 row (M32) dropped because its line is gone | `make mutants` |
+| Cells and registers, default build with macros | none | 650,240 cells (128,468 registers), 188,329 µm², by unit below | `make synth` |
+| Clock, default build with macros | 384 MHz (2,604 ps), no negative slack at the slow corner | missed before repair: worst path -89.0 ps, 109 failing endpoints (total -6,464 ps), all from the ingress arbiter's current port into the decode register; the synthesis estimate of the layout meets the clock with 34 ps to spare. The RTL one change before (the merge candidate still read through an index) met it with +67.6 ps | `make synth` |
+| Mutants caught | every row, at most two waived | 75 of 77 caught, 2 waived (M33 as equivalent, M70 as changing only where harvests are found); 1 row (M32) dropped because its line is gone, and 5 rows (M52, M75, M79, M92, M93) moved with their lines, which were rewritten without a change of logic | `make mutants` |
 | Protocol models | pass | pass: the message model, its back-to-back instance, the pipeline model with group listings and the MSHR priority, and its priority instance (doc/protocol_models.rst) | `make model` |
 | Proofs of window and allocator | pass | pass: 34 of 35 properties proved, 31 of them in CI and a_counts, a_root and a_full in 254 s by `make formal-long`; a_stash_not_armed is proved without early fence clears and bounded at depth 20 with them; a_progress bounded at depths 16, 12 (with fence notices) and 21, listed in known issues | `make formal`, `make formal-long` |
-| Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 100.0% of lines (3,880) and of branches (1,526), 65 of 65 cover-point bins hit with all 13 corner cases, from the coverage check of the last full run of `make ci` | `make coverage` |
-| Layout of the D = 8, LEVELS = 3 build, slow and fast corners | routed, no DRC, no negative slack | routed with 0 router DRC errors, setup +283.8 ps (slow) and +929.3 ps (fast), hold +85.1 ps (slow) and +22.9 ps (fast), 746,200 cells with 84,620 hold buffers, the layout check passing; resumed from the placement of the first run, whose netlist (500,420 cells) came from the SDC before its last change, so not a run of `make pnr` from the start, not met as required | `make pnr` |
-| Layout, first run from the start | as above | routed with 0 router DRC errors, setup +157.3 ps, hold -74.1 ps at 546 output ports at the fast corner (hold repair stopped at its limit of 132,214 buffers after the clock tree), 1 h 33 min and 9.5 GB, missed | `make pnr` |
-| Equivalence of the routed netlist to the netlist laid out | proved | proved for both layouts, registers paired one to one and the 16 macros compared at their pins (1 min 48 s, 1.4 GB) | `make equiv-routed` |
-| Equivalence of the netlist laid out to the RTL, unit by unit | proved | proved for the top (units as black boxes) and 8 of the 9 units, each in 45 s to 9 min 28 s and at most 1.1 GB, on the netlist that was laid out. On the 501,144-cell synthesis of the committed SDC, the window as one proof again gave no answer (600 s). Split into its five parts, the window with its parts as black boxes was proved in 6 s, and four parts in 6 s to 47 s (at most 1.5 GB), but the RESTART merge part (utm_order_merge) gave no answer in 900 s, nor in 400 s with its reset named, so the chain is not closed. The top was not decided in the 24 minutes it ran there before it was stopped, and the other eight units were not run again on that netlist | `make equiv-units` |
-| Control outputs out of reset from X, synthesized d4l2 netlist (406,483 cells) | all known | known in every cycle of reset and of the 4,000 cycles after it (30 s) | `make test-gates-reset` |
-| Directed test on the synthesized d4l2 netlist (Statuses) | pass | pass, every response, account and leaf check against the model, ending at 23,740 ns as the RTL run does (18 min) | `make test-gates-statuses` |
-| CI time on 8 cores | about half an hour | 3,860 s (64 minutes) for 245 checks, all passing, on a clean clone with an empty HOME; the targets took 30,236 s of processor time in all, so 8 cores need at least 63 minutes, missed (two syntheses and two top-level runs shared the machine for about 15 of those minutes) | `make ci` |
+| Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 100.0% of lines (3,830) and of branches (1,514), 65 of 65 cover-point bins hit with all 13 corner cases, from the coverage check of the last full run of `make ci` | `make coverage` |
+| Layout of the D = 8, LEVELS = 3 build, slow and fast corners | every net routed, no router DRC error, no negative setup or hold slack | met from the start: 0 router DRC errors, setup +253.8 ps (slow) and +989.4 ps (fast), hold +68.6 ps (slow) and +28.4 ps (fast), 747,222 cells and 16 macros with 88,045 hold buffers, 42 min and 8.9 GB on 6 cores | `make pnr` |
+| Equivalence of the netlist laid out to the RTL, unit by unit | proved | proved: the top with the units as black boxes (23 min 36 s, 6.4 GB), the eight other units (9 s to 3 min 24 s), the window with its five parts as black boxes (11 s) and each part alone (11 s to 2 min 15 s), at most 1.4 GB each but the top's | `make equiv-units` |
+| Equivalence of the routed netlist to the netlist laid out | proved | proved, registers paired one to one and the 16 macros compared at their pins (35 s, 1.7 GB) | `make equiv-routed` |
+| Control outputs out of reset from X, synthesized d4l2 netlist (401,538 cells) | all known | known in every cycle of reset and of the 4,000 cycles after it | `make test-gates-reset` |
+| Directed test on the synthesized d4l2 netlist (Statuses) | pass | pass, every response, account and leaf check against the model, ending at 23,740 ns as the RTL run does (30 min beside other jobs) | `make test-gates-statuses` |
+| CI time on 8 cores | about half an hour | 4,357 s (73 minutes) for 245 checks, all passing, on a clean clone with an empty HOME, with the layout, the equivalence checks and the gate-level tests sharing the machine for about 45 of those minutes; the run before, alone on the machine, took 3,860 s, missed | `make ci` |
 
 At seeds 1, 2 and 3 the steering of the 90%-hit run held the window at
 89.5%, 90.0% and 90.4% hits, at 3.65, 3.58 and 3.59 cycles per command. The
@@ -207,21 +212,21 @@ its EXPIRE-first pick, and the root's group enumeration.
 
 | Unit | Cells | Area (µm²) | Registers | Macros | Cells added | Registers added |
 |---|---:|---:|---:|---:|---:|---:|
-| utm_alloc | 25,738 | 11,581.8 | 5,042 | 30 | -238 | +0 |
-| utm_axim | 5,348 | 941.9 | 1,890 | 0 | +27 | +0 |
-| utm_csr | 54,710 | 9,588.4 | 13,102 | 2 | -135 | +0 |
-| utm_evq | 60,884 | 10,646.9 | 12,760 | 4 | -687 | +0 |
-| utm_ingress | 64,964 | 9,416.3 | 13,107 | 0 | +56 | +0 |
-| utm_lcache | 100,228 | 48,131.2 | 22,539 | 52 | -1,838 | +644 |
-| utm_level 1 | 48,816 | 8,539.6 | 14,711 | 0 | +2,207 | +4 |
-| utm_level 2 | 46,583 | 12,194.5 | 10,657 | 23 | +3,601 | +4 |
-| utm_level 3 | 45,926 | 51,091.6 | 9,785 | 160 | +1,212 | +4 |
-| utm_order | 133,805 | 18,393.4 | 16,461 | 0 | +19,785 | +1,696 |
+| utm_alloc | 25,718 | 11,579.9 | 5,042 | 30 | -258 | +0 |
+| utm_axim | 5,326 | 939.9 | 1,890 | 0 | +5 | +0 |
+| utm_csr | 55,262 | 9,620.9 | 13,102 | 2 | +417 | +0 |
+| utm_evq | 60,966 | 10,647.3 | 12,760 | 4 | -605 | +0 |
+| utm_ingress | 64,746 | 9,398.6 | 13,107 | 0 | -162 | +0 |
+| utm_lcache | 100,343 | 48,163.6 | 22,539 | 52 | -1,723 | +644 |
+| utm_level 1 | 48,594 | 8,514.6 | 14,711 | 0 | +1,985 | +4 |
+| utm_level 2 | 45,644 | 12,145.8 | 10,657 | 23 | +2,662 | +4 |
+| utm_level 3 | 46,754 | 51,128.3 | 9,785 | 160 | +2,040 | +4 |
+| utm_order | 129,081 | 17,850.9 | 16,456 | 0 | +15,061 | +1,691 |
 | utm_reset_sync | 3 | 0.8 | 2 | 0 | +0 | +0 |
-| utm_root | 51,084 | 7,129.0 | 8,119 | 0 | +12,536 | +1,238 |
-| utm_sweep | 2,032 | 284.7 | 298 | 0 | -30 | +0 |
-| utm_top (own logic) | 14,619 | 979.1 | 0 | 0 | -1,833 | +0 |
-| total | 654,740 | 188,919.2 | 128,473 | 271 | +34,663 | +3,590 |
+| utm_root | 50,812 | 7,070.5 | 8,119 | 0 | +12,264 | +1,238 |
+| utm_sweep | 2,026 | 285.3 | 298 | 0 | -36 | +0 |
+| utm_top (own logic) | 14,965 | 983.1 | 0 | 0 | -1,487 | +0 |
+| total | 650,240 | 188,329.4 | 128,468 | 271 | +30,163 | +3,585 |
 
 ### Register groups
 
@@ -282,11 +287,12 @@ netlist that was laid out. The unit proofs allow an unknown of
 the RTL to take any value (reads past the end of an array and one
 `parallel_case`), and the top's proof does not look for pulses on clocks and
 resets. The gate-level tests run the d4l2 build, the smallest whole design
-(406,483 cells), from unknown registers and memories.
+(401,538 cells), from unknown registers and memories.
 
-The layout and equivalence figures are from the RTL before its last
-formatting pass, which changed white space only, and before the reset flag
-of the AXI master's checker, which is not synthesized.
+The layout, equivalence and gate-level figures are from the RTL of this
+release. The window's dependency part was proved in a second call of its
+job, after the first had given it the default size of its EXPIRE region
+instead of that of its instance.
 
 ### Coverage
 
@@ -301,19 +307,20 @@ bound checkers are left out. The walk's unused eighth state encoding in
 | Unit | Lines | Branches |
 |---|---|---|
 | ingress | 323 of 323 (100.0%) | 120 of 120 (100.0%) |
-| order | 460 of 460 (100.0%) | 202 of 202 (100.0%) |
+| order | 465 of 465 (100.0%) | 206 of 206 (100.0%) |
 | alloc | 408 of 408 (100.0%) | 166 of 166 (100.0%) |
-| lcache | 939 of 939 (100.0%) | 350 of 350 (100.0%) |
+| lcache | 908 of 908 (100.0%) | 340 of 340 (100.0%) |
 | axim | 75 of 75 (100.0%) | 46 of 46 (100.0%) |
 | level | 137 of 137 (100.0%) | 70 of 70 (100.0%) |
-| root | 490 of 490 (100.0%) | 160 of 160 (100.0%) |
+| root | 461 of 461 (100.0%) | 152 of 152 (100.0%) |
 | evq | 445 of 445 (100.0%) | 200 of 200 (100.0%) |
 | sweep | 125 of 125 (100.0%) | 62 of 62 (100.0%) |
 | csr | 436 of 436 (100.0%) | 134 of 134 (100.0%) |
 | ram | 23 of 23 (100.0%) | 14 of 14 (100.0%) |
+| first_set | 5 of 5 (100.0%) | 2 of 2 (100.0%) |
 | reset_sync | 7 of 7 (100.0%) | 2 of 2 (100.0%) |
 | pkg | 12 of 12 (100.0%) | 0 of 0 (100.0%) |
-| **total** | 3,880 of 3,880 (100.0%) | 1,526 of 1,526 (100.0%) |
+| **total** | 3,830 of 3,830 (100.0%) | 1,514 of 1,514 (100.0%) |
 
 All 65 cover-point bins of the top-level testbench were hit, the 13 corner
 cases of the requirements among them. LateEventWrites
@@ -327,6 +334,20 @@ had not seen before.
 
 Targets missed:
 
+- Synthesis of the default build misses the clock before repair by
+  89.0 ps at 109 endpoints, from the ingress arbiter's current port into
+  the decode register, and its estimate of the layout meets the clock by
+  34 ps (`make synth`). The ingress RTL was not touched by the changes. Its
+  worst paths move between runs after small changes elsewhere: the RTL
+  before the last two timing repairs missed by 114.5 ps at 35 endpoints
+  (the window's pick into its issue buffer and handover credit count) and,
+  once those were repaired, by 9.4 ps at 16 endpoints (the root's pop
+  decision into the drop compare of the enumeration list). Both were
+  repaired in RTL without a change of cycle timing, after which the design
+  met the clock with 67.6 ps to spare. Reading the merge candidate through
+  its one-hot vector, which closed the equivalence proof, then brought the
+  ingress paths. They were found after the layout, the proofs and the CI
+  run of this release had been taken on that RTL, and are not repaired.
 - Events within 2 ticks at half the random-handle load: 99.75%, 99.66% and
   99.91% at seeds 1, 2 and 3, against 99.9% (`make test-top-measure-timeliness`,
   over 4,401 to 4,420 events each). The median event is 0.74 ticks late, and
@@ -342,47 +363,14 @@ Targets missed:
   behind the commands. The lateness bound of the interface specification,
   which grows with the backlog, holds in both. The requirement sets the
   2-tick figure at half load only.
-- `make pnr` has not passed from the start with the committed SDC. Its
-  first run, with the ports timed against the slow corner's insertion only,
-  missed hold by 74.1 ps at 546 output ports at the fast corner. The layout
-  that passes the layout check was resumed from that run's placement with
-  the committed SDC (outputs against the fast corner's insertion, 20 ps of
-  hold uncertainty, 40 ps hold margin), so its netlist came from the
-  earlier SDC. A synthesis with the committed SDC gives 501,144 cells and
-  meets the layout estimate by 32 ps, and was neither laid out nor proved.
-  Two maximum slew violations remain in that layout, which the layout check
-  does not test.
-- The window's unit proof of `make equiv-units` gave no answer in 5,400 s,
-  and again in 3,300 s with its reset named. The window is now proved as
-  five parts and the logic around them, and every piece but the RESTART
-  merge part (`utm_order_merge`) is proved. That part gave no answer in
-  900 s, because no relation was found between its registers. Its output
-  `cand_slot` reads the entries at a registered index that can pass the
-  last entry, where the RTL gives an unknown. The routed netlist is
-  therefore not proved equal to the RTL.
 - The leaf cache alone takes 16.9 cycles per miss end to end on all-miss
   traffic in its own test, close to the 16-cycle budget.
 
 Weaknesses found and not fixed:
 
-- Synthesis of the default build misses the clock before repair by
-  114.5 ps at 35 endpoints, from the window's entry valid flags through its
-  pick into the issue buffer and the handover credit count, and its layout
-  estimate meets the clock by 5 ps (`make synth`, with the committed SDC).
-  The same RTL with the SDC before the port constraints were set against
-  the clock insertion missed by 13.7 ps at 7 endpoints (leaf cache victim
-  block, level 3 comparator tree) with a layout estimate of +30 ps, and the
-  last release's RTL met the clock by 20.0 ps. The window's pick path must
-  be shortened in the RTL. Paths came and went
-  between runs after small changes elsewhere before: the group enumeration first
-  brought 369 failing endpoints (worst -370.7 ps, from the pop decision to
-  the read enables of the level macros, from the leaf cache's unpin register
-  into the MSHR states, and from the walk's time base into its popped keys),
-  which were repaired in RTL without a change of cycle timing, and one run
-  during that repair showed 224 endpoints down to -231 ps from the leaf
-  cache's result into the window's issue buffer and entry states, which the
-  final run does not show.
-
+- The layout of `make pnr` ends with three maximum slew violations, which
+  the layout check does not test. Every timing check at both corners
+  passes.
 - The allocator's a_progress is proved only to depths 16, 12 (with fence
   notices) and 21 (doc/test_plan.rst, section 9). Its bound of 2 x LEVELS + 4
   cycles holds only while the change queue is short, the leaf model of the
@@ -430,13 +418,12 @@ Weaknesses found and not fixed:
   first harvest, and its deadline may be fixed up to that long before its
   response (interface specification, section 4.1). A test that times a
   command from a START's latest deadline must allow for it.
-- `make ci` took 3,860 s on 8 cores, against the half hour aimed at. Its
-  targets take 30,236 s of processor time, of which the tests take 14,209 s,
-  the coverage run 9,087 s and the mutants 5,169 s, so no order of the jobs
-  brings it under an hour on 8 cores. In `build/ci_times.txt` the test check
-  shows the state FAIL, because the run of the window's protocol case that
-  must end on an assertion (test-order_protocol_run) exits with an error
-  that its wrapper target checks and passes.
+- `make ci` took 3,860 s on 8 cores alone on the machine, against the half
+  hour aimed at, and 4,357 s in the last run, which shared the machine with
+  the layout and the equivalence checks. Alone, its targets took 30,236 s of
+  processor time, of which the tests took 14,209 s, the coverage run
+  9,087 s and the mutants 5,169 s, so no order of the jobs brings it under
+  an hour on 8 cores.
 - Coverage runs the unit benches and 59 top-level cases of the
   measurement, d4l2 and default builds on Verilator, not every top-level
   test. The cases left out (performance measurements, long random and
