@@ -133,6 +133,7 @@ module utm_ingress
   logic                                  decode_advance;
   logic                                  arbiter_advance;
   logic                                  grant_valid;
+  logic    [    PORTS-1:0]               grant_select;
   logic    [PORT_BITS-1:0]               grant_port;
   logic    [    PORTS-1:0][ROB_BITS-1:0] rob_tail;
 
@@ -147,6 +148,7 @@ module utm_ingress
       .advance    (arbiter_advance),
       .grant_valid(grant_valid),
       .grant      (grant),
+      .select     (grant_select),
       .grant_port (grant_port)
   );
 
@@ -158,7 +160,8 @@ module utm_ingress
     end
   end
 
-  // the grant is one-hot, so the selection is an AND-OR over the ports
+  // The one-hot select picks the entry by an AND-OR over the ports. It leaves
+  // out the advance, which the load enable of decode_q already holds.
   port_entry_t                grant_entry;
   logic        [ROB_BITS-1:0] grant_rob;
 
@@ -166,8 +169,8 @@ module utm_ingress
     grant_entry = '0;
     grant_rob   = '0;
     for (int p = 0; p < PORTS; p++) begin
-      grant_entry |= grant[p] ? queue_head[p] : '0;
-      grant_rob |= grant[p] ? rob_tail[p] : '0;
+      grant_entry |= grant_select[p] ? queue_head[p] : '0;
+      grant_rob |= grant_select[p] ? rob_tail[p] : '0;
     end
   end
 

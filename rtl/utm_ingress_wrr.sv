@@ -13,66 +13,78 @@ module utm_ingress_wrr
     input  logic                      advance,
     output logic                      grant_valid,
     output logic [    PORTS-1:0]      grant,
+    output logic [    PORTS-1:0]      select,
     output logic [PORT_BITS-1:0]      grant_port
 );
 
-  logic [PORT_BITS-1:0] current_q;
-  logic [          3:0] used_q;
-  logic [          3:0] current_weight;
-  logic                 current_request;
-  logic                 stay;
-  logic [PORT_BITS-1:0] next_port;
-  logic                 next_found;
+  logic [  PORTS-1:0] current_q;
+  logic [  PORTS-1:0] later_q;
+  logic [        3:0] used_q;
+  logic [  PORTS-1:0] below_weight;
+  logic               stay;
+  logic [2*PORTS-1:0] search;
+  logic [2*PORTS-1:0] search_first;
+  logic [  PORTS-1:0] next_select;
+  logic [  PORTS-1:0] later_next;
 
   // --------------------------------------------------------------------------
   // Burst on the current port
   // --------------------------------------------------------------------------
 
-  // Ports are selected by compare rather than by index, so no read passes
-  // the end of the vectors when PORTS is not a power of two.
-  always_comb begin
-    current_weight  = 4'd1;
-    current_request = 1'b0;
-    for (int p = 0; p < PORTS; p++) begin
-      if (current_q == PORT_BITS'(p)) begin
-        current_weight  = (weight[p] == 4'd0) ? 4'd1 : weight[p];
-        current_request = request[p];
-      end
-    end
+  // a weight of 0 acts as 1
+  for (genvar p = 0; p < PORTS; p++) begin : g_below
+    assign below_weight[p] = used_q == 4'd0 || used_q < weight[p];
   end
 
-  assign stay = current_request && used_q < current_weight;
+  assign stay   = |(current_q & request & below_weight);
 
   // --------------------------------------------------------------------------
   // Next requesting port after the current one
   // --------------------------------------------------------------------------
 
-  // The current port is searched last, so it keeps the grant when it is the
-  // only requester.
+  // The lower half holds the requests above the current port and the upper
+  // half every request, so the first set bit is the next port in rotating
+  // order, with the current port searched last.
+  assign search = {request, request & later_q};
+
   always_comb begin
-    next_port  = current_q;
-    next_found = 1'b0;
-    for (int step = 1; step <= PORTS; step++) begin
-      int unsigned candidate;
-      candidate = int'(current_q) + step;
-      if (candidate >= PORTS) begin
-        candidate -= PORTS;
+    for (int b = 0; b < 2 * PORTS; b++) begin
+      logic lower;
+      lower = 1'b0;
+      for (int c = 0; c < b; c++) begin
+        lower |= search[c];
       end
-      for (int p = 0; p < PORTS; p++) begin
-        if (!next_found && candidate == p && request[p]) begin
-          next_port  = PORT_BITS'(p);
-          next_found = 1'b1;
-        end
-      end
+      search_first[b] = search[b] && !lower;
     end
   end
 
-  assign grant_valid = advance && next_found;
-  assign grant_port  = stay ? current_q : next_port;
+  assign next_select = search_first[PORTS-1:0] | search_first[2*PORTS-1:PORTS];
+
+  // --------------------------------------------------------------------------
+  // One-hot grant
+  // --------------------------------------------------------------------------
+
+  // The select is the grant without the late advance, which only the final
+  // AND sees. It is all zero while no port requests.
+  assign select      = stay ? current_q : next_select;
+  assign grant       = select & {PORTS{advance}};
+  assign grant_valid = advance && |request;
 
   always_comb begin
-    grant = '0;
-    grant[grant_port] = grant_valid;
+    grant_port = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      grant_port |= select[p] ? PORT_BITS'(p) : '0;
+    end
+  end
+
+  // ports above the selected one, for the next search
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      later_next[p] = 1'b0;
+      for (int q = 0; q < p; q++) begin
+        later_next[p] |= select[q];
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -81,10 +93,12 @@ module utm_ingress_wrr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      current_q <= '0;
+      current_q <= PORTS'(1);
+      later_q   <= ~PORTS'(1);
       used_q    <= '0;
     end else if (grant_valid) begin
-      current_q <= grant_port;
+      current_q <= select;
+      later_q   <= later_next;
       used_q    <= stay ? used_q + 4'd1 : 4'd1;
     end
   end
