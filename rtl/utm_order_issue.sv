@@ -49,7 +49,8 @@ module utm_order_issue
   logic                                op_pop;
   logic     [        1:0]              count_d;
   logic                                read_d;
-  logic                                head_pick;
+  logic     [ENTRIES-1:0]              head_hold;
+  logic     [ENTRIES-1:0]              head_pop;
   logic     [ENTRIES-1:0]              head_d;
   logic     [ENTRIES-1:0]              head_q;
   logic     [ENTRIES-1:0]              entry_stop;
@@ -120,16 +121,18 @@ module utm_order_issue
 
   // The head vector is kept in flops of its own, so the window's pick starts
   // from registers rather than from the buffer pointers. The pick becomes the
-  // head when the buffer is empty after this cycle's pop. It enters through
-  // the last gate only, because both the pick and the pop arrive late.
+  // head when the buffer is empty after this cycle's pop. Both heads are
+  // formed ahead and the pop steers only the last mux, because the leaf
+  // cache's ready comes at the end of the cycle.
   always_comb begin
     count_d = op_count_q;
     if (issue_push != op_pop) begin
       count_d = issue_push ? op_count_q + 1'b1 : op_count_q - 1'b1;
     end
     read_d    = op_pop ? !op_read_q : op_read_q;
-    head_pick = op_count_q == 2'd0 || (op_count_q == 2'd1 && op_pop);
-    head_d    = head_pick ? pick : op_vector_q[read_d];
+    head_hold = op_count_q == 2'd0 ? pick : op_vector_q[op_read_q];
+    head_pop  = op_count_q <= 2'd1 ? pick : op_vector_q[!op_read_q];
+    head_d    = op_pop ? head_pop : head_hold;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
