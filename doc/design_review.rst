@@ -493,21 +493,26 @@ clock miss or minor.
        another block of the group waits about 200 cycles for its fill, and
        B1 is popped again only at the next decision, about 190 cycles late.
      - minor
-     - None in this release, and the unit rules (section 3.3) state the
-       limit. A sound fix clears a block from the filter when its pop
-       marker reaches the root, which needs the blocks of the leaf cache's
-       pop updates queued and matched to the markers in order.
-     - test-root_* (test_enum_rearmed_block) shows the block popped at the
-       next decision; listed in the README's known issues
+     - The filter holds a block only while its EXPIRE is outstanding. The
+       root queues the block of every pop update that enters the last
+       on-chip level, takes the oldest one at each pop marker, and clears
+       that block from the filter two cycles after the marker (unit rules,
+       section 3.3).
+     - test-root_* (test_enum_rearmed_block, which requires the second pop
+       within the group, before its last marker, and failed before the fix
+       at D = 8, LEVELS = 4), root checker assertion a_filter_holds
    * - R34
      - The filter holds the last 2 x WIN_EXPIRE raises. In a group of more
        than 32 blocks a block whose hiding update has not yet reached the
        root can leave it and be asked for a second time.
      - minor
-     - None. The second EXPIRE finds nothing, and the unit rules (section
-       3.3) state the limit. An EXPIRE that waits for an MSHR is answered
-       RES_PARKED and hides its block like any other parked EXPIRE.
-     - test-root_* (test_enum_random)
+     - The filter is a table of WIN_EXPIRE + 1 blocks, one more than the
+       outstanding limit, from which a block leaves only with its own
+       marker, so no outstanding block can fall out of it.
+     - test-root_* (test_enum_slow_hide_wide_group, a group of 44 blocks
+       whose root block hides after 300 cycles, which failed before the fix
+       at D = 8, LEVELS = 4), root checker assertions a_raise_open and
+       a_filter_room
    * - R35
      - A second group decided in the cycle in which the paused walk's
        re-read is answered clears the walk's resume flag, so the entries

@@ -169,23 +169,40 @@ updates of the two cycles between the read and the answer, and the waiting
 answers and the list against every later one. A dropped block that still
 shows T rises through the root.
 
-The root keeps a filter of the blocks raised since the group's decision, up to
-2 x WIN_EXPIRE of them, and clears it with the next decision. A listed block
-or a root register block that is in the filter is not asked for again within
-the group. A block popped twice costs one EXPIRE that finds nothing.
+The root keeps a filter of the blocks whose EXPIRE of the current group is
+outstanding. A decision loads it with the decided block alone, every further
+raise adds its block, and the end of the group empties it. A listed block or
+a root register block that is in the filter is not asked for again, and a
+decision is never filtered. A block leaves the filter once the pop marker of
+its EXPIRE has reached the root. A block that shows T again after its EXPIRE
+ran, for example after a RESTART of duration 0 accepted while ``now`` equals
+T, is therefore popped again within the same group once the root register
+shows it. A block whose EXPIRE
+waits, in the window or for an MSHR, before it hides the block shows T at the
+root for all of that time and stays in the filter, however many other blocks
+the group raises. A block popped twice costs one EXPIRE that finds nothing.
 
-The filter keeps a block after its EXPIRE has run and drops it only after
-2 x WIN_EXPIRE later raises. This has two consequences:
+Markers carry no block, so the root takes the block from the pop update
+itself. Every EXPIRE sends exactly one message with ``pop`` set into the last
+on-chip level (``lcache_root_upd``, with ``upd`` set or not), and the levels
+keep the order of their messages. The root queues the ``node`` of every such
+message, WIN_EXPIRE deep, and each marker that reaches the root belongs to
+the oldest queued block. The table below gives the timing of the filter.
 
-* A block that shows T again after its EXPIRE ran, for example after a
-  RESTART of duration 0 accepted while ``now`` equals T, is popped only by
-  the next decision, once the group's last marker has returned. A block of T
-  that was never listed and lies behind it at the root waits as well.
-* A block whose EXPIRE misses shows T at the root until the update that
-  hides it (below) has arrived there, and this holds for an EXPIRE that waits
-  for an MSHR too. If 2 x WIN_EXPIRE further blocks of a larger group are
-  raised in that time, a second EXPIRE of the block can be raised while the
-  first is outstanding.
+=============================== ================================================
+Event                           Effect on the filter
+=============================== ================================================
+decision (cycle d)              holds only the decided block from d + 1
+further raise (cycle r)         holds the raised block from r + 1
+marker of block B (cycle m)     no longer holds B from m + 2, the first cycle in
+                                which the root compare sees the root after the
+                                marker's update
+last marker of the group (m)    empty from m + 2
+=============================== ================================================
+
+The filter holds WIN_EXPIRE + 1 blocks, one more than the outstanding limit,
+because a raise can be accepted in the cycle in which a clear is still
+pending.
 
 The window admits each EXPIRE into one
 of its WIN_EXPIRE EXPIRE entries, and ``order_root_expire_ready`` is high

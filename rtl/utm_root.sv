@@ -364,6 +364,7 @@ module utm_root
       .probe_in_group       (root_in_group),
       .lcache_root_upd_valid(lcache_root_upd_valid),
       .lcache_root_upd      (lcache_root_upd),
+      .pop_marker           (pop_marker),
       .list_take            (pop_from_list),
       .list_valid           (list_valid),
       .list_block           (list_block),

@@ -6,7 +6,8 @@
 module utm_root_checker
   import utm_pkg::*;
 #(
-    parameter int unsigned POP_BITS = $clog2(WIN_EXPIRE + 1)
+    parameter int unsigned POP_BITS    = $clog2(WIN_EXPIRE + 1),
+    parameter int unsigned FLIGHT_BITS = $clog2(WIN_EXPIRE) + 1
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
@@ -39,7 +40,13 @@ module utm_root_checker
     input logic         [   TIME_BITS-1:0]                 group_deadline_q,
     input logic                                            pop_decide,
     input logic                                            pop_raise,
+    input logic         [  BLOCK_BITS-1:0]                 raise_block,
     input logic         [   TIME_BITS-1:0]                 raise_deadline,
+    input logic                                            lcache_root_upd_valid,
+    input update_t                                         lcache_root_upd,
+    input logic         [    WIN_EXPIRE:0]                 filter_valid_q,
+    input logic         [    WIN_EXPIRE:0][BLOCK_BITS-1:0] filter_block_q,
+    input logic         [ FLIGHT_BITS-1:0]                 flight_count_q,
     input logic         [      LEVELS-2:0]                 enum_level_rd_valid,
     input logic         [      LEVELS-2:0]                 walk_level_rd_valid,
     input logic                                            enum_busy
@@ -172,6 +179,106 @@ module utm_root_checker
   c_now_write : cover property (csr_root_now_valid);
 
   // --------------------------------------------------------------------------
+  // Filter of the group's pops
+  // --------------------------------------------------------------------------
+
+  // Model of the outstanding EXPIREs by block, and of the blocks of the pop
+  // updates still in the levels, oldest first
+  logic                                  pop_update;
+  logic                                  pop_marker;
+  logic [WIN_EXPIRE-1:0]                 open_q;
+  logic [WIN_EXPIRE-1:0][BLOCK_BITS-1:0] open_block_q;
+  logic [WIN_EXPIRE-1:0]                 open_insert;
+  logic [WIN_EXPIRE-1:0]                 open_returned;
+  logic [WIN_EXPIRE-1:0]                 open_raised;
+  logic [WIN_EXPIRE-1:0]                 open_updated;
+  logic [WIN_EXPIRE-1:0]                 open_held;
+  logic [WIN_EXPIRE-1:0][BLOCK_BITS-1:0] sent_block_q;
+  logic [  POP_BITS-1:0]                 sent_count_q;
+
+  assign pop_update = lcache_root_upd_valid && lcache_root_upd.pop;
+  assign pop_marker = level_root_upd_valid && level_root_upd.pop;
+
+  always_comb begin
+    open_insert = '0;
+    for (int e = WIN_EXPIRE - 1; e >= 0; e--) begin
+      if (!open_q[e]) begin
+        open_insert = WIN_EXPIRE'(1) << e;
+      end
+    end
+  end
+
+  always_comb begin
+    open_held = '0;
+    for (int e = 0; e < WIN_EXPIRE; e++) begin
+      for (int g = 0; g <= WIN_EXPIRE; g++) begin
+        open_held[e] |= filter_valid_q[g] && filter_block_q[g] == open_block_q[e];
+      end
+    end
+  end
+
+  for (genvar e = 0; e < WIN_EXPIRE; e++) begin : g_open
+    assign open_returned[e] = pop_marker && open_q[e] && open_block_q[e] == sent_block_q[0];
+    assign open_raised[e]   = open_q[e] && open_block_q[e] == raise_block;
+    assign open_updated[e]  = open_q[e] && open_block_q[e] == lcache_root_upd.node;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q       <= '0;
+      sent_count_q <= '0;
+    end else begin
+      for (int e = 0; e < WIN_EXPIRE; e++) begin
+        if (pop_raise && open_insert[e]) begin
+          open_q[e] <= 1'b1;
+        end else if (open_returned[e]) begin
+          open_q[e] <= 1'b0;
+        end
+      end
+      sent_count_q <= sent_count_q + POP_BITS'(pop_update) - POP_BITS'(pop_marker);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < WIN_EXPIRE; e++) begin
+      if (pop_raise && open_insert[e]) begin
+        open_block_q[e] <= raise_block;
+      end
+    end
+    if (pop_marker) begin
+      for (int e = 0; e < WIN_EXPIRE - 1; e++) begin
+        sent_block_q[e] <= sent_block_q[e+1];
+      end
+    end
+    if (pop_update) begin
+      sent_block_q[sent_count_q-POP_BITS'(pop_marker)] <= lcache_root_upd.node;
+    end
+  end
+
+  a_filter_holds : assert property ((open_q & ~open_held) == '0)
+    else $error("filter lacks a block whose EXPIRE is outstanding (%b)",
+                $sampled(open_q & ~open_held));
+
+  a_raise_open : assert property (pop_raise |-> open_raised == '0)
+    else $error("block %0d raised while its EXPIRE is outstanding", $sampled(raise_block));
+
+  a_update_open : assert property (pop_update |-> open_updated != '0)
+    else $error("pop update of block %0d with no EXPIRE outstanding",
+                $sampled(lcache_root_upd.node));
+
+  a_flight_room : assert property (
+    pop_update && !pop_marker |-> flight_count_q < FLIGHT_BITS'(WIN_EXPIRE)
+  ) else $error("pop update with %0d blocks queued", $sampled(flight_count_q));
+
+  a_flight_marker : assert property (pop_marker |-> flight_count_q != '0)
+    else $error("pop marker with no block queued");
+
+  a_filter_room : assert property (pop_raise |-> !(&filter_valid_q))
+    else $error("pop raised with the filter full");
+
+  c_filter_clear_raise : cover property ($past(pop_marker) && pop_raise && !pop_decide);
+
+  // --------------------------------------------------------------------------
   // Prefetch walk
   // --------------------------------------------------------------------------
 
@@ -259,7 +366,13 @@ bind utm_root utm_root_checker u_checker (
     .group_deadline_q          (group_deadline_q),
     .pop_decide                (pop_decide),
     .pop_raise                 (pop_raise),
+    .raise_block               (raise_block),
     .raise_deadline            (raise_deadline),
+    .lcache_root_upd_valid     (lcache_root_upd_valid),
+    .lcache_root_upd           (lcache_root_upd),
+    .filter_valid_q            (u_enum.filter_valid_q),
+    .filter_block_q            (u_enum.filter_block_q),
+    .flight_count_q            (u_enum.flight_count_q),
     .enum_level_rd_valid       (enum_level_rd_valid),
     .walk_level_rd_valid       (walk_level_rd_valid),
     .enum_busy                 (enum_busy)

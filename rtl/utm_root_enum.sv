@@ -22,9 +22,10 @@ module utm_root_enum
     input  logic [BLOCK_BITS-1:0] probe_block,
     output logic                  probe_in_group,
 
-    // writes of the last on-chip level
+    // messages entering the last on-chip level, and pop markers at the root
     input logic    lcache_root_upd_valid,
     input update_t lcache_root_upd,
+    input logic    pop_marker,
 
     // listed blocks
     input  logic                  list_take,
@@ -52,7 +53,10 @@ module utm_root_enum
   localparam int unsigned SCAN_BITS   = $clog2(SCAN);
   localparam int unsigned LIST        = WIN_EXPIRE;
   localparam int unsigned LIST_BITS   = $clog2(LIST);
-  localparam int unsigned FILTER      = 2 * WIN_EXPIRE;
+  localparam int unsigned FLIGHT      = WIN_EXPIRE;
+  localparam int unsigned FLIGHT_BITS = $clog2(FLIGHT);
+  localparam int unsigned FILTER      = WIN_EXPIRE + 1;
+  localparam int unsigned FILTER_BITS = $clog2(FILTER);
   // verilog_format: on
 
   // --------------------------------------------------------------------------
@@ -118,8 +122,7 @@ module utm_root_enum
   end
 
   logic unused_write;
-  assign unused_write = ^{lcache_root_upd.min, lcache_root_upd.pop, lcache_root_upd.gate,
-                          lcache_root_upd.gate_id};
+  assign unused_write = ^{lcache_root_upd.min, lcache_root_upd.gate, lcache_root_upd.gate_id};
 
   // --------------------------------------------------------------------------
   // Per level: row queue, reads, answers, scan
@@ -329,14 +332,62 @@ module utm_root_enum
   end
 
   // --------------------------------------------------------------------------
+  // Pop updates in flight through the levels
+  // --------------------------------------------------------------------------
+
+  // Every EXPIRE sends exactly one pop update into the last level, and the
+  // levels keep their order, so each marker at the root belongs to the oldest
+  // block queued here. At most WIN_EXPIRE pops are outstanding.
+  logic                                   flight_push;
+  logic [     FLIGHT-1:0][BLOCK_BITS-1:0] flight_block_q;
+  logic [FLIGHT_BITS-1:0]                 flight_head_q;
+  logic [FLIGHT_BITS-1:0]                 flight_tail_q;
+  logic [  FLIGHT_BITS:0]                 flight_count_q;
+
+  assign flight_push = lcache_root_upd_valid && lcache_root_upd.pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_head_q  <= '0;
+      flight_tail_q  <= '0;
+      flight_count_q <= '0;
+    end else begin
+      if (flight_push) begin
+        flight_tail_q <= flight_tail_q + 1'b1;
+      end
+      if (pop_marker) begin
+        flight_head_q <= flight_head_q + 1'b1;
+      end
+      if (flight_push && !pop_marker) begin
+        flight_count_q <= flight_count_q + 1'b1;
+      end else if (!flight_push && pop_marker) begin
+        flight_count_q <= flight_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flight_push) begin
+      flight_block_q[flight_tail_q] <= lcache_root_upd.node;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Filter of the group's pops
   // --------------------------------------------------------------------------
 
-  // The filter holds the blocks raised in this group, from its decision on,
-  // and restarts with every decision. A block whose EXPIRE ran and that shows
-  // the deadline again is popped by the next decision.
-  logic [FILTER-1:0]                 filter_valid_q;
-  logic [FILTER-1:0][BLOCK_BITS-1:0] filter_block_q;
+  // The filter holds each block raised in the group until its marker is back.
+  // The clear is registered once more so that it takes effect two cycles
+  // after the marker, when the root snapshot behind root_match_q first shows
+  // the root after the marker's update, or a stale root entry of the block
+  // would be raised again. One entry more than the outstanding limit is
+  // needed, because a raise can come while that clear is pending.
+  logic                                   clear_valid_q;
+  logic [ BLOCK_BITS-1:0]                 clear_block_q;
+  logic [     FILTER-1:0]                 filter_valid_q;
+  logic [     FILTER-1:0][BLOCK_BITS-1:0] filter_block_q;
+  logic [     FILTER-1:0]                 filter_clear;
+  logic [FILTER_BITS-1:0]                 filter_free;
 
   function automatic logic in_filter(logic [BLOCK_BITS-1:0] block, logic [FILTER-1:0] valid,
                                      logic [FILTER-1:0][BLOCK_BITS-1:0] blocks);
@@ -350,19 +401,53 @@ module utm_root_enum
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      clear_valid_q <= 1'b0;
+    end else begin
+      clear_valid_q <= pop_marker;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_marker) begin
+      clear_block_q <= flight_block_q[flight_head_q];
+    end
+  end
+
+  utm_first_set #(
+      .WIDTH(FILTER)
+  ) u_filter_free (
+      .bits (~filter_valid_q),
+      .index(filter_free)
+  );
+
+  for (genvar g = 0; g < FILTER; g++) begin : g_filter_clear
+    assign filter_clear[g] = clear_valid_q && filter_block_q[g] == clear_block_q;
+  end
+
+  // a decision keeps only its own block
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       filter_valid_q <= '0;
     end else if (group_start) begin
       filter_valid_q <= FILTER'(1);
     end else if (flush) begin
       filter_valid_q <= '0;
-    end else if (pop_raise) begin
-      filter_valid_q <= {filter_valid_q[FILTER-2:0], 1'b1};
+    end else begin
+      for (int g = 0; g < FILTER; g++) begin
+        if (pop_raise && FILTER_BITS'(g) == filter_free) begin
+          filter_valid_q[g] <= 1'b1;
+        end else if (filter_clear[g]) begin
+          filter_valid_q[g] <= 1'b0;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pop_raise) begin
-      filter_block_q <= {filter_block_q[FILTER-2:0], raise_block};
+    if (group_start) begin
+      filter_block_q[0] <= raise_block;
+    end else if (pop_raise) begin
+      filter_block_q[filter_free] <= raise_block;
     end
   end
 

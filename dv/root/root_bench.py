@@ -24,8 +24,7 @@ READ_LATENCY = 2
 HORIZON_CYCLES = 256
 
 # Pops outstanding at once (the window's held EXPIRE entries, read from the
-# design at start). The blocks last popped for one deadline, twice as many,
-# are not popped again.
+# design at start)
 POPS_MAX = None
 
 
@@ -48,6 +47,7 @@ class RootModel:
         self.pending = 0
         self.group_deadline = None
         self.group = []
+        self.outstanding = []
 
     def idle(self, root_before):
         """Time base writes are allowed: root invalid in this cycle and the
@@ -62,10 +62,9 @@ class RootModel:
 
     def further_allowed(self, block, deadline, pending):
         """A pop while others are outstanding: the deadline of the group, a
-        block not among the last popped since the group's decision, and a
-        free window entry."""
+        block whose own EXPIRE is not outstanding, and a free window entry."""
         return (0 < pending < POPS_MAX and deadline == self.group_deadline
-                and block not in self.group[-2 * POPS_MAX:])
+                and block not in self.outstanding)
 
 
 def horizon_bound(prescaler, to_next_tick):
@@ -155,6 +154,10 @@ class RootBench:
         self.last_marker = None
         self.last_valid = 0
         self.valid = 0
+        self.offered = None
+        self.auto_pop = True
+        self.unsent_pops = []
+        self.pop_updates = []
         self.taken = 0
         self.overlapped = 0
         self.in_reset = False
@@ -224,6 +227,9 @@ class RootBench:
         self.write_allowed = True
         self.reads = []
         self.prefetch_seen = None
+        self.offered = None
+        self.unsent_pops = []
+        self.pop_updates = []
         self.dut.rst_n.value = 1
         self.in_reset = False
         assert int(self.dut.now.value) == 0, "now not cleared by reset"
@@ -234,20 +240,17 @@ class RootBench:
     # ------------------------------------------------------------------------
 
     async def step(self, upd=None, insert=None, retire=None, ready=None, now_write=None,
-                   written=None):
+                   written=None, popped=None):
         """One cycle. upd is a dict of message fields, insert a deadline,
-        retire a gate entry, now_write a value for the time base and written
-        a block whose last-level entry is written. Returns the gate entry
-        that an insert took."""
+        retire a gate entry, now_write a value for the time base, written a
+        block whose last-level entry is written and popped a block whose pop
+        update enters the last level. Returns the gate entry that an insert
+        took."""
         await FallingEdge(self.dut.clk)
         now = int(self.dut.now.value)
         self._check(now)
         taken = self._drive(now, upd, insert, retire, ready, now_write)
-        if written is not None:
-            self.dut.lcache_root_upd_valid.value = 1
-            self.dut.lcache_root_upd.value = self._pack_upd(upd=1, node=written)
-        else:
-            self.dut.lcache_root_upd_valid.value = 0
+        self._drive_last_level(written, popped)
         self._serve_levels()
         self._serve_prefetch()
         self.cycle += 1
@@ -293,7 +296,9 @@ class RootBench:
                 model.group_deadline = req[1]
                 self.decisions.append((self.cycle, req))
             model.group.append(req[0])
+            model.outstanding.append(req[0])
             model.pending += 1
+            self.offered = req
             self.requests.append((self.cycle, req))
         elif not valid and not model.pending and len(self.history) > DECISION_LAG:
             stuck = all(a and r == model.root for a, r, _ in self.history[:-1])
@@ -306,6 +311,26 @@ class RootBench:
         assert idle == self.write_allowed, \
             f"cycle {self.cycle}: idle flag {idle}, expected {int(self.write_allowed)}"
         self.root_before = model.root[0]
+
+    def _drive_last_level(self, written, popped):
+        """Drive the message entering the last on-chip level. Unless a heap
+        driver sends them, the pop update of every EXPIRE taken by the window
+        follows in a later free cycle, with upd low."""
+        dut = self.dut
+        assert written is None or popped is None or written == popped, \
+            "one message enters the last level per cycle"
+        if (written is None and popped is None and self.auto_pop and self.unsent_pops
+                and self.unsent_pops[0][0] < self.cycle):
+            popped = self.unsent_pops.pop(0)[1]
+        if popped is not None:
+            self.pop_updates.append((self.cycle, popped))
+        if written is None and popped is None:
+            dut.lcache_root_upd_valid.value = 0
+            return
+        node = written if written is not None else popped
+        dut.lcache_root_upd_valid.value = 1
+        dut.lcache_root_upd.value = self._pack_upd(upd=int(written is not None), node=node,
+                                                   pop=int(popped is not None))
 
     def _unpack_min(self, value):
         slot = value & ((1 << self.slot_bits) - 1)
@@ -338,6 +363,8 @@ class RootBench:
         dut.order_root_expire_ready.value = self.expire_ready
         if self.valid and self.expire_ready:
             self.accepted.append(self.cycle)
+            if self.auto_pop:
+                self.unsent_pops.append((self.cycle, self.offered[0]))
             self.taken += 1
             self.last_valid = 0
         else:
@@ -348,6 +375,10 @@ class RootBench:
             dut.level_root_upd.value = self._pack_upd(**upd)
             if upd.get("pop"):
                 assert model.pending and self.taken, "test sent a pop marker with no EXPIRE taken"
+                # markers leave the levels in the order their pop updates entered
+                assert self.pop_updates and self.pop_updates[0][0] < self.cycle, \
+                    "test sent a pop marker before its pop update entered the last level"
+                model.outstanding.remove(self.pop_updates.pop(0)[1])
                 model.pending -= 1
                 self.taken -= 1
                 self.last_marker = self.cycle
@@ -466,7 +497,12 @@ class RootBench:
                     **markers)
 
     async def pop_marker(self, **fields):
-        """Return the pop marker of the last EXPIRE, with an optional root update."""
+        """Return the pop marker of the last EXPIRE, with an optional root
+        update, once its pop update has entered the last level."""
+        for _ in range(3):
+            if self.pop_updates and self.pop_updates[0][0] < self.cycle:
+                break
+            await self.step()
         await self.step(upd=dict(pop=1, **fields))
 
 
@@ -475,11 +511,18 @@ class HeapDriver:
     gets every change of the global minimum from level 1, and every EXPIRE
     that the root asks for runs after a hit or a miss latency. A missing
     EXPIRE hides its block (an update with the entry not valid) until it
-    runs, and its run sends the block's true minimum with the pop marker."""
+    runs, and its run sends the block's true minimum with the pop update.
+    The levels pass every message to the root latency cycles after it
+    entered the last level, in order, and a pop update arrives as the pop
+    marker."""
 
     def __init__(self, bench, hit=25, miss=220, hide=10, miss_blocks=(), miss_share=0.0,
-                 seed=1):
+                 seed=1, latency=3):
         self.bench = bench
+        bench.auto_pop = False
+        self.latency = latency
+        self.pipe = []
+        self.markers = []
         self.hit = hit
         self.miss = miss
         self.hide = hide
@@ -525,10 +568,21 @@ class HeapDriver:
             self.root = new
         return upd or None
 
+    def _send(self, upd, popped=None):
+        """Enter a message into the levels and return the one leaving them."""
+        if upd is not None:
+            self.pipe.append((self.bench.cycle + self.latency, upd, popped))
+        if self.pipe and self.pipe[0][0] <= self.bench.cycle:
+            _, out, block = self.pipe.pop(0)
+            if block is not None:
+                self.markers.append((self.bench.cycle, block))
+            return out
+        return None
+
     async def publish(self, written=None):
         now = int(self.bench.dut.now.value)
         self.bench.heap.set_blocks(self.minima(now), now)
-        await self.bench.step(upd=self._message(now), written=written)
+        await self.bench.step(upd=self._send(self._message(now)), written=written)
 
     async def step(self):
         bench = self.bench
@@ -545,6 +599,7 @@ class HeapDriver:
             self.seen += 1
         upd = None
         written = None
+        popped = None
         due = [a for a in self.actions if a[0] <= bench.cycle]
         if due:
             action = min(due)
@@ -563,9 +618,10 @@ class HeapDriver:
                     self.events.append((bench.cycle, now, block, deadline, offset))
                 self.runs.append((bench.cycle, block, deadline))
                 upd = self._message(now, pop=1)
+                popped = block
         bench.heap.set_blocks(self.minima(now), now)
         before = len(bench.prefetches)
-        await bench.step(upd=upd, written=written)
+        await bench.step(upd=self._send(upd, popped), written=written, popped=popped)
         if bench.model.pending:
             self.busy_prefetches += [b for _, b in bench.prefetches[before:]]
         self.max_pending = max(self.max_pending, bench.model.pending)
@@ -590,7 +646,7 @@ class HeapDriver:
             now = int(self.bench.dut.now.value)
             left = any((everything or key(d, now) <= 0)
                        for timers in self.timers.values() for d, _ in timers)
-            if not left and not self.actions and not self.bench.model.pending:
+            if not left and not self.actions and not self.pipe and not self.bench.model.pending:
                 return
             await self.step()
         raise AssertionError(f"timers left after {limit} cycles: {self.timers}")

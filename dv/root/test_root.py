@@ -963,10 +963,12 @@ async def test_enum_under_hidden_entry(dut):
 @watchdog.test(WATCHDOG_CYCLES)
 async def test_enum_rearmed_block(dut):
     """A block is re-armed at the group's deadline after its EXPIRE ran,
-    while a missing block keeps the group open. The block is not lost to
-    the filter: it is asked for again, at the latest by the next decision."""
+    while a missing block keeps the group open. The block leaves the filter
+    with its marker and is asked for again within the same group, before
+    the group's last marker."""
     bench = await enum_bench(dut)
-    quick, slow = bench.block(9), bench.block(40)
+    # the quick block lies ahead of the slow one at the root
+    quick, slow = sorted({bench.block(9), bench.block(40)})
     driver = HeapDriver(bench, hit=20, miss=300, hide=None, miss_blocks=[slow])
     driver.add(quick, 3990, 1)
     driver.add(slow, 3990, 2)
@@ -974,14 +976,66 @@ async def test_enum_rearmed_block(dut):
     while not any(b == quick for _, b, _ in driver.runs):
         await driver.step()
     assert bench.model.pending, "the group ended before the re-arm"
-    driver.add(quick, 3990, 4)
+    driver.add(quick, 3990, 3)
     await driver.publish(written=quick)
     await driver.drain()
     driver.check_events()
     popped = [b for _, b in driver.pops()]
     assert popped.count(quick) == 2, f"pops {driver.pops()}"
+    groups = groups_of(bench)
+    assert [b for _, b, _ in groups[0]].count(quick) == 2, f"groups {groups}"
+    again = [c for c, b in driver.pops() if b == quick][1]
+    last_marker = max(c for c, _ in driver.markers)
+    assert [b for c, b in driver.markers if c == last_marker] == [slow]
+    assert again < last_marker, \
+        f"re-armed block popped at {again}, after the group's last marker at {last_marker}"
     offsets = sorted(offset for _, _, block, _, offset in driver.events if block == quick)
-    assert offsets == [1, 4], f"events of the re-armed block {offsets}"
+    assert offsets == [1, 3], f"events of the re-armed block {offsets}"
+
+
+def check_not_outstanding(driver):
+    """Every EXPIRE of a block after its first is asked for only once the
+    markers of all earlier EXPIREs of that block have reached the root."""
+    asked = {}
+    for cycle, block in driver.pops():
+        before = asked.get(block, 0)
+        returned = sum(1 for c, b in driver.markers if b == block and c < cycle)
+        assert returned >= before, \
+            f"cycle {cycle}: block {block} asked for again while its EXPIRE is outstanding, " \
+            f"pops {[c for c, b in driver.pops() if b == block]}, " \
+            f"markers {[c for c, b in driver.markers if b == block]}"
+        asked[block] = before + 1
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_enum_slow_hide_wide_group(dut):
+    """A group of more blocks than twice the outstanding limit. The root
+    block's EXPIRE misses and hides its block only after a long wait, while
+    the others hit quickly, so the root shows it through many raises. It is
+    not asked for again while its EXPIRE is outstanding."""
+    bench = await enum_bench(dut)
+    rng = random.Random(14)
+    blocks = 1 << bench.block_bits
+    count = min(2 * bench.pops_max + 12, blocks)
+    slow = bench.block(0)
+    others = rng.sample(range(1, blocks), count - 1)
+    driver = HeapDriver(bench, hit=20, miss=400, hide=300, miss_blocks=[slow])
+    driver.add(slow, 3990, 1)
+    for index, block in enumerate(others):
+        driver.add(block, 3990, index % (1 << bench.d_bits))
+    await driver.publish()
+    await driver.drain()
+    driver.check_events()
+    check_not_outstanding(driver)
+    popped = sorted(set(b for _, b in driver.pops()))
+    assert popped == sorted([slow] + others), f"popped {popped}"
+    slow_run = [c for c, b, _ in driver.runs if b == slow][0]
+    raised = len([c for c, _ in driver.pops() if c < slow_run])
+    dut._log.info("%d blocks, %d raises while the slow block was outstanding", count, raised)
+    # with fewer blocks than the old filter held the case cannot arise, and
+    # the rule is still checked
+    if blocks > 2 * bench.pops_max:
+        assert raised > 2 * bench.pops_max + 1, f"only {raised} raises before the slow run"
 
 
 @watchdog.test(WATCHDOG_CYCLES)
