@@ -325,6 +325,8 @@ module utm_alloc
   logic [CACHE_BLOCKS-1:0][BLOCK_BITS-1:0] line_block_q;
   logic [CACHE_BLOCKS-1:0]                 line_eligible;
   logic [CACHE_BLOCKS-1:0]                 line_upper;
+  logic [   LINE_BITS-1:0]                 line_upper_pick;
+  logic [   LINE_BITS-1:0]                 line_eligible_pick;
   logic [   LINE_BITS-1:0]                 line_pointer_q;
   logic [   LINE_BITS-1:0]                 line_pick;
   logic                                    line_any;
@@ -340,13 +342,6 @@ module utm_alloc
   logic [CACHE_BLOCKS-1:0]                 refused_onehot;
   logic [CACHE_BLOCKS-1:0]                 line_pending;
   logic [CACHE_BLOCKS-1:0]                 line_refused_now;
-
-  function automatic logic [LINE_BITS-1:0] first_line(logic [CACHE_BLOCKS-1:0] vector);
-    first_line = '0;
-    for (int i = CACHE_BLOCKS - 1; i >= 0; i--) begin
-      if (vector[i]) first_line = LINE_BITS'(i);
-    end
-  endfunction
 
   // A refusal found by the descent is registered and written a cycle later,
   // because its line is known only late in the cycle of the read. The flags
@@ -373,8 +368,22 @@ module utm_alloc
     end
   end
 
+  utm_first_set #(
+      .WIDTH(CACHE_BLOCKS)
+  ) u_line_upper (
+      .bits (line_upper),
+      .index(line_upper_pick)
+  );
+
+  utm_first_set #(
+      .WIDTH(CACHE_BLOCKS)
+  ) u_line_eligible (
+      .bits (line_eligible),
+      .index(line_eligible_pick)
+  );
+
   assign line_any  = |line_eligible;
-  assign line_pick = |line_upper ? first_line(line_upper) : first_line(line_eligible);
+  assign line_pick = |line_upper ? line_upper_pick : line_eligible_pick;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -537,20 +546,15 @@ module utm_alloc
   logic                              descent_ready;
   logic [         D-1:0]             descent_nonzero;
   logic [         D-1:0]             descent_upper;
+  logic [    D_BITS-1:0]             descent_upper_pick;
+  logic [    D_BITS-1:0]             descent_nonzero_pick;
   logic [    D_BITS-1:0]             descent_child;
   logic                              descent_last;
   logic [BLOCK_BITS-1:0]             descent_prefix_d;
   logic                              descent_wrap;
   logic [    LEVELS-2:0]             descent_wrap_q;
 
-  function automatic logic [D_BITS-1:0] first_child(logic [D-1:0] vector);
-    first_child = '0;
-    for (int i = D - 1; i >= 0; i--) begin
-      if (vector[i]) first_child = D_BITS'(i);
-    end
-  endfunction
-
-  logic descent_level_busy;
+  logic                              descent_level_busy;
 
   always_comb begin
     descent_level_busy = 1'b0;
@@ -570,11 +574,22 @@ module utm_alloc
     end
   end
 
-  assign descent_child = descent_line_mode_q ? descent_column_q : |descent_upper ? first_child(
-      descent_upper
-  ) : first_child(
-      descent_nonzero
+  utm_first_set #(
+      .WIDTH(D)
+  ) u_descent_upper (
+      .bits (descent_upper),
+      .index(descent_upper_pick)
   );
+
+  utm_first_set #(
+      .WIDTH(D)
+  ) u_descent_nonzero (
+      .bits (descent_nonzero),
+      .index(descent_nonzero_pick)
+  );
+
+  assign descent_child = descent_line_mode_q ? descent_column_q
+                       : |descent_upper ? descent_upper_pick : descent_nonzero_pick;
   assign descent_prefix_d = BLOCK_BITS'({descent_prefix_q, descent_child});
   assign descent_found = descent_read_q && descent_last && descent_nonzero[descent_child];
   assign descent_wrap = !(|descent_upper) || descent_child == D_BITS'(D - 1);
