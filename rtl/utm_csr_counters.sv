@@ -180,19 +180,14 @@ module utm_csr_counters
   // register read takes four cycles from one issue to the next.
   logic [    OWNERS-1:0] carry_any;
   logic [    OWNERS-1:0] carry_upper;
+  logic [  ROW_BITS-1:0] carry_upper_pick;
+  logic [  ROW_BITS-1:0] carry_any_pick;
   logic [OWNER_BITS-1:0] carry_pick;
   logic [OWNER_BITS-1:0] carry_pointer_q;
   logic                  issue_carry;
   logic                  issue_read;
   logic                  read_pending_q;
   logic [OWNER_BITS-1:0] issue_owner;
-
-  function automatic logic [OWNER_BITS-1:0] first_owner(logic [OWNERS-1:0] vector);
-    first_owner = '0;
-    for (int i = OWNERS - 1; i >= 0; i--) begin
-      if (vector[i]) first_owner = OWNER_BITS'(i);
-    end
-  endfunction
 
   always_comb begin
     for (int o = 0; o < OWNERS; o++) begin
@@ -201,7 +196,22 @@ module utm_csr_counters
     end
   end
 
-  assign carry_pick  = |carry_upper ? first_owner(carry_upper) : first_owner(carry_any);
+  // The pickers are padded to two bits with one owner, the least they take.
+  utm_first_set #(
+      .WIDTH(ROWS)
+  ) u_carry_upper (
+      .bits (ROWS'(carry_upper)),
+      .index(carry_upper_pick)
+  );
+
+  utm_first_set #(
+      .WIDTH(ROWS)
+  ) u_carry_any (
+      .bits (ROWS'(carry_any)),
+      .index(carry_any_pick)
+  );
+
+  assign carry_pick  = OWNER_BITS'(|carry_upper ? carry_upper_pick : carry_any_pick);
   assign issue_read  = read_valid && !read_pending_q && init_done_q;
   assign issue_carry = |carry_any && !issue_read;
   assign issue_owner = issue_carry ? carry_pick : read_owner;

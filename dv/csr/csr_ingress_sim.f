@@ -9,6 +9,7 @@ $RTL_DIR/utm_ram_pkg.sv
 $RTL_DIR/utm_ram_1r1w_macro.sv
 $RTL_DIR/utm_ram_1r1w_tiles.sv
 $RTL_DIR/utm_ram_1r1w.sv
+$RTL_DIR/utm_first_set.sv
 $RTL_DIR/utm_csr_pkg.sv
 $RTL_DIR/utm_csr_owner.sv
 $RTL_DIR/utm_csr_errors.sv
