@@ -70,6 +70,8 @@ module utm_evq_drain
   typedef logic [OWNER_IDX_BITS-1:0] owner_idx_t;
   typedef logic [RING_IDX_BITS-1:0] ring_idx_t;
 
+  localparam int unsigned PICK_WIDTH = (OWNERS > 1) ? OWNERS : 2;
+
   function automatic ring_idx_t index_mask(logic [4:0] log2);
     return ring_idx_t'((32'd2 << log2) - 32'd1);
   endfunction
@@ -96,15 +98,15 @@ module utm_evq_drain
     assign fail_ready[o]  = fail_pending[o] && !busy[o] && !owner_in_s3[o] && written[o] == done[o];
   end
 
-  always_comb begin
-    fail_pick_valid = fail_ready != '0;
-    fail_pick_owner = '0;
-    for (int o = OWNERS - 1; o >= 0; o--) begin
-      if (fail_ready[o]) begin
-        fail_pick_owner = owner_idx_t'(o);
-      end
-    end
-  end
+  // The picker is padded to two bits with one owner, the least it takes.
+  utm_first_set #(
+      .WIDTH(PICK_WIDTH)
+  ) u_fail_pick (
+      .bits (PICK_WIDTH'(fail_ready)),
+      .index(fail_pick_owner)
+  );
+
+  assign fail_pick_valid = fail_ready != '0;
 
   ring_idx_t fail_issue_s1;
   ring_idx_t fail_acked_s1;

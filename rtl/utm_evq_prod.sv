@@ -39,6 +39,8 @@ module utm_evq_prod
   typedef logic [OWNER_IDX_BITS-1:0] owner_idx_t;
   typedef logic [RING_IDX_BITS-1:0] ring_idx_t;
 
+  localparam int unsigned PICK_WIDTH = (OWNERS > 1) ? OWNERS : 2;
+
   function automatic ring_idx_t index_mask(logic [4:0] log2);
     return ring_idx_t'((32'd2 << log2) - 32'd1);
   endfunction
@@ -72,14 +74,13 @@ module utm_evq_prod
   assign prod_candidates = dirty & ~busy & ~failed;
   assign prod_pick_valid = prod_candidates != '0;
 
-  always_comb begin
-    prod_pick_owner = '0;
-    for (int o = OWNERS - 1; o >= 0; o--) begin
-      if (prod_candidates[o]) begin
-        prod_pick_owner = owner_idx_t'(o);
-      end
-    end
-  end
+  // The picker is padded to two bits with one owner, the least it takes.
+  utm_first_set #(
+      .WIDTH(PICK_WIDTH)
+  ) u_prod_pick (
+      .bits (PICK_WIDTH'(prod_candidates)),
+      .index(prod_pick_owner)
+  );
 
   assign prod_s2_take = prod_s2_valid_q && (!prod_s3_valid_q || prod_go);
   assign prod_s1_take = prod_s1_valid_q && (!prod_s2_valid_q || prod_s2_take);
