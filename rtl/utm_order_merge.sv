@@ -64,8 +64,6 @@ module utm_order_merge
     win_cpl_slot_t         slot;
   } cand_t;
 
-  localparam int unsigned CAND_BITS = $bits(cand_t);
-
   function automatic logic [ENTRIES-1:0] one_hot(index_t index);
     one_hot = '0;
     one_hot[index] = 1'b1;
@@ -131,7 +129,6 @@ module utm_order_merge
   logic   [   ENTRIES-1:0] fresh;
   logic   [   ENTRIES-1:0] cand_vector;
   logic                    cand_load;
-  logic   [ CAND_BITS-1:0] cand_bits_s1;
   cand_t                   cand_entry_s1;
   index_t                  new_s1;
   logic   [  GEN_BITS-1:0] new_gen_s1;
@@ -172,20 +169,17 @@ module utm_order_merge
   // The candidate is read through its one-hot vector rather than an encoded
   // index, so no read can point past the last entry.
   always_comb begin
-    cand_bits_s1 = '0;
+    cand_entry_s1 = '0;
     for (int i = 0; i < ENTRIES; i++) begin
       if (cand_s1[i]) begin
-        cand_bits_s1 |= {
-          entry[i].offset,
-          entry[i].gen,
-          entry[i].owner,
-          entry[i].gate_id,
-          entry[i].port,
-          entry[i].rob
-        };
+        cand_entry_s1.offset |= entry[i].offset;
+        cand_entry_s1.gen |= entry[i].gen;
+        cand_entry_s1.owner |= entry[i].owner;
+        cand_entry_s1.gate_id |= entry[i].gate_id;
+        cand_entry_s1.slot.port |= entry[i].port;
+        cand_entry_s1.slot.rob |= entry[i].rob;
       end
     end
-    cand_entry_s1 = cand_t'(cand_bits_s1);
   end
 
   assign cand_slot = cand_entry_s1.slot;
