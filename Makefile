@@ -3,6 +3,19 @@
 # Lint, test, elaboration, coverage and proof targets
 # ============================================================================
 
+# ----------------------------------------------------------------------------
+# Builds
+# ----------------------------------------------------------------------------
+
+# The builds come ahead of the includes, because their rules expand TOP in
+# target and variable names when they are read.
+
+TOP          := utm_top
+BUILDS       := default measure pnr d4l2 d64l3 p1o1
+MACRO_MODELS := dv/ram/macros/macros.f
+WAIVERS      := rtl/utm_waivers.vlt
+CHECKERS     := rtl/utm_checkers.f
+
 include tools/sim.mk
 include dv/verilator.mk
 include tools/synth.mk
@@ -14,16 +27,6 @@ include $(wildcard dv/*/tests.mk)
 -include model/model.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
-
-# ----------------------------------------------------------------------------
-# Builds
-# ----------------------------------------------------------------------------
-
-TOP          := utm_top
-BUILDS       := default measure pnr d4l2 d64l3 p1o1
-MACRO_MODELS := dv/ram/macros/macros.f
-WAIVERS      := rtl/utm_waivers.vlt
-CHECKERS     := rtl/utm_checkers.f
 
 # run CMD, keep its log in LOG and print PASS or FAIL with the first errors
 #   $(1) check name   $(2) log   $(3) command
