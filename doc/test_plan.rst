@@ -679,8 +679,10 @@ Seed Within  Median 99.9th Latest Events Largest Groups Missed In     On   Group
 ==== ======= ====== ====== ====== ====== ======= ====== ====== ====== ==== ====== =======
 
 Each run took 4 rounds (6,400 measured commands, 536 to 538 ticks of
-windows, about 8.2 events per tick) and about 30 minutes of wall time beside
-a CI run on a loaded machine. The target is met at seed 3 and missed at
+windows, about 8.2 events per tick) and about 26 minutes of wall time beside
+a CI run on a loaded machine. The runs gave the same figures, to the event,
+before and after the root's pop filter was changed to hold a block only
+while its EXPIRE is outstanding. The target is met at seed 3 and missed at
 seeds 1 and 2, by 11 and 15 late events. About half of the EXPIREs still
 find their block read after the deadline, so a group waits for one fill
 round trip, and a group's median time from the deadline to its last event

@@ -14,13 +14,13 @@ the review of the plan in `doc/design_review.rst` and the top-level tests in
 
 ## Release
 
-This is version 1.0 of the RTL and testbench. Every feature of the
+This is version 1.1 of the RTL and testbench. Every feature of the
 specification is built, and no data corruption or hang is known. The
 sign-off was taken on the RTL of this release:
 
-- `make synth` misses the clock at the slow corner by 89.0 ps before
-  repair, in the ingress arbiter's path into its decode register, and its
-  estimate of the layout meets the clock with 34 ps to spare (Known issues).
+- `make synth` meets the clock at the slow corner before repair, with
+  56.0 ps to spare on the worst path, and its estimate of the layout meets
+  it with 37 ps.
 - `make pnr` lays out the D = 8, LEVELS = 3 build from the start with every
   net routed, no router DRC error and no negative setup or hold slack at
   the slow and fast corners.
@@ -30,9 +30,18 @@ sign-off was taken on the RTL of this release:
   reference model, and started from unknown values it leaves reset with
   every control output known.
 
-The release ships with the known issues listed below. Synthesis of the
-default build misses the clock before repair, the expiry timeliness target
-is met at one seed of three, one event of a random run
+Version 1.1 differs from 1.0 in four changes to the RTL. The root's filter
+of popped blocks holds a block only while its EXPIRE is outstanding, so a
+block re-armed at the group's deadline after its EXPIRE ran is popped again
+within the same group, and no block of a group larger than the filter is
+asked for twice (Uglich-TMU Design Review Record, R33 and R34). The ingress
+arbiter and the head of the window's issue buffer were restructured for the
+clock without a change of cycle timing. The allocator, the registers and
+the event queue pick their lowest set bits through the shared helper, and
+the window's merge candidate is built by field names.
+
+The release ships with the known issues listed below. The expiry
+timeliness target is met at one seed of three, one event of a random run
 with slow and back-pressured memory is written later than the lateness
 bound of the specification, one proof property is proved only to a bound,
 and the CI takes about an hour instead of half an hour.
@@ -159,15 +168,9 @@ The table below gives each figure with the make target that measured it. The
 performance figures are taken at the measurement build at seed 1, with
 200-cycle reads and write responses and 16 reads in flight, from the last
 full run of `make ci` on this release, except the timeliness figure, which
-`make test-top-measure-timeliness` measures at seeds 1 to 3. The timeliness
-runs came before the last timing repairs. None of the RTL changes since
-then changes a cycle of the design: the repairs of the root, the leaf cache
-tags and the window's pick, the filter look-up of the root written without
-an early return, the merge candidate read through its one-hot vector, the
-lowest-set-bit pickers moved into one module, the formatting and the bound
-checkers. The figures of `make test-top-measure-perf`,
-`make test-top-measure-latency` and `make test-top-measure-burst` were the
-same to the cycle before and after them.
+`make test-top-measure-timeliness` measures at seeds 1 to 3 on the same RTL.
+Every performance figure of this release, the three timeliness runs among
+them, is the same to the cycle as in release 1.0.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
@@ -180,18 +183,18 @@ same to the cycle before and after them.
 | Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
 | Random-handle throughput while one owner is flushed | none | 18.37 against 13.99 cycles per command without the flush (1.31 times) | `make test-top-measure-flush` |
 | Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,460 cycles | `make test-top-measure-flush` |
-| Cells and registers, default build with macros | none | 650,240 cells (128,468 registers), 188,329 µm², by unit below | `make synth` |
-| Clock, default build with macros | 384 MHz (2,604 ps), no negative slack at the slow corner | missed before repair: worst path -89.0 ps, 109 failing endpoints (total -6,464 ps), all from the ingress arbiter's current port into the decode register; the synthesis estimate of the layout meets the clock with 34 ps to spare. The RTL one change before (the merge candidate still read through an index) met it with +67.6 ps | `make synth` |
-| Mutants caught | every row, at most two waived | 75 of 77 caught, 2 waived (M33 as equivalent, M70 as changing only where harvests are found); 1 row (M32) dropped because its line is gone, and 5 rows (M52, M75, M79, M92, M93) moved with their lines, which were rewritten without a change of logic | `make mutants` |
+| Cells and registers, default build with macros | none | 650,223 cells (128,504 registers), 188,340 µm², by unit below | `make synth` |
+| Clock, default build with macros | 384 MHz (2,604 ps), no negative slack at the slow corner | met before repair: worst path +56.0 ps, no failing endpoint; the synthesis estimate of the layout meets the clock with 37 ps to spare | `make synth` |
+| Mutants caught | every row, at most two waived | 78 of 80 caught, 2 waived (M33 as equivalent, M70 as changing only where harvests are found); M94 to M96 were added on the new logic of the ingress arbiter and the root's pop filter, and 25 rows moved with their lines | `make mutants` |
 | Protocol models | pass | pass: the message model, its back-to-back instance, the pipeline model with group listings and the MSHR priority, and its priority instance (doc/protocol_models.rst) | `make model` |
 | Proofs of window and allocator | pass | pass: 34 of 35 properties proved, 31 of them in CI and a_counts, a_root and a_full in 254 s by `make formal-long`; a_stash_not_armed is proved without early fence clears and bounded at depth 20 with them; a_progress bounded at depths 16, 12 (with fence notices) and 21, listed in known issues | `make formal`, `make formal-long` |
-| Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 100.0% of lines (3,830) and of branches (1,514), 65 of 65 cover-point bins hit with all 13 corner cases, from the coverage check of the last full run of `make ci` | `make coverage` |
-| Layout of the D = 8, LEVELS = 3 build, slow and fast corners | every net routed, no router DRC error, no negative setup or hold slack | met from the start: 0 router DRC errors, setup +253.8 ps (slow) and +989.4 ps (fast), hold +68.6 ps (slow) and +28.4 ps (fast), 747,222 cells and 16 macros with 88,045 hold buffers, 42 min and 8.9 GB on 6 cores | `make pnr` |
-| Equivalence of the netlist laid out to the RTL, unit by unit | proved | proved: the top with the units as black boxes (23 min 36 s, 6.4 GB), the eight other units (9 s to 3 min 24 s), the window with its five parts as black boxes (11 s) and each part alone (11 s to 2 min 15 s), at most 1.4 GB each but the top's | `make equiv-units` |
-| Equivalence of the routed netlist to the netlist laid out | proved | proved, registers paired one to one and the 16 macros compared at their pins (35 s, 1.7 GB) | `make equiv-routed` |
-| Control outputs out of reset from X, synthesized d4l2 netlist (401,538 cells) | all known | known in every cycle of reset and of the 4,000 cycles after it | `make test-gates-reset` |
-| Directed test on the synthesized d4l2 netlist (Statuses) | pass | pass, every response, account and leaf check against the model, ending at 23,740 ns as the RTL run does (30 min beside other jobs) | `make test-gates-statuses` |
-| CI time on 8 cores | about half an hour | 4,357 s (73 minutes) for 245 checks, all passing, on a clean clone with an empty HOME, with the layout, the equivalence checks and the gate-level tests sharing the machine for about 45 of those minutes; the run before, alone on the machine, took 3,860 s, missed | `make ci` |
+| Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 100.0% of lines (3,837) and of branches (1,514), 65 of 65 cover-point bins hit with all 13 corner cases, from the coverage check of the last full run of `make ci` | `make coverage` |
+| Layout of the D = 8, LEVELS = 3 build, slow and fast corners | every net routed, no router DRC error, no negative setup or hold slack | met from the start: 0 router DRC errors, setup +189.7 ps (slow) and +937.9 ps (fast), hold +78.8 ps (slow) and +29.7 ps (fast), 739,709 cells and 16 macros with 83,463 hold buffers, 39 min and 8.2 GB on 6 cores | `make pnr` |
+| Equivalence of the netlist laid out to the RTL, unit by unit | proved | proved: the top with the units as black boxes (37 s, 0.6 GB), the eight other units (7 s to 5 min 32 s), the window with its five parts as black boxes (11 s) and each part alone (9 s to 1 min 16 s), at most 1.5 GB each | `make equiv-units` |
+| Equivalence of the routed netlist to the netlist laid out | proved | proved, registers paired one to one and the 16 macros compared at their pins (49 s, 1.5 GB) | `make equiv-routed` |
+| Control outputs out of reset from X, synthesized d4l2 netlist (401,519 cells) | all known | known in every cycle of reset and of the 4,000 cycles after it | `make test-gates-reset` |
+| Directed test on the synthesized d4l2 netlist (Statuses) | pass | pass, every response, account and leaf check against the model, ending at 23,740 ns as the RTL run does (27 min beside other jobs) | `make test-gates-statuses` |
+| CI time on 8 cores | about half an hour | 4,478 s (75 minutes) for 248 checks, all passing, on a clean clone with an empty HOME, with the layout, the equivalence checks, the gate-level tests and the three timeliness runs sharing the machine for most of it; release 1.0's run alone on the machine took 3,860 s, missed | `make ci` |
 
 At seeds 1, 2 and 3 the steering of the 90%-hit run held the window at
 89.5%, 90.0% and 90.4% hits, at 3.65, 3.58 and 3.59 cycles per command. The
@@ -206,27 +209,29 @@ module is kept as a module, but logic is still optimized across the borders,
 so the rows add up to the netlist of a flat synthesis. The row of `utm_top`
 holds the cells that synthesis left between the modules after optimizing
 across their borders, most of them inverters. The last two columns give the
-change against the last release, whose default build had 620,077 cells and
-124,883 registers. Most of it is the window's 8 further EXPIRE entries and
-its EXPIRE-first pick, and the root's group enumeration.
+change against release 1.0, whose default build had 650,240 cells and
+128,468 registers. The root's filter of outstanding pops and its queue of
+pop updates add 24 registers, and the one-hot state of the ingress arbiter
+adds 12. The other changes of cells come from synthesis choosing other
+structures after small RTL changes.
 
 | Unit | Cells | Area (µm²) | Registers | Macros | Cells added | Registers added |
 |---|---:|---:|---:|---:|---:|---:|
-| utm_alloc | 25,718 | 11,579.9 | 5,042 | 30 | -258 | +0 |
-| utm_axim | 5,326 | 939.9 | 1,890 | 0 | +5 | +0 |
-| utm_csr | 55,262 | 9,620.9 | 13,102 | 2 | +417 | +0 |
-| utm_evq | 60,966 | 10,647.3 | 12,760 | 4 | -605 | +0 |
-| utm_ingress | 64,746 | 9,398.6 | 13,107 | 0 | -162 | +0 |
-| utm_lcache | 100,343 | 48,163.6 | 22,539 | 52 | -1,723 | +644 |
-| utm_level 1 | 48,594 | 8,514.6 | 14,711 | 0 | +1,985 | +4 |
-| utm_level 2 | 45,644 | 12,145.8 | 10,657 | 23 | +2,662 | +4 |
-| utm_level 3 | 46,754 | 51,128.3 | 9,785 | 160 | +2,040 | +4 |
-| utm_order | 129,081 | 17,850.9 | 16,456 | 0 | +15,061 | +1,691 |
+| utm_alloc | 25,675 | 11,573.1 | 5,042 | 30 | -43 | +0 |
+| utm_axim | 5,348 | 940.7 | 1,890 | 0 | +22 | +0 |
+| utm_csr | 55,159 | 9,600.4 | 13,102 | 2 | -103 | +0 |
+| utm_evq | 60,567 | 10,636.3 | 12,760 | 4 | -399 | +0 |
+| utm_ingress | 64,807 | 9,410.2 | 13,119 | 0 | +61 | +12 |
+| utm_lcache | 100,760 | 48,155.6 | 22,539 | 52 | +417 | +0 |
+| utm_level 1 | 49,164 | 8,552.0 | 14,711 | 0 | +570 | +0 |
+| utm_level 2 | 46,966 | 12,206.2 | 10,657 | 23 | +1,322 | +0 |
+| utm_level 3 | 46,200 | 51,115.6 | 9,785 | 160 | -554 | +0 |
+| utm_order | 126,998 | 17,726.0 | 16,456 | 0 | -2,083 | +0 |
 | utm_reset_sync | 3 | 0.8 | 2 | 0 | +0 | +0 |
-| utm_root | 50,812 | 7,070.5 | 8,119 | 0 | +12,264 | +1,238 |
-| utm_sweep | 2,026 | 285.3 | 298 | 0 | -36 | +0 |
-| utm_top (own logic) | 14,965 | 983.1 | 0 | 0 | -1,487 | +0 |
-| total | 650,240 | 188,329.4 | 128,468 | 271 | +30,163 | +3,585 |
+| utm_root | 51,012 | 7,120.8 | 8,143 | 0 | +200 | +24 |
+| utm_sweep | 2,055 | 287.0 | 298 | 0 | +29 | +0 |
+| utm_top (own logic) | 15,509 | 1,015.3 | 0 | 0 | +544 | +0 |
+| total | 650,223 | 188,340.1 | 128,504 | 271 | -17 | +36 |
 
 ### Register groups
 
@@ -287,12 +292,14 @@ netlist that was laid out. The unit proofs allow an unknown of
 the RTL to take any value (reads past the end of an array and one
 `parallel_case`), and the top's proof does not look for pulses on clocks and
 resets. The gate-level tests run the d4l2 build, the smallest whole design
-(401,538 cells), from unknown registers and memories.
+(401,519 cells), from unknown registers and memories.
 
 The layout, equivalence and gate-level figures are from the RTL of this
-release. The window's dependency part was proved in a second call of its
-job, after the first had given it the default size of its EXPIRE region
-instead of that of its instance.
+release. In release 1.0 the job list of `make equiv-units` was read before
+the name of the top was set. The top was left out of it, and its proof
+(`make equiv-unit-utm_top`) found no black boxes, so it compared the whole
+design (23 min 36 s, 6.4 GB). The build variables are now set ahead of the
+includes.
 
 ### Coverage
 
@@ -306,21 +313,21 @@ bound checkers are left out. The walk's unused eighth state encoding in
 
 | Unit | Lines | Branches |
 |---|---|---|
-| ingress | 323 of 323 (100.0%) | 120 of 120 (100.0%) |
-| order | 465 of 465 (100.0%) | 206 of 206 (100.0%) |
-| alloc | 408 of 408 (100.0%) | 166 of 166 (100.0%) |
+| ingress | 319 of 319 (100.0%) | 112 of 112 (100.0%) |
+| order | 470 of 470 (100.0%) | 210 of 210 (100.0%) |
+| alloc | 398 of 398 (100.0%) | 162 of 162 (100.0%) |
 | lcache | 908 of 908 (100.0%) | 340 of 340 (100.0%) |
 | axim | 75 of 75 (100.0%) | 46 of 46 (100.0%) |
 | level | 137 of 137 (100.0%) | 70 of 70 (100.0%) |
-| root | 461 of 461 (100.0%) | 152 of 152 (100.0%) |
-| evq | 445 of 445 (100.0%) | 200 of 200 (100.0%) |
+| root | 492 of 492 (100.0%) | 166 of 166 (100.0%) |
+| evq | 434 of 434 (100.0%) | 196 of 196 (100.0%) |
 | sweep | 125 of 125 (100.0%) | 62 of 62 (100.0%) |
-| csr | 436 of 436 (100.0%) | 134 of 134 (100.0%) |
+| csr | 432 of 432 (100.0%) | 132 of 132 (100.0%) |
 | ram | 23 of 23 (100.0%) | 14 of 14 (100.0%) |
 | first_set | 5 of 5 (100.0%) | 2 of 2 (100.0%) |
 | reset_sync | 7 of 7 (100.0%) | 2 of 2 (100.0%) |
 | pkg | 12 of 12 (100.0%) | 0 of 0 (100.0%) |
-| **total** | 3,830 of 3,830 (100.0%) | 1,514 of 1,514 (100.0%) |
+| **total** | 3,837 of 3,837 (100.0%) | 1,514 of 1,514 (100.0%) |
 
 All 65 cover-point bins of the top-level testbench were hit, the 13 corner
 cases of the requirements among them. LateEventWrites
@@ -334,20 +341,6 @@ had not seen before.
 
 Targets missed:
 
-- Synthesis of the default build misses the clock before repair by
-  89.0 ps at 109 endpoints, from the ingress arbiter's current port into
-  the decode register, and its estimate of the layout meets the clock by
-  34 ps (`make synth`). The ingress RTL was not touched by the changes. Its
-  worst paths move between runs after small changes elsewhere: the RTL
-  before the last two timing repairs missed by 114.5 ps at 35 endpoints
-  (the window's pick into its issue buffer and handover credit count) and,
-  once those were repaired, by 9.4 ps at 16 endpoints (the root's pop
-  decision into the drop compare of the enumeration list). Both were
-  repaired in RTL without a change of cycle timing, after which the design
-  met the clock with 67.6 ps to spare. Reading the merge candidate through
-  its one-hot vector, which closed the equivalence proof, then brought the
-  ingress paths. They were found after the layout, the proofs and the CI
-  run of this release had been taken on that RTL, and are not repaired.
 - Events within 2 ticks at half the random-handle load: 99.75%, 99.66% and
   99.91% at seeds 1, 2 and 3, against 99.9% (`make test-top-measure-timeliness`,
   over 4,401 to 4,420 events each). The median event is 0.74 ticks late, and
@@ -356,7 +349,11 @@ Targets missed:
   takes about 460 cycles from its deadline to its last event (median),
   longer than the 384-cycle tick, and the late events fall behind the
   heaviest groups (up to 22 blocks). The figures were 95.81%, 77.62% and
-  95.69% before group enumeration, and 84.27% at seed 1 in the last release.
+  95.69% before group enumeration, and 84.27% at seed 1 in the release
+  before that, and the new pop filter of this release left all three
+  unchanged. Why the timing repairs of that earlier release took seed 1
+  from 95.98% to 84.27% was not found, because group enumeration replaced
+  the pop sequencing on which it was measured.
 - With all 8 ports saturated by short timers (SaturationTimeliness in
   test-top-measure-expiry-load), and at twice the rated miss throughput
   (ExpiryUnderCommandMisses in test-top-measure-expiry-review), expiry falls
@@ -368,7 +365,7 @@ Targets missed:
 
 Weaknesses found and not fixed:
 
-- The layout of `make pnr` ends with three maximum slew violations, which
+- The layout of `make pnr` ends with two maximum slew violations, which
   the layout check does not test. Every timing check at both corners
   passes.
 - The allocator's a_progress is proved only to depths 16, 12 (with fence
@@ -384,13 +381,6 @@ Weaknesses found and not fixed:
   that meets the proved invariants, full heaps among them; no cover job
   reached a full heap or a full stash from reset (stopped at frames 33 and
   29 after 12 minutes).
-- The filter of an enumeration keeps a popped block for the rest of its
-  group, not only while its EXPIRE is outstanding. A block re-armed at the
-  group's deadline after its EXPIRE ran is popped at the next decision, up
-  to a fill round trip late, and a block never listed that sits behind it at
-  the root waits too (Uglich-TMU Design Review Record, R33). The filter
-  holds the last 32 raises, so in a group of more than 32 blocks a block can
-  be asked for twice, the second EXPIRE finding nothing (R34).
 - A START delivered LOST at a fenced block writes its entry to memory so
   that its slot keeps the LOST handle's generation. If that write fails, the
   entry may keep the generation before it. The hardware cannot tell a zeroed
@@ -418,9 +408,10 @@ Weaknesses found and not fixed:
   first harvest, and its deadline may be fixed up to that long before its
   response (interface specification, section 4.1). A test that times a
   command from a START's latest deadline must allow for it.
-- `make ci` took 3,860 s on 8 cores alone on the machine, against the half
-  hour aimed at, and 4,357 s in the last run, which shared the machine with
-  the layout and the equivalence checks. Alone, its targets took 30,236 s of
+- `make ci` took 3,860 s on 8 cores alone on the machine in release 1.0,
+  against the half hour aimed at, and 4,478 s in the last run, which shared
+  the machine with the layout, the equivalence checks, the gate-level tests
+  and the timeliness runs. Alone, its targets took 30,236 s of
   processor time, of which the tests took 14,209 s, the coverage run
   9,087 s and the mutants 5,169 s, so no order of the jobs brings it under
   an hour on 8 cores.
