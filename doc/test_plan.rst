@@ -1576,15 +1576,13 @@ alloc_stash_fence      allocator with fence notices smtbmc bitwuzla   2       pa
 alloc_stash_order      allocator with fence notices smtbmc bitwuzla   2       pass, 141 s
 alloc_stash_head       allocator with fence notices smtbmc bitwuzla   2       pass, 78 s
 alloc_stash_slots      allocator with fence notices smtbmc bitwuzla   2       pass, 122 s
-alloc_reach_heap       allocator, no fence notices, abc bmc3          40      not finished: no
-                       sweep reads or STOPs                                   trace to frame 33 in
-                                                                              12 minutes, stopped
-alloc_reach_stash      allocator, no fence notices, abc bmc3          40      not finished: no
-                       sweep reads or STOPs                                   trace to frame 29 in
-                                                                              12 minutes, stopped
+alloc_reach_heap       allocator, no fence notices, abc bmc3          40      pass, reached at step
+                       sweep reads or STOPs                                   34 in 18 min 28 s
+alloc_reach_stash      allocator, no fence notices, abc bmc3          40      pass, reached at step
+                       sweep reads or STOPs                                   30 in 6 min 6 s
 alloc_reach_fence_take allocator with fence notices abc bmc3          30      pass, reached at step
                                                                               17 in 46 s
-alloc_count            allocator with fence notices smtbmc bitwuzla   2       pass, 254 s
+alloc_count            allocator with fence notices smtbmc bitwuzla   2       pass, 190 s
 alloc_race             allocator with early clears, abc bmc3          32      not finished: no
                        no sweep reads or STOPs                                failure to frame 20
                                                                               in 20 minutes,
@@ -1911,19 +1909,17 @@ a ready entry not issued             c_pick_two_ready  order_cover            5
 retried entry issued after RES_RETRY c_retry_issue     order_cover            6
 fence notice meeting a take of its   r_fence_take      alloc_reach_fence_take 17
 block
+full stash                           r_stash_full      alloc_reach_stash      30
+full heap, every slot ARMED          r_heap_full       alloc_reach_heap       34
 ==================================== ================= ====================== =====
 
-A full heap and a full stash were not shown reached. The reach jobs for
-them now run without sweep reads and STOPs, which took the full-heap job
-from frame 29 in 13 minutes to frame 33 in 12. In their last runs, stopped
-after 12 minutes each, the full-heap job found no trace up to frame 33 and
-the full-stash job none up to frame 29. The cover engine had found neither
-up to step 29 before. A full heap needs every slot ARMED by a START, so at
-least 16 takes behind four harvests, and a first harvest result needs
-about 16 cycles, because the allocator takes its four handover credits
-first. The stash room keeps one slot for each credit out, so a full stash
-also needs the credits returned. a_full is proved by induction instead
-(section 9.5).
+The full heap and the full stash lie deep, and their jobs run without sweep
+reads and STOPs to be reached in reasonable time. A full heap needs every
+slot ARMED by a START, so at least 16 takes behind four harvests, and a
+first harvest result needs about 16 cycles, because the allocator takes its
+four handover credits first. The stash room keeps one slot for each credit
+out, so a full stash also needs the credits returned. Earlier runs stopped
+after 12 minutes at frames 33 and 29 without a trace.
 
 9.5 Properties left bounded
 ---------------------------
@@ -1950,7 +1946,7 @@ the reason.
 
 a_full is proved by k-induction (alloc_count), that is from every state that
 satisfies the proved invariants, and those include states with no FREE
-slot. A full heap has not been shown reached from reset (section 9.4). The
+slot. A full heap is reached from reset at step 34 (section 9.4). The
 window's a_cpl_progress is proved with a_cpl_mask and a_cpl_reach, because
 every cycle with a completion pending moves the pick pointer past one entry
 or clears the merge completion of the entry at the pointer.

@@ -134,7 +134,8 @@ make ci
 
 Other targets are `make lint`, `make test`, `make elab`, `make formal`
 (proofs of the window and the allocator), `make formal-long` (the proofs
-that take longer than CI allows), `make mutants`,
+that take longer than CI allows), `make formal-reach` (the allocator's deep
+states reached from reset), `make mutants`,
 `make coverage` (the unit benches and the functional top-level cases on
 Verilator with line and branch coverage and the cover points, reported in
 `build/coverage/`), `make model` (protocol models), `make synth` (the default build with memory macros), `make pnr`
@@ -143,7 +144,7 @@ netlist against the RTL), `make equiv-units` (the same synthesis unit by
 unit against the RTL), the gate-level tests `make test-gates-statuses` and
 `make test-gates-reset` (the synthesized d4l2 netlist), and the long
 measurement `make test-top-measure-timeliness` (events within 2 ticks over at
-least 4,000 events). `make model`, `make formal-long`, `make synth`,
+least 4,000 events). `make model`, `make formal-long`, `make formal-reach`, `make synth`,
 `make pnr`, the equivalence checks, the gate-level tests and the timeliness
 measurement run outside CI,
 because each takes from tens of minutes to hours. The tools that run each step and their versions are listed in
@@ -187,7 +188,7 @@ them, is the same to the cycle as in release 1.0.
 | Clock, default build with macros | 384 MHz (2,604 ps), no negative slack at the slow corner | met before repair: worst path +56.0 ps, no failing endpoint; the synthesis estimate of the layout meets the clock with 37 ps to spare | `make synth` |
 | Mutants caught | every row, at most two waived | 78 of 80 caught, 2 waived (M33 as equivalent, M70 as changing only where harvests are found); M94 to M96 were added on the new logic of the ingress arbiter and the root's pop filter, and 25 rows moved with their lines | `make mutants` |
 | Protocol models | pass | pass: the message model, its back-to-back instance, the pipeline model with group listings and the MSHR priority, and its priority instance (doc/protocol_models.rst) | `make model` |
-| Proofs of window and allocator | pass | pass: 34 of 35 properties proved, 31 of them in CI and a_counts, a_root and a_full in 254 s by `make formal-long`; a_stash_not_armed is proved without early fence clears and bounded at depth 20 with them; a_progress bounded at depths 16, 12 (with fence notices) and 21, listed in known issues | `make formal`, `make formal-long` |
+| Proofs of window and allocator | pass | pass: 34 of 35 properties proved, 31 of them in CI and a_counts, a_root and a_full in 190 s by `make formal-long`; a_stash_not_armed is proved without early fence clears and bounded at depth 20 with them; a_progress bounded at depths 16, 12 (with fence notices) and 21, listed in known issues | `make formal`, `make formal-long` |
 | Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 100.0% of lines (3,837) and of branches (1,514), 65 of 65 cover-point bins hit with all 13 corner cases, from the coverage check of the last full run of `make ci` | `make coverage` |
 | Layout of the D = 8, LEVELS = 3 build, slow and fast corners | every net routed, no router DRC error, no negative setup or hold slack | met from the start: 0 router DRC errors, setup +189.7 ps (slow) and +937.9 ps (fast), hold +78.8 ps (slow) and +29.7 ps (fast), 739,709 cells and 16 macros with 83,463 hold buffers, 39 min and 8.2 GB on 6 cores | `make pnr` |
 | Equivalence of the netlist laid out to the RTL, unit by unit | proved | proved: the top with the units as black boxes (37 s, 0.6 GB), the eight other units (7 s to 5 min 32 s), the window with its five parts as black boxes (11 s) and each part alone (9 s to 1 min 16 s), at most 1.5 GB each | `make equiv-units` |
@@ -374,13 +375,13 @@ Weaknesses found and not fixed:
   proof may leave all 16 places queued, and the notice rate of the leaf
   cache that would bound the queue has not been shown. a_stash_not_armed is
   proved without early fence clears, and with them was checked to depth 20
-  only. The proofs of a_counts, a_root and a_full (alloc_count, 254 s) run
+  only. The proofs of a_counts, a_root and a_full (alloc_count, 190 s) run
   in `make formal-long`, outside CI, and assume the leaf cache never sends
   more notices than the change queue holds, which the allocator's checker
   asserts in every bench (a_change_room). a_full is proved from every state
-  that meets the proved invariants, full heaps among them; no cover job
-  reached a full heap or a full stash from reset (stopped at frames 33 and
-  29 after 12 minutes).
+  that meets the proved invariants, full heaps among them. A full heap and
+  a full stash are reached from reset at steps 34 and 30 by
+  `make formal-reach`, which runs outside CI (18 and 6 minutes).
 - A START delivered LOST at a fenced block writes its entry to memory so
   that its slot keeps the LOST handle's generation. If that write fails, the
   entry may keep the generation before it. The hardware cannot tell a zeroed
