@@ -4,12 +4,23 @@
 # ============================================================================
 
 import functools
+import os
 
 import cocotb
 from cocotb.triggers import ClockCycles
 
+# With UTM_STOP_AT_FAIL set (mutant runs), every case after the first
+# failure fails at once without running, so a killed mutant costs no more
+# simulation than its first failing case.
+STOP_AT_FAIL = bool(os.environ.get("UTM_STOP_AT_FAIL"))
+failed_cases = []
+
 
 class WatchdogError(AssertionError):
+    pass
+
+
+class NotRunError(AssertionError):
     pass
 
 
@@ -31,9 +42,14 @@ def test(cycles, clock="clk", **options):
     def wrap(function):
         @functools.wraps(function)
         async def guarded(dut):
+            if STOP_AT_FAIL and failed_cases:
+                raise NotRunError(f"not run: {failed_cases[0]} failed first")
             watch = start(getattr(dut, clock), cycles, function.__name__)
             try:
                 await function(dut)
+            except BaseException:
+                failed_cases.append(function.__name__)
+                raise
             finally:
                 watch.cancel()
 

@@ -33,8 +33,9 @@ Commands:
   run [--ids M01,M02] [--jobs N] [--wall-seconds S]
       Applies each mutant of an enabled unit to a copy of rtl/ under
       build/mutants/ID/ and runs its test target against the copy
-      (make TEST RTL_DIR=COPY). A mutant is killed when its test fails,
-      which includes the test's own cycle watchdog. A mutant that does not
+      (make TEST RTL_DIR=COPY), which stops at its first failing case. A
+      mutant is killed when its test fails, which includes the test's own
+      cycle watchdog. A mutant that does not
       build, whose line is gone, whose test passes, or that runs past the
       wall-clock limit is not killed, and the run fails.
 
@@ -403,8 +404,10 @@ def run_mutant(row, wall_seconds, waivers):
         return f"FAIL {name}: does not build, remove the row ({folder}/test/{target}/compile.log)"
     # The test runs in a process group of its own, so that a time-out ends
     # the simulator too and not only make.
+    # The bench stops at its first failing case, which is the kill.
     test = subprocess.Popen(make + [f"test-{target}"], stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, text=True, start_new_session=True)
+                            stderr=subprocess.STDOUT, text=True, start_new_session=True,
+                            env=dict(os.environ, UTM_STOP_AT_FAIL="1"))
     try:
         test.communicate(timeout=wall_seconds)
     except subprocess.TimeoutExpired:
