@@ -6,8 +6,7 @@
 module utm_root_checker
   import utm_pkg::*;
 #(
-    parameter int unsigned POP_BITS    = $clog2(WIN_EXPIRE + 1),
-    parameter int unsigned FLIGHT_BITS = $clog2(WIN_EXPIRE) + 1
+    parameter int unsigned POP_BITS = $clog2(WIN_EXPIRE + 1)
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
@@ -46,7 +45,6 @@ module utm_root_checker
     input update_t                                         lcache_root_upd,
     input logic         [    WIN_EXPIRE:0]                 filter_valid_q,
     input logic         [    WIN_EXPIRE:0][BLOCK_BITS-1:0] filter_block_q,
-    input logic         [ FLIGHT_BITS-1:0]                 flight_count_q,
     input logic         [      LEVELS-2:0]                 enum_level_rd_valid,
     input logic         [      LEVELS-2:0]                 walk_level_rd_valid,
     input logic                                            enum_busy
@@ -266,11 +264,12 @@ module utm_root_checker
     else $error("pop update of block %0d with no EXPIRE outstanding",
                 $sampled(lcache_root_upd.node));
 
+  // room in the root's queue of pop blocks
   a_flight_room : assert property (
-    pop_update && !pop_marker |-> flight_count_q < FLIGHT_BITS'(WIN_EXPIRE)
-  ) else $error("pop update with %0d blocks queued", $sampled(flight_count_q));
+    pop_update && !pop_marker |-> sent_count_q < POP_BITS'(WIN_EXPIRE)
+  ) else $error("pop update with %0d blocks queued", $sampled(sent_count_q));
 
-  a_flight_marker : assert property (pop_marker |-> flight_count_q != '0)
+  a_flight_marker : assert property (pop_marker |-> sent_count_q != '0)
     else $error("pop marker with no block queued");
 
   a_filter_room : assert property (pop_raise |-> !(&filter_valid_q))
@@ -372,7 +371,6 @@ bind utm_root utm_root_checker u_checker (
     .lcache_root_upd           (lcache_root_upd),
     .filter_valid_q            (u_enum.filter_valid_q),
     .filter_block_q            (u_enum.filter_block_q),
-    .flight_count_q            (u_enum.flight_count_q),
     .enum_level_rd_valid       (enum_level_rd_valid),
     .walk_level_rd_valid       (walk_level_rd_valid),
     .enum_busy                 (enum_busy)

@@ -342,26 +342,19 @@ module utm_root_enum
   logic [     FLIGHT-1:0][BLOCK_BITS-1:0] flight_block_q;
   logic [FLIGHT_BITS-1:0]                 flight_head_q;
   logic [FLIGHT_BITS-1:0]                 flight_tail_q;
-  logic [  FLIGHT_BITS:0]                 flight_count_q;
 
   assign flight_push = lcache_root_upd_valid && lcache_root_upd.pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flight_head_q  <= '0;
-      flight_tail_q  <= '0;
-      flight_count_q <= '0;
+      flight_head_q <= '0;
+      flight_tail_q <= '0;
     end else begin
       if (flight_push) begin
         flight_tail_q <= flight_tail_q + 1'b1;
       end
       if (pop_marker) begin
         flight_head_q <= flight_head_q + 1'b1;
-      end
-      if (flight_push && !pop_marker) begin
-        flight_count_q <= flight_count_q + 1'b1;
-      end else if (!flight_push && pop_marker) begin
-        flight_count_q <= flight_count_q - 1'b1;
       end
     end
   end
