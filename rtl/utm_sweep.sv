@@ -239,7 +239,6 @@ module utm_sweep
 
   logic [            D-1:0] row_used_q;
   logic [ROW_BITS_LEAF-1:0] row_q;
-  logic [            D-1:0] pick_onehot;
   logic [       D_BITS-1:0] pick_index;
   logic [            D-1:0] row_rest;
   logic                     row_have;
@@ -247,19 +246,16 @@ module utm_sweep
   logic                     pick;
 
   // lowest used block of the row
-  assign pick_onehot = row_used_q & (~row_used_q + 1'b1);
-  assign row_rest    = row_used_q & (row_used_q - 1'b1);
-  assign row_have    = row_used_q != '0;
-  assign row_last    = row_rest == '0;
+  utm_first_set #(
+      .WIDTH(D)
+  ) u_pick (
+      .bits (row_used_q),
+      .index(pick_index)
+  );
 
-  always_comb begin
-    pick_index = '0;
-    for (int index = 0; index < D; index++) begin
-      if (pick_onehot[index]) begin
-        pick_index = pick_index | D_BITS'(index);
-      end
-    end
-  end
+  assign row_rest  = row_used_q & (row_used_q - 1'b1);
+  assign row_have  = row_used_q != '0;
+  assign row_last  = row_rest == '0;
 
   // the next row is taken when this one has no block left to pick
   assign queue_pop = queue_count_q != '0 && (!row_have || pick && row_last);
