@@ -38,6 +38,10 @@ module utm_lcache_checker
     input axi_wbeat_t                     lcache_axim_w,
     input logic                           axim_lcache_b_valid,
     input axi_bresp_t                     axim_lcache_b,
+    input logic                           lcache_alloc_count_valid,
+    input count_delta_t                   lcache_alloc_count,
+    input logic                           lcache_alloc_line_valid,
+    input line_notice_t                   lcache_alloc_line,
     input logic                           lcache_alloc_fence_valid,
     input fence_notice_t                  lcache_alloc_fence,
     input logic                           lcache_csr_err_valid,
@@ -450,6 +454,75 @@ module utm_lcache_checker
   else $error("a block of events was loaded over another");
 
   // --------------------------------------------------------------------------
+  // Allocator notices
+  // --------------------------------------------------------------------------
+
+  // The allocator's change queue takes one change a cycle, so it holds at
+  // most one while count and fence notices keep to one every other cycle.
+  a_notice_single :
+  assert property (!(lcache_alloc_count_valid && lcache_alloc_fence_valid))
+  else $error("a count notice and a fence notice in one cycle");
+
+  a_notice_rate :
+  assert property (lcache_alloc_count_valid || lcache_alloc_fence_valid
+                   |=> !lcache_alloc_count_valid && !lcache_alloc_fence_valid)
+  else $error("count or fence notices in two cycles in a row");
+
+  // The allocator takes a line that its notices show resident with FREE
+  // entries as a block with FREE entries in its count tree. Every count
+  // change therefore comes with the line's notice and its new count, and no
+  // line holds a block that is fenced.
+  logic [CACHE_BLOCKS-1:0]                 shown_valid_q;
+  logic [CACHE_BLOCKS-1:0][BLOCK_BITS-1:0] shown_block_q;
+  logic [CACHE_BLOCKS-1:0][      D_BITS:0] shown_count_q;
+  logic [        D_BITS:0]                 count_after;
+  logic                                    fence_line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shown_valid_q <= '0;
+    end else if (lcache_alloc_line_valid) begin
+      shown_valid_q[lcache_alloc_line.line] <= lcache_alloc_line.resident;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lcache_alloc_line_valid) begin
+      shown_block_q[lcache_alloc_line.line] <= lcache_alloc_line.block;
+      shown_count_q[lcache_alloc_line.line] <= lcache_alloc_line.free_count;
+    end
+  end
+
+  always_comb begin
+    count_after = lcache_alloc_count.dec
+                  ? shown_count_q[lcache_alloc_line.line] - lcache_alloc_count.amount
+                  : shown_count_q[lcache_alloc_line.line] + lcache_alloc_count.amount;
+    fence_line = 1'b0;
+    for (int line = 0; line < CACHE_BLOCKS; line++) begin
+      if (line_valid[line] && line_block[line] == lcache_alloc_fence.block) fence_line = 1'b1;
+    end
+  end
+
+  a_count_line :
+  assert property (
+    lcache_alloc_count_valid |-> lcache_alloc_line_valid && lcache_alloc_line.resident
+        && lcache_alloc_line.block == lcache_alloc_count.block
+  )
+  else $error("a count notice without the notice of its line");
+
+  a_count_shown :
+  assert property (
+    lcache_alloc_count_valid && shown_valid_q[lcache_alloc_line.line]
+        && shown_block_q[lcache_alloc_line.line] == lcache_alloc_count.block
+    |-> lcache_alloc_line.free_count == count_after
+  )
+  else $error("a line notice whose FREE count differs from the last one by more than its change");
+
+  a_fence_no_line :
+  assert property (lcache_alloc_fence_valid && lcache_alloc_fence.fenced |-> !fence_line)
+  else $error("block fenced while a line holds it");
+
+  // --------------------------------------------------------------------------
   // Retry records and hidden entries
   // --------------------------------------------------------------------------
 
@@ -563,6 +636,10 @@ bind utm_lcache utm_lcache_checker u_checker (
     .lcache_axim_w(lcache_axim_w),
     .axim_lcache_b_valid(axim_lcache_b_valid),
     .axim_lcache_b(axim_lcache_b),
+    .lcache_alloc_count_valid(lcache_alloc_count_valid),
+    .lcache_alloc_count(lcache_alloc_count),
+    .lcache_alloc_line_valid(lcache_alloc_line_valid),
+    .lcache_alloc_line(lcache_alloc_line),
     .lcache_alloc_fence_valid(lcache_alloc_fence_valid),
     .lcache_alloc_fence(lcache_alloc_fence),
     .lcache_csr_err_valid(lcache_csr_err_valid),
