@@ -7,7 +7,7 @@
 FORMAL_JOBS := order order_prove order_kind order_cover \
                alloc_resident alloc_prove alloc alloc_fence alloc_stash \
                alloc_stash_fence alloc_stash_order alloc_stash_head \
-               alloc_stash_slots lcache_rate
+               alloc_stash_slots alloc_progress lcache_rate
 
 # jobs that take longer than CI allows, each run by its own target
 FORMAL_LONG := alloc_count alloc_race

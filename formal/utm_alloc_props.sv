@@ -77,6 +77,14 @@ module utm_alloc_props
     input logic                                          unit_sweep_read_q,
     input logic        [BLOCK_BITS-1:0]                  stage_block_q,
     input logic                                          stage_resident_q,
+    input logic                                          descent_start,
+    input logic                                          line_load,
+    input logic                                          sweep_turn_q,
+    input logic        [BLOCK_BITS-1:0]                  descent_prefix_q,
+    input logic        [D_BITS-1:0]                      descent_column_q,
+    input logic        [CACHE_BLOCKS-1:0]                line_resident_q,
+    input logic        [CACHE_BLOCKS-1:0]                line_free_q,
+    input logic        [CACHE_BLOCKS-1:0][BLOCK_BITS-1:0] line_block_q,
 
     // change queue and the last level's write stage
     input logic        [CHANGE_DEPTH-1:0][CHANGE_WIDTH-1:0] change_q,
@@ -168,6 +176,17 @@ module utm_alloc_props
     end
   end
 
+  // count or fence notice in the last cycle
+  logic notice_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      notice_q <= 1'b0;
+    end else begin
+      notice_q <= lcache_alloc_count_valid || lcache_alloc_fence_valid;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Environment
   // --------------------------------------------------------------------------
@@ -253,6 +272,22 @@ module utm_alloc_props
     assume (32'(change_count_q) + 32'(lcache_alloc_count_valid && init_done)
             + 32'(lcache_alloc_fence_valid && init_done)
             <= CHANGE_DEPTH + 32'(change_count_q != '0));
+
+    // With UTM_FORMAL_PROGRESS the notices keep to the rate of the leaf
+    // cache, whose items leave s3 every other cycle with one count or fence
+    // notice at most (a_notice_single and a_notice_rate of its checker). Its
+    // line notices also show the FREE counts of the leaf, so a line that the
+    // allocator holds resident with FREE entries is of an open block that
+    // has FREE entries.
+`ifdef UTM_FORMAL_PROGRESS
+    assume (!(lcache_alloc_count_valid && lcache_alloc_fence_valid));
+    assume (!notice_q || !(lcache_alloc_count_valid || lcache_alloc_fence_valid));
+    for (int i = 0; i < CACHE_BLOCKS; i++) begin
+      if (line_resident_q[i] && line_free_q[i]) begin
+        assume (!fenced_q[line_block_q[i]] && free_ref[line_block_q[i]] != '0);
+      end
+    end
+`endif
 
     // every count change comes from a leaf result in the same cycle
     if (stop_valid) begin
@@ -740,6 +775,63 @@ module utm_alloc_props
     end
   end
 
+`ifdef UTM_FORMAL_PROGRESS
+  // --------------------------------------------------------------------------
+  // Progress invariants
+  // --------------------------------------------------------------------------
+
+  // Written for LEVELS = 2, where every descent is one read of the last
+  // level. A descent is fresh when it was started inside the current run of
+  // idle cycles, in which no notice changed a count, so a line it reads still
+  // has FREE entries. A stale one ends within four idle cycles, and a fresh
+  // one asks for its harvest within four cycles of its start.
+  logic [3:0]            load_age_q;
+  logic                  fresh;
+  logic [BLOCK_BITS-1:0] descent_target;
+  logic                  idle_tree_wrong;
+  logic                  idle_descent_wrong;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || descent_start || line_load) begin
+      load_age_q <= '0;
+    end else if (load_age_q != '1) begin
+      load_age_q <= load_age_q + 1'b1;
+    end
+  end
+
+  assign fresh = 8'(load_age_q) < idle_q;
+  assign descent_target = BLOCK_BITS'({descent_prefix_q, descent_column_q});
+
+  always_comb begin
+    idle_tree_wrong = (idle_q >= 8'd1 && (notice_q || change_count_q != '0))
+                      || (idle_q >= 8'd2 && level_upd_valid_s1[LEVELS-2])
+                      || (idle_q >= 8'd3 && applied_valid_q);
+    idle_descent_wrong = 1'b0;
+    if (!descent_busy_q) begin
+      if (!req_valid_q && idle_q > 8'd4) idle_descent_wrong = 1'b1;
+    end else if (!fresh) begin
+      if (descent_wait_q ? idle_q > 8'd3 : idle_q > 8'd2 || (idle_q == 8'd2 && sweep_turn_q)) begin
+        idle_descent_wrong = 1'b1;
+      end
+    end else begin
+      if (descent_wait_q ? idle_q > 8'd7 : idle_q > 8'd6 || (idle_q == 8'd6 && sweep_turn_q)) begin
+        idle_descent_wrong = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !init_q) begin
+      a_change_single : assert (change_count_q == {4'd0, notice_q});
+      a_idle_tree : assert (!idle_tree_wrong);
+      a_line_target : assert (!(descent_busy_q && descent_line_mode_q && fresh)
+                                 || (!fenced_q[descent_target] && free_ref[descent_target] != '0));
+      a_idle_descent : assert (!idle_descent_wrong);
+      a_probe_row : assert (!descent_read_q || upd_row_s1 == count_row);
+    end
+  end
+`endif
+
   // --------------------------------------------------------------------------
   // Covers
   // --------------------------------------------------------------------------
@@ -818,6 +910,14 @@ bind utm_alloc utm_alloc_props u_props (
     .unit_sweep_read_q         (sweep_read_q),
     .stage_block_q             (u_stash.stage_block_q),
     .stage_resident_q          (u_stash.stage_resident_q),
+    .descent_start             (descent_start),
+    .line_load                 (line_load),
+    .sweep_turn_q              (sweep_turn_q),
+    .descent_prefix_q          (descent_prefix_q),
+    .descent_column_q          (descent_column_q),
+    .line_resident_q           (line_resident_q),
+    .line_free_q               (line_free_q),
+    .line_block_q              (line_block_q),
     .change_q                  (change_q),
     .change_head_q             (change_head_q),
     .change_tail_q             (change_tail_q),
