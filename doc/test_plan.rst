@@ -1509,8 +1509,9 @@ no time of its passing run is given.
 ========
 
 ``make formal`` runs SymbiYosys on the window and the allocator at D = 4 and
-LEVELS = 2. The harnesses ``formal/utm_order_props.sv`` and
-``formal/utm_alloc_props.sv`` are bound into the units. The window is cut to
+LEVELS = 2, and on the notice rate of the leaf cache at the same size. The
+harnesses ``formal/utm_order_props.sv``, ``formal/utm_alloc_props.sv`` and
+``formal/utm_lcache_props.sv`` are bound into the units. The window is cut to
 2 shared and 2 EXPIRE entries, and its environment answers leaf operations
 in issue order with a DONE, PARKED or RETRY result and holds at zero the
 payload that the window only copies. Every size in the window harness
@@ -1535,6 +1536,28 @@ The leaf model never sends more count and fence notices than the
 allocator's change queue of 16 places can hold. The checker asserts the
 same of the real leaf cache (a_change_room) in every bench that binds it.
 
+The progress job (alloc_progress, with ``UTM_FORMAL_PROGRESS``) keeps the
+leaf model to two more rules of the leaf cache. Its count and fence notices
+keep to the leaf cache's rate, at most one in a cycle and none in the cycle
+after one, because the items that send them enter its pipeline every other
+cycle. The job lcache_rate proves that rate on the leaf cache itself, with
+every input free, and the leaf cache's checker asserts it in every bench
+(a_notice_single, a_notice_rate). Its line notices show the FREE counts of
+the leaf, so a line that the allocator holds resident with FREE entries is
+of an open block with FREE entries. No job proves this second rule, and the
+proof of a_progress is conditional on it. It follows from three assertions
+of the leaf cache's checker, which is on in every bench (a count notice comes
+with its line's notice, which shows the block resident, a_count_line; that
+notice's count is the last one shown for the line plus the change,
+a_count_shown; a block is fenced only while no line holds it,
+a_fence_no_line), and from software zeroing the leaf region before ENABLE
+(Uglich-TMU Interface Specification, section 9), which makes every block
+installed from memory show the count that the tree was initialized with
+and has kept since. The leaf benches load blocks with ARMED entries, so that
+last step is not checked in them. The five assertions were added with this
+job and have run in test-lcache_d8_c4 and test-lcache_random_d8_c4, which
+passed, but not yet in the top-level tests.
+
 A property is proved when k-induction (smtbmc) or abc pdr closes it from
 every state, and bounded when only bounded model checking from reset has
 run to the stated depth. Where k-induction needs it, the harness adds
@@ -1551,7 +1574,7 @@ which are proved and took most of the bounded run time.
 
 The jobs are listed below with the last result and run time of each, from
 single runs of their make targets on a machine shared with other
-simulations. ``make formal`` runs the first thirteen and is part of CI.
+simulations. ``make formal`` runs the first fifteen and is part of CI.
 ``make formal-reach`` runs the three reach jobs and ``make formal-long``
 runs alloc_count and alloc_race, which take longer than CI allows. A job
 fails on a time-out, an undecided proof, an unreached cover or a crash. A
@@ -1576,6 +1599,9 @@ alloc_stash_fence      allocator with fence notices smtbmc bitwuzla   2       pa
 alloc_stash_order      allocator with fence notices smtbmc bitwuzla   2       pass, 141 s
 alloc_stash_head       allocator with fence notices smtbmc bitwuzla   2       pass, 78 s
 alloc_stash_slots      allocator with fence notices smtbmc bitwuzla   2       pass, 122 s
+alloc_progress         allocator with fence notices smtbmc bitwuzla   2       pass, 19 s
+                       at the leaf cache's rules
+lcache_rate            leaf cache, inputs free      abc pdr           300 s   pass, 15 s
 alloc_reach_heap       allocator, no fence notices, abc bmc3          40      pass, reached at step
                        sweep reads or STOPs                                   34 in 18 min 28 s
 alloc_reach_stash      allocator, no fence notices, abc bmc3          40      pass, reached at step
@@ -1590,12 +1616,12 @@ alloc_race             allocator with early clears, abc bmc3          32      no
 ====================== ============================ ================= ======= =====================
 
 The proof jobs order_kind, alloc_stash, alloc_stash_fence,
-alloc_stash_order, alloc_stash_head, alloc_stash_slots and alloc_count run
-k-induction at depth 2, which means that every property and invariant of
-the job holding in one cycle implies that all hold in the next. The last
-four map the count RAM to registers before the solver runs (section 9.3).
-They also assume what other jobs prove, as listed below, and no job
-assumes what it proves itself, directly or through another job.
+alloc_stash_order, alloc_stash_head, alloc_stash_slots, alloc_progress and
+alloc_count run k-induction at depth 2, which means that every property and
+invariant of the job holding in one cycle implies that all hold in the next.
+The last five map the count RAM to registers before the solver runs
+(section 9.3). They also assume what other jobs prove, as listed below, and
+no job assumes what it proves itself, directly or through another job.
 
 ================= ======================================= ===============================
 Job               Assumes                                 Proved by
@@ -1607,6 +1633,10 @@ alloc_stash_slots the same, a_stash_pick,                 alloc_stash_fence,
                   a_stash_residency and                   alloc_stash_order,
                   a_stash_not_fenced                      alloc_stash_head, alloc_prove
 alloc_count       a_take_reserved and a_reserved_kept     alloc_stash_slots
+alloc_progress    a_change_room, a_tree_init,             alloc_count,
+                  a_tree_row, a_tree_queue, a_tree_root,  alloc_stash_slots,
+                  a_stage_slots, a_stash_room, a_descent  alloc_stash_fence
+                  and a_enable_seen
 ================= ======================================= ===============================
 
 The times of the CI jobs are from one run of ``make -j3 formal``, which
@@ -1620,6 +1650,11 @@ time. The time of alloc_count is from a run of its own target, and an
 earlier run of the same proof by hand took 367 seconds. The results of the
 reach and early-clear jobs come from runs of their scripts by hand, stopped
 after the time given.
+
+alloc_progress and lcache_rate were timed by their own targets. The
+harness of the allocator gained the ports and the environment of the
+progress job, which the other jobs do not enable, and of those only
+alloc_stash and alloc_prove were run again on it (pass, 31 s and 29 s).
 
 The early-clear job looks for R32. By the path below, its shortest trace
 needs about 28 cycles, so the job was raised to depth 32, with sweep reads
@@ -1640,10 +1675,10 @@ the allocator lets a slot be in the stash while it is ARMED.
 --------------
 
 Every proof property is also a concurrent assertion in the unit's bound
-checker (``rtl/utm_order_checker.sv`` and ``rtl/utm_alloc_checker.sv``),
-which is on in the unit benches and the top-level tests. Where a proof reads
-its environment model, the checker keeps the same reference, built from the
-unit's ports. The window's checker records the response slot of each command
+checker (``rtl/utm_order_checker.sv``, ``rtl/utm_alloc_checker.sv`` and
+``rtl/utm_lcache_checker.sv``), which is on in the unit benches and the
+top-level tests. Where a proof reads its environment model, the checker
+keeps the same reference, built from the unit's ports. The window's checker records the response slot of each command
 entry and whether its completion is still owed. The allocator's checker keeps
 the RESERVED slots of every block (set by harvest results, cleared by a
 START's take and by the fence clear of the block), the free count outside
@@ -1726,15 +1761,22 @@ a_stash_resident_first a resident slot is offered ahead a_stash_resident_first  
                        of an evicted one                                             alloc_stash_slots
 a_stash_offer          the offer follows the live       a_stash_offer                proved,
                        entries                                                       alloc_stash_slots
-a_progress             a harvest is asked for within    a_progress                   depths 16, 12, 21
-                       2 x LEVELS + 4 idle cycles
+a_progress             a harvest is asked for within    a_progress                   proved, alloc_progress,
+                       2 x LEVELS + 4 idle cycles                                    on the line rule of
+                                                                                     section 9
 a_quiet_before_enable  no harvest before ENABLE         a_quiet_before_enable        proved, alloc_prove
+a_notice_single        the leaf cache sends no count    a_notice_single              proved, lcache_rate
+                       and fence notice in one cycle
+a_notice_rate          nor any of the two in the cycle  a_notice_rate                proved, lcache_rate
+                       after one
 ====================== ================================ ============================ =====================
 
-Of the 35 properties, 34 are proved and a_progress is bounded.
-a_stash_not_armed is proved without early clears, and is bounded at depth
-20 with them. Every allocator proof but alloc_stash runs with fence
-notices, under the leaf model's order around a fence clear given in
+All 37 properties are proved. a_progress is proved on the condition that
+line notices show the counts of the leaf (section 9), and was bounded at
+depths 16, 12 and 21 before that in the leaf model without the rules of
+the progress job. a_stash_not_armed is proved without early clears, and is
+bounded at depth 20 with them. Every allocator proof but alloc_stash runs
+with fence notices, under the leaf model's order around a fence clear given in
 section 9. The harness judges the block order by a matrix of which entry
 joined its block's order first, where it used 8-bit sequence numbers
 before, because numbers of any width wrap in an unbounded proof while an
@@ -1857,6 +1899,23 @@ a_stash_pick    the head is one-hot, a candidate (resident   a_stash_head       
 a_stage_slots   staged slots are distinct, of the staged     a_stage_slots      proved,
                 block, which is open, not in the stash,                         alloc_stash_slots
                 RESERVED and of the staged residency
+a_change_single the change queue holds one change in the                        proved,
+                cycle after a count or fence notice and none                    alloc_progress
+                otherwise
+a_idle_tree     after 1, 2 and 3 idle cycles no change is                       proved,
+                queued, being written or being added to the                     alloc_progress
+                root
+a_probe_row     a descent's read returns the row as stored                      proved,
+                                                                                alloc_progress
+a_line_target   a line descent started in the current run of                    proved,
+                idle cycles reads an open block with FREE                       alloc_progress
+                entries
+a_idle_descent  the idle count is at most 4 with no descent                     proved,
+                and no request, 2 (3 in its read cycle)                         alloc_progress
+                while a descent started before the run is
+                under way, and 6 (7 in its read cycle) for
+                one started in it, with the sweep's turn
+                spent at 2 and at 6
 =============== ============================================ ================== ==================
 
 a_stash_order and a_stash_pick state a_stash_age and a_stash_head in pairs
@@ -1884,6 +1943,33 @@ count RAM taken as an array, was left undecided by yices, bitwuzla and abc
 pdr in 10 minutes each. With both changes bitwuzla closed it, while yices
 had not after 5 minutes and was stopped, so which change was needed was
 not found out.
+
+The progress invariants hold only under the leaf cache's rules of section
+9, which the allocator's benches do not keep (their notices may meet in
+one cycle), so the checker has none of them. They are written for
+LEVELS = 2, where every descent is one read of the last level. A run of
+idle cycles has no count or fence notice, so the counts of the leaf do not
+change during it. The last level matches them from the third cycle of the
+run and the root from the fourth. A descent started before the run may
+still read a block that a notice of the cycle before the run emptied or
+fenced. It waits one cycle for that change and one for a sweep read, is
+refused in the fourth cycle, and the next descent waits one cycle for a
+sweep read and asks for its harvest four cycles after its start, so the
+bound of 2 x LEVELS + 4 = 8 idle cycles is met exactly. A bounded run of
+the progress job with the bound cut to 7 failed at step 24 on that case,
+so the bound is reached under the rules of the job. The same bounded run
+with the sweep's turn removed from the allocator failed a_progress at step
+20.
+
+Before the line rule was added, a bounded run with fence notices at the
+leaf cache's rate failed a_progress at step 20 with 9 idle cycles. Line
+notices were then free in the leaf model, which showed two lines resident
+with FREE entries while the tree held their blocks fenced or empty. Each was
+refused in turn before a descent of the tree found a block. The leaf cache
+never sends such notices, and with the line rule a bounded run of the job
+passed to depth 30 before the invariants were written. Without the rate
+rule the leaf model may leave up to 16 changes queued when a run of idle
+cycles begins, and the descent waits for all of them.
 
 With fence notices a_asked holds only as an inequality on a fenced block,
 because the allocator stops counting a harvest as in flight at the fence
@@ -1924,21 +2010,9 @@ after 12 minutes at frames 33 and 29 without a trace.
 9.5 Properties left bounded
 ---------------------------
 
-The properties below could not be closed, each with its strongest bound and
-the reason.
+The property below could not be closed, with its strongest bound and the
+reason.
 
-- a_progress (depths 16, 12 and 21). A descent reads the last level only in
-  a cycle without a count change, so the bound of 2 x LEVELS + 4 idle
-  cycles holds only while the change queue is short when the last notice
-  arrives. The leaf model may send a count delta and a fence notice in one
-  cycle whenever the queue has room, and so leave up to 16 changes queued,
-  which the descent then waits for. A proof needs a bound on the notice
-  rate of the leaf cache, which has not been shown. No trace of such a wait
-  was produced. One induction without fence notices, assuming the proved
-  invariants, failed at once on a state with 11 queued changes and 8 idle
-  cycles. Without fence notices the queue holds at most one change, but
-  that invariant and a bound of the idle count against the descent state
-  were not written.
 - a_stash_not_armed with early clears (depth 20). An early clear frees
   RESERVED slots that the stash may still hold, so a_stash_reserved, on
   which the proof of alloc_stash_slots rests, does not hold in that
@@ -1951,13 +2025,18 @@ window's a_cpl_progress is proved with a_cpl_mask and a_cpl_reach, because
 every cycle with a completion pending moves the pick pointer past one entry
 or clears the merge completion of the entry at the pointer.
 
+a_progress was bounded at depths 16, 12 and 21 until the progress job
+proved it (section 9.3). It rests on the leaf cache's notice rate, which
+lcache_rate proves, and on the line rule of section 9, which no job proves.
+
 9.6 Checker assertions seen to fire
 -----------------------------------
 
-Each assertion added to the checkers for a proof property was seen to fire
-in a unit bench on a copy of the RTL with one planted fault. The faults are
-listed below. None of them is part of the mutant table. The invariant
-assertions of section 9.3 were not tried against planted faults.
+Each assertion added to the checkers for a proof property or for a rule of
+a proof's environment was seen to fire in a unit bench on a copy of the RTL
+with one planted fault. The faults are listed below. None of them is part
+of the mutant table. The invariant assertions of section 9.3 were not tried
+against planted faults.
 
 =================== ================== =================================================
 Assertion           Bench              Fault in the copy
@@ -1967,4 +2046,19 @@ a_stash_reserved    test-alloc_d4_l2   a taken stash entry stays live
 a_stash_offer       test-alloc_d4_l2   the stash is offered only when entry 0 is live
 a_full              test-alloc_d4_l2   FULL ignores the root count
 a_progress          test-alloc_d4_l2   a descent starts only when the root count is zero
+a_notice_single     test-lcache_d8_c4  an executed FENCE_CLEAR also sends a count notice
+a_notice_rate       test-lcache_d8_c4  a count notice stays valid in the cycle after s3
+                                       has no item
+a_count_line        test-lcache_d8_c4  no line notice with a count change
+a_count_shown       test-lcache_d8_c4  an EXPIRE's count notice carries 1, not the
+                                       entries it freed
+a_fence_no_line     test-lcache_d8_c4  a fence notice names its item's victim block
+                                       instead of its own
 =================== ================== =================================================
+
+With each leaf cache fault the bench failed on the assertion named, and on
+no other assertion but a_count_shown with the fault of a_count_line. The
+fault of a_notice_rate was also given to lcache_rate. Its proof engine
+reached no verdict in 300 s, because the first count notice lies behind a
+fill, and a bounded run of the same harness failed a_notice_rate at step
+13.

@@ -649,6 +649,17 @@ lcache_alloc_line    line_notice_t    on install, eviction and every change of
                                       a resident line's FREE count
 ==================== ================ =========================================
 
+Count and fence notices leave with the items of stage s3, which enter the
+pipeline every other cycle. At most one of the two is therefore sent in a
+cycle, and neither in the cycle after, so the allocator's change queue holds
+at most one change. A count notice always comes with the notice of its line,
+which shows the block resident with its new FREE count, and a block is fenced
+only while no line holds it. With the leaf region zeroed before ENABLE, a
+line that the allocator holds resident with FREE entries is then always of an
+open block with a nonzero count in its tree. The allocator then asks for a
+harvest within 2 x LEVELS + 4 cycles of idling with free slots and an empty
+stash, and the proof of that bound assumes both rules.
+
 4.5 Events
 ----------
 
