@@ -1,6 +1,6 @@
 # ============================================================================
 # formal.mk
-# Proofs of the window and the allocator
+# Proofs of the window, the allocator and the leaf cache's notice rate
 # ============================================================================
 
 # jobs of make formal, which CI runs
