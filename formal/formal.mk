@@ -1,13 +1,13 @@
 # ============================================================================
 # formal.mk
-# Proofs of the window and the allocator
+# Proofs of the window, the allocator and the leaf cache's notice rate
 # ============================================================================
 
 # jobs of make formal, which CI runs
 FORMAL_JOBS := order order_prove order_kind order_cover \
                alloc_resident alloc_prove alloc alloc_fence alloc_stash \
                alloc_stash_fence alloc_stash_order alloc_stash_head \
-               alloc_stash_slots
+               alloc_stash_slots alloc_progress lcache_rate
 
 # jobs that take longer than CI allows, each run by its own target
 FORMAL_LONG := alloc_count alloc_race
