@@ -18,6 +18,7 @@ CHECKERS     := rtl/utm_checkers.f
 
 include tools/sim.mk
 include dv/verilator.mk
+include dv/suites.mk
 include tools/synth.mk
 
 # every testbench folder adds its own targets
@@ -52,25 +53,26 @@ all: lint test elab
 # The checks share one set of job slots and run side by side, so that the
 # short jobs of one check fill the slots that the long jobs of another leave
 # free. Make starts prerequisites in list order and waits for a free slot at
-# each, so the longest jobs go first: the coverage run, whose window and
-# top-level models are the longest chain, the proofs, the top-level tests
-# that took over about 220 seconds in the last full run, longest first, and
-# the mutants. The short tests, lint and elaboration fill the end.
+# each, so the longest chains go first: the coverage run, whose window and
+# top-level models take longest to build, the proofs, the top-level tests
+# that took over about 100 seconds in the last full run, longest first, and
+# the mutants. The short tests, lint and elaboration fill the end, and the
+# cover points are added up when both shares of the tests have run.
 CI_CHECKS     := lint test elab coverage formal mutants
-CI_LONG_TESTS := test-top-d4l2-generation test-top-measure-models test-top-measure-flush \
-                 test-top-measure-fence-harvest test-top-measure-fence-race-b \
-                 test-top-measure-fence-race-a test-top-measure-expiry test-top-measure-burst \
-                 test-top-default-hot test-top-measure-hot test-top-measure-fences-behind \
-                 test-top-measure-fence-lost-write test-top-measure-fences \
-                 test-top-measure-prefetch test-top-measure-expiry-review \
-                 test-top-measure-latency test-top-d4l2-hot test-top-measure-perf \
-                 test-top-measure-gate test-top-measure-reset test-top-d4l2 test-top-measure-random
-CI_ORDER      := coverage formal test-long mutants ci-test lint elab
+CI_ORDER      := coverage-lines formal ci-test-long mutants ci-test lint elab coverage-points
+CI_LONG_TESTS := test-top-measure-hot test-top-measure-models test-top-measure-burst \
+                 test-top-measure-expiry test-top-measure-fence-race-a test-top-measure-prefetch \
+                 test-top-default-hot test-top-measure-fence-race-b test-top-measure-fence-harvest \
+                 test-top-measure-faults test-top-measure-fences-behind test-top-measure-fences \
+                 test-top-measure-fence-lost-write test-top-measure-expiry-review \
+                 test-top-measure-random test-top-measure-latency test-top-measure-fences-ahead \
+                 test-top-measure-group test-top-measure-sweep test-top-measure-reset \
+                 test-top-measure-perf test-top-d4l2-generation test-top-measure-flush
 
-# The coverage check runs the d4l2 top level on Verilator with the case
-# checks on, and its cases hold those of test-top-d4l2-verilator, so make ci
-# leaves out that test's own Verilator build of the same model.
-CI_SHARED     := test-top-d4l2-verilator
+# The simulator's share of the CI: every unit target that the coverage run
+# leaves out, and every top-level target with a case left for it
+CI_TESTS      = $(filter-out $(addprefix test-,$(COVERAGE_UNITS) $(REGRESS_UNITS)) $(TOP_TESTS),$(TESTS)) \
+                $(foreach test,$(TOP_TESTS),$(if $(call ci_cases,$(test:test-%=%)),$(test)))
 
 # Under make ci every recipe line is timed into CI_TIMES, sub-makes included
 CI_TIMES ?=
@@ -83,7 +85,7 @@ ci:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/ci_times.log
 	@status=0; \
-	$(MAKE) --no-print-directory -k CI_TIMES=$(abspath $(BUILD))/ci_times.log ci-checks || status=1; \
+	$(MAKE) --no-print-directory -k SUITE=ci CI_TIMES=$(abspath $(BUILD))/ci_times.log ci-checks || status=1; \
 	$(PYTHON) .ci/times.py $(BUILD)/ci_times.log --build $(BUILD) --checks "$(CI_CHECKS)" \
 	  --targets $(BUILD)/ci_targets.txt > $(BUILD)/ci_times.txt || status=1; \
 	cat $(BUILD)/ci_times.txt; \
@@ -91,14 +93,52 @@ ci:
 
 ci-checks: $(CI_ORDER)
 
-.PHONY: test-long ci-test
-test-long: $(foreach name,$(CI_LONG_TESTS),$(filter $(name),$(TESTS)))
-ci-test: $(filter-out $(CI_SHARED),$(TESTS))
+.PHONY: ci-test-long ci-test
+ci-test-long: $(filter $(CI_LONG_TESTS),$(CI_TESTS))
+ci-test: $(CI_TESTS)
 
-test: $(TESTS)
+# The simulator's share of the CI, alone
+test:
+	@$(MAKE) --no-print-directory SUITE=ci ci-test
 
 clean:
 	rm -rf $(BUILD)
+
+# ----------------------------------------------------------------------------
+# Regression: what the CI leaves out
+# ----------------------------------------------------------------------------
+
+# Every case of every target at full size on the simulator at seed 1, the
+# random targets again at each seed of REGRESS_SEEDS, the timeliness
+# measurement among them, the long proofs, the deep covers and the
+# gate-level tests. Each seed has a build folder of its own.
+REGRESS_BUILD  := $(BUILD)/regress
+REGRESS_SEEDS  := 2 3
+REGRESS_RANDOM := test-top-measure-random test-top-measure-timeliness test-top-measure-expiry-random \
+                  test-top-d4l2 test-top-d4l2-expiry test-top-default-expiry test-top-d64l3-expiry \
+                  test-top-p1o1 test-top-p1o1-expiry test-top-pnr-expiry \
+                  test-top-measure-hot test-top-d4l2-hot test-top-default-hot \
+                  $(filter test-lcache_random_% test-level_random_% test-order_random_%,$(TESTS))
+REGRESS_CHECKS := regress-seed-1 $(addprefix regress-seed-,$(REGRESS_SEEDS)) \
+                  formal-long formal-reach test-gates-statuses test-gates-reset
+
+.PHONY: regress regress-seed-%
+
+regress:
+	@mkdir -p $(REGRESS_BUILD)
+	@{ $(MAKE) --no-print-directory -k $(REGRESS_CHECKS); echo $$? > $(REGRESS_BUILD)/make.rc; } 2>&1 \
+	  | tee $(REGRESS_BUILD)/regress.log
+	@passed=$$(grep -c '^PASS ' $(REGRESS_BUILD)/regress.log); \
+	failed=$$(grep -c '^FAIL ' $(REGRESS_BUILD)/regress.log); \
+	known=$$(grep -c '^KNOWN ' $(REGRESS_BUILD)/regress.log); \
+	echo "regress: $$passed passed, $$failed failed, $$known known failures"; \
+	[ "$$failed" -eq 0 ] && [ "$$(cat $(REGRESS_BUILD)/make.rc)" -eq 0 ]
+
+regress-seed-1:
+	@$(MAKE) --no-print-directory -k UTM_FULL=1 SEED=1 BUILD=$(REGRESS_BUILD)/seed-1 $(TESTS)
+
+regress-seed-%:
+	@$(MAKE) --no-print-directory -k UTM_FULL=1 SEED=$* BUILD=$(REGRESS_BUILD)/seed-$* $(REGRESS_RANDOM)
 
 # ----------------------------------------------------------------------------
 # Lint: every shipped build, and the default build on the macro models

@@ -18,7 +18,7 @@ CHECK_OF_PREFIX = [("lint", "lint"), ("elab", "elab"), ("formal", "formal"), ("t
                    ("compile-", "test"), ("mutant", "mutants"), ("coverage", "coverage")]
 
 # Targets whose recipe runs another make
-PARENTS = ("ci", "ci-checks", "coverage", "mutants")
+PARENTS = ("ci", "ci-checks", "coverage", "coverage-lines", "test", "mutants")
 COVERAGE_PARENTS = ("coverage-long", "coverage-short")
 
 

@@ -55,10 +55,10 @@ VERILATOR_MAKE = OPT_FAST="$(VERILATOR_OPT)" OPT_SLOW="$(VERILATOR_SLOW)" OPT_GL
 # Verilator checks unique and priority case from time 0, on the random
 # values that the registers hold before the reset reaches them, and stopped
 # lcache_random_d8_c4 at time 0 on a unique case of utm_lcache_exec.sv. The
-# check is turned off in coverage mode only, and the simulator runs of make
-# test keep it. The d4l2 top-level model keeps it, because under make ci its
-# coverage runs take the place of test-top-d4l2-verilator, and its coverage
-# cases passed with it at seed 1.
+# check is turned off in coverage mode only. The simulator runs keep it, those
+# of make test for the cases outside the coverage list and those of make
+# regress for every case. The d4l2 top-level model keeps it too, and its
+# coverage cases passed with it at seed 1.
 CODE_COVERAGE         ?=
 COVERAGE_FLAGS        := --coverage-line --coverage-user
 COVERAGE_CASE         := --no-assert-case

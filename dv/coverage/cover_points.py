@@ -3,7 +3,8 @@
 # Hits of the top-level cover points over every run
 # ============================================================================
 """Adds up the cover_points.json files that the top-level bench writes into
-each run folder and reports every bin, and lists the cover properties of the
+each run folder, of the coverage runs and of the simulator runs alike, and
+reports every bin, and lists the cover properties of the
 bound checkers from the merged coverage data. Exits 1 when a bin of any
 top-level point is unhit and not listed in unhit.csv, when a listed bin is
 hit or names no bin, or when no run wrote hits."""
@@ -21,11 +22,14 @@ CORNER = "top.corner"
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("build", help="coverage build folder with test/*/cover_points.json")
+    parser.add_argument("build", help="coverage build folder with merged.dat and test/*/cover_points.json")
+    parser.add_argument("--runs", nargs="*", default=[],
+                        help="further build folders with test/*/cover_points.json")
     parser.add_argument("--report", required=True)
     args = parser.parse_args()
 
-    files = sorted(pathlib.Path(args.build).glob("test/*/cover_points.json"))
+    files = sorted(path for folder in [args.build] + args.runs
+                   for path in pathlib.Path(folder).glob("test/*/cover_points.json"))
     if not files:
         print("FAIL cover-points: no top-level run wrote cover_points.json")
         return 1

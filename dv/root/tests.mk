@@ -9,15 +9,3 @@ $(eval $(call cocotb_test,root_d32_l4,utm_root,dv/root,test_root,$(ROOT_SIM),UTM
 $(eval $(call cocotb_test,root_d4_l2,utm_root,dv/root,test_root,$(ROOT_SIM),UTM_D=4 UTM_LEVELS=2,))
 $(eval $(call cocotb_test,root_d8_l4,utm_root,dv/root,test_root,$(ROOT_SIM),UTM_D=8 UTM_LEVELS=4,))
 $(eval $(call cocotb_test,root_d64_l3,utm_root,dv/root,test_root,$(ROOT_SIM),UTM_D=64 UTM_LEVELS=3,))
-
-# ----------------------------------------------------------------------------
-# Pop loop and prefetch at the top level, measurement build
-# ----------------------------------------------------------------------------
-
-$(eval $(call cocotb_test,top-measure-pop-loop,utm_top,dv/top,test_perf,dv/top/sim_measure.f,,))
-test-top-measure-pop-loop: export UTM_GEOMETRY = 8,4,8,64,4
-test-top-measure-pop-loop: export COCOTB_TEST_FILTER = PopLoop
-
-$(eval $(call cocotb_test,top-measure-prefetch,utm_top,dv/top,test_perf,dv/top/sim_measure.f,,))
-test-top-measure-prefetch: export UTM_GEOMETRY = 8,4,8,64,4
-test-top-measure-prefetch: export COCOTB_TEST_FILTER = PrefetchHalfLoad|PrefetchEvicted|PrefetchRace

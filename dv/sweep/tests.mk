@@ -22,7 +22,3 @@ $(eval $(call sweep_test,sweep_d32_l4,UTM_D=32 UTM_LEVELS=4,walk|reset))
 
 # walk time of a full heap at the measurement geometry
 $(eval $(call sweep_test,sweep_measure_d8_l4,UTM_D=8 UTM_LEVELS=4,measure))
-
-# the same walks on Verilator, which also measures line and branch coverage
-$(eval $(call cocotb_test_verilator,sweep_d8_l3_verilator,utm_sweep,dv/sweep,test_sweep,$(SWEEP_LIST),UTM_D=8 UTM_LEVELS=3,))
-test-sweep_d8_l3_verilator: export COCOTB_TEST_FILTER := walk|reset
