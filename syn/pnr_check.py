@@ -17,6 +17,9 @@ SHORT_SECTIONS = {
     "report_worst_slack": re.compile(rf"worst slack (max|min) {NUMBER}$"),
     "setup_violation_count": re.compile(r"setup violation count (\d+)$"),
     "hold_violation_count": re.compile(r"hold violation count (\d+)$"),
+    "max_slew_violation_count": re.compile(r"max slew violation count (\d+)$"),
+    "max_cap_violation_count": re.compile(r"max cap violation count (\d+)$"),
+    "max_fanout_violation_count": re.compile(r"max fanout violation count (\d+)$"),
 }
 
 # Sections that hold the worst path of each group: the worst of them is read
@@ -105,6 +108,12 @@ def main(log_dir, report_dir, corners):
         ("hold worst slack (ps)", final.get("finish__timing__hold__ws"), lambda v: v >= 0),
         ("setup violations", figures.get(("setup_violation_count",)), lambda v: v == 0),
         ("hold violations", figures.get(("hold_violation_count",)), lambda v: v == 0),
+        ("max slew violations", figures.get(("max_slew_violation_count",)), lambda v: v == 0),
+        ("max cap violations", figures.get(("max_cap_violation_count",)), lambda v: v == 0),
+        ("max fanout violations", figures.get(("max_fanout_violation_count",)), lambda v: v == 0),
+        ("max slew (metric)", final.get("finish__timing__drv__max_slew"), lambda v: v == 0),
+        ("max cap (metric)", final.get("finish__timing__drv__max_cap"), lambda v: v == 0),
+        ("max fanout (metric)", final.get("finish__timing__drv__max_fanout"), lambda v: v == 0),
         ("worst setup path (ps)", figures.get((setup_path, "slack")), lambda v: v >= 0),
         ("worst hold path (ps)", figures.get((hold_path, "slack")), lambda v: v >= 0),
         ("router DRC errors", route.get("detailedroute__route__drc_errors"), lambda v: v == 0),
