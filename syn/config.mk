@@ -51,3 +51,12 @@ export POST_FINAL_REPORT_TCL            = $(UTM_SYN_DIR)/corners.tcl
 # hold uncertainty of 50 ps, the repair after the clock tree stopped at its
 # buffer limit, and 20 ps of hold uncertainty left it room.
 export HOLD_SLACK_MARGIN = 40
+
+# ----------------------------------------------------------------------------
+# Global routing
+# ----------------------------------------------------------------------------
+
+# Drivers still past their slew or load limit after the repairs of global
+# routing get a buffer, because repair_design leaves nets whose driver is a
+# logic constant alone
+export POST_GLOBAL_ROUTE_TCL = $(UTM_SYN_DIR)/buffer_slow_nets.tcl
