@@ -96,9 +96,17 @@ package utm_lcache_pkg;
     return state == ENT_FREE || state == ENT_UNWRITTEN;
   endfunction
 
+  // LEAF_BASE is 4 KiB aligned, so its low bits are passed through and not
+  // added. Adding them left constant adder carries that the layout had to
+  // buffer, because the units' kept ports hide the zeros from synthesis.
   function automatic logic [ADDR_BITS-1:0] block_addr(logic [ADDR_BITS-1:0] base,
                                                       logic [BLOCK_BITS-1:0] block);
-    return base + (ADDR_BITS'(block) << BLOCK_SHIFT);
+    logic [ADDR_BITS-1:0] offset;
+    offset = ADDR_BITS'(block) << BLOCK_SHIFT;
+    return {
+      base[ADDR_BITS-1:LEAF_ALIGN_BITS] + offset[ADDR_BITS-1:LEAF_ALIGN_BITS],
+      offset[LEAF_ALIGN_BITS-1:0]
+    };
   endfunction
 
 endpackage

@@ -52,6 +52,7 @@ package utm_pkg;
   localparam int unsigned COOKIE_BITS = 16;
   localparam int unsigned HSLOT_BITS = 20;
   localparam int unsigned ADDR_BITS = 40;
+  localparam int unsigned LEAF_ALIGN_BITS = 12;
   localparam int unsigned ENTRY_BYTES = 8;
   localparam int unsigned BLOCK_BYTES = D * ENTRY_BYTES;
 

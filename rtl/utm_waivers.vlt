@@ -19,3 +19,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/utm_*_checker.sv"
 // The allocator checker keeps a reference fence bit for every leaf block, and
 // its reset fills 32,768 bits at the default build. Simulation only.
 lint_off -rule WIDTHCONCAT -file "*/utm_alloc_checker.sv" -match "*Replication of more that*"
+
+// LEAF_BASE is 4 KiB aligned, so the leaf cache adds only its bits from bit
+// 12 up to a block's offset, and the low bits of the argument go unused.
+lint_off -rule UNUSEDSIGNAL -file "*/utm_lcache_pkg.sv" -match "*'base'*"
