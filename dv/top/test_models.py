@@ -8,6 +8,7 @@ import os
 
 from cocotb.triggers import ClockCycles, RisingEdge
 
+import utm_coverage
 import watchdog
 from bench import SLVERR, Bench
 from stimulus import start_many
@@ -192,6 +193,7 @@ class Probe:
         bench.memory.read_latency = 200
         await bench.drain()
         await bench.quiesce()
+        utm_coverage.report(self.log)
         bench.finish()
 
 
