@@ -729,11 +729,20 @@ RACE_OFFSETS = (1, 2, 3, 4, 6, 8, 0, -2, -6)
 if os.environ.get("UTM_RACE_OFFSETS"):
     RACE_OFFSETS = tuple(int(text) for text in os.environ["UTM_RACE_OFFSETS"].split(","))
 
+# Memory latency while CI fills the heap, in cycles. The fill only sets the
+# cases up, and at the bench's latency it takes most of their run time.
+FILL_LATENCY = 4
+
 
 async def fill_heap(bench):
     """Every slot live with a long deadline, time held."""
+    memory = bench.memory
+    latencies = memory.read_latency, memory.write_latency
+    memory.read_latency = size(FILL_LATENCY, memory.read_latency)
+    memory.write_latency = size(FILL_LATENCY, memory.write_latency)
     await fill_to(bench, bench.geo.slots, LONG)
     await bench.quiesce(consume=False)
+    memory.read_latency, memory.write_latency = latencies
 
 
 def fresh_block(bench, used):
