@@ -729,6 +729,16 @@ RACE_OFFSETS = (1, 2, 3, 4, 6, 8, 0, -2, -6)
 if os.environ.get("UTM_RACE_OFFSETS"):
     RACE_OFFSETS = tuple(int(text) for text in os.environ["UTM_RACE_OFFSETS"].split(","))
 
+# CI keeps one offset of each outcome, so that each target still has a clear
+# on both sides of the fence. The clear at -6 is judged before the fence. At
+# 0 it is judged after it while the block's reserved slots are still in the
+# allocator, so the STARTs take them and end LOST. At +6 the allocator drops
+# the slots while the STARTs arrive, and at +8 every START answers FULL.
+RACE_OFFSETS_CI = (-6, 0, 6, 8)
+RACE_OFFSETS = size(tuple(offset for offset in RACE_OFFSETS if offset in RACE_OFFSETS_CI),
+                    RACE_OFFSETS)
+
+
 # Memory latency while CI fills the heap, in cycles. The fill only sets the
 # cases up, and at the bench's latency it takes most of their run time.
 FILL_LATENCY = 4
@@ -1189,8 +1199,9 @@ class LostStartWriteError(UtmTest):
 
 
 # Offsets from the fill error response, in cycles, at which ClearHarvestStart
-# writes its fence clear and STARTs, one round each
-HARVEST_RACE_OFFSETS = (-1, 0, 1, 2, 3)
+# writes its fence clear and STARTs, one round each. CI keeps the first, the
+# one at the error and the last.
+HARVEST_RACE_OFFSETS = size((-1, 0, 3), (-1, 0, 1, 2, 3))
 
 
 class ClearRaceWatch:
