@@ -19,6 +19,13 @@ LONG = 1_000_000
 # memory latency while command misses hold the miss registers
 SLOW_READ = 1200
 
+# UTM_FULL=1 runs the long sizes
+FULL = bool(os.environ.get("UTM_FULL"))
+
+
+def size(ci, full):
+    return full if FULL else ci
+
 
 # ----------------------------------------------------------------------------
 # Bench set-up and bookkeeping
@@ -209,8 +216,10 @@ def lateness_bound(bench):
 # ----------------------------------------------------------------------------
 
 PM17_PRESCALE = 128
-# every cycle around the tick, then coarse steps to where the EXPIRE comes first
-PM17_OFFSETS = list(range(-8, 9)) + list(range(16, 97, 16))
+# every cycle around the tick, then coarse steps to where the EXPIRE comes
+# first. CI keeps a STOP before, at and after the tick, each answered OK, and
+# the first one answered STALE behind the EXPIRE.
+PM17_OFFSETS = size([-8, -1, 8, 16], list(range(-8, 9)) + list(range(16, 97, 16)))
 
 
 @watchdog.test(1_600_000)
@@ -261,6 +270,9 @@ PM18_FIRST = -3
 PM18_LAST = 1
 PM18_RETRIES = 6
 PM18_RUNS = 24
+# cycles from the RESTART that sets the root's deadline to that deadline,
+# which is most of each run; CI keeps it well past a fill and the prefetch lead
+PM18_LEAD = size(1000, 3000)
 
 
 def full_block_timer(probe, used):
@@ -299,7 +311,7 @@ async def zero_duration_race(probe, prescale):
         # the duration alternates in parity, because a port can accept on
         # every other cycle only, and then a fixed duration would keep the
         # START's distance from the root's deadline even
-        cmd = probe.send(0, fmt.RESTART, later, 3000 // prescale + len(seen) % 2)
+        cmd = probe.send(0, fmt.RESTART, later, PM18_LEAD // prescale + len(seen) % 2)
         rsp, _, _ = await probe.answer(0, cmd)
         bench.check(rsp.status == fmt.OK, f"RESTART answered {fmt.STATUS_NAMES.get(rsp.status)}")
 
@@ -362,7 +374,9 @@ async def ZeroDurationAtTick(dut):
 # ----------------------------------------------------------------------------
 
 PM19_PRESCALE = 128
-PM19_OFFSETS = list(range(-4, 5)) + list(range(16, 97, 16))
+# CI keeps a RESTART before, at and after the tick, each answered OK, and the
+# first one answered STALE behind the pop
+PM19_OFFSETS = size([-4, -1, 4, 16], list(range(-4, 5)) + list(range(16, 97, 16)))
 
 
 @watchdog.test(1_200_000)
