@@ -3,6 +3,8 @@
 # Expiry against misses, fences, flushes and resets
 # ============================================================================
 
+import os
+
 import cocotb
 import pyuvm
 from cocotb.triggers import FallingEdge, RisingEdge, Timer as SimTimer
@@ -16,6 +18,9 @@ LONG = 1_000_000
 TICK = 384
 SUMMARY = "expiry.txt"
 
+# UTM_FULL=1 runs the long sizes
+FULL = bool(os.environ.get("UTM_FULL"))
+
 open(SUMMARY, "w").close()
 
 # Outputs that must stay low while rst_n is asserted
@@ -28,6 +33,10 @@ RESET_LOW = ("s_cmd_tready", "m_rsp_tvalid",
 # ----------------------------------------------------------------------------
 # Helpers
 # ----------------------------------------------------------------------------
+
+def size(ci, full):
+    return full if FULL else ci
+
 
 def block_of(bench, timer):
     return timer.slot // bench.geo.d
@@ -932,11 +941,12 @@ class PrefetchMovedOut(UtmTest):
         bench.check(read is not None or resident,
                     f"block {block} was not read in the tick before its deadline")
 
-        # stop one timer and move the others well out
+        # stop one timer and move the others out past the RESTARTs below
         bench.send(0, fmt.STOP, timers[0].owner, timers[0].handle)
-        later = (deadline + 20) & fmt.MASK32
+        move = size(6, 20)
+        later = (deadline + move) & fmt.MASK32
         for index, timer in enumerate(timers[1:]):
-            bench.send(0, fmt.RESTART, timer.owner, timer.handle, 20 + index)
+            bench.send(0, fmt.RESTART, timer.owner, timer.handle, move + index)
         await bench.drain()
         await bench.cycles(bench.read_latency)
 
@@ -944,7 +954,7 @@ class PrefetchMovedOut(UtmTest):
         reads = dict((other, bench.leaf_reads.get(other, -1)) for other in hot)
         start = bench.cycle
         first_reads = bench.memory.counts["reads"]
-        commands = 160
+        commands = size(64, 160)
         for index in range(commands):
             other = hot[index % len(hot)]
             timer = next(item for item in blocks[other] if item.state == "live")
@@ -961,7 +971,7 @@ class PrefetchMovedOut(UtmTest):
         bench.check(total <= len(hot) + 2,
                     f"{total} block reads for {commands} RESTARTs over {len(hot)} blocks, at most "
                     f"{len(hot) + 2} once the moved block's line is free")
-        await wait_tick(bench, (later + 24) & fmt.MASK32)
+        await wait_tick(bench, (later + size(len(timers) + 2, 24)) & fmt.MASK32)
         await bench.quiesce()
         bench.check(timers[0].state == "stopped" and all(
             timer.state == "fired" for timer in timers[1:]),
