@@ -60,14 +60,13 @@ all: lint test elab
 # cover points are added up when both shares of the tests have run.
 CI_CHECKS     := lint test elab coverage formal mutants
 CI_ORDER      := coverage-lines formal ci-test-long mutants ci-test lint elab coverage-points
-CI_LONG_TESTS := test-top-measure-hot test-top-measure-models test-top-measure-burst \
-                 test-top-measure-expiry test-top-measure-fence-race-a test-top-measure-prefetch \
-                 test-top-default-hot test-top-measure-fence-race-b test-top-measure-fence-harvest \
-                 test-top-measure-faults test-top-measure-fences-behind test-top-measure-fences \
-                 test-top-measure-fence-lost-write test-top-measure-expiry-review \
-                 test-top-measure-random test-top-measure-latency test-top-measure-fences-ahead \
-                 test-top-measure-group test-top-measure-sweep test-top-measure-reset \
-                 test-top-measure-perf test-top-d4l2-generation test-top-measure-flush
+CI_LONG_TESTS := test-top-measure-flush test-top-measure-prefetch test-top-d4l2-generation \
+                 test-top-measure-expiry-review test-top-measure-expiry test-top-measure-sweep \
+                 test-top-measure-hot test-top-measure-faults test-top-measure-burst \
+                 test-top-measure-random test-top-measure-latency test-top-default-hot \
+                 test-top-measure-group test-top-d64l3-sweep test-top-default-sweep \
+                 test-top-measure-perf test-top-measure-reset test-top-measure-models \
+                 test-top-measure-fences-ahead test-top-measure-gate
 
 # The simulator's share of the CI: every unit target that the coverage run
 # leaves out, and every top-level target with a case left for it
