@@ -70,7 +70,7 @@ CI_LONG_TESTS := test-top-measure-flush test-top-measure-prefetch test-top-d4l2-
 
 # The simulator's share of the CI: every unit target that the coverage run
 # leaves out, and every top-level target with a case left for it
-CI_TESTS      = $(filter-out $(addprefix test-,$(COVERAGE_UNITS) $(REGRESS_UNITS)) $(TOP_TESTS),$(TESTS)) \
+CI_TESTS      = $(filter-out $(addprefix test-,$(COVERAGE_UNITS)) $(TOP_TESTS),$(TESTS)) \
                 $(foreach test,$(TOP_TESTS),$(if $(call ci_cases,$(test:test-%=%)),$(test)))
 
 # Under make ci every recipe line is timed into CI_TIMES, sub-makes included

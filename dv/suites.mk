@@ -18,15 +18,13 @@ export UTM_FULL
 # Cases left to make regress
 # ----------------------------------------------------------------------------
 
-# Top-level cases, as target:Case|Case. The timeliness measurement takes
-# about 26 minutes a seed. The cases of seed 13 are a known failure whose
-# seed is fixed by its target, and RandomBackpressure runs in CI at seed 1.
+# Top-level cases, as target:Case|Case, while every unit bench runs in CI.
+# The timeliness measurement takes about 26 minutes a seed. The case of seed
+# 13 is a known failure whose seed is fixed by its target, and
+# RandomBackpressure runs in CI at seed 1.
 REGRESS_TOP := \
   top-measure-timeliness:Timeliness \
   top-measure-backpressure-13:RandomBackpressure
-
-# Unit targets, whole
-REGRESS_UNITS :=
 
 $(foreach case,$(REGRESS_TOP),$(eval REGRESS_CASES_$(word 1,$(subst :, ,$(case))) := \
   $(subst |, ,$(word 2,$(subst :, ,$(case))))))
