@@ -29,6 +29,14 @@ SLVERR = 2
 DECERR = 3
 TRACE = bool(os.environ.get("UTM_TRACE"))
 
+# UTM_FULL=1 runs the long sizes of the cases (make regress)
+FULL = bool(os.environ.get("UTM_FULL"))
+
+
+def size(ci, full):
+    """A case's CI size, or its full size under UTM_FULL=1."""
+    return full if FULL else ci
+
 
 def expected_geometry():
     """Geometry named by the make target, if any."""

@@ -3,13 +3,11 @@
 # Expiry against misses, fences, flushes and resets
 # ============================================================================
 
-import os
-
 import cocotb
 import pyuvm
 from cocotb.triggers import FallingEdge, RisingEdge, Timer as SimTimer
 
-from bench import OKAY, RING_REGION, RING_SPAN, SLVERR
+from bench import OKAY, RING_REGION, RING_SPAN, SLVERR, size
 from env import UtmTest
 from stimulus import LiveTraffic, Mix, ReadLog, Traffic, fill_to, start_many
 from utm_model import formats as fmt
@@ -17,9 +15,6 @@ from utm_model import formats as fmt
 LONG = 1_000_000
 TICK = 384
 SUMMARY = "expiry.txt"
-
-# UTM_FULL=1 runs the long sizes
-FULL = bool(os.environ.get("UTM_FULL"))
 
 open(SUMMARY, "w").close()
 
@@ -33,10 +28,6 @@ RESET_LOW = ("s_cmd_tready", "m_rsp_tvalid",
 # ----------------------------------------------------------------------------
 # Helpers
 # ----------------------------------------------------------------------------
-
-def size(ci, full):
-    return full if FULL else ci
-
 
 def block_of(bench, timer):
     return timer.slot // bench.geo.d

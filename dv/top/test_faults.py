@@ -9,20 +9,13 @@ import cocotb
 import pyuvm
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer as SimTimer
 
-from bench import DECERR, LEAF_BASE, OKAY, PROD_REGION, RING_REGION, RING_SPAN, SLVERR
+from bench import DECERR, LEAF_BASE, OKAY, PROD_REGION, RING_REGION, RING_SPAN, SLVERR, size
 from env import UtmTest
 from stimulus import Mix, Traffic, start_many
 from test_perf import fill_to
 from utm_model import formats as fmt
 
 LONG = 1_000_000
-
-# UTM_FULL=1 runs the long sizes
-FULL = bool(os.environ.get("UTM_FULL"))
-
-
-def size(ci, full):
-    return full if FULL else ci
 
 
 # ----------------------------------------------------------------------------
@@ -883,7 +876,6 @@ class StartBehindClear(UtmTest):
         bench.check(await bench.fence_clear(block), f"block {block} not fenced in the model")
         await settle_lost(bench)
         await bench.quiesce()
-
 
 
 @pyuvm.test()

@@ -3,22 +3,13 @@
 # Hot-block traffic with back-pressure, errors and resets
 # ============================================================================
 
-import os
-
 import pyuvm
 from cocotb.triggers import RisingEdge
 
-from bench import LEAF_BASE, SLVERR
+from bench import LEAF_BASE, SLVERR, size
 from env import UtmTest
 from test_faults import frozen_chooser, reset_in_traffic, settle_lost
 from utm_model import formats as fmt
-
-# UTM_FULL=1 runs the long sizes
-FULL = bool(os.environ.get("UTM_FULL"))
-
-
-def size(ci, full):
-    return full if FULL else ci
 
 
 # ----------------------------------------------------------------------------

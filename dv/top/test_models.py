@@ -10,7 +10,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 import utm_coverage
 import watchdog
-from bench import SLVERR, Bench
+from bench import SLVERR, Bench, size
 from stimulus import start_many
 from utm_model import formats as fmt
 
@@ -18,13 +18,6 @@ LONG = 1_000_000
 
 # memory latency while command misses hold the miss registers
 SLOW_READ = 1200
-
-# UTM_FULL=1 runs the long sizes
-FULL = bool(os.environ.get("UTM_FULL"))
-
-
-def size(ci, full):
-    return full if FULL else ci
 
 
 # ----------------------------------------------------------------------------
