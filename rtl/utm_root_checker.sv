@@ -38,6 +38,7 @@ module utm_root_checker
     input logic         [    POP_BITS-1:0]                 pop_count_q,
     input logic         [   TIME_BITS-1:0]                 group_deadline_q,
     input logic                                            pop_decide,
+    input logic                                            enum_active_q,
     input logic                                            pop_raise,
     input logic         [  BLOCK_BITS-1:0]                 raise_block,
     input logic         [   TIME_BITS-1:0]                 raise_deadline,
@@ -152,6 +153,10 @@ module utm_root_checker
 
   a_decide_alone : assert property (pop_decide |-> pop_count_q == '0)
     else $error("group decided while %0d markers are out", pop_count_q);
+
+  // the enumeration takes its answers by group_active in place of its flush
+  a_decide_idle : assert property (pop_decide |-> !enum_active_q)
+    else $error("group decided while the enumeration of the last one is active");
 
   a_raise_room : assert property (pop_raise |-> pop_count_q < POP_BITS'(WIN_EXPIRE))
     else $error("pop raised with %0d outstanding", pop_count_q);
@@ -364,6 +369,7 @@ bind utm_root utm_root_checker u_checker (
     .pop_count_q               (pop_count_q),
     .group_deadline_q          (group_deadline_q),
     .pop_decide                (pop_decide),
+    .enum_active_q             (u_enum.active_q),
     .pop_raise                 (pop_raise),
     .raise_block               (raise_block),
     .raise_deadline            (raise_deadline),

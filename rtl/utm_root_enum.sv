@@ -253,7 +253,10 @@ module utm_root_enum
                                && level_enum_rd_data[l][i].deadline == deadline_q && !written;
     end
 
-    assign answer = sent_q[1] && active_q && !flush && answer_match != '0;
+    // group_active stands in for !flush here too, which keeps the root's
+    // decision off the path into the scan masks. The two differ only in a
+    // start cycle, and active_q is clear in every start cycle.
+    assign answer = sent_q[1] && active_q && group_active && answer_match != '0;
 
     // answers in arrival order
     assign head_mask = scan_mask_q[scan_head_q];
