@@ -106,6 +106,7 @@ class LcacheBench:
         for slot in list(self._memory_slots()):
             self.ref.words[slot] = self._read_entry(slot)
         self.queues = {}
+        self.clears_waiting = deque()
         self.offer = None
         self.offer_from = 0
         self.offer_driven = False
@@ -255,8 +256,16 @@ class LcacheBench:
             self.gate_id = (self.gate_id + 1) % 64
         op["state"] = "waiting"
         op["results"] = []
-        self.queues.setdefault(block, []).append(op)
+        # the window has one FENCE_CLEAR entry, and a further write of the
+        # register waits until the clear in the window has left it
+        if kind == OP_FENCE_CLEAR and (self.clears_waiting or self._clear_in_window()):
+            self.clears_waiting.append(op)
+        else:
+            self.queues.setdefault(block, []).append(op)
         return op
+
+    def _clear_in_window(self):
+        return any(op["kind"] == OP_FENCE_CLEAR for queue in self.queues.values() for op in queue)
 
     def random_op(self, block=None, extended=False):
         """One operation of a random kind. With extended, sweeps, rebuilds
@@ -276,7 +285,8 @@ class LcacheBench:
             if roll < 0.14:
                 return self.add(OP_FENCE_CLEAR, block)
         # a START takes a slot that the allocator would have dropped at a fence
-        clearing = any(op["kind"] == OP_FENCE_CLEAR for op in self.queues.get(block, []))
+        clearing = any(op["kind"] == OP_FENCE_CLEAR and op["block"] == block
+                       for op in self.queues.get(block, []) + list(self.clears_waiting))
         unsafe = block in self.ref.fenced or block in self.read_errors or clearing
         roll = rng.random()
         if roll < 0.12:
@@ -474,6 +484,9 @@ class LcacheBench:
                     self._text(other) for other in older)
         queue.remove(op)
         self.win_free.append(op["win"])
+        if op["kind"] == OP_FENCE_CLEAR and self.clears_waiting:
+            clear = self.clears_waiting.popleft()
+            self.queues.setdefault(clear["block"], []).append(clear)
         if op.get("void"):
             # a fence set after the clear's handshake survives it
             assert result["status"] == ST_OK, f"{self._text(op)}: {result['status']:#x}"
@@ -896,7 +909,8 @@ class LcacheBench:
 
     async def drain(self, limit=30000):
         waited = 0
-        while self.inflight or any(self.queues.values()) or self.offer is not None:
+        while self.inflight or any(self.queues.values()) or self.clears_waiting \
+                or self.offer is not None:
             await self.step()
             waited += 1
             assert waited < limit, "drain did not end: " + ", ".join(
