@@ -1083,6 +1083,50 @@ class FenceClearRace(LcacheTest):
         assert judged["before"] and judged["after"], f"the rounds did not straddle: {judged}"
 
 
+@pyuvm.test()
+class ClearBehindFailedPrefetch(LcacheTest):
+    """A fence clear merges into a prefetch fill that fails, one or two
+    cycles before the error beat, so the clear acts, and a STOP of the block
+    follows it. The STOP must not complete ahead of the clear, although the
+    failed fill leaves no miss register or pinned line of the block for it
+    to wait behind. The bench's ordering check judges the results."""
+
+    async def scenario(self, bench):
+        bench.set_knobs(issue=1.0, ar_ready=1.0, read_latency=(5, 10))
+        cold = bench.cold_blocks()
+        for index, delta in enumerate((1, 2, 1, 2)):
+            block = cold[index]
+            bench.plant_for(OP_STOP, block)
+            bench.hold(block)
+            bench.read_errors.add(block)
+            bench.prefetch_offer = block
+            await bench.wait_for(lambda: bench.prefetch_offer is None, 200,
+                                 f"prefetch of {block} taken")
+            await bench.run(20)
+            await bench.wait_for(lambda: bench.buffer == 0 and not bench.expect["event"], 3000,
+                                 "the event buffer drained")
+
+            # clear and STOP enter together, before the error beat
+            release_at = bench.cycle + 8
+            entry_at = release_at + 1 - delta
+            bench.fence_entry = (entry_at, block)
+            clear = stop = None
+            while clear is None or bench.cycle <= release_at:
+                if bench.cycle == release_at:
+                    bench.release(block)
+                if bench.cycle == entry_at:
+                    clear = bench.add(OP_FENCE_CLEAR, block)
+                    stop = bench.command(OP_STOP, block, offset=1)
+                await bench.step()
+            await bench.wait_for(lambda: block in bench.error_beats, 100, "the error beat")
+            bench.read_errors.discard(block)
+            await quiet(bench, [block])
+            bench.fence_entry = None
+            bench.dut._log.info("round %d: clear %s, STOP %s", index, clear["results"],
+                                stop["results"])
+            await level_settled(bench)
+
+
 # ----------------------------------------------------------------------------
 # Coverage
 # ----------------------------------------------------------------------------
