@@ -852,6 +852,16 @@ class OrderBench:
         for _ in range(cycles):
             await self.step()
 
+    async def run_until(self, condition, limit, what):
+        for _ in range(limit):
+            if condition():
+                return
+            await self.step()
+        assert condition(), \
+            f"cycle {self.cycle}: no {what} within {limit} cycles (offer {self.cmd_offer}, " \
+            f"{len(self.commands)} queued, {len(self.rob_free)} response slots and " \
+            f"{len(self.gate_free)} gate entries free)"
+
     def request_expire(self, block, deadline):
         """Have the root offer this EXPIRE once no other is outstanding."""
         self.expire_request = (block, deadline)

@@ -8,7 +8,7 @@ import pyuvm
 from pyuvm import uvm_test
 
 from order_env import OrderEnv, coverage_holes
-from order_ref import OPC_RESTART, OPC_START, OPC_STOP, WIN_COMMAND
+from order_ref import OPC_RESTART, OPC_START, OPC_STOP, WIN_COMMAND, WIN_SWEEP
 import watchdog
 
 
@@ -99,11 +99,21 @@ class WindowFullOfStarts(OrderTest):
     STARTs then complete from its slots."""
 
     async def scenario(self, bench):
-        bench.set_knobs(harvest=False, expire=0.0)
+        # Sweep steps hold entries that take no response slot, so commands
+        # are still offered into the full window where four ports have only
+        # as many slots as the window has entries.
+        bench.set_knobs(harvest=False, expire=0.0, op_ready=0.0, sweep=1.0)
+        await bench.run_until(lambda: bench.sweeps_open == WIN_SWEEP, 200,
+                              "sweep steps in every sweep entry")
+        bench.set_knobs(harvest=False, expire=0.0, op_ready=0.0)
         bench.queue_random(WIN_COMMAND, mix=(1.0, 0.0, 0.0))
         for slot in range(16):
             bench.commands.append({"opcode": OPC_STOP, "handle": (1 << 20) | slot, "owner": 0})
-        await bench.run(300)
+        await bench.run_until(
+            lambda: bench.cmd_blocked >= 8 and len(bench.waiting_starts) >= 8, 600,
+            "window full of STARTs with a command refused")
+        bench.set_knobs(harvest=True, expire=0.0, op_ready=0.0)
+        await bench.run(40)
         bench.set_knobs(harvest=True, expire=0.0)
         await bench.run(3000)
 
@@ -123,10 +133,12 @@ class WindowFullWithExpire(OrderTest):
         # slots run out as commands fill the window, so no command would be
         # offered into the full window otherwise.
         bench.set_knobs(op_ready=0.0, expire=0.0, harvest=False, sweep=1.0)
-        await bench.run(20)
+        await bench.run_until(lambda: bench.sweeps_open == WIN_SWEEP, 200,
+                              "sweep steps in every sweep entry")
         bench.set_knobs(op_ready=0.0, expire=0.0, harvest=False)
         bench.queue_random(80, mix=(0.0, 0.5, 0.5))
-        await bench.run(300)
+        await bench.run_until(lambda: bench.cmd_blocked >= 8, 300,
+                              "window full with a command refused")
         slot, gen, owner = bench.live[0]
         bench.commands.appendleft({"opcode": OPC_STOP, "handle": (gen << 20) | slot,
                                    "owner": owner})
