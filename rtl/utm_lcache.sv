@@ -68,6 +68,7 @@ module utm_lcache
     input  logic                  root_lcache_prefetch_valid,
     output logic                  lcache_root_prefetch_ready,
     input  logic [BLOCK_BITS-1:0] root_lcache_prefetch_block,
+    input  logic [ TIME_BITS-1:0] root_lcache_prefetch_deadline,
 
     // --------------------------------------------------------------------------
     // Fence clear entering the window, observed only
@@ -198,7 +199,7 @@ module utm_lcache
   // The cache reads only the leaf base of the global registers
   logic                                         unused_cfg;
 
-  assign unused_cfg = ^{cfg.enable, cfg.prescaler, cfg.wrr_weight};
+  assign unused_cfg = ^{cfg.enable, cfg.prescaler, cfg.wrr_weight, root_lcache_prefetch_deadline};
 
   // --------------------------------------------------------------------------
   // Initialization

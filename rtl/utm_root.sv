@@ -43,6 +43,7 @@ module utm_root
     output logic                                  root_lcache_prefetch_valid,
     input  logic                                  lcache_root_prefetch_ready,
     output logic [BLOCK_BITS-1:0]                 root_lcache_prefetch_block,
+    output logic [ TIME_BITS-1:0]                 root_lcache_prefetch_deadline,
     output logic [    LEVELS-2:0]                 root_level_rd_valid,
     output logic [    LEVELS-2:0][BLOCK_BITS-1:0] root_level_rd_row,
     input  logic [    LEVELS-2:0]                 level_root_rd_ready,
@@ -457,22 +458,23 @@ module utm_root
   // --------------------------------------------------------------------------
 
   utm_root_walk u_walk (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .prescaler                 (cfg.prescaler),
-      .prescale_count            (prescale_count_q),
-      .now                       (now_q),
-      .walk_hold                 (enum_busy),
-      .pop_raise                 (pop_raise),
-      .raise_block               (raise_block),
-      .raise_deadline            (raise_deadline),
-      .root_level_rd_valid       (walk_level_rd_valid),
-      .root_level_rd_row         (walk_level_rd_row),
-      .level_root_rd_valid       (level_root_rd_valid),
-      .level_root_rd_data        (level_root_rd_data),
-      .root_lcache_prefetch_valid(root_lcache_prefetch_valid),
-      .lcache_root_prefetch_ready(lcache_root_prefetch_ready),
-      .root_lcache_prefetch_block(root_lcache_prefetch_block)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .prescaler                    (cfg.prescaler),
+      .prescale_count               (prescale_count_q),
+      .now                          (now_q),
+      .walk_hold                    (enum_busy),
+      .pop_raise                    (pop_raise),
+      .raise_block                  (raise_block),
+      .raise_deadline               (raise_deadline),
+      .root_level_rd_valid          (walk_level_rd_valid),
+      .root_level_rd_row            (walk_level_rd_row),
+      .level_root_rd_valid          (level_root_rd_valid),
+      .level_root_rd_data           (level_root_rd_data),
+      .root_lcache_prefetch_valid   (root_lcache_prefetch_valid),
+      .lcache_root_prefetch_ready   (lcache_root_prefetch_ready),
+      .root_lcache_prefetch_block   (root_lcache_prefetch_block),
+      .root_lcache_prefetch_deadline(root_lcache_prefetch_deadline)
   );
 
   logic unused_root;

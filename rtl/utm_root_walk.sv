@@ -31,7 +31,8 @@ module utm_root_walk
     // prefetch
     output logic                  root_lcache_prefetch_valid,
     input  logic                  lcache_root_prefetch_ready,
-    output logic [BLOCK_BITS-1:0] root_lcache_prefetch_block
+    output logic [BLOCK_BITS-1:0] root_lcache_prefetch_block,
+    output logic [ TIME_BITS-1:0] root_lcache_prefetch_deadline
 );
 
   // --------------------------------------------------------------------------
@@ -608,6 +609,7 @@ module utm_root_walk
 
   assign root_lcache_prefetch_valid = prefetch_valid_q;
   assign root_lcache_prefetch_block = prefetch_block_q;
+  assign root_lcache_prefetch_deadline = '0;
 
   // the answer is read through answer_near and the scan's pick only
   logic unused_answer;
