@@ -485,6 +485,7 @@ Offset  Name           Access Reset        Fields
                                            [31:12], bits [11:0] read as zero
 0x0024  LEAF_BASE_HI   RW     0x00000000   [7:0] leaf region address [39:32]
 0x0028  WRR_WEIGHT     RW     0x11111111   [4p+3:4p] weight of port p
+0x002C  PREFETCH_LEAD  RW     0x00000140   [15:0] prefetch lead in cycles
 0x0030  FENCE_CLEAR    WO     none         [BLOCK_BITS-1:0] block number
 0x0034  SWEEP_CTRL     RW     0x00000000   [5:0] owner, [8] flush, [9] rebuild
 0x0038  SWEEP_STATUS   RO     0x00000000   [0] busy, [31:8] fenced timers
@@ -533,6 +534,13 @@ The following notes complete the table.
   error after the clear.
 * The error kinds and what the log records for each are listed below. A leaf
   block error has no owner, because a block holds timers of many owners.
+* PREFETCH_LEAD sets how early the blocks of the next deadline are fetched.
+  The blocks of a deadline T are asked for once the tick at which ``now``
+  reaches T begins within PREFETCH_LEAD cycles (Uglich-TMU Unit Interfaces,
+  section 4.6). The reset
+  value of 320 cycles covers one fill round trip at a 200-cycle memory
+  latency with a margin. A write takes effect for the walks that start after
+  its write response.
 
   ==== ===================== =================================== ===========
   Kind Access                ERR_ADDR                            Owner

@@ -91,15 +91,17 @@ module utm_csr
   logic [ TIME_BITS-1:0]                 prescaler_q;
   logic [ADDR_BITS-1:12]                 leaf_base_q;
   logic [     PORTS-1:0][           3:0] wrr_weight_q;
+  logic [ LEAD_BITS-1:0]                 prefetch_lead_q;
   logic [    OWNERS-1:0]                 owner_enable;
   logic [    OWNERS-1:0][           4:0] ring_log2;
   logic [    OWNERS-1:0][COUNT_BITS-1:0] quota;
 
   always_comb begin
-    cfg.enable     = enable_q;
-    cfg.prescaler  = prescaler_q;
-    cfg.leaf_base  = {leaf_base_q, 12'h000};
-    cfg.wrr_weight = wrr_weight_q;
+    cfg.enable        = enable_q;
+    cfg.prescaler     = prescaler_q;
+    cfg.leaf_base     = {leaf_base_q, 12'h000};
+    cfg.wrr_weight    = wrr_weight_q;
+    cfg.prefetch_lead = prefetch_lead_q;
     for (int o = 0; o < OWNERS; o++) begin
       owner_enable[o] = owner_cfg[o].enable;
       ring_log2[o]    = owner_cfg[o].ring_log2;
@@ -316,18 +318,20 @@ module utm_csr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enable_q     <= 1'b0;
-      prescaler_q  <= TIME_BITS'(1);
-      leaf_base_q  <= '0;
-      wrr_weight_q <= {PORTS{4'd1}};
+      enable_q        <= 1'b0;
+      prescaler_q     <= TIME_BITS'(1);
+      leaf_base_q     <= '0;
+      wrr_weight_q    <= {PORTS{4'd1}};
+      prefetch_lead_q <= LEAD_BITS'(PREFETCH_LEAD_RESET);
     end else if (write_apply) begin
       case (write_target.name)
-        REG_CTRL:         enable_q <= w_data_q[0];
-        REG_PRESCALE:     prescaler_q <= w_data_q;
-        REG_LEAF_BASE_LO: leaf_base_q[31:12] <= w_data_q[31:12];
-        REG_LEAF_BASE_HI: leaf_base_q[ADDR_BITS-1:32] <= w_data_q[ADDR_BITS-33:0];
-        REG_WRR_WEIGHT:   wrr_weight_q <= w_data_q[4*PORTS-1:0];
-        default:          ;
+        REG_CTRL:          enable_q <= w_data_q[0];
+        REG_PRESCALE:      prescaler_q <= w_data_q;
+        REG_LEAF_BASE_LO:  leaf_base_q[31:12] <= w_data_q[31:12];
+        REG_LEAF_BASE_HI:  leaf_base_q[ADDR_BITS-1:32] <= w_data_q[ADDR_BITS-33:0];
+        REG_WRR_WEIGHT:    wrr_weight_q <= w_data_q[4*PORTS-1:0];
+        REG_PREFETCH_LEAD: prefetch_lead_q <= w_data_q[LEAD_BITS-1:0];
+        default:           ;
       endcase
     end
   end
@@ -522,51 +526,52 @@ module utm_csr
 
   always_comb begin
     case (read_target.name)
-      REG_ID:           read_data = ID_VALUE;
+      REG_ID:            read_data = ID_VALUE;
       REG_GEOMETRY: begin
         read_data = {8'(CACHE_BLOCKS), 8'(OWNERS), 4'(PORTS), 4'(LEVELS), 8'(D)};
       end
-      REG_CTRL:         read_data = DATA_BITS'(enable_q);
-      REG_STATUS:       read_data = DATA_BITS'(init_done);
-      REG_PRESCALE:     read_data = prescaler_q;
-      REG_NOW:          read_data = now;
-      REG_ROOT_DL:      read_data = root_min.deadline;
+      REG_CTRL:          read_data = DATA_BITS'(enable_q);
+      REG_STATUS:        read_data = DATA_BITS'(init_done);
+      REG_PRESCALE:      read_data = prescaler_q;
+      REG_NOW:           read_data = now;
+      REG_ROOT_DL:       read_data = root_min.deadline;
       REG_ROOT_SLOT: begin
         read_data = {root_min.valid, 11'h000, HSLOT_BITS'(root_min.slot)};
       end
-      REG_LEAF_BASE_LO: read_data = {leaf_base_q[31:12], 12'h000};
-      REG_LEAF_BASE_HI: read_data = DATA_BITS'(leaf_base_q[ADDR_BITS-1:32]);
-      REG_WRR_WEIGHT:   read_data = DATA_BITS'(wrr_weight_q);
-      REG_SWEEP_CTRL:   read_data = DATA_BITS'(sweep_ctrl_q);
+      REG_LEAF_BASE_LO:  read_data = {leaf_base_q[31:12], 12'h000};
+      REG_LEAF_BASE_HI:  read_data = DATA_BITS'(leaf_base_q[ADDR_BITS-1:32]);
+      REG_WRR_WEIGHT:    read_data = DATA_BITS'(wrr_weight_q);
+      REG_PREFETCH_LEAD: read_data = DATA_BITS'(prefetch_lead_q);
+      REG_SWEEP_CTRL:    read_data = DATA_BITS'(sweep_ctrl_q);
       REG_SWEEP_STATUS: begin
         read_data = {sweep_csr_status.fenced, 7'h00, sweep_csr_status.busy || sweep_start_q};
       end
-      REG_IRQ_STATUS:   read_data = DATA_BITS'(irq_status);
-      REG_IRQ_ENABLE:   read_data = DATA_BITS'(irq_enable);
+      REG_IRQ_STATUS:    read_data = DATA_BITS'(irq_status);
+      REG_IRQ_ENABLE:    read_data = DATA_BITS'(irq_enable);
       REG_ERR_INFO: begin
         read_data = {
           irq_status, 14'h0000, error_log.owner_known, 2'b00, error_log.owner, 4'h0, error_log.kind
         };
       end
-      REG_ERR_ADDR_LO:  read_data = error_log.addr[31:0];
-      REG_ERR_ADDR_HI:  read_data = DATA_BITS'(error_log.addr[ADDR_BITS-1:32]);
-      REG_ERR_COUNT:    read_data = error_count;
-      REG_OWNER_CTRL:   read_data = {16'h0000, read_cfg.port_mask, 7'h00, read_cfg.enable};
-      REG_QUOTA:        read_data = DATA_BITS'(read_cfg.quota);
-      REG_RING_BASE_LO: read_data = read_cfg.ring_base[31:0];
-      REG_RING_BASE_HI: read_data = DATA_BITS'(read_cfg.ring_base[ADDR_BITS-1:32]);
-      REG_RING_SIZE:    read_data = DATA_BITS'(read_cfg.ring_log2);
-      REG_PROD_ADDR_LO: read_data = read_cfg.prod_addr[31:0];
-      REG_PROD_ADDR_HI: read_data = DATA_BITS'(read_cfg.prod_addr[ADDR_BITS-1:32]);
-      REG_MODERATION:   read_data = {read_cfg.mod_ticks, 8'h00, read_cfg.mod_count};
-      REG_PROD_INDEX:   read_data = DATA_BITS'(read_ring.prod);
-      REG_CONS_INDEX:   read_data = DATA_BITS'(read_ring.cons);
-      REG_COUNT:        read_data = DATA_BITS'(read_count);
-      REG_RING_STATUS:  read_data = DATA_BITS'(read_ring.failed);
+      REG_ERR_ADDR_LO:   read_data = error_log.addr[31:0];
+      REG_ERR_ADDR_HI:   read_data = DATA_BITS'(error_log.addr[ADDR_BITS-1:32]);
+      REG_ERR_COUNT:     read_data = error_count;
+      REG_OWNER_CTRL:    read_data = {16'h0000, read_cfg.port_mask, 7'h00, read_cfg.enable};
+      REG_QUOTA:         read_data = DATA_BITS'(read_cfg.quota);
+      REG_RING_BASE_LO:  read_data = read_cfg.ring_base[31:0];
+      REG_RING_BASE_HI:  read_data = DATA_BITS'(read_cfg.ring_base[ADDR_BITS-1:32]);
+      REG_RING_SIZE:     read_data = DATA_BITS'(read_cfg.ring_log2);
+      REG_PROD_ADDR_LO:  read_data = read_cfg.prod_addr[31:0];
+      REG_PROD_ADDR_HI:  read_data = DATA_BITS'(read_cfg.prod_addr[ADDR_BITS-1:32]);
+      REG_MODERATION:    read_data = {read_cfg.mod_ticks, 8'h00, read_cfg.mod_count};
+      REG_PROD_INDEX:    read_data = DATA_BITS'(read_ring.prod);
+      REG_CONS_INDEX:    read_data = DATA_BITS'(read_ring.cons);
+      REG_COUNT:         read_data = DATA_BITS'(read_count);
+      REG_RING_STATUS:   read_data = DATA_BITS'(read_ring.failed);
       REG_START_COUNT, REG_STOP_COUNT, REG_EXPIRE_COUNT, REG_ERROR_COUNT: begin
         read_data = counter_read_data;
       end
-      default:          read_data = '0;
+      default:           read_data = '0;
     endcase
   end
 

@@ -7,6 +7,7 @@ package utm_csr_pkg;
   import utm_pkg::*;
 
   localparam logic [31:0] ID_VALUE = 32'h544D_5531;
+  localparam int unsigned PREFETCH_LEAD_RESET = 320;
 
   typedef enum logic [5:0] {
     REG_UNMAPPED,
@@ -21,6 +22,7 @@ package utm_csr_pkg;
     REG_LEAF_BASE_LO,
     REG_LEAF_BASE_HI,
     REG_WRR_WEIGHT,
+    REG_PREFETCH_LEAD,
     REG_FENCE_CLEAR,
     REG_SWEEP_CTRL,
     REG_SWEEP_STATUS,
@@ -77,6 +79,7 @@ package utm_csr_pkg;
         10'h008: target.name = REG_LEAF_BASE_LO;
         10'h009: target.name = REG_LEAF_BASE_HI;
         10'h00A: target.name = REG_WRR_WEIGHT;
+        10'h00B: target.name = REG_PREFETCH_LEAD;
         10'h00C: target.name = REG_FENCE_CLEAR;
         10'h00D: target.name = REG_SWEEP_CTRL;
         10'h00E: target.name = REG_SWEEP_STATUS;

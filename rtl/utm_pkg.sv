@@ -445,7 +445,10 @@ package utm_pkg;
   // Registers
   // --------------------------------------------------------------------------
 
+  localparam int unsigned LEAD_BITS = 16;
+
   typedef struct packed {
+    logic [LEAD_BITS-1:0]  prefetch_lead;
     logic                  enable;
     logic [TIME_BITS-1:0]  prescaler;
     logic [ADDR_BITS-1:0]  leaf_base;

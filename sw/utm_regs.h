@@ -23,6 +23,7 @@
 #define UTM_LEAF_BASE_LO        0x0020u
 #define UTM_LEAF_BASE_HI        0x0024u
 #define UTM_WRR_WEIGHT          0x0028u
+#define UTM_PREFETCH_LEAD       0x002Cu  /* cycles ahead of a deadline's tick */
 #define UTM_FENCE_CLEAR         0x0030u  /* write-only, block number */
 #define UTM_SWEEP_CTRL          0x0034u
 #define UTM_SWEEP_STATUS        0x0038u
@@ -87,6 +88,8 @@
 #define UTM_WRR_WEIGHT_SHIFT(port)       (4u * (uint32_t)(port))
 #define UTM_WRR_WEIGHT_MASK(port)        (0xFu << UTM_WRR_WEIGHT_SHIFT(port))
 
+#define UTM_PREFETCH_LEAD_MASK           0x0000FFFFu
+
 #define UTM_FENCE_CLEAR_BLOCK_MASK       0x0000FFFFu  /* bits at or above BLOCK_BITS are ignored */
 
 #define UTM_SWEEP_CTRL_OWNER_MASK        0x0000003Fu
@@ -131,6 +134,7 @@
 
 #define UTM_PRESCALE_RESET               0x00000001u
 #define UTM_WRR_WEIGHT_RESET             0x11111111u  /* fields of ports at or beyond PORTS read 0 */
+#define UTM_PREFETCH_LEAD_RESET          0x00000140u
 #define UTM_OWNER_CTRL_RESET             0x0000FF00u
 #define UTM_RING_SIZE_RESET              0x00000004u
 

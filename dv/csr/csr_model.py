@@ -41,6 +41,7 @@ GLOBAL_REGS = [
     ("LEAF_BASE_LO", 0x20, "RW", 0, 0xFFFFF000),
     ("LEAF_BASE_HI", 0x24, "RW", 0, 0xFF),
     ("WRR_WEIGHT", 0x28, "RW", None, None),
+    ("PREFETCH_LEAD", 0x2C, "RW", 320, 0xFFFF),
     ("FENCE_CLEAR", 0x30, "FENCE", 0, 0),
     ("SWEEP_CTRL", 0x34, "SWEEP", 0, 0x33F),
     ("SWEEP_STATUS", 0x38, "RO", 0, 0),
@@ -71,7 +72,7 @@ OWNER_REGS = [
     ("ERROR_COUNT", 0x3C, "RO", 0, 0),
 ]
 
-UNMAPPED = [0x2C, 0x3C, 0x48, 0x4C, 0x60, 0x100, 0xFFC]
+UNMAPPED = [0x3C, 0x48, 0x4C, 0x60, 0x100, 0xFFC]
 COUNTER_REGS = ("START_COUNT", "STOP_COUNT", "EXPIRE_COUNT", "ERROR_COUNT")
 MASK32 = 0xFFFFFFFF
 

@@ -328,13 +328,16 @@ class CsrTb:
         leaf_base = cfg & ((1 << 40) - 1)
         cfg >>= 40
         prescaler = cfg & 0xFFFFFFFF
-        enable = cfg >> 32
+        cfg >>= 32
+        enable = cfg & 1
+        prefetch_lead = cfg >> 1
         values = model.values
         assert weights == values[global_address("WRR_WEIGHT")]
         assert leaf_base == values[global_address("LEAF_BASE_LO")] | \
             values[global_address("LEAF_BASE_HI")] << 32
         assert prescaler == values[global_address("PRESCALE")]
         assert enable == values[global_address("CTRL")]
+        assert prefetch_lead == values[global_address("PREFETCH_LEAD")]
 
         width = 139
         owner_cfg = int(self.dut.owner_cfg.value)
@@ -431,6 +434,25 @@ async def test_read_write(dut):
                     value &= ~1
                 await tb.check_write(owner_address(owner, name), value)
                 await tb.check_read(owner_address(owner, name))
+        tb.check_outputs()
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_prefetch_lead(dut):
+    """PREFETCH_LEAD resets to 320, keeps its low 16 bits on a write, reads
+    them back and drives them to the root."""
+    tb = CsrTb(dut, seed=12)
+    await tb.start()
+    address = global_address("PREFETCH_LEAD")
+    resp, data = await tb.read(address)
+    assert (int(resp), data) == (OKAY, 320), f"PREFETCH_LEAD after reset {int(resp)}/{data}"
+    tb.check_outputs()
+    for value in (0, 1, 0xFFFF, 0x12345678, 0xFFFF0000, 384, tb.random.getrandbits(32)):
+        assert await tb.check_write(address, value) == OKAY
+        resp, data = await tb.read(address)
+        assert (int(resp), data) == (OKAY, value & 0xFFFF), \
+            f"PREFETCH_LEAD wrote {value:#x}, read {int(resp)}/{data:#x}"
+        await cycles(dut, 2)
         tb.check_outputs()
 
 

@@ -23,6 +23,10 @@ READ_LATENCY = 2
 # Prefetch horizon beyond one tick, in cycles
 HORIZON_CYCLES = 256
 
+# PREFETCH_LEAD: width and reset value
+LEAD_BITS = 16
+LEAD_RESET = 320
+
 # Pops outstanding at once (the window's held EXPIRE entries, read from the
 # design at start)
 POPS_MAX = None
@@ -138,13 +142,14 @@ class RootBench:
         self.block_bits = len(dut.root_lcache_prefetch_block)
         self.d_bits = self.block_bits // (self.levels - 1)
         self.slot_bits = self.block_bits + self.d_bits
-        self.ports = (len(dut.cfg) - 73) // 4
+        self.ports = (len(dut.cfg) - 73 - LEAD_BITS) // 4
         global POPS_MAX
         POPS_MAX = int(dut.POPS_MAX.value)
         self.pops_max = POPS_MAX
         self.model = RootModel(self.d_bits)
         self.cycle = 0
         self.prescaler = 0
+        self.lead = LEAD_RESET
         self.history = []
         self.expire_ready = 1
         self.requests = []
@@ -192,7 +197,15 @@ class RootBench:
 
     def set_prescaler(self, value):
         self.prescaler = value
-        self.dut.cfg.value = value << (40 + 4 * self.ports)
+        self._drive_cfg()
+
+    def set_lead(self, value):
+        self.lead = value
+        self._drive_cfg()
+
+    def _drive_cfg(self):
+        self.dut.cfg.value = (self.lead << (73 + 4 * self.ports)) | \
+            (self.prescaler << (40 + 4 * self.ports))
 
     def _idle_inputs(self):
         dut = self.dut
