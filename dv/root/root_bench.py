@@ -20,9 +20,6 @@ DECISION_LAG = 3
 # A level answers a served row read this many cycles after it
 READ_LATENCY = 2
 
-# Prefetch horizon beyond one tick, in cycles
-HORIZON_CYCLES = 256
-
 # PREFETCH_LEAD: width and reset value
 LEAD_BITS = 16
 LEAD_RESET = 320
@@ -71,19 +68,6 @@ class RootModel:
                 and block not in self.outstanding)
 
 
-def horizon_bound(prescaler, to_next_tick):
-    """Largest key that is reached within one tick plus the horizon, with
-    to_next_tick cycles left until now steps."""
-    if prescaler == 0:
-        return 0
-    best = 0
-    key_value = 1
-    while (key_value - 1) * prescaler + to_next_tick <= prescaler + HORIZON_CYCLES:
-        best = key_value
-        key_value += 1
-    return max(best, 1)
-
-
 class LevelModel:
     """On-chip levels built from leaf block minima, answering row reads."""
 
@@ -127,13 +111,6 @@ class LevelModel:
                 out.append((0, 0, node << low_bits))
         return out
 
-    def expected(self, now, bound, limit=4):
-        """Blocks the walk must prefetch, earliest first: the four earliest
-        blocks within the bound, ties to the lower block."""
-        last = self.entries[self.levels - 1]
-        near = [(key(dl, now), block) for block, (dl, _) in last.items() if key(dl, now) <= bound]
-        return [block for _, block in sorted(near)[:limit]]
-
 
 class RootBench:
     def __init__(self, dut):
@@ -173,12 +150,14 @@ class RootBench:
         self.refuse_share = 0.0
         self.prefetch_ready_share = 0.0
         self.random_rows = False
+        self.random_deadlines = 0
         self.reads = []
         self.answer_data = 0
         self.answered = []
         self.read_count = 0
         self.refused = 0
         self.prefetches = []
+        self.prefetch_deadlines = []
         self.prefetch_seen = None
         self.rng = random.Random(7)
 
@@ -459,7 +438,7 @@ class RootBench:
         packed_all = self.answer_data
         for level, row in answers:
             if self.random_rows:
-                entries = [(self.rng.getrandbits(1), self.rng.getrandbits(32),
+                entries = [(self.rng.getrandbits(1), self._random_deadline(),
                             self.rng.getrandbits(self.slot_bits)) for _ in range(1 << self.d_bits)]
             else:
                 entries = self.heap.row(level, row)
@@ -474,21 +453,34 @@ class RootBench:
         dut.level_root_rd_valid.value = valid
         dut.level_root_rd_data.value = packed_all
 
+    def _random_deadline(self):
+        """Any deadline, or one of a few deadlines from now on, so that the
+        walk's equality test finds matches."""
+        if not self.random_deadlines:
+            return self.rng.getrandbits(32)
+        now = int(self.dut.now.value)
+        return (now + self.rng.randrange(-1, self.random_deadlines)) & TIME_MASK
+
     def _serve_prefetch(self):
         """Drive ready at random and record every transfer."""
         dut = self.dut
         valid = int(dut.root_lcache_prefetch_valid.value)
-        block = int(dut.root_lcache_prefetch_block.value) if valid else None
+        request = None
+        if valid:
+            request = (int(dut.root_lcache_prefetch_block.value),
+                       int(dut.root_lcache_prefetch_deadline.value))
         if self.prefetch_seen is not None:
-            assert valid and block == self.prefetch_seen, \
-                f"cycle {self.cycle}: prefetch request changed before it was taken"
+            assert valid and request == self.prefetch_seen, \
+                f"cycle {self.cycle}: prefetch request {request} changed before it was taken " \
+                f"from {self.prefetch_seen}"
         ready = int(self.rng.random() < self.prefetch_ready_share)
         dut.lcache_root_prefetch_ready.value = ready
         if valid and ready:
-            self.prefetches.append((self.cycle, block))
+            self.prefetches.append((self.cycle, request[0]))
+            self.prefetch_deadlines.append((self.cycle, request[0], request[1]))
             self.prefetch_seen = None
         elif valid:
-            self.prefetch_seen = block
+            self.prefetch_seen = request
         else:
             self.prefetch_seen = None
 

@@ -5,10 +5,8 @@
 
 import random
 
-import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly
 
-from root_bench import GATE_ENTRIES, TIME_MASK, HeapDriver, RootBench, key
+from root_bench import GATE_ENTRIES, LEAD_RESET, TIME_MASK, HeapDriver, RootBench, key
 import watchdog
 
 WATCHDOG_CYCLES = 200_000
@@ -414,31 +412,6 @@ async def test_random_traffic(dut):
 # ----------------------------------------------------------------------------
 
 
-def random_minima(bench, count, now, near, rng):
-    """count blocks with their minima; near of them due now or earlier."""
-    blocks = rng.sample(range(1 << bench.block_bits), min(count, 1 << bench.block_bits))
-    minima = {}
-    for index, block in enumerate(blocks):
-        if index < near:
-            deadline = now - rng.choice([0, 0, 1, 2, 5, 40])
-        else:
-            deadline = now + rng.randrange(1, 5000)
-        minima[block] = (deadline & TIME_MASK, rng.randrange(1 << bench.d_bits))
-    return minima
-
-
-def check_earliest(minima, now, seen, expected, where):
-    """seen holds the expected keys, earliest first. Among equal keys at the
-    cut, any blocks may be taken."""
-    def key_of(block):
-        return key(minima[block][0], now)
-    assert len(set(seen)) == len(seen), f"{where}: a block sent twice: {seen}"
-    assert all(block in minima for block in seen), f"{where}: unknown block in {seen}"
-    got = [key_of(block) for block in seen]
-    want = [key_of(block) for block in expected]
-    assert got == want, f"{where}: prefetched {seen} with keys {got}, expected keys {want}"
-
-
 async def prefetch_round(bench, minima, now, cycles):
     """Serve the heap for some cycles and return the prefetches seen."""
     bench.heap.set_blocks(minima, now)
@@ -447,51 +420,231 @@ async def prefetch_round(bench, minima, now, cycles):
     return [block for _, block in bench.prefetches[first:]]
 
 
-@watchdog.test(WATCHDOG_CYCLES)
-async def test_prefetch_earliest_blocks(dut):
-    """With time held, the walk prefetches the four earliest due blocks,
-    earliest first, through refused reads and a slow prefetch handshake."""
+async def lead_bench(dut, prescaler, now=1000, lead=LEAD_RESET):
+    """Levels that answer every read, a leaf cache that takes every
+    prefetch, and time running from now."""
     bench = await bench_for(dut, prescaler=0)
-    rng = random.Random(11)
+    await restart(bench, prescaler, now, lead)
+    return bench
+
+
+async def restart(bench, prescaler, now=1000, lead=LEAD_RESET):
+    """Reset, then the set-up of lead_bench."""
+    await bench.reset()
     bench.level_answers = True
-    for round_index in range(14):
-        bench.refuse_share = (0.0, 0.3, 0.7)[round_index % 3]
-        bench.prefetch_ready_share = (1.0, 0.5, 0.2)[round_index % 3]
+    bench.prefetch_ready_share = 1.0
+    bench.refuse_share = 0.0
+    bench.set_lead(lead)
+    await set_now(bench, now)
+    bench.set_prescaler(prescaler)
+
+
+def sent_since(bench, first):
+    """(cycle, block, deadline) of every prefetch taken since index first."""
+    return bench.prefetch_deadlines[first:]
+
+
+def check_listing(sent, blocks, deadline, where, limit=16):
+    """Every prefetch names a block of the deadline and carries it, no block
+    is sent twice, and min(limit, all) of the blocks are sent."""
+    names = [block for _, block, _ in sent]
+    assert all(d == deadline for _, _, d in sent), \
+        f"{where}: deadlines {[d for _, _, d in sent]}, expected {deadline}"
+    assert len(set(names)) == len(names), f"{where}: a block sent twice: {names}"
+    assert set(names) <= set(blocks), f"{where}: blocks {sorted(set(names) - set(blocks))} " \
+                                      f"are not of deadline {deadline}"
+    assert len(names) == min(limit, len(blocks)), \
+        f"{where}: {len(names)} of {len(blocks)} blocks of {deadline} sent: {sorted(names)}"
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_prefetch_every_block(dut):
+    """Blocks of the next deadline T' spread over the rows, with later
+    deadlines beside them: every block of T' is prefetched once with T', up
+    to 16, and a block of a later deadline is not."""
+    rng = random.Random(41)
+    bench = await lead_bench(dut, prescaler=100)
+    blocks = 1 << bench.block_bits
+    for count in (1, 5, 16, 17, 40):
+        await restart(bench, prescaler=100)
         now = int(dut.now.value)
-        count = rng.choice([1, 3, 6, 20, 60])
-        near = rng.randrange(0, count + 1)
-        minima = random_minima(bench, count, now, near, rng)
-        # ties on one deadline go to the lower block
-        if round_index % 4 == 3:
-            minima = {block: (now, offset) for block, (_, offset) in minima.items()}
-        bench.heap.set_blocks(minima, now)
-        expected = bench.heap.expected(now, 0)
+        chosen = rng.sample(range(blocks), min(count + 6, blocks))
+        near, later = chosen[:count], chosen[count:]
+        if not later:
+            near, later = chosen[:-1], chosen[-1:]
+        minima = {block: ((now + 2) & TIME_MASK, rng.randrange(1 << bench.d_bits))
+                  for block in near}
+        for block in later:
+            minima[block] = ((now + 9) & TIME_MASK, 0)
         first = len(bench.prefetches)
-        bench.heap.set_blocks(minima, now)
-        for _ in range(600):
-            if len(bench.prefetches) - first >= len(expected):
-                break
+        await prefetch_round(bench, minima, now, 160)
+        check_listing(sent_since(bench, first), near, (now + 2) & TIME_MASK, f"{count} blocks")
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_prefetch_under_group_entry(dut):
+    """A group of T is decided and its block misses without hiding, so every
+    entry above it still shows T. Blocks of T' = T + 1 lie under those
+    entries beside it, and one lies elsewhere. The walk follows the entries
+    of T as well as of T' and prefetches every block of T' during the
+    group, with T'."""
+    bench = await lead_bench(dut, prescaler=100, now=3000)
+    now = int(dut.now.value)
+    blocks = 1 << bench.block_bits
+    group = bench.block(0)
+    count = min(6, blocks - 2)
+    under = [bench.block(1 + n) for n in range(count)]
+    # the top level's last entry covers the other end of the heap
+    elsewhere = blocks - 1
+    following = under + [elsewhere]
+    driver = HeapDriver(bench, miss=400, hide=None, miss_blocks=[group])
+    driver.add(group, now, 0)
+    for index, block in enumerate(following):
+        driver.add(block, now + 1, index % (1 << bench.d_bits))
+    await driver.publish()
+    first = len(bench.prefetches)
+    await driver.run(300)
+    assert bench.model.pending == 1, "the group's pop is not outstanding"
+    during = [p for p in sent_since(bench, first) if p[1] != group]
+    check_listing(during, following, (now + 1) & TIME_MASK, "during the group")
+    await driver.drain()
+    driver.check_events()
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_prefetch_lead(dut):
+    """A block of T' beyond the lead is not prefetched. It is prefetched
+    once the tick at which now reaches T' begins within PREFETCH_LEAD
+    cycles, and soon after that point, at several prescalers and leads."""
+    cases = ((100, 320, 6), (384, 320, 3), (7, 320, 70), (1, 320, 400), (250, 120, 2),
+             (50, 1000, 30), (600, 200, 2))
+    bench = await lead_bench(dut, prescaler=0)
+    for prescaler, lead, ahead in cases:
+        await restart(bench, prescaler=prescaler, lead=lead)
+        block = bench.block(5)
+        await bench.idle(prescaler + 2)
+        now = int(dut.now.value)
+        deadline = (now + ahead) & TIME_MASK
+        bench.heap.set_blocks({block: (deadline, 1)}, now)
+        first = len(bench.prefetches)
+        start = bench.cycle
+        sent = None
+        while int(dut.now.value) != deadline:
             await bench.step()
-        await bench.idle(20)
-        seen = [block for _, block in bench.prefetches[first:]]
-        check_earliest(minima, now, seen, expected, f"round {round_index}")
+            if sent is None and len(bench.prefetches) > first:
+                sent = bench.prefetches[first][0]
+        reached = bench.cycle
+        where = f"N={prescaler} lead={lead}"
+        assert sent is not None, f"{where}: no prefetch before the deadline"
+        early = reached - sent
+        assert early <= lead + 2, f"{where}: prefetch {early} cycles before the tick of T'"
+        if reached - start > lead + 100:
+            assert early >= lead - 80, f"{where}: prefetch only {early} cycles before the tick"
+        check_listing(sent_since(bench, first), [block], deadline, where)
 
-        # nothing is sent again before the resend time, then the same blocks
-        sent_at = {block: cycle for cycle, block in bench.prefetches[first:]}
-        if sent_at:
-            await bench.idle(max(sent_at.values()) + 700 - bench.cycle)
-        later = bench.prefetches[first + len(seen):]
-        for block, cycle in sent_at.items():
-            again = [c for c, b in later if b == block]
-            assert again, f"round {round_index}: block {block} not sent again"
-            assert again[0] - cycle >= 255, \
-                f"round {round_index}: block {block} sent again after {again[0] - cycle} cycles"
-        assert {b for _, b in later} <= set(seen), f"round {round_index}: other blocks in {later}"
+    # with time held only a due deadline is fetched
+    await restart(bench, prescaler=0)
+    now = int(dut.now.value)
+    later = await prefetch_round(bench, {bench.block(2): ((now + 1) & TIME_MASK, 0)}, now, 200)
+    assert not later, f"time held: prefetched {later} for a deadline not yet due"
 
-        # an empty heap lets every sent block age out
-        await prefetch_round(bench, {}, now, 300)
-    dut._log.info("%d row reads, %d refused", bench.read_count, bench.refused)
-    assert bench.refused > 20
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_prefetch_tick_and_lead_write(dut):
+    """Ticks every 4 cycles while a walk lists 16 blocks spread over the
+    heap: all are listed with their deadline. Then T' lies beyond a short
+    lead, a write of PREFETCH_LEAD during the walk's wait brings it within,
+    and the walk fetches it at once. A write back to a short lead stops
+    the walk for a later deadline."""
+    rng = random.Random(43)
+    bench = await lead_bench(dut, prescaler=4)
+    now = int(dut.now.value)
+    blocks = rng.sample(range(1 << bench.block_bits), min(16, 1 << bench.block_bits))
+    deadline = (now + 40) & TIME_MASK
+    first = len(bench.prefetches)
+    ticks = 0
+    bench.heap.set_blocks({b: (deadline, 0) for b in blocks}, now)
+    for _ in range(120):
+        await bench.step()
+        ticks += int(dut.tick.value)
+    assert ticks > 20
+    check_listing(sent_since(bench, first), blocks, deadline, "ticks in mid-walk")
+
+    await restart(bench, prescaler=200, lead=40)
+    now = int(dut.now.value)
+    block = bench.block(6)
+    deadline = (now + 3) & TIME_MASK
+    first = len(bench.prefetches)
+    assert not await prefetch_round(bench, {block: (deadline, 2)}, now, 150), \
+        "prefetched beyond a lead of 40 cycles"
+    bench.set_lead(1000)
+    written = bench.cycle
+    await bench.idle(80)
+    sent = sent_since(bench, first)
+    check_listing(sent, [block], deadline, "after the lead write")
+    assert sent[0][0] - written <= 60, f"prefetch {sent[0][0] - written} cycles after the write"
+
+    # a short lead again: the next deadline waits
+    bench.set_lead(40)
+    other = bench.block(9)
+    now = int(dut.now.value)
+    first = len(bench.prefetches)
+    later = await prefetch_round(bench, {other: ((now + 3) & TIME_MASK, 0)}, now, 150)
+    assert not later, f"prefetched {later} beyond a lead of 40 cycles"
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_prefetch_refused(dut):
+    """The leaf cache takes no prefetch for a while. The request holds its
+    block and deadline, the walk keeps reading rather than waiting for it,
+    and once the leaf cache takes requests every block of T' is sent once."""
+    rng = random.Random(44)
+    bench = await lead_bench(dut, prescaler=100)
+    now = int(dut.now.value)
+    blocks = rng.sample(range(1 << bench.block_bits), min(8, 1 << bench.block_bits))
+    deadline = (now + 2) & TIME_MASK
+    bench.prefetch_ready_share = 0.0
+    bench.heap.set_blocks({b: (deadline, 1) for b in blocks}, now)
+    await bench.idle(40)
+    reads = bench.read_count
+    await bench.idle(200)
+    assert not bench.prefetches, "a refused prefetch was counted as taken"
+    assert int(dut.root_lcache_prefetch_valid.value), "no request offered"
+    assert bench.read_count - reads > 20, \
+        f"only {bench.read_count - reads} row reads while the prefetch was refused"
+    bench.prefetch_ready_share = 0.5
+    await bench.idle(150)
+    check_listing(sent_since(bench, 0), blocks, deadline, "after the refusal")
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_prefetch_reset(dut):
+    """Reset in the middle of a prefetch walk: no request and no row read
+    leaves reset, and a walk after it lists its blocks in full."""
+    rng = random.Random(45)
+    bench = await lead_bench(dut, prescaler=100)
+    bench.prefetch_ready_share = 0.3
+    bench.refuse_share = 0.3
+    now = int(dut.now.value)
+    blocks = rng.sample(range(1 << bench.block_bits), min(16, 1 << bench.block_bits))
+    bench.heap.set_blocks({b: ((now + 2) & TIME_MASK, 0) for b in blocks}, now)
+    for _ in range(200):
+        await bench.step()
+        if int(dut.root_level_rd_valid.value) and bench.prefetches:
+            break
+    assert bench.prefetches, "no prefetch before the reset"
+    await bench.reset()
+    assert not int(dut.root_level_rd_valid.value), "row read out of reset"
+    assert not int(dut.root_lcache_prefetch_valid.value), "prefetch request out of reset"
+    await bench.step()
+    assert not int(dut.root_lcache_prefetch_valid.value), "prefetch request after reset"
+    bench.prefetch_ready_share = 1.0
+    bench.refuse_share = 0.0
+    await set_now(bench, 2000)
+    bench.set_prescaler(100)
+    first = len(bench.prefetches)
+    await prefetch_round(bench, {b: (2002, 0) for b in blocks}, 2000, 200)
+    check_listing(sent_since(bench, first), blocks, 2002, "after the reset")
 
 
 @watchdog.test(WATCHDOG_CYCLES)
@@ -509,72 +662,13 @@ async def test_prefetch_no_answer(dut):
 
 
 @watchdog.test(WATCHDOG_CYCLES)
-async def test_prefetch_horizon(dut):
-    """A block is prefetched no earlier than one tick plus 256 cycles before
-    now reaches its deadline, and soon after that point."""
-    bench = await bench_for(dut, prescaler=0)
-    bench.level_answers = True
-    bench.prefetch_ready_share = 1.0
-    block = bench.block(5)
-    for prescaler, ahead in ((384, 4), (257, 5), (256, 4), (100, 9), (7, 70), (1, 400)):
-        bench.set_prescaler(prescaler)
-        await bench.idle(prescaler + 300)
-        now = int(dut.now.value)
-        deadline = (now + ahead) & TIME_MASK
-        first = len(bench.prefetches)
-        bench.heap.set_blocks({block: (deadline, 1)}, now)
-        sent = None
-        while int(dut.now.value) != deadline:
-            await bench.step()
-            if sent is None and len(bench.prefetches) > first:
-                sent = bench.prefetches[first][0]
-        reached = bench.cycle
-        assert sent is not None, f"N={prescaler}: no prefetch before the deadline"
-        early = reached - sent
-        assert early <= prescaler + 256 + 4, \
-            f"N={prescaler}: prefetch {early} cycles before the deadline"
-        assert early >= min(prescaler + 256, ahead * prescaler) - 80, \
-            f"N={prescaler}: prefetch only {early} cycles before the deadline"
-        bench.heap.set_blocks({}, now)
-        bench.set_prescaler(0)
-        await bench.idle(300)
-
-
-@watchdog.test(WATCHDOG_CYCLES)
-async def test_prefetch_after_pop(dut):
-    """A block just popped is not prefetched again from a stale level entry,
-    and is prefetched for its next timer."""
-    bench = await bench_for(dut, prescaler=0)
-    bench.level_answers = True
-    bench.prefetch_ready_share = 1.0
-    await set_now(bench, 1000)
-    first, second = bench.block(9), bench.block(2)
-    bench.heap.set_blocks({first: (998, 1), second: (999, 0)}, 1000)
-    await bench.idle(80)
-    assert [b for _, b in bench.prefetches] == [first, second]
-
-    # the root pops the first block while the levels still show it
-    await bench.step(upd=bench.root_update(998, block=first, offset=1))
-    await bench.idle(300)
-    assert bench.requests and bench.requests[0][1] == (first, 998)
-    sent = [b for _, b in bench.prefetches[2:]]
-    assert first not in sent, f"popped block prefetched again from a stale entry: {sent}"
-
-    # its next timer is prefetched
-    bench.heap.set_blocks({first: (1000, 3), second: (999, 0)}, 1000)
-    await bench.idle(80)
-    sent = [b for _, b in bench.prefetches[2:]]
-    assert first in sent, f"block not prefetched for its next timer: {sent}"
-    await bench.pop_marker()
-
-
-@watchdog.test(WATCHDOG_CYCLES)
 async def test_prefetch_with_random_rows(dut):
     """Random answers, refusals and a random prefetch handshake beside root
     traffic: rows stay in range and the request is held until taken."""
     bench = await bench_for(dut, prescaler=1)
     bench.level_answers = True
     bench.random_rows = True
+    bench.random_deadlines = 8
     bench.refuse_share = 0.3
     bench.prefetch_ready_share = 0.4
     blocks = 1 << bench.block_bits
@@ -1175,60 +1269,3 @@ async def test_enum_window_stalled(dut):
         second_runs = driver.runs[bench.pops_max][0]
         assert all(c < second_runs for c, _, _ in groups[0]), \
             f"pops {groups[0]}, first run of the second round at {second_runs}"
-
-
-async def watch_walk_list(bench, seen):
-    """Count the cycles in which a group starts while the walk takes a
-    resumed row's answer, and record every walk list that holds a block
-    twice."""
-    walk = bench.dut.u_walk
-    walk_answer = 3  # position of WALK_ANSWER in the walk's state type
-    while True:
-        await FallingEdge(bench.dut.clk)
-        await ReadOnly()
-        if not int(bench.dut.rst_n.value):
-            continue
-        if (int(walk.walk_hold.value) and int(walk.walk_resume_q.value)
-                and int(walk.walk_state_q.value) == walk_answer
-                and int(walk.answer_ack.value)):
-            seen["resumed_answers"] += 1
-        valid = int(walk.list_valid_q.value)
-        nodes = [int(walk.list_node_q[j].value) for j in range(len(walk.list_node_q))
-                 if (valid >> j) & 1]
-        if len(set(nodes)) != len(nodes):
-            seen["duplicates"].append((bench.cycle, nodes))
-
-
-@watchdog.test(WATCHDOG_CYCLES)
-async def test_walk_group_at_resumed_answer(dut):
-    """Single-block groups at many spacings while the walk scans a row full
-    of near entries. A group that starts just as the answer of a row read
-    again after the previous group arrives must not make the walk scan that
-    row's earlier entries a second time."""
-    bench = await bench_for(dut, prescaler=0)
-    bench.level_answers = True
-    bench.prefetch_ready_share = 1.0
-    seen = {"resumed_answers": 0, "duplicates": []}
-    watcher = cocotb.start_soon(watch_walk_list(bench, seen))
-    d = 1 << bench.d_bits
-    blocks = 1 << bench.block_bits
-    for trial, hit in enumerate(range(6, 40)):
-        await bench.reset()
-        await set_now(bench, 5000)
-        bench.set_prescaler(200)
-        bench.refuse_share = 0.25
-        bench.rng = random.Random(trial)
-        driver = HeapDriver(bench, hit=hit, seed=trial)
-        for block in range(min(d, blocks)):
-            driver.add(block, 5001, block % d)
-        # with a single row the groups take the row's own blocks
-        others = list(range(d, min(d + 24, blocks))) or list(range(blocks))
-        for index in range(24):
-            driver.add(others[index % len(others)], 4976 + index, 0)
-        await driver.publish()
-        await driver.drain()
-        driver.check_events()
-    watcher.cancel()
-    dut._log.info("%d resumed answers met a group", seen["resumed_answers"])
-    assert seen["resumed_answers"] > 0, "no group started at a resumed row's answer"
-    assert not seen["duplicates"], f"walk lists with a block twice: {seen['duplicates'][:4]}"
