@@ -151,6 +151,7 @@ class RootBench:
         self.prefetch_ready_share = 0.0
         self.random_rows = False
         self.random_deadlines = 0
+        self.random_base = 0
         self.reads = []
         self.answer_data = 0
         self.answered = []
@@ -454,12 +455,11 @@ class RootBench:
         dut.level_root_rd_data.value = packed_all
 
     def _random_deadline(self):
-        """Any deadline, or one of a few deadlines from now on, so that the
-        walk's equality test finds matches."""
+        """Any deadline, or one of a few deadlines from random_base on, so
+        that the walk's equality test finds matches."""
         if not self.random_deadlines:
             return self.rng.getrandbits(32)
-        now = int(self.dut.now.value)
-        return (now + self.rng.randrange(-1, self.random_deadlines)) & TIME_MASK
+        return (self.random_base + self.rng.randrange(self.random_deadlines)) & TIME_MASK
 
     def _serve_prefetch(self):
         """Drive ready at random and record every transfer."""

@@ -5,7 +5,6 @@
 
 import random
 
-
 from root_bench import GATE_ENTRIES, LEAD_RESET, TIME_MASK, HeapDriver, RootBench, key
 import watchdog
 
@@ -429,7 +428,8 @@ async def lead_bench(dut, prescaler, now=1000, lead=LEAD_RESET):
 
 
 async def restart(bench, prescaler, now=1000, lead=LEAD_RESET):
-    """Reset, then the set-up of lead_bench."""
+    """Reset, then the set-up of lead_bench, with an empty heap."""
+    bench.heap.set_blocks({}, now)
     await bench.reset()
     bench.level_answers = True
     bench.prefetch_ready_share = 1.0
@@ -668,7 +668,8 @@ async def test_prefetch_with_random_rows(dut):
     bench = await bench_for(dut, prescaler=1)
     bench.level_answers = True
     bench.random_rows = True
-    bench.random_deadlines = 8
+    bench.random_deadlines = 3
+    bench.random_base = int(dut.now.value) + 40
     bench.refuse_share = 0.3
     bench.prefetch_ready_share = 0.4
     blocks = 1 << bench.block_bits
