@@ -42,6 +42,7 @@ utm_lcache.sv
 utm_level_tree.sv
 utm_level.sv
 utm_root.sv
+utm_root_descent.sv
 utm_root_walk.sv
 utm_root_enum.sv
 utm_axim_slice.sv

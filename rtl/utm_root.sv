@@ -377,11 +377,15 @@ module utm_root
       .level_enum_rd_data   (level_root_rd_data)
   );
 
-  // the walk is held while the group is enumerated
+  // The enumeration has the levels first. The walk is held while a group
+  // is enumerated, so the two meet on a level only in a decision cycle.
+  logic [LEVELS-2:0] walk_level_rd_ready;
+
   for (genvar l = 0; l < LEVELS - 1; l++) begin : g_rd_mux
     assign root_level_rd_valid[l] = enum_level_rd_valid[l] || walk_level_rd_valid[l];
     assign root_level_rd_row[l]   = enum_level_rd_valid[l] ? enum_level_rd_row[l]
                                                            : walk_level_rd_row[l];
+    assign walk_level_rd_ready[l] = level_root_rd_ready[l] && !enum_level_rd_valid[l];
   end
 
   // --------------------------------------------------------------------------
@@ -463,20 +467,21 @@ module utm_root
       .prescaler                    (cfg.prescaler),
       .prescale_count               (prescale_count_q),
       .now                          (now_q),
+      .prefetch_lead                (cfg.prefetch_lead),
       .walk_hold                    (enum_busy),
-      .pop_raise                    (pop_raise),
-      .raise_block                  (raise_block),
-      .raise_deadline               (raise_deadline),
+      .group_start                  (pop_decide),
+      .group_deadline               (group_deadline_q),
+      .write_valid                  (lcache_root_upd_valid && lcache_root_upd.upd),
+      .write_block                  (lcache_root_upd.node),
       .root_level_rd_valid          (walk_level_rd_valid),
       .root_level_rd_row            (walk_level_rd_row),
-      .level_root_rd_valid          (level_root_rd_valid),
+      .level_root_rd_ready          (walk_level_rd_ready),
       .level_root_rd_data           (level_root_rd_data),
       .root_lcache_prefetch_valid   (root_lcache_prefetch_valid),
       .lcache_root_prefetch_ready   (lcache_root_prefetch_ready),
       .root_lcache_prefetch_block   (root_lcache_prefetch_block),
       .root_lcache_prefetch_deadline(root_lcache_prefetch_deadline)
   );
-
   logic unused_root;
   assign unused_root = ^{level_root_upd.node, cfg.enable, cfg.leaf_base, cfg.wrr_weight};
 

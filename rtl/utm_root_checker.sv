@@ -29,6 +29,7 @@ module utm_root_checker
     input logic                                            root_lcache_prefetch_valid,
     input logic                                            lcache_root_prefetch_ready,
     input logic         [  BLOCK_BITS-1:0]                 root_lcache_prefetch_block,
+    input logic         [   TIME_BITS-1:0]                 root_lcache_prefetch_deadline,
     input logic         [      LEVELS-2:0]                 root_level_rd_valid,
     input logic         [      LEVELS-2:0][BLOCK_BITS-1:0] root_level_rd_row,
     input logic         [      LEVELS-2:0]                 level_root_rd_ready,
@@ -48,7 +49,13 @@ module utm_root_checker
     input logic         [    WIN_EXPIRE:0][BLOCK_BITS-1:0] filter_block_q,
     input logic         [      LEVELS-2:0]                 enum_level_rd_valid,
     input logic         [      LEVELS-2:0]                 walk_level_rd_valid,
-    input logic                                            enum_busy
+    input logic                                            enum_busy,
+    input logic                                            walk_descend,
+    input logic                                            walk_seen_q,
+    input logic         [   TIME_BITS-1:0]                 walk_deadline_q,
+    input logic         [   TIME_BITS-1:0]                 list_deadline_q,
+    input logic                                            list_restart,
+    input logic                                            prefetch_load
 );
 
   default clocking cb @(posedge clk);
@@ -289,7 +296,68 @@ module utm_root_checker
   a_prefetch_stable : assert property (
     root_lcache_prefetch_valid && !lcache_root_prefetch_ready
       |=> root_lcache_prefetch_valid && $stable(root_lcache_prefetch_block)
+          && $stable(root_lcache_prefetch_deadline)
   ) else $error("prefetch request changed before it was taken");
+
+  a_prefetch_known : assert property (
+    root_lcache_prefetch_valid |-> !$isunknown({root_lcache_prefetch_block,
+                                                root_lcache_prefetch_deadline})
+  ) else $error("prefetch request unknown");
+
+  // the walk lists for T' only, never for the current group's deadline
+  a_walk_not_group : assert property (
+    walk_descend && walk_seen_q |-> walk_deadline_q != group_deadline_q
+  ) else $error("prefetch walk for the group deadline %0d", group_deadline_q);
+
+  a_walk_list_deadline : assert property (walk_descend |-> list_deadline_q == walk_deadline_q)
+    else $error("walk for %0d lists under deadline %0d", walk_deadline_q, list_deadline_q);
+
+  a_prefetch_deadline : assert property (
+    prefetch_load |=> root_lcache_prefetch_deadline == $past(list_deadline_q)
+  ) else $error("prefetch sent with deadline %0d, listed for %0d",
+                root_lcache_prefetch_deadline, $past(list_deadline_q));
+
+  // Model of the blocks sent for one deadline: at most WIN_EXPIRE, each once
+  localparam int unsigned SENT_MAX = WIN_EXPIRE;
+
+  logic [SENT_MAX-1:0]                 model_sent_q;
+  logic [SENT_MAX-1:0][BLOCK_BITS-1:0] model_block_q;
+  logic                                model_load_q;
+  logic                                model_twice;
+
+  always_comb begin
+    model_twice = 1'b0;
+    for (int k = 0; k < SENT_MAX; k++) begin
+      model_twice |= model_sent_q[k] && model_block_q[k] == root_lcache_prefetch_block;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_sent_q <= '0;
+      model_load_q <= 1'b0;
+    end else begin
+      model_load_q <= prefetch_load;
+      if (list_restart) begin
+        model_sent_q <= '0;
+      end else if (model_load_q) begin
+        model_sent_q <= {model_sent_q[SENT_MAX-2:0], 1'b1};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (model_load_q) begin
+      model_block_q <= {model_block_q[SENT_MAX-2:0], root_lcache_prefetch_block};
+    end
+  end
+
+  a_walk_sent_max : assert property (model_load_q |-> !model_sent_q[SENT_MAX-1])
+    else $error("more than %0d prefetches for deadline %0d", SENT_MAX, list_deadline_q);
+
+  a_walk_sent_once : assert property (model_load_q |-> !model_twice)
+    else $error("block %0d prefetched twice for deadline %0d", root_lcache_prefetch_block,
+                list_deadline_q);
 
   // The group's reads and the prefetch walk's never meet on a level.
   a_read_owner : assert property ((enum_level_rd_valid & walk_level_rd_valid) == '0)
@@ -298,8 +366,13 @@ module utm_root_checker
   a_walk_held : assert property (enum_busy |-> walk_level_rd_valid == '0 || $past(!enum_busy))
     else $error("prefetch walk read while a group is enumerated");
 
-  a_walk_read_pulse : assert property (walk_level_rd_valid != '0 |=> walk_level_rd_valid == '0)
-    else $error("walk row read held for a second cycle");
+  // a walk read waits for its level, or is dropped with its walk
+  for (genvar l = 0; l < LEVELS - 1; l++) begin : g_walk_read
+    a_walk_read_hold : assert property (
+      walk_level_rd_valid[l] && !level_root_rd_ready[l]
+        |=> walk_level_rd_valid[l] && $stable(root_level_rd_row[l]) || enum_busy || !walk_descend
+    ) else $error("walk read of level %0d withdrawn", l + 1);
+  end
 
   // an enumeration read waits for its level
   for (genvar l = 0; l < LEVELS - 1; l++) begin : g_enum_read
@@ -339,45 +412,52 @@ module utm_root_checker
 endmodule
 
 bind utm_root utm_root_checker u_checker (
-    .clk                       (clk),
-    .rst_n                     (rst_n),
-    .now                       (now),
-    .tick                      (tick),
-    .root_min                  (root_min),
-    .csr_root_now_valid        (csr_root_now_valid),
-    .csr_root_now              (csr_root_now),
-    .root_csr_idle             (root_csr_idle),
-    .level_root_upd_valid      (level_root_upd_valid),
-    .level_root_upd            (level_root_upd),
-    .ingress_root_gate_valid   (ingress_root_gate_valid),
-    .root_ingress_gate_ready   (root_ingress_gate_ready),
-    .root_ingress_gate_id      (root_ingress_gate_id),
-    .order_root_retire_valid   (order_root_retire_valid),
-    .order_root_retire         (order_root_retire),
-    .root_order_expire_valid   (root_order_expire_valid),
-    .order_root_expire_ready   (order_root_expire_ready),
-    .root_order_expire         (root_order_expire),
-    .root_lcache_prefetch_valid(root_lcache_prefetch_valid),
-    .lcache_root_prefetch_ready(lcache_root_prefetch_ready),
-    .root_lcache_prefetch_block(root_lcache_prefetch_block),
-    .root_level_rd_valid       (root_level_rd_valid),
-    .root_level_rd_row         (root_level_rd_row),
-    .level_root_rd_ready       (level_root_rd_ready),
-    .level_root_rd_valid       (level_root_rd_valid),
-    .gate_valid_q              (gate_valid_q),
-    .pop_pending_q             (pop_pending_q),
-    .pop_count_q               (pop_count_q),
-    .group_deadline_q          (group_deadline_q),
-    .pop_decide                (pop_decide),
-    .enum_active_q             (u_enum.active_q),
-    .pop_raise                 (pop_raise),
-    .raise_block               (raise_block),
-    .raise_deadline            (raise_deadline),
-    .lcache_root_upd_valid     (lcache_root_upd_valid),
-    .lcache_root_upd           (lcache_root_upd),
-    .filter_valid_q            (u_enum.filter_valid_q),
-    .filter_block_q            (u_enum.filter_block_q),
-    .enum_level_rd_valid       (enum_level_rd_valid),
-    .walk_level_rd_valid       (walk_level_rd_valid),
-    .enum_busy                 (enum_busy)
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .now                          (now),
+    .tick                         (tick),
+    .root_min                     (root_min),
+    .csr_root_now_valid           (csr_root_now_valid),
+    .csr_root_now                 (csr_root_now),
+    .root_csr_idle                (root_csr_idle),
+    .level_root_upd_valid         (level_root_upd_valid),
+    .level_root_upd               (level_root_upd),
+    .ingress_root_gate_valid      (ingress_root_gate_valid),
+    .root_ingress_gate_ready      (root_ingress_gate_ready),
+    .root_ingress_gate_id         (root_ingress_gate_id),
+    .order_root_retire_valid      (order_root_retire_valid),
+    .order_root_retire            (order_root_retire),
+    .root_order_expire_valid      (root_order_expire_valid),
+    .order_root_expire_ready      (order_root_expire_ready),
+    .root_order_expire            (root_order_expire),
+    .root_lcache_prefetch_valid   (root_lcache_prefetch_valid),
+    .lcache_root_prefetch_ready   (lcache_root_prefetch_ready),
+    .root_lcache_prefetch_block   (root_lcache_prefetch_block),
+    .root_lcache_prefetch_deadline(root_lcache_prefetch_deadline),
+    .root_level_rd_valid          (root_level_rd_valid),
+    .root_level_rd_row            (root_level_rd_row),
+    .level_root_rd_ready          (level_root_rd_ready),
+    .level_root_rd_valid          (level_root_rd_valid),
+    .gate_valid_q                 (gate_valid_q),
+    .pop_pending_q                (pop_pending_q),
+    .pop_count_q                  (pop_count_q),
+    .group_deadline_q             (group_deadline_q),
+    .pop_decide                   (pop_decide),
+    .enum_active_q                (u_enum.active_q),
+    .pop_raise                    (pop_raise),
+    .raise_block                  (raise_block),
+    .raise_deadline               (raise_deadline),
+    .lcache_root_upd_valid        (lcache_root_upd_valid),
+    .lcache_root_upd              (lcache_root_upd),
+    .filter_valid_q               (u_enum.filter_valid_q),
+    .filter_block_q               (u_enum.filter_block_q),
+    .enum_level_rd_valid          (enum_level_rd_valid),
+    .walk_level_rd_valid          (walk_level_rd_valid),
+    .enum_busy                    (enum_busy),
+    .walk_descend                 (u_walk.descent_run),
+    .walk_seen_q                  (u_walk.seen_q),
+    .walk_deadline_q              (u_walk.walk_deadline_q),
+    .list_deadline_q              (u_walk.list_deadline_q),
+    .list_restart                 (u_walk.list_restart),
+    .prefetch_load                (u_walk.prefetch_load)
 );

@@ -46,11 +46,6 @@ module utm_root_enum
   // --------------------------------------------------------------------------
 
   // verilog_format: off
-  localparam int unsigned ONCHIP      = LEVELS - 1;
-  localparam int unsigned QUEUE       = 16;
-  localparam int unsigned QUEUE_BITS  = $clog2(QUEUE);
-  localparam int unsigned SCAN        = 4;
-  localparam int unsigned SCAN_BITS   = $clog2(SCAN);
   localparam int unsigned LIST        = WIN_EXPIRE;
   localparam int unsigned LIST_BITS   = $clog2(LIST);
   localparam int unsigned FLIGHT      = WIN_EXPIRE;
@@ -99,15 +94,11 @@ module utm_root_enum
   // root if it still shows the deadline.
   logic                  write_valid;
   logic [BLOCK_BITS-1:0] write_block;
-  logic [BLOCK_BITS-1:0] write_row;
   logic                  write_valid_q;
   logic [BLOCK_BITS-1:0] write_block_q;
 
   assign write_valid = lcache_root_upd_valid && lcache_root_upd.upd;
   assign write_block = lcache_root_upd.node;
-  // The block is widened first, because at LEVELS = 2 a block is exactly
-  // D_BITS wide and lint rejects a shift by the full width.
-  assign write_row   = BLOCK_BITS'({D_BITS'(0), write_block} >> D_BITS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,214 +116,41 @@ module utm_root_enum
   assign unused_write = ^{lcache_root_upd.min, lcache_root_upd.gate, lcache_root_upd.gate_id};
 
   // --------------------------------------------------------------------------
-  // Per level: row queue, reads, answers, scan
+  // Descent
   // --------------------------------------------------------------------------
 
-  logic [    ONCHIP-1:0]                 queue_push;
-  logic [    ONCHIP-1:0][BLOCK_BITS-1:0] queue_push_row;
-  logic [    ONCHIP-1:0]                 queue_full;
-  logic [    ONCHIP-1:0]                 level_idle;
+  logic                  last_pick_valid;
+  logic [BLOCK_BITS-1:0] last_pick_block;
+  logic                  last_pick_ready;
+  logic                  levels_idle;
 
-  // scan output of the last level
-  logic                                  last_pick_valid;
-  logic [BLOCK_BITS-1:0]                 last_pick_block;
-  logic                                  last_pick_ready;
+  // group_active stands in for !flush in the reads and answers, which keeps
+  // the root's decision off the path into the scan masks and the RAM read
+  // enables. The two differ only in a start cycle, and active_q is clear in
+  // every start cycle.
+  utm_root_descent u_descent (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .start              (group_start),
+      .clear              (flush || group_start),
+      .run                (active_q && group_active),
+      .list_deadline      (deadline_q),
+      .follow_valid       (1'b0),
+      .follow_deadline    (deadline_q),
+      .write_valid        (write_valid),
+      .write_block        (write_block),
+      .pick_valid         (last_pick_valid),
+      .pick_block         (last_pick_block),
+      .pick_ready         (last_pick_ready),
+      .idle               (levels_idle),
+      .desc_level_rd_valid(enum_level_rd_valid),
+      .desc_level_rd_row  (enum_level_rd_row),
+      .level_desc_rd_ready(level_enum_rd_ready),
+      .level_desc_rd_data (level_enum_rd_data)
+  );
 
-  // level 1 is loaded with its one row at the decision
-  assign queue_push[0]     = 1'b0;
-  assign queue_push_row[0] = '0;
-
-  for (genvar l = 0; l < ONCHIP; l++) begin : g_level
-
-    // row queue
-    logic [     QUEUE-1:0][BLOCK_BITS-1:0] queue_row_q;
-    logic [QUEUE_BITS-1:0]                 queue_head_q;
-    logic [QUEUE_BITS-1:0]                 queue_tail_q;
-    logic [  QUEUE_BITS:0]                 queue_count_q;
-    logic                                  queue_pop;
-
-    // reads in flight, one bit per cycle of read latency
-    logic [           1:0]                 sent_q;
-    logic [           1:0][BLOCK_BITS-1:0] sent_row_q;
-    logic                                  issue;
-
-    // answers waiting for the scan
-    logic [      SCAN-1:0]                 scan_valid_q;
-    logic [      SCAN-1:0][BLOCK_BITS-1:0] scan_row_q;
-    logic [      SCAN-1:0][         D-1:0] scan_mask_q;
-    logic [ SCAN_BITS-1:0]                 scan_head_q;
-    logic [ SCAN_BITS-1:0]                 scan_tail_q;
-    logic [   SCAN_BITS:0]                 scan_used;
-    logic                                  answer;
-    logic [         D-1:0]                 answer_match;
-    logic [         D-1:0]                 head_mask;
-    logic [    D_BITS-1:0]                 head_pick;
-    logic [BLOCK_BITS-1:0]                 head_node;
-    logic                                  head_busy;
-    logic                                  head_out;
-    logic                                  head_done;
-
-    // row queue
-    assign queue_full[l] = queue_count_q == (QUEUE_BITS + 1)'(QUEUE);
-    assign queue_pop     = issue;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        queue_head_q  <= '0;
-        queue_tail_q  <= '0;
-        queue_count_q <= '0;
-      end else if (flush || group_start) begin
-        queue_head_q  <= '0;
-        queue_tail_q  <= QUEUE_BITS'(l == 0 && group_start);
-        queue_count_q <= (QUEUE_BITS + 1)'(l == 0 && group_start);
-      end else begin
-        if (queue_push[l] && !queue_full[l]) begin
-          queue_tail_q <= queue_tail_q + 1'b1;
-        end
-        if (queue_pop) begin
-          queue_head_q <= queue_head_q + 1'b1;
-        end
-        if (queue_push[l] && !queue_full[l] && !queue_pop) begin
-          queue_count_q <= queue_count_q + 1'b1;
-        end else if (!(queue_push[l] && !queue_full[l]) && queue_pop) begin
-          queue_count_q <= queue_count_q - 1'b1;
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (group_start) begin
-        queue_row_q[0] <= '0;
-      end else if (queue_push[l] && !queue_full[l]) begin
-        queue_row_q[queue_tail_q] <= queue_push_row[l];
-      end
-    end
-
-    // A read goes out only with room for its answer. The level serves it
-    // whenever it signals ready, so its answer comes 2 cycles later.
-    assign scan_used = (SCAN_BITS + 1)'($countones(
-        scan_valid_q
-    )) + (SCAN_BITS + 1)'(sent_q[0]) + (SCAN_BITS + 1)'(sent_q[1]);
-
-    // The request is formed from registers only, because it drives the RAM
-    // read enable in the same cycle. group_active stands in for !flush. A
-    // start comes only after a cycle without a pending group, in which flush
-    // has cleared active_q, so the request is low in the start cycle either way.
-    assign enum_level_rd_valid[l] = active_q && group_active && queue_count_q != '0
-                                    && scan_used < (SCAN_BITS + 1)'(SCAN);
-    assign enum_level_rd_row[l] = queue_row_q[queue_head_q];
-    assign issue = enum_level_rd_valid[l] && level_enum_rd_ready[l];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        sent_q <= '0;
-      end else begin
-        sent_q <= {sent_q[0], issue};
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      sent_row_q <= {sent_row_q[0], enum_level_rd_row[l]};
-    end
-
-    // entries of the group deadline, hidden ones skipped
-    for (genvar i = 0; i < D; i++) begin : g_match
-      logic written;
-
-      if (l == ONCHIP - 1) begin : g_last
-        logic [BLOCK_BITS-1:0] node;
-
-        assign node = BLOCK_BITS'({sent_row_q[1], D_BITS'(i)});
-        assign written = (write_valid && write_block == node)
-                         || (write_valid_q && write_block_q == node);
-      end else begin : g_upper
-        assign written = 1'b0;
-      end
-
-      assign answer_match[i] = level_enum_rd_data[l][i].valid
-                               && level_enum_rd_data[l][i].deadline == deadline_q && !written;
-    end
-
-    // group_active stands in for !flush here too, which keeps the root's
-    // decision off the path into the scan masks. The two differ only in a
-    // start cycle, and active_q is clear in every start cycle.
-    assign answer = sent_q[1] && active_q && group_active && answer_match != '0;
-
-    // answers in arrival order
-    assign head_mask = scan_mask_q[scan_head_q];
-    assign head_busy = scan_valid_q[scan_head_q];
-
-    utm_first_set #(
-        .WIDTH(D)
-    ) u_head (
-        .bits (head_mask),
-        .index(head_pick)
-    );
-
-    assign head_node = BLOCK_BITS'({scan_row_q[scan_head_q], head_pick});
-
-    if (l == ONCHIP - 1) begin : g_to_list
-      assign head_out        = head_busy && head_mask != '0 && last_pick_ready;
-      assign last_pick_valid = head_out;
-      assign last_pick_block = head_node;
-    end else begin : g_to_queue
-      assign head_out            = head_busy && head_mask != '0 && !queue_full[l+1];
-      assign queue_push[l+1]     = head_out && !flush;
-      assign queue_push_row[l+1] = head_node;
-    end
-
-    // an answer leaves the scan when its last entry has gone on
-    always_comb begin
-      head_done = 1'b0;
-      if (head_busy) begin
-        head_done = head_mask == '0 || (head_out && (head_mask & ~(D'(1) << head_pick)) == '0);
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        scan_valid_q <= '0;
-        scan_head_q  <= '0;
-        scan_tail_q  <= '0;
-      end else if (flush || group_start) begin
-        scan_valid_q <= '0;
-        scan_head_q  <= '0;
-        scan_tail_q  <= '0;
-      end else begin
-        if (head_done) begin
-          scan_valid_q[scan_head_q] <= 1'b0;
-          scan_head_q               <= scan_head_q + 1'b1;
-        end
-        if (answer) begin
-          scan_valid_q[scan_tail_q] <= 1'b1;
-          scan_tail_q               <= scan_tail_q + 1'b1;
-        end
-      end
-    end
-
-    // Masks of the last level also lose entries written while they wait.
-    always_ff @(posedge clk) begin
-      for (int s = 0; s < SCAN; s++) begin
-        if (answer && SCAN_BITS'(s) == scan_tail_q) begin
-          scan_row_q[s]  <= sent_row_q[1];
-          scan_mask_q[s] <= answer_match;
-        end else begin
-          for (int i = 0; i < D; i++) begin
-            if ((head_out && SCAN_BITS'(s) == scan_head_q && D_BITS'(i) == head_pick)
-                || (l == ONCHIP - 1 && write_valid && write_row == scan_row_q[s]
-                    && write_block[D_BITS-1:0] == D_BITS'(i))) begin
-              scan_mask_q[s][i] <= 1'b0;
-            end
-          end
-        end
-      end
-    end
-
-    assign level_idle[l] = queue_count_q == '0 && sent_q == '0 && scan_valid_q == '0;
-
-    logic unused_level;
-    assign unused_level = level_enum_rd_ack[l];
-  end
+  logic unused_ack;
+  assign unused_ack = ^level_enum_rd_ack;
 
   // --------------------------------------------------------------------------
   // Pop updates in flight through the levels
@@ -542,7 +360,7 @@ module utm_root_enum
   // End of the descent
   // --------------------------------------------------------------------------
 
-  assign drained = (&level_idle) && !cand_valid_q && !group_start;
-  assign enum_busy = active_q || group_start || !(&level_idle);
+  assign drained = levels_idle && !cand_valid_q && !group_start;
+  assign enum_busy = active_q || group_start || !levels_idle;
 
 endmodule

@@ -1,6 +1,6 @@
 // ============================================================================
 // utm_root_walk.sv
-// Prefetch walk over the on-chip levels
+// Prefetch walk for the next deadline
 // ============================================================================
 
 module utm_root_walk
@@ -13,19 +13,21 @@ module utm_root_walk
     input logic [TIME_BITS-1:0] prescaler,
     input logic [TIME_BITS-1:0] prescale_count,
     input logic [TIME_BITS-1:0] now,
+    input logic [LEAD_BITS-1:0] prefetch_lead,
 
-    // held while a group is enumerated
-    input logic walk_hold,
+    // group of the root, held while a group is enumerated
+    input logic                 walk_hold,
+    input logic                 group_start,
+    input logic [TIME_BITS-1:0] group_deadline,
 
-    // pops raised by the root
-    input logic                  pop_raise,
-    input logic [BLOCK_BITS-1:0] raise_block,
-    input logic [ TIME_BITS-1:0] raise_deadline,
+    // writes of last-level entries
+    input logic                  write_valid,
+    input logic [BLOCK_BITS-1:0] write_block,
 
     // row reads
     output logic [LEVELS-2:0]                 root_level_rd_valid,
     output logic [LEVELS-2:0][BLOCK_BITS-1:0] root_level_rd_row,
-    input  logic [LEVELS-2:0]                 level_root_rd_valid,
+    input  logic [LEVELS-2:0]                 level_root_rd_ready,
     input  min_t [LEVELS-2:0][         D-1:0] level_root_rd_data,
 
     // prefetch
@@ -36,65 +38,226 @@ module utm_root_walk
 );
 
   // --------------------------------------------------------------------------
-  // Prefetch horizon
+  // Sizes
   // --------------------------------------------------------------------------
 
-  // A block is prefetched when its deadline is reached within one tick plus
-  // HORIZON_CYCLES. With HORIZON_CYCLES = q x N + r, that is a key of at most
-  // 1 + q, or 2 + q once the next tick is no more than r cycles away. q and r
-  // are found by repeated subtraction after every change of the prescaler.
-  localparam int unsigned HORIZON_CYCLES = 256;
-  localparam int unsigned HORIZON_BITS = $clog2(HORIZON_CYCLES) + 1;
+  // verilog_format: off
+  localparam int unsigned LIST        = WIN_EXPIRE;
+  localparam int unsigned LIST_BITS   = $clog2(LIST);
+  localparam int unsigned TREE_STAGES = ($clog2(D) + 1) / 2;
+  localparam int unsigned SPAN_BITS   = LEAD_BITS + 1;
+  localparam int unsigned PRODUCT     = 2 * SPAN_BITS;
+  // verilog_format: on
 
-  logic [   TIME_BITS-1:0] span_prescale_q;
-  logic                    span_busy_q;
-  logic [HORIZON_BITS-1:0] span_rest_q;
-  logic [HORIZON_BITS-1:0] span_ticks_q;
-  logic [   TIME_BITS-1:0] span_threshold_q;
-  logic                    span_fits;
-  logic                    span_start;
-  logic                    tick_near_q;
-  logic [  HORIZON_BITS:0] horizon_bound_q;
+  typedef enum logic [1:0] {
+    WALK_PROBE,
+    WALK_CHECK,
+    WALK_DESCEND
+  } walk_state_e;
 
-  assign span_start = prescaler != span_prescale_q;
-  assign span_fits  = span_prescale_q != '0 && span_prescale_q < TIME_BITS'(HORIZON_CYCLES + 1)
-                      && TIME_BITS'(span_rest_q) >= span_prescale_q;
+  walk_state_e                 walk_state_q;
+  logic                        hold_q;
+  logic                        seen_q;
+  logic        [TIME_BITS-1:0] walk_deadline_q;
+  logic                        result_valid_q;
+  logic                        result_near_q;
+  logic        [TIME_BITS-1:0] result_deadline_q;
+  logic                        descent_start;
+  logic                        descent_idle;
+  logic                        walk_end;
 
+  // The walk stops as soon as a group takes the levels and begins again at
+  // level 1 once the enumeration has ended. The hold is taken a cycle late,
+  // because it holds the root's decision, so a read may still go out in the
+  // decision cycle, whose answer is then ignored.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      span_prescale_q  <= '0;
-      span_busy_q      <= 1'b0;
-      span_rest_q      <= '0;
-      span_ticks_q     <= '0;
-      span_threshold_q <= '0;
-    end else if (span_start) begin
-      span_prescale_q <= prescaler;
-      span_busy_q     <= 1'b1;
-      span_rest_q     <= HORIZON_BITS'(HORIZON_CYCLES);
-      span_ticks_q    <= '0;
-    end else if (span_busy_q && span_fits) begin
-      span_rest_q  <= span_rest_q - HORIZON_BITS'(span_prescale_q);
-      span_ticks_q <= span_ticks_q + 1'b1;
-    end else if (span_busy_q) begin
-      span_busy_q      <= 1'b0;
-      span_threshold_q <= span_prescale_q - TIME_BITS'(span_rest_q);
+      hold_q <= 1'b1;
+      seen_q <= 1'b0;
+    end else begin
+      hold_q <= walk_hold;
+      if (group_start) begin
+        seen_q <= 1'b1;
+      end
     end
   end
 
-  // a held time base brings no deadline closer
+  // --------------------------------------------------------------------------
+  // Probe of level 1
+  // --------------------------------------------------------------------------
+
+  logic       probe_valid;
+  logic       probe_issue;
+  logic [1:0] probe_sent_q;
+
+  assign probe_valid = walk_state_q == WALK_PROBE && !hold_q;
+  assign probe_issue = probe_valid && level_root_rd_ready[0];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tick_near_q     <= 1'b0;
-      horizon_bound_q <= '0;
+      probe_sent_q <= '0;
     end else begin
-      tick_near_q <= prescale_count >= span_threshold_q;
-      if (span_prescale_q == '0) begin
-        horizon_bound_q <= '0;
-      end else if (span_busy_q || span_start) begin
-        horizon_bound_q <= (HORIZON_BITS + 1)'(1);
-      end else begin
-        horizon_bound_q <= (HORIZON_BITS + 1)'(1) + span_ticks_q + tick_near_q;
+      probe_sent_q <= {probe_sent_q[0], probe_issue && !walk_hold};
+    end
+  end
+
+  // subtract of now, with the entries of the current group left out
+  logic [D-1:0]                key_valid_q;
+  logic [D-1:0][TIME_BITS-1:0] key_q;
+  logic [D-1:0][TIME_BITS-1:0] key_deadline_q;
+  logic                        key_stage_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_stage_q <= 1'b0;
+    end else begin
+      key_stage_q <= probe_sent_q[1] && !hold_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (probe_sent_q[1]) begin
+      for (int i = 0; i < D; i++) begin
+        key_valid_q[i] <= level_root_rd_data[0][i].valid
+                          && !(seen_q && level_root_rd_data[0][i].deadline == group_deadline);
+        key_q[i] <= key_of(level_root_rd_data[0][i].deadline, now);
+        key_deadline_q[i] <= level_root_rd_data[0][i].deadline;
       end
+    end
+  end
+
+  // earliest of the rest
+  logic [TREE_STAGES-1:0] tree_stage_q;
+  logic                   tree_valid;
+  logic [  TIME_BITS-1:0] tree_deadline;
+  logic                   tree_index;
+  logic [     D_BITS-1:0] tree_pos;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_stage_q <= '0;
+    end else if (hold_q) begin
+      tree_stage_q <= '0;
+    end else begin
+      tree_stage_q <= TREE_STAGES'({tree_stage_q, key_stage_q});
+    end
+  end
+
+  utm_level_tree #(
+      .LEAVES    (D),
+      .INDEX_BITS(1)
+  ) u_tree (
+      .clk            (clk),
+      .in_load        ({TREE_STAGES{1'b1}}),
+      .in_entry_valid (key_valid_q),
+      .in_key         (key_q),
+      .in_deadline    (key_deadline_q),
+      .in_index       ('0),
+      .out_entry_valid(tree_valid),
+      .out_deadline   (tree_deadline),
+      .out_index      (tree_index),
+      .out_pos        (tree_pos)
+  );
+
+  // --------------------------------------------------------------------------
+  // Lead check
+  // --------------------------------------------------------------------------
+
+  // The tick at which now reaches a deadline k ticks ahead begins in
+  // k x N - count cycles. Beyond 2^SPAN_BITS ticks or cycles per tick no
+  // deadline past the next tick lies within a 16-bit lead, so the multiply
+  // is cut to SPAN_BITS on each side. Now and the count are sampled in one
+  // cycle, so a tick between the stages cannot skew them.
+  logic                 lead_stage_q;
+  logic                 lead_found_q;
+  logic [TIME_BITS-1:0] lead_deadline_q;
+  logic [TIME_BITS-1:0] lead_key_q;
+  logic [TIME_BITS-1:0] lead_count_q;
+  logic [TIME_BITS-1:0] lead_period_q;
+  logic [LEAD_BITS-1:0] lead_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_stage_q <= 1'b0;
+    end else begin
+      lead_stage_q <= tree_stage_q[TREE_STAGES-1] && !hold_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tree_stage_q[TREE_STAGES-1]) begin
+      lead_found_q    <= tree_valid;
+      lead_deadline_q <= tree_deadline;
+      lead_key_q      <= key_of(tree_deadline, now);
+      lead_count_q    <= prescale_count;
+      lead_period_q   <= prescaler;
+      lead_cycles_q   <= prefetch_lead;
+    end
+  end
+
+  // product and the cycles to the next tick
+  logic                 span_stage_q;
+  logic                 span_found_q;
+  logic [TIME_BITS-1:0] span_deadline_q;
+  logic                 span_due_q;
+  logic                 span_next_q;
+  logic                 span_short_q;
+  logic                 span_held_q;
+  logic [  PRODUCT-1:0] span_product_q;
+  logic [TIME_BITS-1:0] span_first_q;
+  logic [TIME_BITS-1:0] span_count_q;
+  logic [LEAD_BITS-1:0] span_cycles_q;
+  logic [SPAN_BITS-1:0] span_key;
+  logic [SPAN_BITS-1:0] span_period;
+
+  assign span_key    = lead_key_q[SPAN_BITS-1:0];
+  assign span_period = lead_period_q[SPAN_BITS-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_stage_q <= 1'b0;
+    end else begin
+      span_stage_q <= lead_stage_q && !hold_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lead_stage_q) begin
+      span_found_q <= lead_found_q;
+      span_deadline_q <= lead_deadline_q;
+      span_due_q <= $signed(lead_key_q) <= 0;
+      span_next_q <= lead_key_q == TIME_BITS'(1);
+      span_short_q    <= lead_key_q[TIME_BITS-1:SPAN_BITS] == '0
+                         && lead_period_q[TIME_BITS-1:SPAN_BITS] == '0;
+      span_held_q <= lead_period_q == '0;
+      span_product_q <= PRODUCT'(span_key) * PRODUCT'(span_period);
+      span_first_q <= lead_period_q - lead_count_q;
+      span_count_q <= lead_count_q;
+      span_cycles_q <= lead_cycles_q;
+    end
+  end
+
+  // compare with the lead
+  logic [PRODUCT:0] span_cycles;
+  logic             span_within;
+
+  assign span_cycles = {1'b0, span_product_q} - (PRODUCT + 1)'(span_count_q);
+  assign span_within = span_short_q && !span_cycles[PRODUCT]
+                       && span_cycles[PRODUCT-1:0] <= PRODUCT'(span_cycles_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q <= 1'b0;
+    end else begin
+      result_valid_q <= span_stage_q && !hold_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (span_stage_q) begin
+      result_near_q <= span_found_q && (span_due_q || !span_held_q && (span_within
+                       || span_next_q && span_first_q <= TIME_BITS'(span_cycles_q)));
+      result_deadline_q <= span_deadline_q;
     end
   end
 
@@ -102,517 +265,235 @@ module utm_root_walk
   // Walk control
   // --------------------------------------------------------------------------
 
-  // The four earliest entries of level l lie under the four earliest of
-  // level l - 1, so the walk reads level 1 and then at most four rows of
-  // every lower level. Entries beyond the horizon are skipped, because their
-  // subtrees are beyond it too. Keys are taken against now as it was when
-  // the walk began, so that a tick in mid-walk cannot reorder them.
-  localparam int unsigned PICKS = 4;
-  localparam int unsigned ONCHIP = LEVELS - 1;
-  localparam int unsigned LEVEL_BITS = (ONCHIP > 1) ? $clog2(ONCHIP) : 1;
-  localparam int unsigned PICK_BITS = $clog2(PICKS);
-  localparam int unsigned ACK_WAIT = 2;
-
-  typedef enum logic [2:0] {
-    WALK_START,
-    WALK_REQUEST,
-    WALK_WAIT,
-    WALK_ANSWER,
-    WALK_SCAN,
-    WALK_PICKS,
-    WALK_FILTER
-  } walk_state_e;
-
-  walk_state_e                  walk_state_q;
-  logic        [ TIME_BITS-1:0] walk_now_q;
-  logic        [ TIME_BITS-1:0] walk_horizon_q;
-  logic        [LEVEL_BITS-1:0] walk_level_q;
-  logic        [     PICKS-1:0] walk_rows_valid_q;
-  logic        [BLOCK_BITS-1:0] walk_rows_q       [PICKS];
-  logic        [ PICK_BITS-1:0] walk_row_index_q;
-  logic        [BLOCK_BITS-1:0] walk_row_q;
-  logic        [           1:0] walk_wait_q;
-  logic                         walk_resume_q;
-  logic                         walk_last_row;
-  logic                         walk_last_level;
-  logic                         walk_drained;
-
-  // row answer
-  min_t        [         D-1:0] answer_data;
-  logic                         answer_ack;
-  logic        [         D-1:0] answer_near;
-
-  // scan and candidate
-  logic        [         D-1:0] scan_mask_q;
-  logic        [         D-1:0] scan_rest;
-  logic        [    D_BITS-1:0] scan_pick;
-  logic                         pick_valid_q;
-  logic        [    D_BITS-1:0] pick_index_q;
-  logic        [BLOCK_BITS-1:0] pick_row_q;
-  logic        [ TIME_BITS-1:0] pick_deadline_q;
-  logic                         cand_valid_q;
-  logic        [ TIME_BITS-1:0] cand_key_q;
-  logic        [BLOCK_BITS-1:0] cand_node_q;
-
-  // four earliest entries of the level, earliest first
-  logic        [     PICKS-1:0] list_valid_q;
-  logic        [ TIME_BITS-1:0] list_key_q        [PICKS];
-  logic        [BLOCK_BITS-1:0] list_node_q       [PICKS];
-  logic                         list_clear;
-
-  // prefetch issue
-  logic        [     PICKS-1:0] send_mask_q;
-  logic        [BLOCK_BITS-1:0] send_node_q       [PICKS];
-  logic                         send_load;
-  logic        [     PICKS-1:0] send_mask;
-  logic        [ PICK_BITS-1:0] send_pick;
-  logic                         prefetch_valid_q;
-  logic        [BLOCK_BITS-1:0] prefetch_block_q;
-  logic                         prefetch_done;
-
-  assign walk_last_row   = walk_row_index_q == PICK_BITS'(PICKS - 1)
-                           || !walk_rows_valid_q[walk_row_index_q + 1'b1];
-  assign walk_last_level = walk_level_q == LEVEL_BITS'(ONCHIP - 1);
-  assign walk_drained = !pick_valid_q && !cand_valid_q;
-  assign answer_data = level_root_rd_data[walk_level_q];
-  assign answer_ack = level_root_rd_valid[walk_level_q];
-  assign prefetch_done = prefetch_valid_q && lcache_root_prefetch_ready;
+  assign descent_start = walk_state_q == WALK_CHECK && result_valid_q && result_near_q && !hold_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_state_q      <= WALK_START;
-      walk_now_q        <= '0;
-      walk_level_q      <= '0;
-      walk_rows_valid_q <= '0;
-      walk_row_index_q  <= '0;
-      walk_row_q        <= '0;
-      walk_wait_q       <= '0;
-      walk_resume_q     <= 1'b0;
-      scan_mask_q       <= '0;
-      send_mask_q       <= '0;
-      for (int i = 0; i < PICKS; i++) begin
-        walk_rows_q[i] <= '0;
-      end
+      walk_state_q <= WALK_PROBE;
+    end else if (hold_q) begin
+      walk_state_q <= WALK_PROBE;
     end else begin
       unique case (walk_state_q)
-
-        // level 1 has the one row 0
-        WALK_START: begin
-          walk_now_q        <= now;
-          walk_level_q      <= '0;
-          walk_rows_valid_q <= PICKS'(1);
-          walk_rows_q[0]    <= '0;
-          walk_row_index_q  <= '0;
-          if (!walk_hold) begin
-            walk_state_q <= WALK_REQUEST;
+        WALK_PROBE: begin
+          if (probe_issue) begin
+            walk_state_q <= WALK_CHECK;
           end
         end
 
-        WALK_REQUEST: begin
-          if (!walk_hold) begin
-            walk_row_q   <= walk_rows_q[walk_row_index_q];
-            walk_wait_q  <= '0;
-            walk_state_q <= WALK_WAIT;
+        WALK_CHECK: begin
+          if (descent_start) begin
+            walk_state_q <= WALK_DESCEND;
+          end else if (result_valid_q) begin
+            walk_state_q <= WALK_PROBE;
           end
         end
 
-        WALK_WAIT: begin
-          walk_wait_q <= walk_wait_q + 1'b1;
-          if (walk_wait_q == 2'(ACK_WAIT - 1)) begin
-            walk_state_q <= WALK_ANSWER;
+        WALK_DESCEND: begin
+          if (walk_end) begin
+            walk_state_q <= WALK_PROBE;
           end
         end
 
-        // a read the level did not serve is asked again
-        // a row read again after a group keeps out the entries taken before
-        WALK_ANSWER: begin
-          if (answer_ack) begin
-            scan_mask_q   <= walk_resume_q ? answer_near & scan_mask_q : answer_near;
-            walk_resume_q <= 1'b0;
-            walk_state_q  <= WALK_SCAN;
-          end else begin
-            walk_state_q <= WALK_REQUEST;
-          end
-        end
-
-        WALK_SCAN: begin
-          scan_mask_q <= scan_rest;
-          if (scan_rest == '0) begin
-            walk_state_q <= WALK_PICKS;
-          end
-        end
-
-        WALK_PICKS: begin
-          if (!walk_last_row) begin
-            walk_row_index_q <= walk_row_index_q + 1'b1;
-            walk_state_q     <= WALK_REQUEST;
-          end else if (walk_drained) begin
-            walk_row_index_q  <= '0;
-            walk_rows_valid_q <= list_valid_q;
-            for (int i = 0; i < PICKS; i++) begin
-              walk_rows_q[i] <= list_node_q[i];
-            end
-            if (list_valid_q == '0) begin
-              walk_state_q <= WALK_START;
-            end else if (walk_last_level) begin
-              walk_state_q <= WALK_FILTER;
-            end else begin
-              walk_level_q <= walk_level_q + 1'b1;
-              walk_state_q <= WALK_REQUEST;
-            end
-          end
-        end
-
-        // the list is handed to the issue, and the next walk starts at once
-        WALK_FILTER: begin
-          send_mask_q  <= send_mask;
-          walk_state_q <= WALK_START;
-        end
-
-        // The eighth encoding is never entered, so coverage leaves the
-        // default out. It sends the walk back to its start.
+        // The fourth encoding is never entered, so coverage leaves the
+        // default out. It sends the walk back to its probe.
         /* verilator coverage_off */
-        default: walk_state_q <= WALK_START;
+        default: walk_state_q <= WALK_PROBE;
         /* verilator coverage_on */
       endcase
-
-      if (send_load) begin
-        send_mask_q[send_pick] <= 1'b0;
-      end
-
-      // A group takes the levels at once, because the scan reads the level's
-      // answer register. The walk reads its row again after the group and
-      // goes on from the entries not yet scanned. A resumed row whose answer
-      // arrives as the next group starts stays resumed, because its mask
-      // still holds only the entries not yet scanned.
-      if (walk_hold && (walk_state_q == WALK_WAIT || walk_state_q == WALK_ANSWER)) begin
-        walk_state_q  <= WALK_REQUEST;
-        walk_resume_q <= walk_resume_q;
-      end else if (walk_hold && walk_state_q == WALK_SCAN) begin
-        walk_state_q  <= WALK_REQUEST;
-        walk_resume_q <= 1'b1;
-      end
     end
   end
-
-  // The horizon follows now, so a walk that crosses a tick reads its later
-  // rows against the new tick.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_horizon_q <= '0;
-    end else begin
-      walk_horizon_q <= now + TIME_BITS'(horizon_bound_q);
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Row reads
-  // --------------------------------------------------------------------------
-
-  logic [LEVELS-2:0] rd_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_valid_q <= '0;
-    end else begin
-      rd_valid_q <= '0;
-      if (walk_state_q == WALK_REQUEST && !walk_hold) begin
-        rd_valid_q[walk_level_q] <= 1'b1;
-      end
+      walk_deadline_q <= '0;
+    end else if (descent_start) begin
+      walk_deadline_q <= result_deadline_q;
     end
   end
 
-  for (genvar l = 0; l < ONCHIP; l++) begin : g_rd
-    assign root_level_rd_valid[l] = rd_valid_q[l];
-    assign root_level_rd_row[l]   = walk_row_q;
-  end
-
-  // The answer stays in the level's register until the next served read, so
-  // the scan below reads its entries from there.
-  // Every level's answer is compared with the horizon and the level is
-  // picked after the compare, to keep the level mux out of the path. The
-  // sign of deadline minus horizon is formed from a compare of the low bits,
-  // because synthesis builds the subtract as a ripple chain.
-  logic [ONCHIP-1:0][D-1:0] level_near;
-
-  for (genvar l = 0; l < ONCHIP; l++) begin : g_level_near
-    for (genvar i = 0; i < D; i++) begin : g_near
-      logic [TIME_BITS-1:0] deadline;
-      logic                 low_below;
-
-      assign deadline = level_root_rd_data[l][i].deadline;
-      assign low_below = below_bytewise(
-          {1'b0, deadline[TIME_BITS-2:0]}, {1'b0, walk_horizon_q[TIME_BITS-2:0]}
-      );
-      assign level_near[l][i]  = level_root_rd_data[l][i].valid
-          && (deadline == walk_horizon_q
-              || (deadline[TIME_BITS-1] ^ walk_horizon_q[TIME_BITS-1] ^ low_below));
-    end
-  end
-
-  assign answer_near = level_near[walk_level_q];
-
   // --------------------------------------------------------------------------
-  // Scan and insert
+  // Descent
   // --------------------------------------------------------------------------
 
-  utm_first_set #(
-      .WIDTH(D)
-  ) u_scan (
-      .bits (scan_mask_q),
-      .index(scan_pick)
+  // Entries of the current group's deadline are followed as well, because
+  // the group's hiding and pop updates reach level 1 a heap latency after
+  // the group is listed, and a block of T' can lie beneath them.
+  logic                                  descent_run;
+  logic                                  pick_valid;
+  logic [BLOCK_BITS-1:0]                 pick_block;
+  logic [    LEVELS-2:0]                 descent_rd_valid;
+  logic [    LEVELS-2:0][BLOCK_BITS-1:0] descent_rd_row;
+
+  assign descent_run = walk_state_q == WALK_DESCEND && !hold_q;
+
+  utm_root_descent u_descent (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .start              (descent_start),
+      .clear              (descent_start || hold_q || walk_end),
+      .run                (descent_run),
+      .list_deadline      (walk_deadline_q),
+      .follow_valid       (seen_q),
+      .follow_deadline    (group_deadline),
+      .write_valid        (write_valid),
+      .write_block        (write_block),
+      .pick_valid         (pick_valid),
+      .pick_block         (pick_block),
+      .pick_ready         (1'b1),
+      .idle               (descent_idle),
+      .desc_level_rd_valid(descent_rd_valid),
+      .desc_level_rd_row  (descent_rd_row),
+      .level_desc_rd_ready(level_root_rd_ready),
+      .level_desc_rd_data (level_root_rd_data)
   );
 
-  always_comb begin
-    scan_rest = scan_mask_q;
-    scan_rest[scan_pick] = 1'b0;
+  for (genvar l = 0; l < LEVELS - 1; l++) begin : g_rd
+    if (l == 0) begin : g_probe
+      assign root_level_rd_valid[l] = descent_rd_valid[l] || probe_valid;
+      assign root_level_rd_row[l]   = '0;
+    end else begin : g_lower
+      assign root_level_rd_valid[l] = descent_rd_valid[l];
+      assign root_level_rd_row[l]   = descent_rd_row[l];
+    end
   end
+
+  // level 1 has the one row 0
+  logic unused_row;
+  assign unused_row = ^descent_rd_row[0];
+
+  // --------------------------------------------------------------------------
+  // Listed blocks of T'
+  // --------------------------------------------------------------------------
+
+  // Each block is listed once for its deadline, and at most LIST blocks are
+  // listed for one deadline. The walk ends when a further block finds the
+  // list full, and the list starts again when the walk takes a new T'.
+  logic                                  cand_valid_q;
+  logic [BLOCK_BITS-1:0]                 cand_block_q;
+  logic                                  cand_listed;
+  logic                                  cand_add;
+  logic [      LIST-1:0]                 list_valid_q;
+  logic [      LIST-1:0]                 list_sent_q;
+  logic [      LIST-1:0][BLOCK_BITS-1:0] list_block_q;
+  logic [ TIME_BITS-1:0]                 list_deadline_q;
+  logic                                  list_restart;
+  logic [ LIST_BITS-1:0]                 list_free;
+  logic [ LIST_BITS-1:0]                 list_pick;
+  logic                                  list_full;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_valid_q <= 1'b0;
       cand_valid_q <= 1'b0;
     end else begin
-      pick_valid_q <= walk_state_q == WALK_SCAN && scan_mask_q != '0;
-      cand_valid_q <= pick_valid_q;
+      cand_valid_q <= pick_valid && descent_run && !walk_end;
     end
   end
 
-  // The entry is taken in the scan cycle so that the subtract of now starts
-  // from a register. The answer does not change before the next request.
   always_ff @(posedge clk) begin
-    if (walk_state_q == WALK_SCAN) begin
-      pick_index_q    <= scan_pick;
-      pick_row_q      <= walk_row_q;
-      pick_deadline_q <= answer_data[scan_pick].deadline;
+    if (pick_valid) begin
+      cand_block_q <= pick_block;
     end
-  end
-
-  // subtract of now
-  always_ff @(posedge clk) begin
-    if (pick_valid_q) begin
-      cand_key_q  <= key_of(pick_deadline_q, walk_now_q);
-      cand_node_q <= BLOCK_BITS'({pick_row_q, pick_index_q});
-    end
-  end
-
-  // Insert behind every entry with an equal or earlier key
-  logic [PICKS-1:0] cand_before;
-  logic [PICKS-1:0] cand_place;
-
-  for (genvar j = 0; j < PICKS; j++) begin : g_before
-    assign cand_before[j] = !list_valid_q[j] || key_before(cand_key_q, list_key_q[j]);
   end
 
   always_comb begin
-    cand_place = '0;
-    for (int j = PICKS - 1; j >= 0; j--) begin
-      if (cand_before[j]) begin
-        cand_place    = '0;
-        cand_place[j] = 1'b1;
-      end
+    cand_listed = 1'b0;
+    for (int j = 0; j < LIST; j++) begin
+      cand_listed |= list_valid_q[j] && list_block_q[j] == cand_block_q;
     end
   end
 
-  // the list of the last level is kept for the filter and issue
-  assign list_clear = walk_state_q == WALK_START
-                      || (walk_state_q == WALK_PICKS && walk_last_row && walk_drained
-                          && !walk_last_level);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      list_valid_q <= '0;
-    end else if (list_clear) begin
-      list_valid_q <= '0;
-    end else if (cand_valid_q && cand_before != '0) begin
-      list_valid_q <= {list_valid_q[PICKS-2:0], 1'b1};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cand_valid_q) begin
-      for (int j = 0; j < PICKS; j++) begin
-        if (cand_place[j]) begin
-          list_key_q[j]  <= cand_key_q;
-          list_node_q[j] <= cand_node_q;
-        end else if (j > 0 && cand_before[j-1]) begin
-          list_key_q[j]  <= list_key_q[j-1];
-          list_node_q[j] <= list_node_q[j-1];
-        end
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Filter and issue
-  // --------------------------------------------------------------------------
-
-  // The last level may still show a block at the deadline just popped, until
-  // the EXPIRE's update passes it. Such an entry is dropped, because a new
-  // timer of the block always lies later. Only the last WIN_EXPIRE pops are
-  // remembered, so a block whose EXPIRE still waits for an MSHR behind more
-  // pops can be prefetched, which merges into the EXPIRE's MSHR. A block sent
-  // lately is not sent again until RESEND_CYCLES have passed or a pop has
-  // been raised.
-  localparam int unsigned POPPED = WIN_EXPIRE;
-  localparam int unsigned SENT = 4;
-  localparam int unsigned SENT_BITS = $clog2(SENT);
-  localparam int unsigned RESEND_CYCLES = 255;
-  localparam int unsigned AGE_BITS = $clog2(RESEND_CYCLES + 1);
-
-  logic [    POPPED-1:0] popped_valid_q;
-  logic [BLOCK_BITS-1:0] popped_block_q   [POPPED];
-  logic [ TIME_BITS-1:0] popped_deadline_q[POPPED];
-  logic [ TIME_BITS-1:0] popped_key_q     [POPPED];
-
-  logic [  AGE_BITS-1:0] sent_age_q       [  SENT];
-  logic [BLOCK_BITS-1:0] sent_block_q     [  SENT];
-  logic [ SENT_BITS-1:0] sent_next_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      popped_valid_q <= '0;
-    end else if (pop_raise) begin
-      popped_valid_q <= {popped_valid_q[POPPED-2:0], 1'b1};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pop_raise) begin
-      popped_block_q[0]    <= raise_block;
-      popped_deadline_q[0] <= raise_deadline;
-      for (int k = 1; k < POPPED; k++) begin
-        popped_block_q[k]    <= popped_block_q[k-1];
-        popped_deadline_q[k] <= popped_deadline_q[k-1];
-      end
-    end
-  end
-
-  // Deadline minus now by bytes, each byte formed for both borrows and
-  // picked by a borrow from byte compares. Synthesis builds the plain
-  // subtract as a ripple chain, which is too slow behind the wide fanout of
-  // walk_now_q.
-  function automatic logic [TIME_BITS-1:0] key_of_bytewise(logic [TIME_BITS-1:0] deadline,
-                                                           logic [TIME_BITS-1:0] base);
-    logic [TIME_BITS-1:0] key;
-    logic [          7:0] diff;
-    logic                 borrow;
-
-    borrow = 1'b0;
-    for (int c = 0; c < TIME_BITS / 8; c++) begin
-      diff        = deadline[8*c+:8] - base[8*c+:8];
-      key[8*c+:8] = borrow ? diff - 8'd1 : diff;
-      borrow      = deadline[8*c+:8] < base[8*c+:8] || (deadline[8*c+:8] == base[8*c+:8] && borrow);
-    end
-    return key;
-  endfunction
-
-  // subtract of now
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < POPPED; k++) begin
-      popped_key_q[k] <= key_of_bytewise(popped_deadline_q[k], walk_now_q);
-    end
-  end
-
-  logic [PICKS-1:0] list_popped;
-  logic [PICKS-1:0] list_sent;
-
-  always_comb begin
-    list_popped = '0;
-    list_sent   = '0;
-    for (int j = 0; j < PICKS; j++) begin
-      for (int k = 0; k < POPPED; k++) begin
-        if (popped_valid_q[k] && popped_block_q[k] == list_node_q[j] && !key_before(
-                popped_key_q[k], list_key_q[j]
-            )) begin
-          list_popped[j] = 1'b1;
-        end
-      end
-      for (int k = 0; k < SENT; k++) begin
-        if (sent_age_q[k] != '0 && sent_block_q[k] == list_node_q[j]) begin
-          list_sent[j] = 1'b1;
-        end
-      end
-      if (prefetch_valid_q && prefetch_block_q == list_node_q[j]) begin
-        list_sent[j] = 1'b1;
-      end
-    end
-  end
-
-  assign send_mask = list_valid_q & ~list_popped & ~list_sent;
+  assign list_full = &list_valid_q;
+  assign cand_add = cand_valid_q && descent_run && !cand_listed && !list_full;
+  assign walk_end     = descent_run && (cand_valid_q && !cand_listed && list_full
+                                        || descent_idle && !cand_valid_q);
+  assign list_restart = descent_start && result_deadline_q != list_deadline_q;
 
   utm_first_set #(
-      .WIDTH(PICKS)
-  ) u_send (
-      .bits (send_mask_q),
-      .index(send_pick)
+      .WIDTH(LIST)
+  ) u_list_free (
+      .bits (~list_valid_q),
+      .index(list_free)
   );
 
-  // A request the leaf cache has not taken yet stays, and the blocks behind
-  // it are replaced by those of the next walk.
-  assign send_load = (!prefetch_valid_q || prefetch_done) && send_mask_q != '0
-                     && walk_state_q != WALK_FILTER;
-
-  always_ff @(posedge clk) begin
-    if (walk_state_q == WALK_FILTER) begin
-      for (int j = 0; j < PICKS; j++) begin
-        send_node_q[j] <= list_node_q[j];
-      end
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prefetch_valid_q <= 1'b0;
-    end else if (send_load) begin
-      prefetch_valid_q <= 1'b1;
-    end else if (prefetch_done) begin
-      prefetch_valid_q <= 1'b0;
+      list_valid_q    <= '0;
+      list_deadline_q <= '0;
+    end else if (list_restart) begin
+      list_valid_q    <= '0;
+      list_deadline_q <= result_deadline_q;
+    end else if (cand_add) begin
+      list_valid_q[list_free] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (send_load) begin
-      prefetch_block_q <= send_node_q[send_pick];
+    if (cand_add) begin
+      list_block_q[list_free] <= cand_block_q;
     end
   end
 
-  // Sent blocks age out, and every pop clears them all. The EXPIRE frees a
-  // protected way, so a line that was installed without protection can be
-  // protected by the next prefetch that hits it.
+  // --------------------------------------------------------------------------
+  // Prefetch requests
+  // --------------------------------------------------------------------------
+
+  // A request waits for the leaf cache while the walk goes on, and the
+  // blocks behind it wait in the list.
+  logic                  prefetch_valid_q;
+  logic [BLOCK_BITS-1:0] prefetch_block_q;
+  logic [ TIME_BITS-1:0] prefetch_deadline_q;
+  logic [      LIST-1:0] list_unsent;
+  logic                  prefetch_load;
+
+  assign list_unsent   = list_valid_q & ~list_sent_q;
+  assign prefetch_load = (!prefetch_valid_q || lcache_root_prefetch_ready) && list_unsent != '0;
+
+  utm_first_set #(
+      .WIDTH(LIST)
+  ) u_list_pick (
+      .bits (list_unsent),
+      .index(list_pick)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sent_next_q <= '0;
-      for (int k = 0; k < SENT; k++) begin
-        sent_age_q[k]   <= '0;
-        sent_block_q[k] <= '0;
-      end
+      list_sent_q <= '0;
+    end else if (list_restart) begin
+      list_sent_q <= '0;
     end else begin
-      for (int k = 0; k < SENT; k++) begin
-        if (pop_raise) begin
-          sent_age_q[k] <= '0;
-        end else if (sent_age_q[k] != '0) begin
-          sent_age_q[k] <= sent_age_q[k] - 1'b1;
+      for (int j = 0; j < LIST; j++) begin
+        if (cand_add && LIST_BITS'(j) == list_free) begin
+          list_sent_q[j] <= 1'b0;
+        end else if (prefetch_load && LIST_BITS'(j) == list_pick) begin
+          list_sent_q[j] <= 1'b1;
         end
       end
-      if (prefetch_done) begin
-        sent_age_q[sent_next_q]   <= AGE_BITS'(RESEND_CYCLES);
-        sent_block_q[sent_next_q] <= prefetch_block_q;
-        sent_next_q               <= sent_next_q + 1'b1;
-      end
     end
   end
 
-  // --------------------------------------------------------------------------
-  // Outputs
-  // --------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefetch_valid_q <= 1'b0;
+    end else if (prefetch_load) begin
+      prefetch_valid_q <= 1'b1;
+    end else if (lcache_root_prefetch_ready) begin
+      prefetch_valid_q <= 1'b0;
+    end
+  end
 
-  assign root_lcache_prefetch_valid = prefetch_valid_q;
-  assign root_lcache_prefetch_block = prefetch_block_q;
-  assign root_lcache_prefetch_deadline = '0;
+  always_ff @(posedge clk) begin
+    if (prefetch_load) begin
+      prefetch_block_q    <= list_block_q[list_pick];
+      prefetch_deadline_q <= list_deadline_q;
+    end
+  end
 
-  // the answer is read through answer_near and the scan's pick only
-  logic unused_answer;
-  assign unused_answer = ^answer_data;
+  assign root_lcache_prefetch_valid    = prefetch_valid_q;
+  assign root_lcache_prefetch_block    = prefetch_block_q;
+  assign root_lcache_prefetch_deadline = prefetch_deadline_q;
+
+  // the tree's winner is read by its deadline alone
+  logic unused_tree;
+  assign unused_tree = ^{tree_index, tree_pos};
 
 endmodule
