@@ -215,9 +215,8 @@ The table below lists the root's nets of the enumeration.
 ======================== ========= ==============================================
 Net                      Type      Meaning
 ======================== ========= ==============================================
-root_level_rd_valid      per level row read request, held until served for
-                                   the enumeration, one cycle for the prefetch
-                                   walk
+root_level_rd_valid      per level row read request, held until served, or
+                                   until the prefetch walk ends
 root_level_rd_row        per level row of the read
 level_root_rd_ready      per level high in every cycle in which the level can
                                    serve a read (no entry update enters it)
@@ -681,51 +680,53 @@ it. A read is served in a cycle in which both are high, and is answered 2
 cycles later on ``level_root_rd_valid`` with the row's D entries, their full
 slots and every update of the row still in the pipeline applied.
 
-Between groups the root walks the levels without pause and prefetches the
-blocks behind the four earliest entries of the last on-chip level. These lie
-under the four earliest entries of the level above, so a walk reads the row
-of level 1 and then at most four rows of each lower level, in the order of
-their entries. It asks one row at a time, for one cycle, and asks again when
-no answer comes 2 cycles later. Keys are taken against ``now`` as it was when
-the walk began. An entry is kept only when its deadline is reached within one
-tick plus 256 cycles, because the subtree of a later entry holds nothing
-earlier. With PRESCALE = N and 256 = qN + r (0 <= r < N), that is a key of at
-most 1 + q, or of at most 2 + q while the next tick is at most r cycles away.
-The horizon follows ``now``, so a walk that crosses a tick reads its later
-rows against the new tick. With N = 0 only keys of 0 or less are kept. Equal
-keys are kept in the order they were read. At LEVELS = 2 the walk reads
-level 1 only. A group decision pauses the walk, and the group's enumeration
-(section 3.3) takes the levels at once. A row that the walk was reading or
-scanning is read again once the enumeration has ended, because the scan
-reads the level's answer register, and its scan goes on from the entries not
-yet taken.
+Between groups, and during a group once its enumeration has ended, the root
+walks the levels to prefetch the blocks of the next deadline. A walk first
+reads the row of level 1 and takes T', the earliest deadline among its valid
+entries other than T, the deadline of the last group decided (any deadline
+before the first group after reset). It goes on only when T' is due or the
+tick at which ``now`` reaches T' begins within PREFETCH_LEAD cycles, which
+means k x N - c <= PREFETCH_LEAD, where k is the key of T', N the prescaler
+and c the cycles counted since the last tick. The key and c are taken in one
+cycle. With N = 0 only a due T' is fetched. A walk that does not go on reads
+level 1 again, so a tick, a new T' or a write of PREFETCH_LEAD takes effect
+at the next read.
 
-The blocks left after the last level are handed to the prefetch request,
-which asks for them earliest first while the walk starts again at once. A
-request that the leaf cache has not taken is kept until it is taken, and the
-blocks behind it are replaced by those of the next walk, so a slow leaf
-cache never holds the walk. Three kinds of block are skipped. A block asked
-for within the last 255 cycles is skipped unless a pop has been raised since,
-whether decided from the root or taken from the group's list, so a resident
-block does not take leaf cache slots on every walk, and a line installed
-without protection can gain it once an EXPIRE has freed a protected way. The
-block of the request still waiting is skipped. A block whose entry is not
-later than a deadline that the root popped from it in one of its last
-WIN_EXPIRE pops is skipped, because the level can still show that deadline
-until the EXPIRE's update passes it.
+The walk then descends by the equality test of the enumeration (section
+3.3). It follows every entry of T' and, above the last on-chip level, every
+entry of T as well, because the group's hiding and pop updates reach level 1
+only a heap latency after the group is listed, and a block of T' can lie
+under an entry that still shows T. It lists only last-level entries of T'.
+The test is equality, so a tick during the descent changes nothing that it
+lists. The read of level 1 and the rows of the descent are asked for one per
+cycle on each level, and a read is held until the level serves it, on the
+cycles in which the level raises ``level_root_rd_ready`` and the enumeration
+does not read it. A walk ends when its descent has no row left to read or
+scan, and the next walk starts at once.
 
-In a group of more than WIN_EXPIRE blocks, an EXPIRE that still waits for an
-MSHR can be followed by WIN_EXPIRE further pops, which push its block out of
-the popped list. The walk can then prefetch that block. No harm follows,
-because the prefetch and the EXPIRE merge into one MSHR.
+The listed blocks are kept in a list of WIN_EXPIRE (16) blocks for T'. A
+block already in the list is not listed again, a walk that finds a further
+block with the list full ends there, and the list starts empty when a walk
+takes a T' other than its own. At most 16 blocks are therefore asked for
+per deadline, each once. Listed blocks are sent in list order on the nets
+below.
 
-The entry of a block whose EXPIRE is parked is not valid in the levels, so
-the walk reads past it. Once the group of T has been enumerated and waits for
-its misses, the walk therefore finds the blocks of the next deadline and
-prefetches them within the horizon. A walk ends at the first level where
-nothing lies within the horizon. Without refused reads a walk of the
-measurement build takes about 30 cycles when every level holds one entry
-within the horizon.
+============================== ========= =====================================
+Net                            Type      Meaning
+============================== ========= =====================================
+root_lcache_prefetch_valid     bit       a prefetch is offered
+lcache_root_prefetch_ready     bit       the leaf cache takes it
+root_lcache_prefetch_block     block     the block to fetch
+root_lcache_prefetch_deadline  32 bits   T', the deadline the block was listed
+                                         for
+============================== ========= =====================================
+
+A request that the leaf cache has not taken keeps its block and deadline
+until it is taken, while the walk goes on and lists behind it, so a refused
+prefetch never holds the walk. A group decision stops a walk at once. Its
+reads in flight are ignored, and the next walk starts from level 1 once the
+enumeration has ended. The list and a request waiting for the leaf cache are
+kept.
 
 A prefetched fill that no operation has joined by the time its data has
 arrived is held in its MSHR, without taking a way, while fewer than two such
