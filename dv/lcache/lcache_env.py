@@ -43,6 +43,7 @@ class Env:
         self.read_credit = 0
         self.hold_replays = set()
         self.offer_expire_anyway = False
+        self.prefetch_lead = 4096
         self.fill_errors = set()
         self.wb_errors = set()
         self.errors = []
@@ -57,6 +58,7 @@ class Env:
         self.parked = {}
         self.prefetches = deque()
         self.prefetch_current = None
+        self.prefetch_deadline = 0
         self.expect_updates = deque()
         self.expect_events = deque()
         self.resident = {}
@@ -69,6 +71,7 @@ class Env:
         self.r_queue = deque()
         self.b_queue = deque()
         self.read_block = {}
+        self.reads_out = set()
         self.write_block = {}
         self.write_row = {}
         self.failed_rows = {}
@@ -106,6 +109,7 @@ class Env:
         dut.mem_bready.value = 1
         dut.op.value = 0
         dut.prefetch_block.value = 0
+        dut.prefetch_deadline.value = 0
         dut.r.value = 0
         dut.b.value = 0
         Clock(dut.clk, 10, unit="ns").start()
@@ -223,16 +227,26 @@ class Env:
         if self.current is not None:
             dut.op.value = self.geo.op.pack(**self.fields(self.current))
 
+        # a prefetch is a block, or a block and the deadline it was listed for
         if self.prefetch_current is None and self.prefetches:
-            self.prefetch_current = self.prefetches.popleft()
+            item = self.prefetches.popleft()
+            if not isinstance(item, tuple):
+                item = (item, self.now + self.prefetch_lead)
+            self.prefetch_current = item[0]
+            self.prefetch_deadline = item[1] & 0xFFFFFFFF
         dut.prefetch_valid.value = int(self.prefetch_current is not None)
         if self.prefetch_current is not None:
             dut.prefetch_block.value = self.prefetch_current
+            dut.prefetch_deadline.value = self.prefetch_deadline
 
         # read data and write responses, never stalled by the unit
         if self.r_queue:
+            beat = self.r_queue.popleft()
             dut.r_valid.value = 1
-            dut.r.value = self.geo.rbeat.pack(**self.r_queue.popleft())
+            dut.r.value = self.geo.rbeat.pack(**beat)
+            if beat["last"]:
+                self.reads_out.discard(beat["id"])
+                self.log.append(("r", self.cycle, self.read_block[beat["id"]]))
         else:
             dut.r_valid.value = 0
         if self.b_queue and self.b_queue[0][0] <= self.cycle:
@@ -292,6 +306,9 @@ class Env:
             addr = geo.addr.unpack(int(dut.ar.value))
             block = self.check_addr(addr)
             assert addr["id"] < MSHRS, "read ID is not a miss register"
+            # reads of one ID return in order, so an ID is never reused early
+            assert addr["id"] not in self.reads_out, f"read ID {addr['id']} reused while its read is out"
+            self.reads_out.add(addr["id"])
             self.read_block[addr["id"]] = block
             self.log.append(("ar", self.cycle, block))
             self.mem_ar.append((self.cycle + self.read_latency, addr))

@@ -341,24 +341,34 @@ class LeafModel:
 
 MSHRS = 16
 MSHR_HELD = 2
-HOLD_MAX = 2
 EXPIRE_WAITS = 8
 
 
 class MshrPool:
-    """Which miss gets a register, from the interface specification: commands
-    hold at most 14, an EXPIRE that finds none free waits for the next one and
-    comes first while it waits, and a held prefetch fill gives its register
-    up to a waiting EXPIRE. Blocks are listed in the order their reads go
-    out."""
+    """Which miss gets a register, from the interface specification. Commands
+    hold at most 14. An EXPIRE that finds none free waits for the next one
+    and comes first while it waits. A prefetch that nothing joined is held
+    in its register once its data has arrived, in any free register. Held
+    and reading prefetches give registers up one at a time: one for each
+    waiting EXPIRE, and one for a command that finds no register free while
+    commands hold fewer than 14. Fills listed for a deadline not later than
+    now are never given up, and of the others the one listed for the latest
+    deadline goes first. A held fill that gives up is installed without
+    protection; a reading one is marked and dropped when its data arrives.
+    Blocks are listed in the order their reads go out."""
 
     def __init__(self, expire_waits=EXPIRE_WAITS):
         self.expire_waits = expire_waits
         self.open = {}
+        self.deadline = {}
         self.waiting = []
         self.held = []
+        self.reading = set()
+        self.joined = set()
+        self.given = set()
         self.reads = []
         self.released = []
+        self.marked = []
 
     def shared(self):
         return sum(1 for kind in self.open.values() if kind == "shared")
@@ -369,51 +379,93 @@ class MshrPool:
     def take(self, block, kind):
         self.open[block] = kind
         self.reads.append(block)
+        self.reading.add(block)
 
-    def give_up(self):
-        # a held fill installs like a prefetch that nothing joined
-        for block in self.held:
+    def decided(self, block, now):
+        return key(self.deadline[block], now) <= 0
+
+    def candidates(self, now):
+        """Fills that may give up, the first to go first."""
+        found = [block for block, kind in self.open.items()
+                 if kind == "prefetch" and block not in self.joined and block not in self.given
+                 and not self.decided(block, now)]
+        return sorted(found, key=lambda block: -key(self.deadline[block], now))
+
+    def give_up(self, now):
+        """One fill gives its register up. Returns its block, or None."""
+        found = self.candidates(now)
+        if not found:
+            return None
+        block = found[0]
+        self.given.add(block)
+        if block in self.held:
+            self.held.remove(block)
             self.released.append(block)
-            self.close(block)
-        self.held = []
+        else:
+            self.marked.append(block)
+        return block
 
-    def miss(self, kind, block):
+    def miss(self, kind, block, now=0):
         if block in self.open or block in self.waiting:
+            # a join ends a hold, and outruns a give-up whose data is still out
+            if self.open.get(block) == "prefetch":
+                self.joined.add(block)
+                if block in self.held:
+                    self.held.remove(block)
             return RES_PARKED
         if kind == OP_EXPIRE:
             if self.waiting or not self.free():
                 if len(self.waiting) == self.expire_waits:
                     return RES_RETRY
                 self.waiting.append(block)
-                self.give_up()
+                if len(self.given) < len(self.waiting):
+                    self.give_up(now)
                 return RES_PARKED
             self.take(block, "held")
             return RES_PARKED
         if self.waiting or not self.free() or self.shared() >= MSHRS - MSHR_HELD:
+            if not self.waiting and not self.free() and self.shared() < MSHRS - MSHR_HELD \
+                    and not self.given:
+                self.give_up(now)
             return RES_RETRY
         self.take(block, "shared")
         return RES_PARKED
 
-    def prefetch(self, block):
-        """True when the prefetch is taken."""
+    def prefetch(self, block, deadline=0):
+        """True when the prefetch is taken. A prefetch of a block with an open
+        prefetch takes the new deadline."""
         if block in self.open or block in self.waiting:
+            if self.open.get(block) == "prefetch" and block not in self.given:
+                self.deadline[block] = deadline
             return True
         if self.waiting or not self.free():
             return False
         self.take(block, "prefetch")
+        self.deadline[block] = deadline
         return True
 
     def filled(self, block, joined=False):
-        """A fill's data has arrived. Returns True when it is held."""
-        if (self.open[block] == "prefetch" and not joined and len(self.held) < HOLD_MAX
-                and not self.waiting):
-            self.held.append(block)
-            return True
-        return False
+        """A fill's data has arrived. Returns "held", "dropped" or
+        "install"; a dropped fill frees its register at once."""
+        self.reading.discard(block)
+        if joined:
+            self.joined.add(block)
+        if self.open[block] != "prefetch" or block in self.joined:
+            return "install"
+        if block in self.given:
+            self.close(block)
+            return "dropped"
+        self.held.append(block)
+        return "held"
 
     def close(self, block):
         """An install or drop frees the block's register, which goes to the
         first waiting EXPIRE."""
         del self.open[block]
+        self.deadline.pop(block, None)
+        self.joined.discard(block)
+        self.given.discard(block)
+        if block in self.held:
+            self.held.remove(block)
         if self.waiting:
             self.take(self.waiting.pop(0), "held")

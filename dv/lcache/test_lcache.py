@@ -341,32 +341,33 @@ async def test_held_fill_gives_up(dut):
         env.load_block(block, mixed_block(env, 300))
     env.hold_reads = True
 
-    # two prefetches take the held registers, and their fills arrive first
-    for block in held:
-        env.prefetches.append(block)
-        assert pool.prefetch(block)
+    # two prefetches for different deadlines, and their fills arrive first
+    for number, block in enumerate(held):
+        deadline = env.now + 400 + 100 * number
+        env.prefetches.append((block, deadline))
+        assert pool.prefetch(block, deadline)
     await env.wait_until(lambda: len(env.events("prefetch")) == len(held), 200)
     ops = [stale_stop(env, block) for block in commands]
     await env.wait_until(lambda: len(env.results) >= len(ops), 400)
     for op in ops:
-        assert results_of(env, op) == [pool.miss(OP_STOP, op["block"])]
+        assert results_of(env, op) == [pool.miss(OP_STOP, op["block"], env.now)]
     env.read_credit = len(held)
     for _ in range(env.read_latency + 80):
         await RisingEdge(dut.clk)
     await ReadOnly()
-    expect_held = [block for block in held if pool.filled(block)]
+    expect_held = [block for block in held if pool.filled(block) == "held"]
     assert expect_held == held
     assert not installs(env), f"a prefetched fill was installed while it could be held: {installs(env)}"
 
-    # an EXPIRE with no register free makes both held fills give theirs up
+    # an EXPIRE with no register free makes one held fill give its register up
     expire = env.issue(OP_EXPIRE, expire_block, deadline=env.now + 300)
     await env.wait_until(lambda: results_of(env, expire), 400)
-    assert results_of(env, expire) == [pool.miss(OP_EXPIRE, expire_block)]
+    assert results_of(env, expire) == [pool.miss(OP_EXPIRE, expire_block, env.now)]
     await env.wait_until(lambda: expire_block in block_reads(env), 400)
     for _ in range(20):
         await RisingEdge(dut.clk)
     await ReadOnly()
-    assert sorted(installs(env)) == sorted(pool.released), (installs(env), pool.released)
+    assert installs(env) == pool.released, (installs(env), pool.released)
     assert block_reads(env) == pool.reads, (block_reads(env), pool.reads)
     protect = int(dut.u_lcache.u_tags.line_protect_q.value)
     for line, block in env.resident.items():
@@ -1494,3 +1495,336 @@ async def test_fence_clear_mshr_pool(dut):
     await env.drain()
     assert results_of(env, clear)[-2:] == [RES_PARKED, RES_DONE], results_of(env, clear)
     assert statuses_of(env, clear)[-1] == ST_OK and fenced not in env.model.fenced
+
+
+# ----------------------------------------------------------------------------
+# Held prefetch fills
+# ----------------------------------------------------------------------------
+
+MS_HELD = 6
+
+
+def mshr_states(env):
+    """Block and state of every busy miss register, by index."""
+    states = int(env.dut.u_lcache.u_mshr.state_q.value)
+    blocks = int(env.dut.u_lcache.u_mshr.block_q.value)
+    width = env.geo.block_bits
+    table = {}
+    for index in range(16):
+        state = states >> (3 * index) & 7
+        if state:
+            table[index] = (blocks >> (width * index) & ((1 << width) - 1), state)
+    return table
+
+
+def held_now(env):
+    return sorted(block for block, state in mshr_states(env).values() if state == MS_HELD)
+
+
+def protected(env, block):
+    protect = int(env.dut.u_lcache.u_tags.line_protect_q.value)
+    return any(item == block and protect >> line & 1 for line, item in env.resident.items())
+
+
+async def cycles(env, count):
+    for _ in range(count):
+        await RisingEdge(env.dut.clk)
+    await ReadOnly()
+
+
+async def prefetch_all(env, pool, listed):
+    """Prefetches of (block, deadline) pairs, each taken."""
+    for block, deadline in listed:
+        env.prefetches.append((block, deadline))
+        assert pool.prefetch(block, deadline)
+    await env.wait_until(lambda: not env.prefetches and env.prefetch_current is None, 400)
+
+
+async def park_commands(env, pool, blocks):
+    ops = [stale_stop(env, block) for block in blocks]
+    await env.wait_until(lambda: all(results_of(env, op) for op in ops), 800)
+    for op in ops:
+        assert results_of(env, op) == [pool.miss(OP_STOP, op["block"], env.now)], \
+            (op["block"], results_of(env, op))
+    return ops
+
+
+async def answer_reads(env, pool, blocks):
+    """Lets the reads of the blocks through, which must be the next in line."""
+    env.read_credit += len(blocks)
+    await env.wait_until(lambda: all(item in [b for k, _, b in env.log if k == "r"] for item in blocks),
+                         env.read_latency + 400)
+    await cycles(env, 20)
+    return [pool.filled(block) for block in blocks]
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_holds_every_free_mshr(dut):
+    """Prefetched fills that nothing joined are held in as many registers as
+    are free, and each EXPIRE that follows joins its own."""
+    env = await started(dut, read_latency=30)
+    pool = pool_of(dut)
+    blocks = [20 + n for n in range(9)]
+    for block in blocks:
+        env.load_block(block, mixed_block(env, 300))
+    env.hold_reads = True
+    await prefetch_all(env, pool, [(block, env.now + 300) for block in blocks])
+    verdicts = await answer_reads(env, pool, blocks)
+    assert held_now(env) == sorted(pool.held), (held_now(env), pool.held, verdicts)
+    assert sorted(pool.held) == blocks
+    assert not installs(env), f"held fills were installed: {installs(env)}"
+
+    env.hold_reads = False
+    expires = [env.issue(OP_EXPIRE, block, deadline=env.now + 300) for block in blocks]
+    await env.drain()
+    for op in expires:
+        assert results_of(env, op) == [RES_PARKED, RES_DONE], results_of(env, op)
+    for block in blocks:
+        assert len(reads_of(env, block)) == 1, f"block {block} read again"
+        assert protected(env, block) or not is_resident(env, block)
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_give_up_latest_first(dut):
+    """Each EXPIRE that waits for a register makes one hold give up, the one
+    listed for the latest deadline first, and the others stay held."""
+    env = await started(dut, read_latency=30)
+    pool = pool_of(dut)
+    holds = [(40, 100), (41, 400), (42, 300), (43, 200)]
+    commands = [10 + n for n in range(12)]
+    expires = [60, 61, 62]
+    for block in [item[0] for item in holds] + commands + expires:
+        env.load_block(block, mixed_block(env, 500))
+    env.hold_reads = True
+    await prefetch_all(env, pool, [(block, env.now + lead) for block, lead in holds])
+    await answer_reads(env, pool, [item[0] for item in holds])
+    assert held_now(env) == sorted(pool.held), (held_now(env), pool.held)
+    await park_commands(env, pool, commands)
+
+    for number, block in enumerate(expires):
+        op = env.issue(OP_EXPIRE, block, deadline=env.now + 500)
+        await env.wait_until(lambda: results_of(env, op), 400)
+        assert results_of(env, op) == [pool.miss(OP_EXPIRE, block, env.now)]
+        await env.wait_until(lambda: len(installs(env)) > number, 400)
+        await cycles(env, 30)
+        pool.close(installs(env)[-1])
+        assert installs(env) == pool.released, (installs(env), pool.released)
+        assert held_now(env) == sorted(pool.held), (held_now(env), pool.held)
+        assert block_reads(env) == pool.reads, (block_reads(env), pool.reads)
+        for item in pool.released:
+            assert not protected(env, item), f"block {item} gave up and was installed protected"
+    assert pool.released == [41, 42, 43]
+
+    env.hold_reads = False
+    await env.drain()
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_command_behind_reading_prefetches(dut):
+    """A command finds no register free while every register that commands
+    do not hold serves a prefetch still reading. The prefetch of the latest
+    deadline is marked, drops its data when it arrives, and only then does
+    its register read again, for the command."""
+    env = await started(dut, read_latency=30)
+    pool = pool_of(dut)
+    commands = [10 + n for n in range(8)]
+    listed = [(30 + n, 100 * (n + 1)) for n in range(8)]
+    late = 50
+    for block in commands + [item[0] for item in listed] + [late]:
+        env.load_block(block, mixed_block(env, 300))
+    env.hold_reads = True
+    await park_commands(env, pool, commands)
+    await prefetch_all(env, pool, [(block, env.now + lead) for block, lead in listed])
+    await env.wait_until(lambda: len(block_reads(env)) == 16, 400)
+
+    command = stale_stop(env, late)
+    await env.wait_until(lambda: results_of(env, command), 400)
+    assert results_of(env, command)[0] == pool.miss(OP_STOP, late, env.now) == RES_RETRY
+    assert pool.marked == [37], pool.marked
+    await cycles(env, 100)
+    assert late not in block_reads(env), "a register was read again with its read out"
+
+    env.hold_reads = False
+    await env.wait_until(lambda: late in block_reads(env), 2000)
+    arrived = [cycle for kind, cycle, block in env.log if kind == "r" and block == 37]
+    assert arrived and arrived[0] < reads_of(env, late)[0]
+    await env.drain()
+    assert not is_resident(env, 37) and 37 not in installs(env), "a dropped prefetch was installed"
+    assert results_of(env, command)[-1] == RES_DONE
+    assert sorted(held_now(env)) == [30 + n for n in range(7)]
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_current_group_holds_kept(dut):
+    """Holds listed for a deadline not later than now belong to the group
+    already decided and never give up, to a command or to anything else."""
+    env = await started(dut, read_latency=30)
+    pool = pool_of(dut)
+    decided = [(40, 0), (41, -3)]
+    later = (42, 200)
+    commands = [10 + n for n in range(13)]
+    extra = [60, 61]
+    for block in [40, 41, 42] + commands + extra:
+        env.load_block(block, mixed_block(env, 0))
+    env.hold_reads = True
+    await prefetch_all(env, pool, [(block, env.now + lead) for block, lead in decided + [later]])
+    await answer_reads(env, pool, [40, 41, 42])
+    await park_commands(env, pool, commands)
+
+    first = stale_stop(env, extra[0])
+    await env.wait_until(lambda: results_of(env, first), 400)
+    assert results_of(env, first)[0] == pool.miss(OP_STOP, extra[0], env.now) == RES_RETRY
+    assert pool.released == [42]
+    await env.wait_until(lambda: installs(env), 400)
+    assert installs(env) == [42]
+    pool.close(42)
+    await env.wait_until(lambda: len(results_of(env, first)) > 1, 400)
+    assert results_of(env, first)[-1] == pool.miss(OP_STOP, extra[0], env.now) == RES_PARKED
+
+    second = stale_stop(env, extra[1])
+    await cycles(env, 300)
+    assert results_of(env, second) and set(results_of(env, second)) == {RES_RETRY}
+    assert pool.miss(OP_STOP, extra[1], env.now) == RES_RETRY
+    assert pool.released == [42], "a hold of the decided group gave up"
+    assert held_now(env) == [40, 41], held_now(env)
+
+    env.hold_reads = False
+    expires = [env.issue(OP_EXPIRE, block, deadline=env.now) for block in (40, 41)]
+    await env.drain()
+    for op in expires:
+        assert results_of(env, op) == [RES_PARKED, RES_DONE], results_of(env, op)
+    for block in (40, 41):
+        assert len(reads_of(env, block)) == 1, f"block {block} read again"
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_give_up_at_join(dut):
+    """An EXPIRE waits for a register while the EXPIRE of the hold chosen to
+    give up joins it. Offsets are swept so that one round meets the join in
+    the cycle of the give-up. The hold then ends by the join alone and the
+    next candidate gives up instead."""
+    env = await started(dut, read_latency=30)
+    met = 0
+    for gap in range(4):
+        pool = pool_of(dut)
+        base = 100 * (gap + 1)
+        chosen, other = base, base + 1
+        commands = [base + 10 + n for n in range(14)]
+        waiting = base + 30
+        for block in [chosen, other] + commands + [waiting]:
+            env.load_block(block, mixed_block(env, 500))
+        env.hold_reads = True
+        env.read_credit = 0
+        await prefetch_all(env, pool, [(chosen, env.now + 400), (other, env.now + 300)])
+        await answer_reads(env, pool, [chosen, other])
+        await park_commands(env, pool, commands)
+
+        coincided = []
+
+        async def watch():
+            while True:
+                await RisingEdge(dut.clk)
+                await ReadOnly()
+                if int(dut.u_lcache.u_mshr.give_join.value):
+                    coincided.append(env.cycle)
+
+        watcher = cocotb.start_soon(watch())
+        first = env.issue(OP_EXPIRE, waiting, deadline=env.now + 500)
+        for _ in range(2 * gap):
+            await RisingEdge(dut.clk)
+        joiner = env.issue(OP_EXPIRE, chosen, deadline=env.now + 500)
+        await env.wait_until(lambda: results_of(env, joiner) and results_of(env, first), 400)
+        await cycles(env, 60)
+        watcher.cancel()
+        if coincided:
+            met += 1
+            assert other in installs(env), "the next candidate did not give up"
+            assert not protected(env, other)
+        env.hold_reads = False
+        await env.drain()
+        assert results_of(env, joiner) == [RES_PARKED, RES_DONE], results_of(env, joiner)
+        assert results_of(env, first) == [RES_PARKED, RES_DONE], results_of(env, first)
+        assert len(reads_of(env, chosen)) == 1, "the joined hold was read again"
+        await env.reset()
+    assert met, "no round met the join in the cycle of the give-up"
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_prefetch_hit_protects(dut):
+    """A prefetch of a block already on chip protects its line, which later
+    misses in the set pass over."""
+    env = await started(dut, read_latency=20)
+    blocks = same_set(env, 1, 5)
+    kept, others = blocks[0], blocks[1:]
+    for block in blocks:
+        env.load_block(block, mixed_block(env, 900))
+    stale_stop(env, kept)
+    await env.drain()
+    assert is_resident(env, kept) and not protected(env, kept)
+    env.prefetches.append((kept, env.now + 900))
+    await env.drain()
+    assert protected(env, kept), "a prefetch that hit left its line unprotected"
+    assert len(reads_of(env, kept)) == 1, "a prefetch of a resident block read it"
+    for block in others:
+        stale_stop(env, block)
+        await env.drain()
+    assert is_resident(env, kept), "a miss evicted a line that a prefetch hit"
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_fence_prefetch(dut):
+    """A prefetch waiting behind a failing writeback of its block is dropped
+    with the fence and never installs, while a hold of another block stays
+    held and its EXPIRE joins it."""
+    env = await started(dut, read_latency=20, write_latency=400)
+    pool = pool_of(dut)
+    victim = same_set(env, 2, 1)[0]
+    others = same_set(env, 2, 6)[1:]
+    kept = same_set(env, 3, 1)[0]
+    for block in [victim, kept] + others:
+        env.load_block(block, mixed_block(env, 500))
+    env.wb_errors.add(victim)
+    env.issue(OP_STOP, victim, offset=0, gen=GEN, owner=OWNER)
+    await env.wait_until(lambda: is_resident(env, victim) and not env.inflight, 2000)
+    assert await evict_by_set(env, victim, others), "victim never written back"
+    await prefetch_all(env, pool, [(kept, env.now + 500), (victim, env.now + 500)])
+    await env.wait_until(lambda: kept in held_now(env), 400)
+    await env.wait_until(lambda: (ERR_WRITEBACK, victim) in env.errors_seen, 2000)
+    await cycles(env, 40)
+    assert len(reads_of(env, victim)) == 1, "the prefetch of a fenced block read it"
+    assert not is_resident(env, victim), "the prefetch of a fenced block was installed"
+    assert victim not in [block for block, _ in mshr_states(env).values()]
+    assert held_now(env) == [kept]
+    expire = env.issue(OP_EXPIRE, kept, deadline=env.now + 500)
+    await env.drain()
+    assert results_of(env, expire) == [RES_PARKED, RES_DONE]
+    assert len(reads_of(env, kept)) == 1
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_expire_room_keeps_line(dut):
+    """An EXPIRE that hits but waits for event room keeps its line while the
+    fills of older command misses in its set take ways, so it still hits
+    when room returns."""
+    env = await started(dut, read_latency=40)
+    blocks = same_set(env, 1, 8)
+    target, old, fresh = blocks[0], blocks[1:4], blocks[4:8]
+    for block in blocks:
+        env.load_block(block, mixed_block(env, 0))
+    for block in [target] + old:
+        stale_stop(env, block)
+        await env.drain()
+    env.hold_reads = True
+    misses = [stale_stop(env, block) for block in fresh]
+    await env.wait_until(lambda: all(results_of(env, op) for op in misses), 400)
+    env.room = 0
+    expire = env.issue(OP_EXPIRE, target, deadline=env.now)
+    await cycles(env, 20)
+    assert not results_of(env, expire), "an EXPIRE was taken without event room"
+    env.hold_reads = False
+    await cycles(env, 300)
+    assert is_resident(env, target), "the line of an EXPIRE waiting for room was evicted"
+    env.room = 1
+    await env.drain()
+    assert results_of(env, expire) == [RES_DONE], results_of(env, expire)
+    assert len(reads_of(env, target)) == 1
