@@ -136,6 +136,7 @@ module utm_lcache
   logic                                         mshr_stage_error;
   logic                                         mshr_stage_drop;
   logic                                         mshr_stage_clear;
+  logic                                         mshr_stage_spare;
   logic         [  ROW_BITS-1:0]                mshr_fill_row;
 
   // writeback
@@ -191,6 +192,7 @@ module utm_lcache
   logic                                         reduce_valid;
   min_t                                         reduce_min;
   reduce_side_t                                 reduce_side;
+  logic                                         reduce_due;
   logic                                         events_done;
   logic                                         protect_release;
   logic         [ LINE_BITS-1:0]                protect_release_line;
@@ -199,7 +201,7 @@ module utm_lcache
   // The cache reads only the leaf base of the global registers
   logic                                         unused_cfg;
 
-  assign unused_cfg = ^{cfg.enable, cfg.prescaler, cfg.wrr_weight, root_lcache_prefetch_deadline};
+  assign unused_cfg = ^{cfg.enable, cfg.prescaler, cfg.wrr_weight};
 
   // --------------------------------------------------------------------------
   // Initialization
@@ -244,7 +246,7 @@ module utm_lcache
   // fill is staged, so the fence bits are read from a block chosen without
   // the victim search.
   assign slot = phase_q && init_done;
-  assign stage_bad = mshr_stage_error || mshr_stage_drop;
+  assign stage_bad = mshr_stage_error || mshr_stage_drop || (mshr_stage_spare && !tags_victim_found);
   assign install_go = slot && mshr_stage_valid && !stage_bad && tags_victim_found
                       && (!tags_victim_dirty || wb_free_valid);
   assign drop_go = slot && mshr_stage_valid && stage_bad;
@@ -310,6 +312,22 @@ module utm_lcache
     end
   end
 
+  // An EXPIRE on offer, typically waiting for event room, keeps its line.
+  // The block is registered, so the victim choice compares it with every
+  // line without the offer's decode in front.
+  logic                  keep_valid_q;
+  logic [BLOCK_BITS-1:0] keep_block_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_valid_q <= 1'b0;
+      keep_block_q <= '0;
+    end else begin
+      keep_valid_q <= order_lcache_op_valid && order_lcache_op.kind == OP_EXPIRE;
+      keep_block_q <= order_lcache_op.block;
+    end
+  end
+
   // Harvest search start
   logic [15:0] lfsr_q;
 
@@ -350,8 +368,9 @@ module utm_lcache
       side_op.block = wb_lost_block;
       side_kind     = S0_LOST;
     end else begin
-      side_op.block = root_lcache_prefetch_block;
-      side_kind     = S0_PREFETCH;
+      side_op.block    = root_lcache_prefetch_block;
+      side_op.deadline = root_lcache_prefetch_deadline;
+      side_kind        = S0_PREFETCH;
     end
   end
 
@@ -495,6 +514,7 @@ module utm_lcache
   logic                        s0_open_op;
   logic                        s0_expire_wait;
   logic                        s0_open_prefetch;
+  logic                        s0_command_wait;
   logic                        s0_victim_read;
   logic                        s0_wb_alloc;
   op_result_e                  s0_result;
@@ -571,6 +591,10 @@ module utm_lcache
                             && (s0_op_q.kind == OP_EXPIRE || !mshr_shared_full);
   assign s0_expire_wait   = s0_miss && !mshr_s0_match && s0_op_q.kind == OP_EXPIRE
                             && (!mshr_free_valid || mshr_expire_waiting) && mshr_expire_wait_room;
+  // An operation other than an EXPIRE that finds no register free while
+  // commands hold fewer than their share makes one hold give up
+  assign s0_command_wait  = s0_miss && !mshr_s0_match && s0_op_q.kind != OP_EXPIRE
+                            && !mshr_free_valid && !mshr_expire_waiting && !mshr_shared_full;
   assign s0_open_prefetch = s0_is_prefetch && !s0_fenced && !tags_s0_hit && !mshr_s0_match
                             && mshr_free_valid && !mshr_expire_waiting;
   assign s0_victim_read = s0_is_install && s0_victim_dirty_q;
@@ -646,6 +670,8 @@ module utm_lcache
       .stage_block        (mshr_stage_block),
       .busy_valid         (exec_busy_valid),
       .busy_line          (exec_busy_line),
+      .keep_valid         (keep_valid_q),
+      .keep_block         (keep_block_q),
       .victim_found       (tags_victim_found),
       .victim_line        (tags_victim_line),
       .victim_valid       (tags_victim_valid),
@@ -657,7 +683,6 @@ module utm_lcache
       .s0_touch           (s0_exec),
       .s0_pin_release     (s0_is_op && s0_op_q.replay && tags_s0_hit && tags_s0_pinned),
       .s0_prefetch_hit    (s0_is_prefetch && tags_s0_hit && !s0_fenced),
-      .s0_protect_clear   (s0_exec && s0_op_q.kind == OP_EXPIRE),
       .s0_install         (s0_is_install),
       .s0_install_block   (s0_op_q.block),
       .s0_install_pins    (mshr_stage_parked),
@@ -680,6 +705,7 @@ module utm_lcache
       .clk                 (clk),
       .rst_n               (rst_n),
       .leaf_base           (cfg.leaf_base),
+      .now                 (now),
       .s0_block            (s0_op_q.block),
       .s0_match            (mshr_s0_match),
       .free_valid          (mshr_free_valid),
@@ -695,6 +721,8 @@ module utm_lcache
       .s0_expire_wait      (s0_expire_wait),
       .s0_merge            (s0_merge),
       .s0_prefetch_mark    (s0_is_prefetch && !s0_fenced && !tags_s0_hit && mshr_s0_match),
+      .s0_listed_deadline  (s0_op_q.deadline),
+      .s0_command_wait     (s0_command_wait),
       .s0_install          (s0_is_install || s0_is_drop),
       .epoch_end           (tags_epoch_end),
       .wb_release_valid    (wb_release_valid),
@@ -708,6 +736,7 @@ module utm_lcache
       .stage_error         (mshr_stage_error),
       .stage_drop          (mshr_stage_drop),
       .stage_clear         (mshr_stage_clear),
+      .stage_spare         (mshr_stage_spare),
       .s1_fill_read        (exec_fill_read),
       .s1_fill_index       (exec_fill_index),
       .s2_fill_row         (mshr_fill_row),
@@ -827,7 +856,8 @@ module utm_lcache
       .in_side    (exec_reduce_side),
       .out_valid  (reduce_valid),
       .out_min    (reduce_min),
-      .out_side   (reduce_side)
+      .out_side   (reduce_side),
+      .out_due    (reduce_due)
   );
 
   utm_lcache_update u_update (
@@ -836,6 +866,7 @@ module utm_lcache
       .reduce_valid          (reduce_valid),
       .reduce_min            (reduce_min),
       .reduce_side           (reduce_side),
+      .reduce_due            (reduce_due),
       .release_valid         (protect_release),
       .release_line          (protect_release_line),
       .release_block         (protect_release_block),

@@ -7,8 +7,9 @@ module utm_lcache_checker
   import utm_pkg::*;
   import utm_lcache_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [TIME_BITS-1:0] now,
 
     // ports
     input logic                           order_lcache_op_valid,
@@ -67,6 +68,12 @@ module utm_lcache_checker
     input logic        [       MSHRS-1:0][           2:0] mshr_state,
     input logic        [       MSHRS-1:0][BLOCK_BITS-1:0] mshr_block,
     input logic        [       MSHRS-1:0][ BEAT_BITS-1:0] mshr_beats,
+    input logic        [       MSHRS-1:0][ TIME_BITS-1:0] mshr_listed,
+    input logic        [       MSHRS-1:0]                 hold_join,
+    input logic        [       MSHRS-1:0]                 hold_give,
+    input logic        [       MSHRS-1:0]                 hold_expire,
+    input logic        [       MSHRS-1:0]                 give_mark,
+    input logic                                           give_join,
     input int unsigned                                    mshr_shared_count,
     input logic        [EXPIRE_WAITS-1:0]                 expire_wait_valid,
     input logic        [EXPIRE_WAITS-1:0][BLOCK_BITS-1:0] expire_wait_block,
@@ -299,18 +306,13 @@ module utm_lcache_checker
 
   // EXPIREs waiting for a register
   logic expire_waiting;
-  logic held_any;
   logic wait_doubled;
 
   assign expire_waiting = |expire_wait_valid;
 
   always_comb begin
-    held_any     = 1'b0;
     wait_doubled = 1'b0;
     for (int index = 0; index < MSHRS; index++) begin
-      if (mshr_state[index] == MS_HELD) begin
-        held_any = 1'b1;
-      end
       for (int slot = 0; slot < EXPIRE_WAITS; slot++) begin
         if (expire_wait_valid[slot] && mshr_state[index] != MS_FREE
             && mshr_block[index] == expire_wait_block[slot]) begin
@@ -336,10 +338,6 @@ module utm_lcache_checker
   assert property (!wait_doubled)
   else $error("a waiting EXPIRE's block has a second register or waiting entry");
 
-  a_wait_no_hold :
-  assert property (expire_waiting |=> !held_any)
-  else $error("a prefetched fill stayed held while an EXPIRE waited");
-
   a_wait_push :
   assert property (expire_wait_push |-> s0_is_op && s0_op.kind == OP_EXPIRE && s0_result == RES_PARKED)
   else $error("a waiting entry made for other than a parked EXPIRE");
@@ -349,6 +347,64 @@ module utm_lcache_checker
 
   c_expire_wait_merge :
   cover property (expire_waiting && s0_is_op && s0_result == RES_PARKED && s0_op.kind != OP_EXPIRE);
+
+  // Held prefetch fills
+  for (genvar index = 0; index < MSHRS; index++) begin : g_hold
+    logic decided;
+
+    assign decided = key_of(
+        mshr_listed[index], now
+    ) == '0 || key_of(
+        mshr_listed[index], now
+    ) >= TIME_BITS'(1 << (TIME_BITS - 1));
+
+    a_hold_end_once :
+    assert property ($onehot0({hold_join[index], hold_give[index], hold_expire[index]}))
+    else $error("a hold ended two ways at once");
+
+    a_hold_end_known :
+    assert property (mshr_state[index] == MS_HELD && !hold_join[index] && !hold_give[index]
+                     && !hold_expire[index] |=> mshr_state[index] == MS_HELD)
+    else $error("a hold ended by other than a join, a give-up or its epoch");
+
+    a_decided_kept :
+    assert property (hold_give[index] || give_mark[index] |-> !decided)
+    else $error("a fill of the decided group gave up its register");
+
+    c_hold_give :
+    cover property (hold_give[index]);
+
+    c_give_mark :
+    cover property (give_mark[index]);
+  end
+
+  // A give-up met by a join in its cycle, which the join wins
+  c_give_join :
+  cover property (give_join);
+
+  // Reads of one ID return in order, so an ID is not reused while out
+  logic [MSHRS-1:0] read_out_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_out_q <= '0;
+    end else begin
+      for (int index = 0; index < MSHRS; index++) begin
+        if (lcache_axim_ar_valid && axim_lcache_ar_ready
+            && MSHR_BITS'(lcache_axim_ar.id) == MSHR_BITS'(index)) begin
+          read_out_q[index] <= 1'b1;
+        end else if (axim_lcache_r_valid && axim_lcache_r.last
+                     && MSHR_BITS'(axim_lcache_r.id) == MSHR_BITS'(index)) begin
+          read_out_q[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_read_id_free :
+  assert property (lcache_axim_ar_valid && axim_lcache_ar_ready
+                   |-> !read_out_q[MSHR_BITS'(lcache_axim_ar.id)])
+  else $error("a read ID was reused while its read was out");
 
   a_beat_expected :
   assert property (axim_lcache_r_valid |-> mshr_state[MSHR_BITS'(axim_lcache_r.id)] == MS_READ)
@@ -609,6 +665,7 @@ endmodule
 bind utm_lcache utm_lcache_checker u_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .now(now),
     .order_lcache_op_valid(order_lcache_op_valid),
     .lcache_order_op_ready(lcache_order_op_ready),
     .order_lcache_op(order_lcache_op),
@@ -661,6 +718,12 @@ bind utm_lcache utm_lcache_checker u_checker (
     .line_valid(u_tags.line_valid_q),
     .line_block(u_tags.line_block_q),
     .mshr_state(u_mshr.state_q),
+    .mshr_listed(u_mshr.listed_q),
+    .hold_join(u_mshr.hold_join),
+    .hold_give(u_mshr.hold_give),
+    .hold_expire(u_mshr.hold_expire),
+    .give_mark(u_mshr.give_mark),
+    .give_join(u_mshr.give_join),
     .mshr_block(u_mshr.block_q),
     .mshr_beats(u_mshr.beats_q),
     .mshr_shared_count(u_mshr.shared_count),

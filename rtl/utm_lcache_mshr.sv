@@ -10,6 +10,7 @@ module utm_lcache_mshr
     input logic                 clk,
     input logic                 rst_n,
     input logic [ADDR_BITS-1:0] leaf_base,
+    input logic [TIME_BITS-1:0] now,
 
     // --------------------------------------------------------------------------
     // Lookup and changes in s0
@@ -31,6 +32,8 @@ module utm_lcache_mshr
     input logic                  s0_expire_wait,
     input logic                  s0_merge,
     input logic                  s0_prefetch_mark,
+    input logic [ TIME_BITS-1:0] s0_listed_deadline,
+    input logic                  s0_command_wait,
     input logic                  s0_install,
     input logic                  epoch_end,
 
@@ -54,6 +57,7 @@ module utm_lcache_mshr
     output logic                  stage_error,
     output logic                  stage_drop,
     output logic                  stage_clear,
+    output logic                  stage_spare,
     input  logic                  s1_fill_read,
     input  logic [ MSHR_BITS-1:0] s1_fill_index,
     output logic [  ROW_BITS-1:0] s2_fill_row,
@@ -102,6 +106,9 @@ module utm_lcache_mshr
   logic        [    MSHRS-1:0]                 clear_q;
   logic        [    MSHRS-1:0]                 expired_q;
   logic        [    MSHRS-1:0][  AGE_BITS-1:0] hold_age_q;
+  logic        [    MSHRS-1:0][ TIME_BITS-1:0] listed_q;
+  logic        [    MSHRS-1:0]                 given_q;
+  logic        [    MSHRS-1:0]                 spare_q;
 
   logic        [    MSHRS-1:0]                 busy;
   logic        [MSHR_BITS-1:0]                 s0_match_index;
@@ -380,6 +387,7 @@ module utm_lcache_mshr
   assign stage_drop     = drop_q[stage_index_q]
                           || (expired_q[stage_index_q] && parked_q[stage_index_q] == '0);
   assign stage_clear = clear_q[stage_index_q];
+  assign stage_spare = spare_q[stage_index_q];
 
   // --------------------------------------------------------------------------
   // Held prefetch fills
@@ -387,43 +395,178 @@ module utm_lcache_mshr
 
   // A prefetch that nothing joined keeps its filled row in the miss register
   // instead of taking a way, until an operation of the block merges into it.
-  // At most HOLD_MAX are held. One held into the third epoch end is dropped
-  // unless an operation joined it, so a prediction that did not come true
-  // evicts nothing and frees its register.
-  localparam int unsigned HOLD_MAX = 2;
-
-  logic        [MSHRS-1:0] held;
-  logic        [MSHRS-1:0] hold_start;
-  logic        [MSHRS-1:0] hold_join;
-  logic        [MSHRS-1:0] hold_expire;
-  logic        [MSHRS-1:0] hold_give;
-  int unsigned             held_count;
+  // Any register may hold one. A hold ends exactly once: by a join, by a
+  // give-up, or by the epoch rule once its listed deadline is an epoch past.
+  logic [MSHRS-1:0] held;
+  logic [MSHRS-1:0] hold_start;
+  logic [MSHRS-1:0] hold_join;
+  logic [MSHRS-1:0] hold_expire;
+  logic [MSHRS-1:0] hold_give;
+  logic [MSHRS-1:0] join_now;
+  logic [MSHRS-1:0] mark_now;
+  logic [MSHRS-1:0] read_final;
+  logic [MSHRS-1:0] give_mark;
+  logic [MSHRS-1:0] listed_write;
 
   always_comb begin
-    held_count = 0;
     for (int index = 0; index < MSHRS; index++) begin
       held[index] = state_q[index] == MS_HELD;
-      if (held[index]) begin
-        held_count++;
-      end
+      join_now[index] = s0_merge && match[index] && s0_match_index == MSHR_BITS'(index);
+      mark_now[index] = s0_prefetch_mark && match[index] && s0_match_index == MSHR_BITS'(index);
+      read_final[index] = beat_valid_q && beat_select_q[index] && beat_final[index];
+      listed_write[index] = (s0_open && s0_open_prefetch && free_index == MSHR_BITS'(index))
+                            || mark_now[index];
     end
   end
 
-  // One burst ends per cycle, so one new hold at a time
+  // Listed deadlines against now, a stage ahead of every use. A hold counts
+  // as decided one tick early, so the lag never lets one of the decided
+  // group give up.
+  logic [MSHRS-1:0][TIME_BITS-1:0] key_q;
+  logic [MSHRS-1:0]                decided_q;
+  logic [MSHRS-1:0]                fresh_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_q     <= '0;
+      decided_q <= '0;
+      fresh_q   <= '0;
+    end else begin
+      for (int index = 0; index < MSHRS; index++) begin
+        logic [TIME_BITS-1:0] key;
+        key = key_of(listed_q[index], now);
+        key_q[index]     <= key;
+        decided_q[index] <= key[TIME_BITS-1] || key <= TIME_BITS'(1);
+      end
+      fresh_q <= listed_write;
+    end
+  end
+
+  // Candidates to give up: prefetches that nothing joined, not of the
+  // decided group and not already given up
+  logic [MSHRS-1:0] candidate;
+
   always_comb begin
     for (int index = 0; index < MSHRS; index++) begin
-      hold_start[index]  = beat_valid_q && beat_select_q[index] && beat_final[index]
-                           && prefetch_q[index] && parked_q[index] == '0 && !error_q[index]
-                           && !beat_error_q && !(s0_merge && s0_match_index == MSHR_BITS'(index))
-                           && held_count < HOLD_MAX && !expire_waiting;
-      hold_join[index] = held[index] && parked_q[index] != '0;
-      hold_expire[index] = held[index] && epoch_end && hold_age_q[index] == AGE_LAST;
+      candidate[index] = busy[index] && prefetch_q[index] && parked_q[index] == '0
+                         && !given_q[index] && !decided_q[index] && !fresh_q[index]
+                         && state_q[index] != MS_FILLED && state_q[index] != MS_STAGED;
     end
   end
 
-  // Held fills are installed unprotected while an EXPIRE waits, which frees
-  // their registers for it and keeps the ways free for the EXPIRE's install
-  assign hold_give = expire_waiting ? held : '0;
+  // Latest listed deadline first, lower index on a tie. The pick is made
+  // over registered keys in two stages of two compares each, so it can lag
+  // the table by up to three cycles. A pick that is no longer a candidate
+  // when it is used is skipped.
+  typedef struct packed {
+    logic                 valid;
+    logic [TIME_BITS-1:0] key;
+    logic [MSHR_BITS-1:0] index;
+  } pick_t;
+
+  function automatic pick_t later(pick_t low, pick_t high);
+    if (!low.valid || (high.valid && key_before(low.key, high.key))) begin
+      return high;
+    end
+    return low;
+  endfunction
+
+  pick_t [    MSHRS-1:0] pick_leaf;
+  pick_t [  MSHRS/4-1:0] pick_mid;
+  pick_t [  MSHRS/4-1:0] pick_mid_q;
+  pick_t                 pick_top;
+  logic                  pick_valid_q;
+  logic  [MSHR_BITS-1:0] pick_index_q;
+
+  always_comb begin
+    for (int index = 0; index < MSHRS; index++) begin
+      pick_leaf[index] = '{valid: candidate[index], key: key_q[index], index: MSHR_BITS'(index)};
+    end
+    for (int index = 0; index < MSHRS / 4; index++) begin
+      pick_mid[index] = later(
+        later(
+          pick_leaf[4*index], pick_leaf[4*index+1]
+        ),
+        later(
+          pick_leaf[4*index+2], pick_leaf[4*index+3])
+      );
+    end
+    pick_top = pick_mid_q[0];
+    for (int index = 1; index < MSHRS / 4; index++) begin
+      pick_top = later(pick_top, pick_mid_q[index]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_mid_q   <= '0;
+      pick_valid_q <= 1'b0;
+      pick_index_q <= '0;
+    end else begin
+      pick_mid_q   <= pick_mid;
+      pick_valid_q <= pick_top.valid;
+      pick_index_q <= pick_top.index;
+    end
+  end
+
+  // One give-up for each waiting EXPIRE, and one for a command that found no
+  // register while commands hold fewer than their share. Registers already
+  // given up and not yet free count against both.
+  localparam int unsigned GIVEN_BITS = $clog2(MSHRS + 1);
+
+  logic [GIVEN_BITS-1:0] given_count;
+  logic [GIVEN_BITS-1:0] wait_count;
+  logic                  command_wait_q;
+  logic                  give_need;
+  logic                  give_need_q;
+  logic                  give_ready;
+  logic                  give_go;
+  logic                  give_join;
+
+  always_comb begin
+    given_count = '0;
+    for (int index = 0; index < MSHRS; index++) begin
+      given_count = given_count + GIVEN_BITS'(given_q[index] && busy[index]);
+    end
+    wait_count = '0;
+    for (int index = 0; index < EXPIRE_WAITS; index++) begin
+      wait_count = wait_count + GIVEN_BITS'(wait_valid_q[index]);
+    end
+  end
+
+  // The need is registered, which also moves each give-up to the cycle of
+  // the next tag stage. A need met in this cycle is not carried over.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_wait_q <= 1'b0;
+      give_need_q    <= 1'b0;
+    end else begin
+      command_wait_q <= s0_command_wait;
+      give_need_q    <= give_need && !give_go;
+    end
+  end
+
+  assign give_need = (expire_waiting && !free_valid && wait_count > given_count)
+                     || (command_wait_q && !expire_waiting && !free_valid && given_count == '0);
+  assign give_ready = give_need_q && !free_valid && pick_valid_q && candidate[pick_index_q];
+
+  // A join in the cycle of the give-up wins, and the next candidate gives
+  // up in a later cycle instead. A renewal by a prefetch is skipped alike.
+  assign give_join = give_ready && join_now[pick_index_q];
+  assign give_go = give_ready && !join_now[pick_index_q] && !mark_now[pick_index_q];
+
+  always_comb begin
+    for (int index = 0; index < MSHRS; index++) begin
+      hold_start[index] = read_final[index] && prefetch_q[index] && parked_q[index] == '0
+                          && !error_q[index] && !beat_error_q && !given_q[index]
+                          && !join_now[index];
+      hold_join[index] = held[index] && parked_q[index] != '0;
+      hold_give[index] = give_go && pick_index_q == MSHR_BITS'(index) && held[index];
+      give_mark[index] = give_go && pick_index_q == MSHR_BITS'(index) && !held[index];
+      hold_expire[index] = held[index] && decided_q[index] && epoch_end
+                           && hold_age_q[index] == AGE_GIVE && !join_now[index];
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Fill buffers
@@ -480,6 +623,9 @@ module utm_lcache_mshr
       clear_q    <= '0;
       expired_q  <= '0;
       hold_age_q <= '0;
+      listed_q   <= '0;
+      given_q    <= '0;
+      spare_q    <= '0;
     end else begin
       if (s0_open) begin
         state_q[free_index]    <= (s0_open_wait != '0) ? MS_WAIT : MS_ISSUE;
@@ -492,6 +638,9 @@ module utm_lcache_mshr
         drop_q[free_index]     <= 1'b0;
         clear_q[free_index]    <= s0_open_clear;
         expired_q[free_index]  <= 1'b0;
+        given_q[free_index]    <= 1'b0;
+        spare_q[free_index]    <= 1'b0;
+        listed_q[free_index]   <= s0_listed_deadline;
       end
       if (wait_move) begin
         state_q[free_index]    <= wait_move_drop ? MS_FILLED : MS_WAIT;
@@ -504,6 +653,8 @@ module utm_lcache_mshr
         drop_q[free_index]     <= wait_move_drop;
         clear_q[free_index]    <= 1'b0;
         expired_q[free_index]  <= 1'b0;
+        given_q[free_index]    <= 1'b0;
+        spare_q[free_index]    <= 1'b0;
       end
       // A free entry's wait mask means nothing until it opens, so it is
       // written without the open decision, which is late in the cycle
@@ -518,6 +669,7 @@ module utm_lcache_mshr
       if (s0_prefetch_mark && |match) begin
         prefetch_q[s0_match_index] <= 1'b1;
         hold_age_q[s0_match_index] <= '0;
+        listed_q[s0_match_index]   <= s0_listed_deadline;
       end
       if (s0_install) begin
         state_q[stage_index_q] <= MS_FREE;
@@ -538,15 +690,30 @@ module utm_lcache_mshr
             state_q[index] <= hold_start[index] ? MS_HELD : MS_FILLED;
           end
         end
+
+        // A prefetch given up while reading drops its data unless a join
+        // came first, and frees its register only then, because the
+        // register number is the read ID
+        if (read_final[index] && given_q[index] && parked_q[index] == '0 && !join_now[index]) begin
+          drop_q[index] <= 1'b1;
+        end
+        if (give_mark[index]) begin
+          given_q[index] <= 1'b1;
+        end
+
+        // A hold given up installs without protection, or is dropped when
+        // its set has no way for it
         if (hold_start[index]) begin
           hold_age_q[index] <= '0;
         end else if (hold_join[index] || hold_expire[index] || hold_give[index]) begin
           state_q[index]   <= MS_FILLED;
-          expired_q[index] <= hold_expire[index] && !hold_join[index] && !hold_give[index];
-          if (hold_give[index] && !hold_join[index]) begin
+          expired_q[index] <= hold_expire[index];
+          if (hold_give[index]) begin
             prefetch_q[index] <= 1'b0;
+            given_q[index]    <= 1'b1;
+            spare_q[index]    <= 1'b1;
           end
-        end else if (held[index] && epoch_end) begin
+        end else if (held[index] && decided_q[index] && epoch_end) begin
           hold_age_q[index] <= hold_age_q[index] + 1'b1;
         end
       end

@@ -22,6 +22,7 @@ package utm_lcache_pkg;
   localparam int unsigned EPOCH_BITS = 10;
   localparam int unsigned AGE_BITS = 2;
   localparam logic [AGE_BITS-1:0] AGE_LAST = 2'd2;
+  localparam logic [AGE_BITS-1:0] AGE_GIVE = 2'd1;
   localparam int unsigned BLOCK_SHIFT = D_BITS + 3;
   localparam logic [2:0] BURST_SIZE = (BLOCK_BYTES < BEAT_BYTES) ? 3'd5 : 3'd6;
   localparam logic [7:0] BURST_LEN = 8'(BLOCK_BEATS - 1);

@@ -18,7 +18,8 @@ module utm_lcache_reduce
 
     output logic         out_valid,
     output min_t         out_min,
-    output reduce_side_t out_side
+    output reduce_side_t out_side,
+    output logic         out_due
 );
 
   typedef struct packed {
@@ -128,5 +129,9 @@ module utm_lcache_reduce
   assign out_min.deadline = g_level[D_BITS].node[0].valid ? g_level[D_BITS].node[0].deadline : '0;
   assign out_min.slot     = g_level[D_BITS].node[0].valid
                             ? SLOT_BITS'({out_side.block, g_level[D_BITS].node[0].index}) : '0;
+
+  // the minimum is not later than now
+  assign out_due = g_level[D_BITS].node[0].valid
+                   && (g_level[D_BITS].node[0].key[TIME_BITS-1] || g_level[D_BITS].node[0].key == '0);
 
 endmodule

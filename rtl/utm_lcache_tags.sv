@@ -26,6 +26,8 @@ module utm_lcache_tags
     input  logic [BLOCK_BITS-1:0]                stage_block,
     input  logic [           1:0]                busy_valid,
     input  logic [           1:0][LINE_BITS-1:0] busy_line,
+    input  logic                                 keep_valid,
+    input  logic [BLOCK_BITS-1:0]                keep_block,
     output logic                                 victim_found,
     output logic [ LINE_BITS-1:0]                victim_line,
     output logic                                 victim_valid,
@@ -42,7 +44,6 @@ module utm_lcache_tags
     input  logic                  s0_touch,
     input  logic                  s0_pin_release,
     input  logic                  s0_prefetch_hit,
-    input  logic                  s0_protect_clear,
     input  logic                  s0_install,
     input  logic [BLOCK_BITS-1:0] s0_install_block,
     input  logic [  PIN_BITS-1:0] s0_install_pins,
@@ -210,6 +211,7 @@ module utm_lcache_tags
     for (int line = 0; line < CACHE_BLOCKS; line++) begin
       line_free[line] = line_pins_q[line] == '0 && !line_protect_q[line]
                         && !(hold_valid_q && hold_line_q == LINE_BITS'(line))
+                        && !(keep_valid && line_valid_q[line] && line_block_q[line] == keep_block)
                         && !(busy_valid[0] && busy_line[0] == LINE_BITS'(line))
                         && !(busy_valid[1] && busy_line[1] == LINE_BITS'(line));
       line_clean[line] = line_dirty_q[line] == '0;
@@ -305,9 +307,9 @@ module utm_lcache_tags
   // Protection
   // --------------------------------------------------------------------------
 
-  // A prefetch protects its line until the line's EXPIRE executes. Any other
-  // change of the line's minimum ends the protection, because the root will
-  // then ask for another deadline. A line whose EXPIRE never comes is released
+  // A prefetch protects its line until the line's EXPIRE executes or another
+  // change of the line's minimum, which the update stage reports, unless the
+  // new minimum is already due. A line whose EXPIRE never comes is released
   // at the third epoch end after it was protected, and a prefetch that hits a
   // protected line renews it.
   logic [EPOCH_BITS-1:0] epoch_q;
@@ -351,9 +353,6 @@ module utm_lcache_tags
       if (s0_protect_set) begin
         line_protect_q[s0_line] <= 1'b1;
         line_age_q[s0_line]     <= '0;
-      end
-      if (s0_protect_clear) begin
-        line_protect_q[s0_line] <= 1'b0;
       end
     end
   end

@@ -13,6 +13,7 @@ module utm_lcache_update
     input logic         reduce_valid,
     input min_t         reduce_min,
     input reduce_side_t reduce_side,
+    input logic         reduce_due,
 
     output logic                  release_valid,
     output logic [ LINE_BITS-1:0] release_line,
@@ -31,6 +32,7 @@ module utm_lcache_update
   min_t                            compare_min_q;
   min_t                            compare_stored_q;
   reduce_side_t                    compare_side_q;
+  logic                            compare_due_q;
   logic                            min_changed;
 
   // Items without a line (markers of fenced operations, the invalidation of
@@ -58,6 +60,7 @@ module utm_lcache_update
       compare_min_q    <= reduce_result;
       compare_stored_q <= line_min_q[reduce_side.line];
       compare_side_q   <= reduce_side;
+      compare_due_q    <= reduce_due;
     end
   end
 
@@ -72,9 +75,11 @@ module utm_lcache_update
 
   assign unused_clear_min = compare_side_q.clear_min;
 
-  // A change of minimum by anything but an EXPIRE ends the line's protection
-  assign release_valid = compare_valid_q && !compare_side_q.fill && !compare_side_q.pop
-                         && min_changed;
+  // An EXPIRE or a change of minimum ends the line's protection, unless the
+  // new minimum is already due. Such a block is certain to be expired again
+  // soon, and an eviction now costs its EXPIRE a writeback and a fill.
+  assign release_valid = compare_valid_q && !compare_side_q.fill
+                         && (compare_side_q.pop || min_changed) && !compare_due_q;
   assign release_line = compare_side_q.line;
   assign release_block = compare_side_q.block;
 

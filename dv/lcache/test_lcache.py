@@ -368,6 +368,8 @@ async def test_held_fill_gives_up(dut):
         await RisingEdge(dut.clk)
     await ReadOnly()
     assert installs(env) == pool.released, (installs(env), pool.released)
+    for block in installs(env):
+        pool.close(block)
     assert block_reads(env) == pool.reads, (block_reads(env), pool.reads)
     protect = int(dut.u_lcache.u_tags.line_protect_q.value)
     for line, block in env.resident.items():
@@ -571,19 +573,13 @@ async def test_retry_shadow_pinned(dut):
 
 
 async def prefetch(env, block):
-    """A prefetch that is installed at once. Two filler blocks take the two
-    MSHRs that may hold a prefetched fill, and a prefetch of a held block
-    renews its hold."""
-    for filler in fillers(env):
-        if filler not in env.model.blocks:
-            env.load_block(filler, [Entry(state=ENT_FREE)] * env.geo.d)
-        env.prefetches.append(filler)
+    """A prefetch whose fill is held until a stale STOP of the block joins
+    it, which installs the line protected."""
     env.prefetches.append(block)
-    await env.wait_until(lambda: is_resident(env, block), 400)
-
-
-def fillers(env):
-    return [env.geo.blocks - 1 - n for n in range(2)]
+    await env.wait_until(lambda: block in held_now(env) or is_resident(env, block), 400)
+    if not is_resident(env, block):
+        stale_stop(env, block)
+        await env.wait_until(lambda: is_resident(env, block), 400)
 
 
 async def pin(env, blocks):
@@ -676,7 +672,7 @@ async def test_prefetch_after_hit(dut):
 
     # A RESTART moves the minimum of a prefetched line, which ends its
     # protection. The next prefetch finds every miss register free and must be
-    # read and installed, whichever slot phase it is offered in.
+    # read and held, whichever slot phase it is offered in.
     for gap, (first, second) in zip((20, 21), (blocks[:2], blocks[2:])):
         await prefetch(env, first)
         moved = env.issue(OP_RESTART, first, offset=0, gen=GEN, owner=OWNER,
@@ -685,12 +681,14 @@ async def test_prefetch_after_hit(dut):
         assert results_of(env, moved) == [RES_DONE], "the RESTART missed its prefetched line"
         for _ in range(gap):
             await RisingEdge(dut.clk)
-        await prefetch(env, second)
+        env.prefetches.append(second)
+        await env.wait_until(lambda: second in held_now(env), 400)
         for block in (first, second):
             taken = [item for kind, _, item in env.log if kind == "prefetch"].count(block)
             reads = [item for kind, _, item in env.log if kind == "ar"].count(block)
             assert taken == 1 and reads == 1, f"block {block}: {taken} prefetches, {reads} reads"
-    assert not [item for kind, _, item in env.log if kind == "fill"], "a prefetch sent a notice"
+    notices = [item for kind, _, item in env.log if kind == "fill"]
+    assert notices == blocks[:1] + blocks[2:3], f"fill notices {notices}"
     await env.drain()
 
 
@@ -1581,7 +1579,6 @@ async def test_holds_every_free_mshr(dut):
         assert results_of(env, op) == [RES_PARKED, RES_DONE], results_of(env, op)
     for block in blocks:
         assert len(reads_of(env, block)) == 1, f"block {block} read again"
-        assert protected(env, block) or not is_resident(env, block)
 
 
 @watchdog.test(WATCHDOG_CYCLES)
@@ -1633,8 +1630,8 @@ async def test_command_behind_reading_prefetches(dut):
     for block in commands + [item[0] for item in listed] + [late]:
         env.load_block(block, mixed_block(env, 300))
     env.hold_reads = True
-    await park_commands(env, pool, commands)
     await prefetch_all(env, pool, [(block, env.now + lead) for block, lead in listed])
+    await park_commands(env, pool, commands)
     await env.wait_until(lambda: len(block_reads(env)) == 16, 400)
 
     command = stale_stop(env, late)
@@ -1644,10 +1641,14 @@ async def test_command_behind_reading_prefetches(dut):
     await cycles(env, 100)
     assert late not in block_reads(env), "a register was read again with its read out"
 
-    env.hold_reads = False
-    await env.wait_until(lambda: late in block_reads(env), 2000)
+    # the prefetches' reads come back first, and the command takes the
+    # register of the dropped one once its data has arrived
+    verdicts = await answer_reads(env, pool, [item[0] for item in listed])
+    assert verdicts == ["held"] * 7 + ["dropped"], verdicts
+    await env.wait_until(lambda: late in block_reads(env), 400)
     arrived = [cycle for kind, cycle, block in env.log if kind == "r" and block == 37]
     assert arrived and arrived[0] < reads_of(env, late)[0]
+    env.hold_reads = False
     await env.drain()
     assert not is_resident(env, 37) and 37 not in installs(env), "a dropped prefetch was installed"
     assert results_of(env, command)[-1] == RES_DONE
@@ -1699,18 +1700,17 @@ async def test_current_group_holds_kept(dut):
 
 @watchdog.test(WATCHDOG_CYCLES)
 async def test_give_up_at_join(dut):
-    """An EXPIRE waits for a register while the EXPIRE of the hold chosen to
-    give up joins it. Offsets are swept so that one round meets the join in
-    the cycle of the give-up. The hold then ends by the join alone and the
-    next candidate gives up instead."""
+    """An EXPIRE waits for a register while a STOP of the hold chosen to give
+    up joins it. The gap between them is swept so that one round meets the
+    join in the cycle of the give-up. The hold then ends by the join alone,
+    and the next candidate gives up instead."""
     env = await started(dut, read_latency=30)
     met = 0
     for gap in range(4):
         pool = pool_of(dut)
-        base = 100 * (gap + 1)
-        chosen, other = base, base + 1
-        commands = [base + 10 + n for n in range(14)]
-        waiting = base + 30
+        blocks = spare_blocks(env, 17, set())
+        chosen, other, waiting = blocks[:3]
+        commands = blocks[3:]
         for block in [chosen, other] + commands + [waiting]:
             env.load_block(block, mixed_block(env, 500))
         env.hold_reads = True
@@ -1728,22 +1728,25 @@ async def test_give_up_at_join(dut):
                 if int(dut.u_lcache.u_mshr.give_join.value):
                     coincided.append(env.cycle)
 
+        # the gap is filled by STOPs that merge into command misses
         watcher = cocotb.start_soon(watch())
-        first = env.issue(OP_EXPIRE, waiting, deadline=env.now + 500)
-        for _ in range(2 * gap):
-            await RisingEdge(dut.clk)
-        joiner = env.issue(OP_EXPIRE, chosen, deadline=env.now + 500)
-        await env.wait_until(lambda: results_of(env, joiner) and results_of(env, first), 400)
+        expire = env.issue(OP_EXPIRE, waiting, deadline=env.now + 500)
+        for number in range(gap):
+            stale_stop(env, commands[number])
+        joiner = stale_stop(env, chosen)
+        await env.wait_until(lambda: results_of(env, joiner) and results_of(env, expire), 400)
         await cycles(env, 60)
         watcher.cancel()
+        dut._log.info(f"gap {gap}: installs {installs(env)}, join met at {coincided}")
         if coincided:
             met += 1
-            assert other in installs(env), "the next candidate did not give up"
-            assert not protected(env, other)
+            assert results_of(env, joiner)[0] == RES_PARKED
+            assert sorted(installs(env)) == [chosen, other], installs(env)
+            assert protected(env, chosen) and not protected(env, other)
         env.hold_reads = False
         await env.drain()
-        assert results_of(env, joiner) == [RES_PARKED, RES_DONE], results_of(env, joiner)
-        assert results_of(env, first) == [RES_PARKED, RES_DONE], results_of(env, first)
+        assert results_of(env, joiner)[-1] == RES_DONE, results_of(env, joiner)
+        assert results_of(env, expire) == [RES_PARKED, RES_DONE], results_of(env, expire)
         assert len(reads_of(env, chosen)) == 1, "the joined hold was read again"
         await env.reset()
     assert met, "no round met the join in the cycle of the give-up"
@@ -1780,7 +1783,7 @@ async def test_fence_prefetch(dut):
     pool = pool_of(dut)
     victim = same_set(env, 2, 1)[0]
     others = same_set(env, 2, 6)[1:]
-    kept = same_set(env, 3, 1)[0]
+    kept = spare_blocks(env, 1, set([victim] + others))[0]
     for block in [victim, kept] + others:
         env.load_block(block, mixed_block(env, 500))
     env.wb_errors.add(victim)
@@ -1818,6 +1821,7 @@ async def test_expire_room_keeps_line(dut):
     misses = [stale_stop(env, block) for block in fresh]
     await env.wait_until(lambda: all(results_of(env, op) for op in misses), 400)
     env.room = 0
+    env.offer_expire_anyway = True
     expire = env.issue(OP_EXPIRE, target, deadline=env.now)
     await cycles(env, 20)
     assert not results_of(env, expire), "an EXPIRE was taken without event room"

@@ -148,6 +148,8 @@ class LcacheBench:
         self.error_beats = {}
         self.error_sent = set()
         self.prefetch_offer = None
+        # the deadline a prefetch was listed for, a later group by default
+        self.prefetch_deadline = NOW + 4096
         self.last_progress = self.cycle
         self.trace = deque(maxlen=40)
         self.gate_id = 0
@@ -209,6 +211,7 @@ class LcacheBench:
                      "csr_order_fence_valid", "order_csr_fence_ready", "csr_order_fence",
                      "axim_lcache_r_valid", "axim_lcache_aw_ready", "axim_lcache_w_ready",
                      "axim_lcache_b_valid", "order_lcache_op", "root_lcache_prefetch_block",
+                     "root_lcache_prefetch_deadline",
                      "axim_lcache_r", "axim_lcache_b"):
             getattr(dut, name).value = 0
 
@@ -773,6 +776,7 @@ class LcacheBench:
         dut.root_lcache_prefetch_valid.value = int(self.prefetch_offer is not None)
         if self.prefetch_offer is not None:
             dut.root_lcache_prefetch_block.value = self.prefetch_offer
+            dut.root_lcache_prefetch_deadline.value = self.prefetch_deadline & 0xFFFFFFFF
 
         # event queue: a buffer that drains at random
         if self.buffer and rng.random() < k["drain"]:

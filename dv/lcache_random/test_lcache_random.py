@@ -642,12 +642,13 @@ class MissOnPrefetch(LcacheTest):
         assert [b for _, b in bench.notices] == [block]
 
 
-HOLD_MAX = 2
 EPOCH = 1024
 
 
-async def prefetched(bench, block):
-    """Offer a prefetch and wait until its fill data has arrived."""
+async def prefetched(bench, block, deadline=NOW + 4096):
+    """Offer a prefetch listed for a deadline and wait until its fill data
+    has arrived."""
+    bench.prefetch_deadline = deadline
     bench.prefetch_offer = block
     await bench.wait_for(lambda: bench.prefetch_offer is None, 200, f"prefetch of {block} taken")
     await bench.wait_for(lambda: any(b == block for _, b in bench.fills_sent), 500,
@@ -657,29 +658,27 @@ async def prefetched(bench, block):
 
 @pyuvm.test()
 class PrefetchHeld(LcacheTest):
-    """Prefetches that park nothing keep their rows in their MSHRs, two at a
-    time, and a third is installed without a fill notice. An operation on a
-    held block joins its MSHR, parks and replays, with no second read."""
+    """Prefetches that park nothing keep their rows in their MSHRs, in as
+    many as are free, without a fill notice. An operation on a held block
+    joins its MSHR, parks and replays, with no second read."""
 
     async def scenario(self, bench):
         bench.set_knobs(issue=1.0, ar_ready=1.0, read_latency=(5, 20))
-        blocks = bench.cold_blocks()[:HOLD_MAX + 1]
+        blocks = bench.cold_blocks()[:6]
         for block in blocks:
             bench.plant_for(OP_RESTART, block)
             await prefetched(bench, block)
         resident = bench.resident()
-        assert [block in resident for block in blocks] == [False] * HOLD_MAX + [True], \
-            f"prefetched {blocks}, resident {sorted(resident)}"
+        assert not set(blocks) & resident, f"prefetched {blocks}, resident {sorted(resident)}"
         assert not bench.notices, f"fill notices for prefetches: {bench.notices}"
 
         for block in blocks:
             op = bench.command(OP_RESTART, block)
             await done(bench, op)
-            held = block != blocks[-1]
-            want = [RES_PARKED, RES_DONE] if held else [RES_DONE]
-            assert op["results"] == want, f"{bench._text(op)} answered {op['results']}"
+            assert op["results"] == [RES_PARKED, RES_DONE], \
+                f"{bench._text(op)} answered {op['results']}"
             assert len(bench.reads_of(block)) == 1, f"block {block} read again"
-        assert [b for _, b in bench.notices] == blocks[:HOLD_MAX]
+        assert [b for _, b in bench.notices] == blocks
 
 
 @pyuvm.test()
@@ -704,30 +703,37 @@ class PrefetchHeldJoinedByExpire(LcacheTest):
 
 @pyuvm.test()
 class PrefetchHeldExpires(LcacheTest):
-    """A held prefetch that nothing joins is dropped at the third epoch end,
-    without an install or a notice, and frees its MSHR. A later operation
-    on the block misses and reads it again. A prefetch of a held block
-    renews the hold."""
+    """A held prefetch that nothing joins is dropped at the second epoch end
+    after its listed deadline was reached, without an install or a notice,
+    and frees its MSHR. A later operation on the block misses and reads it
+    again. A prefetch of a held block renews the hold. A hold listed for a
+    later deadline stays."""
 
     async def scenario(self, bench):
         bench.set_knobs(issue=1.0, ar_ready=1.0, read_latency=(5, 20))
-        dropped, renewed = bench.cold_blocks()[:2]
+        dropped, renewed, later = bench.cold_blocks()[:3]
         for block in (dropped, renewed):
             bench.plant_for(OP_RESTART, block)
-            await prefetched(bench, block)
+            await prefetched(bench, block, deadline=NOW)
+        bench.plant_for(OP_RESTART, later)
+        await prefetched(bench, later)
+        bench.prefetch_deadline = NOW
         for _ in range(4):
             await bench.run(EPOCH // 2)
             bench.prefetch_offer = renewed
         await bench.run(EPOCH)
-        assert dropped not in bench.resident() and renewed not in bench.resident()
+        assert not {dropped, renewed, later} & bench.resident()
         assert not bench.installs and not bench.notices
 
         late = bench.command(OP_RESTART, dropped)
         kept = bench.command(OP_RESTART, renewed)
-        await done(bench, late)
-        await done(bench, kept)
+        stays = bench.command(OP_RESTART, later)
+        for op in (late, kept, stays):
+            await done(bench, op)
         assert len(bench.reads_of(dropped)) == 2, "a dropped prefetch was not read again"
         assert len(bench.reads_of(renewed)) == 1, "a renewed hold was dropped"
+        assert len(bench.reads_of(later)) == 1, "a hold of a later deadline was dropped"
+        assert stays["results"] == [RES_PARKED, RES_DONE]
         assert late["results"] == [RES_PARKED, RES_DONE]
         assert kept["results"] == [RES_PARKED, RES_DONE]
 
@@ -973,32 +979,33 @@ class SeveralParkedExpires(LcacheTest):
 
 @pyuvm.test()
 class HeldPrefetchYields(LcacheTest):
-    """R28. Both reserved MSHRs hold prefetch fills that wait for their
-    EXPIREs and every shared MSHR is open for a command miss whose fill is
-    held. An EXPIRE miss parks and waits, both held prefetches give up their
-    MSHRs and are installed, and the EXPIRE completes without any command
-    fill completing."""
+    """R28. Two MSHRs hold prefetch fills that wait for their EXPIREs and
+    every shared MSHR is open for a command miss whose fill is held. An
+    EXPIRE miss parks and waits, the held prefetch listed for the later
+    deadline gives up its MSHR and is installed, the other stays held, and
+    the EXPIRE completes without any command fill completing."""
 
     async def scenario(self, bench):
         bench.set_knobs(issue=1.0, ar_ready=1.0, read_latency=(5, 20))
         cold = bench.cold_blocks()
-        prefetches = cold[COMMAND_MSHRS:COMMAND_MSHRS + HOLD_MAX]
-        for block in prefetches:
+        prefetches = cold[COMMAND_MSHRS:COMMAND_MSHRS + 2]
+        for number, block in enumerate(prefetches):
             bench.plant_block(block, [ARMED] * bench.g.d, deadline=NOW + 100)
-            await prefetched(bench, block)
+            await prefetched(bench, block, deadline=NOW + 100 * (number + 1))
         assert not set(prefetches) & bench.resident(), "prefetch fills were not held"
         commands = await fill_command_mshrs(bench, cold[:COMMAND_MSHRS])
 
-        target = cold[COMMAND_MSHRS + HOLD_MAX]
+        target = cold[COMMAND_MSHRS + 2]
         bench.plant_block(target, [ARMED] * bench.g.d, deadline=NOW)
         expire = bench.add(OP_EXPIRE, target, deadline=NOW)
         await bench.wait_for(lambda: RES_PARKED in expire["results"], 400,
                              "the EXPIRE parked with the command fills held")
         assert all(op["results"] == [RES_PARKED] for op in commands), \
             "a command completed while its fill was held"
-        await bench.wait_for(lambda: set(prefetches) <= bench.resident(), 400,
-                             "both held prefetches installed")
+        await bench.wait_for(lambda: prefetches[1] in bench.resident(), 400,
+                             "the later held prefetch installed")
         await done(bench, expire)
+        assert prefetches[0] not in bench.resident(), "both held prefetches gave up"
         await level_settled(bench)
 
         for block in cold[:COMMAND_MSHRS]:
