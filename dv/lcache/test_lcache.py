@@ -1661,15 +1661,15 @@ async def test_current_group_holds_kept(dut):
     already decided and never give up, to a command or to anything else."""
     env = await started(dut, read_latency=30)
     pool = pool_of(dut)
-    decided = [(40, 0), (41, -3)]
+    decided = [(40, 0), (41, -3), (43, -5)]
     later = (42, 200)
-    commands = [10 + n for n in range(13)]
+    commands = [10 + n for n in range(12)]
     extra = [60, 61]
-    for block in [40, 41, 42] + commands + extra:
+    for block in [40, 41, 42, 43] + commands + extra:
         env.load_block(block, mixed_block(env, 0))
     env.hold_reads = True
     await prefetch_all(env, pool, [(block, env.now + lead) for block, lead in decided + [later]])
-    await answer_reads(env, pool, [40, 41, 42])
+    await answer_reads(env, pool, [40, 41, 43, 42])
     await park_commands(env, pool, commands)
 
     first = stale_stop(env, extra[0])
@@ -1687,14 +1687,14 @@ async def test_current_group_holds_kept(dut):
     assert results_of(env, second) and set(results_of(env, second)) == {RES_RETRY}
     assert pool.miss(OP_STOP, extra[1], env.now) == RES_RETRY
     assert pool.released == [42], "a hold of the decided group gave up"
-    assert held_now(env) == [40, 41], held_now(env)
+    assert held_now(env) == [40, 41, 43], held_now(env)
 
     env.hold_reads = False
-    expires = [env.issue(OP_EXPIRE, block, deadline=env.now) for block in (40, 41)]
+    expires = [env.issue(OP_EXPIRE, block, deadline=env.now) for block in (40, 41, 43)]
     await env.drain()
     for op in expires:
         assert results_of(env, op) == [RES_PARKED, RES_DONE], results_of(env, op)
-    for block in (40, 41):
+    for block in (40, 41, 43):
         assert len(reads_of(env, block)) == 1, f"block {block} read again"
 
 
