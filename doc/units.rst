@@ -432,8 +432,8 @@ EXPIRE is never retried for want of an MSHR. While any EXPIRE waits:
   waits too,
 * each MSHR that frees is given at once to the waiting EXPIRE in the lowest
   waiting entry, whose read then follows any writeback of its block (O4),
-* held prefetch fills give up their MSHRs and no prefetch is taken
-  (section 4.6).
+* held prefetch fills give up MSHRs for it, one for each waiting EXPIRE,
+  and no prefetch is taken (section 4.6).
 
 An operation of a block whose EXPIRE waits merges into the waiting entry and
 is answered RES_PARKED, as on an open MSHR, and the fill notice follows the
@@ -672,7 +672,8 @@ high.
 ------------
 
 ``root_lcache_prefetch_block`` (handshake) asks for a fill of a block with no
-operation. The leaf cache takes it only while no EXPIRE waits for an MSHR and
+operation, and ``root_lcache_prefetch_deadline`` gives the deadline the block
+was listed for. The leaf cache takes it only while no EXPIRE waits for an MSHR and
 a free MSHR (held or shared) can hold it, or when the block is resident or
 already being filled, and drops it otherwise. The root offers each level a
 row read (``root_level_rd_valid``, ``root_level_rd_row``), and the level
@@ -728,28 +729,50 @@ measurement build takes about 30 cycles when every level holds one entry
 within the horizon.
 
 A prefetched fill that no operation has joined by the time its data has
-arrived is held in its MSHR, without taking a way, while fewer than two such
-fills are held and no EXPIRE waits for an MSHR. An operation of the block that merges into a held MSHR
-releases it to the normal install, and its EXPIRE then parks for the few
-cycles of the install instead of the memory latency. A hold that nothing
-joins is dropped at the third 1,024-cycle epoch boundary after the data
-arrived, with no install and no notice, and a prefetch of a held block
-restarts that count. Prefetch MSHRs never count against the 14 of commands.
-A prefetched fill that arrives while two are held, or that parked an
-operation, is installed at once and protected as described next.
+arrived is held in its MSHR, without taking a way, in any MSHR that is free.
+The MSHR keeps the listed deadline, and a prefetch of a block whose fill is
+open or held replaces it. An operation of the block that merges into a held
+MSHR joins it and releases it to the normal install, so its EXPIRE parks for
+the few cycles of the install instead of the memory latency. Prefetch MSHRs
+never count against the 14 of commands.
 
-A held fill gives up its MSHR to a waiting EXPIRE. While any EXPIRE waits for
-an MSHR (section 4.1), every held fill is released to the normal install
-without protection. The freed MSHR goes to the waiting EXPIRE, because no other miss and
-no prefetch opens one meanwhile, so a prefetch of the next group never holds
-up the group that must end before it.
+A hold belongs to the decided group while its listed deadline is not later
+than ``now``. A hold ends exactly once, in one of three ways:
 
-A prefetched line stays protected until an EXPIRE executes on it. Any other
-operation that changes the line's minimum ends the protection, and a line
+* a join by an operation of its block,
+* a give-up, which installs the fill without protection, or drops it with no
+  install and no notice when its set has no way to take it,
+* the epoch rule, which drops a hold of the decided group at the second
+  1,024-cycle epoch boundary after its listed deadline was reached (after
+  more than 1,024 and at most 2,048 cycles), with no install and no notice.
+
+Held fills give up MSHRs one at a time. One gives up for each EXPIRE that
+waits for an MSHR (section 4.1), and one for an operation other than an
+EXPIRE that finds no MSHR free while commands hold fewer than 14, so such an
+operation takes only a shared MSHR. MSHRs already given up and not yet free
+count against both. A hold of the decided group never gives up. Among the
+others, the one listed for the latest deadline gives up first, with the
+lower MSHR number first on equal deadlines. The choice is made over
+registered keys and can lag the MSHR table by three cycles. A prefetch
+whose data has not yet arrived can be chosen too. It is then marked, drops
+its data when the read returns unless an operation has joined it meanwhile,
+and frees its MSHR only then, because the MSHR number is the read ID and a
+new read under that ID would receive the old data. When a join and a
+give-up meet on one hold in the same cycle, the join wins and the next
+candidate gives up in a later cycle.
+
+A prefetch of a block already on chip protects its line. A prefetched line
+stays protected until an EXPIRE executes on it or another operation changes
+the line's minimum, unless the new minimum is already due (not later than
+``now``), because such a block is certain to be expired again soon. A line
 whose EXPIRE never comes is released at the third 1,024-cycle epoch boundary
 after it was protected (after more than 2,048 and at most 3,072 cycles). A
-prefetch that hits a protected line renews it, and at most two lines of a set
-are protected at once.
+prefetch that hits a protected line renews it, and at most two lines of a
+set are protected at once. While an EXPIRE is offered on
+``order_lcache_op``, for example while it waits for event room, its line is
+not chosen as a victim. A prefetch of a fenced block is dropped, and a
+prefetch waiting behind a writeback of its block that fails is dropped with
+no read.
 
 5 Memory master
 ===============
