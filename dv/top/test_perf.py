@@ -10,6 +10,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from env import UtmTest
+from group_probe import GroupProbe
 from stimulus import LiveTraffic, ReadLog, SteeredTraffic, fill_to
 from utm_model import formats as fmt
 
@@ -602,6 +603,7 @@ class Timeliness(PerfTest):
 
         bench.event_listeners.append(seen)
         log = ReadLog(bench)
+        probe = GroupProbe(bench)
         running = [True]
         consumer = cocotb.start_soon(consume_every(bench, 2048, running))
         windows = []
@@ -626,13 +628,17 @@ class Timeliness(PerfTest):
         await consumer
         await bench.quiesce(limit=600_000)
         bench.event_listeners.remove(seen)
+        probe.stop()
         log.close()
+
+        def measured(deadline):
+            return any(fmt.serial_diff(deadline, first) >= 0
+                       and fmt.serial_diff(last, deadline) >= 0
+                       for _, _, first, last in windows)
 
         # events whose deadline lies in a measured window
         due = [(event, cycle, reach) for event, cycle, reach in events
-               if any(fmt.serial_diff(event.deadline, first) >= 0
-                      and fmt.serial_diff(last, event.deadline) >= 0
-                      for _, _, first, last in windows)]
+               if measured(event.deadline)]
         unknown = sum(1 for _, _, reach in due if reach is None)
         late = sorted(cycle - reach for _, cycle, reach in due if reach is not None)
         bench.check(len(due) >= TIMELY_EVENTS,
@@ -678,6 +684,11 @@ class Timeliness(PerfTest):
                          f"{found['missed']} read after the deadline (missed), "
                          f"{found['in flight']} with a read in flight at the deadline, "
                          f"{found['on chip']} read earlier and not again")
+        kinds = probe.counts([expire for expire in probe.expires if measured(expire.deadline)])
+        condition(bench, f"EXPIREs at the leaf cache, from the nets between units: "
+                         f"{kinds['held']} joined a held fill, {kinds['in flight']} waited on "
+                         f"a read in flight, {kinds['missed']} missed, {kinds['on chip']} found "
+                         f"their line ({kinds['no result']} without a result)")
         commands = sum(window.commands for window, _, _, _ in windows)
         cycles = sum(window.cycles for window, _, _, _ in windows)
         reads = sum(window.end_reads - window.start_reads for window, _, _, _ in windows)

@@ -165,3 +165,17 @@ $(eval $(call top_test,top-measure-late-events,test_cover,measure,LateEventWrite
 # The timeliness figure needs at least 4,000 events at half load, about
 # 26 minutes of simulation, so it runs in make regress at seeds 1 to 3.
 $(eval $(call top_test,top-measure-timeliness,test_perf,measure,Timeliness))
+
+# ----------------------------------------------------------------------------
+# Next-group prefetch: a held tick under load, a prefetch behind a failing
+# writeback, kept lines under event back-pressure and random short timers
+# ----------------------------------------------------------------------------
+
+$(eval $(call top_test,top-measure-held,test_prefetch,measure,HeldTick|GroupEventBackpressure))
+$(eval $(call top_test,top-measure-prefetch-fence,test_prefetch,measure,PrefetchBehindFailedWriteback))
+$(eval $(call top_test,top-measure-prefetch-random,test_prefetch,measure,RandomNextGroups))
+$(eval $(call top_test,top-default-prefetch-random,test_prefetch,default,RandomNextGroups))
+$(eval $(call top_test,top-pnr-prefetch-random,test_prefetch,pnr,RandomNextGroups))
+$(eval $(call top_test,top-d4l2-prefetch-random,test_prefetch,d4l2,RandomNextGroups))
+$(eval $(call top_test,top-d64l3-prefetch-random,test_prefetch,d64l3,RandomNextGroups))
+$(eval $(call top_test,top-p1o1-prefetch-random,test_prefetch,p1o1,RandomNextGroups))
