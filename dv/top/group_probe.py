@@ -29,6 +29,7 @@ class Expire:
         self.deadline = deadline
         self.arrived = cycle
         self.result = None
+        self.replayed = None
         self.retries = 0
         self.kind = None
 
@@ -108,12 +109,18 @@ class GroupProbe:
                 if self._field(op, self.kind_shift, 4) == OP_EXPIRE:
                     self.held_off += 1
                 continue
-            if self._field(op, self.kind_shift, 4) != OP_EXPIRE \
-                    or self._field(op, self.replay_shift, 1):
+            if self._field(op, self.kind_shift, 4) != OP_EXPIRE:
                 continue
             win = self._field(op, self.win_shift, self.win_bits)
             block = self._field(op, self.block_shift, self.block_bits)
             deadline = self._field(op, self.deadline_shift, 32)
+            if self._field(op, self.replay_shift, 1):
+                parked = next((item for item in reversed(self.expires)
+                               if item.block == block and item.deadline == deadline
+                               and item.result == RES_PARKED and item.replayed is None), None)
+                if parked is not None:
+                    parked.replayed = cycle
+                continue
             retried = next((item for item in reversed(self.expires)
                             if item.block == block and item.deadline == deadline
                             and item.result is None and item.retries), None)
@@ -134,13 +141,16 @@ class GroupProbe:
             return None
         if expire.result == RES_DONE:
             return "on chip"
-        reads = self.log.reads.get(expire.block, [])
-        if any(read[0] >= expire.arrived for read in reads):
-            later = min(read[0] for read in reads if read[0] >= expire.arrived)
+        # a read counts as the EXPIRE's own until its replay, or until the
+        # next EXPIRE of the block where it never replayed
+        end = expire.replayed
+        if end is None:
             following = [item.arrived for item in self.expires
                          if item.block == expire.block and item.arrived > expire.arrived]
-            if not following or later < min(following):
-                return "missed"
+            end = min(following) if following else None
+        reads = self.log.reads.get(expire.block, [])
+        if any(read[0] >= expire.arrived and (end is None or read[0] <= end) for read in reads):
+            return "missed"
         before = self.log.latest_before(expire.block, expire.arrived)
         if before is not None and (before[1] is None or before[1] > expire.arrived):
             return "in flight"

@@ -26,7 +26,7 @@ HELD_GROUP_BOUND = 150
 
 # Cycles in which the leaf cache must be seen to refuse an offered EXPIRE
 # before the back-pressure case counts as having held the event path
-HELD_OFF_LEAST = 64
+HELD_OFF_LEAST = 256
 
 
 # ----------------------------------------------------------------------------
@@ -165,9 +165,10 @@ class HeldTick(PrefetchTest):
     async def body(self, bench):
         await bench.bring_up(prescale=0, quota=64, ring_log2=6)
         group, timers, hot, deadline = await due_group(bench, self.blocks, 1,
-                                                       size(200, 1024))
+                                                       size(200, 1024), extra=2)
         events = record_events(bench)
         probe = GroupProbe(bench)
+        # two hot blocks and three misses at a time hold at most five MSHRs
         load = SteadyLoad(bench, hot, group, cold_limit=3)
         mark = bench.cycle
         await bench.set_prescale(TICK)
@@ -219,10 +220,12 @@ def release_write(bench, address):
     if target is None:
         return False
     previous = 0
+    behind = False
     for burst in queue:
         if burst is target:
             burst.due = memory.cycle + 4
-        elif queue.index(burst) > queue.index(target):
+            behind = True
+        elif behind:
             burst.due = burst.data_cycle + memory.write_latency
         burst.due = max(burst.due, previous)
         previous = burst.due
@@ -330,8 +333,8 @@ class GroupEventBackpressure(PrefetchTest):
 
     async def body(self, bench):
         await bench.bring_up(prescale=0, quota=64, ring_log2=6)
-        count = size(8, 12)
-        per_block = size(6, 7)
+        count = size(10, 12)
+        per_block = 7
         group, timers, hot, deadline = await due_group(bench, count, per_block,
                                                        size(320, 1024))
         events = record_events(bench)
