@@ -35,8 +35,9 @@ HELD_OFF_LEAST = 256
 
 class SteadyLoad:
     """Every port kept full of RESTARTs to long deadlines. Most go to the
-    timers of a few hot blocks, each timer on a port of its own, and at
-    most cold_limit at a time go to timers of other blocks, which miss.
+    timers of a few hot blocks, each timer always through the same port,
+    and at most cold_limit at a time go to timers of other blocks, which
+    miss.
 
     Bounding the misses bounds the MSHRs that commands hold, so that the
     case shows what the group's holds do, not how commands take them.
