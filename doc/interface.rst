@@ -551,7 +551,7 @@ The following notes complete the table.
   4    producer writeback    PROD_ADDR of the owner              the ring's
   ==== ===================== =================================== ===========
 
-* Addresses 0x002C, 0x003C, 0x0048, 0x004C, 0x0060 to 0x0FFF and 0x2000 to
+* Addresses 0x003C, 0x0048, 0x004C, 0x0060 to 0x0FFF and 0x2000 to
   0xFFFF are unmapped.
 
 8.2 Owner registers

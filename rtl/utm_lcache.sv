@@ -201,7 +201,7 @@ module utm_lcache
   // The cache reads only the leaf base of the global registers
   logic                                         unused_cfg;
 
-  assign unused_cfg = ^{cfg.enable, cfg.prescaler, cfg.wrr_weight};
+  assign unused_cfg = ^{cfg.enable, cfg.prescaler, cfg.wrr_weight, cfg.prefetch_lead};
 
   // --------------------------------------------------------------------------
   // Initialization

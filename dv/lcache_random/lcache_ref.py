@@ -50,12 +50,12 @@ class CacheGeometry:
         self.d_bits = self.slot_bits - self.block_bits
         self.d = 1 << self.d_bits
         self.blocks = 1 << self.block_bits
-        self.ports = (len(dut.cfg) - 73) // 4
+        self.ports = (len(dut.cfg) - 89) // 4
         self.line_bits = len(dut.lcache_alloc_line) - 1 - self.block_bits - self.d_bits - 1
         self.cache_blocks = 1 << self.line_bits
         b, d = self.block_bits, self.d_bits
         win = len(dut.lcache_order_result) - 2 - 8 - (d + 1)
-        self.cfg = Struct(("enable", 1), ("prescaler", 32), ("leaf_base", 40),
+        self.cfg = Struct(("prefetch_lead", 16), ("enable", 1), ("prescaler", 32), ("leaf_base", 40),
                           ("wrr", 4 * self.ports))
         self.op = Struct(("kind", 4), ("win", win), ("replay", 1), ("block", b), ("offset", d),
                          ("gen", 12), ("owner", 6), ("deadline", 32), ("tag", 12), ("gate", 1),

@@ -37,7 +37,8 @@ class RegisterMap(UtmTest):
             fmt.REG_ID: fmt.ID_VALUE, fmt.REG_CTRL: 0, fmt.REG_STATUS: 1,
             fmt.REG_PRESCALE: 1, fmt.REG_ROOT_DL: 0, fmt.REG_ROOT_SLOT: 0,
             fmt.REG_LEAF_BASE_LO: 0, fmt.REG_LEAF_BASE_HI: 0,
-            fmt.REG_WRR_WEIGHT: ports_weights, fmt.REG_FENCE_CLEAR: 0,
+            fmt.REG_WRR_WEIGHT: ports_weights, fmt.REG_PREFETCH_LEAD: fmt.PREFETCH_LEAD_RESET,
+            fmt.REG_FENCE_CLEAR: 0,
             fmt.REG_SWEEP_CTRL: 0, fmt.REG_SWEEP_STATUS: 0, fmt.REG_IRQ_STATUS: 0,
             fmt.REG_IRQ_ENABLE: 0, fmt.REG_ERR_INFO: 0, fmt.REG_ERR_ADDR_LO: 0,
             fmt.REG_ERR_ADDR_HI: 0, fmt.REG_ERR_COUNT: 0,
@@ -60,7 +61,7 @@ class RegisterMap(UtmTest):
                                            f"{read:#x}, expected {value:#x}")
 
         # unmapped addresses and owners beyond OWNERS
-        unmapped = [0x002C, 0x003C, 0x0048, 0x004C, 0x0060, 0x0800, 0x0FFC]
+        unmapped = [0x003C, 0x0048, 0x004C, 0x0060, 0x0800, 0x0FFC]
         if geo.owners < 64:
             unmapped += [fmt.owner_reg(geo.owners, 0), fmt.owner_reg(63, 0x24)]
         for address in unmapped:
@@ -107,6 +108,10 @@ class RegisterMap(UtmTest):
         value = await bench.read_ok(fmt.REG_WRR_WEIGHT)
         mask = (1 << (4 * geo.ports)) - 1
         bench.check(value == 0xFFFFFFFF & mask, f"WRR_WEIGHT reads {value:#x}")
+        await bench.write_ok(fmt.REG_PREFETCH_LEAD, 0xFFFFFFFF)
+        value = await bench.read_ok(fmt.REG_PREFETCH_LEAD)
+        bench.check(value == 0xFFFF, f"PREFETCH_LEAD reads {value:#x}")
+        await bench.write_ok(fmt.REG_PREFETCH_LEAD, fmt.PREFETCH_LEAD_RESET)
         await bench.write_ok(fmt.REG_CTRL, 0xFFFFFFFF)
         value = await bench.read_ok(fmt.REG_CTRL)
         bench.check(value == 1, f"CTRL reads {value:#x}")
