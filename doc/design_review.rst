@@ -113,9 +113,10 @@ clock miss or minor.
        ticks.
      - target miss
      - Blocks due within one tick plus 256 cycles are prefetched and protected
-       until their EXPIRE, at most two ways per set.
+       until their EXPIRE, at most two ways per set. The walk now fetches
+       every block of the next deadline within PREFETCH_LEAD cycles (E11).
      - test-lcache_* (test_protect_limit, test_protect_release),
-       test-root_* (test_prefetch_horizon), test-top-measure-prefetch
+       test-root_* (test_prefetch_lead), test-top-measure-prefetch
        (PrefetchHalfLoad, PrefetchEvicted)
    * - R11
      - The first tree stage holds forward mux, merge mux, subtract of now, a
@@ -521,7 +522,9 @@ clock miss or minor.
      - minor
      - The walk keeps its resume flag through the second pause.
      - test-root_* (test_walk_group_at_resumed_answer, failed before the
-       fix at D = 8, LEVELS = 4)
+       fix at D = 8, LEVELS = 4). The walk of the four earliest blocks
+       and this test were replaced by the walk of the next deadline,
+       which has no resume flag and starts again after every group.
    * - R36
      - Two sentences of the prefetch rules (unit rules, section 4.6) do
        not match the design. The last WIN_EXPIRE pops need not hold every
@@ -542,3 +545,73 @@ clock miss or minor.
        keeping it behind older operations of its own block (O1).
      - test-order_* (test_expire_ahead_of_retried_commands,
        test_expire_behind_own_block)
+   * - E10
+     - Nine prefetches take the MSHRs that seven command misses leave
+       free. A RESTART finds no shared MSHR, a prefetch whose read is
+       still out gives up MSHR 5, and the RESTART's read goes out with ID
+       5. Reads of one ID return in order, so the prefetch's data fills
+       the RESTART's MSHR: a false STALE and a line cached under the wrong
+       block.
+     - data corruption
+     - Only a fill whose data has returned gives its MSHR up. A prefetch
+       still reading that is chosen is marked to drop its data and frees
+       its MSHR when the read returns.
+     - test-lcache_* (test_command_behind_reading_prefetches), leaf cache
+       checker assertion on read IDs reused while a read is out, make
+       model (utm_pipeline)
+   * - E11
+     - The walk for T + 1 starts about 64 cycles into tick T, before the
+       group's hiding updates reach level 1, finds a level-1 entry still
+       at T and does not descend it, so a block of T + 1 under it misses.
+     - target miss
+     - The descent follows entries of the current group's deadline as
+       well as of T' and lists only last-level entries of T'.
+     - test-root_* (test_prefetch_under_group_entry), make
+       test-top-measure-timeliness at seeds 1 to 3 with its held, in
+       flight and missed counts
+   * - E12
+     - A tick of 11 blocks, all held, and 5 busy command MSHRs. A STOP
+       finds no shared MSHR and takes the hold of the group's eleventh
+       block, which installs unprotected and is evicted by the other ten,
+       so the group misses once to save the STOP about 10 cycles.
+     - target miss
+     - A held fill of the group already decided is never given up. Among
+       the others the fill listed for the latest deadline gives up first,
+       one per waiting operation, and a command takes only a shared MSHR.
+     - test-lcache_* (test_give_up_latest_first,
+       test_current_group_holds_kept, test_give_up_at_join),
+       test-top-measure-held (HeldTick)
+   * - E13
+     - Block X, dirty with timer h ARMED for T + 1, is evicted. The
+       prefetch of X waits behind the writeback, the write returns SLVERR,
+       X is fenced and h is delivered LOST. The prefetch then reads h
+       ARMED and installs X on chip while fenced, and a later fence clear
+       delivers h as LOST a second time.
+     - data corruption
+     - Fencing a block cancels its prefetch and drops its held fill. A
+       fence clear invalidates any copy of the block on chip before it
+       refills it.
+     - test-lcache_* (test_fence_prefetch),
+       test-top-measure-prefetch-fence (PrefetchBehindFailedWriteback)
+   * - E14
+     - A block of T' that is already on chip when it is listed is neither
+       fetched nor protected, is evicted dirty by command traffic, and its
+       EXPIRE then waits for the writeback and a fill.
+     - target miss (minor)
+     - A prefetch of a block already on chip protects its line.
+     - test-lcache_* (test_prefetch_hit_protects)
+   * - R38
+     - A protected line holds a timer of deadline 2455. Just before that
+       EXPIRE runs, a RESTART moves the line's minimum to 2477, which is
+       already due, and the change of minimum ends the protection. A
+       command's fill evicts the dirty line 28 cycles later, and the
+       EXPIRE of 2477 misses and waits for the writeback and then the
+       read, about 930 cycles (RandomBackpressure at seed 13, an event
+       5,434 cycles after its deadline against a bound of 4,723).
+     - target miss
+     - A line's protection survives its EXPIRE or a change of its
+       minimum when the new minimum is already due, and a line whose
+       block has an EXPIRE offered to the leaf cache is not chosen as a
+       victim.
+     - test-top-measure-backpressure-13 (RandomBackpressure, failed
+       before the fix), test-lcache_* (test_expire_room_keeps_line)
