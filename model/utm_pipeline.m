@@ -17,8 +17,10 @@ const
   GATE         : 1;
   NOW_MAX      : 1;
   PREFETCHES   : 0;
-  HOLD_MAX     : 1;
   WAITS        : POPS;
+  -- events of the holds in a cycle: the epoch of one MSHR's hold, a
+  -- give-up, and none, which is EVENTS
+  EVENTS       : PREFETCHES > 0 ? MSHRS + 1 : 0;
   CODES        : BLOCKS * SLOTS * 4;
 
   -- cycles after a RES_RETRY verdict in which a younger non-replay of the
@@ -41,8 +43,21 @@ const
   -- an EXPIRE that finds no MSHR waits in the leaf cache for the next one
   -- that frees, and no other miss or prefetch opens one meanwhile
   EXPIRE_FIRST : true;
-  -- a held prefetch fill gives its MSHR up while an EXPIRE waits
+  -- a held prefetch fill gives its MSHR up to a waiting EXPIRE, or to a
+  -- command that finds no shared MSHR free
   GIVE_UP      : true;
+  -- a hold that a join and a give-up or its epoch meet in one cycle ends by
+  -- the join only
+  JOIN_WINS    : true;
+  -- a prefetch chosen to give up while its read is out frees its MSHR when
+  -- the read returns, so its read ID is never reused early
+  DROP_ON_RETURN : true;
+  -- a hold still held one epoch after its listed deadline is dropped
+  EPOCH        : true;
+  -- a hold is of the decided group while a group is outstanding and its
+  -- listed deadline is not later than the group's; off, while its listed
+  -- deadline is not later than now
+  DECIDED_BY_GROUP : false;
   -- a walk listing whose level entry is written after the read is dropped
   LIST_DROP    : true;
 
@@ -66,6 +81,9 @@ type
   verdict_e : enum { HIT, PARK, RETRY };
   mshr_e    : enum { M_IDLE, M_WAIT_WB, M_READ, M_FILLED, M_HELD };
   wait_t    : 0..WAITS-1;
+  -- what a cycle did to a hold, for the cover statements only
+  seen_e    : enum { SEEN_NONE, SEEN_GIVE_UP_MET, SEEN_EPOCH_MET, SEEN_MARK_JOINED,
+                     SEEN_COMMAND_GIVE_UP };
 
   entry_t : record
     state    : state_e;
@@ -118,6 +136,9 @@ type
     inflight : 0..3;
   end;
 
+  -- a prefetch is a hold until an operation joins it; listed is the
+  -- deadline it was listed for, and drop marks a hold given up while its
+  -- read is out
   mshr_entry_t : record
     state    : mshr_e;
     block    : block_t;
@@ -125,6 +146,8 @@ type
     prefetch : boolean;
     parked   : count_t;
     data     : block_data_t;
+    listed   : time_t;
+    drop     : boolean;
   end;
 
   -- EXPIRE waiting for an MSHR, oldest first
@@ -197,6 +220,8 @@ var
   shadow       : array [block_t] of 0..SHADOW;
   expire_wait  : array [wait_t] of wait_entry_t;
   prefetches   : 0..PREFETCHES;
+  give_request : boolean;
+  reads        : array [mshr_t] of 0..2;
 
   -- heap and root
   to_level     : update_t;
@@ -218,6 +243,8 @@ var
   stops        : tally_t;
   expired      : tally_t;
   last_event   : time_t;
+  hold_ends    : 0..PREFETCHES;
+  seen         : seen_e;
 
 -- ============================================================================
 -- Helpers
@@ -353,6 +380,90 @@ begin
   return count;
 end;
 
+function is_hold(index: mshr_t): boolean;
+begin
+  return mshr[index].state != M_IDLE & mshr[index].prefetch & mshr[index].parked = 0;
+end;
+
+function open_holds(): 0..MSHRS;
+var count: 0..MSHRS;
+begin
+  count := 0;
+  for index: mshr_t do
+    if is_hold(index) then count := count + 1; end;
+  end;
+  return count;
+end;
+
+-- holds given up whose reads are still out
+function drops_pending(): 0..MSHRS;
+var count: 0..MSHRS;
+begin
+  count := 0;
+  for index: mshr_t do
+    if is_hold(index) then
+      if mshr[index].drop then count := count + 1; end;
+    end;
+  end;
+  return count;
+end;
+
+function idle_count(): 0..MSHRS;
+var count: 0..MSHRS;
+begin
+  count := 0;
+  for index: mshr_t do
+    if mshr[index].state = M_IDLE then count := count + 1; end;
+  end;
+  return count;
+end;
+
+function waiting_count(): 0..WAITS;
+var count: 0..WAITS;
+begin
+  count := 0;
+  for index: wait_t do
+    if expire_wait[index].valid then count := count + 1; end;
+  end;
+  return count;
+end;
+
+-- a hold of the group already decided is never given up
+function decided_hold(index: mshr_t): boolean;
+begin
+  if DECIDED_BY_GROUP then
+    return pops_out > 0 & mshr[index].listed <= group;
+  end;
+  return mshr[index].listed <= now;
+end;
+
+-- the hold that gives up next: not of the decided group, not yet given up,
+-- latest listed deadline first and ties to the lower MSHR
+function give_candidate(): 0..MSHRS;
+var best: 0..MSHRS;
+begin
+  best := MSHRS;
+  for index: mshr_t do
+    if is_hold(index) then
+      if !mshr[index].drop & !decided_hold(index) then
+        if best = MSHRS then
+          best := index;
+        elsif mshr[index].listed > mshr[best].listed then
+          best := index;
+        end;
+      end;
+    end;
+  end;
+  return best;
+end;
+
+-- waiting EXPIREs that neither a free MSHR nor a drop still to come will
+-- serve
+function expire_short(): boolean;
+begin
+  return expire_waiting() & waiting_count() > drops_pending() + idle_count();
+end;
+
 function wb_of(block: block_t): 0..WB_ENTRIES;
 begin
   for index: wb_t do
@@ -381,6 +492,17 @@ begin
     end;
   end;
   return count;
+end;
+
+-- commands have fewer than their share of MSHRS - MSHR_HELD open
+function below_share(): boolean;
+var shared: 0..MSHRS;
+begin
+  shared := 0;
+  for index: mshr_t do
+    if mshr[index].state != M_IDLE & !mshr[index].held then shared := shared + 1; end;
+  end;
+  return shared < MSHRS - MSHR_HELD;
 end;
 
 function free_mshr_for(reserved_class: boolean): 0..MSHRS;
@@ -538,6 +660,7 @@ begin
   reference[block] := execute(kind, slot, deadline, reference[block]);
 end;
 
+-- the read ID is the MSHR number
 procedure open_mshr(index: mshr_t; block: block_t; held: boolean; prefetch: boolean;
                     parked: count_t);
 begin
@@ -545,10 +668,13 @@ begin
   mshr[index].held     := held;
   mshr[index].prefetch := prefetch;
   mshr[index].parked   := parked;
+  undefine mshr[index].listed;
+  mshr[index].drop     := false;
   if wb_of(block) != WB_ENTRIES then
     mshr[index].state := M_WAIT_WB;
   else
     mshr[index].state := M_READ;
+    reads[index] := reads[index] + 1;
   end;
 end;
 
@@ -560,6 +686,22 @@ begin
   undefine mshr[index].prefetch;
   undefine mshr[index].parked;
   undefine mshr[index].data;
+  undefine mshr[index].listed;
+  undefine mshr[index].drop;
+end;
+
+-- a hold ends by a join, a give-up or its epoch, once
+procedure end_hold(index: mshr_t);
+begin
+  assert is_hold(index) "hold ended twice";
+  hold_ends := hold_ends + 1;
+end;
+
+-- a fill is dropped without an install
+procedure drop_mshr(index: mshr_t);
+begin
+  assert mshr[index].parked = 0 "join met a freed MSHR";
+  free_mshr(index);
 end;
 
 procedure clear_wait(index: wait_t);
@@ -774,10 +916,12 @@ begin
 end;
 
 -- tag stage verdict from the tables at the clock edge
-procedure tag_step(var next_read: stage_t; pipeline_retry: boolean; wait_edge: boolean);
+procedure tag_step(var next_read: stage_t; var joined: 0..MSHRS; pipeline_retry: boolean;
+                   wait_edge: boolean);
 var way: 0..WAYS; index: 0..MSHRS; kind: kind_e; waiter: 0..WAITS;
 begin
   next_read := tag_stage;
+  joined := MSHRS;
   if tag_stage.valid then
     kind := window[tag_stage.win].kind;
     way := line_of(tag_stage.block);
@@ -798,7 +942,14 @@ begin
       index := mshr_of(tag_stage.block);
       waiter := wait_of(tag_stage.block);
       if index != MSHRS then
-        -- an operation that joins a held prefetch fill releases it to install
+        -- an operation that joins a hold releases it to install, and keeps
+        -- the read of a hold given up while its read is out
+        if is_hold(index) then
+          end_hold(index);
+          joined := index;
+          if mshr[index].drop then seen := SEEN_MARK_JOINED; end;
+          mshr[index].drop := false;
+        end;
         mshr[index].parked := mshr[index].parked + 1;
         if mshr[index].state = M_HELD then mshr[index].state := M_FILLED; end;
         next_read.verdict := PARK;
@@ -818,6 +969,13 @@ begin
           push_wait(tag_stage.block);
           next_read.verdict := PARK;
         else
+          -- a command below its share that finds every MSHR taken asks for
+          -- a give-up, served in a later cycle
+          if GIVE_UP & kind != EXPIRE & !wait_edge & idle_count() = 0
+             & below_share() & drops_pending() = 0
+             & give_candidate() != MSHRS then
+            give_request := true;
+          end;
           next_read.verdict := RETRY;
         end;
       end;
@@ -887,7 +1045,13 @@ begin
     undefine line[way].pin;
     line[way].inflight := 0;
   end;
-  for index: mshr_t do free_mshr(index); end;
+  for index: mshr_t do
+    free_mshr(index);
+    reads[index] := 0;
+  end;
+  give_request := false;
+  hold_ends := 0;
+  seen := SEEN_NONE;
   for index: wb_t do
     wb[index].valid := false;
     undefine wb[index].block;
@@ -918,14 +1082,23 @@ end;
 -- ============================================================================
 
 -- Inputs of the cycle: a command code or none, a pop of a block or none, a
--- memory answer (a read for one MSHR, the write response, or none) and a
--- tick or none. Command codes run per slot of a block: START of duration 0,
--- START of duration 1, STOP, RESTART of duration 1.
-ruleset code: 0..CODES; pop: 0..BLOCKS; answer: 0..MSHRS+1; tick: boolean do
+-- memory answer (a read for one read ID, the write response, or none), a
+-- tick or none, and an event of the holds: the epoch of one hold, a
+-- give-up, or none. A give-up may come any number of cycles after a
+-- waiting EXPIRE or a command's request needs it, which covers every
+-- latency of the design's give-up logic. Command codes run per slot of a
+-- block: START of duration 0, START of duration 1, STOP, RESTART of
+-- duration 1.
+ruleset code: 0..CODES; pop: 0..BLOCKS; answer: 0..MSHRS+1; tick: boolean;
+        event: 0..EVENTS do
   rule "cycle"
     (!tick | now < NOW_MAX)
     & (answer > MSHRS | (answer = MSHRS & wb[0].valid)
-       | (answer < MSHRS & mshr[answer].state = M_READ))
+       | (answer < MSHRS & reads[answer] > 0))
+    & (event = EVENTS
+       | (event = MSHRS & GIVE_UP & (give_request | (expire_short() & give_candidate() != MSHRS)))
+       | (event < MSHRS & event < EVENTS & EPOCH & mshr[event].state = M_HELD
+          & is_hold(event) & mshr[event].listed <= now))
     & (code = CODES
        | (entered < OPS & command_room()
           & (code % 4 = 2
@@ -944,12 +1117,24 @@ ruleset code: 0..CODES; pop: 0..BLOCKS; answer: 0..MSHRS+1; tick: boolean do
       gate_edge: gate_array_t; new_group: boolean; edge_root: root_t;
       kind: kind_e; block: block_t; slot: slot_t;
       start_inflight: array [way_t] of 0..3; start_pin: array [way_t] of count_t;
-      wait_edge: boolean; free_index: 0..MSHRS;
+      wait_edge: boolean; free_index: 0..MSHRS; expire_need: boolean;
+      candidate_hold: 0..MSHRS; candidate_held: boolean; joined: 0..MSHRS;
   begin
     gate_edge := gate;
     new_group := pops_out = 0;
     edge_root := root;
     wait_edge := expire_waiting();
+    seen := SEEN_NONE;
+
+    -- one give-up a cycle, for waiting EXPIREs that no free MSHR or drop
+    -- still to come will serve, or for a command's request
+    expire_need := expire_short();
+    candidate_hold := MSHRS;
+    candidate_held := false;
+    if event = MSHRS & event < EVENTS then candidate_hold := give_candidate(); end;
+    if candidate_hold != MSHRS then
+      candidate_held := mshr[candidate_hold].state = M_HELD;
+    end;
 
     -- registers at the clock edge, for the install decision
     for way: way_t do
@@ -993,19 +1178,10 @@ ruleset code: 0..CODES; pop: 0..BLOCKS; answer: 0..MSHRS+1; tick: boolean do
       end;
     end;
 
-    -- the oldest waiting EXPIRE takes an MSHR that was free at the edge, and
-    -- held prefetch fills give theirs up, to install from the next cycle
+    -- the oldest waiting EXPIRE takes an MSHR that was free at the edge
     if wait_edge then
       free_index := free_mshr_for(true);
       if free_index != MSHRS then move_wait(free_index); end;
-      if GIVE_UP then
-        for held: mshr_t do
-          if mshr[held].state = M_HELD then
-            mshr[held].state    := M_FILLED;
-            mshr[held].prefetch := false;
-          end;
-        end;
-      end;
     end;
 
     -- window takes last cycle's result and notice
@@ -1019,7 +1195,36 @@ ruleset code: 0..CODES; pop: 0..BLOCKS; answer: 0..MSHRS+1; tick: boolean do
     if read_stage.valid & read_stage.verdict = HIT then
       write_stage.data := line[read_stage.way].data;
     end;
-    tag_step(next_read, pipeline_retry, wait_edge);
+    tag_step(next_read, joined, pipeline_retry, wait_edge);
+
+    -- a hold that its join meets in this cycle is not dropped; a give-up
+    -- passed over stays asked for
+    if event < MSHRS & event < EVENTS then
+      if JOIN_WINS & joined = event then
+        seen := SEEN_EPOCH_MET;
+      else
+        end_hold(event);
+        drop_mshr(event);
+      end;
+    end;
+    if candidate_hold != MSHRS then
+      if JOIN_WINS & joined = candidate_hold then
+        seen := SEEN_GIVE_UP_MET;
+      else
+        if candidate_held | !DROP_ON_RETURN then
+          end_hold(candidate_hold);
+          drop_mshr(candidate_hold);
+        else
+          mshr[candidate_hold].drop := true;
+        end;
+        if event = MSHRS then
+          give_request := false;
+          if !expire_need then seen := SEEN_COMMAND_GIVE_UP; end;
+        end;
+      end;
+    elsif event = MSHRS & event < EVENTS then
+      give_request := false;
+    end;
     for b: block_t do
       if shadow[b] > 0 then shadow[b] := shadow[b] - 1; end;
     end;
@@ -1049,14 +1254,20 @@ ruleset code: 0..CODES; pop: 0..BLOCKS; answer: 0..MSHRS+1; tick: boolean do
       free_mshr(install);
     end;
 
-    -- memory; a prefetched fill that nothing joined is held, while the hold
-    -- limit allows and no EXPIRE waits
+    -- memory; a read answers its ID, and a hold's data is held in its MSHR
+    -- unless the hold was given up while reading
     if answer < MSHRS then
-      mshr[answer].data  := memory[mshr[answer].block];
-      mshr[answer].state := M_FILLED;
-      if mshr[answer].prefetch & mshr[answer].parked = 0 & held_count() < HOLD_MAX
-         & !(GIVE_UP & expire_waiting()) then
-        mshr[answer].state := M_HELD;
+      reads[answer] := reads[answer] - 1;
+      if mshr[answer].state = M_READ then
+        mshr[answer].data := memory[mshr[answer].block];
+        if mshr[answer].drop then
+          end_hold(answer);
+          drop_mshr(answer);
+        elsif !is_hold(answer) then
+          mshr[answer].state := M_FILLED;
+        else
+          mshr[answer].state := M_HELD;
+        end;
       end;
     end;
     if answer = MSHRS then
@@ -1068,6 +1279,7 @@ ruleset code: 0..CODES; pop: 0..BLOCKS; answer: 0..MSHRS+1; tick: boolean do
       for index: mshr_t do
         if mshr[index].state = M_WAIT_WB & mshr[index].block = freed then
           mshr[index].state := M_READ;
+          reads[index] := reads[index] + 1;
         end;
       end;
     end;
@@ -1148,28 +1360,22 @@ ruleset block: block_t do
   end;
 end;
 
--- A prefetch takes any free MSHR while no EXPIRE waits for one
+-- A prefetch takes any free MSHR while no EXPIRE waits for one. The walk
+-- lists a block whose level entry shows a deadline later than the group's,
+-- or any deadline between groups, and the prefetch carries that deadline.
 ruleset block: block_t do
   rule "prefetch taken"
     prefetches > 0 & line_of(block) = WAYS & mshr_of(block) = MSHRS
     & wait_of(block) = WAITS & !(EXPIRE_FIRST & expire_waiting())
     & free_mshr_for(true) != MSHRS
+    & level[block].valid & (pops_out = 0 | level[block].deadline > group)
   ==>
+  var index: mshr_t;
   begin
     prefetches := prefetches - 1;
-    open_mshr(free_mshr_for(true), block, true, true, 0);
-  end;
-end;
-
--- A hold that nothing joins is dropped at its time limit. The limit is far
--- longer than any wait checked here, so it never falls while an EXPIRE
--- waits, and no EXPIRE's progress rests on it.
-ruleset index: mshr_t do
-  rule "held fill dropped at its time limit"
-    mshr[index].state = M_HELD & !expire_waiting()
-  ==>
-  begin
-    free_mshr(index);
+    index := free_mshr_for(true);
+    open_mshr(index, block, true, true, 0);
+    mshr[index].listed := level[block].deadline;
   end;
 end;
 
@@ -1189,9 +1395,18 @@ invariant "ownership: the owning copy holds the executed value"
 
 invariant "O4: no read of a block while its writeback is outstanding"
   forall index: mshr_t do
-    (mshr[index].state = M_READ | mshr[index].state = M_FILLED)
+    (mshr[index].state = M_READ | mshr[index].state = M_FILLED
+     | mshr[index].state = M_HELD)
       -> wb_of(mshr[index].block) = WB_ENTRIES
   endforall;
+
+invariant "read IDs: no new read under an ID whose read is still out"
+  forall index: mshr_t do
+    reads[index] <= 1
+  endforall;
+
+invariant "holds: every hold ends once, by join, give-up or epoch"
+  PREFETCHES - prefetches = hold_ends + open_holds();
 
 invariant "O8: every START ends once"
   starts = stops + expired + armed_count();
@@ -1294,3 +1509,24 @@ cover "operation merged into a waiting EXPIRE"
 
 cover "prefetched fill held while an EXPIRE waits"
   MSHRS >= BLOCKS | PREFETCHES = 0 | (expire_waiting() & held_count() > 0);
+
+cover "hold of the decided group kept while an EXPIRE waits"
+  MSHRS >= BLOCKS | PREFETCHES = 0
+  | (expire_waiting()
+     & exists index: mshr_t do is_hold(index) & decided_hold(index) endexists);
+
+cover "hold given up while its read is out"
+  MSHRS >= BLOCKS | PREFETCHES = 0 | !GIVE_UP
+  | exists index: mshr_t do is_hold(index) & mshr[index].drop endexists;
+
+cover "hold given up for a command"
+  MSHRS >= BLOCKS | PREFETCHES = 0 | !GIVE_UP | seen = SEEN_COMMAND_GIVE_UP;
+
+cover "join and give-up meet on one hold"
+  MSHRS >= BLOCKS | PREFETCHES = 0 | !GIVE_UP | !JOIN_WINS | seen = SEEN_GIVE_UP_MET;
+
+cover "join and epoch meet on one hold"
+  PREFETCHES = 0 | !JOIN_WINS | !EPOCH | seen = SEEN_EPOCH_MET;
+
+cover "join keeps the read of a hold given up while reading"
+  MSHRS >= BLOCKS | PREFETCHES = 0 | !GIVE_UP | seen = SEEN_MARK_JOINED;
