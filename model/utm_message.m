@@ -36,6 +36,9 @@ const
   ERROR_NOTICE          : true;
   -- a write error cancels the fill that waits for it
   WB_ERROR_CANCELS_FILL : true;
+  -- a fence cancels a prefetch of the block that nothing has joined, also
+  -- one that waits for the failed writeback
+  FENCE_CANCELS_PREFETCH : true;
 
 type
   block_t   : scalarset(BLOCKS);
@@ -95,11 +98,12 @@ type
   end;
 
   mshr_entry_t : record
-    state  : mshr_e;
-    block  : block_t;
-    held   : boolean;
-    parked : count_t;
-    data   : entry_t;
+    state    : mshr_e;
+    block    : block_t;
+    held     : boolean;
+    prefetch : boolean;
+    parked   : count_t;
+    data     : entry_t;
   end;
 
   wb_entry_t : record
@@ -335,15 +339,18 @@ begin
   mshr[index].state := M_IDLE;
   undefine mshr[index].block;
   undefine mshr[index].held;
+  undefine mshr[index].prefetch;
   undefine mshr[index].parked;
   undefine mshr[index].data;
 end;
 
-procedure open_mshr(index: mshr_t; block: block_t; held: boolean; parked: count_t);
+procedure open_mshr(index: mshr_t; block: block_t; held: boolean; prefetch: boolean;
+                    parked: count_t);
 begin
-  mshr[index].block  := block;
-  mshr[index].held   := held;
-  mshr[index].parked := parked;
+  mshr[index].block    := block;
+  mshr[index].held     := held;
+  mshr[index].prefetch := prefetch;
+  mshr[index].parked   := parked;
   if wb_of(block) != WB_ENTRIES then
     mshr[index].state := M_WAIT_WB;
   else
@@ -506,6 +513,7 @@ begin
     mshr[index].state := M_IDLE;
     undefine mshr[index].block;
     undefine mshr[index].held;
+    undefine mshr[index].prefetch;
     undefine mshr[index].parked;
     undefine mshr[index].data;
   end;
@@ -587,7 +595,7 @@ ruleset block: block_t do
     & free_mshr_for(true) != MSHRS
   ==>
   begin
-    open_mshr(free_mshr_for(true), block, true, 0);
+    open_mshr(free_mshr_for(true), block, true, true, 0);
     prefetches := prefetches + 1;
   end;
 end;
@@ -685,7 +693,7 @@ begin
   else
     index := free_mshr_for(window[win].kind = EXPIRE);
     if index != MSHRS then
-      open_mshr(index, block, window[win].kind = EXPIRE, 1);
+      open_mshr(index, block, window[win].kind = EXPIRE, false, 1);
       push_result(RES_PARKED, win, block, 0);
     else
       retry(win, block);
@@ -844,10 +852,14 @@ ruleset entry: wb_t; okay: boolean do
     index := mshr_of(block);
     if index != MSHRS then
       assert mshr[index].state = M_WAIT_WB "O4: fill of a block issued during its writeback";
-      if okay | !WB_ERROR_CANCELS_FILL then
+      if okay then
         mshr[index].state := M_READ;
-      else
+      elsif mshr[index].prefetch & mshr[index].parked = 0 then
+        if FENCE_CANCELS_PREFETCH then fail_fill(index); else mshr[index].state := M_READ; end;
+      elsif WB_ERROR_CANCELS_FILL then
         fail_fill(index);
+      else
+        mshr[index].state := M_READ;
       end;
     end;
   end;
@@ -916,3 +928,11 @@ invariant "progress: a parked operation has a fill or a notice on its way"
 
 liveness "every operation completes"
   op_count = 0 & result_count = 0 & window_count = 0;
+
+-- E13: the prefetch of an evicted dirty block waits for its writeback, which
+-- can fail
+cover "prefetch waiting for the writeback of its block"
+  PREFETCHES = 0
+  | exists index: mshr_t do
+      mshr[index].state = M_WAIT_WB & mshr[index].prefetch & mshr[index].parked = 0
+    endexists;
