@@ -9,7 +9,8 @@ MODEL_TIMEOUT ?= 300
 MODEL_THREADS ?= 4
 BUILD         ?= build
 MODEL_BUILD    = $(BUILD)/model
-MODELS         = utm_message utm_message_b2b utm_pipeline utm_pipeline_priority
+MODELS         = utm_message utm_message_b2b utm_pipeline utm_pipeline_priority \
+                 utm_pipeline_holds
 
 # The back-to-back instance is the message model under the window's issue
 # rules W1 to W3, cut to three operations and no prefetch to keep it inside
@@ -23,6 +24,12 @@ MODEL_CONSTANTS_utm_message_b2b = ISSUE_OLDEST=false RETRY_SHADOW=true CHANNEL=8
 # keep it inside the time limit
 MODEL_SOURCE_utm_pipeline_priority   = utm_pipeline
 MODEL_CONSTANTS_utm_pipeline_priority = MSHRS=1 MSHR_HELD=0 PREFETCHES=1 OPS=1
+
+# The holds instance is the pipeline model with an MSHR for each block and a
+# prefetch of each, so that two holds of different listed deadlines are open
+# at once, and one command to keep it inside the time limit
+MODEL_SOURCE_utm_pipeline_holds   = utm_pipeline
+MODEL_CONSTANTS_utm_pipeline_holds = MSHRS=2 MSHR_HELD=1 PREFETCHES=2 OPS=1
 
 # MODEL_SET="SHADOW=0 GATE_LAG=1" rewrites constants of a model before it is
 # translated, to rerun a counterexample with one decision switched off.

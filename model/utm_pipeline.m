@@ -1477,15 +1477,18 @@ cover "STOP behind an EXPIRE of its block"
 cover "two operations of one block in the leaf cache pipeline"
   tag_stage.valid & write_stage.valid & tag_stage.block = write_stage.block;
 
+-- with an MSHR for each block these two need two commands
 cover "two retried operations of one block"
-  exists older: win_t do exists younger: win_t do
+  (OPS < 2 & MSHRS >= BLOCKS)
+  | exists older: win_t do exists younger: win_t do
     older < younger & younger < window_count
     & window[older].state = RETRIED & window[younger].state = RETRIED
     & window[younger].block = window[older].block
   endexists endexists;
 
 cover "operation retried on a line pinned for replays"
-  exists win: win_t do
+  (OPS < 2 & MSHRS >= BLOCKS)
+  | exists win: win_t do
     win < window_count & window[win].state = RETRIED
     & pinned(window[win].block)
   endexists;
@@ -1521,6 +1524,12 @@ cover "hold given up while its read is out"
 
 cover "hold given up for a command"
   MSHRS >= BLOCKS | PREFETCHES = 0 | !GIVE_UP | seen = SEEN_COMMAND_GIVE_UP;
+
+cover "two holds of different listed deadlines open at once"
+  MSHRS < BLOCKS | PREFETCHES < 2
+  | exists first: mshr_t do exists second: mshr_t do
+      is_hold(first) & is_hold(second) & mshr[first].listed < mshr[second].listed
+    endexists endexists;
 
 cover "join and give-up meet on one hold"
   MSHRS >= BLOCKS | PREFETCHES = 0 | !GIVE_UP | !JOIN_WINS | seen = SEEN_GIVE_UP_MET;
