@@ -28,7 +28,9 @@ tags, fence bits, MSHRs, fill buffers and writeback entry, and the allocator
 keeps its free counts and stash from leaf results and fence notices. Memory
 answers every outstanding read and write in any order, with OKAY or with an
 error. A read error fences the block, and so does a write error, after which
-software zeroes the block in memory. Software writes FENCE_CLEAR, which
+software zeroes the block in memory. A fence cancels a prefetch of the block
+that nothing has joined, also one that waits for the writeback whose error
+fenced the block. Software writes FENCE_CLEAR, which
 enters the window in its held entry and runs in the order of its block. A
 result that the window does not expect for the entry it names, a replay that
 misses or reaches a line without pins, and a fill notice whose count differs
@@ -64,14 +66,35 @@ every cycle.
 
 An EXPIRE that misses while no MSHR is free parks in a waiting entry of the
 leaf cache and takes the first MSHR that is free at a later clock edge.
-While an EXPIRE waits, no other miss opens an MSHR, no prefetch is taken,
-no prefetched fill is held, and every held fill is released to the install.
-A prefetch opens an MSHR with nothing parked, and its fill is held in the
-MSHR, with no way, until an operation merges into it or it is dropped at
-its time limit. ``make model`` runs
-the pipeline model twice: at the sizes of section 2, and as the priority
-instance (``utm_pipeline_priority``) with one MSHR for both blocks and one
-prefetch, the smallest size at which an EXPIRE waits for an MSHR.
+While an EXPIRE waits, no other miss opens an MSHR and no prefetch is taken.
+
+The walk lists a block for prefetch when its level entry shows a deadline
+later than the current group's, or any deadline between groups, and the
+prefetch carries that listed deadline. A prefetch opens any free MSHR with
+nothing parked and is a hold until an operation of its block joins it. Its
+fill is held in the MSHR with no way, and the number of holds is not
+limited. A hold ends exactly once, by a join, which releases the fill to the
+install, by a give-up or by its epoch.
+
+A give-up is asked for by a waiting EXPIRE that no free MSHR and no drop
+still to come will serve, and by a command that is below its share of the
+MSHRs and finds none free. One give-up a cycle takes the hold listed for the
+latest deadline among those not of the decided group, a hold being of the
+decided group when its listed deadline is not later than ``now``. A held
+fill that gives up is dropped and frees its MSHR in that cycle. A hold whose
+read is still out is marked instead and frees its MSHR when the read
+returns, so that its read ID is not issued again while the read is out. The
+epoch is an input of the cycle that may drop a held fill whose listed
+deadline is due. When a join and a give-up or an epoch meet on one hold in
+one cycle, the hold ends by the join only, and a give-up passed over stays
+asked for.
+
+``make model`` runs the pipeline model three times: at the sizes of section
+2, as the priority instance (``utm_pipeline_priority``) with one MSHR for
+both blocks and one prefetch, the smallest size at which an EXPIRE or a
+command waits for a hold, and as the holds instance (``utm_pipeline_holds``)
+with an MSHR and a prefetch for each block, so that two holds of different
+listed deadlines are open at once.
 
 2 Sizes
 =======
@@ -80,28 +103,29 @@ Both models use the smallest size at which requests collide. Every operation
 acts on the one slot of its block, so STOP, RESTART, START write, HARVEST,
 EXPIRE and fence clear meet on the same entry. The sizes are listed below.
 
-================================ ============= ====================== =================
-Item                             Message model Pipeline model         Priority instance
-================================ ============= ====================== =================
-Blocks (one set)                 2             2                      2
-Slots per block                  1             1                      1
-Ways                             1             1                      1
-MSHRs (held for EXPIRE)          2 (1)         2 (1)                  1 (0)
-EXPIRE waiting entries           none          2                      2
-Writeback entries                1             1                      1
-Window entries                   3             2 commands, 2 EXPIREs  as pipeline
-Held window entry (fence clear)  1             0                      0
-Operations per run               4             2 commands             1 command
-Pops outstanding                 1             2                      2
-Pop-gate entries                 none          1                      1
-Values of ``now``                none          2 (0 and 1)            2 (0 and 1)
-Timers at the start              none          0 or 1 per block       0 or 1 per block
-Fence clears per run             1             0                      0
-Prefetches per run               1             0                      1
-Held prefetch fills              none          none                   at most 1
-Memory errors per run            1             0                      0
-Errors on a fence clear's refill 1             0                      0
-================================ ============= ====================== =================
+================================ ============= ====================== ================= =================
+Item                             Message model Pipeline model         Priority instance Holds instance
+================================ ============= ====================== ================= =================
+Blocks (one set)                 2             2                      2                 2
+Slots per block                  1             1                      1                 1
+Ways                             1             1                      1                 1
+MSHRs (held for EXPIRE)          2 (1)         2 (1)                  1 (0)             2 (1)
+EXPIRE waiting entries           none          2                      2                 2
+Writeback entries                1             1                      1                 1
+Window entries                   3             2 commands, 2 EXPIREs  as pipeline       as pipeline
+Held window entry (fence clear)  1             0                      0                 0
+Operations per run               4             2 commands             1 command         1 command
+Pops outstanding                 1             2                      2                 2
+Pop-gate entries                 none          1                      1                 1
+Values of ``now``                none          2 (0 and 1)            2 (0 and 1)       2 (0 and 1)
+Timers at the start              none          0 or 1 per block       0 or 1 per block  0 or 1 per block
+Fence clears per run             1             0                      0                 0
+Prefetches per run               1             0                      1                 2
+Holds open at once               none          none                   at most 1         at most 2
+Listed deadlines                 none          none                   0 and 1           0 and 1
+Memory errors per run            1             0                      0                 0
+Errors on a fence clear's refill 1             0                      0                 0
+================================ ============= ====================== ================= =================
 
 A set of two ways never needs a victim with two blocks, so the set has one way
 and every install of one block evicts the other. A slot holds FREE, RESERVED
@@ -137,6 +161,26 @@ one command, because with two its progress pass runs far past the time
 limit (section 4). The prefetch or an EXPIRE of the other block then holds
 the MSHR, and the one command is the operation behind the waiting EXPIRE.
 
+Give-ups are reached only in the priority instance. With an MSHR for each
+block, a waiting EXPIRE or a command below its share always finds a free
+MSHR or the one of its own block, which it joins. In the priority instance
+the one MSHR holds a hold of one block while an EXPIRE or the command of the
+other block waits for it, and an operation of the hold's block can join it
+in the cycle of the give-up. The holds instance has the holds of both
+blocks open at once, listed for 0 and 1, and checks joins and epochs on
+them. Which hold gives up first needs two holds outside the decided group
+and a third block that waits, and with two values of ``now`` every hold
+outside the decided group is listed for 1, so the order is not exercised. A
+run with three blocks, two MSHRs, two prefetches and one command was stopped
+after 279 s, far from its end, so the order is left to the leaf cache test
+of the give-up order (finding E12 of the Uglich-TMU Design Review Record).
+
+In the message model a fill's install may come any number of steps after
+its data, which stands for a hold, and no hold is dropped. A fence can meet
+a prefetch there only while the prefetch waits for the writeback that
+fails, because a read error ends the fill that it answers and a fenced block
+is never resident.
+
 The one memory error can fall on any fill or writeback. The second error is
 allowed only on the refill of a fenced block, which is the only read of a
 fenced block, so that a fence clear whose read fails again is reached within
@@ -163,8 +207,14 @@ Data         When an operation executes, the value it reads equals the value
 O1, O3       When an operation executes, every older operation of its block
              has executed. In the message model this also holds for
              operations that complete FENCED and for fence clears.
-O4           No read of a block is outstanding or filled while a writeback of
-             the block is outstanding, also after a write error.
+O4           No read of a block is outstanding, filled or held while a
+             writeback of the block is outstanding, also after a write error.
+Read IDs     No read is issued under a read ID (the MSHR number) whose
+             earlier read has not returned (pipeline model).
+Holds        Every hold ends exactly once, by a join, a give-up or its
+             epoch. No fill is dropped while an operation is parked on its
+             MSHR, so a join always finds its data when its replay runs
+             (pipeline model).
 O8           The STARTs answered OK equal the successful STOPs, expiries and
              LOST events plus the live timers (ARMED slots, and STARTs not yet
              written). A LOST event is delivered only for a live timer and
@@ -207,9 +257,16 @@ two operations of one block in the pipeline, two retried operations of one
 block, an operation retried on a line pinned for replays, a group
 outstanding across a tick and a block listed by the walk during a group.
 The priority instance must also reach an EXPIRE waiting for an MSHR, an
-operation merged into a waiting EXPIRE and a prefetched fill held while an
-EXPIRE waits. The default instance, which cannot reach them, counts them as
-reached.
+operation merged into a waiting EXPIRE, a prefetched fill held while an
+EXPIRE waits, a hold of the decided group kept while an EXPIRE waits, a
+hold given up while its read is out, a hold given up for a command, a join
+and a give-up meeting on one hold in one cycle, and a join that keeps the
+read of a hold given up while reading. Every instance with prefetches must
+reach a join and an epoch meeting on one hold in one cycle, and the holds
+instance must reach two holds of different listed deadlines open at once.
+An instance that cannot reach a statement counts it as reached, and so does
+a run with the decision that it needs switched off. The message model must
+reach a prefetch that waits for the writeback of its block.
 
 4 Results
 =========
@@ -291,9 +348,9 @@ properties alone, each with one switch of the model changed.
 
 The protocol text leaves the points below open. The models take these
 choices, and both pass with them. Points 1 to 8 were taken for the first
-issue rule. Points 9 to 16 come with memory errors and fence clears, and
+issue rule. Points 9 to 16 come with memory errors and fence clears,
 points 17 to 23 with back-to-back issue and pops of one deadline in flight
-together.
+together, and points 28 to 36 with held prefetch fills that give up.
 
 1. Retry shadow. When the leaf cache answers RES_RETRY to an operation of a
    block, it answers RES_RETRY to every later operation of that block that is
@@ -417,27 +474,83 @@ together.
 25. While an EXPIRE waits, no other miss opens an MSHR and no prefetch is
     taken. The oldest waiting EXPIRE takes the first MSHR that is free at a
     clock edge, so a miss decided in the same cycle never competes for it.
-26. A held prefetch fill is released to the install, without protection,
-    while an EXPIRE waits, and no prefetched fill is held meanwhile. Without
-    this (``GIVE_UP`` off) the held fill keeps the only MSHR and the EXPIRE
-    waits until the hold's time limit. The model lets a hold be dropped at
-    any time while no EXPIRE waits, which stands for that limit and keeps
-    commands from waiting on a hold forever, so with ``GIVE_UP`` off the
-    progress check fails (case 6.12).
+26. A held prefetch fill gives its MSHR up to a waiting EXPIRE and to a
+    command that finds no shared MSHR free (``GIVE_UP``). Without it the
+    hold keeps the only MSHR until its epoch. The progress check asks only
+    that completion stays reachable, and the epoch keeps it so, so the case
+    is found with ``GIVE_UP`` and ``EPOCH`` both off (case 6.12).
 27. A walk listing is dropped when an update is written to its block's
     level entry (``LIST_DROP``), and the listings are cleared with the record
     when the group ends. A stale listing costs at most an EXPIRE that finds
     nothing, and the model passes with ``LIST_DROP`` off too (section 4).
+28. A give-up may come any number of cycles after the need for it, which
+    covers every latency of the design's give-up logic. A waiting EXPIRE
+    needs one while the waiting entries outnumber the free MSHRs and the
+    drops still to come, so a hold given up while reading serves one
+    waiting EXPIRE, and no second hold gives up for it. A command asks for
+    one when its miss is answered RES_RETRY while commands hold fewer than
+    their share, no MSHR is free, no drop is to come and some hold may give
+    up. Its request is served once, and a command retried again asks again.
+29. A hold that a join and a give-up meet in one cycle ends by the join
+    (``JOIN_WINS``), as the interface requires. The give-up of that cycle
+    is passed over rather than moved to the next candidate in the same
+    cycle, and stays asked for, so the next candidate gives up in a later
+    cycle if the need remains. The epoch follows the same rule. Without it
+    the hold ends twice, and its fill is dropped with the joined operation
+    parked on its MSHR (case 6.13).
+30. A hold that gives up is dropped and frees its MSHR in the cycle of the
+    give-up. The design installs it unprotected where a way can take it.
+    That install is the install of a joined fill, which the model checks
+    already, and a join that meets such an install is harmless, so only
+    the drop is modelled.
+31. A hold whose read is still out, or still waits for a writeback, is
+    marked when it gives up and frees its MSHR when the read returns
+    (``DROP_ON_RETURN``). An operation that joins a marked hold before then
+    clears the mark, and the fill goes on as an ordinary miss. Without the
+    mark the freed MSHR is opened again while the old read is out (case
+    6.14).
+32. The epoch is an input of the cycle that drops a held fill whose listed
+    deadline is not later than ``now``. The model counts no cycles, so the
+    epoch may fall at any time once that deadline is due, which includes
+    the 1,024 cycles of the design.
+33. A hold is of the decided group when its listed deadline is not later
+    than ``now``, as the interface has it. Once ``now`` reaches the
+    deadline of a hold of the next group while the current group is still
+    outstanding, that hold never gives up, and an operation of the current
+    group's block that needs its MSHR waits for the epoch (case 6.15). The
+    switch ``DECIDED_BY_GROUP`` counts a hold as of the decided group only
+    while a group is outstanding and the hold's listed deadline is not
+    later than the group's. With it the priority instance passes with the
+    epoch switched off, so no progress rests on the epoch. ``make model``
+    runs the rule of the interface.
+34. The walk lists a block for prefetch from its level entry as the clock
+    edge left it. A listing made before an update of the block reaches the
+    level gives a hold whose listed deadline the block no longer has. Every
+    operation of the block joins the hold, so such a hold ends like any
+    other.
+35. A command takes only a shared MSHR, which in the models is the limit of
+    MSHRS minus the held count on the MSHRs open for commands. A command
+    below that limit can therefore take any MSHR that a give-up frees, and
+    a command at the limit asks for no give-up.
+36. In the message model a fence cancels a prefetch of its block that
+    nothing has joined (``FENCE_CANCELS_PREFETCH``), as decision 6 cancels
+    the fill of an operation. Without it a prefetch that waits for the
+    writeback that fails reads the stale copy of a fenced block (case
+    6.16). With the cancel, a fence clear never finds a copy of its block
+    on chip, so the invalidation that the design makes before the clear's
+    refill is never needed at this size, and every timer of a fenced block
+    is delivered LOST exactly once (the O8 and fence checks).
 
 6 Counterexamples
 =================
 
 Each case below was found with the decision named in it switched off. The
 constants ``RETRY_SHADOW``, ``ISSUE_OLDEST``, ``REISSUE_AFTER_YOUNGER``,
-``CLEAR_AFTER_RESULTS``, ``CLEAR_FENCE_AT_ENTRY``, ``ERROR_NOTICE`` and
-``WB_ERROR_CANCELS_FILL`` (message model), ``SHADOW``,
-``GATE_LAG``, ``EXPIRE_SENDS``, ``INSTALL_INTERLOCK``,
-``INSTALL_PRIORITY``, ``EXPIRE_FIRST``, ``GIVE_UP`` and ``LIST_DROP``
+``CLEAR_AFTER_RESULTS``, ``CLEAR_FENCE_AT_ENTRY``, ``ERROR_NOTICE``,
+``WB_ERROR_CANCELS_FILL`` and ``FENCE_CANCELS_PREFETCH`` (message model),
+``SHADOW``, ``GATE_LAG``, ``EXPIRE_SENDS``, ``INSTALL_INTERLOCK``,
+``INSTALL_PRIORITY``, ``EXPIRE_FIRST``, ``GIVE_UP``, ``LIST_DROP``,
+``JOIN_WINS``, ``DROP_ON_RETURN``, ``EPOCH`` and ``DECIDED_BY_GROUP``
 (pipeline model) switch them, for example
 ``make model-utm_pipeline MODEL_SET="SHADOW=0"``. Cases 6.2 and 6.3 were
 found by the earlier pipeline model, which issued by the first issue rule
@@ -660,24 +773,118 @@ while the block holds a timer of 1 (O6 check at quiescence).
 6.12 EXPIRE held up by a prefetch of the next deadline
 ------------------------------------------------------
 
-Found by the priority instance without decision 26 (``GIVE_UP`` off).
+Found by the priority instance without decision 26 (``GIVE_UP`` off), with
+the epoch switched off (``EPOCH`` off).
 
 Stimulus. Block 1 holds a timer of deadline 0 and block 0 one of deadline
-1, and neither is resident. The root decides deadline 0 and pops block 1.
-While its EXPIRE is in the tag stage, a prefetch of block 0 takes the only
-MSHR, and the prefetch's fill returns with nothing joined in the cycle in
-which the EXPIRE finds no MSHR free and waits. A START of block 1 then
-parks behind the EXPIRE.
+1, and neither is resident. A RESTART of block 1 is issued, and a prefetch
+of block 0, listed for 1, takes the only MSHR. The RESTART misses and is
+answered RES_RETRY. The root then decides deadline 0 and pops block 1,
+whose EXPIRE enters behind the RESTART.
 
-Expected. The held fill of block 0 gives its MSHR up and is installed, the
-EXPIRE of block 1 takes the MSHR, its timer expires and the group of
-deadline 0 ends.
+Expected. The hold of block 0 gives its MSHR up, the RESTART takes it, the
+EXPIRE of block 1 runs and the group of deadline 0 ends.
 
-Seen. The fill of block 0 stays held and the EXPIRE waits with no way on
-(progress check). In the design only the hold's time limit, over 2,048
-cycles, ends the wait, and no later group can be decided meanwhile. With
-commands holding the other MSHRs, as in the design under load, prefetches
-of the next deadline then starve the current group.
+Seen. The hold keeps the MSHR, and the RESTART and the EXPIRE behind it
+wait with no way on (progress check). In the design only the hold's epoch
+ends the wait, and no later group can be decided meanwhile. With commands
+holding the other MSHRs, as in the design under load, prefetches of the
+next deadline then starve the current group. The earlier model found the
+same case with the EXPIRE itself waiting for the MSHR.
+
+6.13 Hold ended by a join and a give-up
+---------------------------------------
+
+Found by the priority instance without decision 29 (``JOIN_WINS`` off),
+with the epoch switched off.
+
+Stimulus. Block 1 holds a timer of deadline 0 and block 0 one of deadline
+1, and neither is resident. The root pops block 1 for deadline 0, and a
+STOP of block 0 enters behind the EXPIRE. The EXPIRE is issued, a prefetch
+of block 0 listed for 1 takes the only MSHR, and the EXPIRE misses and
+waits for an MSHR. The prefetch's read returns and its fill is held. Two
+cycles later the STOP of block 0 joins the hold at the tags in the cycle in
+which the give-up for the waiting EXPIRE chooses that hold.
+
+Expected. The hold ends by the join. The fill is installed, the STOP
+replays and stops the timer, and the EXPIRE of block 1 takes the MSHR once
+the install has freed it.
+
+Seen. The hold ends twice (holds check), and the give-up drops the fill
+while the STOP is parked on its MSHR, so the STOP waits for a fill notice
+that never comes. With the epoch on, the run stops earlier on the same
+check in a second form: block 0 holds a timer of deadline 0 and is
+prefetched for 0, and its STOP joins the hold in the cycle in which the
+hold's epoch falls.
+
+6.14 Read ID reused while its read is out
+-----------------------------------------
+
+Found by the priority instance without decision 31 (``DROP_ON_RETURN``
+off).
+
+Stimulus. Block 0 holds a timer of deadline 0 and block 1 one of deadline
+1, and neither is resident. The root pops block 0 for deadline 0, and a
+STOP of block 0 enters behind the EXPIRE. A prefetch of block 1, listed for
+1, takes the only MSHR and issues its read under ID 0. The EXPIRE misses
+and waits, and the give-up chooses the hold of block 1 while its read is
+still out.
+
+Expected. The hold is marked and frees its MSHR when its read returns. Only
+then does the EXPIRE take the MSHR and read block 0 under ID 0.
+
+Seen. The MSHR is freed at once, and at the next clock edge the waiting
+EXPIRE takes it and issues its read under ID 0 while the read of block 1 is
+out (read ID check). Reads of one ID return in order, so the data of block
+1 would fill the MSHR of block 0.
+
+6.15 Hold of the next deadline kept after its tick
+--------------------------------------------------
+
+Found by the priority instance under the rule of the interface (decision
+33), with the epoch switched off.
+
+Stimulus. Block 0 holds a timer of deadline 1 and block 1 one of deadline
+0, ``now`` is 0, and neither block is resident. A STOP of block 1 enters
+and is issued, and a prefetch of block 0, listed for 1, takes the only
+MSHR. The STOP misses, finds no MSHR free and asks for a give-up, and
+``now`` ticks to 1 in the same cycle. In the next cycle the root decides
+deadline 0 and pops block 1, whose EXPIRE enters behind the STOP.
+
+Expected. The hold of block 0 belongs to the group of deadline 1, which
+cannot be decided before the group of 0 ends, so it gives its MSHR up to
+the STOP. The STOP and the EXPIRE of block 1 run, the group of 0 ends, and
+the EXPIRE of block 0 for deadline 1 misses.
+
+Seen. The hold's listed deadline is no longer later than ``now``, so it
+counts as of the decided group and never gives up. The STOP is retried,
+the EXPIRE waits behind it, and the EXPIRE that would join the hold cannot
+be decided before the group of 0 ends (progress check). In the design only
+the hold's epoch, 1,024 cycles after the tick of 1, ends the wait, so the
+events of deadline 0 reach their ring about three ticks late. By the same
+reasoning, an EXPIRE of the current group that starts to wait for an MSHR
+after the tick waits on such holds too. The run passes with
+``DECIDED_BY_GROUP`` on.
+
+6.16 Prefetch of a block fenced by its writeback
+------------------------------------------------
+
+Found by the message model without decision 36
+(``FENCE_CANCELS_PREFETCH`` off).
+
+Stimulus. A HARVEST of block 1 executes and leaves the block dirty. The
+fill of block 0 evicts block 1 into the writeback entry, and a prefetch of
+block 1 opens an MSHR that waits for that writeback (O4). The writeback is
+answered SLVERR, which fences block 1.
+
+Expected. The prefetch is cancelled with the fence, no read of block 1 is
+issued, and the block stays out of the cache until a fence clear refills
+it.
+
+Seen. The prefetch's read is issued once the write response has returned
+and reads the stale copy of a fenced block (fence check). In the form found
+in review the design goes on to install the block, and a later fence clear
+delivers its timer as LOST a second time.
 
 7 Test cases
 ============
@@ -698,7 +905,8 @@ the memory check of test_fence_clear is void where the cache has one set,
 and test_fence_clear_refill_error makes that check at every size once it has
 seen the block evicted. GroupBeyondHeldMshrs (PM-22) checks every event of
 the group and of the next deadline against the 2-tick bound rather than the
-hold limit of a prefetch fill.
+hold limit of a prefetch fill. Cases 6.13 to 6.16 have no directed test
+yet.
 
 The test and make target of each case are listed below.
 
@@ -867,7 +1075,14 @@ The models leave out the points below.
   the larger instances of section 4 were run by hand. The window's limit of
   one follower of a block in its issue buffer is not modelled (section 4).
 * Protection of prefetched lines. With one way, protection would forbid every
-  install.
+  install. A prefetch of a resident block, which protects its line, is
+  therefore not modelled either.
+* The order in which holds give up is not exercised (section 2). A hold
+  that gives up is always dropped (decision 30), and its epoch falls at any
+  time after its listed deadline (decision 32), so no bound on how long a
+  hold or an operation waiting for it lasts is checked. The priority
+  instance has one command, so a command's give-up and an EXPIRE's never
+  compete for one hold.
 * The message model has one memory error anywhere and one more on a fence
   clear's refill, and one fence clear per run. Two errors anywhere were
   checked by hand (section 4). Error responses on event and producer-index
@@ -876,12 +1091,12 @@ The models leave out the points below.
   state, so a retry loop that can always escape but need not is not found.
 * The pipeline model has no memory errors, fence clears, sweeps, HARVEST or
   stash (a START takes any slot that is FREE in window order) and no
-  RESTART merge. Prefetches and held fills appear only in the priority
-  instance, where a prefetch may name any block at any time. A hold that
-  nothing joins may be dropped at any time while no EXPIRE waits, which
-  stands for its time limit of about three epochs. The walk lists blocks from one on-chip level with a latency of
-  one cycle, so its descent through several levels, its idle read cycles and
-  the list's size limit are left out. The model has two pops rather than
+  RESTART merge, so a give-up asked for by a HARVEST or a sweep operation
+  and the cancel of a hold by a fence are not modelled there. Prefetches
+  and holds appear only in the priority and holds instances. The walk
+  lists blocks from one on-chip level with a latency of one cycle, so its
+  descent through several levels, its idle read cycles, the list's size
+  limit and the prefetch lead are left out. The model has two pops rather than
   sixteen and a gate of one entry, so a second insert waits at entry while
   the first is in flight.
 * The race of a command and a waiting EXPIRE for a freed MSHR needs a third
@@ -896,3 +1111,18 @@ The models leave out the points below.
   right behind it.
 * Reset in mid-traffic, and the window's held entries for HARVEST and
   FENCE_CLEAR.
+
+Each instance leaves out the further points listed below.
+
+========================= =====================================================
+Instance                  Left out
+========================= =====================================================
+``utm_message``           back-to-back issue, because only the oldest
+                          operation of a block is issued
+``utm_message_b2b``       the prefetch and a fourth operation (section 4)
+``utm_pipeline``          prefetches, holds and EXPIREs waiting for an MSHR
+``utm_pipeline_priority`` a second command, a second prefetch and two holds
+                          open at once
+``utm_pipeline_holds``    a second command, give-ups and EXPIREs waiting for
+                          an MSHR
+========================= =====================================================
