@@ -272,20 +272,47 @@ reach a prefetch that waits for the writeback of its block.
 =========
 
 The runs below were made with ``make model`` on 4 threads
-(``MODEL_THREADS``), and the rows marked by hand with the same translator
-and compiler options on 2 threads, while other jobs kept the machine loaded
-(a load average of about 20 on 8 cores). The liveness pass of rumur runs on
-one thread and takes most of the time. Rows with a switch changed were run
-with ``MODEL_SET`` or with the same constants changed in a copy of the
-model.
+(``MODEL_THREADS``) while other jobs kept the machine loaded (a load average
+of about 15 on 8 cores), and ``make model`` took 7 min 45 s in all. The
+liveness pass of rumur runs on one thread and takes most of the time. The
+rows with a switch changed were run with ``make model-NAME`` and
+``MODEL_SET``. A run that stops on a safety error reports only the states
+it explored up to the error.
+
+============================================================= ========= =========== ======== =========
+Model                                                         States    Rules fired Time (s) Result
+============================================================= ========= =========== ======== =========
+utm_message                                                   2,064,002 5,859,249   90       pass
+utm_message_b2b                                               366,124   887,297     14       pass
+utm_pipeline                                                  410,928   1,350,638   91       pass
+utm_pipeline_priority                                         88,100    256,532     37       pass
+utm_pipeline_holds                                            272,921   980,168     165      pass
+utm_pipeline_priority, ``GIVE_UP`` and ``EPOCH`` off          69,519    189,993     26       case 6.12
+utm_pipeline_priority, ``JOIN_WINS`` and ``EPOCH`` off        6,061     13,750      0        case 6.13
+utm_pipeline_priority, ``JOIN_WINS`` off                      1,901     3,956       0        case 6.13
+utm_pipeline_priority, ``DROP_ON_RETURN`` off                 8,266     19,167      0        case 6.14
+utm_pipeline_priority, ``EPOCH`` off                          75,178    208,090     27       case 6.15
+utm_pipeline_priority, ``EPOCH`` off, ``DECIDED_BY_GROUP`` on 83,662    243,183     31       pass
+utm_pipeline_holds, ``EPOCH`` off, ``DECIDED_BY_GROUP`` on    169,317   542,194     94       pass
+utm_message, ``FENCE_CANCELS_PREFETCH`` off                   65,750    142,953     1        case 6.16
+============================================================= ========= =========== ======== =========
+
+The default instance of the pipeline model has no prefetch, and its states
+are those of the model before the held fills. The priority instance with
+its prefetch and the rules of the interface passes with the epoch on, but
+with the epoch off its progress check fails (case 6.15), so under those
+rules a wait can end only by an epoch. With ``DECIDED_BY_GROUP`` both the
+priority and the holds instance pass with the epoch off. Every cover
+statement was reached in each passing run.
+
+The runs below were made with the previous version of the models, before
+the held-fill rules, and were not repeated for this release. The
+``GIVE_UP`` row then found case 6.12 with the epoch still in place, because
+a hold could be dropped only while no EXPIRE waited.
 
 ====================================== ========== =========== ======== ============
 Model                                  States     Rules fired Time (s) Result
 ====================================== ========== =========== ======== ============
-utm_message                            2,036,487  5,777,855   207      pass
-utm_message_b2b                        366,124    887,297     30       pass
-utm_pipeline                           410,928    1,350,638   168      pass
-utm_pipeline_priority                  103,453    304,375     33       pass
 utm_pipeline, ``LIST_DROP`` off        420,390    1,387,334   455      pass, by hand
 utm_pipeline_priority, ``GIVE_UP`` off 100,394    295,931     61       case 6.12
 utm_pipeline_priority, two commands    1,210,000  2,180,124   460      stopped
@@ -316,12 +343,10 @@ from the window's rule and is not checked by the model.
 The priority instance with two commands passed its safety pass (1,210,000
 states in 271 s) and was stopped in its progress pass, with most of its
 constraints left. The run with ``LIST_DROP`` off passes every property, so
-a stale listing is harmless. Every cover statement was reached in each
-passing run.
+a stale listing is harmless.
 
-The runs below were made with the earlier versions of the models, before
-the walk listings and the waiting entries, and were not repeated for this
-release.
+The runs below were made with still earlier versions of the models, before
+the walk listings and the waiting entries, and were not repeated.
 
 ====================================== ========== =========== ======== =========
 Model                                  States     Rules fired Time (s) Result
@@ -823,20 +848,20 @@ hold's epoch falls.
 Found by the priority instance without decision 31 (``DROP_ON_RETURN``
 off).
 
-Stimulus. Block 0 holds a timer of deadline 0 and block 1 one of deadline
-1, and neither is resident. The root pops block 0 for deadline 0, and a
-STOP of block 0 enters behind the EXPIRE. A prefetch of block 1, listed for
+Stimulus. Block 1 holds a timer of deadline 0 and block 0 one of deadline
+1, and neither is resident. The root pops block 1 for deadline 0, and a
+STOP of block 0 enters behind the EXPIRE. A prefetch of block 0, listed for
 1, takes the only MSHR and issues its read under ID 0. The EXPIRE misses
-and waits, and the give-up chooses the hold of block 1 while its read is
+and waits, and the give-up chooses the hold of block 0 while its read is
 still out.
 
 Expected. The hold is marked and frees its MSHR when its read returns. Only
-then does the EXPIRE take the MSHR and read block 0 under ID 0.
+then does the EXPIRE take the MSHR and read block 1 under ID 0.
 
 Seen. The MSHR is freed at once, and at the next clock edge the waiting
-EXPIRE takes it and issues its read under ID 0 while the read of block 1 is
-out (read ID check). Reads of one ID return in order, so the data of block
-1 would fill the MSHR of block 0.
+EXPIRE takes it and issues its read of block 1 under ID 0 while the read of
+block 0 is out (read ID check). Reads of one ID return in order, so the
+data of block 0 would fill the MSHR of block 1.
 
 6.15 Hold of the next deadline kept after its tick
 --------------------------------------------------

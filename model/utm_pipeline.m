@@ -54,9 +54,9 @@ const
   DROP_ON_RETURN : true;
   -- a hold still held one epoch after its listed deadline is dropped
   EPOCH        : true;
-  -- a hold is of the decided group while a group is outstanding and its
-  -- listed deadline is not later than the group's; off, while its listed
-  -- deadline is not later than now
+  -- a hold is of the decided group only while a group is outstanding and
+  -- its listed deadline is not later than the group's. Off, as the
+  -- interface has it, while its listed deadline is not later than now.
   DECIDED_BY_GROUP : false;
   -- a walk listing whose level entry is written after the read is dropped
   LIST_DROP    : true;
@@ -136,9 +136,9 @@ type
     inflight : 0..3;
   end;
 
-  -- a prefetch is a hold until an operation joins it; listed is the
+  -- A prefetch is a hold until an operation joins it. listed is the
   -- deadline it was listed for, and drop marks a hold given up while its
-  -- read is out
+  -- read is out.
   mshr_entry_t : record
     state    : mshr_e;
     block    : block_t;
@@ -1197,8 +1197,8 @@ ruleset code: 0..CODES; pop: 0..BLOCKS; answer: 0..MSHRS+1; tick: boolean;
     end;
     tag_step(next_read, joined, pipeline_retry, wait_edge);
 
-    -- a hold that its join meets in this cycle is not dropped; a give-up
-    -- passed over stays asked for
+    -- A hold that a join meets in this cycle is not dropped, and a give-up
+    -- passed over for it stays asked for.
     if event < MSHRS & event < EVENTS then
       if JOIN_WINS & joined = event then
         seen := SEEN_EPOCH_MET;
