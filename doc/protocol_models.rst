@@ -301,7 +301,7 @@ The default instance of the pipeline model has no prefetch, and its states
 are those of the model before the held fills. The priority instance with
 its prefetch and the rules of the interface passes with the epoch on, but
 with the epoch off its progress check fails (case 6.15), so under those
-rules a wait can end only by an epoch. With ``DECIDED_BY_GROUP`` both the
+rules some waits end only by an epoch. With ``DECIDED_BY_GROUP`` both the
 priority and the holds instance pass with the epoch off. Every cover
 statement was reached in each passing run.
 
@@ -501,9 +501,9 @@ together, and points 28 to 36 with held prefetch fills that give up.
     clock edge, so a miss decided in the same cycle never competes for it.
 26. A held prefetch fill gives its MSHR up to a waiting EXPIRE and to a
     command that finds no shared MSHR free (``GIVE_UP``). Without it the
-    hold keeps the only MSHR until its epoch. The progress check asks only
-    that completion stays reachable, and the epoch keeps it so, so the case
-    is found with ``GIVE_UP`` and ``EPOCH`` both off (case 6.12).
+    hold keeps the only MSHR until its epoch. Because the progress check
+    asks only that completion stays reachable, which the epoch ensures, the
+    case is found with ``GIVE_UP`` and ``EPOCH`` both off (case 6.12).
 27. A walk listing is dropped when an update is written to its block's
     level entry (``LIST_DROP``), and the listings are cleared with the record
     when the group ends. A stale listing costs at most an EXPIRE that finds
