@@ -486,11 +486,13 @@ The leaf cache holds ``lcache_order_op_ready`` low while the operation offered
 is an EXPIRE or FENCE_CLEAR and ``evq_lcache_room`` is low or the block
 emitter is busy. The emitter is busy from the acceptance of an EXPIRE or
 FENCE_CLEAR, or the start of a failed writeback's LOST delivery, until that
-item leaves the pipeline without events (also when it is answered RES_PARKED
-or RES_RETRY) or its last event has left, so a parked EXPIRE never holds back
-the EXPIRE offered behind it. The window keeps offering the same operation,
-as the handshake requires, so every operation behind it waits until the
-event buffer drains.
+item's last event has left or it leaves the pipeline without events. An
+EXPIRE or FENCE_CLEAR that is not executed at its tag-stage verdict (it
+parks, is retried or completes without touching the block) frees the
+emitter at that verdict, so the operation offered behind it can be taken in
+the next slot and a parked EXPIRE never holds back the EXPIRE behind it.
+The window keeps offering the same operation, as the handshake requires, so
+every operation behind it waits until the event buffer drains.
 
 ``lcache_order_fill`` (``fill_notice_t``, valid only) names a block whose fill
 has been installed, after the last RES_PARKED of that block has been sent. A

@@ -231,6 +231,7 @@ module utm_lcache
   logic prefetch_go;
   logic events_busy_q;
   logic events_ok;
+  logic s0_reserve_free;
   logic start_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -281,13 +282,15 @@ module utm_lcache
 
   // The block emitter serves one EXPIRE, fence clear or failed writeback at a
   // time, from acceptance until its last event has left, so the room that evq
-  // announced covers all of its events.
+  // announced covers all of its events. One that does not run in s0 emits
+  // nothing and frees the emitter there, so the joins of a held group follow
+  // each other a slot apart instead of waiting for s3 in turn.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       events_busy_q <= 1'b0;
     end else if ((op_go && op_reserves) || lost_go) begin
       events_busy_q <= 1'b1;
-    end else if (exec_events_none || events_done) begin
+    end else if (s0_reserve_free || exec_events_none || events_done) begin
       events_busy_q <= 1'b0;
     end
   end
@@ -585,6 +588,7 @@ module utm_lcache
   assign s0_exec = s0_row_op && tags_s0_hit && !s0_blocked;
   assign s0_miss = s0_row_op && !tags_s0_hit;
   assign s0_merge = s0_miss && mshr_s0_match;
+  assign s0_reserve_free = s0_is_op && s0_op_q.kind inside {OP_EXPIRE, OP_FENCE_CLEAR} && !s0_exec;
   // While an EXPIRE waits for a register, the next one that frees is its,
   // so no miss opens one meanwhile and a further EXPIRE miss waits too
   assign s0_open_op       = s0_miss && !mshr_s0_match && mshr_free_valid && !mshr_expire_waiting
@@ -641,7 +645,7 @@ module utm_lcache
     s0_item.fenced = s0_fenced_done || s0_clear_again;
     s0_item.fence = s0_fence_set;
     s0_item.clear_fill = s0_is_install && mshr_stage_clear;
-    s0_item.reserve = s0_is_lost || (s0_is_op && s0_op_q.kind inside {OP_EXPIRE, OP_FENCE_CLEAR});
+    s0_item.reserve = s0_is_lost || (s0_exec && s0_op_q.kind inside {OP_EXPIRE, OP_FENCE_CLEAR});
     s0_item.victim_read = s0_victim_read;
     s0_item.start_write = s0_lost_write && !s0_lost_full;
     s0_item.wb = s0_is_lost ? s0_lost_index_q : wb_free_index;
