@@ -69,6 +69,8 @@ module utm_lcache
     output logic                  lcache_root_prefetch_ready,
     input  logic [BLOCK_BITS-1:0] root_lcache_prefetch_block,
     input  logic [ TIME_BITS-1:0] root_lcache_prefetch_deadline,
+    input  logic                  root_lcache_group_valid,
+    input  logic [ TIME_BITS-1:0] root_lcache_group_deadline,
 
     // --------------------------------------------------------------------------
     // Fence clear entering the window, observed only
@@ -725,6 +727,8 @@ module utm_lcache
       .s0_command_wait     (s0_command_wait),
       .s0_install          (s0_is_install || s0_is_drop),
       .epoch_end           (tags_epoch_end),
+      .group_valid         (root_lcache_group_valid),
+      .group_deadline      (root_lcache_group_deadline),
       .wb_release_valid    (wb_release_valid),
       .wb_release_index    (wb_release_index),
       .wb_release_error    (wb_release_error),

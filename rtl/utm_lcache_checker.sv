@@ -26,6 +26,8 @@ module utm_lcache_checker
     input logic                           root_lcache_prefetch_valid,
     input logic                           lcache_root_prefetch_ready,
     input logic          [BLOCK_BITS-1:0] root_lcache_prefetch_block,
+    input logic                           root_lcache_group_valid,
+    input logic          [ TIME_BITS-1:0] root_lcache_group_deadline,
     input logic                           lcache_axim_ar_valid,
     input logic                           axim_lcache_ar_ready,
     input axi_addr_t                      lcache_axim_ar,
@@ -349,14 +351,18 @@ module utm_lcache_checker
   cover property (expire_waiting && s0_is_op && s0_result == RES_PARKED && s0_op.kind != OP_EXPIRE);
 
   // Held prefetch fills
+  a_group_deadline_stable :
+  assert property (root_lcache_group_valid && $past(
+      root_lcache_group_valid
+  ) |-> $stable(
+      root_lcache_group_deadline
+  ))
+  else $error("the decided group changed its deadline while outstanding");
+
   for (genvar index = 0; index < MSHRS; index++) begin : g_hold
     logic decided;
 
-    assign decided = key_of(
-        mshr_listed[index], now
-    ) == '0 || key_of(
-        mshr_listed[index], now
-    ) >= TIME_BITS'(1 << (TIME_BITS - 1));
+    assign decided = root_lcache_group_valid && mshr_listed[index] == root_lcache_group_deadline;
 
     a_hold_end_once :
     assert property ($onehot0({hold_join[index], hold_give[index], hold_expire[index]}))
@@ -657,7 +663,7 @@ module utm_lcache_checker
   // Fields read only by other checks
   logic unused_ports;
 
-  assign unused_ports = ^{lcache_evq_event, s0_op, axim_lcache_r.data, lcache_axim_ar.addr,
+  assign unused_ports = ^{lcache_evq_event, s0_op, axim_lcache_r.data, lcache_axim_ar.addr, now,
                           order_lcache_op, lcache_order_result, entry, lcache_csr_err.addr};
 
 endmodule
@@ -680,6 +686,8 @@ bind utm_lcache utm_lcache_checker u_checker (
     .root_lcache_prefetch_valid(root_lcache_prefetch_valid),
     .lcache_root_prefetch_ready(lcache_root_prefetch_ready),
     .root_lcache_prefetch_block(root_lcache_prefetch_block),
+    .root_lcache_group_valid(root_lcache_group_valid),
+    .root_lcache_group_deadline(root_lcache_group_deadline),
     .lcache_axim_ar_valid(lcache_axim_ar_valid),
     .axim_lcache_ar_ready(axim_lcache_ar_ready),
     .lcache_axim_ar(lcache_axim_ar),

@@ -36,6 +36,8 @@ module utm_lcache_mshr
     input logic                  s0_command_wait,
     input logic                  s0_install,
     input logic                  epoch_end,
+    input logic                  group_valid,
+    input logic [ TIME_BITS-1:0] group_deadline,
 
     // --------------------------------------------------------------------------
     // Writeback release (O4)
@@ -419,28 +421,39 @@ module utm_lcache_mshr
     end
   end
 
-  // Listed deadlines against now, a stage ahead of every use. A hold counts
-  // as decided one tick early, so the lag never lets one of the decided
-  // group give up.
+  // Listed deadlines against now and against the decided group, a stage
+  // ahead of every use. The due flag only ages holds for the epoch rule.
   logic [MSHRS-1:0][TIME_BITS-1:0] key_q;
+  logic [MSHRS-1:0]                due_q;
   logic [MSHRS-1:0]                decided_q;
   logic [MSHRS-1:0]                fresh_q;
+  logic                            group_valid_q;
+  logic                            group_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      key_q     <= '0;
-      decided_q <= '0;
-      fresh_q   <= '0;
+      key_q         <= '0;
+      due_q         <= '0;
+      decided_q     <= '0;
+      fresh_q       <= '0;
+      group_valid_q <= 1'b0;
     end else begin
       for (int index = 0; index < MSHRS; index++) begin
         logic [TIME_BITS-1:0] key;
         key = key_of(listed_q[index], now);
         key_q[index]     <= key;
-        decided_q[index] <= key[TIME_BITS-1] || key <= TIME_BITS'(1);
+        due_q[index]     <= key[TIME_BITS-1] || key <= TIME_BITS'(1);
+        decided_q[index] <= group_valid && listed_q[index] == group_deadline;
       end
-      fresh_q <= listed_write;
+      fresh_q       <= listed_write;
+      group_valid_q <= group_valid;
     end
   end
+
+  // The root moves the group deadline only when a group starts, so the
+  // registered match holds from the second cycle of a group. Nothing gives
+  // up in the first.
+  assign group_start = group_valid && !group_valid_q;
 
   // Candidates to give up: prefetches that nothing joined, not of the
   // decided group and not already given up
@@ -450,7 +463,8 @@ module utm_lcache_mshr
     for (int index = 0; index < MSHRS; index++) begin
       candidate[index] = busy[index] && prefetch_q[index] && parked_q[index] == '0
                          && !given_q[index] && !decided_q[index] && !fresh_q[index]
-                         && state_q[index] != MS_FILLED && state_q[index] != MS_STAGED;
+                         && state_q[index] != MS_FILLED && state_q[index] != MS_STAGED
+                         && !group_start;
     end
   end
 
@@ -563,7 +577,7 @@ module utm_lcache_mshr
       hold_join[index] = held[index] && parked_q[index] != '0;
       hold_give[index] = give_go && pick_index_q == MSHR_BITS'(index) && held[index];
       give_mark[index] = give_go && pick_index_q == MSHR_BITS'(index) && !held[index];
-      hold_expire[index] = held[index] && decided_q[index] && epoch_end
+      hold_expire[index] = held[index] && due_q[index] && epoch_end
                            && hold_age_q[index] == AGE_GIVE && !join_now[index];
     end
   end
@@ -713,7 +727,7 @@ module utm_lcache_mshr
             given_q[index]    <= 1'b1;
             spare_q[index]    <= 1'b1;
           end
-        end else if (held[index] && decided_q[index] && epoch_end) begin
+        end else if (held[index] && due_q[index] && epoch_end) begin
           hold_age_q[index] <= hold_age_q[index] + 1'b1;
         end
       end

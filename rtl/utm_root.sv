@@ -44,6 +44,8 @@ module utm_root
     input  logic                                  lcache_root_prefetch_ready,
     output logic [BLOCK_BITS-1:0]                 root_lcache_prefetch_block,
     output logic [ TIME_BITS-1:0]                 root_lcache_prefetch_deadline,
+    output logic                                  root_lcache_group_valid,
+    output logic [ TIME_BITS-1:0]                 root_lcache_group_deadline,
     output logic [    LEVELS-2:0]                 root_level_rd_valid,
     output logic [    LEVELS-2:0][BLOCK_BITS-1:0] root_level_rd_row,
     input  logic [    LEVELS-2:0]                 level_root_rd_ready,
@@ -433,8 +435,12 @@ module utm_root
     end
   end
 
-  assign root_order_expire_valid = expire_valid_q;
-  assign root_order_expire       = expire_q;
+  assign root_order_expire_valid    = expire_valid_q;
+  assign root_order_expire          = expire_q;
+
+  // Decided group for the leaf cache's held fills
+  assign root_lcache_group_valid    = pop_pending_q;
+  assign root_lcache_group_deadline = group_deadline_q;
 
   // --------------------------------------------------------------------------
   // Idle flag for time base writes

@@ -236,6 +236,8 @@ module utm_top
   logic                                               lcache_root_prefetch_ready;
   logic           [   BLOCK_BITS-1:0]                 root_lcache_prefetch_block;
   logic           [    TIME_BITS-1:0]                 root_lcache_prefetch_deadline;
+  logic                                               root_lcache_group_valid;
+  logic           [    TIME_BITS-1:0]                 root_lcache_group_deadline;
   logic           [       LEVELS-2:0]                 root_level_rd_valid;
   logic           [       LEVELS-2:0][BLOCK_BITS-1:0] root_level_rd_row;
   logic           [       LEVELS-2:0]                 level_root_rd_ready;
@@ -422,6 +424,8 @@ module utm_top
       .lcache_root_prefetch_ready   (lcache_root_prefetch_ready),
       .root_lcache_prefetch_block   (root_lcache_prefetch_block),
       .root_lcache_prefetch_deadline(root_lcache_prefetch_deadline),
+      .root_lcache_group_valid      (root_lcache_group_valid),
+      .root_lcache_group_deadline   (root_lcache_group_deadline),
       .csr_order_fence_valid        (csr_order_fence_valid),
       .order_csr_fence_ready        (order_csr_fence_ready),
       .csr_order_fence              (csr_order_fence),
@@ -495,6 +499,8 @@ module utm_top
       .lcache_root_prefetch_ready   (lcache_root_prefetch_ready),
       .root_lcache_prefetch_block   (root_lcache_prefetch_block),
       .root_lcache_prefetch_deadline(root_lcache_prefetch_deadline),
+      .root_lcache_group_valid      (root_lcache_group_valid),
+      .root_lcache_group_deadline   (root_lcache_group_deadline),
       .root_level_rd_valid          (root_level_rd_valid),
       .root_level_rd_row            (root_level_rd_row),
       .level_root_rd_ready          (level_root_rd_ready),

@@ -59,6 +59,8 @@ class Env:
         self.prefetches = deque()
         self.prefetch_current = None
         self.prefetch_deadline = 0
+        # deadline of the group the root has decided, None when none is out
+        self.group = None
         self.expect_updates = deque()
         self.expect_events = deque()
         self.resident = {}
@@ -110,6 +112,8 @@ class Env:
         dut.op.value = 0
         dut.prefetch_block.value = 0
         dut.prefetch_deadline.value = 0
+        dut.group_valid.value = 0
+        dut.group_deadline.value = 0
         dut.r.value = 0
         dut.b.value = 0
         Clock(dut.clk, 10, unit="ns").start()
@@ -214,6 +218,9 @@ class Env:
         dut.event_room.value = self.room
         dut.event_ready.value = int(self.rng.random() < self.event_ready_chance)
         dut.w_ready.value = int(self.rng.random() < self.w_ready_chance)
+        dut.group_valid.value = int(self.group is not None)
+        if self.group is not None:
+            dut.group_deadline.value = self.group & 0xFFFFFFFF
 
         if self.current is None:
             op = self.next_op()

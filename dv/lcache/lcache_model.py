@@ -351,14 +351,16 @@ class MshrPool:
     in its register once its data has arrived, in any free register. Held
     and reading prefetches give registers up one at a time: one for each
     waiting EXPIRE, and one for a command that finds no register free while
-    commands hold fewer than 14. Fills listed for a deadline not later than
-    now are never given up, and of the others the one listed for the latest
-    deadline goes first. A held fill that gives up is installed without
+    commands hold fewer than 14. Fills listed for the deadline of the group
+    that the root has decided are never given up while that group is
+    outstanding, and of the others the one listed for the latest deadline
+    goes first, whether or not that deadline is already due. A held fill that gives up is installed without
     protection; a reading one is marked and dropped when its data arrives.
     Blocks are listed in the order their reads go out."""
 
     def __init__(self, expire_waits=EXPIRE_WAITS):
         self.expire_waits = expire_waits
+        self.group = None
         self.open = {}
         self.deadline = {}
         self.waiting = []
@@ -381,14 +383,14 @@ class MshrPool:
         self.reads.append(block)
         self.reading.add(block)
 
-    def decided(self, block, now):
-        return key(self.deadline[block], now) <= 0
+    def decided(self, block):
+        return self.group is not None and (self.deadline[block] - self.group) & MASK32 == 0
 
     def candidates(self, now):
         """Fills that may give up, the first to go first."""
         found = [block for block, kind in self.open.items()
                  if kind == "prefetch" and block not in self.joined and block not in self.given
-                 and not self.decided(block, now)]
+                 and not self.decided(block)]
         return sorted(found, key=lambda block: -key(self.deadline[block], now))
 
     def give_up(self, now):

@@ -1655,47 +1655,111 @@ async def test_command_behind_reading_prefetches(dut):
     assert sorted(held_now(env)) == [30 + n for n in range(7)]
 
 
+def decide(env, pool, deadline):
+    """The root decides the group of a deadline, or ends it with None."""
+    env.group = deadline
+    pool.group = deadline
+
+
 @watchdog.test(WATCHDOG_CYCLES)
 async def test_current_group_holds_kept(dut):
-    """Holds listed for a deadline not later than now belong to the group
-    already decided and never give up, to a command or to anything else."""
+    """Holds of the group that the root has decided never give up while it
+    is outstanding. A hold listed for a later deadline gives up to a command,
+    even when that deadline is already due."""
     env = await started(dut, read_latency=30)
     pool = pool_of(dut)
-    decided = [(40, 0), (41, -3), (43, -5)]
-    later = (42, 200)
-    commands = [10 + n for n in range(12)]
-    extra = [60, 61]
-    for block in [40, 41, 42, 43] + commands + extra:
+    group = env.now - 5
+    decide(env, pool, group)
+    kept = [41, 43, 44]
+    given = [(40, 0), (42, 200)]
+    commands = [10 + n for n in range(11)]
+    extra = [60, 61, 62]
+    for block in kept + [item[0] for item in given] + commands + extra:
         env.load_block(block, mixed_block(env, 0))
     env.hold_reads = True
-    await prefetch_all(env, pool, [(block, env.now + lead) for block, lead in decided + [later]])
-    await answer_reads(env, pool, [40, 41, 43, 42])
+    await prefetch_all(env, pool, [(block, group) for block in kept]
+                       + [(block, env.now + lead) for block, lead in given])
+    await answer_reads(env, pool, kept + [item[0] for item in given])
     await park_commands(env, pool, commands)
 
-    first = stale_stop(env, extra[0])
-    await env.wait_until(lambda: results_of(env, first), 400)
-    assert results_of(env, first)[0] == pool.miss(OP_STOP, extra[0], env.now) == RES_RETRY
-    assert pool.released == [42]
-    await env.wait_until(lambda: installs(env), 400)
-    assert installs(env) == [42]
-    pool.close(42)
-    await env.wait_until(lambda: len(results_of(env, first)) > 1, 400)
-    assert results_of(env, first)[-1] == pool.miss(OP_STOP, extra[0], env.now) == RES_PARKED
+    for number, block in enumerate(extra[:2]):
+        op = stale_stop(env, block)
+        await env.wait_until(lambda: results_of(env, op), 400)
+        assert results_of(env, op)[0] == pool.miss(OP_STOP, block, env.now) == RES_RETRY
+        await env.wait_until(lambda: len(installs(env)) > number, 400)
+        assert installs(env) == pool.released, (installs(env), pool.released)
+        pool.close(installs(env)[-1])
+        await env.wait_until(lambda: len(results_of(env, op)) > 1, 400)
+        assert results_of(env, op)[-1] == pool.miss(OP_STOP, block, env.now) == RES_PARKED
+    assert pool.released == [42, 40], pool.released
 
-    second = stale_stop(env, extra[1])
+    last = stale_stop(env, extra[2])
     await cycles(env, 300)
-    assert results_of(env, second) and set(results_of(env, second)) == {RES_RETRY}
-    assert pool.miss(OP_STOP, extra[1], env.now) == RES_RETRY
-    assert pool.released == [42], "a hold of the decided group gave up"
-    assert held_now(env) == [40, 41, 43], held_now(env)
+    assert results_of(env, last) and set(results_of(env, last)) == {RES_RETRY}
+    assert pool.miss(OP_STOP, extra[2], env.now) == RES_RETRY
+    assert pool.released == [42, 40], "a hold of the decided group gave up"
+    assert held_now(env) == kept, held_now(env)
 
     env.hold_reads = False
-    expires = [env.issue(OP_EXPIRE, block, deadline=env.now) for block in (40, 41, 43)]
+    expires = [env.issue(OP_EXPIRE, block, deadline=group) for block in kept]
     await env.drain()
+    decide(env, pool, None)
     for op in expires:
         assert results_of(env, op) == [RES_PARKED, RES_DONE], results_of(env, op)
-    for block in (40, 41, 43):
+    for block in kept:
         assert len(reads_of(env, block)) == 1, f"block {block} read again"
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_due_hold_of_next_group_gives_up(dut):
+    """Protocol model case 6.15. The group of T is outstanding while holds
+    listed for later deadlines that are already due take every free register.
+    They give up, latest first, to a command that finds no shared register
+    and to a waiting EXPIRE of T, and the hold of T stays until its EXPIRE
+    joins it."""
+    env = await started(dut, read_latency=30)
+    pool = pool_of(dut)
+    group = env.now - 2
+    decide(env, pool, group)
+    kept = 43
+    due = [(40, env.now), (41, env.now - 1)]
+    commands = [10 + n for n in range(13)]
+    stop_block, expire_block = 60, 62
+    for block in [kept] + [item[0] for item in due] + commands + [stop_block, expire_block]:
+        env.load_block(block, mixed_block(env, 0))
+    env.hold_reads = True
+    await prefetch_all(env, pool, [(kept, group)] + due)
+    await answer_reads(env, pool, [kept] + [item[0] for item in due])
+    await park_commands(env, pool, commands)
+    assert held_now(env) == [40, 41, 43], held_now(env)
+
+    stop = stale_stop(env, stop_block)
+    await env.wait_until(lambda: results_of(env, stop), 400)
+    assert results_of(env, stop)[0] == pool.miss(OP_STOP, stop_block, env.now) == RES_RETRY
+    await env.wait_until(lambda: installs(env), 400)
+    assert installs(env) == pool.released == [40], (installs(env), pool.released)
+    pool.close(40)
+    await env.wait_until(lambda: len(results_of(env, stop)) > 1, 400)
+    assert results_of(env, stop)[-1] == pool.miss(OP_STOP, stop_block, env.now) == RES_PARKED
+
+    expire = env.issue(OP_EXPIRE, expire_block, deadline=group)
+    await env.wait_until(lambda: results_of(env, expire), 400)
+    assert results_of(env, expire) == [pool.miss(OP_EXPIRE, expire_block, env.now)] == [RES_PARKED]
+    await env.wait_until(lambda: len(installs(env)) > 1, 400)
+    assert installs(env) == pool.released == [40, 41], (installs(env), pool.released)
+    pool.close(41)
+    await cycles(env, 30)
+    assert held_now(env) == sorted(pool.held) == [kept], (held_now(env), pool.held)
+    assert block_reads(env) == pool.reads, (block_reads(env), pool.reads)
+
+    env.hold_reads = False
+    join = env.issue(OP_EXPIRE, kept, deadline=group)
+    await env.drain()
+    decide(env, pool, None)
+    assert results_of(env, join) == [RES_PARKED, RES_DONE], results_of(env, join)
+    assert results_of(env, expire)[-1] == RES_DONE, results_of(env, expire)
+    assert results_of(env, stop)[-1] == RES_DONE, results_of(env, stop)
+    assert len(reads_of(env, kept)) == 1, "the hold of the group was read again"
 
 
 @watchdog.test(WATCHDOG_CYCLES)

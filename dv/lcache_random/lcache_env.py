@@ -150,6 +150,7 @@ class LcacheBench:
         self.prefetch_offer = None
         # the deadline a prefetch was listed for, a later group by default
         self.prefetch_deadline = NOW + 4096
+        self.group = None
         self.last_progress = self.cycle
         self.trace = deque(maxlen=40)
         self.gate_id = 0
@@ -211,8 +212,8 @@ class LcacheBench:
                      "csr_order_fence_valid", "order_csr_fence_ready", "csr_order_fence",
                      "axim_lcache_r_valid", "axim_lcache_aw_ready", "axim_lcache_w_ready",
                      "axim_lcache_b_valid", "order_lcache_op", "root_lcache_prefetch_block",
-                     "root_lcache_prefetch_deadline",
-                     "axim_lcache_r", "axim_lcache_b"):
+                     "root_lcache_prefetch_deadline", "root_lcache_group_valid",
+                     "root_lcache_group_deadline", "axim_lcache_r", "axim_lcache_b"):
             getattr(dut, name).value = 0
 
     async def reset(self, cycles):
@@ -758,6 +759,19 @@ class LcacheBench:
     # Drive the next cycle
     # ------------------------------------------------------------------------
 
+    def _drive_group(self):
+        """The root's decided group is outstanding while an EXPIRE is in the
+        window, with that EXPIRE's deadline. The root ends one group before
+        it decides the next, so a new deadline waits a cycle with none."""
+        deadline = next((op["deadline"] for queue in self.queues.values() for op in queue
+                         if op["kind"] == OP_EXPIRE), None)
+        if self.group is not None and deadline != self.group:
+            deadline = None
+        self.group = deadline
+        self.dut.root_lcache_group_valid.value = int(deadline is not None)
+        if deadline is not None:
+            self.dut.root_lcache_group_deadline.value = deadline & 0xFFFFFFFF
+
     def _drive(self):
         dut = self.dut
         g = self.g
@@ -777,6 +791,7 @@ class LcacheBench:
         if self.prefetch_offer is not None:
             dut.root_lcache_prefetch_block.value = self.prefetch_offer
             dut.root_lcache_prefetch_deadline.value = self.prefetch_deadline & 0xFFFFFFFF
+        self._drive_group()
 
         # event queue: a buffer that drains at random
         if self.buffer and rng.random() < k["drain"]:
