@@ -55,9 +55,9 @@ const
   -- a hold still held one epoch after its listed deadline is dropped
   EPOCH        : true;
   -- a hold is of the decided group only while a group is outstanding and
-  -- its listed deadline is not later than the group's. Off, as the
-  -- interface has it, while its listed deadline is not later than now.
-  DECIDED_BY_GROUP : false;
+  -- its listed deadline is not later than the group's. Off, while its
+  -- listed deadline is not later than now (case 6.15).
+  DECIDED_BY_GROUP : true;
   -- a walk listing whose level entry is written after the read is dropped
   LIST_DROP    : true;
 
