@@ -80,7 +80,8 @@ A give-up is asked for by a waiting EXPIRE that no free MSHR and no drop
 still to come will serve, and by a command that is below its share of the
 MSHRs and finds none free. One give-up a cycle takes the hold listed for the
 latest deadline among those not of the decided group, a hold being of the
-decided group when its listed deadline is not later than ``now``. A held
+decided group while a group is outstanding and the hold's listed deadline
+is not later than the group's. A held
 fill that gives up is dropped and frees its MSHR in that cycle. A hold whose
 read is still out is marked instead and frees its MSHR when the read
 returns, so that its read ID is not issued again while the read is out. The
@@ -285,25 +286,29 @@ Model                                                         States    Rules fi
 utm_message                                                   2,064,002 5,859,249   90       pass
 utm_message_b2b                                               366,124   887,297     14       pass
 utm_pipeline                                                  410,928   1,350,638   91       pass
-utm_pipeline_priority                                         88,100    256,532     37       pass
-utm_pipeline_holds                                            272,921   980,168     165      pass
-utm_pipeline_priority, ``GIVE_UP`` and ``EPOCH`` off          69,519    189,993     26       case 6.12
-utm_pipeline_priority, ``JOIN_WINS`` and ``EPOCH`` off        6,061     13,750      0        case 6.13
-utm_pipeline_priority, ``JOIN_WINS`` off                      1,901     3,956       0        case 6.13
-utm_pipeline_priority, ``DROP_ON_RETURN`` off                 8,266     19,167      0        case 6.14
-utm_pipeline_priority, ``EPOCH`` off                          75,178    208,090     27       case 6.15
-utm_pipeline_priority, ``EPOCH`` off, ``DECIDED_BY_GROUP`` on 83,662    243,183     31       pass
-utm_pipeline_holds, ``EPOCH`` off, ``DECIDED_BY_GROUP`` on    169,317   542,194     94       pass
+utm_pipeline_priority                                         99,374    316,072     48       pass
+utm_pipeline_holds                                            272,921   980,168     191      pass
+utm_pipeline_priority, ``GIVE_UP`` and ``EPOCH`` off          69,519    189,993     23       case 6.12
+utm_pipeline_priority, ``JOIN_WINS`` and ``EPOCH`` off        5,196     11,537      1        case 6.13
+utm_pipeline_priority, ``JOIN_WINS`` off                      1,968     4,151       0        case 6.13
+utm_pipeline_priority, ``DROP_ON_RETURN`` off                 7,039     16,051      0        case 6.14
+utm_pipeline_priority, ``EPOCH`` off                          83,662    243,183     27       pass
+utm_pipeline_priority, ``DECIDED_BY_GROUP`` and ``EPOCH`` off 75,178    208,090     22       case 6.15
+utm_pipeline_holds, ``EPOCH`` off                             169,317   542,194     94       pass
 utm_message, ``FENCE_CANCELS_PREFETCH`` off                   65,750    142,953     1        case 6.16
 ============================================================= ========= =========== ======== =========
 
 The default instance of the pipeline model has no prefetch, and its states
-are those of the model before the held fills. The priority instance with
-its prefetch and the rules of the interface passes with the epoch on, but
-with the epoch off its progress check fails (case 6.15), so under those
-rules some waits end only by an epoch. With ``DECIDED_BY_GROUP`` both the
-priority and the holds instance pass with the epoch off. Every cover
-statement was reached in each passing run.
+are those of the model before the held fills. When ``DECIDED_BY_GROUP``
+became the default, the priority and holds instances and every priority
+row with a switch changed were run again, with ``make model-NAME`` on 4
+threads while other jobs loaded the machine. The other rows are from the
+earlier runs. The switch does not act on the message model or on the
+default pipeline instance, and the holds row with the epoch off was run
+with it on. Both instances with prefetch pass with the epoch on and off, so
+no progress rests on the epoch. Under the earlier rule of decision 33 the
+priority instance fails its progress check with the epoch off (case 6.15).
+Every cover statement was reached in each passing run.
 
 The runs below were made with the previous version of the models, before
 the held-fill rules, and were not repeated for this release. The
@@ -538,16 +543,18 @@ together, and points 28 to 36 with held prefetch fills that give up.
     deadline is not later than ``now``. The model counts no cycles, so the
     epoch may fall at any time once that deadline is due, which includes
     the 1,024 cycles of the design.
-33. A hold is of the decided group when its listed deadline is not later
-    than ``now``, as the interface has it. Once ``now`` reaches the
-    deadline of a hold of the next group while the current group is still
-    outstanding, that hold never gives up, and an operation of the current
-    group's block that needs its MSHR waits for the epoch (case 6.15). The
-    switch ``DECIDED_BY_GROUP`` counts a hold as of the decided group only
-    while a group is outstanding and the hold's listed deadline is not
-    later than the group's. With it the priority instance passes with the
-    epoch switched off, so no progress rests on the epoch. ``make model``
-    runs the rule of the interface.
+33. A hold is of the decided group while a group is outstanding and its
+    listed deadline is not later than the group's (``DECIDED_BY_GROUP``, on
+    by default). The design takes the group from the root on
+    ``root_lcache_group_valid`` and ``root_lcache_group_deadline`` and asks
+    for equality with the group's deadline. A hold listed for an earlier
+    deadline belongs to a group that has already ended. The model keeps
+    such a hold as well, and the design's equality was not run in the
+    model. With the rule both the priority and the holds instance pass with
+    the epoch switched off, so no progress rests on the epoch. Under the
+    earlier rule a hold was of the decided group once its listed deadline
+    was not later than ``now``, and a hold of the next group then never gave
+    up after its tick (case 6.15).
 34. The walk lists a block for prefetch from its level entry as the clock
     edge left it. A listing made before an update of the block reaches the
     level gives a hold whose listed deadline the block no longer has. Every
@@ -866,8 +873,9 @@ data of block 0 would fill the MSHR of block 1.
 6.15 Hold of the next deadline kept after its tick
 --------------------------------------------------
 
-Found by the priority instance under the rule of the interface (decision
-33), with the epoch switched off.
+Found by the priority instance under the earlier rule of decision 33
+(``DECIDED_BY_GROUP`` off), with the epoch switched off. The rule of
+decision 33 fixes it.
 
 Stimulus. Block 0 holds a timer of deadline 1 and block 1 one of deadline
 0, ``now`` is 0, and neither block is resident. A STOP of block 1 enters
@@ -889,7 +897,7 @@ the hold's epoch, 1,024 cycles after the tick of 1, ends the wait, so the
 events of deadline 0 reach their ring about three ticks late. By the same
 reasoning, an EXPIRE of the current group that starts to wait for an MSHR
 after the tick waits on such holds too. The run passes with
-``DECIDED_BY_GROUP`` on.
+``DECIDED_BY_GROUP`` on, and PM-23 repeats the case in the leaf cache.
 
 6.16 Prefetch of a block fenced by its writeback
 ------------------------------------------------
@@ -930,8 +938,8 @@ the memory check of test_fence_clear is void where the cache has one set,
 and test_fence_clear_refill_error makes that check at every size once it has
 seen the block evicted. GroupBeyondHeldMshrs (PM-22) checks every event of
 the group and of the next deadline against the 2-tick bound rather than the
-hold limit of a prefetch fill. Cases 6.13 to 6.16 have no directed test
-yet.
+hold limit of a prefetch fill. Cases 6.13, 6.14 and 6.16 have no directed
+test yet.
 
 The test and make target of each case are listed below.
 
@@ -1083,6 +1091,14 @@ PM-22   top        Measurement build. Command misses hold the 14 command
                    Every EXPIRE of the group must complete before any held
                    prefetch fill's time limit, and the group must end within
                    one fill round trip after its last MSHR frees (case 6.12).
+PM-23   lcache     The group of T is outstanding, one hold is listed for T
+                   and two for later deadlines that are already due, and 13
+                   command misses hold the other MSHRs. A STOP miss must be
+                   retried until the hold listed for the latest deadline
+                   gives up, and a waiting EXPIRE of T must take the MSHR of
+                   the other due hold. The hold of T must stay held until its
+                   EXPIRE joins it, with one read (case 6.15,
+                   ``test_due_hold_of_next_group_gives_up``).
 ======= ========== ============================================================
 
 8 Limits of the models

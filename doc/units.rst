@@ -709,8 +709,12 @@ The listed blocks are kept in a list of WIN_EXPIRE (16) blocks for T'. A
 block already in the list is not listed again, a walk that finds a further
 block with the list full ends there, and the list starts empty when a walk
 takes a T' other than its own. At most 16 blocks are therefore asked for
-per deadline, each once. Listed blocks are sent in list order on the nets
-below.
+per deadline, each once. Listed blocks are sent in list order on the
+prefetch nets below. The group nets are registers of the root.
+``root_lcache_group_valid`` is high from the cycle after a group is decided
+through the cycle in which its last pop marker returns, and
+``root_lcache_group_deadline`` holds the group's deadline T meanwhile. The
+deadline changes only in the cycle in which the valid bit rises.
 
 ============================== ========= =====================================
 Net                            Type      Meaning
@@ -720,6 +724,8 @@ lcache_root_prefetch_ready     bit       the leaf cache takes it
 root_lcache_prefetch_block     block     the block to fetch
 root_lcache_prefetch_deadline  32 bits   T', the deadline the block was listed
                                          for
+root_lcache_group_valid        bit       a decided group is outstanding
+root_lcache_group_deadline     32 bits   T, the deadline of that group
 ============================== ========= =====================================
 
 A request that the leaf cache has not taken keeps its block and deadline
@@ -737,15 +743,22 @@ MSHR joins it and releases it to the normal install, so its EXPIRE parks for
 the few cycles of the install instead of the memory latency. Prefetch MSHRs
 never count against the 14 of commands.
 
-A hold belongs to the decided group while its listed deadline is not later
-than ``now``. A hold ends exactly once, in one of three ways:
+A hold belongs to the decided group while ``root_lcache_group_valid`` is
+high and its listed deadline equals ``root_lcache_group_deadline``. A hold
+listed for a later deadline is not of the group even when that deadline is
+already due, because its own group cannot be decided before the present one
+ends. The leaf cache compares each listed deadline with the group deadline
+in a registered stage, and no hold gives up in the first cycle of a group,
+so the rule holds in every cycle. A hold ends exactly once, in one of three
+ways:
 
 * a join by an operation of its block,
 * a give-up, which installs the fill without protection, or drops it with no
   install and no notice when its set has no way to take it,
-* the epoch rule, which drops a hold of the decided group at the second
-  1,024-cycle epoch boundary after its listed deadline was reached (after
-  more than 1,024 and at most 2,048 cycles), with no install and no notice.
+* the epoch rule, which drops a hold at the second 1,024-cycle epoch
+  boundary after ``now`` has come within one tick of its listed deadline
+  (after more than 1,024 and at most 2,048 cycles), with no install and no
+  notice, whether or not it is of the decided group.
 
 Held fills give up MSHRs one at a time. One gives up for each EXPIRE that
 waits for an MSHR (section 4.1), and one for an operation other than an
