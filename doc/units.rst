@@ -215,9 +215,8 @@ The table below lists the root's nets of the enumeration.
 ======================== ========= ==============================================
 Net                      Type      Meaning
 ======================== ========= ==============================================
-root_level_rd_valid      per level row read request, held until served for
-                                   the enumeration, one cycle for the prefetch
-                                   walk
+root_level_rd_valid      per level row read request, held until served, or
+                                   until the prefetch walk ends
 root_level_rd_row        per level row of the read
 level_root_rd_ready      per level high in every cycle in which the level can
                                    serve a read (no entry update enters it)
@@ -432,8 +431,8 @@ EXPIRE is never retried for want of an MSHR. While any EXPIRE waits:
   waits too,
 * each MSHR that frees is given at once to the waiting EXPIRE in the lowest
   waiting entry, whose read then follows any writeback of its block (O4),
-* held prefetch fills give up their MSHRs and no prefetch is taken
-  (section 4.6).
+* held prefetch fills give up MSHRs for it, one for each waiting EXPIRE,
+  and no prefetch is taken (section 4.6).
 
 An operation of a block whose EXPIRE waits merges into the waiting entry and
 is answered RES_PARKED, as on an open MSHR, and the fill notice follows the
@@ -487,11 +486,13 @@ The leaf cache holds ``lcache_order_op_ready`` low while the operation offered
 is an EXPIRE or FENCE_CLEAR and ``evq_lcache_room`` is low or the block
 emitter is busy. The emitter is busy from the acceptance of an EXPIRE or
 FENCE_CLEAR, or the start of a failed writeback's LOST delivery, until that
-item leaves the pipeline without events (also when it is answered RES_PARKED
-or RES_RETRY) or its last event has left, so a parked EXPIRE never holds back
-the EXPIRE offered behind it. The window keeps offering the same operation,
-as the handshake requires, so every operation behind it waits until the
-event buffer drains.
+item's last event has left or it leaves the pipeline without events. An
+EXPIRE or FENCE_CLEAR that is not executed at its tag-stage verdict (it
+parks, is retried or completes without touching the block) frees the
+emitter at that verdict, so the operation offered behind it can be taken in
+the next slot and a parked EXPIRE never holds back the EXPIRE behind it.
+The window keeps offering the same operation, as the handshake requires, so
+every operation behind it waits until the event buffer drains.
 
 ``lcache_order_fill`` (``fill_notice_t``, valid only) names a block whose fill
 has been installed, after the last RES_PARKED of that block has been sent. A
@@ -672,7 +673,8 @@ high.
 ------------
 
 ``root_lcache_prefetch_block`` (handshake) asks for a fill of a block with no
-operation. The leaf cache takes it only while no EXPIRE waits for an MSHR and
+operation, and ``root_lcache_prefetch_deadline`` gives the deadline the block
+was listed for. The leaf cache takes it only while no EXPIRE waits for an MSHR and
 a free MSHR (held or shared) can hold it, or when the block is resident or
 already being filled, and drops it otherwise. The root offers each level a
 row read (``root_level_rd_valid``, ``root_level_rd_row``), and the level
@@ -681,75 +683,112 @@ it. A read is served in a cycle in which both are high, and is answered 2
 cycles later on ``level_root_rd_valid`` with the row's D entries, their full
 slots and every update of the row still in the pipeline applied.
 
-Between groups the root walks the levels without pause and prefetches the
-blocks behind the four earliest entries of the last on-chip level. These lie
-under the four earliest entries of the level above, so a walk reads the row
-of level 1 and then at most four rows of each lower level, in the order of
-their entries. It asks one row at a time, for one cycle, and asks again when
-no answer comes 2 cycles later. Keys are taken against ``now`` as it was when
-the walk began. An entry is kept only when its deadline is reached within one
-tick plus 256 cycles, because the subtree of a later entry holds nothing
-earlier. With PRESCALE = N and 256 = qN + r (0 <= r < N), that is a key of at
-most 1 + q, or of at most 2 + q while the next tick is at most r cycles away.
-The horizon follows ``now``, so a walk that crosses a tick reads its later
-rows against the new tick. With N = 0 only keys of 0 or less are kept. Equal
-keys are kept in the order they were read. At LEVELS = 2 the walk reads
-level 1 only. A group decision pauses the walk, and the group's enumeration
-(section 3.3) takes the levels at once. A row that the walk was reading or
-scanning is read again once the enumeration has ended, because the scan
-reads the level's answer register, and its scan goes on from the entries not
-yet taken.
+Between groups, and during a group once its enumeration has ended, the root
+walks the levels to prefetch the blocks of the next deadline. A walk first
+reads the row of level 1 and takes T', the earliest deadline among its valid
+entries other than T, the deadline of the last group decided (any deadline
+before the first group after reset). It goes on only when T' is due or the
+tick at which ``now`` reaches T' begins within PREFETCH_LEAD cycles, which
+means k x N - c <= PREFETCH_LEAD, where k is the key of T', N the prescaler
+and c the cycles counted since the last tick. The key and c are taken in one
+cycle. With N = 0 only a due T' is fetched. A walk that does not go on reads
+level 1 again, so a tick, a new T' or a write of PREFETCH_LEAD takes effect
+at the next read.
 
-The blocks left after the last level are handed to the prefetch request,
-which asks for them earliest first while the walk starts again at once. A
-request that the leaf cache has not taken is kept until it is taken, and the
-blocks behind it are replaced by those of the next walk, so a slow leaf
-cache never holds the walk. Three kinds of block are skipped. A block asked
-for within the last 255 cycles is skipped unless a pop has been raised since,
-whether decided from the root or taken from the group's list, so a resident
-block does not take leaf cache slots on every walk, and a line installed
-without protection can gain it once an EXPIRE has freed a protected way. The
-block of the request still waiting is skipped. A block whose entry is not
-later than a deadline that the root popped from it in one of its last
-WIN_EXPIRE pops is skipped, because the level can still show that deadline
-until the EXPIRE's update passes it.
+The walk then descends by the equality test of the enumeration (section
+3.3). It follows every entry of T' and, above the last on-chip level, every
+entry of T as well, because the group's hiding and pop updates reach level 1
+only a heap latency after the group is listed, and a block of T' can lie
+under an entry that still shows T. It lists only last-level entries of T'.
+The test is equality, so a tick during the descent changes nothing that it
+lists. The read of level 1 and the rows of the descent are asked for one per
+cycle on each level, and a read is held until the level serves it, on the
+cycles in which the level raises ``level_root_rd_ready`` and the enumeration
+does not read it. A walk ends when its descent has no row left to read or
+scan, and the next walk starts at once.
 
-In a group of more than WIN_EXPIRE blocks, an EXPIRE that still waits for an
-MSHR can be followed by WIN_EXPIRE further pops, which push its block out of
-the popped list. The walk can then prefetch that block. No harm follows,
-because the prefetch and the EXPIRE merge into one MSHR.
+The listed blocks are kept in a list of WIN_EXPIRE (16) blocks for T'. A
+block already in the list is not listed again, a walk that finds a further
+block with the list full ends there, and the list starts empty when a walk
+takes a T' other than its own. At most 16 blocks are therefore asked for
+per deadline, each once. Listed blocks are sent in list order on the
+prefetch nets below. The group nets are registers of the root.
+``root_lcache_group_valid`` is high from the cycle after a group is decided
+through the cycle in which its last pop marker returns, and
+``root_lcache_group_deadline`` holds the group's deadline T meanwhile. The
+deadline changes only in the cycle in which the valid bit rises.
 
-The entry of a block whose EXPIRE is parked is not valid in the levels, so
-the walk reads past it. Once the group of T has been enumerated and waits for
-its misses, the walk therefore finds the blocks of the next deadline and
-prefetches them within the horizon. A walk ends at the first level where
-nothing lies within the horizon. Without refused reads a walk of the
-measurement build takes about 30 cycles when every level holds one entry
-within the horizon.
+============================== ========= =====================================
+Net                            Type      Meaning
+============================== ========= =====================================
+root_lcache_prefetch_valid     bit       a prefetch is offered
+lcache_root_prefetch_ready     bit       the leaf cache takes it
+root_lcache_prefetch_block     block     the block to fetch
+root_lcache_prefetch_deadline  32 bits   T', the deadline the block was listed
+                                         for
+root_lcache_group_valid        bit       a decided group is outstanding
+root_lcache_group_deadline     32 bits   T, the deadline of that group
+============================== ========= =====================================
+
+A request that the leaf cache has not taken keeps its block and deadline
+until it is taken, while the walk goes on and lists behind it, so a refused
+prefetch never holds the walk. A group decision stops a walk at once. Its
+reads in flight are ignored, and the next walk starts from level 1 once the
+enumeration has ended. The list and a request waiting for the leaf cache are
+kept.
 
 A prefetched fill that no operation has joined by the time its data has
-arrived is held in its MSHR, without taking a way, while fewer than two such
-fills are held and no EXPIRE waits for an MSHR. An operation of the block that merges into a held MSHR
-releases it to the normal install, and its EXPIRE then parks for the few
-cycles of the install instead of the memory latency. A hold that nothing
-joins is dropped at the third 1,024-cycle epoch boundary after the data
-arrived, with no install and no notice, and a prefetch of a held block
-restarts that count. Prefetch MSHRs never count against the 14 of commands.
-A prefetched fill that arrives while two are held, or that parked an
-operation, is installed at once and protected as described next.
+arrived is held in its MSHR, without taking a way, in any MSHR that is free.
+The MSHR keeps the listed deadline, and a prefetch of a block whose fill is
+open or held replaces it. An operation of the block that merges into a held
+MSHR joins it and releases it to the normal install, so its EXPIRE parks for
+the few cycles of the install instead of the memory latency. Prefetch MSHRs
+never count against the 14 of commands.
 
-A held fill gives up its MSHR to a waiting EXPIRE. While any EXPIRE waits for
-an MSHR (section 4.1), every held fill is released to the normal install
-without protection. The freed MSHR goes to the waiting EXPIRE, because no other miss and
-no prefetch opens one meanwhile, so a prefetch of the next group never holds
-up the group that must end before it.
+A hold belongs to the decided group while ``root_lcache_group_valid`` is
+high and its listed deadline equals ``root_lcache_group_deadline``. A hold
+listed for a later deadline is not of the group even when that deadline is
+already due, because its own group cannot be decided before the present one
+ends. The leaf cache compares each listed deadline with the group deadline
+in a registered stage, and no hold gives up in the first cycle of a group,
+so the rule holds in every cycle. A hold ends exactly once, in one of three
+ways:
 
-A prefetched line stays protected until an EXPIRE executes on it. Any other
-operation that changes the line's minimum ends the protection, and a line
+* a join by an operation of its block,
+* a give-up, which installs the fill without protection, or drops it with no
+  install and no notice when its set has no way to take it,
+* the epoch rule, which drops a hold at the second 1,024-cycle epoch
+  boundary after ``now`` has come within one tick of its listed deadline
+  (after more than 1,024 and at most 2,048 cycles), with no install and no
+  notice, whether or not it is of the decided group.
+
+Held fills give up MSHRs one at a time. One gives up for each EXPIRE that
+waits for an MSHR (section 4.1), and one for an operation other than an
+EXPIRE that finds no MSHR free while commands hold fewer than 14, so such an
+operation takes only a shared MSHR. MSHRs already given up and not yet free
+count against both. A hold of the decided group never gives up. Among the
+others, the one listed for the latest deadline gives up first, with the
+lower MSHR number first on equal deadlines. The choice is made over
+registered keys and can lag the MSHR table by three cycles. A prefetch
+whose data has not yet arrived can be chosen too. It is then marked, drops
+its data when the read returns unless an operation has joined it meanwhile,
+and frees its MSHR only then, because the MSHR number is the read ID and a
+new read under that ID would receive the old data. When a join and a
+give-up meet on one hold in the same cycle, the join wins and the next
+candidate gives up in a later cycle.
+
+A prefetch of a block already on chip protects its line. A prefetched line
+stays protected until an EXPIRE executes on it or another operation changes
+the line's minimum, unless the new minimum is already due (not later than
+``now``), because such a block is certain to be expired again soon. A line
 whose EXPIRE never comes is released at the third 1,024-cycle epoch boundary
 after it was protected (after more than 2,048 and at most 3,072 cycles). A
-prefetch that hits a protected line renews it, and at most two lines of a set
-are protected at once.
+prefetch that hits a protected line renews it, and at most two lines of a
+set are protected at once. While an EXPIRE is offered on
+``order_lcache_op``, for example while it waits for event room, its line is
+not chosen as a victim. A prefetch of a fenced block is dropped, and a
+prefetch waiting behind a writeback of its block that fails is dropped with
+no read.
 
 5 Memory master
 ===============
