@@ -64,8 +64,9 @@ CI_LONG_TESTS := test-top-measure-flush test-top-measure-prefetch test-top-d4l2-
                  test-top-measure-expiry-review test-top-measure-expiry test-top-measure-sweep \
                  test-top-measure-hot test-top-measure-faults test-top-measure-burst \
                  test-top-measure-random test-top-measure-latency test-top-default-hot \
-                 test-top-measure-group test-top-d64l3-sweep test-top-default-sweep \
-                 test-top-measure-perf test-top-measure-reset test-top-measure-models \
+                 test-top-measure-group test-top-measure-held test-top-d64l3-sweep \
+                 test-top-default-sweep test-top-measure-perf test-top-measure-reset \
+                 test-top-measure-models \
                  test-top-measure-fences-ahead test-top-measure-gate
 
 # The simulator's share of the CI: every unit target that the coverage run
@@ -117,6 +118,7 @@ REGRESS_RANDOM := test-top-measure-random test-top-measure-timeliness test-top-m
                   test-top-d4l2 test-top-d4l2-expiry test-top-default-expiry test-top-d64l3-expiry \
                   test-top-p1o1 test-top-p1o1-expiry test-top-pnr-expiry \
                   test-top-measure-hot test-top-d4l2-hot test-top-default-hot \
+                  $(filter test-top-%-prefetch-random,$(TESTS)) \
                   $(filter test-lcache_random_% test-level_random_% test-order_random_%,$(TESTS))
 REGRESS_CHECKS := regress-seed-1 $(addprefix regress-seed-,$(REGRESS_SEEDS)) \
                   formal-long formal-reach test-gates-statuses test-gates-reset
