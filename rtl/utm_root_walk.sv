@@ -195,7 +195,55 @@ module utm_root_walk
     end
   end
 
-  // product and the cycles to the next tick
+  // partial products and the cycles to the next tick
+  localparam int unsigned PART_BITS = SPAN_BITS / 2;
+
+  logic                 part_stage_q;
+  logic                 part_found_q;
+  logic [TIME_BITS-1:0] part_deadline_q;
+  logic                 part_due_q;
+  logic                 part_next_q;
+  logic                 part_short_q;
+  logic                 part_held_q;
+  logic [  PRODUCT-1:0] part_low_q;
+  logic [  PRODUCT-1:0] part_high_q;
+  logic [TIME_BITS-1:0] part_first_q;
+  logic [TIME_BITS-1:0] part_count_q;
+  logic [LEAD_BITS-1:0] part_cycles_q;
+  logic [SPAN_BITS-1:0] span_key;
+  logic [SPAN_BITS-1:0] span_period;
+
+  assign span_key    = lead_key_q[SPAN_BITS-1:0];
+  assign span_period = lead_period_q[SPAN_BITS-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_stage_q <= 1'b0;
+    end else begin
+      part_stage_q <= lead_stage_q && !hold_q;
+    end
+  end
+
+  // The multiply is split in two halves of the prescaler, because a whole
+  // 17 x 17 product with its carry chain does not fit one cycle.
+  always_ff @(posedge clk) begin
+    if (lead_stage_q) begin
+      part_found_q <= lead_found_q;
+      part_deadline_q <= lead_deadline_q;
+      part_due_q <= $signed(lead_key_q) <= 0;
+      part_next_q <= lead_key_q == TIME_BITS'(1);
+      part_short_q    <= lead_key_q[TIME_BITS-1:SPAN_BITS] == '0
+                         && lead_period_q[TIME_BITS-1:SPAN_BITS] == '0;
+      part_held_q <= lead_period_q == '0;
+      part_low_q <= PRODUCT'(span_key) * PRODUCT'(span_period[PART_BITS-1:0]);
+      part_high_q <= PRODUCT'(span_key) * PRODUCT'(span_period[SPAN_BITS-1:PART_BITS]);
+      part_first_q <= lead_period_q - lead_count_q;
+      part_count_q <= lead_count_q;
+      part_cycles_q <= lead_cycles_q;
+    end
+  end
+
+  // product
   logic                 span_stage_q;
   logic                 span_found_q;
   logic [TIME_BITS-1:0] span_deadline_q;
@@ -207,33 +255,27 @@ module utm_root_walk
   logic [TIME_BITS-1:0] span_first_q;
   logic [TIME_BITS-1:0] span_count_q;
   logic [LEAD_BITS-1:0] span_cycles_q;
-  logic [SPAN_BITS-1:0] span_key;
-  logic [SPAN_BITS-1:0] span_period;
-
-  assign span_key    = lead_key_q[SPAN_BITS-1:0];
-  assign span_period = lead_period_q[SPAN_BITS-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       span_stage_q <= 1'b0;
     end else begin
-      span_stage_q <= lead_stage_q && !hold_q;
+      span_stage_q <= part_stage_q && !hold_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (lead_stage_q) begin
-      span_found_q <= lead_found_q;
-      span_deadline_q <= lead_deadline_q;
-      span_due_q <= $signed(lead_key_q) <= 0;
-      span_next_q <= lead_key_q == TIME_BITS'(1);
-      span_short_q    <= lead_key_q[TIME_BITS-1:SPAN_BITS] == '0
-                         && lead_period_q[TIME_BITS-1:SPAN_BITS] == '0;
-      span_held_q <= lead_period_q == '0;
-      span_product_q <= PRODUCT'(span_key) * PRODUCT'(span_period);
-      span_first_q <= lead_period_q - lead_count_q;
-      span_count_q <= lead_count_q;
-      span_cycles_q <= lead_cycles_q;
+    if (part_stage_q) begin
+      span_found_q    <= part_found_q;
+      span_deadline_q <= part_deadline_q;
+      span_due_q      <= part_due_q;
+      span_next_q     <= part_next_q;
+      span_short_q    <= part_short_q;
+      span_held_q     <= part_held_q;
+      span_product_q  <= part_low_q + (part_high_q << PART_BITS);
+      span_first_q    <= part_first_q;
+      span_count_q    <= part_count_q;
+      span_cycles_q   <= part_cycles_q;
     end
   end
 
