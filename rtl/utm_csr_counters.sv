@@ -176,14 +176,16 @@ module utm_csr_counters
   // --------------------------------------------------------------------------
 
   // A read goes first, so its answer has a fixed latency. Carries take the
-  // other cycles from a rotating pointer, at least three in four because a
-  // register read takes four cycles from one issue to the next.
+  // other cycles in turn from the owner after the last one served, at least
+  // three in four because a register read takes four cycles from one issue
+  // to the next. The owners after it are kept as a mask, so no compare with
+  // a pointer lies in front of the pickers.
   logic [    OWNERS-1:0] carry_any;
   logic [    OWNERS-1:0] carry_upper;
   logic [  ROW_BITS-1:0] carry_upper_pick;
   logic [  ROW_BITS-1:0] carry_any_pick;
   logic [OWNER_BITS-1:0] carry_pick;
-  logic [OWNER_BITS-1:0] carry_pointer_q;
+  logic [    OWNERS-1:0] carry_ahead_q;
   logic                  issue_carry;
   logic                  issue_read;
   logic                  read_pending_q;
@@ -192,7 +194,7 @@ module utm_csr_counters
   always_comb begin
     for (int o = 0; o < OWNERS; o++) begin
       carry_any[o]   = carry_q[o] != '0;
-      carry_upper[o] = carry_any[o] && OWNER_BITS'(o) >= carry_pointer_q;
+      carry_upper[o] = carry_any[o] && carry_ahead_q[o];
     end
   end
 
@@ -225,11 +227,13 @@ module utm_csr_counters
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      carry_pointer_q <= '0;
-      read_pending_q  <= 1'b0;
+      carry_ahead_q  <= '1;
+      read_pending_q <= 1'b0;
     end else begin
       if (issue_carry) begin
-        carry_pointer_q <= carry_pick + 1'b1;
+        for (int o = 0; o < OWNERS; o++) begin
+          carry_ahead_q[o] <= OWNER_BITS'(o) > carry_pick;
+        end
       end
       if (issue_read || read_done) begin
         read_pending_q <= issue_read;
