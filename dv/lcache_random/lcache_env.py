@@ -470,6 +470,8 @@ class LcacheBench:
         self._sample_mshrs(op, kind)
         if kind == RES_PARKED:
             op["state"] = "parked"
+            # a new miss of a clear is its own refill
+            op.pop("refill_failed", None)
             if op["kind"] == OP_EXPIRE:
                 self.expect["update"].append(self.ref.hide(op["block"]))
                 self.hidden[op["block"]] = self.hidden.get(op["block"], 0) + 1
@@ -498,7 +500,7 @@ class LcacheBench:
             op["status"] = ST_OK
             return
         if op["kind"] == OP_FENCE_CLEAR and op["block"] in self.ref.fenced \
-                and op["block"] in self.read_errors:
+                and op.get("refill_failed"):
             # the refill failed again and fenced the block once more
             assert result["status"] == ST_FENCED, f"{self._text(op)}: {result['status']:#x}"
             op["status"] = ST_FENCED
@@ -576,6 +578,15 @@ class LcacheBench:
         self.expect["event"].extend(events)
         self.fences.append((self.cycle, err["kind"], block))
         self.note(f"fence block {block} kind {err['kind']}, {len(events)} LOST")
+
+    def _refill_failed(self, block):
+        """An error beat of a block fails the fill that its parked fence
+        clears wait on. The memory's answer decides, not the error set at
+        the clear's result, because a read answered before the set changed
+        still fails."""
+        for op in self.queues.get(block, []):
+            if op["kind"] == OP_FENCE_CLEAR and op["results"][-1:] == [RES_PARKED]:
+                op["refill_failed"] = True
 
     def _sample_mshrs(self, op, kind):
         # 14 parked commands hold every MSHR that commands may open
@@ -835,6 +846,7 @@ class LcacheBench:
             if beat["resp"]:
                 self.error_beats.setdefault(beat["block"], self.cycle)
                 self.error_sent.add(beat["block"])
+                self._refill_failed(beat["block"])
             if beat["last"]:
                 self.fills_sent.append((self.cycle + 1, beat["block"]))
         dut.axim_lcache_r_valid.value = int(beat is not None)
