@@ -203,6 +203,9 @@ module utm_lcache_mshr
   assign wait_move_parked = wait_parked_q[wait_move_index]
                             + PIN_BITS'(s0_merge && wait_match[wait_move_index]);
 
+  // The next free entry takes the tag stage's block and mask in every cycle,
+  // because the push decision comes late in the cycle. Only the valid bit
+  // waits for it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_valid_q  <= '0;
@@ -220,17 +223,18 @@ module utm_lcache_mshr
           if (s0_merge && wait_match[index]) begin
             wait_parked_q[index] <= wait_parked_q[index] + 1'b1;
           end
+        end else if (wait_push_index == WAIT_BITS'(index)) begin
+          wait_block_q[index]  <= s0_block;
+          wait_parked_q[index] <= PIN_BITS'(1);
+          wait_mask_q[index]   <= s0_open_wait;
+          wait_drop_q[index]   <= 1'b0;
         end
       end
       if (wait_move) begin
         wait_valid_q[wait_move_index] <= 1'b0;
       end
       if (s0_expire_wait) begin
-        wait_valid_q[wait_push_index]  <= 1'b1;
-        wait_block_q[wait_push_index]  <= s0_block;
-        wait_parked_q[wait_push_index] <= PIN_BITS'(1);
-        wait_mask_q[wait_push_index]   <= s0_open_wait;
-        wait_drop_q[wait_push_index]   <= 1'b0;
+        wait_valid_q[wait_push_index] <= 1'b1;
       end
     end
   end
@@ -423,7 +427,15 @@ module utm_lcache_mshr
 
   // Listed deadlines against now and against the decided group, a stage
   // ahead of every use. The due flag only ages holds for the epoch rule.
-  logic [MSHRS-1:0][TIME_BITS-1:0] key_q;
+  //
+  // The give-up key saturates one bit above the prefetch lead, because a full
+  // key costs the pick two 32-bit compares a stage. The walk lists no
+  // deadline further ahead than the lead and one tick, so listed deadlines
+  // ahead of now keep their order. Deadlines already past all read as 0, and
+  // their ties go to the lower index.
+  localparam int unsigned RANK_BITS = LEAD_BITS + 1;
+
+  logic [MSHRS-1:0][RANK_BITS-1:0] key_q;
   logic [MSHRS-1:0]                due_q;
   logic [MSHRS-1:0]                decided_q;
   logic [MSHRS-1:0]                fresh_q;
@@ -441,7 +453,13 @@ module utm_lcache_mshr
       for (int index = 0; index < MSHRS; index++) begin
         logic [TIME_BITS-1:0] key;
         key = key_of(listed_q[index], now);
-        key_q[index]     <= key;
+        if (key[TIME_BITS-1]) begin
+          key_q[index] <= '0;
+        end else if (|key[TIME_BITS-2:RANK_BITS]) begin
+          key_q[index] <= '1;
+        end else begin
+          key_q[index] <= key[RANK_BITS-1:0];
+        end
         due_q[index]     <= key[TIME_BITS-1] || key <= TIME_BITS'(1);
         decided_q[index] <= group_valid && listed_q[index] == group_deadline;
       end
@@ -474,12 +492,12 @@ module utm_lcache_mshr
   // when it is used is skipped.
   typedef struct packed {
     logic                 valid;
-    logic [TIME_BITS-1:0] key;
+    logic [RANK_BITS-1:0] key;
     logic [MSHR_BITS-1:0] index;
   } pick_t;
 
   function automatic pick_t later(pick_t low, pick_t high);
-    if (!low.valid || (high.valid && key_before(low.key, high.key))) begin
+    if (!low.valid || (high.valid && low.key < high.key)) begin
       return high;
     end
     return low;
@@ -566,8 +584,13 @@ module utm_lcache_mshr
 
   // A join in the cycle of the give-up wins, and the next candidate gives
   // up in a later cycle instead. A renewal by a prefetch is skipped alike.
-  assign give_join = give_ready && join_now[pick_index_q];
-  assign give_go = give_ready && !join_now[pick_index_q] && !mark_now[pick_index_q];
+  // The pick is matched against the tag stage ahead of the join and mark
+  // decisions, which then gate it last.
+  logic pick_match;
+
+  assign pick_match = match[pick_index_q] && s0_match_index == pick_index_q;
+  assign give_join = give_ready && pick_match && s0_merge;
+  assign give_go = give_ready && !(pick_match && (s0_merge || s0_prefetch_mark));
 
   always_comb begin
     for (int index = 0; index < MSHRS; index++) begin
@@ -619,13 +642,79 @@ module utm_lcache_mshr
   // State
   // --------------------------------------------------------------------------
 
+  // Each transition is taken from one state only, so the late open and join
+  // decisions select within their own state and not behind every other
+  // write of the table.
+  mshr_state_e [MSHRS-1:0] state_next;
+
+  always_comb begin
+    for (int index = 0; index < MSHRS; index++) begin
+      state_next[index] = state_q[index];
+      unique case (state_q[index])
+        MS_FREE: begin
+          if (wait_move && free_index == MSHR_BITS'(index)) begin
+            state_next[index] = wait_move_drop ? MS_FILLED : MS_WAIT;
+          end else if (s0_open && free_index == MSHR_BITS'(index)) begin
+            state_next[index] = (s0_open_wait != '0) ? MS_WAIT : MS_ISSUE;
+          end
+        end
+        // The read is issued a cycle after the last response, which keeps
+        // the response off the compare of the whole wait mask
+        MS_WAIT: begin
+          if (wb_release_valid && wb_release_error && wait_q[index][wb_release_index]) begin
+            state_next[index] = MS_FILLED;
+          end else if (wait_q[index] == '0) begin
+            state_next[index] = MS_ISSUE;
+          end
+        end
+        MS_ISSUE: begin
+          if (ar_load && ar_index == MSHR_BITS'(index)) begin
+            state_next[index] = MS_READ;
+          end
+        end
+        MS_READ: begin
+          if (read_final[index]) begin
+            state_next[index] = hold_start[index] ? MS_HELD : MS_FILLED;
+          end
+        end
+        MS_FILLED: begin
+          if (stage_load && stage_pick == MSHR_BITS'(index)) begin
+            state_next[index] = MS_STAGED;
+          end
+        end
+        MS_STAGED: begin
+          if (s0_install && stage_index_q == MSHR_BITS'(index)) begin
+            state_next[index] = MS_FREE;
+          end
+        end
+        MS_HELD: begin
+          if (hold_join[index] || hold_expire[index] || hold_give[index]) begin
+            state_next[index] = MS_FILLED;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= '{default: MS_FREE};
+    end else begin
+      state_q <= state_next;
+    end
+  end
+
   // SLVERR or DECERR on any beat fences the block when the fill is staged. A
   // miss waits for every writeback of its block that was open when it opened,
   // because LOST STARTs can give a block several. The first that fails drops
   // the miss without a read, because that write fenced its block.
+  //
+  // A free register's fields mean nothing until it opens, so the next free
+  // one takes the tag stage's fields in every cycle. Only its state waits
+  // for the open decision, which is late in the cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q    <= '{default: MS_FREE};
       block_q    <= '0;
       shared_q   <= '0;
       prefetch_q <= '0;
@@ -641,12 +730,25 @@ module utm_lcache_mshr
       given_q    <= '0;
       spare_q    <= '0;
     end else begin
-      if (s0_open) begin
-        state_q[free_index]    <= (s0_open_wait != '0) ? MS_WAIT : MS_ISSUE;
+      if (wait_move) begin
+        block_q[free_index]    <= wait_block_q[wait_move_index];
+        shared_q[free_index]   <= 1'b0;
+        prefetch_q[free_index] <= 1'b0;
+        parked_q[free_index]   <= wait_move_parked;
+        wait_q[free_index]     <= wait_move_mask;
+        beats_q[free_index]    <= '0;
+        error_q[free_index]    <= 1'b0;
+        drop_q[free_index]     <= wait_move_drop;
+        clear_q[free_index]    <= 1'b0;
+        expired_q[free_index]  <= 1'b0;
+        given_q[free_index]    <= 1'b0;
+        spare_q[free_index]    <= 1'b0;
+      end else if (free_valid) begin
         block_q[free_index]    <= s0_block;
         shared_q[free_index]   <= s0_open_shared;
         prefetch_q[free_index] <= s0_open_prefetch;
         parked_q[free_index]   <= PIN_BITS'(s0_open_parked);
+        wait_q[free_index]     <= s0_open_wait;
         beats_q[free_index]    <= '0;
         error_q[free_index]    <= 1'b0;
         drop_q[free_index]     <= 1'b0;
@@ -656,27 +758,6 @@ module utm_lcache_mshr
         spare_q[free_index]    <= 1'b0;
         listed_q[free_index]   <= s0_listed_deadline;
       end
-      if (wait_move) begin
-        state_q[free_index]    <= wait_move_drop ? MS_FILLED : MS_WAIT;
-        block_q[free_index]    <= wait_block_q[wait_move_index];
-        shared_q[free_index]   <= 1'b0;
-        prefetch_q[free_index] <= 1'b0;
-        parked_q[free_index]   <= wait_move_parked;
-        beats_q[free_index]    <= '0;
-        error_q[free_index]    <= 1'b0;
-        drop_q[free_index]     <= wait_move_drop;
-        clear_q[free_index]    <= 1'b0;
-        expired_q[free_index]  <= 1'b0;
-        given_q[free_index]    <= 1'b0;
-        spare_q[free_index]    <= 1'b0;
-      end
-      // A free entry's wait mask means nothing until it opens, so it is
-      // written without the open decision, which is late in the cycle
-      if (wait_move) begin
-        wait_q[free_index] <= wait_move_mask;
-      end else if (free_valid) begin
-        wait_q[free_index] <= s0_open_wait;
-      end
       if (s0_merge && |match) begin
         parked_q[s0_match_index] <= parked_q[s0_match_index] + 1'b1;
       end
@@ -685,23 +766,11 @@ module utm_lcache_mshr
         hold_age_q[s0_match_index] <= '0;
         listed_q[s0_match_index]   <= s0_listed_deadline;
       end
-      if (s0_install) begin
-        state_q[stage_index_q] <= MS_FREE;
-      end
-      if (stage_load) begin
-        state_q[stage_pick] <= MS_STAGED;
-      end
-      if (ar_load) begin
-        state_q[ar_index] <= MS_READ;
-      end
       for (int index = 0; index < MSHRS; index++) begin
         if (beat_valid_q && beat_select_q[index]) begin
           beats_q[index] <= beats_q[index] + 1'b1;
           if (beat_error_q) begin
             error_q[index] <= 1'b1;
-          end
-          if (beat_final[index]) begin
-            state_q[index] <= hold_start[index] ? MS_HELD : MS_FILLED;
           end
         end
 
@@ -720,7 +789,6 @@ module utm_lcache_mshr
         if (hold_start[index]) begin
           hold_age_q[index] <= '0;
         end else if (hold_join[index] || hold_expire[index] || hold_give[index]) begin
-          state_q[index]   <= MS_FILLED;
           expired_q[index] <= hold_expire[index];
           if (hold_give[index]) begin
             prefetch_q[index] <= 1'b0;
@@ -736,18 +804,9 @@ module utm_lcache_mshr
           if (state_q[index] == MS_WAIT && wait_q[index][wb_release_index]) begin
             wait_q[index][wb_release_index] <= 1'b0;
             if (wb_release_error) begin
-              state_q[index] <= MS_FILLED;
-              drop_q[index]  <= 1'b1;
+              drop_q[index] <= 1'b1;
             end
           end
-        end
-      end
-
-      // The read is issued a cycle after the last response, which keeps the
-      // response off the compare of the whole wait mask
-      for (int index = 0; index < MSHRS; index++) begin
-        if (state_q[index] == MS_WAIT && wait_q[index] == '0) begin
-          state_q[index] <= MS_ISSUE;
         end
       end
     end
