@@ -487,7 +487,7 @@ module utm_lcache_mshr
   end
 
   // Latest listed deadline first, lower index on a tie. The pick is made
-  // over registered keys in two stages of two compares each, so it can lag
+  // over registered keys in two stages, so it can lag
   // the table by up to three cycles. A pick that is no longer a candidate
   // when it is used is skipped.
   typedef struct packed {
@@ -506,7 +506,8 @@ module utm_lcache_mshr
   pick_t [    MSHRS-1:0] pick_leaf;
   pick_t [  MSHRS/4-1:0] pick_mid;
   pick_t [  MSHRS/4-1:0] pick_mid_q;
-  pick_t                 pick_top;
+  logic  [  MSHRS/4-1:0] pick_win;
+  logic  [MSHR_BITS-1:0] pick_top_index;
   logic                  pick_valid_q;
   logic  [MSHR_BITS-1:0] pick_index_q;
 
@@ -523,9 +524,28 @@ module utm_lcache_mshr
           pick_leaf[4*index+2], pick_leaf[4*index+3])
       );
     end
-    pick_top = pick_mid_q[0];
-    for (int index = 1; index < MSHRS / 4; index++) begin
-      pick_top = later(pick_top, pick_mid_q[index]);
+  end
+
+  // The second stage compares every pair of the four at once, so no compare
+  // waits on the mux of another. Each group's indices lie below the next
+  // group's, so the lower group wins a tie.
+  always_comb begin
+    pick_win       = '0;
+    pick_top_index = '0;
+    for (int index = 0; index < MSHRS / 4; index++) begin
+      pick_win[index] = pick_mid_q[index].valid;
+      for (int other = 0; other < MSHRS / 4; other++) begin
+        if (other < index) begin
+          pick_win[index] &= !pick_mid_q[other].valid
+                             || pick_mid_q[other].key < pick_mid_q[index].key;
+        end else if (other > index) begin
+          pick_win[index] &= !pick_mid_q[other].valid
+                             || !(pick_mid_q[index].key < pick_mid_q[other].key);
+        end
+      end
+      if (pick_win[index]) begin
+        pick_top_index |= pick_mid_q[index].index;
+      end
     end
   end
 
@@ -536,8 +556,8 @@ module utm_lcache_mshr
       pick_index_q <= '0;
     end else begin
       pick_mid_q   <= pick_mid;
-      pick_valid_q <= pick_top.valid;
-      pick_index_q <= pick_top.index;
+      pick_valid_q <= |pick_win;
+      pick_index_q <= pick_top_index;
     end
   end
 
