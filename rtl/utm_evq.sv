@@ -338,10 +338,8 @@ module utm_evq
   // Index updates
   // --------------------------------------------------------------------------
 
-  ring_idx_t slot_next_s2;
   ring_idx_t done_next_s1;
 
-  assign slot_next_s2 = (slot_issue_s2 + 1'b1) & index_mask_s2;
   assign done_next_s1 = (done_s1 + 1'b1) & done_mask_s1;
 
   for (genvar o = 0; o < OWNERS; o++) begin : g_index
@@ -395,8 +393,10 @@ module utm_evq
           fail_pending_q[o] <= 1'b0;
         end
       end else begin
+        // Each owner increments its own index, so the owner pick of the head
+        // event only enables the register and no adder lies behind the pick.
         if (issue_hit) begin
-          issue_q[o] <= slot_next_s2;
+          issue_q[o] <= (issue_q[o] + 1'b1) & index_mask(ring_log2[o]);
         end
         if (write_hit) begin
           written_q[o] <= (written_q[o] + 1'b1) & index_mask(ring_log2[o]);
