@@ -10,6 +10,9 @@
 // probe holds the counters that the performance tests read.
 public_flat_rd -module "utm_lcache" -var "*"
 public_flat_rd -module "utm_lcache_mshr" -var "wait_valid_q"
+public_flat_rd -module "utm_lcache_mshr" -var "state_q"
+public_flat_rd -module "utm_lcache_mshr" -var "block_q"
+public_flat_rd -module "utm_lcache_mshr" -var "give_join"
 public_flat_rd -module "utm_lcache_tags" -var "line_protect_q"
 public_flat_rd -module "utm_root" -var "*"
 public_flat_rd -module "utm_root_walk" -var "*"
