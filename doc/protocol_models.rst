@@ -1080,14 +1080,17 @@ PM-20   lcache     The 14 command MSHRs open for command misses with their
                    freed MSHR must read the waiting EXPIRE's block, and the
                    command must keep being retried (decisions 24 and 25,
                    ``test_expire_register_priority``).
-PM-21   lcache     Two prefetches take the held MSHRs and their fills are
-                   held, and 14 command misses hold the command MSHRs. An
-                   EXPIRE miss must park and wait, both held fills must be
-                   installed without protection, and the freed MSHR must read
-                   the EXPIRE's block (case 6.12, ``test_held_fill_gives_up``).
+PM-21   lcache     Two prefetches listed for two later deadlines take the
+                   held MSHRs and their fills are held, and 14 command misses
+                   hold the command MSHRs. An EXPIRE miss must park and wait,
+                   the held fill listed for the later deadline must give its
+                   MSHR up and install without protection, and the freed
+                   MSHR must read the EXPIRE's block (case 6.12,
+                   ``test_held_fill_gives_up``).
 PM-22   top        Measurement build. Command misses hold the 14 command
-                   MSHRs, a group has more missing blocks than the two held
-                   MSHRs, and prefetches of the next deadline are in flight.
+                   MSHRs, a group has more missing blocks than the two
+                   reserved MSHRs, and prefetches of the next deadline are
+                   in flight.
                    Every EXPIRE of the group must complete before any held
                    prefetch fill's time limit, and the group must end within
                    one fill round trip after its last MSHR frees (case 6.12).

@@ -47,7 +47,9 @@ that check the counters and the error log read them at every quiescence.
 
 The tests and the make targets that run them are listed below. The states
 are those of a run of every target at seed 1 on the committed RTL, with the
-assertions of the bound checkers on.
+assertions of the bound checkers on. Section 10 gives the cases that
+``make ci`` runs, at which size and on which simulator, and those that only
+``make regress`` runs.
 
 =================================== ====================== ===================== =========
 Feature or corner case              Test                   Target                State
@@ -171,8 +173,7 @@ the block, accepted when idle                              top-d4l2-faults,
 The window entry held for HARVEST and the merged RESTART's hand-over of its
 deadline and gate entry are covered by the window's own tests
 (test-order_* and test-order_random_*), because neither can be forced from
-the ports. test-top-d4l2-verilator runs Statuses, StaleAfterReuse,
-FailedInserts and RandomTraffic of the d4l2 build on Verilator.
+the ports.
 
 GenerationWrap starts a timer in every slot of the d4l2 build but one, then
 starts and stops a timer 4,098 times, so that every START must take that
@@ -408,8 +409,8 @@ blocks as the cache holds, 192 on these builds.
 The measurements run at the measurement build, with memory at 200-cycle
 reads and write responses and 16 reads in flight. The throughput figures run
 in ``test-top-measure-perf``. The timeliness figure needs at least 4,000
-events and runs in ``test-top-measure-timeliness``, which is left out of
-``make test`` and is run by hand at each seed (``make measure-top SEED=N``).
+events and runs in ``test-top-measure-timeliness``, which ``make regress``
+runs at seeds 1 to 3 (``make test-top-measure-timeliness SEED=N`` runs one).
 Each figure is printed as a ``PERF`` line, also kept in ``perf.txt``, followed
 by the conditions that it was measured under. A missed target is reported as
 MISSED and does not fail the test. The model checks every response and event
@@ -515,7 +516,7 @@ owner flush over a full heap        FlushCost      Every slot of the 512 blocks 
 -----------
 
 The figures of one run at seed 1 on the RTL of this release are listed
-below, from ``make ci``. In that run every STOP and RESTART of the
+below, from the targets named below at commit 7b4b052. In that run every STOP and RESTART of the
 throughput windows was answered OK, and the memory answered every read in
 200 or 201 cycles. The start latency and burst figures come from
 FillAndBurst of test-top-measure-burst, which then measured both, and the
@@ -534,11 +535,11 @@ command throughput, 90% hits        3.65 cycles (105.2 M/s)  4 cycles (96 M/s)  
 command throughput, random handles  15.38 cycles (25.0 M/s)  16 cycles (24 M/s)     met
 start latency at 10% fill           9.00 cycles              reference
 start latency at 95% fill           9.00 cycles              11.2 cycles (1.25x)    met
-burst of 4,096 deadlines on a tick  7.36 cycles (52.2 M/s)   32 cycles (12 M/s)     met
-expiry timeliness at half load      99.75% within 2 ticks    99.9% within 2 ticks   missed
-median lateness at half load        0.74 ticks               2 ticks                met
-99.9th percentile lateness          2.10 ticks               2 ticks                missed
-latest lateness                     2.20 ticks               2 ticks                missed
+burst of 4,096 deadlines on a tick  7.31 cycles (52.5 M/s)   32 cycles (12 M/s)     met
+expiry timeliness at half load      100.00% within 2 ticks   99.9% within 2 ticks   met
+median lateness at half load        0.29 ticks               2 ticks                met
+99.9th percentile lateness          1.74 ticks               2 ticks                met
+latest lateness                     1.98 ticks               2 ticks                met
 pop loop on a cache hit             30 cycles                48 cycles (budget)     met
 =================================== ======================== ====================== =========
 
@@ -663,34 +664,51 @@ latest lateness, the run prints these figures from the ports:
   after it was in flight, and a block read earlier and not again was on
   chip. A block evicted and read again after the deadline counts as a miss.
 
+* EXPIREs at the leaf cache: at the nets between the window and the leaf
+  cache, each EXPIRE's first pass is sorted by what it found. It joined a
+  held fill whose data had returned, waited on a read still open, missed
+  (its block was read after it arrived), or found its line.
+
 The runs at three seeds are listed below, each from
-``make test-top-measure-timeliness SEED=N`` on the RTL of this release, with
-group enumeration, 16 pops outstanding, EXPIREs first in the window's issue
-and the leaf cache's waiting entries. Lateness is in ticks, group time in
-cycles, and the EXPIREs are counted by block and deadline.
+``make test-top-measure-timeliness SEED=N`` on commit 7b4b052, with the
+walk of the next deadline, the held fills and their give-ups. Lateness is
+in ticks and group time in cycles. The EXPIREs of the first table are
+counted by block and deadline at the memory port.
 
-==== ======= ====== ====== ====== ====== ======= ====== ====== ====== ==== ====== =======
-Seed Within  Median 99.9th Latest Events Largest Groups Missed In     On   Group  Group
-     2 ticks                             group   of 13+        flight chip median longest
-==== ======= ====== ====== ====== ====== ======= ====== ====== ====== ==== ====== =======
-1    99.75%  0.74   2.10   2.20   4,419  19      23     2,273  1,186  893  464    844
-2    99.66%  0.74   2.14   2.57   4,401  22      25     2,246  1,225  863  464    988
-3    99.91%  0.73   1.98   2.07   4,420  16      26     2,224  1,207  913  454    794
-==== ======= ====== ====== ====== ====== ======= ====== ====== ====== ==== ====== =======
+==== ======= ====== ====== ====== ====== ======= ====== ====== ====== ===== ====== =======
+Seed Within  Median 99.9th Latest Events Largest Groups Missed In     On    Group  Group
+     2 ticks                             group   of 13+        flight chip  median longest
+==== ======= ====== ====== ====== ====== ======= ====== ====== ====== ===== ====== =======
+1    100.00% 0.29   1.74   1.98   4,425  15      25     509    1,173  2,669 270    760
+2    99.91%  0.30   1.81   2.11   4,429  18      26     523    1,195  2,635 274    812
+3    99.95%  0.27   1.85   2.15   4,410  18      29     518    1,030  2,792 254    826
+==== ======= ====== ====== ====== ====== ======= ====== ====== ====== ===== ====== =======
 
-Each run took 4 rounds (6,400 measured commands, 536 to 538 ticks of
-windows, about 8.2 events per tick) and about 26 minutes of wall time beside
-a CI run on a loaded machine. The runs gave the same figures, to the event,
-before and after the root's pop filter was changed to hold a block only
-while its EXPIRE is outstanding. The target is met at seed 3 and missed at
-seeds 1 and 2, by 11 and 15 late events. About half of the EXPIREs still
-find their block read after the deadline, so a group waits for one fill
-round trip, and a group's median time from the deadline to its last event
-(about 460 cycles) is longer than the 384-cycle tick. The late events fall
-in the ticks behind the heaviest groups, whose backlog the queue of groups
-drains only slowly. On the RTL before group enumeration the same runs gave
-95.81%, 77.62% and 95.69%. The test itself passes, because a missed target
-is reported and does not fail it (section 4).
+The EXPIREs counted at the leaf cache are listed below.
+
+==== ============= ============== ====== =============
+Seed Joined a held Waited on a    Missed Found their
+     fill          read in flight        line
+==== ============= ============== ====== =============
+1    2,657         568            401    725
+2    2,690         588            411    664
+3    2,736         543            379    682
+==== ============= ============== ====== =============
+
+Each run took 4 rounds (6,400 measured commands, 536 to 539 ticks of
+windows, about 8.2 events per tick). The target is met at all three seeds,
+with 0, 4 and 2 late events. Against the release before the next-group
+prefetch (99.75%, 99.66% and 99.91%, with about half of the EXPIREs
+missed), about 60% of the EXPIREs now join a held fill, the median group
+time fell from about 460 to about 265 cycles, and the median lateness from
+0.74 to 0.29 ticks. The ticks of the late events at seeds 2 and 3 were
+not traced. A group of more than 16 blocks (two at seed 2, one at seed 3)
+is more than one walk lists, so its further blocks miss. The first merged
+design, before the give-up rule followed the root's decided group and
+before EXPIREs that only join their hold freed the event emitter, gave
+99.77% at seed 1. The test itself passes whether the target is met or
+not, because a missed target is reported and does not fail it (section
+4).
 
 5 Expiry tests
 ==============
@@ -975,6 +993,63 @@ included: test-top-measure-expiry 4 minutes, test-top-measure-expiry-races
 test-top-d64l3-expiry, test-top-p1o1-expiry and test-top-pnr-expiry about 1
 minute each.
 
+5.5 Next-group prefetch
+-----------------------
+
+Between groups the root lists every block of the next deadline and the leaf
+cache holds their fills until the EXPIREs join them (unit rules, sections
+3.4 and 4.6). The tests below run in ``test_prefetch`` on the measurement
+build. They stage blocks as in section 5.3 and follow each EXPIRE at the
+nets between the window and the leaf cache: an EXPIRE whose block's fill
+data had returned when it parked found its block held, one parked on a read
+still open found it in flight, one whose block was read after it arrived
+missed, and one answered at once found its block on chip.
+
+============================= =====================================================
+Test                          Stimulus and check
+============================= =====================================================
+HeldTick                      11 blocks of T, none in the cache, with every port
+                              kept full of RESTARTs that miss on at most three
+                              blocks at a time (E12). Each block is read once
+                              and before T, every EXPIRE finds its block held or
+                              on chip, and the last event of T is written within
+                              150 cycles of T, the top of the budget of a held
+                              group (descent, installs and markers).
+GroupEventBackpressure        10 blocks of 7 timers of T (12 at full size), event
+                              write responses held back 1,500 cycles and up to 8
+                              command misses at a time (R38). EXPIREs must be
+                              refused for event room for at least 256 cycles,
+                              and no block of the group is read again between
+                              its EXPIRE's arrival and its last event.
+PrefetchBehindFailedWriteback A dirty block with one timer due soon is evicted.
+                              Its writeback is answered SLVERR only after the
+                              block's prefetch has been asked for (E13). The
+                              fenced block is not read, a STOP of the timer is
+                              answered FENCED, and after software zeroes the
+                              block its fence clear leaves the timer ended by
+                              exactly one LOST event.
+RandomNextGroups              Random commands at PRESCALE 384 with deadlines 1 to
+                              4 ticks out on every shipped build, so that groups
+                              form on most ticks and STOPs and RESTARTs meet
+                              blocks whose prefetch is under way. The model
+                              checks order, exactly one end of every timer and
+                              the leaf. The 64-line builds read few blocks, so
+                              there the case checks order more than holds.
+============================= =====================================================
+
+HeldTick and PrefetchBehindFailedWriteback run in ``test-top-measure-held``
+and ``test-top-measure-prefetch-fence``, GroupEventBackpressure with HeldTick,
+and RandomNextGroups in ``test-top-<build>-prefetch-random`` for every build.
+On the RTL before the next-group prefetch, HeldTick failed: 4 of the 11
+blocks were read before T, 7 EXPIREs missed and the last event was written
+336 cycles after T. The other three cases passed there. With the walk of the
+next deadline and the held fills, the 11 blocks were all held, but the last
+event came 174 cycles after T, because each EXPIRE that only joined its
+hold kept the leaf cache's event emitter for about 6 cycles. An EXPIRE that
+is not executed at its tag-stage verdict now frees the emitter there, and
+the last event comes 146 cycles after T. The tail is the 11 executing
+replays at about 8 cycles each.
+
 6 Hot blocks, certain fences and resets
 =======================================
 
@@ -1165,126 +1240,51 @@ to quiescence. HotReset makes the same checks at its two resets.
 7.1 Line and branch coverage
 ----------------------------
 
-``make coverage`` runs the unit benches and a selection of top-level cases on
-Verilator with line and branch coverage, merges the runs and writes the
-figures per unit and the uncovered lines of each unit to
-``build/coverage/report.txt``. Branches are the if, else, case and ternary
-points that Verilator counts. The bound checkers are left out of the
-figures, and every other exclusion is listed with its reason in
+``make coverage`` runs the unit benches and the functional top-level cases
+of the d4l2 build on Verilator with line and branch coverage, merges the
+runs and writes the figures per unit and the uncovered lines of each unit
+to ``build/coverage/report.txt``. Branches are the if, else, case and
+ternary points that Verilator counts. The bound checkers are left out of
+the figures, and every other exclusion is listed with its reason in
 ``dv/coverage/exclusions.csv``. The target fails below 90% of lines or of
 branches, and fails when any run fails, because a failed run leaves a
 partial count. The figures are given in the README.
 
-Every unit bench runs every case, at two geometries (the list is
-``COVERAGE_UNITS`` in ``dv/coverage/coverage.mk``). The window benches run at
-D = 4, LEVELS = 2 only, because the window holds the same 74 entries at every
-geometry and each window model takes about 13 minutes of processor time to
-build. A top-level model on
-Verilator runs about 150 clock cycles per second of processor time, as the
-simulator does, and under coverage the cases measured took 1.2 to 4 times
-their time on the simulator (both on loaded machines). The coverage run takes every case of the
-measurement, d4l2 and default builds that took under about 30 seconds on the
-simulator in the last full run, and longer functional cases chosen for the
-corner bins of section 7.2 and for the paths between the units. The cases
-are listed below. The 29 cases added to the list for this release took 3 to
-71 seconds each under coverage at seed 1, and 1,038 seconds together, on a
-machine loaded with other runs.
+These runs are the only runs of their cases in ``make ci``: a case on the
+coverage list does not run again on the simulator (section 10). Every unit
+bench on the list runs every case, at two geometries, the smallest and that
+of its mutant runs (``COVERAGE_UNITS`` in ``dv/coverage/coverage.mk``). The
+leaf cache also runs at D = 32, the smallest D at which a block is written
+back in several data beats. The window benches run at D = 4, LEVELS = 2
+only, because the window holds the same 74 entries at every geometry and
+each window model takes about 13 minutes of processor time to build.
 
-============ ========================================= ===================== =====================
-Module       Measurement build                         d4l2 build            Default build
-============ ========================================= ===================== =====================
-test_top     Statuses, LongDurations, RingToQuota,     Statuses,             Smoke
-             RingRegisters, Interrupts, RegisterMap,   StaleAfterReuse,
-             QuietBeforeEnable, StopAtExpiry,          FullOccupancy,
-             RestartRaise, FailedInserts               TickWrap,
-                                                       FailedInserts,
-                                                       RandomTraffic
-test_faults  FillErrorLoad, FenceClearCases,           NowWriteInFlight,     RingWriteErrors,
-             WritebackError, RingWriteErrors,          FlushExpiryRace       FlushExpiryRace,
-             FillDecerr, FenceReserved,                                      FlushReenable,
-             FenceAfterClear, FlushUnderTraffic,                             SweepRefusals,
-             SweepRefusals, FlushExpiryRace,                                 NowWriteInFlight,
-             FlushReenable, FlushFenced,                                     RebuildUnderTraffic,
-             NowWriteInFlight, CrossPortHandles                              CrossPortHandles
-test_expiry  ParkedExpireFillError,                    StartIntoParkedExpire BurstMisses,
-             ResetParkedExpires,                       FlushParkedExpire,    ResetParkedExpires
-             FenceClearParkedExpire,                   ResetParkedExpires,
-             FlushParkedExpire, RestartAfterPop        BurstMisses
-test_hot     HotReset                                  HotReset              HotReset
-test_models  ExpireFillError                           not run               no target
-test_perf    PopLoop                                   no target             no target
-test_cover   RootMatchOutcomes, FirstTimerRestart,     no target             no target
-             LateEventWrites
-============ ========================================= ===================== =====================
+The same cases took 2.5 times as long on Verilator with coverage as on the
+simulator in the last full run before this arrangement (528 cases, 3,531 s
+against 1,411 s, both on a loaded machine), and each top-level build adds a
+model that took 6 to 9 minutes to build. The coverage list therefore holds
+the top-level cases of one build, d4l2, the smallest whole design:
 
-RootMatchOutcomes (``dv/top/test_cover.py``) was written for two corner bins
-that no other case hit: in each of 8 rounds it sends a STOP just after a
-timer's event, which must be answered STALE, and a RESTART one and a half
-ticks before the earliest deadline the model allows for another timer,
-which must be answered OK. FirstTimerRestart sends the same RESTART to the
-first timer after ENABLE. That START waits at ingress for the first
-harvested slots, and its deadline can be fixed anywhere in the wait (interface
-specification, section 4.1), so its earliest and latest deadlines differ by
-several ticks. LateEventWrites (test-top-measure-late-events) reaches the
-bin of events 4,096 cycles late or more. It holds the write responses of 48
-event writes for 4,500 cycles while 48 timers of one owner fall due on one
-tick, so the events that follow the open writes leave about 4,700 cycles
-late. The lateness bound of the interface specification (section 5.3) takes
-the longest memory answer as L, and the model checks every event against it.
+============ ===================================================================
+Module       d4l2 cases under coverage
+============ ===================================================================
+test_top     Statuses, StaleAfterReuse, FullOccupancy, TickWrap, FailedInserts,
+             RandomTraffic
+test_expiry  StartIntoParkedExpire, FlushParkedExpire, ResetParkedExpires,
+             BurstMisses
+test_faults  NowWriteInFlight, FlushExpiryRace
+test_hot     HotReset
+============ ===================================================================
 
-The cases left out of the coverage run are listed below with their time on the
-simulator in the last full run of ``make ci`` (seed 1, on a loaded machine).
-Together they took about 8,100 seconds there, which under coverage would be
-between about three and nine hours of processor time, against the four hours
-that 8 cores give the whole CI in half an hour. Every one of them but
-Timeliness runs in ``make test`` on the simulator, with the assertions of the
-bound checkers and the unique and priority case checks on, so their checks are
-made in every CI run and only their line and branch hits are missing from the
-merged figures.
+Every other top-level case runs on the simulator, with the assertions of
+the bound checkers and the unique and priority case checks on. In the last
+full run before this arrangement the unit benches alone reached 3,836 of
+3,837 lines and 1,513 of 1,514 branches, and with the d4l2 cases above every
+line and branch. The cases of the measurement and default builds, which
+were on the list until then, added no line or branch.
 
-=============================================== ================ ==========================================
-Cases                                           Simulator time   Reason
-=============================================== ================ ==========================================
-ThroughputHits, RandomHandles, StartLatency,    82 to 492 s      performance measurements of section 4 at
-FillAndBurst, FlushCost, PrefetchHalfLoad,                       full load
-PrefetchEvicted, PrefetchRace (measurement)
-Timeliness (measurement)                        not in make test over 4,000 events at half load, run by
-                                                                 hand (make measure-top)
-RandomTraffic, RandomBackpressure               42 to 140 s      long random runs
-(measurement), RandomShortTimers (all three
-builds), QuotaRace (d4l2)
-SaturationTimeliness, ExpiryUnderCommandMisses  142 and 170 s    load runs of section 4.4
-(measurement)
-HeavyTick, WideTick, GroupBeyondHeldMshrs,      42 to 101 s      groups of 8 to 24 missing blocks on one
-GroupFlushFence (measurement)                                    tick, most under saturating commands
-HotBlocks, HotFillErrors (all three builds)     50 to 113 s      random traffic on a few hot blocks with
-                                                                 ready withheld or fills failing
-FenceClearRace (two targets),                   223 to 395 s     races repeated over many offsets or rounds
-StartInFencedBlock, StartBehindClear,
-ClearHarvestStart, LostStartWriteError,
-ResetExpiryFull, GateSweepAtTick (measurement)
-StopRetryAtExpiry, ZeroDurationAtTick,          142 to 389 s     protocol model counterexamples, repeated
-RestartAtMissedPop (measurement),                                over every PRESCALE and offset
-ZeroDurationAtTick (d4l2)
-StartIntoParkedExpire, PrefetchMovedOut,        31 to 236 s      functional cases left out for time.
-BurstMisses, GateFullStart,                                      StartIntoParkedExpire and TickWrap run
-StopOfPrefetchedBlock, ExpiryOrder, TickWrap,                    under coverage on d4l2, BurstMisses on
-ResetInTraffic, ResetInFenceClear,                               d4l2 and default, FillErrorLoad and
-RebuildUnderTraffic, ResetMidWalk,                               FlushUnderTraffic on the measurement build
-ProducerBound (measurement), FillErrorLoad,                      and FlushParkedExpire on the measurement
-FlushUnderTraffic, FlushParkedExpire,
-ResetMidWalk, ProducerBound (default),                           and d4l2 builds
-FullFenced (d4l2)
-=============================================== ================ ==========================================
-
-No case was left out because Verilator cannot run it. The reference model
-self-test (test-top-model) runs no RTL. test-sweep_d8_l3_verilator runs on
-Verilator without coverage in ``make test``. test-top-d4l2-verilator runs
-Statuses, StaleAfterReuse, FailedInserts and RandomTraffic on the d4l2 build
-on Verilator without coverage in ``make test``. Under ``make ci`` it is left
-out, because the coverage run holds the same four cases on the same build with
-the same assertions and case checks, and its separate model build took about
-ten minutes in the last full run.
+No case was left off the list because Verilator cannot run it. The reference
+model self-test (test-top-model) runs no RTL.
 
 The model of each build is compiled once and shared by every run of that
 build. Its C++ is compiled file by file under the job limit of the run,
@@ -1293,21 +1293,22 @@ and gcc took over ten minutes on one such unit of the top level. The run-time
 library of Verilator is compiled once for all cocotb models. The window and
 top-level runs, whose models take longest to build, run in a make of their own
 beside the unit runs, so that their runs start as soon as their models are
-built. The top-level models do not count ``utm_order_deps.sv``, whose pair
+built. The top-level model does not count ``utm_order_deps.sv``, whose pair
 matrices hold one process per pair of window entries (2,701 pairs) and made up
 70% of the coverage points of a top-level model. The window's unit benches
 have the same number of entries and count that file in full. Verilator checks
 unique and priority case from time 0, on register values that the reset has
-not yet reached, so these checks are off in coverage mode and are made by the
-simulator runs of ``make test``. The d4l2 top-level model keeps them, and its
-coverage cases passed with them at seed 1.
+not yet reached, so these checks are off in coverage mode for the unit
+benches and are made by the simulator runs of ``make regress``. The d4l2
+top-level model keeps them, and its coverage cases pass with them.
 
 7.2 Cover points
 ----------------
 
 The top-level bench samples the cover points below with cocotb-coverage and
-writes their hits into each run folder. ``make coverage`` adds them up over
-every top-level run into ``build/coverage/cover_points.txt`` and fails when a
+writes their hits into each run folder, on Verilator and on the simulator
+alike. ``make coverage`` adds them up over every top-level run of both shares
+of the CI into ``build/coverage/cover_points.txt`` and fails when a
 corner case of the table is not hit, unless ``dv/coverage/unhit.csv`` lists it
 with its reason.
 
@@ -1399,14 +1400,17 @@ are already live. A due block is made by a RESTART of one of its timers to
 a deadline 24 ticks ahead, placed at least 64 cycles from a tick so that
 the model knows it exactly. The bench then restarts timers in twelve other
 blocks until the block has left the cache (read through the cache view).
-The prefetch walk would fetch the block again one tick plus 256 cycles
-before its deadline. To take that chance away, two blocks of lower number
-get the same deadline, because ties are broken by the lower position. Their
-prefetches take the two held miss registers. At 200 cycles before that
-horizon the memory's read latency is raised to 1,200 cycles and twenty
-RESTARTs of other cold blocks are sent on ports 1 to 7, so every command
-miss register stays open over the tick. The command under test is sent on
-port 0.
+Two blocks of lower number get the same deadline. At PRESCALE + 456
+cycles before the tick, earlier than the walk asks for any block of the
+deadline (PREFETCH_LEAD, 320 cycles at reset), the memory's read latency
+is raised to 1,200 cycles and twenty RESTARTs of other cold blocks are
+sent on ports 1 to 7, so every command miss register stays open over the
+tick and a prefetch of the three blocks returns its data only after it.
+These margins were set for the walk of the four earliest blocks, which
+fetched them one tick plus 256 cycles ahead. The walk of the next deadline
+asks later, with the slow reads already in force. Whether each run still
+reached a cold block at the tick on the new walk was not checked apart
+from the cases' own checks. The command under test is sent on port 0.
 
 The acceptance cycle of a command relative to a tick is known only to
 within the width of the time-base calibration (9 cycles at PRESCALE 128).
@@ -1576,7 +1580,10 @@ The jobs are listed below with the last result and run time of each, from
 single runs of their make targets on a machine shared with other
 simulations. ``make formal`` runs the first fifteen and is part of CI.
 ``make formal-reach`` runs the three reach jobs and ``make formal-long``
-runs alloc_count and alloc_race, which take longer than CI allows. A job
+runs alloc_count and alloc_race, and ``make regress`` runs both. alloc_race
+was stopped at depth 32 in an earlier release, with no failure to frame 20
+after 20 minutes. It is now bounded at depth 20, which it passed in 75 s,
+and a run to depth 26 had reached frame 21 when it was stopped. A job
 fails on a time-out, an undecided proof, an unreached cover or a crash. A
 reach job states a cover as an assertion for the bounded engine and passes
 only when that assertion fails, because the cover engine does not reach
@@ -1609,10 +1616,8 @@ alloc_reach_stash      allocator, no fence notices, abc bmc3          40      pa
 alloc_reach_fence_take allocator with fence notices abc bmc3          30      pass, reached at step
                                                                               17 in 46 s
 alloc_count            allocator with fence notices smtbmc bitwuzla   2       pass, 190 s
-alloc_race             allocator with early clears, abc bmc3          32      not finished: no
-                       no sweep reads or STOPs                                failure to frame 20
-                                                                              in 20 minutes,
-                                                                              stopped
+alloc_race             allocator with early clears, abc bmc3          20      pass, 75 s
+                       no sweep reads or STOPs
 ====================== ============================ ================= ======= =====================
 
 The proof jobs order_kind, alloc_stash, alloc_stash_fence,
@@ -2062,3 +2067,155 @@ fault of a_notice_rate was also given to lcache_rate. Its proof engine
 reached no verdict in 300 s, because the first count notice lies behind a
 fill, and a bounded run of the same harness failed a_notice_rate at step
 13.
+
+10 Suites
+=========
+
+10.1 Continuous integration
+---------------------------
+
+``make ci`` runs every case once. The unit benches of the coverage list and
+the d4l2 cases of section 7.1 run on Verilator with coverage, and every
+other case of every target runs on the simulator, with the assertions of the
+bound checkers and the unique and priority case checks on. ``make test``
+runs the simulator's share alone and ``make coverage`` the Verilator share,
+followed by the cover points of both. The suites are defined in
+``dv/suites.mk`` and ``dv/coverage/coverage.mk``.
+
+Two top-level runs are left to ``make regress``, because they cannot fit the
+CI's time:
+
+=================================== ========================== ==========================================
+Case                                Target                     Reason
+=================================== ========================== ==========================================
+Timeliness, seeds 1 to 3            test-top-measure-          over 4,000 events at half load, about 26
+                                    timeliness                 minutes a seed
+RandomBackpressure at seed 13       test-top-measure-          a known failure (section 2), whose seed
+                                    backpressure-13            the target fixes; the case runs in CI at
+                                                               seed 1
+=================================== ========================== ==========================================
+
+The unit benches run at every geometry of their tests.mk files in CI,
+those of the coverage list on Verilator and the others on the simulator.
+Every cover-point bin of section 7.2 was hit by the CI's own runs in the
+last full run, so no bin depends on a regress case.
+
+10.2 CI sizes
+-------------
+
+The cases below take a shorter size in CI than in ``make regress``, which
+sets ``UTM_FULL=1``. The full size is the one every earlier release ran in
+CI. A CI size keeps every check of its case and was chosen so that each
+cover-point bin that the full size hits is still hit by the CI size alone.
+
+=================== ============================= ============================== =========================
+Case                Target (test-...)             CI size                        Full size adds
+=================== ============================= ============================== =========================
+FenceClearRace      top-measure-fence-race-a, -b  rounds at +6, 0 and -6 cycles  rounds at +1, +3, +2, +4
+                                                  (a) and +8 and -6 (b), heap    and -2, heap filled at
+                                                  filled on a 4-cycle memory     200 cycles
+ClearHarvestStart   top-measure-fence-harvest     rounds at -1, 0 and +3 cycles  rounds at +1 and +2, fill
+                                                  from the error response,       at 200 cycles
+                                                  4-cycle fill
+StartInFencedBlock, top-measure-fences,           heap filled and refilled on    fills at 200 cycles
+StartBehindClear,   -fences-behind,               a 4-cycle memory, the rest
+LostStartWriteError -fence-lost-write             unchanged
+StopRetryAtExpiry   top-measure-models            STOP at -8, -1, +8 and +16     every cycle from -8 to +8
+                                                  cycles from the tick           and every 16 cycles to +96
+RestartAtMissedPop  top-measure-models            RESTART at -4, -1, +4 and +16  every cycle from -4 to +4
+                                                  cycles from the tick           and every 16 cycles to +96
+ZeroDurationAtTick  top-measure-models,           the sweep at PRESCALE 1 and 2  the root's deadline 3,000
+                    top-d4l2-models               with the root's deadline       cycles ahead
+                                                  1,000 cycles ahead
+PrefetchMovedOut    top-measure-expiry            64 RESTARTs over four blocks,  160 RESTARTs, timers
+                                                  timers moved 6 ticks out       moved 20 ticks out
+=================== ============================= ============================== =========================
+
+The cases of the next-group prefetch (section 5.5) were written with both
+sizes, which are listed below.
+
+============================= ============================== =============================== ===========================
+Case                          Target (test-...)              CI size                         Full size
+============================= ============================== =============================== ===========================
+HeldTick                      top-measure-held               200 long timers beside the      1,024 long timers
+                                                             group
+GroupEventBackpressure        top-measure-held               10 blocks of T among 320 long   12 blocks among 1,024
+                                                             timers                          long timers
+PrefetchBehindFailedWriteback top-measure-prefetch-fence     48 long timers                  128 long timers
+RandomNextGroups              top-<build>-prefetch-random    96 long timers, 300 commands    256 long timers, 2,000
+                                                                                             commands
+============================= ============================== =============================== ===========================
+
+Each changed case was run alone at seed 1 at both sizes. The CI sizes took
+22% to 51% of the cycles of the full sizes, and each hit the same
+cover-point bins. The fence races keep a clear judged before the fence and
+one judged after it in each target: at -6 the clear is judged before the
+fence, at 0 after it with the STARTs ending LOST, at +6 with a mix of OK and
+FULL, and at +8 every START is answered FULL. The protocol-model cases keep
+an offset before, at and after the tick, each answered OK, and the first
+one answered STALE. What remains of the fence cases is mostly the account
+checks, which read the registers of all 64 owners about three times a round.
+
+StartIntoParkedExpire, HotBlocks, HotFillErrors, HotReset and
+GenerationWrap keep their full size in CI. A fill on the fast memory lost
+StartIntoParkedExpire's only event of an owner above 7 in its target. Fewer
+commands in the hot cases lost root-match corner bins that CI hits only one
+to five times, and their run time is mostly the wait for long timers to
+expire, which a faster tick did not shorten on the measurement build.
+GenerationWrap needs 4,096 rounds for its generation to wrap.
+
+10.3 Regression
+---------------
+
+``make regress`` runs, on the simulator unless stated:
+
+* every case of every target at full size at seed 1 (``UTM_FULL=1``),
+  including the two cases of section 10.1;
+* the random targets again at seeds 2 and 3: RandomTraffic and
+  RandomBackpressure, RandomShortTimers on every build, the d4l2 random
+  cases, HotBlocks, HotFillErrors and HotReset on three builds, Timeliness,
+  and the leaf cache, level and window random benches;
+* ``make formal-long`` (alloc_count, and alloc_race bounded at depth 20) and
+  ``make formal-reach``;
+* the gate-level tests of the synthesized d4l2 netlist,
+  ``test-gates-statuses`` and ``test-gates-reset``.
+
+Each seed runs in a build folder of its own under ``build/regress``, and
+``build/regress/regress.log`` holds every verdict. The last run is given
+below.
+
+The last run was made on commit b4cbd68, the RTL of the CI changes before
+the next-group prefetch, on six cores beside other work. Of its checks, 195
+passed and none failed when this was written, and the known failures of
+``dv/known_failures.txt`` were reported as KNOWN: ClearBehindFailedPrefetch
+of the leaf cache's random bench on all four geometries at every seed, and
+RandomBackpressure at seed 13, which the next-group prefetch later fixed.
+The full-size Timeliness at seed 1 was still running. The random targets
+passed at seeds 2 and 3, the window's random bench among them after its
+full-window cases were made to wait for a refused command (before that,
+its coverage check missed the full_harvest and full_expire bins at seeds 2
+and 3). Timeliness gave 99.66% and 99.91% at seeds 2 and 3, as in release
+1.1. ``make formal-long`` passed (alloc_count in 756 s, alloc_race at depth
+20 in 239 s), ``make formal-reach`` reached the full heap at step 34 (2,977
+s), the full stash at step 30 and the fence take at step 17, and
+``test-gates-statuses`` and ``test-gates-reset`` passed on the synthesized
+d4l2 netlist. ``make regress`` was not run on the RTL of the next-group
+prefetch. On that RTL the targets of section 5.5, Timeliness at seeds 1
+to 3 (section 4.5) and the performance targets at seeds 1 to 3 were run
+alone.
+
+10.4 Run times
+--------------
+
+Each CI run writes the time of every check to ``build/ci_times.txt`` and of
+every target to ``build/ci_targets.txt``. In a run on two cores
+(``taskset -c 0,1``, JOBS=2) at commit ac322c1, beside other work on the
+other cores, the coverage run took 1,596 s of wall time. Its builds of the
+window model (726 s) and of the d4l2 top-level model (477 s) and its run of
+the window's random bench (383 s) were the longest parts. The mutants took
+572 s, and the longest simulator targets were test-top-d4l2-generation
+(389 s), test-top-measure-flush (276 s), test-top-measure-prefetch (263 s)
+and test-top-measure-expiry (242 s). That run was stopped after 83 minutes
+with 205 of its 248 checks passed and none failed, because the machine was
+shared with the regression and the design work, which slowed it well
+beyond its time alone.

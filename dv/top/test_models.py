@@ -234,7 +234,7 @@ async def StopRetryAtExpiry(dut):
         tick = probe.tick_cycle(deadline)
         lead = tick - (PM17_PRESCALE + 256 + 200)
         bench.check(bench.cycle < lead, f"offset {offset}: set-up ended {bench.cycle - lead} "
-                                        f"cycles after the prefetch horizon")
+                                        f"cycles after the slow reads were due")
         margins.append(lead - bench.cycle)
         await probe.until(lead)
         bench.memory.read_latency = SLOW_READ
@@ -250,7 +250,7 @@ async def StopRetryAtExpiry(dut):
         probe.log.info("PM-17 offset %d: %s", offset, outcomes[-1])
         await bench.drain()
     probe.log.info("PM-17 runs (acceptance minus tick, STOP status, response cycles): %s", outcomes)
-    probe.log.info("PM-17 cycles to spare before the prefetch horizon: %s", margins)
+    probe.log.info("PM-17 cycles to spare before the slow reads: %s", margins)
     await probe.close()
 
 
@@ -391,7 +391,7 @@ async def RestartAtMissedPop(dut):
         tick = probe.tick_cycle(deadline)
         lead = tick - (PM19_PRESCALE + 256 + 200)
         bench.check(bench.cycle < lead, f"offset {offset}: set-up ended {bench.cycle - lead} "
-                                        f"cycles after the prefetch horizon")
+                                        f"cycles after the slow reads were due")
         margins.append(lead - bench.cycle)
         await probe.until(lead)
         bench.memory.read_latency = SLOW_READ
@@ -419,7 +419,7 @@ async def RestartAtMissedPop(dut):
         await bench.drain()
     probe.log.info("PM-19 runs (acceptance minus tick, RESTART status, event deadline minus T): %s",
                    outcomes)
-    probe.log.info("PM-19 cycles to spare before the prefetch horizon: %s", margins)
+    probe.log.info("PM-19 cycles to spare before the slow reads: %s", margins)
     bench.check(any(item[1] == "OK" for item in outcomes), "no RESTART took effect before the pop")
     await probe.close()
 

@@ -14,37 +14,53 @@ the review of the plan in `doc/design_review.rst` and the top-level tests in
 
 ## Release
 
-This is version 1.1 of the RTL and testbench. Every feature of the
-specification is built, and no data corruption or hang is known. The
-sign-off was taken on the RTL of this release:
+This is version 1.2 of the RTL and testbench. Every feature of the
+specification is built, and no data corruption or hang is known.
 
-- `make synth` meets the clock at the slow corner before repair, with
-  56.0 ps to spare on the worst path, and its estimate of the layout meets
-  it with 37 ps.
-- `make pnr` lays out the D = 8, LEVELS = 3 build from the start with every
-  net routed, no router DRC error and no negative setup or hold slack at
-  the slow and fast corners.
-- `make equiv` proves the routed netlist equal to the RTL, through the
-  netlist that was laid out.
-- The synthesized d4l2 netlist passes a top-level test checked by the
-  reference model, and started from unknown values it leaves reset with
-  every control output known.
+The expiry path of version 1.2 fetches the whole next group one round trip
+ahead. Between groups the root lists every block of the next deadline T'
+and asks the leaf cache to prefetch each one with T', once the tick of T'
+begins within PREFETCH_LEAD cycles, a new register with a reset value of
+320. The walk follows entries that still show the current group's deadline
+as well as those of T', and shares its descent with the group's
+enumeration. The leaf cache holds prefetched fills in any free MSHR until
+their EXPIREs join them. A held fill gives its MSHR up, one at a time and
+latest listed deadline first, to a waiting EXPIRE or to a command that
+finds no shared MSHR, or one epoch after its deadline. A hold of the group
+that the root has decided is never given up, and a fill still reading
+frees its MSHR only when its data returns. A line whose minimum changes to
+a deadline already due keeps its protection, and an EXPIRE that is not
+executed at its tag-stage verdict frees the event emitter there. With
+these changes the timeliness target is met at seeds 1, 2 and 3 (see
+below). To meet the clock, the miss registers take the tag stage's late
+decisions only into their valid and state bits, the give-up pick compares
+keys saturated at 17 bits and its second stage compares all pairs at
+once, and the walk's lead multiply takes two stages. Two repairs outside
+the feature keep their cycle timing: the counter carry keeps the owners
+after the last one served as a mask, and each owner increments its own
+ring issue index.
 
-Version 1.1 differs from 1.0 in four changes to the RTL. The root's filter
-of popped blocks holds a block only while its EXPIRE is outstanding, so a
-block re-armed at the group's deadline after its EXPIRE ran is popped again
-within the same group, and no block of a group larger than the filter is
-asked for twice (Uglich-TMU Design Review Record, R33 and R34). The ingress
-arbiter and the head of the window's issue buffer were restructured for the
-clock without a change of cycle timing. The allocator, the registers and
-the event queue pick their lowest set bits through the shared helper, and
-the window's merge candidate is built by field names.
+Version 1.2 also changes how the block is checked. Every case of the CI
+runs once, either on Verilator with coverage or on the simulator, the
+longest cases run shorter in CI, and the runs that do not fit go to
+`make regress` (see below). The allocator's progress bound is proved
+unbounded on the leaf cache's notice rules, and the leaf cache's checker
+asserts those rules. Other RTL changes keep their cycle timing. The leaf
+cache adds only the bits of LEAF_BASE from bit 12 up to a block's offset,
+because the low bits are zero and their constant carries left slow nets in
+the layout. The root's enumeration takes its answers by the pending group
+in place of its flush, which keeps the root's decision off the path into
+its scan masks. The sweep picks its next block through the shared
+lowest-set-bit helper, and a count that only the root's checker read moved
+into the checker. The layout buffers any driver that global routing leaves
+past its slew or load limit, and the layout check fails on such a
+violation.
 
-The release ships with the known issues listed below. The expiry
-timeliness target is met at one seed of three, one event of a random run
-with slow and back-pressured memory is written later than the lateness
-bound of the specification, one proof property is proved only to a bound,
-and the CI takes about an hour instead of half an hour.
+`make synth` was run on the RTL of this release. The layout, the
+equivalence checks and the gate-level tests were taken on the RTL before
+the next-group prefetch (commits 29a6b16 and b4cbd68, section Measured
+results) and not repeated on this RTL. The release ships with the known
+issues listed below.
 
 ## Block diagram
 
@@ -115,42 +131,58 @@ rings.
 - Expiry in groups of one deadline: a walk of the levels lists every block
   of the due deadline and the root asks for up to 16 EXPIREs of them at once,
   EXPIRE misses are hidden from the heap while they wait for their fill, and
-  a prefetch walk fills the blocks of the next deadline meanwhile
+  a prefetch walk fetches every block of the next deadline, up to 16, one
+  round trip ahead (PREFETCH_LEAD)
+- Held prefetch fills in any free MSHR until their EXPIREs join them,
+  giving their MSHRs up one at a time, latest deadline first, and never
+  those of the group being expired
 - EXPIREs ahead of other work: the window issues a ready EXPIRE first, and
   an EXPIRE that finds no free MSHR waits in the leaf cache for the next one
   that frees, ahead of commands and prefetches
 
 ## Running the tests
 
-The command below runs lint, every test, the elaboration check, the
-coverage run, the proofs and the mutant runs under one make, side by side on
-the job slots that make is given, and writes the time of each check to
-`build/ci_times.txt` and of each target to `build/ci_targets.txt`. The CI
-script `.ci/run` installs the Python packages and runs the same command.
+The command below is the test command of the CI. It runs lint, the tests,
+the elaboration check, the coverage check, the proofs and the mutants under
+one make, side by side on the job slots that make is given, and writes the
+time of each check to `build/ci_times.txt` and of each target to
+`build/ci_targets.txt`. The CI script `.ci/run` installs the Python packages
+and runs the same command.
 
 ```
 make ci
 ```
 
-Other targets are `make lint`, `make test`, `make elab`, `make formal`
-(proofs of the window and the allocator), `make formal-long` (the proofs
-that take longer than CI allows), `make formal-reach` (the allocator's deep
-states reached from reset), `make mutants`,
-`make coverage` (the unit benches and the functional top-level cases on
-Verilator with line and branch coverage and the cover points, reported in
-`build/coverage/`), `make model` (protocol models), `make synth` (the default build with memory macros), `make pnr`
-(place and route of the D = 8, LEVELS = 3 build), `make equiv` (the routed
-netlist against the RTL), `make equiv-units` (the same synthesis unit by
-unit against the RTL), the gate-level tests `make test-gates-statuses` and
-`make test-gates-reset` (the synthesized d4l2 netlist), and the long
-measurement `make test-top-measure-timeliness` (events within 2 ticks over at
-least 4,000 events). `make model`, `make formal-long`, `make formal-reach`, `make synth`,
-`make pnr`, the equivalence checks, the gate-level tests and the timeliness
-measurement run outside CI,
-because each takes from tens of minutes to hours. The tools that run each step and their versions are listed in
-`tools/README.rst`. Failing test
-cases that are kept in the suite are listed in `dv/known_failures.txt`, which
-the result check reads, and below.
+Every case of the CI runs once. The unit benches and the functional cases
+of the d4l2 build run on Verilator with line and branch coverage
+(`make coverage`), and every other case runs on the simulator at its CI
+size (`make test`). The cover points of the top-level bench are added up
+over the runs of both. Runs that take longer than the CI allows go to
+
+```
+make regress
+```
+
+which runs every case of every target on the simulator at full size
+(`UTM_FULL=1`) at seed 1, the random targets again at seeds 2 and 3, the
+timeliness measurement at seeds 1 to 3, the long proofs
+(`make formal-long`), the allocator's deep states reached from reset
+(`make formal-reach`) and the gate-level tests of the synthesized d4l2
+netlist (`make test-gates-statuses`, `make test-gates-reset`). The test
+plan (section 10) lists which cases run where, and the result of the last
+regress run. A target run by its own name, such as
+`make test-top-measure-faults`, runs all of its cases.
+
+Other targets are `make lint`, `make elab`, `make formal` (proofs of the
+window, the allocator and the leaf cache's notice rate), `make mutants`,
+`make model` (protocol models), `make synth` (the default build with memory
+macros), `make pnr` (place and route of the D = 8, LEVELS = 3 build),
+`make equiv` (the routed netlist against the RTL) and `make equiv-units`
+(the same synthesis unit by unit against the RTL). `make model`,
+`make synth`, `make pnr` and the equivalence checks run outside the CI and
+`make regress`. The tools that run each step and their versions are listed
+in `tools/README.rst`. Failing test cases that are kept in the suite are
+listed in `dv/known_failures.txt`, which the result check reads, and below.
 
 The shipped builds are listed in `rtl/build_*.f`.
 
@@ -167,35 +199,41 @@ The shipped builds are listed in `rtl/build_*.f`.
 
 The table below gives each figure with the make target that measured it. The
 performance figures are taken at the measurement build at seed 1, with
-200-cycle reads and write responses and 16 reads in flight, from the last
-full run of `make ci` on this release, except the timeliness figure, which
-`make test-top-measure-timeliness` measures at seeds 1 to 3 on the same RTL.
-Every performance figure of this release, the three timeliness runs among
-them, is the same to the cycle as in release 1.0.
+200-cycle reads and write responses and 16 reads in flight, and the
+timeliness figure at seeds 1 to 3. They were measured on commit 7b4b052.
+The two RTL commits after it, a mask in the counter carry and an
+incrementer per owner in the event queue, change no cycle of behaviour.
+The next-group prefetch changed the timeliness, heavy-tick and burst
+figures. The command, latency, flush and pop-loop figures are the same to
+the cycle as in release 1.1. The random-handle throughput was 15.38, 14.61
+and 13.89 cycles per command at seeds 1, 2 and 3, with held fills taking
+MSHRs beside the commands.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
 | Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 3.65 cycles (105.2 M/s) at 89.5% hits, met | `make test-top-measure-perf` |
 | Command throughput, random handles | 16 cycles per command (24 M/s) | 15.38 cycles (25.0 M/s), met | `make test-top-measure-perf` |
 | Start latency at 95% fill over 10% fill | at most 1.25 | 9.00 over 9.00 cycles, met | `make test-top-measure-latency` |
-| Burst of 4,096 deadlines on one tick | 12 M events per second | 7.36 cycles per event (52.2 M/s), met | `make test-top-measure-burst` |
-| Events within 2 ticks at half load | 99.9% | 99.75%, 99.66% and 99.91% at seeds 1, 2 and 3 (median 0.74 ticks late, latest 2.20, 2.57 and 2.07), missed at seeds 1 and 2 | `make test-top-measure-timeliness` |
-| Heavy tick: 16 missing blocks due on one deadline under full command load | every event within 2 ticks (768 cycles) | last event 406 cycles after the deadline, met | `make test-top-measure-group` |
+| Burst of 4,096 deadlines on one tick | 12 M events per second | 7.31 cycles per event (52.5 M/s), met | `make test-top-measure-burst` |
+| Events within 2 ticks at half load | 99.9% | 100.00%, 99.91% and 99.95% at seeds 1, 2 and 3, over 4,425, 4,429 and 4,410 events (median 0.29, 0.30 and 0.27 ticks late, 99.9th percentile 1.74, 1.81 and 1.85, latest 1.98, 2.11 and 2.15), met (commit 7b4b052) | `make test-top-measure-timeliness` |
+| Heavy tick: 16 missing blocks due on one deadline under full command load | every event within 2 ticks (768 cycles) | last event 268 cycles after the deadline, met; 14 blocks read before the deadline and 3 reads after it | `make test-top-measure-group` |
+| Held tick: 11 blocks of one deadline under full command load | each block read once before the deadline, every EXPIRE joining its hold, last event within 150 cycles | each block read once before it, 11 EXPIREs held, last event 146 cycles after the deadline, met | `make test-top-measure-held` |
 | Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
 | Random-handle throughput while one owner is flushed | none | 18.37 against 13.99 cycles per command without the flush (1.31 times) | `make test-top-measure-flush` |
 | Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,460 cycles | `make test-top-measure-flush` |
-| Cells and registers, default build with macros | none | 650,223 cells (128,504 registers), 188,340 µm², by unit below | `make synth` |
-| Clock, default build with macros | 384 MHz (2,604 ps), no negative slack at the slow corner | met before repair: worst path +56.0 ps, no failing endpoint; the synthesis estimate of the layout meets the clock with 37 ps to spare | `make synth` |
-| Mutants caught | every row, at most two waived | 78 of 80 caught, 2 waived (M33 as equivalent, M70 as changing only where harvests are found); M94 to M96 were added on the new logic of the ingress arbiter and the root's pop filter, and 25 rows moved with their lines | `make mutants` |
-| Protocol models | pass | pass: the message model, its back-to-back instance, the pipeline model with group listings and the MSHR priority, and its priority instance (doc/protocol_models.rst) | `make model` |
-| Proofs of window and allocator | pass | pass: 34 of 35 properties proved, 31 of them in CI and a_counts, a_root and a_full in 190 s by `make formal-long`; a_stash_not_armed is proved without early fence clears and bounded at depth 20 with them; a_progress bounded at depths 16, 12 (with fence notices) and 21, listed in known issues | `make formal`, `make formal-long` |
-| Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 100.0% of lines (3,837) and of branches (1,514), 65 of 65 cover-point bins hit with all 13 corner cases, from the coverage check of the last full run of `make ci` | `make coverage` |
-| Layout of the D = 8, LEVELS = 3 build, slow and fast corners | every net routed, no router DRC error, no negative setup or hold slack | met from the start: 0 router DRC errors, setup +189.7 ps (slow) and +937.9 ps (fast), hold +78.8 ps (slow) and +29.7 ps (fast), 739,709 cells and 16 macros with 83,463 hold buffers, 39 min and 8.2 GB on 6 cores | `make pnr` |
-| Equivalence of the netlist laid out to the RTL, unit by unit | proved | proved: the top with the units as black boxes (37 s, 0.6 GB), the eight other units (7 s to 5 min 32 s), the window with its five parts as black boxes (11 s) and each part alone (9 s to 1 min 16 s), at most 1.5 GB each | `make equiv-units` |
-| Equivalence of the routed netlist to the netlist laid out | proved | proved, registers paired one to one and the 16 macros compared at their pins (49 s, 1.5 GB) | `make equiv-routed` |
-| Control outputs out of reset from X, synthesized d4l2 netlist (401,519 cells) | all known | known in every cycle of reset and of the 4,000 cycles after it | `make test-gates-reset` |
-| Directed test on the synthesized d4l2 netlist (Statuses) | pass | pass, every response, account and leaf check against the model, ending at 23,740 ns as the RTL run does (27 min beside other jobs) | `make test-gates-statuses` |
-| CI time on 8 cores | about half an hour | 4,478 s (75 minutes) for 248 checks, all passing, on a clean clone with an empty HOME, with the layout, the equivalence checks, the gate-level tests and the three timeliness runs sharing the machine for most of it; release 1.0's run alone on the machine took 3,860 s, missed | `make ci` |
+| Cells and registers, default build with macros | none | 671,418 cells (132,076 registers), 190,782 µm², by unit below (commit b97be7e) | `make synth` |
+| Clock, default build with macros | 384 MHz (2,604 ps), no negative slack at the slow corner | met before repair: worst path +12.3 ps, no failing endpoint; the synthesis estimate of the layout meets the clock with 13 ps to spare (commit b97be7e). The first run after the next-group prefetch missed by 119 ps at 153 endpoints in the leaf cache's miss registers and the walk's lead multiply, and the next by 38 ps at 2 endpoints of the event queue's issue index; the RTL repairs are in the release text | `make synth` |
+| Mutants caught | every row, at most two waived | 85 rows, 1 waived (M70, as changing only where harvests are found). M97 to M100 on the next-group walk and M101 to M105 on the held fills were added and each caught by its unit test, M33, M42, M60 and M80 left with the lines of the old walk, and the rows of the root and the leaf cache that moved were run again and caught. The whole table was last run in CI on release 1.1, and on this RTL only as part of the CI run below | `make mutants` |
+| Protocol models | pass | pass on the held-fill rules of this release: the message model (2,064,002 states), its back-to-back instance, the pipeline model with group listings, held fills and the MSHR priority, and its priority instance passed in a full run beside other work (28 to 183 s each). The instance of held fills with give-ups (utm_pipeline_holds, 272,921 states) passed in 139 to 191 s in earlier runs on these rules, and in the full run it was cut off at the 300 s limit, beside heavier load, so that run failed (doc/protocol_models.rst) | `make model` |
+| Proofs of window, allocator and leaf cache | pass | pass: 37 of 37 properties proved, 34 of them in CI and a_counts, a_root and a_full by `make formal-long`; a_progress is proved by k-induction on two rules of the leaf cache, its notice rate, which lcache_rate proves (run again on this RTL, 97 s), and its line notices, which its checker asserts; a_stash_not_armed is proved without early fence clears and bounded at depth 20 with them | `make formal`, `make formal-long` |
+| Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 100.0% of lines (3,897 of 3,898) and 99.9% of branches (1,505 of 1,506), commit 1dec838, see Coverage below | `make coverage` |
+| Layout of the D = 8, LEVELS = 3 build, slow and fast corners | every net routed, no router DRC error, no negative setup or hold slack, no max slew, capacitance or fanout violation | met from the start: 0 router DRC errors, setup +281.1 ps (slow) and +911.9 ps (fast), hold +75.1 ps (slow) and +27.3 ps (fast), no max slew, capacitance or fanout violation, 739,865 cells and 16 macros with 84,378 hold buffers, 18 min and 8.6 GB on 4 cores (commit 29a6b16) | `make pnr` |
+| Equivalence of the netlist laid out to the RTL, unit by unit | proved | proved: the top with the units as black boxes (17 s, 0.6 GB), the eight other units (4 s to 1 min 31 s), the window with its five parts as black boxes (5 s) and each part alone (4 s to 33 s), at most 1.4 GB each (commit 29a6b16) | `make equiv-units` |
+| Equivalence of the routed netlist to the netlist laid out | proved | proved, registers paired one to one and the 16 macros compared at their pins (19 s, 1.5 GB, commit 29a6b16) | `make equiv-routed` |
+| Control outputs out of reset from X, synthesized d4l2 netlist (402,045 cells, commit b4cbd68) | all known | known in every cycle of reset and of the 4,000 cycles after it, in `make regress` | `make test-gates-reset` |
+| Directed test on the synthesized d4l2 netlist (Statuses) | pass | pass, every response, account and leaf check against the model, ending at 23,740 ns as the RTL run does (1,507 s of simulator time in `make regress` at commit b4cbd68) | `make test-gates-statuses` |
+| CI time on 8 cores | about half an hour | 1,707 s (28 minutes) for 248 checks, all passing, on a clean clone with an empty HOME at commit e678eb1, before the next-group prefetch, with about 14 jobs sharing the 8 cores for most of the run (busy time 13,127 s summed over the targets) | `make ci` |
+| CI time on 2 cores (`taskset -c 0,1`, JOBS=2) | at most 100 minutes | not measured to its end on this release. A run at commit ac322c1 had passed 205 of its 248 checks, none failing, when it was stopped after 83 minutes, and a run at commit 1dec838 was still running after 47 minutes with 61 checks passed; both shared the machine with the regression and the design work on the other six cores | `bash .ci/run` |
 
 At seeds 1, 2 and 3 the steering of the 90%-hit run held the window at
 89.5%, 90.0% and 90.4% hits, at 3.65, 3.58 and 3.59 cycles per command. The
@@ -210,29 +248,33 @@ module is kept as a module, but logic is still optimized across the borders,
 so the rows add up to the netlist of a flat synthesis. The row of `utm_top`
 holds the cells that synthesis left between the modules after optimizing
 across their borders, most of them inverters. The last two columns give the
-change against release 1.0, whose default build had 650,240 cells and
-128,468 registers. The root's filter of outstanding pops and its queue of
-pop updates add 24 registers, and the one-hot state of the ingress arbiter
-adds 12. The other changes of cells come from synthesis choosing other
-structures after small RTL changes.
+change against release 1.1, whose default build had 650,223 cells and
+128,504 registers (commit b97be7e). The root adds the registers of the
+next-group walk, its list of 16 blocks and the lead check, and the leaf
+cache the listed deadline, the give-up keys and flags of each MSHR and the
+two-stage give-up pick. PREFETCH_LEAD and the mask of the counter carry
+add the registers of utm_csr. The event queue gained cells, not registers,
+from one incrementer per owner for its ring issue index, which took the
+increment off the path of the head event's owner pick. The other changes
+of cells come from synthesis choosing other structures.
 
 | Unit | Cells | Area (µm²) | Registers | Macros | Cells added | Registers added |
 |---|---:|---:|---:|---:|---:|---:|
-| utm_alloc | 25,675 | 11,573.1 | 5,042 | 30 | -43 | +0 |
-| utm_axim | 5,348 | 940.7 | 1,890 | 0 | +22 | +0 |
-| utm_csr | 55,159 | 9,600.4 | 13,102 | 2 | -103 | +0 |
-| utm_evq | 60,567 | 10,636.3 | 12,760 | 4 | -399 | +0 |
-| utm_ingress | 64,807 | 9,410.2 | 13,119 | 0 | +61 | +12 |
-| utm_lcache | 100,760 | 48,155.6 | 22,539 | 52 | +417 | +0 |
-| utm_level 1 | 49,164 | 8,552.0 | 14,711 | 0 | +570 | +0 |
-| utm_level 2 | 46,966 | 12,206.2 | 10,657 | 23 | +1,322 | +0 |
-| utm_level 3 | 46,200 | 51,115.6 | 9,785 | 160 | -554 | +0 |
-| utm_order | 126,998 | 17,726.0 | 16,456 | 0 | -2,083 | +0 |
+| utm_alloc | 25,656 | 11,572.2 | 5,042 | 30 | -19 | +0 |
+| utm_axim | 5,316 | 939.7 | 1,890 | 0 | -32 | +0 |
+| utm_csr | 55,132 | 9,626.7 | 13,176 | 2 | -27 | +74 |
+| utm_evq | 63,318 | 10,857.3 | 12,760 | 4 | +2,751 | +0 |
+| utm_ingress | 65,709 | 9,384.7 | 13,119 | 0 | +902 | +0 |
+| utm_lcache | 107,834 | 49,135.2 | 23,544 | 52 | +7,074 | +1,005 |
+| utm_level 1 | 48,643 | 8,521.8 | 14,710 | 0 | -521 | -1 |
+| utm_level 2 | 46,604 | 12,188.7 | 10,656 | 23 | -362 | -1 |
+| utm_level 3 | 46,815 | 51,117.4 | 9,784 | 160 | +615 | -1 |
+| utm_order | 129,798 | 17,870.4 | 16,456 | 0 | +2,800 | +0 |
 | utm_reset_sync | 3 | 0.8 | 2 | 0 | +0 | +0 |
-| utm_root | 51,012 | 7,120.8 | 8,143 | 0 | +200 | +24 |
-| utm_sweep | 2,055 | 287.0 | 298 | 0 | +29 | +0 |
-| utm_top (own logic) | 15,509 | 1,015.3 | 0 | 0 | +544 | +0 |
-| total | 650,223 | 188,340.1 | 128,504 | 271 | -17 | +36 |
+| utm_root | 58,055 | 8,104.0 | 10,639 | 0 | +7,043 | +2,496 |
+| utm_sweep | 1,903 | 278.7 | 298 | 0 | -152 | +0 |
+| utm_top (own logic) | 16,632 | 1,184.6 | 0 | 0 | +1,123 | +0 |
+| total | 671,418 | 190,782.1 | 132,076 | 271 | +21,195 | +3,572 |
 
 ### Register groups
 
@@ -293,68 +335,69 @@ netlist that was laid out. The unit proofs allow an unknown of
 the RTL to take any value (reads past the end of an array and one
 `parallel_case`), and the top's proof does not look for pulses on clocks and
 resets. The gate-level tests run the d4l2 build, the smallest whole design
-(401,519 cells), from unknown registers and memories.
+(402,045 cells at commit b4cbd68), from unknown registers and memories.
+
+After the repairs of global routing, every driver still past its slew or
+capacitance limit gets a buffer beside it (`syn/buffer_slow_nets.tcl`), and
+the layout check fails on any maximum slew, capacitance or fanout
+violation. In release 1.1 two such drivers were left, the inverted carries
+of leaf address adders in the leaf cache. They were constant because
+LEAF_BASE is 4 KiB aligned and the kept unit ports hid that from synthesis,
+and the router's repair does not buffer a net with a constant driver. The
+leaf cache now adds only the bits of LEAF_BASE from bit 12 up, and in the
+layout of this release the hook found no driver to buffer.
 
 The layout, equivalence and gate-level figures are from the RTL of this
-release. In release 1.0 the job list of `make equiv-units` was read before
-the name of the top was set. The top was left out of it, and its proof
-(`make equiv-unit-utm_top`) found no black boxes, so it compared the whole
-design (23 min 36 s, 6.4 GB). The build variables are now set ahead of the
-includes.
+release.
 
 ### Coverage
 
-The coverage figures per unit are listed below, from the coverage check of
-the last full run of `make ci` on this release. The check merges the runs of
-the coverage list (test plan, section 7.1), the unit benches and 59 cases of
-the top-level testbench on the measurement, d4l2 and default builds, all on
-Verilator. Lines and branches are the points that Verilator counts, and the
-bound checkers are left out. The walk's unused eighth state encoding in
-`utm_root_walk.sv` is kept out of the count, with its reason beside it.
+The coverage figures per unit are listed below, from `make coverage-lines`
+on commit 1dec838, the RTL of this release. The check merges the runs of
+the coverage list (test plan, section 7.1), the unit benches and 13 cases of
+the top-level testbench on the d4l2 build, all on Verilator. These are the
+only CI runs of those cases, and every other case runs on the simulator.
+Lines and branches are the points that Verilator counts, and the bound
+checkers are left out. The sweep's unused eighth state encoding in
+`utm_sweep.sv` and two lines of the leaf cache's reduction tree are kept
+out of the count, with their reasons beside them
+(`dv/coverage/exclusions.csv`).
 
 | Unit | Lines | Branches |
 |---|---|---|
 | ingress | 319 of 319 (100.0%) | 112 of 112 (100.0%) |
 | order | 470 of 470 (100.0%) | 210 of 210 (100.0%) |
 | alloc | 398 of 398 (100.0%) | 162 of 162 (100.0%) |
-| lcache | 908 of 908 (100.0%) | 340 of 340 (100.0%) |
+| lcache | 1,028 of 1,029 (99.9%) | 353 of 354 (99.7%) |
 | axim | 75 of 75 (100.0%) | 46 of 46 (100.0%) |
 | level | 137 of 137 (100.0%) | 70 of 70 (100.0%) |
-| root | 492 of 492 (100.0%) | 166 of 166 (100.0%) |
+| root | 431 of 431 (100.0%) | 146 of 146 (100.0%) |
 | evq | 434 of 434 (100.0%) | 196 of 196 (100.0%) |
-| sweep | 125 of 125 (100.0%) | 62 of 62 (100.0%) |
-| csr | 432 of 432 (100.0%) | 132 of 132 (100.0%) |
+| sweep | 120 of 120 (100.0%) | 60 of 60 (100.0%) |
+| csr | 438 of 438 (100.0%) | 132 of 132 (100.0%) |
 | ram | 23 of 23 (100.0%) | 14 of 14 (100.0%) |
 | first_set | 5 of 5 (100.0%) | 2 of 2 (100.0%) |
 | reset_sync | 7 of 7 (100.0%) | 2 of 2 (100.0%) |
 | pkg | 12 of 12 (100.0%) | 0 of 0 (100.0%) |
-| **total** | 3,837 of 3,837 (100.0%) | 1,514 of 1,514 (100.0%) |
+| **total** | 3,897 of 3,898 (100.0%) | 1,505 of 1,506 (99.9%) |
 
-All 65 cover-point bins of the top-level testbench were hit, the 13 corner
-cases of the requirements among them. LateEventWrites
+The line and branch left uncovered are the branch of the give-up pick's
+first stage in which the later entry wins (`utm_lcache_mshr.sv`, function
+`later`). It has the form of the reduction-tree branch that Verilator is
+known to count as never taken, but no count of its use was taken, so it is
+not excluded. The cover-point bins of the top-level testbench are counted
+by the CI's coverage check over both shares of the tests, which fails on
+any bin missed. On release 1.1 all 65 bins were hit, the 13 corner cases
+of the requirements among them, and no completed CI run on the RTL of this
+release had counted them when this was written. LateEventWrites
 (`make test-top-measure-late-events`) holds the write responses of event
 writes for 4,500 cycles, so that the bin of events 4,096 or more cycles late
-is hit. The register bench's test_write_data_first offers write data ahead
-of its address, which the cover property `c_w_first` of the register checker
-had not seen before.
+is hit.
 
 ## Known issues
 
 Targets missed:
 
-- Events within 2 ticks at half the random-handle load: 99.75%, 99.66% and
-  99.91% at seeds 1, 2 and 3, against 99.9% (`make test-top-measure-timeliness`,
-  over 4,401 to 4,420 events each). The median event is 0.74 ticks late, and
-  the latest 2.20, 2.57 and 2.07 ticks. About half of the EXPIREs find their
-  block read after the deadline and wait one fill round trip, so a group
-  takes about 460 cycles from its deadline to its last event (median),
-  longer than the 384-cycle tick, and the late events fall behind the
-  heaviest groups (up to 22 blocks). The figures were 95.81%, 77.62% and
-  95.69% before group enumeration, and 84.27% at seed 1 in the release
-  before that, and the new pop filter of this release left all three
-  unchanged. Why the timing repairs of that earlier release took seed 1
-  from 95.98% to 84.27% was not found, because group enumeration replaced
-  the pop sequencing on which it was measured.
 - With all 8 ports saturated by short timers (SaturationTimeliness in
   test-top-measure-expiry-load), and at twice the rated miss throughput
   (ExpiryUnderCommandMisses in test-top-measure-expiry-review), expiry falls
@@ -366,22 +409,22 @@ Targets missed:
 
 Weaknesses found and not fixed:
 
-- The layout of `make pnr` ends with two maximum slew violations, which
-  the layout check does not test. Every timing check at both corners
-  passes.
-- The allocator's a_progress is proved only to depths 16, 12 (with fence
-  notices) and 21 (doc/test_plan.rst, section 9). Its bound of 2 x LEVELS + 4
-  cycles holds only while the change queue is short, the leaf model of the
-  proof may leave all 16 places queued, and the notice rate of the leaf
-  cache that would bound the queue has not been shown. a_stash_not_armed is
-  proved without early fence clears, and with them was checked to depth 20
-  only. The proofs of a_counts, a_root and a_full (alloc_count, 190 s) run
-  in `make formal-long`, outside CI, and assume the leaf cache never sends
-  more notices than the change queue holds, which the allocator's checker
-  asserts in every bench (a_change_room). a_full is proved from every state
-  that meets the proved invariants, full heaps among them. A full heap and
-  a full stash are reached from reset at steps 34 and 30 by
-  `make formal-reach`, which runs outside CI (18 and 6 minutes).
+- The allocator's a_progress (a harvest is asked for within 2 x LEVELS + 4
+  idle cycles) is proved by k-induction at D = 4, LEVELS = 2 in `make formal`
+  (alloc_progress) on two rules of the leaf cache. Its count and fence
+  notices come at most one every other cycle, which lcache_rate proves. A
+  line that it shows resident with FREE entries belongs to an open block
+  with FREE entries in the tree. No job proves this second rule, and the
+  result is conditional on it. It rests on three assertions of the leaf
+  cache's checker, which run in every leaf cache and top-level simulation,
+  and on software zeroing the leaf region before ENABLE. a_stash_not_armed
+  is proved without early fence clears, and with them is checked to depth 20
+  (alloc_race in `make formal-long`). The proofs of a_counts, a_root and
+  a_full (alloc_count) run in `make formal-long`, outside CI, and assume the
+  leaf cache never sends more notices than the change queue holds, which the
+  allocator's checker asserts in every bench (a_change_room). A full heap
+  and a full stash are reached from reset at steps 34 and 30 by
+  `make formal-reach`, in `make regress`.
 - A START delivered LOST at a fenced block writes its entry to memory so
   that its slot keeps the LOST handle's generation. If that write fails, the
   entry may keep the generation before it. The hardware cannot tell a zeroed
@@ -405,36 +448,80 @@ Weaknesses found and not fixed:
   misses.
 - ERROR_COUNT stays in flip-flops (2,048 bits at 64 owners), because it adds
   whole batches of discarded events at once.
+- The next-group walk takes T' from level 1 alone. When every block of
+  the true next deadline lies under entries that still show the current
+  group's deadline, the walk fetches the later deadline that level 1 shows,
+  and the blocks of the true one are fetched only once the group's updates
+  reach level 1. Blocks of one deadline beyond 16 are never prefetched, a
+  prefetch that the leaf cache takes and then drops is not asked for again
+  for the same T', and walks repeat back to back on idle read cycles.
+- A held fill that gives its MSHR up is dropped when no way of its set is
+  free, even when a way is busy for a few cycles only.
+- The give-up pick of the held fills compares keys of the listed deadlines
+  saturated to a few ticks ahead, so holds listed further ahead than that
+  give up in MSHR order. HeldTick ends its group 146 cycles after the
+  deadline against the 150-cycle budget of a held group, and the rest is the
+  11 executing EXPIREs at about 8 cycles each through one event emitter.
+- The pipeline protocol model keeps a hold of the decided group when its
+  listed deadline is not later than the group's, where the RTL requires the
+  two to be equal, so the RTL's rule was not model-checked as such. The
+  model drops every given-up fill rather than installing it, checks no
+  bound on how long a hold lasts, and has no HARVEST or sweep give-ups
+  (Uglich-TMU Protocol Models, section 8).
 - The first START after ENABLE waits about one memory round trip for the
   first harvest, and its deadline may be fixed up to that long before its
   response (interface specification, section 4.1). A test that times a
   command from a START's latest deadline must allow for it.
-- `make ci` took 3,860 s on 8 cores alone on the machine in release 1.0,
-  against the half hour aimed at, and 4,478 s in the last run, which shared
-  the machine with the layout, the equivalence checks, the gate-level tests
-  and the timeliness runs. Alone, its targets took 30,236 s of
-  processor time, of which the tests took 14,209 s, the coverage run
-  9,087 s and the mutants 5,169 s, so no order of the jobs brings it under
-  an hour on 8 cores.
-- Coverage runs the unit benches and 59 top-level cases of the
-  measurement, d4l2 and default builds on Verilator, not every top-level
-  test. The cases left out (performance measurements, long random and
-  protocol-model runs, listed in the test plan, section 7.1) would take
-  about three to nine hours of processor time under coverage. All of them
-  but the timeliness measurement run in `make test` on the simulator with
-  the checkers on.
+- The CI's time on two cores is not yet measured on a machine otherwise
+  idle. Every run on two cores in this release shared the machine with six
+  cores of other work and did not reach its end within 100 minutes (see
+  Measured results). The busy time of the 8-core run at commit e678eb1,
+  13,127 s summed over the targets under about 14 jobs on 8 cores, would
+  fit in 100 minutes on two cores only if the targets ran about 10% faster
+  alone. The next-group prefetch added four top-level targets of about one
+  minute each on the simulator.
+- The CI checks line and branch coverage on the unit benches and the
+  functional cases of the d4l2 build, on Verilator. Every other top-level
+  case runs on the simulator, with the checkers on, and adds cover points
+  but no line or branch counts. On Verilator with coverage a case took 2.5
+  times its time on the simulator. The measurement and default builds'
+  cases that were on the coverage list until this release added no line or
+  branch. The unique and priority case checks are off in the coverage runs
+  of the unit benches, and are made by `make regress`, which runs every case
+  on the simulator.
+
+- The leaf cache's random bench (dv/lcache_random) may issue an EXPIRE or
+  a FENCE_CLEAR as a follower of an older operation of its block, which the
+  window never does (Uglich-TMU Unit Interfaces, section 4.1).
+  HiddenExpireEndings and BackToBackKinds rely on that order, so the rule
+  was not added to the bench's issue model in this release. The bench now
+  holds a second fence clear until the first leaves its window, as the
+  window does. Before that, SweepAndFenceClear failed at seed 3 in
+  `make regress` on two fence clears in flight at once.
 
 Failing test cases kept in the suite (`dv/known_failures.txt`):
 
-- `make test-top-measure-backpressure-13` (RandomBackpressure at seed 13)
-  sees an EXPIRED event written 5,434 cycles after its deadline. The
-  lateness bound of the interface specification (section 5.3) allows 5,288
-  cycles there: the longest memory answer was 501 cycles (350 and up to 150
-  of jitter), three events due earlier were written before it and at most
-  one more of its deadline could follow. The leaf produced the event late
-  (its fire tick is 1,357 ticks past the deadline at PRESCALE 4). Its block
-  and the blocks of the three earlier deadlines were read, evicted dirty and
-  read again several times in the four-line cache before their EXPIREs ran,
-  each read waiting for the block's write response first, with memory ready
-  at 50% and responses back-pressured. The case passes at seeds 1, 11, 12
-  and 14.
+- `make test-top-measure-random` (RandomBackpressure at seed 1, in CI)
+  sees an EXPIRED event written 6,149 cycles after its deadline, against
+  the lateness bound of 5,288 cycles that the reference model applies there
+  with four events ahead (interface specification, section 5.3). The case
+  passed on the next-group prefetch until the walk's lead multiply was
+  split into two stages to meet the clock, which makes the lead check
+  answer one cycle later. The same event fails on that commit (f2232de)
+  and on every later one, and passes on the commit before it. So a
+  one-cycle shift of the walk exposes the lateness under slow and
+  back-pressured memory that seed 13 showed before this release. The
+  mechanism at seed 1 was not traced. The case passes at seed 13, where
+  the fix of a due line's protection closed the earlier mechanism.
+- ClearBehindFailedPrefetch of the leaf cache's random bench
+  (`make test-lcache_random_d4_c4` and the three other geometries) fails. A
+  fence clear merges into a prefetch fill of its block one or two cycles
+  before that fill's error beat, so the clear acts, and a STOP of the block
+  follows it. The fill's miss register is dropped and no line of the block
+  is pinned, so the STOP finds nothing to wait behind and completes FENCED
+  ahead of the older clear, against the result order of the Uglich-TMU Unit
+  Interfaces (section 4.1). Software then sees FENCED where the window's
+  order gives STALE, and the timer still ends exactly once, as a LOST event.
+  The case needs a fence clear written within about three cycles of a
+  prefetch read error on the same block, and no top-level test is written
+  to reach it.
