@@ -74,10 +74,13 @@ interrupt moderation by count and   Interrupts             top-measure-directed 
 ticks, clear by CONS_INDEX
 every port at once, faults, stale   RandomTraffic          top-measure-random,   passing
 and foreign handles                                        top-d4l2, top-p1o1
-back-pressure on responses,         RandomBackpressure     top-measure-random    passing
-commands and memory
-the same at seed 13, an event       RandomBackpressure     top-measure-          failing
-later than the lateness bound                              backpressure-13
+back-pressure on responses,         RandomBackpressure     top-measure-random    failing
+commands and memory; at seed 1 an
+event later than the lateness
+bound since the walk's lead check
+took one more cycle
+the same at seed 13                 RandomBackpressure     top-measure-          passing
+                                                           backpressure-13
 event write responses held 4,500    LateEventWrites        top-measure-late-     passing
 cycles, events over 4,096 cycles                           events
 late within the lateness bound
@@ -2090,9 +2093,9 @@ Case                                Target                     Reason
 =================================== ========================== ==========================================
 Timeliness, seeds 1 to 3            test-top-measure-          over 4,000 events at half load, about 26
                                     timeliness                 minutes a seed
-RandomBackpressure at seed 13       test-top-measure-          a known failure (section 2), whose seed
-                                    backpressure-13            the target fixes; the case runs in CI at
-                                                               seed 1
+RandomBackpressure at seed 13       test-top-measure-          a case whose seed the target fixes,
+                                    backpressure-13            failing until the next-group prefetch;
+                                                               the case runs in CI at seed 1
 =================================== ========================== ==========================================
 
 The unit benches run at every geometry of their tests.mk files in CI,
