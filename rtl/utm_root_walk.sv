@@ -175,6 +175,7 @@ module utm_root_walk
   logic [TIME_BITS-1:0] lead_count_q;
   logic [TIME_BITS-1:0] lead_period_q;
   logic [LEAD_BITS-1:0] lead_cycles_q;
+  logic [  PRODUCT-1:0] lead_bound_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,6 +193,7 @@ module utm_root_walk
       lead_count_q    <= prescale_count;
       lead_period_q   <= prescaler;
       lead_cycles_q   <= prefetch_lead;
+      lead_bound_q    <= PRODUCT'(prefetch_lead) + PRODUCT'(prescale_count[SPAN_BITS-1:0]);
     end
   end
 
@@ -210,6 +212,7 @@ module utm_root_walk
   logic [TIME_BITS-1:0] part_first_q;
   logic [TIME_BITS-1:0] part_count_q;
   logic [LEAD_BITS-1:0] part_cycles_q;
+  logic [  PRODUCT-1:0] part_bound_q;
   logic [SPAN_BITS-1:0] span_key;
   logic [SPAN_BITS-1:0] span_period;
 
@@ -240,66 +243,35 @@ module utm_root_walk
       part_first_q <= lead_period_q - lead_count_q;
       part_count_q <= lead_count_q;
       part_cycles_q <= lead_cycles_q;
-    end
-  end
-
-  // product
-  logic                 span_stage_q;
-  logic                 span_found_q;
-  logic [TIME_BITS-1:0] span_deadline_q;
-  logic                 span_due_q;
-  logic                 span_next_q;
-  logic                 span_short_q;
-  logic                 span_held_q;
-  logic [  PRODUCT-1:0] span_product_q;
-  logic [TIME_BITS-1:0] span_first_q;
-  logic [TIME_BITS-1:0] span_count_q;
-  logic [LEAD_BITS-1:0] span_cycles_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      span_stage_q <= 1'b0;
-    end else begin
-      span_stage_q <= part_stage_q && !hold_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (part_stage_q) begin
-      span_found_q    <= part_found_q;
-      span_deadline_q <= part_deadline_q;
-      span_due_q      <= part_due_q;
-      span_next_q     <= part_next_q;
-      span_short_q    <= part_short_q;
-      span_held_q     <= part_held_q;
-      span_product_q  <= part_low_q + (part_high_q << PART_BITS);
-      span_first_q    <= part_first_q;
-      span_count_q    <= part_count_q;
-      span_cycles_q   <= part_cycles_q;
+      part_bound_q <= lead_bound_q;
     end
   end
 
   // compare with the lead
-  logic [PRODUCT:0] span_cycles;
-  logic             span_within;
+  //
+  // The cycles to the tick of T' are the product less the count, and they
+  // lie within the lead when the product lies between the count and the lead
+  // plus the count, so the sum of the halves meets two compares side by side.
+  logic [PRODUCT-1:0] part_product;
+  logic               part_within;
 
-  assign span_cycles = {1'b0, span_product_q} - (PRODUCT + 1)'(span_count_q);
-  assign span_within = span_short_q && !span_cycles[PRODUCT]
-                       && span_cycles[PRODUCT-1:0] <= PRODUCT'(span_cycles_q);
+  assign part_product = part_low_q + (part_high_q << PART_BITS);
+  assign part_within  = part_short_q && part_product >= PRODUCT'(part_count_q)
+                        && part_product <= part_bound_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_valid_q <= 1'b0;
     end else begin
-      result_valid_q <= span_stage_q && !hold_q;
+      result_valid_q <= part_stage_q && !hold_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (span_stage_q) begin
-      result_near_q <= span_found_q && (span_due_q || !span_held_q && (span_within
-                       || span_next_q && span_first_q <= TIME_BITS'(span_cycles_q)));
-      result_deadline_q <= span_deadline_q;
+    if (part_stage_q) begin
+      result_near_q <= part_found_q && (part_due_q || !part_held_q && (part_within
+                       || part_next_q && part_first_q <= TIME_BITS'(part_cycles_q)));
+      result_deadline_q <= part_deadline_q;
     end
   end
 
