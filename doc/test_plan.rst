@@ -74,11 +74,8 @@ interrupt moderation by count and   Interrupts             top-measure-directed 
 ticks, clear by CONS_INDEX
 every port at once, faults, stale   RandomTraffic          top-measure-random,   passing
 and foreign handles                                        top-d4l2, top-p1o1
-back-pressure on responses,         RandomBackpressure     top-measure-random    failing
-commands and memory; at seed 1 an
-event later than the lateness
-bound since the walk's lead check
-took one more cycle
+back-pressure on responses,         RandomBackpressure     top-measure-random    passing
+commands and memory
 the same at seed 13                 RandomBackpressure     top-measure-          passing
                                                            backpressure-13
 event write responses held 4,500    LateEventWrites        top-measure-late-     passing

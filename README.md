@@ -35,7 +35,8 @@ these changes the timeliness target is met at seeds 1, 2 and 3 (see
 below). To meet the clock, the miss registers take the tag stage's late
 decisions only into their valid and state bits, the give-up pick compares
 keys saturated at 17 bits and its second stage compares all pairs at
-once, and the walk's lead multiply takes two stages. Two repairs outside
+once, and the walk's lead multiply is split in two halves whose sum meets
+two compares side by side, in the stages the whole multiply took. Two repairs outside
 the feature keep their cycle timing: the counter carry keeps the owners
 after the last one served as a mask, and each owner increments its own
 ring issue index.
@@ -200,9 +201,12 @@ The shipped builds are listed in `rtl/build_*.f`.
 The table below gives each figure with the make target that measured it. The
 performance figures are taken at the measurement build at seed 1, with
 200-cycle reads and write responses and 16 reads in flight, and the
-timeliness figure at seeds 1 to 3. They were measured on commit 7b4b052.
-The two RTL commits after it, a mask in the counter carry and an
-incrementer per owner in the event queue, change no cycle of behaviour.
+timeliness figure at seeds 1 to 3. They were measured on commit 7b4b052,
+whose walk answered its lead check one cycle later than the RTL of this
+release (commit 203f788). Of the RTL commits after it, the mask in the
+counter carry and the incrementer per owner in the event queue change no
+cycle of behaviour, and 203f788 moves the walk's answer back to the cycle
+of the commits before the split multiply.
 The next-group prefetch changed the timeliness, heavy-tick and burst
 figures. The command, latency, flush and pop-loop figures are the same to
 the cycle as in release 1.1. The random-handle throughput was 15.38, 14.61
@@ -221,8 +225,8 @@ MSHRs beside the commands.
 | Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
 | Random-handle throughput while one owner is flushed | none | 18.37 against 13.99 cycles per command without the flush (1.31 times) | `make test-top-measure-flush` |
 | Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,460 cycles | `make test-top-measure-flush` |
-| Cells and registers, default build with macros | none | 671,418 cells (132,076 registers), 190,782 µm², by unit below (commit b97be7e) | `make synth` |
-| Clock, default build with macros | 384 MHz (2,604 ps), no negative slack at the slow corner | met before repair: worst path +12.3 ps, no failing endpoint; the synthesis estimate of the layout meets the clock with 13 ps to spare (commit b97be7e). The first run after the next-group prefetch missed by 119 ps at 153 endpoints in the leaf cache's miss registers and the walk's lead multiply, and the next by 38 ps at 2 endpoints of the event queue's issue index; the RTL repairs are in the release text | `make synth` |
+| Cells and registers, default build with macros | none | 664,400 cells (131,960 registers), 190,418 µm², by unit below (commit 203f788) | `make synth` |
+| Clock, default build with macros | 384 MHz (2,604 ps), no negative slack at the slow corner | met before repair: worst path +38.5 ps, no failing endpoint; the synthesis estimate of the layout meets the clock with 7 ps to spare (commit 203f788). The first run after the next-group prefetch missed by 119 ps at 153 endpoints in the leaf cache's miss registers and the walk's lead multiply, and a later one by 38 ps at 2 endpoints of the event queue's issue index; the RTL repairs are in the release text | `make synth` |
 | Mutants caught | every row, at most two waived | 85 rows, 1 waived (M70, as changing only where harvests are found). M97 to M100 on the next-group walk and M101 to M105 on the held fills were added and each caught by its unit test, M33, M42, M60 and M80 left with the lines of the old walk, and the rows of the root and the leaf cache that moved were run again and caught. The whole table was last run in CI on release 1.1, and on this RTL only as part of the CI run below | `make mutants` |
 | Protocol models | pass | pass on the held-fill rules of this release: the message model (2,064,002 states), its back-to-back instance, the pipeline model with group listings, held fills and the MSHR priority, and its priority instance passed in a full run beside other work (28 to 183 s each). The instance of held fills with give-ups (utm_pipeline_holds, 272,921 states) passed in 139 to 191 s in earlier runs on these rules, and in the full run it was cut off at the 300 s limit, beside heavier load, so that run failed (doc/protocol_models.rst) | `make model` |
 | Proofs of window, allocator and leaf cache | pass | pass: 37 of 37 properties proved, 34 of them in CI and a_counts, a_root and a_full by `make formal-long`; a_progress is proved by k-induction on two rules of the leaf cache, its notice rate, which lcache_rate proves (run again on this RTL, 97 s), and its line notices, which its checker asserts; a_stash_not_armed is proved without early fence clears and bounded at depth 20 with them | `make formal`, `make formal-long` |
@@ -249,7 +253,7 @@ so the rows add up to the netlist of a flat synthesis. The row of `utm_top`
 holds the cells that synthesis left between the modules after optimizing
 across their borders, most of them inverters. The last two columns give the
 change against release 1.1, whose default build had 650,223 cells and
-128,504 registers (commit b97be7e). The root adds the registers of the
+128,504 registers (commit 203f788). The root adds the registers of the
 next-group walk, its list of 16 blocks and the lead check, and the leaf
 cache the listed deadline, the give-up keys and flags of each MSHR and the
 two-stage give-up pick. PREFETCH_LEAD and the mask of the counter carry
@@ -260,21 +264,21 @@ of cells come from synthesis choosing other structures.
 
 | Unit | Cells | Area (µm²) | Registers | Macros | Cells added | Registers added |
 |---|---:|---:|---:|---:|---:|---:|
-| utm_alloc | 25,656 | 11,572.2 | 5,042 | 30 | -19 | +0 |
-| utm_axim | 5,316 | 939.7 | 1,890 | 0 | -32 | +0 |
-| utm_csr | 55,132 | 9,626.7 | 13,176 | 2 | -27 | +74 |
-| utm_evq | 63,318 | 10,857.3 | 12,760 | 4 | +2,751 | +0 |
-| utm_ingress | 65,709 | 9,384.7 | 13,119 | 0 | +902 | +0 |
-| utm_lcache | 107,834 | 49,135.2 | 23,544 | 52 | +7,074 | +1,005 |
-| utm_level 1 | 48,643 | 8,521.8 | 14,710 | 0 | -521 | -1 |
-| utm_level 2 | 46,604 | 12,188.7 | 10,656 | 23 | -362 | -1 |
-| utm_level 3 | 46,815 | 51,117.4 | 9,784 | 160 | +615 | -1 |
-| utm_order | 129,798 | 17,870.4 | 16,456 | 0 | +2,800 | +0 |
+| utm_alloc | 25,744 | 11,572.3 | 5,042 | 30 | +69 | +0 |
+| utm_axim | 5,338 | 942.7 | 1,890 | 0 | -10 | +0 |
+| utm_csr | 54,532 | 9,558.1 | 13,176 | 2 | -627 | +74 |
+| utm_evq | 63,124 | 10,854.4 | 12,760 | 4 | +2,557 | +0 |
+| utm_ingress | 65,710 | 9,445.6 | 13,119 | 0 | +903 | +0 |
+| utm_lcache | 106,069 | 48,947.4 | 23,544 | 52 | +5,309 | +1,005 |
+| utm_level 1 | 48,790 | 8,550.1 | 14,710 | 0 | -374 | -1 |
+| utm_level 2 | 45,425 | 12,147.4 | 10,656 | 23 | -1,541 | -1 |
+| utm_level 3 | 46,514 | 51,137.9 | 9,784 | 160 | +314 | -1 |
+| utm_order | 126,522 | 17,717.5 | 16,456 | 0 | -476 | +0 |
 | utm_reset_sync | 3 | 0.8 | 2 | 0 | +0 | +0 |
-| utm_root | 58,055 | 8,104.0 | 10,639 | 0 | +7,043 | +2,496 |
-| utm_sweep | 1,903 | 278.7 | 298 | 0 | -152 | +0 |
-| utm_top (own logic) | 16,632 | 1,184.6 | 0 | 0 | +1,123 | +0 |
-| total | 671,418 | 190,782.1 | 132,076 | 271 | +21,195 | +3,572 |
+| utm_root | 57,782 | 8,065.8 | 10,523 | 0 | +6,770 | +2,380 |
+| utm_sweep | 1,982 | 282.5 | 298 | 0 | -73 | +0 |
+| utm_top (own logic) | 16,865 | 1,195.5 | 0 | 0 | +1,356 | +0 |
+| total | 664,400 | 190,418.0 | 131,960 | 271 | +14,177 | +3,456 |
 
 ### Register groups
 
@@ -468,6 +472,14 @@ Weaknesses found and not fixed:
   model drops every given-up fill rather than installing it, checks no
   bound on how long a hold lasts, and has no HARVEST or sweep give-ups
   (Uglich-TMU Protocol Models, section 8).
+- RandomBackpressure (`make test-top-measure-random`, seed 1) wrote an
+  EXPIRED event 6,149 cycles after its deadline, against the lateness
+  bound of 5,288 cycles that the reference model applies there, on the
+  commits whose walk answered its lead check one cycle later (f2232de to
+  5f9e133). The walk now answers it in the cycle it did before, and the
+  case passes again. A one-cycle shift of the walk was enough to expose the
+  lateness under slow and back-pressured memory that seed 13 showed before
+  this release, and its mechanism at seed 1 was not traced.
 - The first START after ENABLE waits about one memory round trip for the
   first harvest, and its deadline may be fixed up to that long before its
   response (interface specification, section 4.1). A test that times a
@@ -501,18 +513,6 @@ Weaknesses found and not fixed:
 
 Failing test cases kept in the suite (`dv/known_failures.txt`):
 
-- `make test-top-measure-random` (RandomBackpressure at seed 1, in CI)
-  sees an EXPIRED event written 6,149 cycles after its deadline, against
-  the lateness bound of 5,288 cycles that the reference model applies there
-  with four events ahead (interface specification, section 5.3). The case
-  passed on the next-group prefetch until the walk's lead multiply was
-  split into two stages to meet the clock, which makes the lead check
-  answer one cycle later. The same event fails on that commit (f2232de)
-  and on every later one, and passes on the commit before it. So a
-  one-cycle shift of the walk exposes the lateness under slow and
-  back-pressured memory that seed 13 showed before this release. The
-  mechanism at seed 1 was not traced. The case passes at seed 13, where
-  the fix of a due line's protection closed the earlier mechanism.
 - ClearBehindFailedPrefetch of the leaf cache's random bench
   (`make test-lcache_random_d4_c4` and the three other geometries) fails. A
   fence clear merges into a prefetch fill of its block one or two cycles
