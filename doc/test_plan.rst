@@ -538,8 +538,8 @@ start latency at 95% fill           9.00 cycles              11.2 cycles (1.25x)
 burst of 4,096 deadlines on a tick  7.31 cycles (52.5 M/s)   32 cycles (12 M/s)     met
 expiry timeliness at half load      100.00% within 2 ticks   99.9% within 2 ticks   met
 median lateness at half load        0.29 ticks               2 ticks                met
-99.9th percentile lateness          1.74 ticks               2 ticks                met
-latest lateness                     1.98 ticks               2 ticks                met
+99.9th percentile lateness          1.76 ticks               2 ticks                met
+latest lateness                     1.90 ticks               2 ticks                met
 pop loop on a cache hit             30 cycles                48 cycles (budget)     met
 =================================== ======================== ====================== =========
 
@@ -670,7 +670,7 @@ latest lateness, the run prints these figures from the ports:
   (its block was read after it arrived), or found its line.
 
 The runs at three seeds are listed below, each from
-``make test-top-measure-timeliness SEED=N`` on commit 7b4b052, with the
+``make test-top-measure-timeliness SEED=N`` on commit 203f788, with the
 walk of the next deadline, the held fills and their give-ups. Lateness is
 in ticks and group time in cycles. The EXPIREs of the first table are
 counted by block and deadline at the memory port.
@@ -679,9 +679,9 @@ counted by block and deadline at the memory port.
 Seed Within  Median 99.9th Latest Events Largest Groups Missed In     On    Group  Group
      2 ticks                             group   of 13+        flight chip  median longest
 ==== ======= ====== ====== ====== ====== ======= ====== ====== ====== ===== ====== =======
-1    100.00% 0.29   1.74   1.98   4,425  15      25     509    1,173  2,669 270    760
-2    99.91%  0.30   1.81   2.11   4,429  18      26     523    1,195  2,635 274    812
-3    99.95%  0.27   1.85   2.15   4,410  18      29     518    1,030  2,792 254    826
+1    100.00% 0.29   1.76   1.90   4,415  15      23     467    1,143  2,713 262    730
+2    99.98%  0.29   1.89   2.19   4,413  18      23     523    1,114  2,709 266    842
+3    100.00% 0.29   1.82   1.99   4,423  16      23     548    1,150  2,640 278    766
 ==== ======= ====== ====== ====== ====== ======= ====== ====== ====== ===== ====== =======
 
 The EXPIREs counted at the leaf cache are listed below.
@@ -690,20 +690,22 @@ The EXPIREs counted at the leaf cache are listed below.
 Seed Joined a held Waited on a    Missed Found their
      fill          read in flight        line
 ==== ============= ============== ====== =============
-1    2,657         568            401    725
-2    2,690         588            411    664
-3    2,736         543            379    682
+1    2,724         553            363    683
+2    2,709         554            390    693
+3    2,668         589            385    696
 ==== ============= ============== ====== =============
 
-Each run took 4 rounds (6,400 measured commands, 536 to 539 ticks of
+Each run took 4 rounds (6,400 measured commands, 537 or 538 ticks of
 windows, about 8.2 events per tick). The target is met at all three seeds,
+with 0, 1 and 0 late events. On commit 7b4b052, whose walk answered its
+lead check one cycle later, the same runs gave 100.00%, 99.91% and 99.95%
 with 0, 4 and 2 late events. Against the release before the next-group
 prefetch (99.75%, 99.66% and 99.91%, with about half of the EXPIREs
 missed), about 60% of the EXPIREs now join a held fill, the median group
 time fell from about 460 to about 265 cycles, and the median lateness from
-0.74 to 0.29 ticks. The ticks of the late events at seeds 2 and 3 were
-not traced. A group of more than 16 blocks (two at seed 2, one at seed 3)
-is more than one walk lists, so its further blocks miss. The first merged
+0.74 to 0.29 ticks. The tick of the late event at seed 2 was not traced.
+A group of more than 16 blocks (three at seed 2) is more than one walk
+lists, so its further blocks miss. The first merged
 design, before the give-up rule followed the root's decided group and
 before EXPIREs that only join their hold freed the event emitter, gave
 99.77% at seed 1. The test itself passes whether the target is met or

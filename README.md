@@ -201,9 +201,9 @@ The shipped builds are listed in `rtl/build_*.f`.
 The table below gives each figure with the make target that measured it. The
 performance figures are taken at the measurement build at seed 1, with
 200-cycle reads and write responses and 16 reads in flight, and the
-timeliness figure at seeds 1 to 3. They were measured on commit 7b4b052,
-whose walk answered its lead check one cycle later than the RTL of this
-release (commit 203f788). Of the RTL commits after it, the mask in the
+timeliness figure at seeds 1 to 3. The timeliness figure was measured on
+commit 203f788, the RTL of this release, and the others on commit 7b4b052,
+whose walk answered its lead check one cycle later. Of the RTL commits after it, the mask in the
 counter carry and the incrementer per owner in the event queue change no
 cycle of behaviour, and 203f788 moves the walk's answer back to the cycle
 of the commits before the split multiply.
@@ -219,7 +219,7 @@ MSHRs beside the commands.
 | Command throughput, random handles | 16 cycles per command (24 M/s) | 15.38 cycles (25.0 M/s), met | `make test-top-measure-perf` |
 | Start latency at 95% fill over 10% fill | at most 1.25 | 9.00 over 9.00 cycles, met | `make test-top-measure-latency` |
 | Burst of 4,096 deadlines on one tick | 12 M events per second | 7.31 cycles per event (52.5 M/s), met | `make test-top-measure-burst` |
-| Events within 2 ticks at half load | 99.9% | 100.00%, 99.91% and 99.95% at seeds 1, 2 and 3, over 4,425, 4,429 and 4,410 events (median 0.29, 0.30 and 0.27 ticks late, 99.9th percentile 1.74, 1.81 and 1.85, latest 1.98, 2.11 and 2.15), met (commit 7b4b052) | `make test-top-measure-timeliness` |
+| Events within 2 ticks at half load | 99.9% | 100.00%, 99.98% and 100.00% at seeds 1, 2 and 3, over 4,415, 4,413 and 4,423 events (median 0.29 ticks late at each seed, 99.9th percentile 1.76, 1.89 and 1.82, latest 1.90, 2.19 and 1.99), met (commit 203f788); on commit 7b4b052, whose walk answered one cycle later, 100.00%, 99.91% and 99.95% | `make test-top-measure-timeliness` |
 | Heavy tick: 16 missing blocks due on one deadline under full command load | every event within 2 ticks (768 cycles) | last event 268 cycles after the deadline, met; 14 blocks read before the deadline and 3 reads after it | `make test-top-measure-group` |
 | Held tick: 11 blocks of one deadline under full command load | each block read once before the deadline, every EXPIRE joining its hold, last event within 150 cycles | each block read once before it, 11 EXPIREs held, last event 146 cycles after the deadline, met | `make test-top-measure-held` |
 | Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
