@@ -702,7 +702,7 @@ lead check one cycle later, the same runs gave 100.00%, 99.91% and 99.95%
 with 0, 4 and 2 late events. Against the release before the next-group
 prefetch (99.75%, 99.66% and 99.91%, with about half of the EXPIREs
 missed), about 60% of the EXPIREs now join a held fill, the median group
-time fell from about 460 to about 265 cycles, and the median lateness from
+time fell from about 460 to about 270 cycles, and the median lateness from
 0.74 to 0.29 ticks. The tick of the late event at seed 2 was not traced.
 A group of more than 16 blocks (three at seed 2) is more than one walk
 lists, so its further blocks miss. The first merged
