@@ -15,7 +15,10 @@ the review of the plan in `doc/design_review.rst` and the top-level tests in
 ## Release
 
 This is version 1.2 of the RTL and testbench. Every feature of the
-specification is built, and no data corruption or hang is known.
+specification is built and no hang is known. One failing case,
+GroupFlushFence, shows a timer of a fenced block ending before the
+block's fence clear, which the fence rules forbid, and its cause is not
+yet traced (see Known issues).
 
 The expiry path of version 1.2 fetches the whole next group one round trip
 ahead. Between groups the root lists every block of the next deadline T'
@@ -513,6 +516,13 @@ Weaknesses found and not fixed:
 
 Failing test cases kept in the suite (`dv/known_failures.txt`):
 
+- `make test-top-measure-group-races` (GroupFlushFence, in CI) fails on
+  the RTL of the next-group prefetch: a timer of block 15, fenced by a fill
+  error during a group of 8 blocks while an owner is flushed, ends before
+  the block's fence clear. The case passed on release 1.1. It was first
+  seen in the two-core CI run at commit 1dec838 and fails again on 203f788.
+  Its cause was not traced, so it may be a fault of the held fills with
+  fences (design review E13) and is treated as one.
 - ClearBehindFailedPrefetch of the leaf cache's random bench
   (`make test-lcache_random_d4_c4` and the three other geometries) fails. A
   fence clear merges into a prefetch fill of its block one or two cycles
