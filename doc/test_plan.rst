@@ -794,7 +794,7 @@ of T + 1 prefetched meanwhile (E8)
 RESTART of duration 0 into a block  RestartAfterPop          top-measure-group-races    passing
 whose EXPIRE of T has just run,
 group still outstanding (E9)
-owner flush and fill SLVERR of one  GroupFlushFence          top-measure-group-races    passing
+owner flush and fill SLVERR of one  GroupFlushFence          top-measure-group-races    failing
 block during a group of 8 blocks
 =================================== ======================== ========================== =========
 
