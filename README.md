@@ -240,7 +240,7 @@ MSHRs beside the commands.
 | Control outputs out of reset from X, synthesized d4l2 netlist (402,045 cells, commit b4cbd68) | all known | known in every cycle of reset and of the 4,000 cycles after it, in `make regress` | `make test-gates-reset` |
 | Directed test on the synthesized d4l2 netlist (Statuses) | pass | pass, every response, account and leaf check against the model, ending at 23,740 ns as the RTL run does (1,507 s of simulator time in `make regress` at commit b4cbd68) | `make test-gates-statuses` |
 | CI time on 8 cores | about half an hour | 1,707 s (28 minutes) for 248 checks, all passing, on a clean clone with an empty HOME at commit e678eb1, before the next-group prefetch, with about 14 jobs sharing the 8 cores for most of the run (busy time 13,127 s summed over the targets) | `make ci` |
-| CI time on 2 cores (`taskset -c 0,1`, JOBS=2) | at most 100 minutes | not measured to its end on this release. A run at commit ac322c1 had passed 205 of its 248 checks, none failing, when it was stopped after 83 minutes, and a run at commit 1dec838 had 158 checks passed after 74 minutes and three failed, which later commits fixed (RandomBackpressure and HotFillErrors, both passing again on 203f788, and mutant M71, since caught by the leaf cache's random bench); both runs shared the machine with the regression and the design work on the other six cores | `bash .ci/run` |
+| CI time on 2 cores (`taskset -c 0,1`, JOBS=2) | at most 100 minutes | not measured to its end on this release. A run at commit ac322c1 had passed 205 of its 248 checks, none failing, when it was stopped after 83 minutes, and a run at commit 1dec838 had 226 checks passed after 94 minutes and four failed: RandomBackpressure and HotFillErrors, both passing again on 203f788, mutant M71, since caught by the leaf cache's random bench, and GroupFlushFence, listed below; both runs shared the machine with the regression and the design work on the other six cores | `bash .ci/run` |
 
 At seeds 1, 2 and 3 the steering of the 90%-hit run held the window at
 89.5%, 90.0% and 90.4% hits, at 3.65, 3.58 and 3.59 cycles per command. The
