@@ -42,10 +42,14 @@ def write_line(bench, line):
         report.write(line + "\n")
 
 
+STATES = {True: "met", False: "MISSED", None: "off condition"}
+
+
 def record(bench, name, value, unit, target, met):
-    """One measured figure against its target."""
+    """One measured figure against its target. A figure taken outside the
+    conditions of its target is recorded with met None."""
     write_line(bench, f"PERF | {name:<40} | {value:>10.2f} {unit:<16} | "
-                      f"target {target:<22} | {'met' if met else 'MISSED'}")
+                      f"target {target:<22} | {STATES[met]}")
 
 
 def condition(bench, text):
@@ -78,9 +82,10 @@ def hit_rate(window):
     return 100.0 * (1.0 - reads / operations) if operations else 0.0
 
 
-def throughput(bench, name, window, traffic, cycles_target):
-    """A throughput figure with the status mix and hit rate it ran at."""
-    met = window.per_command <= cycles_target
+def throughput(bench, name, window, traffic, cycles_target, in_condition=True):
+    """A throughput figure with the status mix and hit rate it ran at.
+    Returns whether it met its target, or None outside its conditions."""
+    met = window.per_command <= cycles_target if in_condition else None
     rate = CLOCK_MHZ / cycles_target
     record(bench, name, window.per_command, "cycles/command",
            f"{cycles_target} cycles ({rate:.0f} M/s)", met)
@@ -98,6 +103,7 @@ def throughput(bench, name, window, traffic, cycles_target):
                      f"cycles, {traffic.reaimed} hot cards aimed again, "
                      f"{traffic.replaced} held cards replaced by a START")
     condition(bench, memory_conditions(bench))
+    return met
 
 
 # ----------------------------------------------------------------------------
@@ -425,6 +431,14 @@ class PerfTest(UtmTest):
     async def setup(self, bench, prescale=0, quota=64, ring_log2=6):
         await bench.bring_up(prescale=prescale, quota=quota, ring_log2=ring_log2)
 
+    def require(self, bench, met, message):
+        """Fail a missed target or condition once its figures are recorded.
+        The model's and bench's own checks go first, so that a disagreement
+        is not reported as a missed target."""
+        if not met:
+            bench.finish()
+            bench.fail(message)
+
 
 @pyuvm.test()
 class ThroughputHits(PerfTest):
@@ -437,10 +451,10 @@ class ThroughputHits(PerfTest):
         traffic = SteeredTraffic(bench, LONG_DURATIONS, MISS_SHARE)
         window = await run_probed(bench, traffic, warmup=300, measured=1500)
         traffic.resident.close()
-        throughput(bench, "command throughput, 90% hits", window, traffic, 4)
         rate = hit_rate(window)
         aim = 100.0 * (1.0 - MISS_SHARE)
         steered = abs(rate - aim) <= 1.0
+        met = throughput(bench, "command throughput, 90% hits", window, traffic, 4, steered)
         record(bench, "  hit rate of the window", rate, "%", f"{aim:.0f}% within one point",
                steered)
         condition(bench, f"{traffic.cold} RESTARTs and {traffic.cold_reaimed} held cards aimed "
@@ -448,9 +462,11 @@ class ThroughputHits(PerfTest):
                          f"block, {traffic.deferred} held cards put back under the deck, "
                          f"to hold the hit rate")
         probe_report(bench, window)
-        bench.check(steered, f"hit rate {rate:.1f}% is more than one point from {aim:.0f}%, "
-                             f"so the figure is not the target's")
         await bench.quiesce(consume=False, limit=600_000)
+        self.require(bench, steered, f"hit rate {rate:.1f}% is more than one point from "
+                                     f"{aim:.0f}%, so the figure is not the target's")
+        self.require(bench, met, f"{window.per_command:.2f} cycles per command at 90% hits, "
+                                 f"target 4")
 
 
 @pyuvm.test()
@@ -472,11 +488,14 @@ class StartLatency(PerfTest):
         record(bench, "start latency at 10% fill", low, "cycles", "reference", True)
         condition(bench, f"{samples} STARTs with {low_min} to {low_max} of {geo.slots} "
                          f"slots live, each followed by a STOP")
+        met = high <= 1.25 * low
         record(bench, "start latency at 95% fill", high, "cycles",
-               f"{1.25 * low:.1f} (1.25x)", high <= 1.25 * low)
+               f"{1.25 * low:.1f} (1.25x)", met)
         condition(bench, f"{samples} STARTs with {high_min} to {high_max} of {geo.slots} "
                          f"slots live, each followed by a STOP")
         await bench.quiesce(consume=False)
+        self.require(bench, met, f"start latency {high:.2f} cycles at 95% fill against "
+                                 f"{low:.2f} at 10%, target at most 1.25 times")
 
 
 @pyuvm.test()
@@ -503,15 +522,18 @@ class FillAndBurst(PerfTest):
         stamps = bench.model.expired_cycles[first:]
         bench.check(len(stamps) == count, f"{len(stamps)} of {count} events")
         per_event = (stamps[-1] - due) / count
+        met = per_event <= 32.0
         record(bench, f"expiry burst of {count} on one tick", per_event, "cycles/event",
-               "32 cycles (12 M/s)", per_event <= 32.0)
+               "32 cycles (12 M/s)", met)
         record(bench, "  rate at 384 MHz", CLOCK_MHZ / per_event, "M events/s",
-               "12 M/s", per_event <= 32.0)
+               "12 M/s", met)
         condition(bench, f"{count} timers of {geo.owners} owners due at cycle {due}, first "
                          f"event {stamps[0] - due} and last {stamps[-1] - due} cycles later")
         condition(bench, memory_conditions(bench))
         await bench.consume_all()
         await bench.quiesce()
+        self.require(bench, met, f"burst drained at {per_event:.2f} cycles per event, "
+                                 f"target 32")
 
 
 @pyuvm.test()
@@ -524,8 +546,10 @@ class RandomHandles(PerfTest):
         await bench.quiesce(consume=False)
         traffic = LiveTraffic(bench, LONG_DURATIONS)
         window = await traffic.run(warmup=150, measured=600)
-        throughput(bench, "command throughput, random handles", window, traffic, 16)
+        met = throughput(bench, "command throughput, random handles", window, traffic, 16)
         await bench.quiesce(consume=False, limit=600_000)
+        self.require(bench, met, f"{window.per_command:.2f} cycles per command on random "
+                                 f"handles, target 16")
 
 
 # ----------------------------------------------------------------------------
@@ -646,8 +670,8 @@ class Timeliness(PerfTest):
                     f"{TIMELY_EVENTS} that a 99.9% figure needs")
         within = sum(1 for value in late if value <= 2 * TICK)
         share = 100.0 * within / len(due)
-        record(bench, "events within 2 ticks at half load", share, "percent", "99.9%",
-               share >= 99.9)
+        met = share >= 99.9
+        record(bench, "events within 2 ticks at half load", share, "percent", "99.9%", met)
         for name, value in (("median", late[len(late) // 2]),
                             ("99.9th percentile", late[min(len(late) * 999 // 1000, len(late) - 1)]),
                             ("latest", late[-1])):
@@ -702,6 +726,8 @@ class Timeliness(PerfTest):
                          f"{TIMELY_DURATIONS[0]} to {TIMELY_DURATIONS[1]} ticks, PRESCALE {TICK}, "
                          f"seed {bench.seed}")
         condition(bench, memory_conditions(bench))
+        self.require(bench, met, f"{share:.2f}% of {len(due)} events within 2 ticks, "
+                                 f"target 99.9%")
 
 
 @pyuvm.test()
