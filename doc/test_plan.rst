@@ -411,10 +411,20 @@ reads and write responses and 16 reads in flight. The throughput figures run
 in ``test-top-measure-perf``. The timeliness figure needs at least 4,000
 events and runs in ``test-top-measure-timeliness``, which ``make regress``
 runs at seeds 1 to 3 (``make test-top-measure-timeliness SEED=N`` runs one).
-Each figure is printed as a ``PERF`` line, also kept in ``perf.txt``, followed
-by the conditions that it was measured under. A missed target is reported as
-MISSED and does not fail the test. The model checks every response and event
-of these runs as in any other test, and a disagreement fails it.
+Each figure is printed as a ``PERF`` line, also kept in ``perf.txt``, with
+its target and state (met or MISSED), followed by the conditions that it was
+measured under. A case whose target is missed fails once its figures are
+printed, and a target that is knowingly missed is listed in
+``dv/known_failures.txt``. A ThroughputHits window outside its hit-rate band
+(section 4.1) prints its throughput as off condition instead of met or
+MISSED. The share of events within 2 ticks decides Timeliness, and its
+median, 99.9th percentile and latest lateness are printed against 2 ticks
+beside it. The model checks every response and event of these runs as in
+any other test, and a disagreement fails it.
+
+ThroughputHits, RandomHandles, StartLatency and FillAndBurst have one size,
+so ``make ci`` runs them exactly as ``make regress`` does. Each measures its
+target in CI under the conditions of section 4.2 and fails there on a miss.
 
 4.1 Command traffic
 -------------------
@@ -708,9 +718,7 @@ A group of more than 16 blocks (three at seed 2) is more than one walk
 lists, so its further blocks miss. The first merged
 design, before the give-up rule followed the root's decided group and
 before EXPIREs that only join their hold freed the event emitter, gave
-99.77% at seed 1. The test itself passes whether the target is met or
-not, because a missed target is reported and does not fail it (section
-4).
+99.77% at seed 1.
 
 5 Expiry tests
 ==============
@@ -981,7 +989,7 @@ In the saturation run 800 commands were answered at one per 12.9 cycles, at
 window. The model's bound held for every event, so expiry kept going under
 full load, but the lateness is far from the two ticks that the specification
 targets at half load. The 99.9% figure is printed as missed and does not
-fail the test, as in section 4.
+fail the test, because the target applies at half load only.
 
 GateFullStart passed at seed 1 in a run of test-top-measure-expiry-races on
 this release. On an earlier release the START was accepted at tick T - 2 and
@@ -2159,7 +2167,8 @@ one answered STALE. What remains of the fence cases is mostly the account
 checks, which read the registers of all 64 owners about three times a round.
 
 StartIntoParkedExpire, HotBlocks, HotFillErrors, HotReset and
-GenerationWrap keep their full size in CI. A fill on the fast memory lost
+GenerationWrap keep their full size in CI, and the performance cases have
+one size (section 4). A fill on the fast memory lost
 StartIntoParkedExpire's only event of an owner above 7 in its target. Fewer
 commands in the hot cases lost root-match corner bins that CI hits only one
 to five times, and their run time is mostly the wait for long timers to
