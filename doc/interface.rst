@@ -527,11 +527,20 @@ The following notes complete the table.
   SWEEP_CTRL reads the value of its last accepted write.
 * ``irq_error`` is IRQ_STATUS[0] AND IRQ_ENABLE[0]. Every memory error
   response (SLVERR or DECERR) sets IRQ_STATUS[0] and adds one to ERR_COUNT,
-  which saturates at 2^32 - 1. The error log (ERR_INFO, ERR_ADDR_LO,
+  which saturates at 2^32 - 1. A read burst counts once, however many of its
+  beats carry an error. The error log (ERR_INFO, ERR_ADDR_LO,
   ERR_ADDR_HI) holds the first error since reset or since IRQ_STATUS[0] was
   last cleared, and a clear of IRQ_STATUS[0] also clears ERR_INFO.valid.
-  An error that arrives in the cycle of the clear is logged as the first
-  error after the clear.
+* An error and a clear of IRQ_STATUS[0] are ordered by two points at the
+  ports: the handshake of the error response at the memory port (the
+  write response, or the read beat that carries the error) and the first
+  cycle in which ``s_axil_bvalid`` presents the clear's write response. An
+  error that reaches the memory port no more than 4 cycles before that
+  cycle, or later, is logged as the first error after the clear. An event
+  or producer-index write error that arrives earlier is taken before the
+  clear, so the clear removes it from IRQ_STATUS[0] and the log. For a leaf
+  block error that arrives earlier the order is free, because its report
+  waits for the end of its burst and for the leaf cache.
 * The error kinds and what the log records for each are listed below. A leaf
   block error has no owner, because a block holds timers of many owners.
 * PREFETCH_LEAD sets how early the blocks of the next deadline are fetched.
