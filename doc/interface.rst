@@ -477,7 +477,7 @@ Offset  Name           Access Reset        Fields
                                            [31:24] CACHE_BLOCKS
 0x0008  CTRL           RW     0x00000000   [0] ENABLE
 0x000C  STATUS         RO     0x00000000   [0] INIT_DONE
-0x0010  PRESCALE       RW     0x00000001   cycles per tick, 0 holds time
+0x0010  PRESCALE       RW     0x00000001   [31:0] cycles per tick, 0 holds time
 0x0014  NOW            RW     0x00000000   time base
 0x0018  ROOT_DL        RO     0x00000000   root deadline
 0x001C  ROOT_SLOT      RO     0x00000000   [19:0] root slot, [31] root valid
