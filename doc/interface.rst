@@ -435,7 +435,7 @@ Software consumes events by writing CONS_INDEX. The write releases the quota
 of the events between the old and the new consumer index. It is refused when
 the new index lies beyond the producer index, which means when the new index
 minus the old (modulo 2^(k+1)) exceeds PROD_INDEX minus the old, or when the
-value has bits set at or above bit k + 1.
+written word has any bit set from bit k + 1 to bit 31.
 
 7.4 Event interrupt
 -------------------
@@ -597,14 +597,15 @@ The refusals below are answered SLVERR and change nothing.
 ============== =================================================================
 Register       A write is refused when
 ============== =================================================================
-QUOTA          the value is larger than 2^RING_SIZE
+QUOTA          QUOTA[20:0] of the written word is larger than 2^RING_SIZE
 RING_BASE_LO,  the owner is enabled or its COUNT is not zero
 RING_BASE_HI
-RING_SIZE      the owner is enabled, its COUNT is not zero, the value lies
-               outside 4 to 20, or 2^value is smaller than the QUOTA
+RING_SIZE      the owner is enabled, its COUNT is not zero, or RING_SIZE[4:0] of
+               the written word (k) lies outside 4 to 20 or 2^k is smaller than
+               the QUOTA
 PROD_ADDR_LO,  the owner is enabled or its COUNT is not zero
 PROD_ADDR_HI
-CONS_INDEX     the index lies beyond the producer index (section 7.3)
+CONS_INDEX     the whole written word fails the check of section 7.3
 ============== =================================================================
 
 An accepted write of a ring register (RING_BASE, RING_SIZE, PROD_ADDR) sets
