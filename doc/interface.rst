@@ -673,9 +673,12 @@ region may hold stale entries and LEAF_BASE may not be programmed.
 
 The release of ``rst_n`` passes a two-stage synchronizer, so the logic leaves
 reset at the second rising edge of ``clk`` after ``rst_n`` rises. From the
-third rising edge on, ``s_axil_awready``, ``s_axil_wready`` and
-``s_axil_arready`` are high while the register port is idle, and the memory
-master holds ``bready`` and ``rready`` high. A register request presented
+third rising edge on, the memory master holds ``bready`` and ``rready`` high,
+and ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are high
+except as follows. ``s_axil_awready`` is low from the address handshake of a
+write, and ``s_axil_wready`` from its data handshake, until its write
+response is presented. ``s_axil_arready`` is low from the address handshake
+of a read until its read response is accepted. A register request presented
 earlier, for example in the first cycle after ``rst_n`` rises, is held by the
 master until the register port accepts it and is then answered normally.
 
