@@ -503,6 +503,7 @@ The following notes complete the table.
 
 * A write of CTRL sets ENABLE at any time. ENABLE only gates the command
   ports. Timers keep expiring and events keep being written while it is clear.
+  A CTRL write takes effect for commands offered after its write response.
 * A write of NOW is refused while ENABLE is set or the heap is busy. The heap
   is busy while the root register is valid, while a command is between its
   acceptance and its response, while a START or RESTART is between its
