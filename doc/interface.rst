@@ -446,7 +446,9 @@ write response. An error response counts as well, and it also fails the ring
 (section 12.3). The interrupt is raised when the number of events counted
 since it was last cleared reaches the moderation count (MODERATION[7:0],
 where 0 or 1 means every event), or when a counted event has waited the
-moderation ticks (MODERATION[31:16], where 0 means no timeout). An accepted
+moderation ticks (MODERATION[31:16], where 0 means no timeout). A
+MODERATION write changes neither the count nor a raised interrupt, and both
+raise conditions are judged with the new values from then on. An accepted
 write of the owner's CONS_INDEX clears the count and the interrupt, which is
 low from the cycle after the write response until the next event is counted.
 The clear takes effect at one point between the write's address handshake
