@@ -426,7 +426,8 @@ advance by more than one. Every event is covered by a writeback within
 response never holds up the event writes.
 
 PROD_INDEX reads the index just past the last event of the owner whose write
-response has returned.
+response has returned, and after a ring failure, the value of the last
+successful writeback (section 12.3).
 
 7.3 Consumption
 ---------------
@@ -844,9 +845,8 @@ A write error on an event or producer-index write sets RING_STATUS.failed and
 clears the owner's enable. The owner's undelivered events, meaning those not
 covered by a producer-index writeback that received OKAY, and all its later
 events are counted in ERROR_COUNT and discarded, and their quota units are
-returned. PROD_INDEX keeps the value of the last successful writeback. No
-error waits for anything but room in the event buffer, so no error can hang
-the block.
+returned. No error waits for anything but room in the event buffer, so no
+error can hang the block.
 
 12.4 Reserved window entries
 ----------------------------
