@@ -746,7 +746,7 @@ completed before it keep their outcome, and every later STOP or RESTART of
 the block answers FENCED until the fence is cleared. A fence clear is
 ordered with the other operations of its block by C1, so a STOP ordered
 after it finds its slot FREE and answers STALE, and its LOST event has been
-delivered.
+produced, and is written to the ring like any event.
 
 C13. A flush and an expiry of one of the owner's timers meet by C1. Either
 the EXPIRED event is written and its quota is released at the end of the
