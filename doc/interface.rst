@@ -868,7 +868,8 @@ event, returns its quota unit and re-emits each block's minimum. Blocks that
 the free counts show empty are skipped. The owner's buffered events are
 written or discarded, and the flush waits for the responses of every event
 and producer-index write of the owner. Only then does it set the ring
-indices to 0 and release the quota of the unconsumed events. After the
+indices to 0 and release the quota of the unconsumed events.
+RING_STATUS.failed is kept until a ring register write. After the
 flush, COUNT holds only the owner's timers in fenced blocks, and
 SWEEP_STATUS[31:8] reports that number. Timers of the owner that expire
 while the walk runs are written to the ring as usual, and their events are
