@@ -34,9 +34,9 @@ that the root has decided is never given up, and a fill still reading
 frees its MSHR only when its data returns. A line whose minimum changes to
 a deadline already due keeps its protection, and an EXPIRE that is not
 executed at its tag-stage verdict frees the event emitter there. With
-these changes the timeliness target is met at seeds 1, 2 and 3 (see
-below). To meet the clock, the miss registers take the tag stage's late
-decisions only into their valid and state bits, the give-up pick compares
+these changes the timeliness target is met at seeds 1, 2 and 3 on commit
+203f788 (see below). To meet the clock, the miss registers take the tag
+stage's late decisions only into their valid and state bits, the give-up pick compares
 keys saturated at 17 bits and its second stage compares all pairs at
 once, and the walk's lead multiply is split in two halves whose sum meets
 two compares side by side, in the stages the whole multiply took. Two repairs outside
@@ -60,11 +60,11 @@ into the checker. The layout buffers any driver that global routing leaves
 past its slew or load limit, and the layout check fails on such a
 violation.
 
-`make synth` was run on the RTL of this release. The layout, the
-equivalence checks and the gate-level tests were taken on the RTL before
-the next-group prefetch (commits 29a6b16 and b4cbd68, section Measured
-results) and not repeated on this RTL. The release ships with the known
-issues listed below.
+`make synth` was run on commit 203f788, the RTL of this release. The
+layout and the equivalence checks were run on commit 29a6b16 and the
+gate-level tests on commit b4cbd68, both before the next-group prefetch,
+and none of them was repeated on this RTL. Between 29a6b16 and 203f788,
+20 RTL files changed. The release ships with the known issues listed below.
 
 ## Block diagram
 
@@ -201,69 +201,71 @@ The shipped builds are listed in `rtl/build_*.f`.
 
 ## Measured results
 
-The table below gives each figure with the make target that measured it. The
-performance figures are taken at the measurement build at seed 1, with
-200-cycle reads and write responses and 16 reads in flight, and the
-timeliness figure at seeds 1 to 3. The timeliness figure was measured on
-commit 203f788, the RTL of this release, and the others on commit 7b4b052,
-whose walk answered its lead check one cycle later. Of the RTL commits after it, the mask in the
-counter carry and the incrementer per owner in the event queue change no
-cycle of behaviour, and 203f788 moves the walk's answer back to the cycle
-of the commits before the split multiply.
+The table below gives each figure with the commit it was measured on and
+the make target that measured it. The performance figures are taken at the
+measurement build at seed 1, with 200-cycle reads and write responses and
+16 reads in flight, and the timeliness figure at seeds 1 to 3. The
+timeliness figure was measured on commit 203f788, the RTL of this release,
+and the other performance figures on commit 7b4b052, whose walk answered
+its lead check one cycle later. Of the RTL commits after it, the mask in
+the counter carry and the incrementer per owner in the event queue change
+no cycle of behaviour, and 203f788 moves the walk's answer back to the
+cycle of the commits before the split multiply.
 The next-group prefetch changed the timeliness, heavy-tick and burst
 figures. The command, latency, flush and pop-loop figures are the same to
 the cycle as in release 1.1. The random-handle throughput was 15.38, 14.61
-and 13.89 cycles per command at seeds 1, 2 and 3, with held fills taking
-MSHRs beside the commands.
+and 13.89 cycles per command at seeds 1, 2 and 3 on commit 7b4b052, with
+held fills taking MSHRs beside the commands.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 3.65 cycles (105.2 M/s) at 89.5% hits, met | `make test-top-measure-perf` |
-| Command throughput, random handles | 16 cycles per command (24 M/s) | 15.38 cycles (25.0 M/s), met | `make test-top-measure-perf` |
-| Start latency at 95% fill over 10% fill | at most 1.25 | 9.00 over 9.00 cycles, met | `make test-top-measure-latency` |
-| Burst of 4,096 deadlines on one tick | 12 M events per second | 7.31 cycles per event (52.5 M/s), met | `make test-top-measure-burst` |
+| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 3.65 cycles (105.2 M/s) at 89.5% hits, met (commit 7b4b052) | `make test-top-measure-perf` |
+| Command throughput, random handles | 16 cycles per command (24 M/s) | 15.38 cycles (25.0 M/s), met (commit 7b4b052) | `make test-top-measure-perf` |
+| Start latency at 95% fill over 10% fill | at most 1.25 | 9.00 over 9.00 cycles, met (commit 7b4b052) | `make test-top-measure-latency` |
+| Burst of 4,096 deadlines on one tick | 12 M events per second | 7.31 cycles per event (52.5 M/s), met (commit 7b4b052) | `make test-top-measure-burst` |
 | Events within 2 ticks at half load | 99.9% | 100.00%, 99.98% and 100.00% at seeds 1, 2 and 3, over 4,415, 4,413 and 4,423 events (median 0.29 ticks late at each seed, 99.9th percentile 1.76, 1.89 and 1.82, latest 1.90, 2.19 and 1.99), met (commit 203f788); on commit 7b4b052, whose walk answered one cycle later, 100.00%, 99.91% and 99.95% | `make test-top-measure-timeliness` |
-| Heavy tick: 16 missing blocks due on one deadline under full command load | every event within 2 ticks (768 cycles) | last event 268 cycles after the deadline, met; 14 blocks read before the deadline and 3 reads after it | `make test-top-measure-group` |
-| Held tick: 11 blocks of one deadline under full command load | each block read once before the deadline, every EXPIRE joining its hold, last event within 150 cycles | each block read once before it, 11 EXPIREs held, last event 146 cycles after the deadline, met | `make test-top-measure-held` |
-| Pop loop on a cache hit | none (48-cycle budget) | 30 cycles | `make test-top-measure-pop-loop` |
-| Random-handle throughput while one owner is flushed | none | 18.37 against 13.99 cycles per command without the flush (1.31 times) | `make test-top-measure-flush` |
-| Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,460 cycles | `make test-top-measure-flush` |
+| Heavy tick: 16 missing blocks due on one deadline under full command load | every event within 2 ticks (768 cycles) | last event 268 cycles after the deadline, met; 14 blocks read before the deadline and 3 reads after it (commit 7b4b052) | `make test-top-measure-group` |
+| Held tick: 11 blocks of one deadline under full command load | each block read once before the deadline, every EXPIRE joining its hold, last event within 150 cycles | each block read once before it, 11 EXPIREs held, last event 146 cycles after the deadline, met (commit 7b4b052) | `make test-top-measure-held` |
+| Pop loop on a cache hit | none (48-cycle budget) | 30 cycles (commit 7b4b052) | `make test-top-measure-pop-loop` |
+| Random-handle throughput while one owner is flushed | none | 18.37 against 13.99 cycles per command without the flush (1.31 times) (commit 7b4b052) | `make test-top-measure-flush` |
+| Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,460 cycles (commit 7b4b052) | `make test-top-measure-flush` |
 | Cells and registers, default build with macros | none | 664,400 cells (131,960 registers), 190,418 µm², by unit below (commit 203f788) | `make synth` |
-| Clock, default build with macros | 384 MHz (2,604 ps), no negative slack at the slow corner | met before repair: worst path +38.5 ps, no failing endpoint; the synthesis estimate of the layout meets the clock with 7 ps to spare (commit 203f788). The first run after the next-group prefetch missed by 119 ps at 153 endpoints in the leaf cache's miss registers and the walk's lead multiply, and a later one by 38 ps at 2 endpoints of the event queue's issue index; the RTL repairs are in the release text | `make synth` |
+| Clock, default build with macros | 384 MHz (2,604 ps), no negative slack at the slow corner | met before repair: worst path +38.5 ps, no failing endpoint; the synthesis estimate of the layout meets the clock with 7 ps to spare (commit 203f788). The first run after the next-group prefetch missed by 119 ps at 153 endpoints in the leaf cache's miss registers and the walk's lead multiply, and a later one by 38 ps at 2 endpoints of the event queue's issue index (commits of both runs not recorded); the RTL repairs are in the release text | `make synth` |
 | Mutants caught | every row, at most two waived | 84 of 85 caught and 1 waived (M70, as changing only where harvests are found) by `make mutants` on commit 203f788, with M71 caught by the leaf cache's random bench (commit 7b63771) after it survived its directed bench there. M97 to M100 on the next-group walk and M101 to M105 on the held fills were added, and M33, M42, M60 and M80 left with the lines of the old walk | `make mutants` |
-| Protocol models | pass | pass on the held-fill rules of this release: the message model (2,064,002 states), its back-to-back instance, the pipeline model with group listings, held fills and the MSHR priority, and its priority instance passed in a full run beside other work (28 to 183 s each). The instance of held fills with give-ups (utm_pipeline_holds, 272,921 states) passed in 139 to 191 s in earlier runs on these rules, and in the full run it was cut off at the 300 s limit, beside heavier load, so that run failed (doc/protocol_models.rst) | `make model` |
-| Proofs of window, allocator and leaf cache | pass | pass: 37 of 37 properties proved, 34 of them in CI and a_counts, a_root and a_full by `make formal-long`; a_progress is proved by k-induction on two rules of the leaf cache, its notice rate, which lcache_rate proves (run again on this RTL, 97 s), and its line notices, which its checker asserts; a_stash_not_armed is proved without early fence clears and bounded at depth 20 with them | `make formal`, `make formal-long` |
+| Protocol models | pass | pass on the held-fill rules of this release: the message model (2,064,002 states), its back-to-back instance, the pipeline model with group listings, held fills and the MSHR priority, and its priority instance passed in a full run beside other work (28 to 183 s each). The instance of held fills with give-ups (utm_pipeline_holds, 272,921 states) passed in 139 to 191 s in earlier runs on these rules, and in the full run it was cut off at the 300 s limit, beside heavier load, so that run failed (doc/protocol_models.rst); commits of these runs not recorded | `make model` |
+| Proofs of window, allocator and leaf cache | pass | pass: 37 of 37 properties proved, 34 of them in CI and a_counts, a_root and a_full by `make formal-long`; a_progress is proved by k-induction on two rules of the leaf cache, its notice rate, which lcache_rate proves (97 s), and its line notices, which its checker asserts; a_stash_not_armed is proved without early fence clears and bounded at depth 20 with them (commit not recorded) | `make formal`, `make formal-long` |
 | Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 100.0% of lines (3,897 of 3,898) and 99.9% of branches (1,505 of 1,506), commit 1dec838, see Coverage below | `make coverage` |
 | Layout of the D = 8, LEVELS = 3 build, slow and fast corners | every net routed, no router DRC error, no negative setup or hold slack, no max slew, capacitance or fanout violation | met from the start: 0 router DRC errors, setup +281.1 ps (slow) and +911.9 ps (fast), hold +75.1 ps (slow) and +27.3 ps (fast), no max slew, capacitance or fanout violation, 739,865 cells and 16 macros with 84,378 hold buffers, 18 min and 8.6 GB on 4 cores (commit 29a6b16) | `make pnr` |
 | Equivalence of the netlist laid out to the RTL, unit by unit | proved | proved: the top with the units as black boxes (17 s, 0.6 GB), the eight other units (4 s to 1 min 31 s), the window with its five parts as black boxes (5 s) and each part alone (4 s to 33 s), at most 1.4 GB each (commit 29a6b16) | `make equiv-units` |
 | Equivalence of the routed netlist to the netlist laid out | proved | proved, registers paired one to one and the 16 macros compared at their pins (19 s, 1.5 GB, commit 29a6b16) | `make equiv-routed` |
-| Control outputs out of reset from X, synthesized d4l2 netlist (402,045 cells, commit b4cbd68) | all known | known in every cycle of reset and of the 4,000 cycles after it, in `make regress` | `make test-gates-reset` |
+| Control outputs out of reset from X, synthesized d4l2 netlist (402,045 cells, commit b4cbd68) | all known | known in every cycle of reset and of the 4,000 cycles after it, in `make regress` at commit b4cbd68 | `make test-gates-reset` |
 | Directed test on the synthesized d4l2 netlist (Statuses) | pass | pass, every response, account and leaf check against the model, ending at 23,740 ns as the RTL run does (1,507 s of simulator time in `make regress` at commit b4cbd68) | `make test-gates-statuses` |
 | CI time on 8 cores | about half an hour | 1,707 s (28 minutes) for 248 checks, all passing, on a clean clone with an empty HOME at commit e678eb1, before the next-group prefetch, with about 14 jobs sharing the 8 cores for most of the run (busy time 13,127 s summed over the targets) | `make ci` |
 | CI time on 2 cores (`taskset -c 0,1`, JOBS=2) | at most 100 minutes | not measured to its end on this release. A run at commit ac322c1 had passed 205 of its 248 checks, none failing, when it was stopped after 83 minutes, and a run at commit 1dec838 had 226 checks passed after 94 minutes and four failed: RandomBackpressure and HotFillErrors, both passing again on 203f788, mutant M71, since caught by the leaf cache's random bench, and GroupFlushFence, listed below; both runs shared the machine with the regression and the design work on the other six cores | `bash .ci/run` |
 
 At seeds 1, 2 and 3 the steering of the 90%-hit run held the window at
-89.5%, 90.0% and 90.4% hits, at 3.65, 3.58 and 3.59 cycles per command. The
+89.5%, 90.0% and 90.4% hits, at 3.65, 3.58 and 3.59 cycles per command,
+seed 1 on commit 7b4b052 and seeds 2 and 3 on a commit not recorded. The
 hit rate is the bench's count of block reads on the memory port against the
 leaf operations of the window.
 
 ### Synthesis by unit
 
-The table below gives the default build by unit, as `make synth` writes it to
-`build/synth/units.rpt` from the hierarchy report of the synthesis. Every
-module is kept as a module, but logic is still optimized across the borders,
-so the rows add up to the netlist of a flat synthesis. The row of `utm_top`
-holds the cells that synthesis left between the modules after optimizing
-across their borders, most of them inverters. The last two columns give the
-change against release 1.1, whose default build had 650,223 cells and
-128,504 registers (commit 203f788). The root adds the registers of the
-next-group walk, its list of 16 blocks and the lead check, and the leaf
-cache the listed deadline, the give-up keys and flags of each MSHR and the
-two-stage give-up pick. PREFETCH_LEAD and the mask of the counter carry
-add the registers of utm_csr. The event queue gained cells, not registers,
-from one incrementer per owner for its ring issue index, which took the
-increment off the path of the head event's owner pick. The other changes
-of cells come from synthesis choosing other structures.
+The table below gives the default build by unit at commit 203f788, as
+`make synth` writes it to `build/synth/units.rpt` from the hierarchy report
+of the synthesis. Every module is kept as a module, but logic is still optimized
+across the borders, so the rows add up to the netlist of a flat synthesis.
+The row of `utm_top` holds the cells that synthesis left between the modules
+after optimizing across their borders, most of them inverters. The last two
+columns give the change against release 1.1, whose default build had 650,223
+cells and 128,504 registers (commit not recorded). The root adds the
+registers of the next-group walk, its list of 16 blocks and the lead check,
+and the leaf cache the listed deadline, the give-up keys and flags of each
+MSHR and the two-stage give-up pick. PREFETCH_LEAD and the mask of the
+counter carry add the registers of utm_csr. The event queue gained cells,
+not registers, from one incrementer per owner for its ring issue index,
+which took the increment off the path of the head event's owner pick. The
+other changes of cells come from synthesis choosing other structures.
 
 | Unit | Cells | Area (µm²) | Registers | Macros | Cells added | Registers added |
 |---|---:|---:|---:|---:|---:|---:|
@@ -286,10 +288,11 @@ of cells come from synthesis choosing other structures.
 ### Register groups
 
 The table below lists the largest register groups of the default build, read
-from the register record that `make synth` writes (`build/synth/registers.txt`).
-Groups that repeat per port are added up. A group is kept in flip-flops when it
-is below the 4,096 bits of the smallest array that goes to the memory macros,
-or for the reason given.
+from the register record that `make synth` writes
+(`build/synth/registers.txt`), of a synthesis whose commit was not recorded.
+Groups that repeat per port are added up. A group is kept in flip-flops when
+it is below the 4,096 bits of the smallest array that goes to the memory
+macros, or for the reason given.
 
 | Unit | Group | Bits | Contents | Reason for flip-flops |
 |---|---|---|---|---|
@@ -299,7 +302,7 @@ or for the reason given.
 | utm_order | `entry_q` | 5,568 | 74 window entries: kind, slot, owner, deadline, tag, gate entry, response slot | written by up to four sources in one cycle (command, EXPIRE, HARVEST or fence clear, sweep) and by the stash take, read through the one-hot pick in the cycle of the pick, with kind, slot and owner compared in all entries at once for merging |
 | utm_order | `age_q`, `match_q` | 2,701 each | age and same-block matrices | read in full every cycle |
 | utm_order | `block_q` | 1,110 | block of each entry | compared in all entries at once |
-| utm_evq | producer-index queue | 4,672 before, 0 now | owner, count, value and address of up to 64 producer-index writes | moved behind `utm_ram_1r1w` in this release |
+| utm_evq | producer-index queue | 4,672 before, 0 now | owner, count, value and address of up to 64 producer-index writes | moved behind `utm_ram_1r1w` at commit 74753ef |
 | utm_evq | ring indices (six arrays) | 6 x 1,344 | issue, done, consumer, sent, written and acknowledged index of each ring | each below 4,096 bits, read and written for different owners by several stages in one cycle, and shown to the registers in full |
 | utm_evq | `event_wr_q`, moderation counts | 1,376 and 1,536 | event writes awaiting their response, interrupt moderation | below 4,096 bits |
 | utm_csr | owner table | 8,128 in six arrays | ring base, producer-index address, quota, moderation, port mask | each below 4,096 bits, and driven to the units as plain registers |
@@ -312,19 +315,21 @@ or for the reason given.
 | utm_alloc | `line_block_q`, free-count rows, `stash_q` | 960, 1,536, 512 | resident blocks, level-1 free counts and their read stage, stash | below 4,096 bits |
 
 The producer-index queue of the event queue moved to two 64 x 64
-register-file macros in this release, which took 4,672 flip-flops out of the
-128,780 registers of the last release. The levels hold 35,141 of the
-registers, and 20,640 of those are the copies of rows in flight. A level could write its merged entries at s2 and only the row
-minimum at the write stage, keeping the minima in an array of their own with
-their own forwarding. One copy of the row would then be left in flight per
-level, about 16,000 fewer flip-flops at the default build. Of the window
-entries, only deadline and tag (3,256 bits) are read by the pick alone. A RAM
-for them would need a write port for commands and one for EXPIREs, and a read
-stage in the issue path, which adds a cycle of issue latency. Neither change
-was made in this release. The leaf cache and the allocator hold no array over
-4,096 bits. Their owners could still move `line_min_q` of the leaf cache into a
-64 x 64 register-file macro, because it is written and read for one line a
-cycle, if its read is issued a cycle earlier.
+register-file macros at commit 74753ef, which took 4,672 flip-flops out of
+the 128,780 registers of an earlier synthesis (commit not recorded). In the
+synthesis of the table, the levels hold 35,141 of the registers, and 20,640
+of those are the copies of rows in flight. A level could write its merged
+entries at s2 and only the row minimum at the write stage, keeping the
+minima in an array of their own with their own forwarding. One copy of the
+row would then be left in flight per level, about 16,000 fewer flip-flops at
+the default build. Of the window entries, only deadline and tag (3,256 bits)
+are read by the pick alone. A RAM for them would need a write port for
+commands and one for EXPIREs, and a read stage in the issue path, which adds
+a cycle of issue latency. Neither change was made in this release. The leaf
+cache and the allocator hold no array over 4,096 bits. Their owners could
+still move `line_min_q` of the leaf cache into a 64 x 64 register-file
+macro, because it is written and read for one line a cycle, if its read is
+issued a cycle earlier.
 
 `make pnr` lays out the whole design at the reduced D = 8, LEVELS = 3
 geometry with the slow and fast corners, from one configuration and SDC in
@@ -346,21 +351,20 @@ resets. The gate-level tests run the d4l2 build, the smallest whole design
 
 After the repairs of global routing, every driver still past its slew or
 capacitance limit gets a buffer beside it (`syn/buffer_slow_nets.tcl`), and
-the layout check fails on any maximum slew, capacitance or fanout
-violation. In release 1.1 two such drivers were left, the inverted carries
-of leaf address adders in the leaf cache. They were constant because
-LEAF_BASE is 4 KiB aligned and the kept unit ports hid that from synthesis,
-and the router's repair does not buffer a net with a constant driver. The
-leaf cache now adds only the bits of LEAF_BASE from bit 12 up, and in the
-layout of this release the hook found no driver to buffer.
-
-The layout, equivalence and gate-level figures are from the RTL of this
-release.
+the layout check fails on any maximum slew, capacitance or fanout violation.
+In the layout of release 1.1 (commit not recorded) two such drivers were
+left, the inverted carries of leaf address adders in the leaf cache. They
+were constant because LEAF_BASE is 4 KiB aligned and the kept unit ports hid
+that from synthesis, and the router's repair does not buffer a net with a
+constant driver. The leaf cache now adds only the bits of LEAF_BASE from bit
+12 up, and in the layout of commit 29a6b16 the hook found no driver to
+buffer.
 
 ### Coverage
 
 The coverage figures per unit are listed below, from `make coverage-lines`
-on commit 1dec838, the RTL of this release. The check merges the runs of
+on commit 1dec838. Of the RTL, only `utm_root_walk.sv` differs between that
+commit and this release (commit 203f788). The check merges the runs of
 the coverage list (test plan, section 7.1), the unit benches and 13 cases of
 the top-level testbench on the d4l2 build, all on Verilator. These are the
 only CI runs of those cases, and every other case runs on the simulator.
@@ -392,14 +396,14 @@ The line and branch left uncovered are the branch of the give-up pick's
 first stage in which the later entry wins (`utm_lcache_mshr.sv`, function
 `later`). It has the form of the reduction-tree branch that Verilator is
 known to count as never taken, but no count of its use was taken, so it is
-not excluded. The cover-point bins of the top-level testbench are counted
-by the CI's coverage check over both shares of the tests, which fails on
-any bin missed. On release 1.1 all 65 bins were hit, the 13 corner cases
-of the requirements among them, and no completed CI run on the RTL of this
-release had counted them when this was written. LateEventWrites
-(`make test-top-measure-late-events`) holds the write responses of event
-writes for 4,500 cycles, so that the bin of events 4,096 or more cycles late
-is hit.
+not excluded. The cover-point bins of the top-level testbench are counted by
+the CI's coverage check over both shares of the tests, which fails on any
+bin missed. On release 1.1 (commit not recorded) all 65 bins were hit, the
+13 corner cases of the requirements among them, and no completed CI run on
+the RTL of this release had counted them when this was written.
+LateEventWrites (`make test-top-measure-late-events`) holds the write
+responses of event writes for 4,500 cycles, so that the bin of events 4,096
+or more cycles late is hit.
 
 ## Known issues
 
