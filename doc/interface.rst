@@ -426,7 +426,8 @@ advance by more than one. Every event is covered by a writeback within
 response never holds up the event writes.
 
 PROD_INDEX reads the index just past the last event of the owner whose write
-response has returned.
+response has returned, and after a ring failure, the value of the last
+successful writeback (section 12.3).
 
 7.3 Consumption
 ---------------
@@ -435,7 +436,7 @@ Software consumes events by writing CONS_INDEX. The write releases the quota
 of the events between the old and the new consumer index. It is refused when
 the new index lies beyond the producer index, which means when the new index
 minus the old (modulo 2^(k+1)) exceeds PROD_INDEX minus the old, or when the
-value has bits set at or above bit k + 1.
+written word has any bit set from bit k + 1 to bit 31.
 
 7.4 Event interrupt
 -------------------
@@ -446,7 +447,9 @@ write response. An error response counts as well, and it also fails the ring
 (section 12.3). The interrupt is raised when the number of events counted
 since it was last cleared reaches the moderation count (MODERATION[7:0],
 where 0 or 1 means every event), or when a counted event has waited the
-moderation ticks (MODERATION[31:16], where 0 means no timeout). An accepted
+moderation ticks (MODERATION[31:16], where 0 means no timeout). A
+MODERATION write changes neither the count nor a raised interrupt, and both
+raise conditions are judged with the new values from then on. An accepted
 write of the owner's CONS_INDEX clears the count and the interrupt, which is
 low from the cycle after the write response until the next event is counted.
 The clear takes effect at one point between the write's address handshake
@@ -477,7 +480,7 @@ Offset  Name           Access Reset        Fields
                                            [31:24] CACHE_BLOCKS
 0x0008  CTRL           RW     0x00000000   [0] ENABLE
 0x000C  STATUS         RO     0x00000000   [0] INIT_DONE
-0x0010  PRESCALE       RW     0x00000001   cycles per tick, 0 holds time
+0x0010  PRESCALE       RW     0x00000001   [31:0] cycles per tick, 0 holds time
 0x0014  NOW            RW     0x00000000   time base
 0x0018  ROOT_DL        RO     0x00000000   root deadline
 0x001C  ROOT_SLOT      RO     0x00000000   [19:0] root slot, [31] root valid
@@ -503,6 +506,7 @@ The following notes complete the table.
 
 * A write of CTRL sets ENABLE at any time. ENABLE only gates the command
   ports. Timers keep expiring and events keep being written while it is clear.
+  A CTRL write takes effect for commands offered after its write response.
 * A write of NOW is refused while ENABLE is set or the heap is busy. The heap
   is busy while the root register is valid, while a command is between its
   acceptance and its response, while a START or RESTART is between its
@@ -527,11 +531,20 @@ The following notes complete the table.
   SWEEP_CTRL reads the value of its last accepted write.
 * ``irq_error`` is IRQ_STATUS[0] AND IRQ_ENABLE[0]. Every memory error
   response (SLVERR or DECERR) sets IRQ_STATUS[0] and adds one to ERR_COUNT,
-  which saturates at 2^32 - 1. The error log (ERR_INFO, ERR_ADDR_LO,
+  which saturates at 2^32 - 1. A read burst counts once, however many of its
+  beats carry an error. The error log (ERR_INFO, ERR_ADDR_LO,
   ERR_ADDR_HI) holds the first error since reset or since IRQ_STATUS[0] was
   last cleared, and a clear of IRQ_STATUS[0] also clears ERR_INFO.valid.
-  An error that arrives in the cycle of the clear is logged as the first
-  error after the clear.
+* An error and a clear of IRQ_STATUS[0] are ordered by two points at the
+  ports: the handshake of the error response at the memory port (the
+  write response, or the read beat that carries the error) and the first
+  cycle in which ``s_axil_bvalid`` presents the clear's write response. An
+  error that reaches the memory port no more than 4 cycles before that
+  cycle, or later, is logged as the first error after the clear. An event
+  or producer-index write error that arrives earlier is taken before the
+  clear, so the clear removes it from IRQ_STATUS[0] and the log. For a leaf
+  block error that arrives earlier the order is free, because its report
+  waits for the end of its burst and for the leaf cache.
 * The error kinds and what the log records for each are listed below. A leaf
   block error has no owner, because a block holds timers of many owners.
 * PREFETCH_LEAD sets how early the blocks of the next deadline are fetched.
@@ -588,14 +601,15 @@ The refusals below are answered SLVERR and change nothing.
 ============== =================================================================
 Register       A write is refused when
 ============== =================================================================
-QUOTA          the value is larger than 2^RING_SIZE
+QUOTA          QUOTA[20:0] of the written word is larger than 2^RING_SIZE
 RING_BASE_LO,  the owner is enabled or its COUNT is not zero
 RING_BASE_HI
-RING_SIZE      the owner is enabled, its COUNT is not zero, the value lies
-               outside 4 to 20, or 2^value is smaller than the QUOTA
+RING_SIZE      the owner is enabled, its COUNT is not zero, or RING_SIZE[4:0] of
+               the written word (k) lies outside 4 to 20 or 2^k is smaller than
+               the QUOTA
 PROD_ADDR_LO,  the owner is enabled or its COUNT is not zero
 PROD_ADDR_HI
-CONS_INDEX     the index lies beyond the producer index (section 7.3)
+CONS_INDEX     the whole written word fails the check of section 7.3
 ============== =================================================================
 
 An accepted write of a ring register (RING_BASE, RING_SIZE, PROD_ADDR) sets
@@ -663,9 +677,12 @@ region may hold stale entries and LEAF_BASE may not be programmed.
 
 The release of ``rst_n`` passes a two-stage synchronizer, so the logic leaves
 reset at the second rising edge of ``clk`` after ``rst_n`` rises. From the
-third rising edge on, ``s_axil_awready``, ``s_axil_wready`` and
-``s_axil_arready`` are high while the register port is idle, and the memory
-master holds ``bready`` and ``rready`` high. A register request presented
+third rising edge on, the memory master holds ``bready`` and ``rready`` high,
+and ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are high
+except as follows. ``s_axil_awready`` is low from the address handshake of a
+write, and ``s_axil_wready`` from its data handshake, until its write
+response is presented. ``s_axil_arready`` is low from the address handshake
+of a read until its read response is accepted. A register request presented
 earlier, for example in the first cycle after ``rst_n`` rises, is held by the
 master until the register port accepts it and is then answered normally.
 
@@ -729,7 +746,7 @@ completed before it keep their outcome, and every later STOP or RESTART of
 the block answers FENCED until the fence is cleared. A fence clear is
 ordered with the other operations of its block by C1, so a STOP ordered
 after it finds its slot FREE and answers STALE, and its LOST event has been
-delivered.
+produced, and is written to the ring like any event.
 
 C13. A flush and an expiry of one of the owner's timers meet by C1. Either
 the EXPIRED event is written and its quota is released at the end of the
@@ -828,9 +845,8 @@ A write error on an event or producer-index write sets RING_STATUS.failed and
 clears the owner's enable. The owner's undelivered events, meaning those not
 covered by a producer-index writeback that received OKAY, and all its later
 events are counted in ERROR_COUNT and discarded, and their quota units are
-returned. PROD_INDEX keeps the value of the last successful writeback. No
-error waits for anything but room in the event buffer, so no error can hang
-the block.
+returned. No error waits for anything but room in the event buffer, so no
+error can hang the block.
 
 12.4 Reserved window entries
 ----------------------------
@@ -852,7 +868,8 @@ event, returns its quota unit and re-emits each block's minimum. Blocks that
 the free counts show empty are skipped. The owner's buffered events are
 written or discarded, and the flush waits for the responses of every event
 and producer-index write of the owner. Only then does it set the ring
-indices to 0 and release the quota of the unconsumed events. After the
+indices to 0 and release the quota of the unconsumed events.
+RING_STATUS.failed is kept until a ring register write. After the
 flush, COUNT holds only the owner's timers in fenced blocks, and
 SWEEP_STATUS[31:8] reports that number. Timers of the owner that expire
 while the walk runs are written to the ring as usual, and their events are
