@@ -132,6 +132,10 @@ module utm_ingress
   logic                                  commit_fire;
   logic                                  decode_advance;
   logic                                  arbiter_advance;
+  logic    [    PORTS-1:0]               rsp_held_q;
+  logic    [    PORTS-1:0]               rsp_quiet;
+  logic    [    PORTS-1:0]               arbiter_request;
+  logic                                  select_valid;
   logic                                  grant_valid;
   logic    [    PORTS-1:0]               grant_select;
   logic    [PORT_BITS-1:0]               grant_port;
@@ -140,16 +144,46 @@ module utm_ingress
   assign decode_advance  = !commit_valid_q || commit_fire;
   assign arbiter_advance = !decode_valid_q || decode_advance;
 
+  // Response stream state
+  // The stream of each port is seen one cycle late, to keep m_rsp_tready off
+  // the arbiter path.
+  for (genvar p = 0; p < PORTS; p++) begin : g_rsp_state
+    logic [RSP_QUIET_BITS-1:0] rsp_idle_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rsp_held_q[p] <= 1'b0;
+        rsp_idle_q    <= '0;
+      end else begin
+        rsp_held_q[p] <= m_rsp_tvalid[p] && !m_rsp_tready[p];
+        if (m_rsp_tvalid[p] && m_rsp_tready[p]) begin
+          rsp_idle_q <= '0;
+        end else if (rsp_idle_q != RSP_QUIET_BITS'(RSP_QUIET_CYCLES)) begin
+          rsp_idle_q <= rsp_idle_q + 1'b1;
+        end
+      end
+    end
+
+    assign rsp_quiet[p] = rsp_idle_q == RSP_QUIET_BITS'(RSP_QUIET_CYCLES);
+  end
+
+  // A port with a full reorder buffer keeps its turn while its responses
+  // leave. It is passed over while its stream is held, or after a long wait
+  // for its oldest command, so that neither stops the other ports.
+  assign arbiter_request = queue_valid & ~(rob_full & (rsp_held_q | rsp_quiet));
+
   utm_ingress_wrr u_wrr (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .weight     (cfg.wrr_weight),
-      .request    (queue_valid & ~rob_full),
-      .advance    (arbiter_advance),
-      .grant_valid(grant_valid),
-      .grant      (grant),
-      .select     (grant_select),
-      .grant_port (grant_port)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .weight      (cfg.wrr_weight),
+      .request     (arbiter_request),
+      .room        (~rob_full),
+      .advance     (arbiter_advance),
+      .select_valid(select_valid),
+      .grant_valid (grant_valid),
+      .grant       (grant),
+      .select      (grant_select),
+      .grant_port  (grant_port)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -161,7 +195,10 @@ module utm_ingress
   end
 
   // The one-hot select picks the entry by an AND-OR over the ports. It leaves
-  // out the advance, which the load enable of decode_q already holds.
+  // out the advance, which the load enable of decode_q already holds. The
+  // load does not wait for the room of the selected port, which would put
+  // the select on the enable of every bit, so decode_q may load an entry
+  // that decode_valid_q marks invalid.
   port_entry_t                grant_entry;
   logic        [ROB_BITS-1:0] grant_rob;
 
@@ -175,7 +212,7 @@ module utm_ingress
   end
 
   always_ff @(posedge clk) begin
-    if (grant_valid) begin
+    if (select_valid) begin
       decode_q.entry <= grant_entry;
       decode_q.port  <= grant_port;
       decode_q.rob   <= grant_rob;

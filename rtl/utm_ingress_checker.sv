@@ -5,6 +5,7 @@
 
 module utm_ingress_checker
   import utm_pkg::*;
+  import utm_ingress_pkg::*;
 (
     input logic                                           clk,
     input logic                                           rst_n,
@@ -27,6 +28,9 @@ module utm_ingress_checker
     input logic                                           root_ingress_gate_ready,
     input logic           [    PORTS-1:0]                 grant,
     input logic           [    PORTS-1:0]                 rob_full,
+    input logic           [    PORTS-1:0]                 queue_valid,
+    input logic           [    PORTS-1:0][           3:0] weight,
+    input logic                                           arbiter_advance,
     input logic                                           gate_taken_q,
     input logic           [TIME_BITS-1:0]                 gate_deadline_q,
     input logic           [   OWNERS-1:0][COUNT_BITS-1:0] count_q,
@@ -135,6 +139,106 @@ module utm_ingress_checker
   a_grant_room :
   assert property ((grant & rob_full) == '0)
   else $error("grant to a port with a full reorder buffer");
+
+  // Turn order
+  // The rule is followed from the port and run length of the last grant. A
+  // port counts as waiting while its queue holds a command, unless its
+  // reorder buffer is full and, in the cycle before, its response was held
+  // or none of its responses had been taken for RSP_QUIET_CYCLES cycles. A
+  // port that is the only one waiting starts a new run after its weight.
+  logic [PORT_BITS-1:0] turn_port_q;
+  logic [          4:0] turn_run_q;
+  logic [    PORTS-1:0] held_q;
+  logic [    PORTS-1:0] quiet;
+  logic [    PORTS-1:0] waiting;
+  logic [          4:0] turn_weight;
+  logic                 expect_valid;
+  logic [PORT_BITS-1:0] expect_port;
+  logic [PORT_BITS-1:0] granted_port;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      held_q <= m_rsp_tvalid & ~m_rsp_tready;
+    end
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_quiet
+    int unsigned since_taken_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        since_taken_q <= 0;
+      end else if (m_rsp_tvalid[p] && m_rsp_tready[p]) begin
+        since_taken_q <= 0;
+      end else if (since_taken_q < RSP_QUIET_CYCLES) begin
+        since_taken_q <= since_taken_q + 1;
+      end
+    end
+
+    assign quiet[p] = since_taken_q >= RSP_QUIET_CYCLES;
+  end
+
+  assign waiting     = queue_valid & ~(rob_full & (held_q | quiet));
+  assign turn_weight = weight[turn_port_q] == '0 ? 5'd1 : 5'(weight[turn_port_q]);
+
+  always_comb begin
+    expect_valid = 1'b0;
+    expect_port  = '0;
+    if (waiting[turn_port_q] && turn_run_q < turn_weight) begin
+      expect_valid = 1'b1;
+      expect_port  = turn_port_q;
+    end else begin
+      for (int k = PORTS; k >= 1; k--) begin
+        if (waiting[(32'(turn_port_q)+32'(k))%PORTS]) begin
+          expect_valid = 1'b1;
+          expect_port  = PORT_BITS'((32'(turn_port_q) + 32'(k)) % PORTS);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    granted_port = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (grant[p]) begin
+        granted_port = PORT_BITS'(p);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_port_q <= '0;
+      turn_run_q  <= '0;
+    end else if (grant != '0) begin
+      turn_port_q <= granted_port;
+      turn_run_q  <= granted_port == turn_port_q && turn_run_q < turn_weight ? turn_run_q + 5'd1
+                                                                             : 5'd1;
+    end
+  end
+
+  a_grant_turn :
+  assert property (grant != '0 |-> expect_valid && granted_port == expect_port)
+  else
+    $error(
+        "grant to port %0d out of turn, port %0d expected",
+        $sampled(
+            granted_port
+        ),
+        $sampled(
+            expect_port
+        )
+    );
+
+  // the grant waits only for a full reorder buffer
+  a_grant_progress :
+  assert property (arbiter_advance && expect_valid && !rob_full[expect_port] |-> grant != '0)
+  else $error("no grant to port %0d with room and a command waiting", $sampled(expect_port));
+
+  c_turn_wait :
+  cover property (arbiter_advance && expect_valid && rob_full[expect_port]);
 
   // --------------------------------------------------------------------------
   // Completions: exactly one per command sent to the window
@@ -246,6 +350,9 @@ bind utm_ingress utm_ingress_checker u_checker (
     .root_ingress_gate_ready    (root_ingress_gate_ready),
     .grant                      (grant),
     .rob_full                   (rob_full),
+    .queue_valid                (queue_valid),
+    .weight                     (cfg.wrr_weight),
+    .arbiter_advance            (arbiter_advance),
     .gate_taken_q               (gate_taken_q),
     .gate_deadline_q            (gate_deadline_q),
     .count_q                    (count_q),

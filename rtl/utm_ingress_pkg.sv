@@ -8,6 +8,15 @@ package utm_ingress_pkg;
   import utm_pkg::*;
 
   // --------------------------------------------------------------------------
+  // Arbitration
+  // --------------------------------------------------------------------------
+
+  // A port with a full reorder buffer may be passed over after this many
+  // cycles without a response taken.
+  localparam int unsigned RSP_QUIET_CYCLES = 32;
+  localparam int unsigned RSP_QUIET_BITS = $clog2(RSP_QUIET_CYCLES + 1);
+
+  // --------------------------------------------------------------------------
   // Port queue entry
   // --------------------------------------------------------------------------
 

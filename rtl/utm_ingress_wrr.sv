@@ -10,7 +10,9 @@ module utm_ingress_wrr
     input  logic                      rst_n,
     input  logic [    PORTS-1:0][3:0] weight,
     input  logic [    PORTS-1:0]      request,
+    input  logic [    PORTS-1:0]      room,
     input  logic                      advance,
+    output logic                      select_valid,
     output logic                      grant_valid,
     output logic [    PORTS-1:0]      grant,
     output logic [    PORTS-1:0]      select,
@@ -58,17 +60,19 @@ module utm_ingress_wrr
     end
   end
 
-  assign next_select = search_first[PORTS-1:0] | search_first[2*PORTS-1:PORTS];
+  assign next_select  = search_first[PORTS-1:0] | search_first[2*PORTS-1:PORTS];
 
   // --------------------------------------------------------------------------
   // One-hot grant
   // --------------------------------------------------------------------------
 
   // The select is the grant without the late advance, which only the final
-  // AND sees. It is all zero while no port requests.
-  assign select      = stay ? current_q : next_select;
-  assign grant       = select & {PORTS{advance}};
-  assign grant_valid = advance && |request;
+  // AND sees. It is all zero while no port requests. A selected port without
+  // room keeps its turn, and the grant waits for it.
+  assign select       = stay ? current_q : next_select;
+  assign grant        = select & room & {PORTS{advance}};
+  assign select_valid = advance && |request;
+  assign grant_valid  = advance && |(select & room);
 
   always_comb begin
     grant_port = '0;
