@@ -281,10 +281,24 @@ Each port answers its commands in the order it accepted them. Ports are
 served by a weighted round-robin, with weights set in WRR_WEIGHT. A port of
 weight w is granted up to w commands in a row while it has commands waiting,
 and the grant then passes to the next port after it, in index order wrapping
-from the last port to port 0, that has a command waiting. The order in which
-commands of different ports take effect is free to the design. Every command
-takes effect at one point between its acceptance and its response, and
-commands of one port on one handle take effect in port order.
+from the last port to port 0, that has a command waiting. Each port queues
+two accepted commands, so acceptance follows the grants, and once the queue
+of a port that keeps s_cmd_tvalid asserted is full, its s_cmd_tready is high
+in the cycle after each of its grants and low in every other cycle. The order
+in which commands of different ports take effect is free to the design.
+Every command takes effect at one point between its acceptance and its
+response, and commands of one port on one handle take effect in port order.
+
+A port keeps its turn while it waits for room for its responses, and the
+grant waits with it. A port whose response stream is held back is the
+exception, so that one stopped stream cannot stop the other ports. A grant
+may pass over a port, as if it had no command waiting, in either of these
+cases:
+
+* m_rsp_tvalid of the port was asserted and its m_rsp_tready low in the
+  cycle before the grant.
+* No response of the port was taken (m_rsp_tvalid and m_rsp_tready both
+  asserted) in the 32 cycles before the grant.
 
 5 Time base and deadlines
 =========================
