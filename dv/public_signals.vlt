@@ -5,9 +5,11 @@
 
 `verilator_config
 
-// Only the top level is made public by default. The leaf cache tests and the
-// performance tests watch pipeline signals of these modules, and the perf
-// probe holds the counters that the performance tests read.
+// Only the top level is made public by default. The leaf cache tests, the
+// ingress tests and the performance tests watch pipeline signals of these
+// modules, and the perf probe holds the counters that the performance tests
+// read.
+public_flat_rd -module "utm_ingress" -var "rob_full"
 public_flat_rd -module "utm_lcache" -var "*"
 public_flat_rd -module "utm_lcache_mshr" -var "wait_valid_q"
 public_flat_rd -module "utm_lcache_mshr" -var "state_q"

@@ -174,3 +174,61 @@ def pack_completion(geometry, port, rob, status, handle):
 
 def pack_release(owner, amount):
     return (owner << COUNT_BITS) | amount
+
+
+# ----------------------------------------------------------------------------
+# Grant order
+# ----------------------------------------------------------------------------
+
+class WrrModel:
+    """Weighted round-robin of the Interface Specification, section 4.4.
+
+    A port of weight w is granted up to w commands in a row while it has
+    commands waiting, and the grant then passes to the next port after it in
+    index order, wrapping, that has a command waiting. A weight of 0 acts as
+    1. A port whose response stream is held back may be passed over as if it
+    had no command waiting. The first grant seen starts a run.
+    """
+
+    def __init__(self, weights):
+        self.weights = [max(1, weight) for weight in weights]
+        self.port = None
+        self.run = 0
+
+    def preference(self):
+        """Ports in the order the rule offers them the next grant."""
+        count = len(self.weights)
+        order = [self.port] if self.run < self.weights[self.port] else []
+        return order + [(self.port + step) % count for step in range(1, count + 1)]
+
+    def take(self, port, waiting, passable):
+        """Follow a grant to port, given the ports with a command waiting and
+        those of them that may be passed over. Returns the ports passed over,
+        or None if the rule does not allow the grant."""
+        if self.port is None:
+            self.port = port
+            self.run = 1
+            return []
+        passed = []
+        for candidate in self.preference():
+            if candidate == port and port in waiting and port not in passed:
+                break
+            if candidate in waiting:
+                if candidate not in passable:
+                    return None
+                passed.append(candidate)
+        else:
+            return None
+        stay = port == self.port and self.run < self.weights[port] and not passed
+        self.run = self.run + 1 if stay else 1
+        self.port = port
+        return passed
+
+    def expected(self, waiting):
+        """The port the strict rule grants next, with no port passed over."""
+        if self.port is None:
+            return None
+        for candidate in self.preference():
+            if candidate in waiting:
+                return candidate
+        return None

@@ -44,9 +44,12 @@ class IngressTb:
         self.current = [None] * ports
         self.rsp_ready_rate = [1.0] * ports
         self.cmd_ready_rate = 1.0
+        self.window_limit = None
         self.gate_ready_rate = 1.0
         self.cpl_rate = 1.0
         self.cpl_delay = 0
+        self.cpl_oldest = False
+        self.cpl_port_delay = {}
         self.cpl_policy = self.default_policy
         self.live = [0] * self.geometry.owners
         self.now = 0
@@ -73,6 +76,10 @@ class IngressTb:
         self.gates = deque()
         self.accepted = [0] * ports
         self.window_grants = [0] * ports
+        self.window_order = []
+        self.response_cycles = [[] for _ in range(ports)]
+        self.accept_cycles = [[] for _ in range(ports)]
+        self.held_cycles = [set() for _ in range(ports)]
         self.responses = [0] * ports
         self.errors = []
         self.cycle = 0
@@ -187,6 +194,7 @@ class IngressTb:
                 if status == ST_OK:
                     self.to_window[port].append(record)
                 self.accepted[port] += 1
+                self.accept_cycles[port].append(self.cycle)
                 self.tvalid[port] = 0
                 self.flight_owners[port].append(command.owner)
                 self.flight[-1] += 1
@@ -207,10 +215,13 @@ class IngressTb:
             if (rsp_valid >> port) & 1 and self.rsp_ready[port]:
                 beat = (rsp_data >> (64 * port)) & ((1 << 64) - 1)
                 self.check_response(port, response_fields(beat))
+                self.response_cycles[port].append(self.cycle)
                 owner = self.flight_owners[port].popleft()
                 self.flight[-1] -= 1
                 if owner < self.geometry.owners:
                     self.flight[owner] -= 1
+            elif (rsp_valid >> port) & 1:
+                self.held_cycles[port].add(self.cycle)
 
         # counter reports
         if int(dut.ingress_csr_stat_valid.value):
@@ -243,13 +254,14 @@ class IngressTb:
 
     def check_window(self, fields):
         port = fields["port"]
+        self.window_order.append(port)
         if not self.scoreboard:
             self.window_grants[port] += 1
             if fields["opcode"] == OPC_START:
                 self.gates.popleft()
             record = self.to_window[port].popleft()
             record.rob = fields["rob"]
-            record.ready_cycle = self.cycle + self.cpl_delay
+            record.ready_cycle = self.cycle + self.cpl_port_delay.get(port, self.cpl_delay)
             self.window.append(record)
             return
         if port >= self.ports or not self.to_window[port]:
@@ -277,7 +289,7 @@ class IngressTb:
                                f"{fields['gate_id']}/{fields['deadline']:#x}, expected deadline "
                                f"{record.deadline:#x} from now {gate_now:#x}")
         record.rob = fields["rob"]
-        record.ready_cycle = self.cycle + self.cpl_delay
+        record.ready_cycle = self.cycle + self.cpl_port_delay.get(port, self.cpl_delay)
         self.window.append(record)
 
     def check_response(self, port, fields):
@@ -322,6 +334,8 @@ class IngressTb:
 
         # window and gate
         self.cmd_ready = int(rnd.random() < self.cmd_ready_rate)
+        if self.window_limit is not None and len(self.window) >= self.window_limit:
+            self.cmd_ready = 0
         dut.order_ingress_cmd_ready.value = self.cmd_ready
         self.gate_ready = int(rnd.random() < self.gate_ready_rate)
         if self.gate_ready:
@@ -337,7 +351,10 @@ class IngressTb:
             record, status, handle = self.forced_cpl
             self.forced_cpl = None
         elif ready and rnd.random() < self.cpl_rate:
-            record = rnd.choice(ready)
+            if self.cpl_oldest:
+                record = min(ready, key=lambda item: item.ready_cycle)
+            else:
+                record = rnd.choice(ready)
             status, handle = self.cpl_policy(record)
         if record is not None:
             self.window.remove(record)

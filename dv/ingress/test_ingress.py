@@ -3,12 +3,14 @@
 # Directed tests of the command ingress
 # ============================================================================
 
+import bisect
+
 import cocotb
 from cocotb.triggers import RisingEdge
 
 from ingress_model import (OPC_RESTART, OPC_START, OPC_STOP, ST_BAD_HANDLE, ST_BAD_OPCODE,
                            ST_BAD_OWNER, ST_FENCED, ST_FULL, ST_HORIZON, ST_NOT_OWNER, ST_OK,
-                           ST_QUOTA, ST_STALE, Command)
+                           ST_QUOTA, ST_STALE, Command, WrrModel)
 from ingress_tb import IngressTb
 import watchdog
 
@@ -227,6 +229,121 @@ async def test_wrr_weights(dut):
         share = grants[port] / sum(grants)
         want = effective[port] / sum(effective)
         assert abs(share - want) < 0.01, f"port {port} share {share:.3f}, weights {want:.3f}"
+
+
+async def watch_full(tb, full):
+    """Record every port whose reorder buffer is full while it has a command
+    offered."""
+    dut = tb.dut
+    while True:
+        await RisingEdge(dut.clk)
+        offered = int(dut.rob_full.value) & int(dut.s_cmd_tvalid.value)
+        for port in range(tb.ports):
+            if (offered >> port) & 1:
+                full.add(port)
+
+
+RSP_QUIET_CYCLES = 32
+
+
+def grant_cycles(tb, busy):
+    """Cycle of each grant of the busy ports, one cycle ahead of the
+    acceptance that refills the port's queue. A port's first two
+    acceptances fill its queue, and its last two grants are followed by
+    none, so they have no cycle."""
+    cycles = {}
+    for port in busy:
+        cycles[port] = [cycle - 1 for cycle in tb.accept_cycles[port][2:]]
+    return cycles
+
+
+def passable(tb, port, cycle):
+    """Whether the rule lets a grant in this cycle pass over the port: its
+    response was held in the cycle before, or none of its responses was
+    taken in the RSP_QUIET_CYCLES cycles before."""
+    if cycle - 1 in tb.held_cycles[port]:
+        return True
+    taken = tb.response_cycles[port]
+    first = bisect.bisect_left(taken, cycle - RSP_QUIET_CYCLES)
+    return first == len(taken) or taken[first] >= cycle
+
+
+async def grant_order_at_full_buffers(dut, tb, weights, busy, commands, window_limit,
+                                      port_delay=None):
+    """Saturate the busy ports while the window completes its earliest ready
+    command in at most one cycle of two, so that reorder buffers fill while
+    every response is taken, and compare the order in which commands reach
+    the window with the rule's."""
+    tb.weights = weights
+    tb.apply_config()
+    tb.window_limit = window_limit
+    tb.cpl_rate = 0.5
+    tb.cpl_delay = 8
+    tb.cpl_port_delay = port_delay or {}
+    tb.cpl_oldest = True
+    for port in busy:
+        for index in range(commands):
+            tb.send[port].append(Command(OPC_STOP, port % tb.geometry.owners, cookie=index,
+                                         handle=handle_of(tb, 1, index)))
+    full = set()
+    watcher = cocotb.start_soon(watch_full(tb, full))
+    await tb.drain(limit=40 * commands * len(busy))
+    watcher.cancel()
+    tb.finish()
+    order = tb.window_order
+    assert len(order) == commands * len(busy), f"{len(order)} commands reached the window"
+    assert full, "no reorder buffer filled, so the case did not reach its condition"
+
+    # Every busy port has a command waiting until its last grants, which
+    # are left unchecked with those of the other ports after them.
+    cycles = grant_cycles(tb, busy)
+    model = WrrModel(weights)
+    granted = [0] * tb.ports
+    passed_over = 0
+    for index, port in enumerate(order):
+        if granted[port] >= len(cycles[port]):
+            break
+        cycle = cycles[port][granted[port]]
+        granted[port] += 1
+        waiting = set(busy)
+        stuck = {other for other in busy if passable(tb, other, cycle)}
+        expected = model.expected(waiting)
+        passed = model.take(port, waiting, stuck)
+        if passed is None:
+            around = order[max(0, index - 12):index + 4]
+            assert False, (f"grant {index} in cycle {cycle} went to port {port}, the rule "
+                           f"gives {expected}; ports around it {around}, ports that may be "
+                           f"passed over {sorted(stuck)}, buffers full on ports {sorted(full)}")
+        passed_over += len(passed)
+    checked = sum(granted)
+    dut._log.info("%d grants checked, %d passes over a held or quiet port, reorder buffers "
+                  "full on ports %s", checked, passed_over, sorted(full))
+    assert checked >= commands - 2, f"only {checked} grants checked"
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_wrr_full_buffer(dut):
+    """Weight 3 on port 0 and 1 elsewhere, every port saturated, with a
+    reorder buffer full: runs of exactly the weight in index order."""
+    tb = IngressTb(dut, seed=32)
+    await tb.start()
+    open_owners(tb)
+    weights = [3] + [1] * (tb.ports - 1)
+    await grant_order_at_full_buffers(dut, tb, weights, list(range(tb.ports)), 240, 64)
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_wrr_full_buffer_gaps(dut):
+    """Weight 1 everywhere with ports 2, 4, 5, 6 and 7 saturated, those
+    within PORTS, or port 0 alone at one port. The commands of port 4 take
+    longer in the window, so its reorder buffer fills first."""
+    tb = IngressTb(dut, seed=33)
+    await tb.start()
+    open_owners(tb)
+    busy = [port for port in (2, 4, 5, 6, 7) if port < tb.ports] or [0]
+    slow = 4 if 4 in busy else busy[0]
+    await grant_order_at_full_buffers(dut, tb, [1] * tb.ports, busy, 240, 64,
+                                      port_delay={slow: 60})
 
 
 # ----------------------------------------------------------------------------
