@@ -292,13 +292,13 @@ response, and commands of one port on one handle take effect in port order.
 A port keeps its turn while it waits for room for its responses, and the
 grant waits with it. A port whose response stream is held back is the
 exception, so that one stopped stream cannot stop the other ports. A grant
-may pass over a port, as if it had no command waiting, in either of these
-cases:
+may pass over a port that waits for room, as if it had no command waiting,
+in either of these cases:
 
 * m_rsp_tvalid of the port was asserted and its m_rsp_tready low in the
   cycle before the grant.
 * No response of the port was taken (m_rsp_tvalid and m_rsp_tready both
-  asserted) in the 32 cycles before the grant.
+  asserted) in the 64 cycles before the grant.
 
 5 Time base and deadlines
 =========================

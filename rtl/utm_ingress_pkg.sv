@@ -13,7 +13,7 @@ package utm_ingress_pkg;
 
   // A port with a full reorder buffer may be passed over after this many
   // cycles without a response taken.
-  localparam int unsigned RSP_QUIET_CYCLES = 32;
+  localparam int unsigned RSP_QUIET_CYCLES = 64;
   localparam int unsigned RSP_QUIET_BITS = $clog2(RSP_QUIET_CYCLES + 1);
 
   // --------------------------------------------------------------------------

@@ -243,7 +243,7 @@ async def watch_full(tb, full):
                 full.add(port)
 
 
-RSP_QUIET_CYCLES = 32
+RSP_QUIET_CYCLES = 64
 
 
 def grant_cycles(tb, busy):
