@@ -442,6 +442,18 @@ meantime. Every EXPIRE in flight belongs to the current group, so the group's
 misses take MSHRs ahead of commands and wait in parallel. Waiting entries are
 cleared by reset and leave only by taking an MSHR.
 
+Fills whose reads wait are sent on the read address channel in a fixed
+order. EXPIRE fills go first, then all others (commands, HARVEST, SWEEP,
+REBUILD, fence clear and prefetch), and within each class the fill whose
+MSHR opened first. A fill that waited for a writeback (O4) keeps the place
+of its open. A fill that an EXPIRE joins while its read still waits is an
+EXPIRE fill from the cycle after the join. A request already presented on
+the channel is held until it is accepted, so a fill that becomes ready can
+still wait for that one request. When memory accepts fewer reads than are
+waiting, a fill therefore waits only for that request, for fills opened
+before it and, unless it is an EXPIRE fill, for EXPIRE fills. Reset clears
+the order with the MSHRs.
+
 The leaf cache takes an item every other cycle, and operations of one block
 may follow each other in consecutive slots. An operation reads its row in s0
 and writes it in s3, and the row written by the operation in the slot ahead

@@ -726,6 +726,7 @@ module utm_lcache
       .s0_open_wait        (wb_s0_match_mask),
       .s0_expire_wait      (s0_expire_wait),
       .s0_merge            (s0_merge),
+      .s0_expire           (s0_is_op && s0_op_q.kind == OP_EXPIRE),
       .s0_prefetch_mark    (s0_is_prefetch && !s0_fenced && !tags_s0_hit && mshr_s0_match),
       .s0_listed_deadline  (s0_op_q.deadline),
       .s0_command_wait     (s0_command_wait),

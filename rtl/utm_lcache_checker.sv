@@ -80,6 +80,11 @@ module utm_lcache_checker
     input logic        [EXPIRE_WAITS-1:0]                 expire_wait_valid,
     input logic        [EXPIRE_WAITS-1:0][BLOCK_BITS-1:0] expire_wait_block,
     input logic                                           mshr_open,
+    input logic                                           mshr_wait_move,
+    input logic        [   MSHR_BITS-1:0]                 mshr_free_index,
+    input logic        [       MSHRS-1:0]                 mshr_expire_fill,
+    input logic                                           ar_load,
+    input logic        [       MSHRS-1:0]                 ar_pick,
     input logic                                           expire_wait_push,
     input logic                                           beat_pending,
     input logic        [   MSHR_BITS-1:0]                 beat_pending_index,
@@ -118,6 +123,7 @@ module utm_lcache_checker
 
   localparam int unsigned RESULT_LATENCY = 5;
   localparam logic [2:0] MS_FREE = 3'd0;
+  localparam logic [2:0] MS_ISSUE = 3'd2;
   localparam logic [2:0] WB_LOAD = 3'd1;
   localparam logic [2:0] MS_READ = 3'd3;
   localparam logic [2:0] MS_HELD = 3'd6;
@@ -411,6 +417,56 @@ module utm_lcache_checker
   assert property (lcache_axim_ar_valid && axim_lcache_ar_ready
                    |-> !read_out_q[MSHR_BITS'(lcache_axim_ar.id)])
   else $error("a read ID was reused while its read was out");
+
+  // Read order. Each register is stamped at its open, and a read loaded
+  // while another waits to issue is an EXPIRE fill if that one is, and was
+  // opened before it if both are of one class.
+  logic [31:0] open_count_q;
+  logic [31:0] open_stamp_q      [MSHRS];
+  logic        read_order_ok;
+  logic        read_passed_older;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_count_q <= '0;
+      open_stamp_q <= '{default: '0};
+    end else if (mshr_open || mshr_wait_move) begin
+      open_count_q <= open_count_q + 1'b1;
+      open_stamp_q[mshr_free_index] <= open_count_q;
+    end
+  end
+
+  always_comb begin
+    read_order_ok = $onehot(ar_pick);
+    read_passed_older = 1'b0;
+    for (int index = 0; index < MSHRS; index++) begin
+      if (ar_pick[index] && mshr_state[index] != MS_ISSUE) begin
+        read_order_ok = 1'b0;
+      end
+      for (int other = 0; other < MSHRS; other++) begin
+        if (ar_pick[index] && other != index && mshr_state[other] == MS_ISSUE) begin
+          if (mshr_expire_fill[other] && !mshr_expire_fill[index]) begin
+            read_order_ok = 1'b0;
+          end
+          if (mshr_expire_fill[other] == mshr_expire_fill[index]
+              && open_stamp_q[other] < open_stamp_q[index]) begin
+            read_order_ok = 1'b0;
+          end
+          if (mshr_expire_fill[index] && !mshr_expire_fill[other]
+              && open_stamp_q[other] < open_stamp_q[index]) begin
+            read_passed_older = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_read_order :
+  assert property (ar_load |-> read_order_ok)
+  else $error("a read was loaded ahead of an older miss or of an EXPIRE fill");
+
+  c_read_expire_first :
+  cover property (ar_load && read_passed_older);
 
   a_beat_expected :
   assert property (axim_lcache_r_valid |-> mshr_state[MSHR_BITS'(axim_lcache_r.id)] == MS_READ)
@@ -738,6 +794,11 @@ bind utm_lcache utm_lcache_checker u_checker (
     .expire_wait_valid(u_mshr.wait_valid_q),
     .expire_wait_block(u_mshr.wait_block_q),
     .mshr_open(s0_open_op || s0_open_prefetch),
+    .mshr_wait_move(u_mshr.wait_move),
+    .mshr_free_index(u_mshr.free_index),
+    .mshr_expire_fill(u_mshr.expire_fill_q),
+    .ar_load(u_mshr.ar_load),
+    .ar_pick(u_mshr.ar_pick),
     .expire_wait_push(s0_expire_wait),
     .beat_pending(u_mshr.beat_valid_q),
     .beat_pending_index(u_mshr.beat_index_q),

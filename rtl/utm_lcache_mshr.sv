@@ -31,6 +31,7 @@ module utm_lcache_mshr
     input logic [WB_ENTRIES-1:0] s0_open_wait,
     input logic                  s0_expire_wait,
     input logic                  s0_merge,
+    input logic                  s0_expire,
     input logic                  s0_prefetch_mark,
     input logic [ TIME_BITS-1:0] s0_listed_deadline,
     input logic                  s0_command_wait,
@@ -111,6 +112,7 @@ module utm_lcache_mshr
   logic        [    MSHRS-1:0][ TIME_BITS-1:0] listed_q;
   logic        [    MSHRS-1:0]                 given_q;
   logic        [    MSHRS-1:0]                 spare_q;
+  logic        [    MSHRS-1:0]                 expire_fill_q;
 
   logic        [    MSHRS-1:0]                 busy;
   logic        [MSHR_BITS-1:0]                 s0_match_index;
@@ -261,18 +263,81 @@ module utm_lcache_mshr
   // Read requests
   // --------------------------------------------------------------------------
 
-  // The request register takes the lowest waiting miss whenever it is empty
-  // or handing over, so the payload is stable while it waits for ready.
-  logic                 ar_load;
-  logic [MSHR_BITS-1:0] ar_index;
+  // EXPIRE fills go to the read port first, and within each class the miss
+  // opened first goes first. A register that waited for a writeback (O4)
+  // keeps the age of its open, and one that an EXPIRE joins becomes an
+  // EXPIRE fill.
+  //
+  // Ages are a matrix of pair bits, one per two registers, so the pick is an
+  // AND-OR over registered state with no compare and no priority chain. The
+  // next free register is written youngest in every cycle, so the late open
+  // decision never reaches the matrix. Free registers' bits mean nothing.
+  localparam int unsigned PAIRS = MSHRS * (MSHRS - 1) / 2;
 
-  utm_first_set #(
-      .WIDTH(MSHRS)
-  ) u_issue (
-      .bits (issue),
-      .index(ar_index)
-  );
+  function automatic int unsigned pair_index(int unsigned first, int unsigned second);
+    int unsigned base;
+    base = 0;
+    for (int unsigned row = 0; row < first; row++) begin
+      base += MSHRS - 1 - row;
+    end
+    return base + second - first - 1;
+  endfunction
 
+  logic [     PAIRS-1:0] before_q;
+  logic [     MSHRS-1:0] issue_expire;
+  logic [     MSHRS-1:0] ar_class;
+  logic [     MSHRS-1:0] ar_pick;
+  logic [ MSHR_BITS-1:0] ar_index;
+  logic [BLOCK_BITS-1:0] ar_block;
+  logic                  ar_load;
+
+  // Opened before: bit (i, j) with i < j is set when i opened first
+  function automatic logic opened_before(logic [PAIRS-1:0] ages, int unsigned first,
+                                         int unsigned second);
+    if (first < second) begin
+      return ages[pair_index(first, second)];
+    end
+    return !ages[pair_index(second, first)];
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      before_q <= '0;
+    end else if (free_valid) begin
+      for (int first = 0; first < MSHRS; first++) begin
+        for (int second = first + 1; second < MSHRS; second++) begin
+          if (free_index == MSHR_BITS'(second)) begin
+            before_q[pair_index(first, second)] <= 1'b1;
+          end else if (free_index == MSHR_BITS'(first)) begin
+            before_q[pair_index(first, second)] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Oldest of the class, as a one-hot pick
+  always_comb begin
+    issue_expire = issue & expire_fill_q;
+    ar_class     = (|issue_expire) ? issue_expire : issue;
+    ar_index     = '0;
+    ar_block     = '0;
+    for (int index = 0; index < MSHRS; index++) begin
+      ar_pick[index] = ar_class[index];
+      for (int other = 0; other < MSHRS; other++) begin
+        if (other != index && ar_class[other] && opened_before(before_q, other, index)) begin
+          ar_pick[index] = 1'b0;
+        end
+      end
+      if (ar_pick[index]) begin
+        ar_index |= MSHR_BITS'(index);
+        ar_block |= block_q[index];
+      end
+    end
+  end
+
+  // The request register takes the pick whenever it is empty or handing
+  // over, so the payload is stable while it waits for ready
   assign ar_load = (|issue) && (!lcache_axim_ar_valid || axim_lcache_ar_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -282,7 +347,7 @@ module utm_lcache_mshr
     end else if (ar_load) begin
       lcache_axim_ar_valid <= 1'b1;
       lcache_axim_ar.id    <= AXI_ID_BITS'(ar_index);
-      lcache_axim_ar.addr  <= block_addr(leaf_base, block_q[ar_index]);
+      lcache_axim_ar.addr  <= block_addr(leaf_base, ar_block);
       lcache_axim_ar.len   <= BURST_LEN;
       lcache_axim_ar.size  <= BURST_SIZE;
     end else if (axim_lcache_ar_ready) begin
@@ -688,7 +753,7 @@ module utm_lcache_mshr
           end
         end
         MS_ISSUE: begin
-          if (ar_load && ar_index == MSHR_BITS'(index)) begin
+          if (ar_load && ar_pick[index]) begin
             state_next[index] = MS_READ;
           end
         end
@@ -735,51 +800,57 @@ module utm_lcache_mshr
   // for the open decision, which is late in the cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      block_q    <= '0;
-      shared_q   <= '0;
-      prefetch_q <= '0;
-      parked_q   <= '0;
-      wait_q     <= '0;
-      beats_q    <= '0;
-      error_q    <= '0;
-      drop_q     <= '0;
-      clear_q    <= '0;
-      expired_q  <= '0;
-      hold_age_q <= '0;
-      listed_q   <= '0;
-      given_q    <= '0;
-      spare_q    <= '0;
+      block_q       <= '0;
+      shared_q      <= '0;
+      prefetch_q    <= '0;
+      parked_q      <= '0;
+      wait_q        <= '0;
+      beats_q       <= '0;
+      error_q       <= '0;
+      drop_q        <= '0;
+      clear_q       <= '0;
+      expired_q     <= '0;
+      hold_age_q    <= '0;
+      listed_q      <= '0;
+      given_q       <= '0;
+      spare_q       <= '0;
+      expire_fill_q <= '0;
     end else begin
       if (wait_move) begin
-        block_q[free_index]    <= wait_block_q[wait_move_index];
-        shared_q[free_index]   <= 1'b0;
-        prefetch_q[free_index] <= 1'b0;
-        parked_q[free_index]   <= wait_move_parked;
-        wait_q[free_index]     <= wait_move_mask;
-        beats_q[free_index]    <= '0;
-        error_q[free_index]    <= 1'b0;
-        drop_q[free_index]     <= wait_move_drop;
-        clear_q[free_index]    <= 1'b0;
-        expired_q[free_index]  <= 1'b0;
-        given_q[free_index]    <= 1'b0;
-        spare_q[free_index]    <= 1'b0;
+        block_q[free_index]       <= wait_block_q[wait_move_index];
+        shared_q[free_index]      <= 1'b0;
+        prefetch_q[free_index]    <= 1'b0;
+        parked_q[free_index]      <= wait_move_parked;
+        wait_q[free_index]        <= wait_move_mask;
+        beats_q[free_index]       <= '0;
+        error_q[free_index]       <= 1'b0;
+        drop_q[free_index]        <= wait_move_drop;
+        clear_q[free_index]       <= 1'b0;
+        expired_q[free_index]     <= 1'b0;
+        given_q[free_index]       <= 1'b0;
+        spare_q[free_index]       <= 1'b0;
+        expire_fill_q[free_index] <= 1'b1;
       end else if (free_valid) begin
-        block_q[free_index]    <= s0_block;
-        shared_q[free_index]   <= s0_open_shared;
-        prefetch_q[free_index] <= s0_open_prefetch;
-        parked_q[free_index]   <= PIN_BITS'(s0_open_parked);
-        wait_q[free_index]     <= s0_open_wait;
-        beats_q[free_index]    <= '0;
-        error_q[free_index]    <= 1'b0;
-        drop_q[free_index]     <= 1'b0;
-        clear_q[free_index]    <= s0_open_clear;
-        expired_q[free_index]  <= 1'b0;
-        given_q[free_index]    <= 1'b0;
-        spare_q[free_index]    <= 1'b0;
-        listed_q[free_index]   <= s0_listed_deadline;
+        block_q[free_index]       <= s0_block;
+        shared_q[free_index]      <= s0_open_shared;
+        prefetch_q[free_index]    <= s0_open_prefetch;
+        parked_q[free_index]      <= PIN_BITS'(s0_open_parked);
+        wait_q[free_index]        <= s0_open_wait;
+        beats_q[free_index]       <= '0;
+        error_q[free_index]       <= 1'b0;
+        drop_q[free_index]        <= 1'b0;
+        clear_q[free_index]       <= s0_open_clear;
+        expired_q[free_index]     <= 1'b0;
+        given_q[free_index]       <= 1'b0;
+        spare_q[free_index]       <= 1'b0;
+        listed_q[free_index]      <= s0_listed_deadline;
+        expire_fill_q[free_index] <= s0_expire;
       end
       if (s0_merge && |match) begin
         parked_q[s0_match_index] <= parked_q[s0_match_index] + 1'b1;
+        if (s0_expire) begin
+          expire_fill_q[s0_match_index] <= 1'b1;
+        end
       end
       if (s0_prefetch_mark && |match) begin
         prefetch_q[s0_match_index] <= 1'b1;

@@ -41,6 +41,10 @@ class Env:
         self.w_ready_chance = 1.0
         self.hold_reads = False
         self.read_credit = 0
+        # arready is held low while this many reads are out, None for never
+        self.read_limit = None
+        # the window's pick: a ready EXPIRE ahead of other operations
+        self.expire_first = False
         self.hold_replays = set()
         self.offer_expire_anyway = False
         self.prefetch_lead = 4096
@@ -172,6 +176,15 @@ class Env:
         return op
 
     def next_op(self):
+        if self.expire_first:
+            op = self.first_ready(lambda op: op["kind"] == OP_EXPIRE)
+            if op is not None:
+                return op
+        return self.first_ready(lambda op: True)
+
+    def first_ready(self, wanted):
+        """The oldest ready operation that is wanted. Operations passed over
+        hold their block, so one block keeps window order."""
         held = set()
         for op in self.pending:
             if op["kind"] == OP_EXPIRE and not self.room and not self.offer_expire_anyway:
@@ -181,7 +194,8 @@ class Env:
                 held.add(op["block"])
                 continue
             if op["free_order"] or (op["block"] not in held and (op["replay"] or not parked)):
-                return op
+                if wanted(op):
+                    return op
             held.add(op["block"])
         return None
 
@@ -219,6 +233,7 @@ class Env:
         dut.event_ready.value = int(self.rng.random() < self.event_ready_chance)
         dut.w_ready.value = int(self.rng.random() < self.w_ready_chance)
         dut.group_valid.value = int(self.group is not None)
+        dut.ar_ready.value = int(self.read_limit is None or len(self.reads_out) < self.read_limit)
         if self.group is not None:
             dut.group_deadline.value = self.group & 0xFFFFFFFF
 

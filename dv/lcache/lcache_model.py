@@ -471,3 +471,91 @@ class MshrPool:
             self.held.remove(block)
         if self.waiting:
             self.take(self.waiting.pop(0), "held")
+
+
+# ----------------------------------------------------------------------------
+# Read order
+# ----------------------------------------------------------------------------
+
+
+class ReadOrder:
+    """Order of fills at the read port, from the interface specification:
+    EXPIRE fills first, and within each class the fill whose register opened
+    first. A fill that an EXPIRE joins is an EXPIRE fill from the join on.
+
+    Each fill is given by the cycle from which it can be read, the cycle
+    from which it is an EXPIRE fill (None for never) and the cycle its read
+    is accepted. The one request register takes the next fill in the cycle
+    the read ahead of it is accepted, or in the cycle the fill becomes ready
+    when the register is empty, and holds it until it is accepted. Cycles
+    taken from results are known to within a cycle, so a fill competes only
+    from a cycle after it was ready, and a join counts from a cycle after it."""
+
+    def __init__(self, margin=1):
+        self.margin = margin
+        self.fills = []
+
+    def open(self, block, ready, expire=False):
+        fill = dict(block=block, order=len(self.fills), ready=ready,
+                    expire=ready if expire else None, read=None, load=None)
+        self.fills.append(fill)
+        return fill
+
+    def join(self, fill, cycle):
+        if fill["expire"] is None:
+            fill["expire"] = cycle
+
+    def read(self, block, cycle):
+        """The read of a block is accepted. Returns its fill, or None when no
+        open fill of the block waits for one."""
+        for fill in self.fills:
+            if fill["block"] == block and fill["read"] is None:
+                fill["read"] = cycle
+                return fill
+        return None
+
+    def rank(self, fill, cycle):
+        urgent = fill["expire"] is not None and fill["expire"] <= cycle
+        return (0 if urgent else 1, fill["order"])
+
+    def loads(self):
+        done = sorted((fill for fill in self.fills if fill["read"] is not None),
+                      key=lambda fill: fill["read"])
+        previous = None
+        for fill in done:
+            fill["load"] = fill["ready"] if previous is None else max(fill["ready"], previous)
+            previous = fill["read"]
+        return done
+
+    def faults(self):
+        """Loads that passed over a ready fill of better rank."""
+        found = []
+        for fill in self.loads():
+            cycle = fill["load"]
+            for other in self.fills:
+                if other is fill or other["ready"] > cycle - self.margin:
+                    continue
+                if other["read"] is not None and other["read"] < fill["read"]:
+                    continue
+                if self.rank(other, cycle - self.margin) < self.rank(fill, cycle + self.margin):
+                    found.append((fill["block"], other["block"], cycle))
+        return found
+
+    def waits(self):
+        """For each fill, the reads accepted while it waited and their bound.
+        By the rule, those reads are at most: the one already in the request
+        register when the fill became ready, reads of fills opened before it,
+        and reads of fills that were EXPIRE fills while it was not. Returns
+        (block, reads, bound, cycles) for each fill read."""
+        done = self.loads()
+        result = []
+        for fill in done:
+            during = [other for other in done
+                      if fill["ready"] < other["read"] < fill["read"]]
+            ahead = [other for other in during
+                     if other["order"] < fill["order"]
+                     or self.rank(other, other["load"] + self.margin)[0]
+                     < self.rank(fill, other["load"] - self.margin)[0]]
+            result.append((fill["block"], len(during), 1 + len(ahead),
+                           fill["read"] - fill["ready"]))
+        return result

@@ -8,7 +8,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from lcache_env import CheckError, Env, WB_ENTRIES
 from lcache_model import (ENT_ARMED, ENT_FREE, ENT_RESERVED, ENT_UNWRITTEN, ERR_FILL, ERR_WRITEBACK,
-                          EV_LOST, Entry, MshrPool, OP_EXPIRE, OP_FENCE_CLEAR, OP_HARVEST, OP_REBUILD,
+                          EV_LOST, Entry, MshrPool, ReadOrder, OP_EXPIRE, OP_FENCE_CLEAR, OP_HARVEST, OP_REBUILD,
                           OP_RESTART, OP_START, OP_STOP, OP_SWEEP, RES_DONE, RES_PARKED,
                           RES_RETRY, ST_FENCED, ST_OK, ST_STALE)
 import watchdog
@@ -1896,3 +1896,139 @@ async def test_expire_room_keeps_line(dut):
     await env.drain()
     assert results_of(env, expire) == [RES_DONE], results_of(env, expire)
     assert len(reads_of(env, target)) == 1
+
+
+
+# ----------------------------------------------------------------------------
+# Read order
+# ----------------------------------------------------------------------------
+
+# A miss register can be read from the cycle after its miss leaves s0, which
+# is 3 cycles before the miss's result
+READY_LAG = 3
+
+
+class FillTracker:
+    """Follows the fills of a run from results and reads, for ReadOrder."""
+
+    def __init__(self, env):
+        self.env = env
+        self.order = ReadOrder()
+        self.open = {}
+        self.results_seen = 0
+        self.log_seen = 0
+        self.joins = 0
+        self.unknown = []
+
+    def update(self):
+        """Takes new results and log entries in cycle order. A read can be
+        accepted before the result of the miss that opened it, so a read of
+        no open fill waits for that result."""
+        env = self.env
+        items = [(cycle, 1, op, code) for op, code, _, cycle in env.results[self.results_seen:]]
+        items += [(cycle, 0 if kind == "install" else 2, kind, block)
+                  for kind, cycle, block in env.log[self.log_seen:] if kind in ("install", "ar")]
+        self.results_seen = len(env.results)
+        self.log_seen = len(env.log)
+        for cycle, rank, first, second in sorted(items, key=lambda item: item[:2]):
+            if rank == 0:
+                self.open.pop(second, None)
+            elif rank == 2 and self.order.read(second, cycle) is None:
+                self.unknown.append((second, cycle))
+            elif rank == 1 and second == RES_PARKED and not first["replay"]:
+                self.parked(first, cycle)
+
+    def parked(self, op, cycle):
+        fill = self.open.get(op["block"])
+        if fill is None:
+            fill = self.order.open(op["block"], cycle - READY_LAG, op["kind"] == OP_EXPIRE)
+            self.open[op["block"]] = fill
+            early = [item for item in self.unknown if item[0] == op["block"]]
+            if early:
+                self.unknown.remove(early[0])
+                self.order.read(op["block"], early[0][1])
+        elif op["kind"] == OP_EXPIRE:
+            if fill["read"] is None and fill["expire"] is None:
+                self.joins += 1
+            self.order.join(fill, cycle - READY_LAG)
+
+    def expire_open(self):
+        return sum(1 for fill in self.open.values() if fill["expire"] == fill["ready"])
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_read_order_few_reads(dut):
+    """Memory holds arready low while N reads are out (N = 2, 4). Commands
+    keep opening miss registers, EXPIREs take the held ones, and some EXPIREs
+    join command fills that still wait to be read. Every read must follow
+    the rule (EXPIRE fills first, then the fill opened first), and each
+    fill waits for at most the reads the rule puts ahead of it and the one
+    already in the request register."""
+    env = await started(dut, read_latency=40)
+    env.expire_first = True
+    expire_blocks = list(range(1, 9))
+    command_blocks = [block for block in range(12, env.geo.blocks) if block not in expire_blocks]
+    for limit in (2, 4):
+        tracker = FillTracker(env)
+        env.read_limit = limit
+        deadline = env.now + 50
+        for block in expire_blocks:
+            env.load_block(block, [armed(deadline, tag=offset) for offset in range(env.geo.d)])
+        next_command = 0
+        next_expire = 0
+        commands = 0
+        most_out = 0
+        for cycle in range(2400):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            tracker.update()
+            most_out = max(most_out, len(env.reads_out))
+            if cycle >= 2000:
+                continue
+            busy = set(tracker.open) | {op["block"] for op in env.pending} \
+                | {op["block"] for op in env.inflight} | set(env.resident.values())
+            if env.current is not None:
+                busy.add(env.current["block"])
+            waiting = [op for op in env.pending if op["kind"] == OP_STOP and not op["replay"]]
+            if len(waiting) < 2:
+                for _ in range(len(command_blocks)):
+                    block = command_blocks[next_command % len(command_blocks)]
+                    next_command += 1
+                    if block not in busy:
+                        stale_stop(env, block)
+                        commands += 1
+                        break
+            expires = [op for op in env.pending + list(env.inflight) if op["kind"] == OP_EXPIRE]
+            if cycle % 150 == 75 and next_expire < len(expire_blocks) and not expires \
+                    and tracker.expire_open() < 2:
+                env.issue(OP_EXPIRE, expire_blocks[next_expire], deadline=deadline)
+                next_expire += 1
+            elif cycle % 150 == 0 and not expires:
+                # an EXPIRE that joins a command fill still waiting for its read
+                unread = [fill for fill in tracker.open.values()
+                          if fill["read"] is None and fill["expire"] is None]
+                if unread:
+                    env.issue(OP_EXPIRE, unread[-1]["block"], deadline=deadline, free_order=True)
+        await env.drain(40000)
+        tracker.update()
+        order = tracker.order
+        assert not tracker.unknown, f"reads of no open fill: {tracker.unknown}"
+        assert all(fill["read"] is not None for fill in order.fills), "a fill was never read"
+        waits = order.waits()
+        worst = max(waits, key=lambda item: item[1])
+        dut._log.info(f"{limit} reads out: {len(order.fills)} fills, {commands} commands, "
+                      f"{tracker.joins} joins, most reads waited {worst[1]} (bound {worst[2]}), "
+                      f"longest wait {max(item[3] for item in waits)} cycles")
+        faults = order.faults()
+        assert not faults, f"reads out of order (read, passed over, cycle): {faults[:8]}"
+        over = [item for item in waits if item[1] > item[2]]
+        assert not over, f"fills that waited past their bound (block, reads, bound, cycles): {over[:8]}"
+        assert most_out == limit, f"{most_out} reads out, the memory allows {limit}"
+        assert next_expire == len(expire_blocks) and tracker.joins > 0
+        assert env.events_seen == len(expire_blocks) * env.geo.d
+        passed = [fill for fill in order.fills if fill["expire"] is not None
+                  and any(other["order"] < fill["order"] and other["expire"] is None
+                          and other["read"] > fill["read"] for other in order.fills)]
+        assert passed, "no EXPIRE fill was read ahead of an older command fill"
+        await env.reset()
+
