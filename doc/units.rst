@@ -782,12 +782,17 @@ count against both. A hold of the decided group never gives up. Among the
 others, the one listed for the latest deadline gives up first, with the
 lower MSHR number first on equal deadlines. The choice is made over
 registered keys and can lag the MSHR table by three cycles. A prefetch
-whose data has not yet arrived can be chosen too. It is then marked, drops
-its data when the read returns unless an operation has joined it meanwhile,
-and frees its MSHR only then, because the MSHR number is the read ID and a
-new read under that ID would receive the old data. When a join and a
-give-up meet on one hold in the same cycle, the join wins and the next
-candidate gives up in a later cycle.
+whose data has not yet arrived can be chosen too. It is then marked, and
+once its data has arrived it is dropped, with no install and no notice,
+when it reaches the install stage. An operation that joins it before the
+drop is staged, whether before, with or after the last beat, keeps the fill,
+which is then installed like any other, so an EXPIRE that has joined a fill
+never reads its block again. The MSHR frees only at the drop or the install,
+because the MSHR number is the read ID and a new read under that ID would
+receive the old data. A hold that gave up and is joined before its install
+likewise waits for a way like any other fill and is not dropped. When a
+join and a give-up meet on one hold in the same cycle, the join wins and
+the next candidate gives up in a later cycle.
 
 A prefetch of a block already on chip protects its line. A prefetched line
 stays protected until an EXPIRE executes on it or another operation changes

@@ -649,7 +649,8 @@ module utm_lcache_checker
   else $error("a retry found no free record, so a younger operation may overtake it");
 
   // Parked EXPIREs of each block, counted from the verdict that hides the
-  // block until the replay that runs it
+  // block until the replay that runs it. A replay that parks again is both,
+  // and leaves the count as it was.
   logic [PIN_BITS-1:0] hidden_q[BLOCKS];
   logic                hide;
   logic                unhide;
@@ -660,9 +661,9 @@ module utm_lcache_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hidden_q <= '{default: '0};
-    end else if (hide) begin
+    end else if (hide && !unhide) begin
       hidden_q[s0_op.block] <= hidden_q[s0_op.block] + 1'b1;
-    end else if (unhide) begin
+    end else if (unhide && !hide) begin
       hidden_q[s0_op.block] <= hidden_q[s0_op.block] - 1'b1;
     end
   end

@@ -455,10 +455,19 @@ module utm_lcache_mshr
   assign stage_parked = parked_q[stage_index_q];
   assign stage_prefetch = prefetch_q[stage_index_q];
   assign stage_error = error_q[stage_index_q];
-  assign stage_drop     = drop_q[stage_index_q]
-                          || (expired_q[stage_index_q] && parked_q[stage_index_q] == '0);
   assign stage_clear = clear_q[stage_index_q];
-  assign stage_spare = spare_q[stage_index_q];
+
+  // A prefetch given up before its data arrived, a hold dropped by the epoch
+  // rule and a hold given up are dropped for their own reasons only while
+  // nothing has joined them. A join in s0 always lands a cycle ahead of the
+  // install decision, so a joined fill installs and its EXPIRE is never
+  // replayed into a second read.
+  logic stage_unjoined;
+
+  assign stage_unjoined = parked_q[stage_index_q] == '0;
+  assign stage_drop = drop_q[stage_index_q] || (stage_unjoined && (expired_q[stage_index_q]
+                      || (given_q[stage_index_q] && !spare_q[stage_index_q])));
+  assign stage_spare = spare_q[stage_index_q] && stage_unjoined;
 
   // --------------------------------------------------------------------------
   // Held prefetch fills
@@ -865,12 +874,6 @@ module utm_lcache_mshr
           end
         end
 
-        // A prefetch given up while reading drops its data unless a join
-        // came first, and frees its register only then, because the
-        // register number is the read ID
-        if (read_final[index] && given_q[index] && parked_q[index] == '0 && !join_now[index]) begin
-          drop_q[index] <= 1'b1;
-        end
         if (give_mark[index]) begin
           given_q[index] <= 1'b1;
         end

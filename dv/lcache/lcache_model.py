@@ -355,8 +355,9 @@ class MshrPool:
     that the root has decided are never given up while that group is
     outstanding, and of the others the one listed for the latest deadline
     goes first, whether or not that deadline is already due. A held fill that gives up is installed without
-    protection; a reading one is marked and dropped when its data arrives.
-    Blocks are listed in the order their reads go out."""
+    protection; a reading one is marked, and once its data has arrived it is
+    dropped unless an operation joins it before the drop.
+    Blocks are listed in the order their registers open."""
 
     def __init__(self, expire_waits=EXPIRE_WAITS):
         self.expire_waits = expire_waits
@@ -371,6 +372,7 @@ class MshrPool:
         self.reads = []
         self.released = []
         self.marked = []
+        self.dropping = set()
 
     def shared(self):
         return sum(1 for kind in self.open.values() if kind == "shared")
@@ -412,6 +414,7 @@ class MshrPool:
             # a join ends a hold, and outruns a give-up whose data is still out
             if self.open.get(block) == "prefetch":
                 self.joined.add(block)
+                self.dropping.discard(block)
                 if block in self.held:
                     self.held.remove(block)
             return RES_PARKED
@@ -448,17 +451,27 @@ class MshrPool:
 
     def filled(self, block, joined=False):
         """A fill's data has arrived. Returns "held", "dropped" or
-        "install"; a dropped fill frees its register at once."""
+        "install". A fill to be dropped keeps its register until drop(), and
+        an operation that misses on it before then joins it and installs it."""
         self.reading.discard(block)
         if joined:
             self.joined.add(block)
         if self.open[block] != "prefetch" or block in self.joined:
             return "install"
         if block in self.given:
-            self.close(block)
+            self.dropping.add(block)
             return "dropped"
         self.held.append(block)
         return "held"
+
+    def drop(self, block):
+        """The drop of a given-up fill takes effect. Returns False when a
+        join came first, so the fill installs instead."""
+        if block not in self.dropping:
+            return False
+        self.dropping.discard(block)
+        self.close(block)
+        return True
 
     def close(self, block):
         """An install or drop frees the block's register, which goes to the

@@ -2032,3 +2032,83 @@ async def test_read_order_few_reads(dut):
         assert passed, "no EXPIRE fill was read ahead of an older command fill"
         await env.reset()
 
+
+# An operation leaves s0 4 cycles before its result, and the last beat of a
+# read is taken by the miss registers a cycle after it is driven
+RESULT_LAG = 4
+
+
+@watchdog.test(WATCHDOG_CYCLES)
+async def test_given_up_prefetch_join(dut):
+    """A prefetch is given up while its read is out, and the group's EXPIRE
+    of its block reaches s0 from a few cycles before the last beat is taken
+    to a few cycles after. An EXPIRE that joins the fill no later than two
+    cycles after its last beat, before its drop can be staged, keeps the
+    fill: the block is read once and the EXPIRE runs on its replay."""
+    env = await started(dut, read_latency=30)
+    env.expire_first = True
+    lag = None
+    seen = {}
+    for delta in [None] + list(range(-10, 3)):
+        pool = pool_of(dut)
+        blocks = spare_blocks(env, 18, set())
+        chosen, listed, commands, late = blocks[0], blocks[1:8], blocks[8:16], blocks[16]
+        deadline = env.now + 800
+        env.load_block(chosen, [armed(deadline, tag=offset) for offset in range(env.geo.d)])
+        for block in listed + commands + [late]:
+            env.load_block(block, mixed_block(env, 300))
+        env.hold_reads = True
+        env.read_credit = 0
+        await prefetch_all(env, pool, [(chosen, deadline)]
+                           + [(block, env.now + 100 * (n + 1)) for n, block in enumerate(listed)])
+        await park_commands(env, pool, commands)
+        await env.wait_until(lambda: len(block_reads(env)) == 16, 400)
+        command = stale_stop(env, late)
+        await env.wait_until(lambda: results_of(env, command), 400)
+        assert results_of(env, command)[0] == pool.miss(OP_STOP, late, env.now) == RES_RETRY
+        assert pool.marked == [chosen], pool.marked
+        await cycles(env, 20)
+
+        # The chosen prefetch's read is the first out, and its data is let
+        # through. The first round measures how soon it returns, and the
+        # others issue the EXPIRE from 10 cycles ahead of that to 2 cycles
+        # after, before the data is released when need be.
+        if delta is None:
+            released = env.cycle
+            env.read_credit = 1
+            await env.wait_until(lambda: [b for k, _, b in env.log if k == "r"], 400)
+        elif lag + delta < 0:
+            await cycles(env, -(lag + delta))
+        elif lag + delta > 0:
+            released = env.cycle
+            env.read_credit = 1
+            await cycles(env, lag + delta)
+        decide(env, pool, deadline)
+        expire = env.issue(OP_EXPIRE, chosen, deadline=deadline)
+        if delta is not None and lag + delta <= 0:
+            released = env.cycle
+            env.read_credit = 1
+        await env.wait_until(lambda: results_of(env, expire), 400)
+        last = [cycle for kind, cycle, block in env.log if kind == "r" and block == chosen][0]
+        if delta is None:
+            lag = last - released
+        relation = result_cycles(env, expire)[0] - RESULT_LAG - (last + 1)
+        assert pool.filled(chosen) == "dropped"
+        joined = relation <= 2
+        if joined:
+            assert results_of(env, expire)[0] == pool.miss(OP_EXPIRE, chosen, env.now) == RES_PARKED
+
+        env.hold_reads = False
+        await env.drain()
+        decide(env, pool, None)
+        reads = len(reads_of(env, chosen))
+        dut._log.info(f"lag {lag}, EXPIRE in s0 {relation} cycles after the last beat: "
+                      f"results {results_of(env, expire)}, {reads} reads")
+        seen[relation] = reads
+        assert results_of(env, expire)[-1] == RES_DONE, results_of(env, expire)
+        assert env.events_seen == env.geo.d, f"{env.events_seen} events"
+        if joined:
+            assert not pool.drop(chosen), "the model dropped a joined fill"
+            assert reads == 1, f"a joined EXPIRE read its block again ({relation} cycles after)"
+        await env.reset()
+    assert {-1, 0, 2} <= set(seen), f"relations met: {sorted(seen)}"

@@ -230,7 +230,7 @@ MSHRs beside the commands.
 | Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,460 cycles | `make test-top-measure-flush` |
 | Cells and registers, default build with macros | none | 664,400 cells (131,960 registers), 190,418 µm², by unit below (commit 203f788) | `make synth` |
 | Clock, default build with macros | 384 MHz (2,604 ps), no negative slack at the slow corner | met before repair: worst path +38.5 ps, no failing endpoint; the synthesis estimate of the layout meets the clock with 7 ps to spare (commit 203f788). The first run after the next-group prefetch missed by 119 ps at 153 endpoints in the leaf cache's miss registers and the walk's lead multiply, and a later one by 38 ps at 2 endpoints of the event queue's issue index; the RTL repairs are in the release text | `make synth` |
-| Mutants caught | every row, at most two waived | 84 of 85 caught and 1 waived (M70, as changing only where harvests are found) by `make mutants` on commit 203f788, with M71 caught by the leaf cache's random bench (commit 7b63771) after it survived its directed bench there. M97 to M100 on the next-group walk and M101 to M105 on the held fills were added, and M33, M42, M60 and M80 left with the lines of the old walk | `make mutants` |
+| Mutants caught | every row, at most two waived | 84 of 85 caught and 1 waived (M70, as changing only where harvests are found) by `make mutants` on commit 203f788, with M71 caught by the leaf cache's random bench (commit 7b63771) after it survived its directed bench there. M97 to M100 on the next-group walk and M101 to M105 on the held fills were added, and M33, M42, M60 and M80 left with the lines of the old walk and M104 with the line of the drop at the last beat | `make mutants` |
 | Protocol models | pass | pass on the held-fill rules of this release: the message model (2,064,002 states), its back-to-back instance, the pipeline model with group listings, held fills and the MSHR priority, and its priority instance passed in a full run beside other work (28 to 183 s each). The instance of held fills with give-ups (utm_pipeline_holds, 272,921 states) passed in 139 to 191 s in earlier runs on these rules, and in the full run it was cut off at the 300 s limit, beside heavier load, so that run failed (doc/protocol_models.rst) | `make model` |
 | Proofs of window, allocator and leaf cache | pass | pass: 37 of 37 properties proved, 34 of them in CI and a_counts, a_root and a_full by `make formal-long`; a_progress is proved by k-induction on two rules of the leaf cache, its notice rate, which lcache_rate proves (run again on this RTL, 97 s), and its line notices, which its checker asserts; a_stash_not_armed is proved without early fence clears and bounded at depth 20 with them | `make formal`, `make formal-long` |
 | Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 100.0% of lines (3,897 of 3,898) and 99.9% of branches (1,505 of 1,506), commit 1dec838, see Coverage below | `make coverage` |
