@@ -2049,7 +2049,10 @@ async def test_given_up_prefetch_join(dut):
     env.expire_first = True
     lag = None
     seen = {}
-    for delta in [None] + list(range(-10, 3)):
+    rounds = [(None, 0)] + [(delta, pad) for pad in (0, 1) for delta in range(-12, 4)]
+    for delta, pad in rounds:
+        if {-1, 0, 1, 2} <= set(seen):
+            break
         pool = pool_of(dut)
         blocks = spare_blocks(env, 18, set())
         chosen, listed, commands, late = blocks[0], blocks[1:8], blocks[8:16], blocks[16]
@@ -2071,8 +2074,12 @@ async def test_given_up_prefetch_join(dut):
 
         # The chosen prefetch's read is the first out, and its data is let
         # through. The first round measures how soon it returns, and the
-        # others issue the EXPIRE from 10 cycles ahead of that to 2 cycles
-        # after, before the data is released when need be.
+        # others issue the EXPIRE from 12 cycles ahead of that to 3 cycles
+        # after, before the data is released when need be, and a cycle
+        # later in the second sweep, because s0 takes operations every
+        # other cycle.
+        if pad:
+            await cycles(env, pad)
         if delta is None:
             released = env.cycle
             env.read_credit = 1
@@ -2089,7 +2096,12 @@ async def test_given_up_prefetch_join(dut):
             released = env.cycle
             env.read_credit = 1
         await env.wait_until(lambda: results_of(env, expire), 400)
-        last = [cycle for kind, cycle, block in env.log if kind == "r" and block == chosen][0]
+
+        def last_beats():
+            return [cycle for kind, cycle, block in env.log if kind == "r" and block == chosen]
+
+        await env.wait_until(last_beats, 400)
+        last = last_beats()[0]
         if delta is None:
             lag = last - released
         relation = result_cycles(env, expire)[0] - RESULT_LAG - (last + 1)
