@@ -442,6 +442,18 @@ meantime. Every EXPIRE in flight belongs to the current group, so the group's
 misses take MSHRs ahead of commands and wait in parallel. Waiting entries are
 cleared by reset and leave only by taking an MSHR.
 
+Fills whose reads wait are sent on the read address channel in a fixed
+order. EXPIRE fills go first, then all others (commands, HARVEST, SWEEP,
+REBUILD, fence clear and prefetch), and within each class the fill whose
+MSHR opened first. A fill that waited for a writeback (O4) keeps the place
+of its open. A fill that an EXPIRE joins while its read still waits is an
+EXPIRE fill from the cycle after the join. A request already presented on
+the channel is held until it is accepted, so a fill that becomes ready can
+still wait for that one request. When memory accepts fewer reads than are
+waiting, a fill therefore waits only for that request, for fills opened
+before it and, unless it is an EXPIRE fill, for EXPIRE fills. Reset clears
+the order with the MSHRs.
+
 The leaf cache takes an item every other cycle, and operations of one block
 may follow each other in consecutive slots. An operation reads its row in s0
 and writes it in s3, and the row written by the operation in the slot ahead
@@ -770,12 +782,17 @@ count against both. A hold of the decided group never gives up. Among the
 others, the one listed for the latest deadline gives up first, with the
 lower MSHR number first on equal deadlines. The choice is made over
 registered keys and can lag the MSHR table by three cycles. A prefetch
-whose data has not yet arrived can be chosen too. It is then marked, drops
-its data when the read returns unless an operation has joined it meanwhile,
-and frees its MSHR only then, because the MSHR number is the read ID and a
-new read under that ID would receive the old data. When a join and a
-give-up meet on one hold in the same cycle, the join wins and the next
-candidate gives up in a later cycle.
+whose data has not yet arrived can be chosen too. It is then marked, and
+once its data has arrived it is dropped, with no install and no notice,
+when it reaches the install stage. An operation that joins it before the
+drop is staged, whether before, with or after the last beat, keeps the fill,
+which is then installed like any other, so an EXPIRE that has joined a fill
+never reads its block again. The MSHR frees only at the drop or the install,
+because the MSHR number is the read ID and a new read under that ID would
+receive the old data. A hold that gave up and is joined before its install
+likewise waits for a way like any other fill and is not dropped. When a
+join and a give-up meet on one hold in the same cycle, the join wins and
+the next candidate gives up in a later cycle.
 
 A prefetch of a block already on chip protects its line. A prefetched line
 stays protected until an EXPIRE executes on it or another operation changes
