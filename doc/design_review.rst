@@ -615,3 +615,47 @@ clock miss or minor.
        victim.
      - test-top-measure-backpressure-13 (RandomBackpressure, failed
        before the fix), test-lcache_* (test_expire_room_keeps_line)
+   * - R39
+     - Memory holds arready low while 4 reads are out, and every port
+       sends STOPs and RESTARTs that miss. The read request takes the
+       lowest-numbered miss register waiting to issue, and free registers
+       are taken lowest first, so the low registers are refilled and
+       served again while a high one waits as long as the traffic lasts.
+       A STOP accepted at cycle 2,803 is answered at 12,023, and an
+       EXPIRE fill waits with it: a timer due at cycle 2,630 has its event
+       written at 7,420, where the lateness bound ends at 6,154.
+     - hang (bounded by the traffic), target miss
+     - EXPIRE fills go to the read port first, and within each class the
+       miss register opened first goes first, by an age matrix over the
+       miss registers. An EXPIRE that joins a fill waiting to issue makes
+       it an EXPIRE fill.
+     - test-lcache_* (test_read_order_few_reads, failed before the fix),
+       test-top-default-scarce-reads and its -2 and -6 variants
+       (ScarceReads, failed before the fix)
+   * - R40
+     - Every port offers commands without a gap and the window is the
+       bottleneck. Port 0 of weight 3 fills its 16-entry reorder buffer,
+       drops out of the arbiter's request set and loses its turn, so it
+       takes 14% of the commands where the weights give it 30%.
+     - minor
+     - A port with a full reorder buffer keeps its turn and the grant
+       waits for its room. It is passed over only when its response was
+       held back in the cycle before, or when none of its responses was
+       taken in the 64 cycles before, so that a stopped response stream
+       or a command waiting on a miss cannot stop the other ports.
+     - test-ingress_* (test_wrr_full_buffer, test_wrr_full_buffer_gaps,
+       failed before the fix), test-top-default-shares and
+       test-top-d4l2-shares (WeightedShares, failed before the fix)
+   * - R41
+     - A prefetch of a group block is given up while its read is out and
+       is marked to drop its data. The group's EXPIRE of the block joins
+       the fill two cycles after the data returns, the drop then replays
+       the EXPIRE, which misses and reads the block a second time, and
+       the checker's count of hidden EXPIREs, which took a hide ahead of
+       an unhide in the same cycle, fires a_hidden_parked at the second
+       install.
+     - minor (a wrong assertion and a second read)
+     - The drop of a given-up fill is decided at the install stage, only
+       if nothing has joined it, so a joined fill installs. The checker
+       holds its count on a hide and an unhide in the same cycle.
+     - test-lcache_* (test_given_up_prefetch_join, failed before the fix)
