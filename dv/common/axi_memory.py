@@ -70,8 +70,10 @@ class LatencyMemory:
 
     Reads return after read_latency cycles with at most reads_in_flight
     bursts open, and write responses follow the last data beat by
-    write_latency cycles. Ready signals can be withheld at random, and read
-    and write responses can be delayed further at random. Every handshake
+    write_latency cycles. arready is held low while reads_in_flight bursts
+    are open. Ready signals can be withheld at random, and read and write
+    responses can be delayed further at random, by up to jitter cycles or
+    by read_jitter and write_jitter where those are set. Every handshake
     is seen at the clock edge, so hooks get exact cycles.
     """
 
@@ -87,6 +89,8 @@ class LatencyMemory:
         self.random = random.Random(seed)
         self.ready_chance = 1.0
         self.jitter = 0
+        self.read_jitter = None
+        self.write_jitter = None
         self.error_for = None
         self.rules = []
         self.on_rresp = None
@@ -271,7 +275,8 @@ class LatencyMemory:
             self.on_read(burst)
         resp = self._response_for(burst, "read")
         burst.resp = resp
-        due = self.cycle + self.read_latency + burst.delay + self.random.randint(0, self.jitter)
+        jitter = self.jitter if self.read_jitter is None else self.read_jitter
+        due = self.cycle + self.read_latency + burst.delay + self.random.randint(0, jitter)
         if self.read_queue:
             due = max(due, self.read_queue[-1][0])
         beats = []
@@ -317,7 +322,8 @@ class LatencyMemory:
                 self.counts["write_bytes"] += bin(strobe).count("1")
                 if self.on_write:
                     self.on_write(burst)
-                due = self.cycle + self.write_latency + burst.delay + self.random.randint(0, self.jitter)
+                jitter = self.jitter if self.write_jitter is None else self.write_jitter
+                due = self.cycle + self.write_latency + burst.delay + self.random.randint(0, jitter)
                 if self.b_queue:
                     due = max(due, self.b_queue[-1].due)
                 burst.due = due
