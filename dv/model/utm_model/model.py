@@ -1733,7 +1733,8 @@ class UtmModel:
     # ------------------------------------------------------------------------
 
     def overdue(self, cycle):
-        """Live timers whose event is later than the stated bound."""
+        """Live timers whose event is later than the stated bound, each with
+        its due cycle, the bound and the events written since it was due."""
         late = []
         done_before = len(self.expired_cycles)
         for timer in self.due_timers(cycle):
@@ -1745,13 +1746,14 @@ class UtmModel:
                 continue
             backlog = done_before - bisect.bisect_right(self.expired_cycles, due_cycle)
             if cycle - due_cycle > self.late_bound(backlog):
-                late.append(timer)
+                late.append((timer, due_cycle, self.late_bound(backlog), backlog))
         return late
 
     def check_overdue(self, cycle):
-        for timer in self.overdue(cycle):
+        for timer, due_cycle, bound, backlog in self.overdue(cycle):
             self.fail(f"timer {timer.handle:#010x} of owner {timer.owner} with deadline "
-                      f"{timer.dl_lo} has no event at cycle {cycle}")
+                      f"{timer.dl_lo} has no event at cycle {cycle}, due at cycle {due_cycle}, "
+                      f"bound {bound} cycles with {backlog} events written since")
         if self.prod_bound:
             bound = self.prod_bound_cycles()
             for index, owner in enumerate(self.owners):
