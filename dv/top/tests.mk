@@ -179,3 +179,19 @@ $(eval $(call top_test,top-pnr-prefetch-random,test_prefetch,pnr,RandomNextGroup
 $(eval $(call top_test,top-d4l2-prefetch-random,test_prefetch,d4l2,RandomNextGroups))
 $(eval $(call top_test,top-d64l3-prefetch-random,test_prefetch,d64l3,RandomNextGroups))
 $(eval $(call top_test,top-p1o1-prefetch-random,test_prefetch,p1o1,RandomNextGroups))
+
+# ----------------------------------------------------------------------------
+# Service under scarce memory: misses with few reads open, a due group
+# behind misses on every port, round-robin shares and a prefetched group
+# under misses
+# ----------------------------------------------------------------------------
+
+$(eval $(call top_test,top-default-scarce-reads,test_service,default,ScarceReads))
+$(eval $(call top_test,top-default-scarce-reads-2,test_service,default,ScarceReads))
+test-top-default-scarce-reads-2: export UTM_READ_CAP = 2
+$(eval $(call top_test,top-default-scarce-reads-6,test_service,default,ScarceReads))
+test-top-default-scarce-reads-6: export UTM_READ_CAP = 6
+$(eval $(call top_test,top-default-expiry-misses,test_service,default,ExpiryBehindMisses))
+$(eval $(call top_test,top-default-shares,test_service,default,WeightedShares|EqualShares))
+$(eval $(call top_test,top-d4l2-shares,test_service,d4l2,WeightedShares))
+$(eval $(call top_test,top-default-group-misses,test_service,default,GroupUnderMisses))

@@ -1,0 +1,574 @@
+# ============================================================================
+# test_service.py
+# Service of commands and expiry under scarce memory
+# ============================================================================
+
+import os
+
+import cocotb
+import pyuvm
+from cocotb.triggers import RisingEdge
+
+from bench import size
+from env import UtmTest
+from stimulus import Mix, ReadLog, Traffic, start_many
+from test_expiry import by_block, hold, report, set_deadline, wait_ended
+from utm_model import formats as fmt
+
+LONG = 1_000_000
+
+# A never-used handle carries a generation from here up, which no slot
+# reaches within a test, so it answers STALE even after its slot is taken.
+COLD_GENERATION = 0x800
+
+
+# ----------------------------------------------------------------------------
+# Commands that miss
+# ----------------------------------------------------------------------------
+
+class ColdCommands:
+    """STOPs and RESTARTs of never-used handles in chosen blocks, so that
+    each one reads its block from memory unless the cache holds it."""
+
+    def __init__(self, bench, owners, blocks, avoid=(), restart_share=0.3):
+        self.bench = bench
+        self.owners = owners
+        self.blocks = blocks
+        self.avoid = set(avoid)
+        self.restart_share = restart_share
+        self.sent = 0
+
+    def handle(self):
+        bench = self.bench
+        geo = bench.geo
+        while True:
+            block = bench.random.choice(self.blocks)
+            if block in self.avoid:
+                continue
+            slot = block * geo.d + bench.random.randrange(geo.d)
+            if slot not in bench.model.slot_gen:
+                return fmt.handle_of(slot, bench.random.randrange(COLD_GENERATION, fmt.GEN_MOD))
+
+    def send(self, port):
+        bench = self.bench
+        opcode = fmt.RESTART if bench.random.random() < self.restart_share else fmt.STOP
+        self.sent += 1
+        return bench.send(port, opcode, bench.random.choice(self.owners), self.handle(),
+                          LONG + bench.random.randrange(1000))
+
+
+class PortFeed:
+    """Keeps each chosen port offering commands in a share of its cycles
+    until stopped. make(port) queues one command, on that port or on the
+    port that its handle is bound to."""
+
+    def __init__(self, bench, make, ports=None, valid=1.0, depth=2):
+        self.bench = bench
+        self.make = make
+        self.ports = ports if ports is not None else list(range(bench.geo.ports))
+        self.depth = depth
+        self.running = True
+        for port in self.ports:
+            bench.streams.valid_chance[port] = valid
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        bench = self.bench
+        edge = RisingEdge(bench.dut.clk)
+        while self.running:
+            for port in self.ports:
+                if bench.streams.queued(port) < self.depth:
+                    self.make(port)
+            await edge
+
+    async def stop(self):
+        self.running = False
+        await self.task
+        for port in self.ports:
+            self.bench.streams.valid_chance[port] = 1.0
+
+
+class Consumer:
+    """Consumes every ring at a fixed interval, beside the traffic."""
+
+    def __init__(self, bench, every=256):
+        self.bench = bench
+        self.every = every
+        self.running = True
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        while self.running:
+            await self.bench.cycles(self.every)
+            await self.bench.consume_all()
+
+    async def stop(self):
+        self.running = False
+        await self.task
+
+
+class ResponseTimes:
+    """Longest time from acceptance to response of the commands answered."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.longest = (0, None)
+        self.count = 0
+        bench.response_listeners.append(self._answered)
+
+    def _answered(self, port, cmd, rsp, accepted, cycle):
+        self.count += 1
+        if cycle - accepted > self.longest[0]:
+            self.longest = (cycle - accepted, (port, fmt.OPCODE_NAMES.get(cmd.opcode),
+                                               cmd.handle, accepted, cycle))
+
+    def close(self):
+        self.bench.response_listeners.remove(self._answered)
+
+    def text(self):
+        time, where = self.longest
+        if where is None:
+            return "no response"
+        port, name, handle, accepted, cycle = where
+        return (f"longest response {time} cycles ({name} {handle:#010x} on port {port}, "
+                f"accepted at cycle {accepted}, answered at {cycle})")
+
+
+def lateness_text(bench):
+    stats = bench.model.stats
+    latency = max(bench.read_latency, bench.write_latency, bench.memory.max_read_latency,
+                  bench.memory.max_write_latency)
+    return (f"{stats['events']} events, largest lateness {stats['late_max']} cycles, memory "
+            f"answers up to {latency} cycles (bound {1024 + 4 * latency} cycles with no "
+            f"backlog)")
+
+
+# ----------------------------------------------------------------------------
+# Blocks of one deadline pushed out of the cache
+# ----------------------------------------------------------------------------
+
+async def spread_timers(bench, owners, count, cold):
+    """START count long timers, each beside a miss, so that the timers
+    spread over the blocks that the misses bring into the cache."""
+    ports = bench.geo.ports
+    for index in range(count):
+        port = index % ports
+        bench.send(port, fmt.START, owners[index % len(owners)], 0,
+                   LONG + bench.random.randrange(1000), bench.random.getrandbits(12))
+        cold.send((port + 1) % ports)
+        if index % 32 == 31:
+            await bench.drain()
+    await bench.drain()
+    return by_block(bench)
+
+
+async def push_out(bench, targets, touched, cold, rounds=8):
+    """Misses on every port until each target block has been written back
+    after its last command. Returns the targets still held."""
+    geo = bench.geo
+    left = {block for block in targets if bench.leaf_writes.get(block, 0) <= touched[block]}
+    for _ in range(rounds):
+        if not left:
+            break
+        for index in range(4 * geo.cache_blocks):
+            cold.send(index % geo.ports)
+        await bench.drain()
+        await bench.cycles(2 * bench.write_latency + 64)
+        left = {block for block in left if bench.leaf_writes.get(block, 0) <= touched[block]}
+    return left
+
+
+async def stage_group(bench, cold, owners, count, per_block, ticks):
+    """count blocks with per_block(index) timers restarted to one deadline
+    ticks ahead, with time held, then pushed out of the cache. Returns the
+    blocks, their timers and the deadline."""
+    blocks = await spread_timers(bench, owners, 24 * count, cold)
+    chosen = sorted((block for block, timers in blocks.items() if len(timers) >= 2),
+                    key=lambda block: bench.random.random())[:count]
+    bench.check(len(chosen) == count, f"only {len(chosen)} blocks hold two timers, "
+                                      f"{count} wanted")
+    now = await hold(bench)
+    deadline = (now + ticks) & fmt.MASK32
+    timers = []
+    touched = {}
+    for index, block in enumerate(chosen):
+        for timer in blocks[block][:per_block(index)]:
+            timers.append(timer)
+            await set_deadline(bench, timer, deadline, index % bench.geo.ports)
+        touched[block] = bench.cycle
+    cold.avoid |= set(chosen)
+    resident = await push_out(bench, chosen, touched, cold)
+    bench.check(not resident, f"blocks {sorted(resident)} still held in the cache")
+    return chosen, timers, deadline
+
+
+def group_reads(log, blocks, first, last):
+    """Reads of each block started inside [first, last]."""
+    return {block: [read for read in log.reads.get(block, []) if first <= read[0] <= last]
+            for block in blocks}
+
+
+# ----------------------------------------------------------------------------
+# Random traffic with misses while memory takes few reads at a time
+# ----------------------------------------------------------------------------
+
+# cap on open reads, from the target
+READ_CAP = int(os.environ.get("UTM_READ_CAP", "4"))
+
+
+@pyuvm.test()
+class ScarceReads(UtmTest):
+    """Every port offers commands in 60% of cycles, 35% of them STOPs and
+    RESTARTs of never-used handles in blocks 0 to 999, the rest STARTs of up
+    to 800 ticks and STOPs and RESTARTs of live timers. Memory answers reads
+    in 20 to 90 cycles, with arready held low while READ_CAP reads are open,
+    and write responses in 5 to 40 cycles. Every command must be answered
+    and every event written within the lateness bound."""
+
+    read_latency = 20
+    write_latency = 5
+    reads_in_flight = READ_CAP
+    watchdog_cycles = 600_000
+
+    async def body(self, bench):
+        bench.memory.read_jitter = 70
+        bench.memory.write_jitter = 35
+        owners = [0, 1, 2, 3]
+        await bench.bring_up(prescale=2, owners=owners, quota=1024, ring_log2=10)
+        cold = ColdCommands(bench, owners, range(min(1000, bench.geo.blocks)))
+        mix = Mix(start=0.45, stop=0.2, restart=0.3, faults=0.02, stale=0.05, foreign=0.05,
+                  durations=(64, 800), short=0.1)
+        traffic = Traffic(bench, mix, owners=owners)
+        share = 0.35
+
+        def make(port):
+            if bench.random.random() < share:
+                cold.send(port)
+            else:
+                traffic.one(port)
+
+        times = ResponseTimes(bench)
+        consumer = Consumer(bench)
+        first = bench.cycle
+        reads = bench.memory.counts["reads"]
+        feed = PortFeed(bench, make, valid=0.6)
+        await bench.cycles(size(10_000, 20_000))
+        await feed.stop()
+        offered = bench.cycle
+        await bench.drain(limit=200_000)
+        await consumer.stop()
+        times.close()
+        report(bench, f"ScarceReads at {READ_CAP} open reads: {times.count} commands answered, "
+                      f"{cold.sent} of them misses on never-used handles, traffic from cycle "
+                      f"{first} to {offered}, last response at cycle {bench.cycle}, "
+                      f"{times.text()}, {bench.memory.counts['reads'] - reads} block reads, "
+                      f"{lateness_text(bench)}")
+        await bench.quiesce(limit=600_000)
+
+
+# ----------------------------------------------------------------------------
+# A due group while every port sends misses at full rate
+# ----------------------------------------------------------------------------
+
+# fewest and most open reads, and the cycles between draws, from the target
+CAP_SCHEDULE = tuple(int(value) for value in
+                     os.environ.get("UTM_CAP_SCHEDULE", "8,16,1000").split(","))
+
+
+@pyuvm.test()
+class ExpiryBehindMisses(UtmTest):
+    """24 blocks with a timer due at T, more than one prefetch walk lists,
+    pushed out of the cache, while
+    every port offers STOPs and RESTARTs of never-used handles in every
+    cycle. Reads take 100 to 300 cycles, and the cap on open reads is
+    drawn from 8 to 16 every 1,000 cycles. Every event of T must be written
+    within the lateness bound."""
+
+    read_latency = 100
+    reads_in_flight = 16
+    watchdog_cycles = 800_000
+    blocks = 24
+
+    async def vary_cap(self, bench):
+        low, high, period = CAP_SCHEDULE
+        while True:
+            bench.memory.reads_in_flight = bench.random.randint(low, high)
+            await bench.cycles(period)
+
+    async def body(self, bench):
+        bench.memory.read_jitter = 200
+        owners = [0, 1, 2, 3]
+        await bench.bring_up(prescale=0, owners=owners, quota=1024, ring_log2=10)
+        cold = ColdCommands(bench, owners, range(bench.geo.blocks))
+        group, timers, deadline = await stage_group(bench, cold, owners, self.blocks,
+                                                    lambda index: 1, 64)
+        log = ReadLog(bench)
+        events = {}
+        bench.event_listeners.append(
+            lambda owner, event, cycle: events.setdefault(event.handle, cycle))
+        times = ResponseTimes(bench)
+        consumer = Consumer(bench)
+        cap = cocotb.start_soon(self.vary_cap(bench))
+        feed = PortFeed(bench, cold.send, valid=1.0, depth=4)
+        await bench.cycles(1000)
+        mark = bench.cycle
+        await bench.set_prescale(16)
+        due = bench.time.cycle_reaching(deadline)
+        await wait_ended(bench, timers, size(40_000, 80_000), "timers of the group")
+        end = bench.cycle
+        await feed.stop()
+        cap.cancel()
+        bench.memory.reads_in_flight = 16
+        await bench.drain(limit=200_000)
+        await consumer.stop()
+        times.close()
+        reads = group_reads(log, group, mark, end)
+        log.close()
+        fills = {block: [read[0] - due for read in reads[block]] for block in group}
+        late = sorted(events[timer.handle] - due for timer in timers)
+        report(bench, f"ExpiryBehindMisses: {len(group)} blocks due at cycle {due}, reads "
+                      f"of each from the deadline {fills}, events {late} cycles after it, "
+                      f"{cold.sent} misses sent, {times.text()}, {lateness_text(bench)}")
+        await bench.quiesce(limit=600_000)
+
+
+# ----------------------------------------------------------------------------
+# Weighted round-robin under saturation
+# ----------------------------------------------------------------------------
+
+def wrr_bounds(weights, ports, length):
+    """Fewest and most grants of each port among the first n grants, for
+    every n up to length, over every state that the arbiter can start
+    from, while each port of ports has a command waiting. A port of weight
+    w gets w grants in a row, and the grant then passes to the next of
+    ports in index order."""
+    order = sorted(ports)
+    low = {port: [0] * (length + 1) for port in order}
+    high = {port: [0] * (length + 1) for port in order}
+    starts = [(port, used) for port in order for used in range(weights[port])]
+    for number, (port, used) in enumerate(starts):
+        counts = dict.fromkeys(order, 0)
+        run = used
+        for n in range(1, length + 1):
+            counts[port] += 1
+            run += 1
+            if run == weights[port]:
+                port = order[(order.index(port) + 1) % len(order)]
+                run = 0
+            for other in order:
+                if number == 0 or counts[other] < low[other][n]:
+                    low[other][n] = counts[other]
+                if number == 0 or counts[other] > high[other][n]:
+                    high[other][n] = counts[other]
+    return low, high
+
+
+class GrantCheck:
+    """Accepted and answered commands of each port, checked at every
+    response against the round-robin rule.
+
+    A command is granted after it is accepted and before it is answered,
+    so while every port of ports has a command waiting, port p's accepted
+    count A_p is at least the fewest grants the rule gives it among as many
+    grants as there are answers, and its answered count R_p is at most the
+    most grants the rule gives it among as many grants as there are
+    accepted commands. The bounds cover every starting state of the
+    arbiter, so the start of the run needs no allowance.
+    """
+
+    def __init__(self, bench, weights, ports, length):
+        self.bench = bench
+        self.ports = ports
+        self.low, self.high = wrr_bounds(weights, ports, length)
+        self.length = length
+        self.accepted = [0] * bench.geo.ports
+        self.answered = [0] * bench.geo.ports
+        self.failure = None
+        self.closed = False
+        self.chained = bench.streams.on_accept
+        bench.streams.on_accept = self._accept
+        bench.response_listeners.append(self._answered)
+
+    def _accept(self, port, beat, cycle):
+        self.accepted[port] += 1
+        self.chained(port, beat, cycle)
+
+    def _answered(self, port, cmd, rsp, accepted, cycle):
+        self.answered[port] += 1
+        if self.failure is not None or self.closed:
+            return
+        total_accepted = sum(self.accepted)
+        total_answered = sum(self.answered)
+        if total_accepted > self.length:
+            self.failure = f"more than {self.length} commands accepted, beyond the bounds"
+            return
+        for other in self.ports:
+            least = self.low[other][total_answered]
+            most = self.high[other][total_accepted]
+            if self.accepted[other] < least or self.answered[other] > most:
+                self.failure = (f"cycle {cycle}: port {other} has {self.accepted[other]} "
+                                f"commands accepted and {self.answered[other]} answered, "
+                                f"with {total_accepted} accepted and {total_answered} answered "
+                                f"on all ports; the rule allows at least {least} accepted and "
+                                f"at most {most} answered")
+                return
+
+    def close(self):
+        self.bench.streams.on_accept = self.chained
+        self.bench.response_listeners.remove(self._answered)
+
+
+class SharesTest(UtmTest):
+    """STOPs naming one of 16 resident slots with a wrong generation, from
+    every busy port in every cycle, with m_rsp_tready high. The slow ports
+    send STOPs of never-used handles in blocks that the cache does not
+    hold instead, read in slow_latency cycles. Accepted and answered counts
+    of each port are checked against the round-robin rule (Uglich-TMU
+    Interface Specification, section 4.4) over 1,200 cycles."""
+
+    weights = 0x11111111
+    busy = None
+    slow = ()
+    slow_latency = 1000
+    cycles = 1200
+
+    async def body(self, bench):
+        await bench.bring_up(prescale=16, owners=[0], quota=64, ring_log2=6)
+        geo = bench.geo
+        await bench.write_ok(fmt.REG_WRR_WEIGHT, self.weights)
+        await start_many(bench, 16, owner=0, duration=LONG)
+        await bench.cycles(64)
+        handles = []
+        for timer in bench.model.live.values():
+            wrong = (timer.handle >> 20) + bench.random.randrange(1, fmt.GEN_MOD)
+            handles.append(fmt.handle_of(timer.slot, wrong))
+        blocks = sorted({timer.slot // geo.d for timer in bench.model.live.values()})
+
+        busy = self.busy if self.busy is not None else list(range(geo.ports))
+        weights = [max((self.weights >> (4 * port)) & 0xF, 1) for port in range(geo.ports)]
+        check = GrantCheck(bench, weights, busy, 4 * self.cycles)
+
+        cold = ColdCommands(bench, [0], range(geo.blocks), avoid=blocks, restart_share=0.0)
+        if self.slow:
+            bench.check(geo.blocks > len(blocks) + geo.cache_blocks,
+                        f"{geo.blocks} blocks, too few for misses beside the cache")
+            bench.memory.read_latency = self.slow_latency
+
+        def make(port):
+            if port in self.slow:
+                cold.send(port)
+            else:
+                bench.send(port, fmt.STOP, 0, bench.random.choice(handles))
+
+        first = bench.cycle
+        feed = PortFeed(bench, make, ports=busy, valid=1.0, depth=8)
+        await bench.cycles(self.cycles)
+        counted = list(check.accepted)
+        check.closed = True
+        await feed.stop()
+        await bench.drain()
+        check.close()
+        total = sum(counted)
+        shares = ", ".join(f"port {port} {counted[port]} ({100.0 * counted[port] / total:.1f}%)"
+                           for port in busy)
+        bench.memory.read_latency = bench.read_latency
+        report(bench, f"{type(self).__name__}: WRR_WEIGHT {self.weights:#010x}, blocks "
+                      f"{blocks}, slow ports {list(self.slow)}, {total} commands accepted in "
+                      f"{self.cycles} cycles from cycle {first}: {shares}")
+        bench.check(check.failure is None, f"round-robin: {check.failure}")
+        await bench.quiesce()
+
+
+@pyuvm.test()
+class WeightedShares(SharesTest):
+    """Port 0 at weight 3 and the other ports at weight 1, all busy: port 0
+    gets 3 of every 10 grants."""
+
+    weights = 0x11111113
+
+
+@pyuvm.test()
+class EqualShares(SharesTest):
+    """Weight 1 everywhere with ports 2, 4, 5, 6 and 7 busy: runs of exactly
+    one grant in index order. Port 5's commands miss, so its responses come
+    late while m_rsp_tready stays high, and it must keep its turn."""
+
+    weights = 0x11111111
+    busy = [2, 4, 5, 6, 7]
+    slow = (5,)
+
+
+# ----------------------------------------------------------------------------
+# A prefetched group under misses on every port
+# ----------------------------------------------------------------------------
+
+# prefetch lead in cycles, from the target
+PREFETCH_LEAD = int(os.environ.get("UTM_PREFETCH_LEAD", str(fmt.PREFETCH_LEAD_RESET)))
+
+
+@pyuvm.test()
+class GroupUnderMisses(UtmTest):
+    """About 20 blocks with one or two timers restarted to one deadline and
+    pushed out of the cache, at PRESCALE 4 with PREFETCH_LEAD 320. Reads
+    take 150 to 250 cycles, 16 at a time. Every port offers commands in 30%
+    of cycles: STOPs and RESTARTs of never-used handles in random blocks,
+    with RESTARTs of live timers to far deadlines among them. No checker
+    assertion may fire, and the model checks every event. Reads of the
+    group's blocks are counted from the read address channel."""
+
+    read_latency = 150
+    reads_in_flight = 16
+    watchdog_cycles = 800_000
+    blocks = 20
+
+    async def body(self, bench):
+        bench.memory.read_jitter = 100
+        owners = [0, 1, 2, 3]
+        await bench.bring_up(prescale=0, owners=owners, quota=1024, ring_log2=10)
+        cold = ColdCommands(bench, owners, range(bench.geo.blocks))
+        group, timers, deadline = await stage_group(
+            bench, cold, owners, self.blocks, lambda index: 1 + bench.random.randrange(2), 400)
+        if PREFETCH_LEAD != fmt.PREFETCH_LEAD_RESET:
+            await bench.write_ok(fmt.REG_PREFETCH_LEAD, PREFETCH_LEAD)
+        lead = await bench.read_ok(fmt.REG_PREFETCH_LEAD)
+        bench.check(lead == PREFETCH_LEAD, f"PREFETCH_LEAD reads {lead}, {PREFETCH_LEAD} written")
+        group_handles = {timer.handle for timer in timers}
+        route = {}
+
+        def make(port):
+            if bench.random.random() < 0.1:
+                live = [timer for timer in bench.model.live.values()
+                        if timer.handle not in group_handles]
+                if live:
+                    timer = bench.random.choice(live)
+                    port = route.setdefault(timer.handle, port)
+                    bench.send(port, fmt.RESTART, timer.owner, timer.handle,
+                               LONG + bench.random.randrange(1000))
+                    return
+            cold.send(port)
+
+        log = ReadLog(bench)
+        times = ResponseTimes(bench)
+        consumer = Consumer(bench)
+        feed = PortFeed(bench, make, valid=0.3, depth=2)
+        await bench.cycles(256)
+        mark = bench.cycle
+        await bench.set_prescale(4)
+        due = bench.time.cycle_reaching(deadline)
+        await wait_ended(bench, timers, size(40_000, 80_000), "timers of the group")
+        end = bench.cycle
+        await bench.cycles(2000)
+        await feed.stop()
+        await bench.drain(limit=200_000)
+        await consumer.stop()
+        times.close()
+        reads = group_reads(log, group, mark, end)
+        log.close()
+        twice = {block: [read[0] - due for read in reads[block]] for block in group
+                 if len(reads[block]) > 1}
+        report(bench, f"GroupUnderMisses: {len(group)} blocks and {len(timers)} timers due at "
+                      f"cycle {due}, {sum(len(item) for item in reads.values())} reads of them "
+                      f"on the read address channel up to the last event at cycle {end}, "
+                      f"blocks read more than once (start cycles from the deadline) {twice}, "
+                      f"{cold.sent} misses sent, {times.text()}, {lateness_text(bench)}")
+        await bench.quiesce(limit=600_000)
