@@ -1052,6 +1052,61 @@ is not executed at its tag-stage verdict now frees the emitter there, and
 the last event comes 146 cycles after T. The tail is the 11 executing
 replays at about 8 cycles each.
 
+5.6 Service under scarce memory
+-------------------------------
+
+The tests below run in ``test_service`` on the builds named. A miss is a
+STOP or RESTART of a never-used handle: a slot that no START has taken, with
+a generation of 0x800 or more, so it answers STALE after its block is read.
+The memory front end holds ``arready`` low while the cap on open reads is
+reached. Besides the model's checks of every response and event, each test
+checks what is listed.
+
+============================= =====================================================
+Test                          Stimulus and check
+============================= =====================================================
+ScarceReads                   4 owners, PRESCALE 2, every port offering in 60% of
+                              cycles for 10,000 cycles: 35% misses on blocks 0 to
+                              999 (70% STOP), the rest STARTs of up to 800 ticks,
+                              STOPs and RESTARTs of live timers at 45 to 20 to 30,
+                              with a few faulty, stale and foreign commands. Reads
+                              take 20 to 90 cycles with 4 open at most (2 and 6 in
+                              the -2 and -6 targets), write responses 5 to 40.
+                              Every command answered, every event within the
+                              lateness bound.
+ExpiryBehindMisses            24 blocks with a timer of T, pushed out of the cache,
+                              with misses on every port in every cycle, reads of
+                              100 to 300 cycles and a cap on open reads drawn from
+                              8 to 16 every 1,000 cycles. Every event within the
+                              lateness bound.
+WeightedShares                WRR_WEIGHT 0x11111113, every port offering in every
+                              cycle STOPs of one of 16 resident slots with a wrong
+                              generation, ``m_rsp_tready`` high, for 1,200 cycles.
+EqualShares                   Weight 1 on every port, ports 2, 4, 5, 6 and 7
+                              offering as above, port 5's commands misses read in
+                              1,000 cycles.
+GroupUnderMisses              20 blocks with one or two timers of T, pushed out of
+                              the cache, PRESCALE 4, PREFETCH_LEAD 320, reads of
+                              150 to 250 cycles with 16 open, every port offering
+                              misses in 30% of cycles with RESTARTs of live timers
+                              to far deadlines among them. No checker assertion
+                              fires. Reads of the group's blocks are counted.
+============================= =====================================================
+
+The share tests check the round-robin rule at every response. A command is
+granted after its acceptance and before its response, so while every busy
+port has a command waiting, each port must have been accepted at least as
+often as the rule grants it, at the least, in as many grants as there have
+been responses, and answered at most as often as the rule grants it, at the
+most, in as many grants as there have been acceptances. The fewest and most
+grants are taken over every state in which the arbiter can start. The tests
+run in ``test-top-default-scarce-reads`` (-2, -6), ``test-top-default-expiry-misses``,
+``test-top-default-shares``, ``test-top-d4l2-shares`` (WeightedShares only,
+because that build has no block outside the cache) and
+``test-top-default-group-misses``. Under ``UTM_FULL=1`` ScarceReads offers
+20,000 cycles of traffic and the group tests wait up to 80,000 cycles for
+the group's timers to end, against 40,000 in CI.
+
 6 Hot blocks, certain fences and resets
 =======================================
 
