@@ -12,7 +12,7 @@ from cocotb.triggers import RisingEdge
 from bench import size
 from env import UtmTest
 from stimulus import Mix, ReadLog, Traffic, start_many
-from test_expiry import by_block, hold, report, set_deadline, wait_ended
+from test_expiry import by_block, hold, report, wait_ended
 from utm_model import formats as fmt
 
 LONG = 1_000_000
@@ -178,11 +178,11 @@ async def push_out(bench, targets, touched, cold, rounds=8):
     return left
 
 
-async def stage_group(bench, cold, owners, count, per_block, ticks):
-    """count blocks with per_block(index) timers restarted to one deadline
-    ticks ahead, with time held, then pushed out of the cache. Returns the
-    blocks, their timers and the deadline."""
-    blocks = await spread_timers(bench, owners, 24 * count, cold)
+async def stage_group(bench, cold, owners, count, per_block, ticks, spread=lambda index: 0):
+    """count blocks with per_block(index) timers restarted to a deadline
+    ticks plus spread(index) ahead, with time held, then pushed out of the
+    cache. Returns the blocks, their timers and the first deadline."""
+    blocks = await spread_timers(bench, owners, 8 * count, cold)
     chosen = sorted((block for block, timers in blocks.items() if len(timers) >= 2),
                     key=lambda block: bench.random.random())[:count]
     bench.check(len(chosen) == count, f"only {len(chosen)} blocks hold two timers, "
@@ -190,16 +190,68 @@ async def stage_group(bench, cold, owners, count, per_block, ticks):
     now = await hold(bench)
     deadline = (now + ticks) & fmt.MASK32
     timers = []
-    touched = {}
+    wanted = {}
+    sent = []
     for index, block in enumerate(chosen):
+        port = index % bench.geo.ports
         for timer in blocks[block][:per_block(index)]:
             timers.append(timer)
-            await set_deadline(bench, timer, deadline, index % bench.geo.ports)
-        touched[block] = bench.cycle
+            wanted[timer.handle] = (deadline + spread(index)) & fmt.MASK32
+            cmd = bench.send(port, fmt.RESTART, timer.owner, timer.handle,
+                             (wanted[timer.handle] - now) & fmt.MASK32)
+            sent.append((block, port, cmd.cookie))
+    await bench.drain()
+    moved = [timer for timer in timers
+             if timer.state != "live" or timer.dl_lo != wanted[timer.handle]]
+    bench.check(not moved, f"{len(moved)} timers not restarted to their deadlines")
+
+    # last command of each block, from its response cycle
+    touched = {}
+    for block, port, cookie in sent:
+        touched[block] = max(touched.get(block, 0), bench.answers[(port, cookie)][2])
     cold.avoid |= set(chosen)
     resident = await push_out(bench, chosen, touched, cold)
     bench.check(not resident, f"blocks {sorted(resident)} still held in the cache")
     return chosen, timers, deadline
+
+
+class GroupReads(ReadLog):
+    """Reads of every leaf block, with the read ID of each, and a log line
+    at the address and last data handshakes of each read of the group's
+    blocks, so that a failing run shows where the group's fills waited."""
+
+    def __init__(self, bench, blocks):
+        super().__init__(bench)
+        self.blocks = set(blocks)
+        self.ids = {}
+        self.due = {}
+
+    def _read(self, burst):
+        super()._read(burst)
+        block = self._block(burst)
+        self.ids[(block, burst.cycle)] = burst.id
+        if block in self.blocks:
+            self.bench.log.info(f"cycle {burst.cycle}: read of block {block}{self._due(block)} "
+                                f"issued with ID {burst.id}")
+
+    def _rresp(self, burst, cycle):
+        super()._rresp(burst, cycle)
+        block = self._block(burst)
+        if block in self.blocks:
+            self.bench.log.info(f"cycle {cycle}: read of block {block}{self._due(block)} with "
+                                f"ID {burst.id} returned, issued at cycle {burst.cycle}")
+
+    def _due(self, block):
+        due = self.due.get(block)
+        return "" if due is None else f" (due at cycle {due})"
+
+    def text(self, blocks, first, last, due):
+        """Issue and return cycles of each block's reads inside [first,
+        last], from the due cycle, with the read ID."""
+        found = group_reads(self, blocks, first, last)
+        return {block: [(read[0] - due, None if read[1] is None else read[1] - due,
+                         self.ids.get((block, read[0]))) for read in reads]
+                for block, reads in found.items()}
 
 
 def group_reads(log, blocks, first, last):
@@ -267,27 +319,35 @@ class ScarceReads(UtmTest):
 
 
 # ----------------------------------------------------------------------------
-# A due group while every port sends misses at full rate
+# Small due groups while every port sends misses at full rate
 # ----------------------------------------------------------------------------
 
 # fewest and most open reads, and the cycles between draws, from the target
 CAP_SCHEDULE = tuple(int(value) for value in
-                     os.environ.get("UTM_CAP_SCHEDULE", "8,16,1000").split(","))
+                     os.environ.get("UTM_CAP_SCHEDULE", "8,8,1000").split(","))
+
+# groups, blocks in each, timers in each block and ticks between groups,
+# from the target
+DUE_GROUPS = int(os.environ.get("UTM_DUE_GROUPS", "6"))
+DUE_BLOCKS = int(os.environ.get("UTM_DUE_BLOCKS", "2"))
+DUE_TIMERS = int(os.environ.get("UTM_DUE_TIMERS", "1"))
+DUE_SPACING = int(os.environ.get("UTM_DUE_SPACING", "192"))
 
 
 @pyuvm.test()
 class ExpiryBehindMisses(UtmTest):
-    """24 blocks with a timer due at T, more than one prefetch walk lists,
-    pushed out of the cache, while
-    every port offers STOPs and RESTARTs of never-used handles in every
-    cycle. Reads take 100 to 300 cycles, and the cap on open reads is
-    drawn from 8 to 16 every 1,000 cycles. Every event of T must be written
-    within the lateness bound."""
+    """Small groups due one after another (6 groups of 2 blocks with one
+    timer each, 192 ticks apart at PRESCALE 16), pushed out of the cache,
+    while every port offers STOPs and RESTARTs of never-used handles in
+    every cycle. Reads take 100 to 300 cycles, and the cap on open reads is
+    drawn from CAP_SCHEDULE (held at 8). A small group keeps the lateness
+    bound tight, so a fill that waits behind command fills for a few
+    thousand cycles fails it. Every event must be written within the
+    bound."""
 
     read_latency = 100
     reads_in_flight = 16
     watchdog_cycles = 800_000
-    blocks = 24
 
     async def vary_cap(self, bench):
         low, high, period = CAP_SCHEDULE
@@ -300,9 +360,14 @@ class ExpiryBehindMisses(UtmTest):
         owners = [0, 1, 2, 3]
         await bench.bring_up(prescale=0, owners=owners, quota=1024, ring_log2=10)
         cold = ColdCommands(bench, owners, range(bench.geo.blocks))
-        group, timers, deadline = await stage_group(bench, cold, owners, self.blocks,
-                                                    lambda index: 1, 64)
-        log = ReadLog(bench)
+        blocks, timers, deadline = await stage_group(
+            bench, cold, owners, DUE_GROUPS * DUE_BLOCKS, lambda index: DUE_TIMERS, 64,
+            lambda index: index // DUE_BLOCKS * DUE_SPACING)
+        groups = [blocks[index:index + DUE_BLOCKS]
+                  for index in range(0, len(blocks), DUE_BLOCKS)]
+        deadlines = [(deadline + index * DUE_SPACING) & fmt.MASK32
+                     for index in range(DUE_GROUPS)]
+        log = GroupReads(bench, blocks)
         events = {}
         bench.event_listeners.append(
             lambda owner, event, cycle: events.setdefault(event.handle, cycle))
@@ -313,8 +378,12 @@ class ExpiryBehindMisses(UtmTest):
         await bench.cycles(1000)
         mark = bench.cycle
         await bench.set_prescale(16)
-        due = bench.time.cycle_reaching(deadline)
-        await wait_ended(bench, timers, size(40_000, 80_000), "timers of the group")
+        dues = [bench.time.cycle_reaching(value) for value in deadlines]
+        for group, due, value in zip(groups, dues, deadlines):
+            log.due.update(dict.fromkeys(group, due))
+            bench.log.info(f"blocks {group} due at cycle {due}, timers "
+                           f"{[hex(timer.handle) for timer in timers if timer.dl_lo == value]}")
+        await wait_ended(bench, timers, size(40_000, 80_000), "timers of the groups")
         end = bench.cycle
         await feed.stop()
         cap.cancel()
@@ -322,13 +391,16 @@ class ExpiryBehindMisses(UtmTest):
         await bench.drain(limit=200_000)
         await consumer.stop()
         times.close()
-        reads = group_reads(log, group, mark, end)
+        lines = []
+        for group, due, value in zip(groups, dues, deadlines):
+            late = sorted(events[timer.handle] - due for timer in timers
+                          if timer.dl_lo == value)
+            lines.append(f"due at cycle {due}, reads (issue, data, ID from the deadline) "
+                         f"{log.text(group, mark, end, due)}, events {late} cycles after it")
         log.close()
-        fills = {block: [read[0] - due for read in reads[block]] for block in group}
-        late = sorted(events[timer.handle] - due for timer in timers)
-        report(bench, f"ExpiryBehindMisses: {len(group)} blocks due at cycle {due}, reads "
-                      f"of each from the deadline {fills}, events {late} cycles after it, "
-                      f"{cold.sent} misses sent, {times.text()}, {lateness_text(bench)}")
+        report(bench, f"ExpiryBehindMisses: {DUE_GROUPS} groups of {DUE_BLOCKS} blocks, "
+                      f"{'; '.join(lines)}; {cold.sent} misses sent, {times.text()}, "
+                      f"{lateness_text(bench)}")
         await bench.quiesce(limit=600_000)
 
 
@@ -499,27 +571,35 @@ class EqualShares(SharesTest):
 
 
 # ----------------------------------------------------------------------------
-# A prefetched group under misses on every port
+# Prefetched groups under misses on every port
 # ----------------------------------------------------------------------------
 
-# prefetch lead in cycles, from the target
-PREFETCH_LEAD = int(os.environ.get("UTM_PREFETCH_LEAD", str(fmt.PREFETCH_LEAD_RESET)))
+# prefetch lead in cycles, blocks, deadlines that the blocks take in turn,
+# ticks between deadlines and the share of cycles in which each port offers
+# a command, from the target
+PREFETCH_LEAD = int(os.environ.get("UTM_PREFETCH_LEAD", "600"))
+GROUP_BLOCKS = int(os.environ.get("UTM_GROUP_BLOCKS", "50"))
+GROUP_DEADLINES = int(os.environ.get("UTM_GROUP_DEADLINES", "10"))
+GROUP_SPACING = int(os.environ.get("UTM_GROUP_SPACING", "20"))
+MISS_RATE = float(os.environ.get("UTM_MISS_RATE", "0.6"))
 
 
 @pyuvm.test()
 class GroupUnderMisses(UtmTest):
-    """About 20 blocks with one or two timers restarted to one deadline and
-    pushed out of the cache, at PRESCALE 4 with PREFETCH_LEAD 320. Reads
-    take 150 to 250 cycles, 16 at a time. Every port offers commands in 30%
-    of cycles: STOPs and RESTARTs of never-used handles in random blocks,
-    with RESTARTs of live timers to far deadlines among them. No checker
-    assertion may fire, and the model checks every event. Reads of the
-    group's blocks are counted from the read address channel."""
+    """Blocks with one or two timers each (50 blocks taking 10 deadlines
+    20 ticks apart in turn), pushed out of the cache, at PRESCALE 4 with
+    PREFETCH_LEAD 600. Reads take 150 to 250 cycles, 16 at a time. Every
+    port offers commands in 60% of cycles: STOPs and RESTARTs of never-used
+    handles in random blocks, with RESTARTs of live timers to far deadlines
+    among them. Each group runs past the next deadline, so the next group
+    is decided while its prefetch reads return, and held prefetch fills
+    are given up to waiting commands and EXPIREs. No checker assertion may
+    fire, and the model checks every event. Reads of the groups' blocks
+    are counted from the read address channel."""
 
     read_latency = 150
     reads_in_flight = 16
     watchdog_cycles = 800_000
-    blocks = 20
 
     async def body(self, bench):
         bench.memory.read_jitter = 100
@@ -527,7 +607,8 @@ class GroupUnderMisses(UtmTest):
         await bench.bring_up(prescale=0, owners=owners, quota=1024, ring_log2=10)
         cold = ColdCommands(bench, owners, range(bench.geo.blocks))
         group, timers, deadline = await stage_group(
-            bench, cold, owners, self.blocks, lambda index: 1 + bench.random.randrange(2), 400)
+            bench, cold, owners, GROUP_BLOCKS, lambda index: 1 + bench.random.randrange(2), 400,
+            lambda index: index % GROUP_DEADLINES * GROUP_SPACING)
         if PREFETCH_LEAD != fmt.PREFETCH_LEAD_RESET:
             await bench.write_ok(fmt.REG_PREFETCH_LEAD, PREFETCH_LEAD)
         lead = await bench.read_ok(fmt.REG_PREFETCH_LEAD)
@@ -547,15 +628,18 @@ class GroupUnderMisses(UtmTest):
                     return
             cold.send(port)
 
-        log = ReadLog(bench)
+        log = GroupReads(bench, group)
         times = ResponseTimes(bench)
         consumer = Consumer(bench)
-        feed = PortFeed(bench, make, valid=0.3, depth=2)
+        feed = PortFeed(bench, make, valid=MISS_RATE, depth=2)
         await bench.cycles(256)
         mark = bench.cycle
         await bench.set_prescale(4)
         due = bench.time.cycle_reaching(deadline)
-        await wait_ended(bench, timers, size(40_000, 80_000), "timers of the group")
+        for index, block in enumerate(group):
+            log.due[block] = bench.time.cycle_reaching(
+                (deadline + index % GROUP_DEADLINES * GROUP_SPACING) & fmt.MASK32)
+        await wait_ended(bench, timers, size(40_000, 80_000), "timers of the groups")
         end = bench.cycle
         await bench.cycles(2000)
         await feed.stop()
@@ -563,12 +647,13 @@ class GroupUnderMisses(UtmTest):
         await consumer.stop()
         times.close()
         reads = group_reads(log, group, mark, end)
-        log.close()
-        twice = {block: [read[0] - due for read in reads[block]] for block in group
+        twice = {block: log.text([block], mark, end, log.due[block])[block] for block in group
                  if len(reads[block]) > 1}
-        report(bench, f"GroupUnderMisses: {len(group)} blocks and {len(timers)} timers due at "
-                      f"cycle {due}, {sum(len(item) for item in reads.values())} reads of them "
-                      f"on the read address channel up to the last event at cycle {end}, "
-                      f"blocks read more than once (start cycles from the deadline) {twice}, "
+        log.close()
+        report(bench, f"GroupUnderMisses: {len(group)} blocks and {len(timers)} timers due on "
+                      f"{GROUP_DEADLINES} deadlines from cycle {due}, PREFETCH_LEAD {lead}, "
+                      f"{sum(len(item) for item in reads.values())} reads of them on the read "
+                      f"address channel up to the last event at cycle {end}, blocks read more "
+                      f"than once (issue, data, ID from the block's deadline) {twice}, "
                       f"{cold.sent} misses sent, {times.text()}, {lateness_text(bench)}")
         await bench.quiesce(limit=600_000)
