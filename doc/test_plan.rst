@@ -1074,24 +1074,47 @@ ScarceReads                   4 owners, PRESCALE 2, every port offering in 60% o
                               the -2 and -6 targets), write responses 5 to 40.
                               Every command answered, every event within the
                               lateness bound.
-ExpiryBehindMisses            24 blocks with a timer of T, pushed out of the cache,
-                              with misses on every port in every cycle, reads of
-                              100 to 300 cycles and a cap on open reads drawn from
-                              8 to 16 every 1,000 cycles. Every event within the
-                              lateness bound.
+ExpiryBehindMisses            6 groups of 2 blocks with one timer each, due 192
+                              ticks apart at PRESCALE 16 and pushed out of the
+                              cache, with misses on every port in every cycle,
+                              reads of 100 to 300 cycles and at most 8 reads
+                              open. Every event within the lateness bound, which
+                              a group this small keeps near 1,024 + 4L.
 WeightedShares                WRR_WEIGHT 0x11111113, every port offering in every
                               cycle STOPs of one of 16 resident slots with a wrong
                               generation, ``m_rsp_tready`` high, for 1,200 cycles.
 EqualShares                   Weight 1 on every port, ports 2, 4, 5, 6 and 7
                               offering as above, port 5's commands misses read in
                               1,000 cycles.
-GroupUnderMisses              20 blocks with one or two timers of T, pushed out of
-                              the cache, PRESCALE 4, PREFETCH_LEAD 320, reads of
-                              150 to 250 cycles with 16 open, every port offering
-                              misses in 30% of cycles with RESTARTs of live timers
+GroupUnderMisses              50 blocks with one or two timers, taking 10
+                              deadlines 20 ticks apart in turn, pushed out of the
+                              cache, PRESCALE 4, PREFETCH_LEAD 600, reads of 150
+                              to 250 cycles with 16 open, every port offering
+                              misses in 60% of cycles with RESTARTs of live timers
                               to far deadlines among them. No checker assertion
-                              fires. Reads of the group's blocks are counted.
+                              fires. Reads of the groups' blocks are counted.
 ============================= =====================================================
+
+In GroupUnderMisses each group runs past the next deadline, so the next
+group is decided while the prefetch reads of its blocks return, and held
+prefetch fills are given up to commands and EXPIREs that wait for a miss
+register. Both cases log the issue and return of every read of their blocks,
+with the read ID and the block's due cycle. The group sizes, deadlines,
+spacing, lead, miss share and read cap can be changed through the
+environment (``UTM_DUE_*``, ``UTM_GROUP_*``, ``UTM_PREFETCH_LEAD``,
+``UTM_MISS_RATE`` and ``UTM_CAP_SCHEDULE``).
+
+On the release RTL both cases fail, at seeds 1 to 4 each, and
+GroupUnderMisses passes at seed 5. At seed 1 in ExpiryBehindMisses the two
+blocks due at cycle 12,095 were not read at all in the 2,753 cycles that
+followed, while command fills went on, and the timer 0x0010456a was still
+without its event past its bound of 2,336 cycles. At seed 1 in
+GroupUnderMisses block 7853, due at cycle 19,359, was read with ID 9 from
+cycle 19,596 to 19,814, its EXPIRE reached the leaf cache one cycle after
+the data, and the block was read again with ID 0 from cycle 19,836 to
+20,084. The leaf cache checker's ``a_hidden_parked`` fired at cycle 20,088,
+as the data of the next read (block 4872) returned behind that second fill,
+and the simulator exited with 1. Both cases are listed as known failures.
 
 The share tests check the round-robin rule at every response. A command is
 granted after its acceptance and before its response, so while every busy
