@@ -530,25 +530,6 @@ Failing test cases kept in the suite (`dv/known_failures.txt`):
   seen in the two-core CI run at commit 1dec838 and fails again on 203f788.
   Its cause was not traced, so it may be a fault of the held fills with
   fences (design review E13) and is treated as one.
-- `make test-top-default-expiry-misses` (ExpiryBehindMisses) fails at
-  seeds 1 to 4. Six groups of two blocks fall due one after another while
-  every port sends misses in every cycle and memory takes 8 reads at a
-  time. At seed 1 the two blocks due at cycle 12,095 were not read at all
-  in the 2,753 cycles that followed, while command fills went on, and
-  timer 0x0010456a was still without its event past its lateness bound of
-  2,336 cycles (Uglich-TMU Interface Specification, section 5.3). In the
-  trial runs in which such a fill was issued over 1,000 cycles late, its
-  read ID was 14.
-- `make test-top-default-group-misses` (GroupUnderMisses) fails at seeds 1
-  to 4 and passes at seed 5, on the leaf cache checker's `a_hidden_parked`
-  ("a hidden block was filled with fewer operations parked than EXPIREs
-  hidden"). Ten groups of five blocks fall due 80 cycles apart at
-  PREFETCH_LEAD 600 under misses on every port, so each group is decided
-  while the prefetch reads of its blocks return. At seed 1 the EXPIRE of
-  block 7853 reached the leaf cache one cycle after the block's data
-  returned, the block was read a second time 22 cycles later, and the
-  assertion fired four cycles after that second fill returned. The
-  responses and events of the run were all correct.
 - ClearBehindFailedPrefetch of the leaf cache's random bench
   (`make test-lcache_random_d4_c4` and the three other geometries) fails. A
   fence clear merges into a prefetch fill of its block one or two cycles
