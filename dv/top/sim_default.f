@@ -1,4 +1,4 @@
 // Simulation list of the default build
--F ../../rtl/build_default.f
--F ../../rtl/utm_checkers.f
+-F $RTL_DIR/build_default.f
+-F $RTL_DIR/utm_checkers.f
 utm_lcache_view.sv

@@ -1,4 +1,4 @@
 // Simulation list of the pnr build
--F ../../rtl/build_pnr.f
--F ../../rtl/utm_checkers.f
+-F $RTL_DIR/build_pnr.f
+-F $RTL_DIR/utm_checkers.f
 utm_lcache_view.sv
