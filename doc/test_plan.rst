@@ -1091,9 +1091,13 @@ ExpiryBehindMisses            6 groups of 2 blocks with one timer each, due 192
 WeightedShares                WRR_WEIGHT 0x11111113, every port offering in every
                               cycle STOPs of one of 16 resident slots with a wrong
                               generation, ``m_rsp_tready`` high, for 1,200 cycles.
+                              Port 0's responses are taken throughout, so it is
+                              never passed over.
 EqualShares                   Weight 1 on every port, ports 2, 4, 5, 6 and 7
                               offering as above, port 5's commands misses read in
-                              1,000 cycles.
+                              300 cycles with 16 open. Port 5's responses come in
+                              bursts, mostly less than 64 cycles apart, so it
+                              keeps its turn while it waits for room between them.
 GroupUnderMisses              50 blocks with one or two timers, taking 10
                               deadlines 20 ticks apart in turn, pushed out of the
                               cache, PRESCALE 4, PREFETCH_LEAD 600, reads of 150
@@ -1124,14 +1128,39 @@ the data, and the block was read again with ID 0 from cycle 19,836 to
 as the data of the next read (block 4872) returned behind that second fill,
 and the simulator exited with 1. Both cases are listed as known failures.
 
-The share tests check the round-robin rule at every response. A command is
-granted after its acceptance and before its response, so while every busy
-port has a command waiting, each port must have been accepted at least as
-often as the rule grants it, at the least, in as many grants as there have
-been responses, and answered at most as often as the rule grants it, at the
-most, in as many grants as there have been acceptances. The fewest and most
-grants are taken over every state in which the arbiter can start. The tests
-run in ``test-top-default-scarce-reads`` (-2, -6), ``test-top-default-expiry-misses``,
+The share tests check every grant against the round-robin rule. Each busy
+port keeps ``s_cmd_tvalid`` asserted, so once its queue is full (a cycle
+with ``s_cmd_tready`` low) it accepts in exactly the cycle after each of its
+grants, and the grant order is read from the acceptances once every busy
+port's queue has filled. The model keeps the set of arbiter states (last
+port granted and its run so far) that agree with the grants seen, starting
+from every state. A grant must go to the port whose turn it is, and may pass
+over that port, and each following busy port in turn, only when in the cycle
+before the grant its ``m_rsp_tvalid`` was asserted with ``m_rsp_tready`` low,
+or when none of its responses was taken in the 64 cycles before the grant.
+The specification gives no depth for the room a port has for its responses
+and no count of commands that fill it, so the bench cannot tell whether a
+passed port waited for room, and either case alone is taken as enough. A
+pass-over of a port that still has room, in one of these two cases, is
+therefore not caught. Each run reports the grants that passed over a port
+and those that came after a pause of 8 cycles or more at the turn of a port
+that could not be passed over.
+
+On release 1.2 of the RTL, which passes over a port as soon as it waits
+for room for its responses, both cases fail on the default build and
+WeightedShares fails on the d4l2 build. WeightedShares fails at cycle 1,550
+(cycle 774 on d4l2), where port 1 is granted in the turn of port 0, whose
+last response was taken at cycle 1,512 (772). EqualShares fails at cycle
+1,702, where port 6 is granted in the turn of port 2, answered at cycle
+1,665, because that release is slow enough for the hit ports to wait for
+room too. With the check narrowed to port 5 in a trial run, not kept, it
+failed at cycle 1,827, where port 7 was granted in the turn of port 5,
+answered at cycle 1,824. On the current RTL both cases pass on every build,
+and in EqualShares the grant waited 12 times at port 5's turn with a
+response of port 5 taken in the 64 cycles before. Each case takes under 20
+seconds on the simulator.
+
+The tests run in ``test-top-default-scarce-reads`` (-2, -6), ``test-top-default-expiry-misses``,
 ``test-top-default-shares``, ``test-top-d4l2-shares`` (WeightedShares only,
 because that build has no block outside the cache) and
 ``test-top-default-group-misses``. Under ``UTM_FULL=1`` ScarceReads offers

@@ -38,6 +38,7 @@ class PortStreams:
         self.on_accept = None
         self.on_response = None
         self.on_violation = None
+        self.on_cycle = None
         self.cycle = 0
         self.accepted = 0
         self.answered = 0
@@ -129,6 +130,10 @@ class PortStreams:
             elif self._rsp_held:
                 self.violation(f"response ports {sorted(self._rsp_held)}: valid dropped before ready")
                 self._rsp_held.clear()
+
+            # handshake signals of the cycle, for monitors
+            if self.on_cycle:
+                self.on_cycle(self.cycle, self._valid, ready, valid, self._ready)
 
             # next beats
             new_valid = 0

@@ -3,6 +3,8 @@
 # Service of commands and expiry under scarce memory
 # ============================================================================
 
+import bisect
+import itertools
 import os
 
 import cocotb
@@ -408,100 +410,181 @@ class ExpiryBehindMisses(UtmTest):
 # Weighted round-robin under saturation
 # ----------------------------------------------------------------------------
 
-def wrr_bounds(weights, ports, length):
-    """Fewest and most grants of each port among the first n grants, for
-    every n up to length, over every state that the arbiter can start
-    from, while each port of ports has a command waiting. A port of weight
-    w gets w grants in a row, and the grant then passes to the next of
-    ports in index order."""
-    order = sorted(ports)
-    low = {port: [0] * (length + 1) for port in order}
-    high = {port: [0] * (length + 1) for port in order}
-    starts = [(port, used) for port in order for used in range(weights[port])]
-    for number, (port, used) in enumerate(starts):
-        counts = dict.fromkeys(order, 0)
-        run = used
-        for n in range(1, length + 1):
-            counts[port] += 1
-            run += 1
-            if run == weights[port]:
-                port = order[(order.index(port) + 1) % len(order)]
-                run = 0
-            for other in order:
-                if number == 0 or counts[other] < low[other][n]:
-                    low[other][n] = counts[other]
-                if number == 0 or counts[other] > high[other][n]:
-                    high[other][n] = counts[other]
-    return low, high
+# cycles without a response taken after which a port that waits for room
+# for its responses may be passed over
+PASS_WINDOW = 64
+
+# a pause in the grants at least this long, at the turn of a port that could
+# not be passed over, is counted as the grant waiting with that port
+HELD_PAUSE = 8
 
 
-class GrantCheck:
-    """Accepted and answered commands of each port, checked at every
-    response against the round-robin rule.
+class GrantModel:
+    """Grant order of the weighted round-robin, checked grant by grant.
 
-    A command is granted after it is accepted and before it is answered,
-    so while every port of ports has a command waiting, port p's accepted
-    count A_p is at least the fewest grants the rule gives it among as many
-    grants as there are answers, and its answered count R_p is at most the
-    most grants the rule gives it among as many grants as there are
-    accepted commands. The bounds cover every starting state of the
-    arbiter, so the start of the run needs no allowance.
+    Each busy port keeps s_cmd_tvalid asserted, so once its two-command
+    queue is full (a cycle with tvalid high and tready low) it accepts in
+    the cycle after each of its grants and in no other. A grant in cycle g
+    is then seen as an acceptance in cycle g + 1. The arbiter state is a
+    set of (port, run) pairs, the last port granted and the grants of its
+    run so far, which starts as every state and is narrowed at each grant.
+
+    The port whose turn it is must take the grant, except that a grant may
+    pass over it, and then over each following busy port in index order,
+    when that port's m_rsp_tvalid was high with m_rsp_tready low in cycle
+    g - 1, or no response of it was taken in cycles g - 64 to g - 1. The
+    bench cannot see whether a port waits for room for its responses, so
+    either case is enough for a pass-over here.
     """
 
-    def __init__(self, bench, weights, ports, length):
+    def __init__(self, bench, weights, ports):
         self.bench = bench
-        self.ports = ports
-        self.low, self.high = wrr_bounds(weights, ports, length)
-        self.length = length
-        self.accepted = [0] * bench.geo.ports
-        self.answered = [0] * bench.geo.ports
+        self.weights = weights
+        self.ports = sorted(ports)
+        self.states = {(port, run) for port in self.ports for run in range(1, weights[port] + 1)}
+        self.synced = {}
+        self.taken = {port: [] for port in self.ports}
+        self.held = {port: set() for port in self.ports}
+        self.start = None
+        self.grants = []
+        self.passes = 0
+        self.held_turns = dict.fromkeys(self.ports, 0)
         self.failure = None
         self.closed = False
-        self.chained = bench.streams.on_accept
-        bench.streams.on_accept = self._accept
-        bench.response_listeners.append(self._answered)
+        self.streams = bench.streams
+        self.streams.on_cycle = self._cycle
 
-    def _accept(self, port, beat, cycle):
-        self.accepted[port] += 1
-        self.chained(port, beat, cycle)
+    def _after(self, port):
+        return self.ports[(self.ports.index(port) + 1) % len(self.ports)]
 
-    def _answered(self, port, cmd, rsp, accepted, cycle):
-        self.answered[port] += 1
-        if self.failure is not None or self.closed:
+    def passable(self, port, grant):
+        if grant - 1 in self.held[port]:
+            return True
+        taken = self.taken[port]
+        index = bisect.bisect_left(taken, grant - PASS_WINDOW)
+        return index == len(taken) or taken[index] >= grant
+
+    def successors(self, state, grant):
+        """States after one grant from state, each with whether the grant
+        passed over a port to reach it. The first is the strict rule's."""
+        port, run = state
+        turn = port if run < self.weights[port] else self._after(port)
+        options = []
+        candidate = turn
+        passed = False
+        while True:
+            if candidate == port and candidate == turn:
+                options.append(((port, run + 1), passed))
+            else:
+                options.append(((candidate, 1), passed))
+            if not self.passable(candidate, grant):
+                break
+            passed = True
+            candidate = self._after(candidate)
+            if candidate == turn:
+                break
+        return options
+
+    def advance(self, states, port, grant):
+        following = {}
+        for state in states:
+            for after, passed in self.successors(state, grant):
+                if after[0] == port:
+                    following[after] = following.get(after, True) and passed
+        return following
+
+    def explain(self, port, grant):
+        turns = sorted({self.successors(state, grant)[0][0][0] for state in self.states})
+        answers = ", ".join(f"port {other} last answered at cycle "
+                            f"{self.taken[other][-1] if self.taken[other] else 'never'}"
+                            for other in self.ports)
+        recent = " ".join(f"{cycle}:{granted}" for cycle, granted in self.grants[-10:])
+        return (f"cycle {grant}: grant to port {port} where the rule gives the turn to port "
+                f"{' or '.join(map(str, turns))} and allows no pass-over ({answers}; "
+                f"grants before, as cycle:port, {recent})")
+
+    def _cycle(self, cycle, cmd_valid, cmd_ready, rsp_valid, rsp_ready):
+        for port in self.ports:
+            if (rsp_valid >> port) & 1:
+                if (rsp_ready >> port) & 1:
+                    self.taken[port].append(cycle)
+                else:
+                    self.held[port].add(cycle)
+        if self.closed or self.failure is not None:
             return
-        total_accepted = sum(self.accepted)
-        total_answered = sum(self.answered)
-        if total_accepted > self.length:
-            self.failure = f"more than {self.length} commands accepted, beyond the bounds"
-            return
-        for other in self.ports:
-            least = self.low[other][total_answered]
-            most = self.high[other][total_accepted]
-            if self.accepted[other] < least or self.answered[other] > most:
-                self.failure = (f"cycle {cycle}: port {other} has {self.accepted[other]} "
-                                f"commands accepted and {self.answered[other]} answered, "
-                                f"with {total_accepted} accepted and {total_answered} answered "
-                                f"on all ports; the rule allows at least {least} accepted and "
-                                f"at most {most} answered")
+
+        # each port in step from its first full queue
+        accepted = []
+        for port in self.ports:
+            valid = (cmd_valid >> port) & 1
+            ready = (cmd_ready >> port) & 1
+            if port not in self.synced:
+                if valid and not ready:
+                    self.synced[port] = cycle
+                continue
+            if not valid:
+                self.failure = f"cycle {cycle}: port {port} dropped s_cmd_tvalid"
                 return
+            if ready:
+                accepted.append(port)
+        if self.start is None:
+            if len(self.synced) == len(self.ports):
+                self.start = cycle + 1
+            return
+        if cycle < self.start or not accepted:
+            return
+
+        # grants of the cycle before, in any order among themselves
+        grant = cycle - 1
+        following = {}
+        for order in itertools.permutations(accepted):
+            states = self.states
+            passes = {}
+            for port in order:
+                passes = self.advance(states, port, grant)
+                states = passes
+            for state, passed in passes.items():
+                following[state] = following.get(state, True) and passed
+        if not following:
+            self.failure = self.explain(accepted[0], grant)
+            return
+        if all(following.values()):
+            self.passes += 1
+        turns = {self.successors(state, grant)[0][0][0] for state in self.states}
+        if (len(accepted) == 1 and turns == {accepted[0]} and self.grants
+                and grant - self.grants[-1][0] >= HELD_PAUSE
+                and not self.passable(accepted[0], grant)):
+            self.held_turns[accepted[0]] += 1
+        self.states = set(following)
+        self.grants.extend((grant, port) for port in accepted)
+
+    def longest_gap(self, port):
+        """Longest time between two responses of a port while grants were
+        checked, with the cycles of the first answer and the one after."""
+        taken = [cycle for cycle in self.taken[port]
+                 if self.grants and self.grants[0][0] <= cycle <= self.grants[-1][0]]
+        gaps = [(later - earlier, earlier, later) for earlier, later in zip(taken, taken[1:])]
+        return max(gaps, default=None)
 
     def close(self):
-        self.bench.streams.on_accept = self.chained
-        self.bench.response_listeners.remove(self._answered)
+        self.streams.on_cycle = None
+        if self.failure is None and self.start is None:
+            self.failure = (f"ports {sorted(set(self.ports) - set(self.synced))} never filled "
+                            f"their command queues, so no grant was seen")
 
 
 class SharesTest(UtmTest):
     """STOPs naming one of 16 resident slots with a wrong generation, from
     every busy port in every cycle, with m_rsp_tready high. The slow ports
     send STOPs of never-used handles in blocks that the cache does not
-    hold instead, read in slow_latency cycles. Accepted and answered counts
-    of each port are checked against the round-robin rule (Uglich-TMU
-    Interface Specification, section 4.4) over 1,200 cycles."""
+    hold instead, read in slow_latency cycles. Every grant of 1,200 cycles
+    is checked against the round-robin rule (Uglich-TMU Interface
+    Specification, section 4.4)."""
 
     weights = 0x11111111
     busy = None
     slow = ()
-    slow_latency = 1000
+    slow_latency = 200
     cycles = 1200
 
     async def body(self, bench):
@@ -518,7 +601,7 @@ class SharesTest(UtmTest):
 
         busy = self.busy if self.busy is not None else list(range(geo.ports))
         weights = [max((self.weights >> (4 * port)) & 0xF, 1) for port in range(geo.ports)]
-        check = GrantCheck(bench, weights, busy, 4 * self.cycles)
+        check = GrantModel(bench, weights, busy)
 
         cold = ColdCommands(bench, [0], range(geo.blocks), avoid=blocks, restart_share=0.0)
         if self.slow:
@@ -535,18 +618,23 @@ class SharesTest(UtmTest):
         first = bench.cycle
         feed = PortFeed(bench, make, ports=busy, valid=1.0, depth=8)
         await bench.cycles(self.cycles)
-        counted = list(check.accepted)
         check.closed = True
         await feed.stop()
         await bench.drain()
         check.close()
-        total = sum(counted)
+        counted = {port: sum(1 for _, granted in check.grants if granted == port) for port in busy}
+        total = max(len(check.grants), 1)
         shares = ", ".join(f"port {port} {counted[port]} ({100.0 * counted[port] / total:.1f}%)"
                            for port in busy)
+        gaps = ", ".join(f"port {port} {check.longest_gap(port)}" for port in self.slow)
+        held = ", ".join(f"port {port} {count}" for port, count in check.held_turns.items() if count)
         bench.memory.read_latency = bench.read_latency
         report(bench, f"{type(self).__name__}: WRR_WEIGHT {self.weights:#010x}, blocks "
-                      f"{blocks}, slow ports {list(self.slow)}, {total} commands accepted in "
-                      f"{self.cycles} cycles from cycle {first}: {shares}")
+                      f"{blocks}, slow ports {list(self.slow)}, {len(check.grants)} grants seen "
+                      f"in {self.cycles} cycles from cycle {first}, {check.passes} of them past "
+                      f"a port: {shares}; longest gaps between responses, as (cycles, from, "
+                      f"to): {gaps or 'none'}; grants that waited at a turn that could not be "
+                      f"passed: {held or 'none'}")
         bench.check(check.failure is None, f"round-robin: {check.failure}")
         await bench.quiesce()
 
@@ -562,12 +650,15 @@ class WeightedShares(SharesTest):
 @pyuvm.test()
 class EqualShares(SharesTest):
     """Weight 1 everywhere with ports 2, 4, 5, 6 and 7 busy: runs of exactly
-    one grant in index order. Port 5's commands miss, so its responses come
-    late while m_rsp_tready stays high, and it must keep its turn."""
+    one grant in index order. Port 5's commands miss and are read in 300
+    cycles, 16 at a time, so its responses come in bursts. Between bursts
+    less than 64 cycles apart it waits for room with its responses still
+    taken, and must keep its turn."""
 
     weights = 0x11111111
     busy = [2, 4, 5, 6, 7]
     slow = (5,)
+    slow_latency = 300
 
 
 # ----------------------------------------------------------------------------
