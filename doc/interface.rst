@@ -289,9 +289,11 @@ in which commands of different ports take effect is free to the design.
 Every command takes effect at one point between its acceptance and its
 response, and commands of one port on one handle take effect in port order.
 
-A port keeps its turn while it waits for room for its responses, and the
-grant waits with it. A port whose response stream is held back is the
-exception, so that one stopped stream cannot stop the other ports. A grant
+A port waits for room while 16 of its granted commands have not yet had
+their responses presented on m_rsp_tdata. A port keeps its turn while it
+waits for room, and the grant waits with it. A port whose response stream
+is held back is the exception, so that one stopped stream cannot stop the
+other ports. A grant
 may pass over a port that waits for room, as if it had no command waiting,
 in either of these cases:
 
