@@ -1116,7 +1116,7 @@ spacing, lead, miss share and read cap can be changed through the
 environment (``UTM_DUE_*``, ``UTM_GROUP_*``, ``UTM_PREFETCH_LEAD``,
 ``UTM_MISS_RATE`` and ``UTM_CAP_SCHEDULE``).
 
-On the release RTL both cases fail, at seeds 1 to 4 each, and
+On release 1.2 (commit 602aa12) both cases fail, at seeds 1 to 4 each, and
 GroupUnderMisses passes at seed 5. At seed 1 in ExpiryBehindMisses the two
 blocks due at cycle 12,095 were not read at all in the 2,753 cycles that
 followed, while command fills went on, and the timer 0x0010456a was still
@@ -1126,7 +1126,9 @@ cycle 19,596 to 19,814, its EXPIRE reached the leaf cache one cycle after
 the data, and the block was read again with ID 0 from cycle 19,836 to
 20,084. The leaf cache checker's ``a_hidden_parked`` fired at cycle 20,088,
 as the data of the next read (block 4872) returned behind that second fill,
-and the simulator exited with 1. Both cases are listed as known failures.
+and the simulator exited with 1. On the RTL of version 1.3 both cases
+pass at seeds 1 to 4, and so do the three ScarceReads targets and the share
+tests at seed 1, which fail on release 1.2.
 
 The share tests check every grant against the round-robin rule. Each busy
 port keeps ``s_cmd_tvalid`` asserted, so once its queue is full (a cycle
