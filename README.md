@@ -14,14 +14,29 @@ the review of the plan in `doc/design_review.rst` and the top-level tests in
 
 ## Release
 
-This is version 1.2 of the RTL and testbench. Every feature of the
-specification is built and no hang is known. Three top-level cases fail
-(see Known issues). GroupFlushFence shows a timer of a fenced block ending
-before the block's fence clear, which the fence rules forbid, and its cause
-is not yet traced. ExpiryBehindMisses shows the fills of a due group
-waiting behind command fills past the lateness bound when memory takes few
-reads at a time, and GroupUnderMisses fires a leaf cache assertion when an
-EXPIRE joins a given-up prefetch fill.
+This is version 1.3 of the RTL and testbench. Every feature of the
+specification is built and no hang is known. One top-level case,
+GroupFlushFence, shows a timer of a fenced block ending before the block's
+fence clear, which the fence rules forbid, and its cause is not yet traced.
+The timeliness target is missed at one of its three seeds, by two events
+(see Known issues).
+
+Version 1.3 mends three faults of version 1.2. The leaf cache sends its
+waiting reads EXPIRE fills first and otherwise in the order their miss
+registers opened, by an age matrix over the 16 miss registers. Version 1.2
+took the lowest-numbered waiting register, so a memory that accepts only a
+few reads at a time starved the high-numbered ones, EXPIRE fills among
+them, for as long as command misses lasted. A prefetch fill given up while
+its read was out is now dropped at the install stage only if nothing has
+joined it, so an EXPIRE that joins it installs the fill instead of being
+replayed into a second read, and the leaf cache's checker counts a hide and
+an unhide of one cycle as no change. The ingress arbiter keeps a port's
+turn while the port waits for reorder room and passes it over only when
+its response was held back in the cycle before or none of its responses
+was taken in the 64 cycles before (Uglich-TMU Interface Specification,
+section 4.4). Version 1.2 dropped such a port from the round-robin at once,
+so the weights lost their effect when the ports competed. The performance
+cases now fail when their target is missed.
 
 The expiry path of version 1.2 fetches the whole next group one round trip
 ahead. Between groups the root lists every block of the next deadline T'
@@ -37,8 +52,8 @@ that the root has decided is never given up, and a fill still reading
 frees its MSHR only when its data returns. A line whose minimum changes to
 a deadline already due keeps its protection, and an EXPIRE that is not
 executed at its tag-stage verdict frees the event emitter there. With
-these changes the timeliness target is met at seeds 1, 2 and 3 on commit
-203f788 (see below). To meet the clock, the miss registers take the tag
+these changes the timeliness target was met at seeds 1, 2 and 3 on commit
+203f788, at 100.00%, 99.98% and 100.00%. To meet the clock, the miss registers take the tag
 stage's late decisions only into their valid and state bits, the give-up pick compares
 keys saturated at 17 bits and its second stage compares all pairs at
 once, and the walk's lead multiply is split in two halves whose sum meets
@@ -63,11 +78,10 @@ into the checker. The layout buffers any driver that global routing leaves
 past its slew or load limit, and the layout check fails on such a
 violation.
 
-`make synth` was run on commit 203f788, the RTL of this release. The
-layout and the equivalence checks were run on commit 29a6b16 and the
-gate-level tests on commit b4cbd68, both before the next-group prefetch,
-and none of them was repeated on this RTL. Between 29a6b16 and 203f788,
-20 RTL files changed. The release ships with the known issues listed below.
+`make synth`, `make pnr`, the equivalence checks and the gate-level tests
+were run on commit 56f901b, whose RTL is that of this release, and so were
+the performance and timeliness measurements (see Measured results). The
+release ships with the known issues listed below.
 
 ## Block diagram
 
@@ -207,42 +221,32 @@ The shipped builds are listed in `rtl/build_*.f`.
 The table below gives each figure with the commit it was measured on and
 the make target that measured it. The performance figures are taken at the
 measurement build at seed 1, with 200-cycle reads and write responses and
-16 reads in flight, and the timeliness figure at seeds 1 to 3. The
-timeliness figure was measured on commit 203f788, the RTL of this release,
-and the other performance figures on commit 7b4b052, whose walk answered
-its lead check one cycle later. Of the RTL commits after it, the mask in
-the counter carry and the incrementer per owner in the event queue change
-no cycle of behaviour, and 203f788 moves the walk's answer back to the
-cycle of the commits before the split multiply.
-The next-group prefetch changed the timeliness, heavy-tick and burst
-figures. The command, latency, flush and pop-loop figures are the same to
-the cycle as in release 1.1. The random-handle throughput was 15.38, 14.61
-and 13.89 cycles per command at seeds 1, 2 and 3 on commit 7b4b052, with
-held fills taking MSHRs beside the commands.
+16 reads in flight, and the timeliness figure at seeds 1 to 3. Commit
+56f901b holds the RTL of this release.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 3.65 cycles (105.2 M/s) at 89.5% hits, met (commit 7b4b052) | `make test-top-measure-perf` |
-| Command throughput, random handles | 16 cycles per command (24 M/s) | 15.38 cycles (25.0 M/s), met (commit 7b4b052) | `make test-top-measure-perf` |
-| Start latency at 95% fill over 10% fill | at most 1.25 | 9.00 over 9.00 cycles, met (commit 7b4b052) | `make test-top-measure-latency` |
-| Burst of 4,096 deadlines on one tick | 12 M events per second | 7.31 cycles per event (52.5 M/s), met (commit 7b4b052) | `make test-top-measure-burst` |
-| Events within 2 ticks at half load | 99.9% | 100.00%, 99.98% and 100.00% at seeds 1, 2 and 3, over 4,415, 4,413 and 4,423 events (median 0.29 ticks late at each seed, 99.9th percentile 1.76, 1.89 and 1.82, latest 1.90, 2.19 and 1.99), met (commit 203f788); on commit 7b4b052, whose walk answered one cycle later, 100.00%, 99.91% and 99.95% | `make test-top-measure-timeliness` |
-| Heavy tick: 16 missing blocks due on one deadline under full command load | every event within 2 ticks (768 cycles) | last event 268 cycles after the deadline, met; 14 blocks read before the deadline and 3 reads after it (commit 7b4b052) | `make test-top-measure-group` |
-| Held tick: 11 blocks of one deadline under full command load | each block read once before the deadline, every EXPIRE joining its hold, last event within 150 cycles | each block read once before it, 11 EXPIREs held, last event 146 cycles after the deadline, met (commit 7b4b052) | `make test-top-measure-held` |
-| Pop loop on a cache hit | none (48-cycle budget) | 30 cycles (commit 7b4b052) | `make test-top-measure-pop-loop` |
-| Random-handle throughput while one owner is flushed | none | 18.37 against 13.99 cycles per command without the flush (1.31 times) (commit 7b4b052) | `make test-top-measure-flush` |
-| Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,460 cycles (commit 7b4b052) | `make test-top-measure-flush` |
-| Cells and registers, default build with macros | none | 664,400 cells (131,960 registers), 190,418 µm², by unit below (commit 203f788) | `make synth` |
-| Clock, default build with macros | 384 MHz (2,604 ps), no negative slack at the slow corner | met before repair: worst path +38.5 ps, no failing endpoint; the synthesis estimate of the layout meets the clock with 7 ps to spare (commit 203f788). The first run after the next-group prefetch missed by 119 ps at 153 endpoints in the leaf cache's miss registers and the walk's lead multiply, and a later one by 38 ps at 2 endpoints of the event queue's issue index (commits of both runs not recorded); the RTL repairs are in the release text | `make synth` |
+| Command throughput, 40/30/30 mix, 90% hits | 4 cycles per command (96 M/s) | 3.95 cycles (97.2 M/s) at 89.3% hits, met (commit 56f901b) | `make test-top-measure-perf` |
+| Command throughput, random handles | 16 cycles per command (24 M/s) | 15.09 cycles (25.4 M/s), met (commit 56f901b) | `make test-top-measure-perf` |
+| Start latency at 95% fill over 10% fill | at most 1.25 | 9.00 over 9.00 cycles, met (commit 56f901b) | `make test-top-measure-latency` |
+| Burst of 4,096 deadlines on one tick | 12 M events per second | 7.34 cycles per event (52.3 M/s), met (commit 56f901b) | `make test-top-measure-burst` |
+| Events within 2 ticks at half load | 99.9% | 99.93%, 99.93% and 99.86% at seeds 1, 2 and 3, over 4,416, 4,418 and 4,414 events (median 0.28, 0.29 and 0.31 ticks late, 99.9th percentile 1.79, 1.92 and 2.08, latest 2.35, 2.51 and 2.25), met at seeds 1 and 2 and missed at seed 3 by two events (commit 56f901b) | `make test-top-measure-timeliness` |
+| Heavy tick: 16 missing blocks due on one deadline under full command load | every event within 2 ticks (768 cycles) | last event 260 cycles after the deadline, met; 15 blocks read before the deadline and 2 reads after it (commit 56f901b) | `make test-top-measure-group` |
+| Held tick: 11 blocks of one deadline under full command load | each block read once before the deadline, every EXPIRE joining its hold, last event within 150 cycles | each block read once before it, 11 EXPIREs held, last event 146 cycles after the deadline, met (commit 56f901b) | `make test-top-measure-held` |
+| Pop loop on a cache hit | none (48-cycle budget) | 30 cycles (commit 56f901b) | `make test-top-measure-pop-loop` |
+| Random-handle throughput while one owner is flushed | none | 15.49 against 14.88 cycles per command without the flush (1.04 times) (commit 56f901b) | `make test-top-measure-flush` |
+| Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,460 cycles (commit 56f901b) | `make test-top-measure-flush` |
+| Cells and registers, default build with macros | none | 667,018 cells (132,160 registers), 190,692 µm², by unit below (commit 56f901b) | `make synth` |
+| Clock, default build with macros | 384 MHz (2,604 ps), no negative slack at the slow corner | met before repair: worst path +61.8 ps, no failing endpoint; the synthesis estimate of the layout meets the clock with 3 ps to spare (commit 56f901b) | `make synth` |
 | Mutants caught | every row, at most two waived | 84 of 85 caught and 1 waived (M70, as changing only where harvests are found) by `make mutants` on commit 203f788, with M71 caught by the leaf cache's random bench (commit 7b63771) after it survived its directed bench there. M97 to M100 on the next-group walk and M101 to M105 on the held fills were added, and M33, M42, M60 and M80 left with the lines of the old walk | `make mutants` |
 | Protocol models | pass | pass on the held-fill rules of this release: the message model (2,064,002 states), its back-to-back instance, the pipeline model with group listings, held fills and the MSHR priority, and its priority instance passed in a full run beside other work (28 to 183 s each). The instance of held fills with give-ups (utm_pipeline_holds, 272,921 states) passed in 139 to 191 s in earlier runs on these rules, and in the full run it was cut off at the 300 s limit, beside heavier load, so that run failed (doc/protocol_models.rst); commits of these runs not recorded | `make model` |
 | Proofs of window, allocator and leaf cache | pass | pass: 37 of 37 properties proved, 34 of them in CI and a_counts, a_root and a_full by `make formal-long`; a_progress is proved by k-induction on two rules of the leaf cache, its notice rate, which lcache_rate proves (97 s), and its line notices, which its checker asserts; a_stash_not_armed is proved without early fence clears and bounded at depth 20 with them (commit not recorded) | `make formal`, `make formal-long` |
 | Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 100.0% of lines (3,897 of 3,898) and 99.9% of branches (1,505 of 1,506), commit 1dec838, see Coverage below | `make coverage` |
-| Layout of the D = 8, LEVELS = 3 build, slow and fast corners | every net routed, no router DRC error, no negative setup or hold slack, no max slew, capacitance or fanout violation | met from the start: 0 router DRC errors, setup +281.1 ps (slow) and +911.9 ps (fast), hold +75.1 ps (slow) and +27.3 ps (fast), no max slew, capacitance or fanout violation, 739,865 cells and 16 macros with 84,378 hold buffers, 18 min and 8.6 GB on 4 cores (commit 29a6b16) | `make pnr` |
-| Equivalence of the netlist laid out to the RTL, unit by unit | proved | proved: the top with the units as black boxes (17 s, 0.6 GB), the eight other units (4 s to 1 min 31 s), the window with its five parts as black boxes (5 s) and each part alone (4 s to 33 s), at most 1.4 GB each (commit 29a6b16) | `make equiv-units` |
-| Equivalence of the routed netlist to the netlist laid out | proved | proved, registers paired one to one and the 16 macros compared at their pins (19 s, 1.5 GB, commit 29a6b16) | `make equiv-routed` |
-| Control outputs out of reset from X, synthesized d4l2 netlist (402,045 cells, commit b4cbd68) | all known | known in every cycle of reset and of the 4,000 cycles after it, in `make regress` at commit b4cbd68 | `make test-gates-reset` |
-| Directed test on the synthesized d4l2 netlist (Statuses) | pass | pass, every response, account and leaf check against the model, ending at 23,740 ns as the RTL run does (1,507 s of simulator time in `make regress` at commit b4cbd68) | `make test-gates-statuses` |
+| Layout of the D = 8, LEVELS = 3 build, slow and fast corners | every net routed, no router DRC error, no negative setup or hold slack, no max slew, capacitance or fanout violation | met from the start: 0 router DRC errors, setup +110.3 ps (slow) and +873.0 ps (fast), hold +79.3 ps (slow) and +27.1 ps (fast), no max slew, capacitance or fanout violation, 719,350 cells with the 16 macros and without fill and tap cells, 63,673 hold buffers, 19 min and 8.7 GB on 6 cores beside other work (commit 56f901b) | `make pnr` |
+| Equivalence of the netlist laid out to the RTL, unit by unit | proved | proved: the top with the units as black boxes (10 s, 0.5 GB), the eight other units (3 s to 51 s), the window with its five parts as black boxes (4 s) and each part alone (4 s to 22 s), at most 1.5 GB each (commit 56f901b) | `make equiv-units` |
+| Equivalence of the routed netlist to the netlist laid out | proved | proved, registers paired one to one and the 16 macros compared at their pins (18 s, 1.5 GB, commit 56f901b) | `make equiv-routed` |
+| Control outputs out of reset from X, synthesized d4l2 netlist (408,833 cells, commit 56f901b) | all known | known in every cycle of reset and of the 4,000 cycles after it (commit 56f901b) | `make test-gates-reset` |
+| Directed test on the synthesized d4l2 netlist (Statuses) | pass | pass, every response, account and leaf check against the model, ending at 23,740 ns as the RTL run does (650 s, commit 56f901b) | `make test-gates-statuses` |
 | CI time on 8 cores | about half an hour | 1,707 s (28 minutes) for 248 checks, all passing, on a clean clone with an empty HOME at commit e678eb1, before the next-group prefetch, with about 14 jobs sharing the 8 cores for most of the run (busy time 13,127 s summed over the targets) | `make ci` |
 | CI time on 2 cores (`taskset -c 0,1`, JOBS=2) | at most 100 minutes | not measured to its end on this release. A run at commit ac322c1 had passed 205 of its 248 checks, none failing, when it was stopped after 83 minutes, and a run at commit 1dec838 had 226 checks passed after 94 minutes and four failed: RandomBackpressure and HotFillErrors, both passing again on 203f788, mutant M71, since caught by the leaf cache's random bench, and GroupFlushFence, listed below; both runs shared the machine with the regression and the design work on the other six cores | `bash .ci/run` |
 
@@ -254,39 +258,36 @@ leaf operations of the window.
 
 ### Synthesis by unit
 
-The table below gives the default build by unit at commit 203f788, as
+The table below gives the default build by unit at commit 56f901b, as
 `make synth` writes it to `build/synth/units.rpt` from the hierarchy report
-of the synthesis. Every module is kept as a module, but logic is still optimized
-across the borders, so the rows add up to the netlist of a flat synthesis.
-The row of `utm_top` holds the cells that synthesis left between the modules
-after optimizing across their borders, most of them inverters. The last two
-columns give the change against release 1.1, whose default build had 650,223
-cells and 128,504 registers (commit not recorded). The root adds the
-registers of the next-group walk, its list of 16 blocks and the lead check,
-and the leaf cache the listed deadline, the give-up keys and flags of each
-MSHR and the two-stage give-up pick. PREFETCH_LEAD and the mask of the
-counter carry add the registers of utm_csr. The event queue gained cells,
-not registers, from one incrementer per owner for its ring issue index,
-which took the increment off the path of the head event's owner pick. The
-other changes of cells come from synthesis choosing other structures.
+of the synthesis. Every module is kept as a module, but logic is still
+optimized across the borders, so the rows add up to the netlist of a flat
+synthesis. The row of `utm_top` holds the cells that synthesis left between
+the modules after optimizing across their borders, most of them inverters.
+The last two columns give the change against release 1.2, whose default
+build had 664,400 cells and 131,960 registers (commit 203f788). The leaf
+cache adds the 120 pair bits of its read-order age matrix and an EXPIRE
+flag per miss register, and the ingress a held flag and a 7-bit count of
+cycles without a taken response per port. The other changes of cells come
+from synthesis choosing other structures.
 
 | Unit | Cells | Area (µm²) | Registers | Macros | Cells added | Registers added |
 |---|---:|---:|---:|---:|---:|---:|
-| utm_alloc | 25,744 | 11,572.3 | 5,042 | 30 | +69 | +0 |
-| utm_axim | 5,338 | 942.7 | 1,890 | 0 | -10 | +0 |
-| utm_csr | 54,532 | 9,558.1 | 13,176 | 2 | -627 | +74 |
-| utm_evq | 63,124 | 10,854.4 | 12,760 | 4 | +2,557 | +0 |
-| utm_ingress | 65,710 | 9,445.6 | 13,119 | 0 | +903 | +0 |
-| utm_lcache | 106,069 | 48,947.4 | 23,544 | 52 | +5,309 | +1,005 |
-| utm_level 1 | 48,790 | 8,550.1 | 14,710 | 0 | -374 | -1 |
-| utm_level 2 | 45,425 | 12,147.4 | 10,656 | 23 | -1,541 | -1 |
-| utm_level 3 | 46,514 | 51,137.9 | 9,784 | 160 | +314 | -1 |
-| utm_order | 126,522 | 17,717.5 | 16,456 | 0 | -476 | +0 |
+| utm_alloc | 25,672 | 11,570.4 | 5,042 | 30 | -72 | +0 |
+| utm_axim | 5,324 | 940.9 | 1,890 | 0 | -14 | +0 |
+| utm_csr | 55,226 | 9,637.3 | 13,176 | 2 | +694 | +0 |
+| utm_evq | 63,568 | 10,874.6 | 12,760 | 4 | +444 | +0 |
+| utm_ingress | 65,572 | 9,509.4 | 13,183 | 0 | -138 | +64 |
+| utm_lcache | 106,635 | 49,038.6 | 23,680 | 52 | +566 | +136 |
+| utm_level 1 | 48,805 | 8,505.6 | 14,710 | 0 | +15 | +0 |
+| utm_level 2 | 45,630 | 12,157.8 | 10,656 | 23 | +205 | +0 |
+| utm_level 3 | 46,524 | 51,126.3 | 9,784 | 160 | +10 | +0 |
+| utm_order | 127,449 | 17,767.6 | 16,456 | 0 | +927 | +0 |
 | utm_reset_sync | 3 | 0.8 | 2 | 0 | +0 | +0 |
-| utm_root | 57,782 | 8,065.8 | 10,523 | 0 | +6,770 | +2,380 |
-| utm_sweep | 1,982 | 282.5 | 298 | 0 | -73 | +0 |
-| utm_top (own logic) | 16,865 | 1,195.5 | 0 | 0 | +1,356 | +0 |
-| total | 664,400 | 190,418.0 | 131,960 | 271 | +14,177 | +3,456 |
+| utm_root | 57,692 | 8,074.8 | 10,523 | 0 | -90 | +0 |
+| utm_sweep | 1,960 | 280.8 | 298 | 0 | -22 | +0 |
+| utm_top (own logic) | 16,958 | 1,207.4 | 0 | 0 | +93 | +0 |
+| total | 667,018 | 190,692.3 | 132,160 | 271 | +2,618 | +200 |
 
 ### Register groups
 
@@ -350,7 +351,7 @@ netlist that was laid out. The unit proofs allow an unknown of
 the RTL to take any value (reads past the end of an array and one
 `parallel_case`), and the top's proof does not look for pulses on clocks and
 resets. The gate-level tests run the d4l2 build, the smallest whole design
-(402,045 cells at commit b4cbd68), from unknown registers and memories.
+(408,833 cells at commit 56f901b), from unknown registers and memories.
 
 After the repairs of global routing, every driver still past its slew or
 capacitance limit gets a buffer beside it (`syn/buffer_slow_nets.tcl`), and
@@ -360,8 +361,8 @@ left, the inverted carries of leaf address adders in the leaf cache. They
 were constant because LEAF_BASE is 4 KiB aligned and the kept unit ports hid
 that from synthesis, and the router's repair does not buffer a net with a
 constant driver. The leaf cache now adds only the bits of LEAF_BASE from bit
-12 up, and in the layout of commit 29a6b16 the hook found no driver to
-buffer.
+12 up, and in the layouts of commits 29a6b16 and 56f901b the hook found no
+driver to buffer.
 
 ### Coverage
 
@@ -420,6 +421,15 @@ Targets missed:
   2-tick figure at half load only.
 - The leaf cache alone takes 16.9 cycles per miss end to end on all-miss
   traffic in its own test, close to the 16-cycle budget.
+- Timeliness (`make test-top-measure-timeliness`, in `make regress`) is
+  99.86% at seed 3 (4,408 of 4,414 events within 2 ticks), two events
+  short of 99.9%, and 99.93% at seeds 1 and 2, on commit 56f901b. On the
+  same RTL with the lowest-first read order of version 1.2, the figures
+  were 100.00%, 99.98% and 99.93%, so the read order moves the figure at
+  this margin. A second read order, with prefetch fills in the first class
+  beside EXPIRE fills, gave the same figures to the event, and the late
+  events of seed 3 were not traced. The case is listed as a known
+  failure, so another failure of the same case would also show as known.
 
 Weaknesses found and not fixed:
 
@@ -494,14 +504,29 @@ Weaknesses found and not fixed:
   first harvest, and its deadline may be fixed up to that long before its
   response (interface specification, section 4.1). A test that times a
   command from a START's latest deadline must allow for it.
-- The CI's time on two cores is not yet measured on a machine otherwise
-  idle. Every run on two cores in this release shared the machine with six
-  cores of other work and did not reach its end within 100 minutes (see
-  Measured results). The busy time of the 8-core run at commit e678eb1,
-  13,127 s summed over the targets under about 14 jobs on 8 cores, would
-  fit in 100 minutes on two cores only if the targets ran about 10% faster
-  alone. The next-group prefetch added four top-level targets of about one
-  minute each on the simulator.
+- The ingress arbiter passes over a port that waits for reorder room once
+  none of its responses has been taken for 64 cycles. A port whose
+  responses come further apart, for example behind a miss, loses the rest
+  of its turn, so its weight holds only while its responses keep coming.
+  The limit trades the weights against the throughput: without it the
+  90%-hit throughput was 4.80 cycles per command, and with 64 cycles it is
+  3.95 at seed 1, close to the 4-cycle target.
+- A prefetch given up while it still waits to issue its read sends the
+  read all the same, and its miss register frees only after that round
+  trip. A given-up hold that a join reaches before its install waits for a
+  way like any fill, and no test reaches that path. The pipeline protocol
+  model drops a given-up fill in the step its data returns, so the window
+  between the last beat and the install stage, where the drop is now
+  decided, is not modelled.
+- GroupUnderMisses reaches its fault only when an EXPIRE arrives within a
+  few cycles after its block's prefetch data, so a pass does not show that
+  this moment was reached. The share tests allow a pass-over whenever
+  one of the two cases of the rule holds, without checking that the port
+  was out of reorder room. The specification gives no bound on a
+  command's response time, so a command that waits long is caught only by
+  the drain limit of the bench.
+- `utm_lcache_mshr.sv` holds about 900 lines, past the 600 lines at which
+  a module is split.
 - The CI checks line and branch coverage on the unit benches and the
   functional cases of the d4l2 build, on Verilator. Every other top-level
   case runs on the simulator, with the checkers on, and adds cover points
