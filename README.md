@@ -238,16 +238,16 @@ measurement build at seed 1, with 200-cycle reads and write responses and
 | Flush of one owner over a full heap (512 blocks, 4,096 timers) | none | 29,460 cycles (commit 56f901b) | `make test-top-measure-flush` |
 | Cells and registers, default build with macros | none | 667,018 cells (132,160 registers), 190,692 µm², by unit below (commit 56f901b) | `make synth` |
 | Clock, default build with macros | 384 MHz (2,604 ps), no negative slack at the slow corner | met before repair: worst path +61.8 ps, no failing endpoint; the synthesis estimate of the layout meets the clock with 3 ps to spare (commit 56f901b) | `make synth` |
-| Mutants caught | every row, at most two waived | 84 of 85 caught and 1 waived (M70, as changing only where harvests are found) by `make mutants` on commit 203f788, with M71 caught by the leaf cache's random bench (commit 7b63771) after it survived its directed bench there. M97 to M100 on the next-group walk and M101 to M105 on the held fills were added, and M33, M42, M60 and M80 left with the lines of the old walk | `make mutants` |
-| Protocol models | pass | pass on the held-fill rules of this release: the message model (2,064,002 states), its back-to-back instance, the pipeline model with group listings, held fills and the MSHR priority, and its priority instance passed in a full run beside other work (28 to 183 s each). The instance of held fills with give-ups (utm_pipeline_holds, 272,921 states) passed in 139 to 191 s in earlier runs on these rules, and in the full run it was cut off at the 300 s limit, beside heavier load, so that run failed (doc/protocol_models.rst); commits of these runs not recorded | `make model` |
-| Proofs of window, allocator and leaf cache | pass | pass: 37 of 37 properties proved, 34 of them in CI and a_counts, a_root and a_full by `make formal-long`; a_progress is proved by k-induction on two rules of the leaf cache, its notice rate, which lcache_rate proves (97 s), and its line notices, which its checker asserts; a_stash_not_armed is proved without early fence clears and bounded at depth 20 with them (commit not recorded) | `make formal`, `make formal-long` |
-| Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 100.0% of lines (3,897 of 3,898) and 99.9% of branches (1,505 of 1,506), commit 1dec838, see Coverage below | `make coverage` |
+| Mutants caught | every row, at most two waived | 85 of 86 caught and 1 waived (M70, as changing only where harvests are found) by `make mutants` in the CI run at commit 40cbeb9, with M71 caught by the leaf cache's random bench. M106 to M108 were placed on the arbiter's request set, the read-order age matrix and the install-stage drop of this release, and M09 and M104 left the table with their lines | `make mutants` |
+| Protocol models | pass | pass on the held-fill rules of this release: the message model (2,064,002 states), its back-to-back instance, the pipeline model with group listings, held fills and the MSHR priority, and its priority instance passed in a full run beside other work (28 to 183 s each). The instance of held fills with give-ups (utm_pipeline_holds, 272,921 states) passed in 139 to 191 s in earlier runs on these rules, and in the full run it was cut off at the 300 s limit, beside heavier load, so that run failed (doc/protocol_models.rst); commits of these runs not recorded. `make model` was not run on this release. The models do not represent the order in which waiting reads are issued, and the pipeline model drops a given-up fill when its data returns (Known issues) | `make model` |
+| Proofs of window, allocator and leaf cache | pass | pass: 37 of 37 properties proved, 34 of them in CI and a_counts, a_root and a_full by `make formal-long`; a_progress is proved by k-induction on two rules of the leaf cache, its notice rate, which lcache_rate proves (97 s), and its line notices, which its checker asserts; a_stash_not_armed is proved without early fence clears and bounded at depth 20 with them (commit not recorded). The 34 proofs of the CI passed again in the CI run at commit 40cbeb9, and `make formal-long` was not run on this release | `make formal`, `make formal-long` |
+| Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 99.9% of lines (3,928 of 3,930) and 99.9% of branches (1,516 of 1,518), commit 40cbeb9, see Coverage below | `make coverage` |
 | Layout of the D = 8, LEVELS = 3 build, slow and fast corners | every net routed, no router DRC error, no negative setup or hold slack, no max slew, capacitance or fanout violation | met from the start: 0 router DRC errors, setup +110.3 ps (slow) and +873.0 ps (fast), hold +79.3 ps (slow) and +27.1 ps (fast), no max slew, capacitance or fanout violation, 719,350 cells with the 16 macros and without fill and tap cells, 63,673 hold buffers, 19 min and 8.7 GB on 6 cores beside other work (commit 56f901b) | `make pnr` |
 | Equivalence of the netlist laid out to the RTL, unit by unit | proved | proved: the top with the units as black boxes (10 s, 0.5 GB), the eight other units (3 s to 51 s), the window with its five parts as black boxes (4 s) and each part alone (4 s to 22 s), at most 1.5 GB each (commit 56f901b) | `make equiv-units` |
 | Equivalence of the routed netlist to the netlist laid out | proved | proved, registers paired one to one and the 16 macros compared at their pins (18 s, 1.5 GB, commit 56f901b) | `make equiv-routed` |
 | Control outputs out of reset from X, synthesized d4l2 netlist (408,833 cells, commit 56f901b) | all known | known in every cycle of reset and of the 4,000 cycles after it (commit 56f901b) | `make test-gates-reset` |
 | Directed test on the synthesized d4l2 netlist (Statuses) | pass | pass, every response, account and leaf check against the model, ending at 23,740 ns as the RTL run does (650 s, commit 56f901b) | `make test-gates-statuses` |
-| CI time on 8 cores | about half an hour | 1,707 s (28 minutes) for 248 checks, all passing, on a clean clone with an empty HOME at commit e678eb1, before the next-group prefetch, with about 14 jobs sharing the 8 cores for most of the run (busy time 13,127 s summed over the targets) | `make ci` |
+| CI time on 8 cores | about half an hour | 1,010 s (17 minutes) for 270 checks, all passing, on a clean clone with an empty HOME at commit 40cbeb9, with two other simulations on the machine for its first minutes (busy time 7,758 s summed over the targets) | `make ci` |
 | CI time on 2 cores (`taskset -c 0,1`, JOBS=2) | at most 100 minutes | not measured to its end on this release. A run at commit ac322c1 had passed 205 of its 248 checks, none failing, when it was stopped after 83 minutes, and a run at commit 1dec838 had 226 checks passed after 94 minutes and four failed: RandomBackpressure and HotFillErrors, both passing again on 203f788, mutant M71, since caught by the leaf cache's random bench, and GroupFlushFence, listed below; both runs shared the machine with the regression and the design work on the other six cores | `bash .ci/run` |
 
 At seeds 1, 2 and 3 the steering of the 90%-hit run held the window at
@@ -366,27 +366,26 @@ driver to buffer.
 
 ### Coverage
 
-The coverage figures per unit are listed below, from `make coverage-lines`
-on commit 1dec838. Of the RTL, only `utm_root_walk.sv` differs between that
-commit and this release (commit 203f788). The check merges the runs of
-the coverage list (test plan, section 7.1), the unit benches and 13 cases of
-the top-level testbench on the d4l2 build, all on Verilator. These are the
-only CI runs of those cases, and every other case runs on the simulator.
-Lines and branches are the points that Verilator counts, and the bound
-checkers are left out. The sweep's unused eighth state encoding in
-`utm_sweep.sv` and two lines of the leaf cache's reduction tree are kept
-out of the count, with their reasons beside them
+The coverage figures per unit are listed below, from the coverage check of
+the CI run at commit 40cbeb9, whose RTL is that of this release. The check
+merges the runs of the coverage list (test plan, section 7.1), the unit
+benches and 13 cases of the top-level testbench on the d4l2 build, all on
+Verilator. These are the only CI runs of those cases, and every other case
+runs on the simulator. Lines and branches are the points that Verilator
+counts, and the bound checkers are left out. The sweep's unused eighth
+state encoding in `utm_sweep.sv` and two lines of the leaf cache's
+reduction tree are kept out of the count, with their reasons beside them
 (`dv/coverage/exclusions.csv`).
 
 | Unit | Lines | Branches |
 |---|---|---|
-| ingress | 319 of 319 (100.0%) | 112 of 112 (100.0%) |
+| ingress | 330 of 330 (100.0%) | 116 of 116 (100.0%) |
 | order | 470 of 470 (100.0%) | 210 of 210 (100.0%) |
 | alloc | 398 of 398 (100.0%) | 162 of 162 (100.0%) |
-| lcache | 1,028 of 1,029 (99.9%) | 353 of 354 (99.7%) |
+| lcache | 1,063 of 1,065 (99.8%) | 364 of 366 (99.5%) |
 | axim | 75 of 75 (100.0%) | 46 of 46 (100.0%) |
 | level | 137 of 137 (100.0%) | 70 of 70 (100.0%) |
-| root | 431 of 431 (100.0%) | 146 of 146 (100.0%) |
+| root | 416 of 416 (100.0%) | 142 of 142 (100.0%) |
 | evq | 434 of 434 (100.0%) | 196 of 196 (100.0%) |
 | sweep | 120 of 120 (100.0%) | 60 of 60 (100.0%) |
 | csr | 438 of 438 (100.0%) | 132 of 132 (100.0%) |
@@ -394,20 +393,22 @@ out of the count, with their reasons beside them
 | first_set | 5 of 5 (100.0%) | 2 of 2 (100.0%) |
 | reset_sync | 7 of 7 (100.0%) | 2 of 2 (100.0%) |
 | pkg | 12 of 12 (100.0%) | 0 of 0 (100.0%) |
-| **total** | 3,897 of 3,898 (100.0%) | 1,505 of 1,506 (99.9%) |
+| **total** | 3,928 of 3,930 (99.9%) | 1,516 of 1,518 (99.9%) |
 
-The line and branch left uncovered are the branch of the give-up pick's
-first stage in which the later entry wins (`utm_lcache_mshr.sv`, function
-`later`). It has the form of the reduction-tree branch that Verilator is
-known to count as never taken, but no count of its use was taken, so it is
-not excluded. The cover-point bins of the top-level testbench are counted by
-the CI's coverage check over both shares of the tests, which fails on any
-bin missed. On release 1.1 (commit not recorded) all 65 bins were hit, the
-13 corner cases of the requirements among them, and no completed CI run on
-the RTL of this release had counted them when this was written.
+The two lines and two branches left uncovered are in two functions of
+`utm_lcache_mshr.sv`: the branch of the give-up pick's first stage in
+which the later entry wins (function `later`), and the branch of the read
+order's age lookup for a first register below the second (function
+`opened_before`). The pick loop calls the second with both orders of every
+pair, so its count of zero is one of Verilator's, of the kind it is known
+to give for the reduction tree, but neither count was traced, so neither
+is excluded. The cover-point bins of the top-level testbench are counted
+by the CI's coverage check over both shares of the tests, which fails on
+any bin missed. In the CI run at commit 40cbeb9 all 65 bins were hit over
+70 runs, the 13 corner cases of the requirements among them.
 LateEventWrites (`make test-top-measure-late-events`) holds the write
-responses of event writes for 4,500 cycles, so that the bin of events 4,096
-or more cycles late is hit.
+responses of event writes for 4,500 cycles, so that the bin of events
+4,096 or more cycles late is hit.
 
 ## Known issues
 
