@@ -2185,8 +2185,8 @@ CI's time:
 =================================== ========================== ==========================================
 Case                                Target                     Reason
 =================================== ========================== ==========================================
-Timeliness, seeds 1 to 3            test-top-measure-          over 4,000 events at half load, about 26
-                                    timeliness                 minutes a seed
+Timeliness, seeds 1 to 3            test-top-measure-          over 4,000 events at half load, about 9
+                                    timeliness                 minutes a seed alone
 RandomBackpressure at seed 13       test-top-measure-          a case whose seed the target fixes,
                                     backpressure-13            failing until the next-group prefetch;
                                                                the case runs in CI at seed 1
@@ -2306,14 +2306,14 @@ alone.
 --------------
 
 Each CI run writes the time of every check to ``build/ci_times.txt`` and of
-every target to ``build/ci_targets.txt``. In a run on two cores
-(``taskset -c 0,1``, JOBS=2) at commit ac322c1, beside other work on the
-other cores, the coverage run took 1,596 s of wall time. Its builds of the
-window model (726 s) and of the d4l2 top-level model (477 s) and its run of
-the window's random bench (383 s) were the longest parts. The mutants took
-572 s, and the longest simulator targets were test-top-d4l2-generation
-(389 s), test-top-measure-flush (276 s), test-top-measure-prefetch (263 s)
-and test-top-measure-expiry (242 s). That run was stopped after 83 minutes
-with 205 of its 248 checks passed and none failed, because the machine was
-shared with the regression and the design work, which slowed it well
-beyond its time alone.
+every target to ``build/ci_targets.txt``. A run on two cores
+(``taskset -c 0,1``, JOBS=2) on a clean clone at commit 602aa12 (release
+1.2), while the other six cores ran design work, passed its 262 checks in
+3,618 s with 7,155 s of busy time. The coverage run took 3,573 s of that
+span, and its builds of the window model (366 s) and of the d4l2
+top-level model (249 s) and its run of the long coverage cases (768 s)
+were the longest parts. The
+longest simulator targets were test-top-d4l2-generation (158 s),
+test-top-measure-flush (147 s) and test-top-measure-prefetch (140 s). On
+eight cores at commit 40cbeb9 the 270 checks passed in 1,010 s with 7,758 s
+of busy time.

@@ -239,7 +239,7 @@ measurement build at seed 1, with 200-cycle reads and write responses and
 | Cells and registers, default build with macros | none | 667,018 cells (132,160 registers), 190,692 µm², by unit below (commit 56f901b) | `make synth` |
 | Clock, default build with macros | 384 MHz (2,604 ps), no negative slack at the slow corner | met before repair: worst path +61.8 ps, no failing endpoint; the synthesis estimate of the layout meets the clock with 3 ps to spare (commit 56f901b) | `make synth` |
 | Mutants caught | every row, at most two waived | 85 of 86 caught and 1 waived (M70, as changing only where harvests are found) by `make mutants` in the CI run at commit 40cbeb9, with M71 caught by the leaf cache's random bench. M106 to M108 were placed on the arbiter's request set, the read-order age matrix and the install-stage drop of this release, and M09 and M104 left the table with their lines | `make mutants` |
-| Protocol models | pass | pass on the held-fill rules of this release: the message model (2,064,002 states), its back-to-back instance, the pipeline model with group listings, held fills and the MSHR priority, and its priority instance passed in a full run beside other work (28 to 183 s each). The instance of held fills with give-ups (utm_pipeline_holds, 272,921 states) passed in 139 to 191 s in earlier runs on these rules, and in the full run it was cut off at the 300 s limit, beside heavier load, so that run failed (doc/protocol_models.rst); commits of these runs not recorded. `make model` was not run on this release. The models do not represent the order in which waiting reads are issued, and the pipeline model drops a given-up fill when its data returns (Known issues) | `make model` |
+| Protocol models | pass | pass on the held-fill rules of release 1.2: the message model (2,064,002 states), its back-to-back instance, the pipeline model with group listings, held fills and the MSHR priority, and its priority instance passed in a full run beside other work (28 to 183 s each). The instance of held fills with give-ups (utm_pipeline_holds, 272,921 states) passed in 139 to 191 s in earlier runs on these rules, and in the full run it was cut off at the 300 s limit, beside heavier load, so that run failed (doc/protocol_models.rst); commits of these runs not recorded. `make model` was not run on this release. The models do not represent the order in which waiting reads are issued, and the pipeline model drops a given-up fill when its data returns (Known issues) | `make model` |
 | Proofs of window, allocator and leaf cache | pass | pass: 37 of 37 properties proved, 34 of them in CI and a_counts, a_root and a_full by `make formal-long`; a_progress is proved by k-induction on two rules of the leaf cache, its notice rate, which lcache_rate proves (97 s), and its line notices, which its checker asserts; a_stash_not_armed is proved without early fence clears and bounded at depth 20 with them (commit not recorded). The 34 proofs of the CI passed again in the CI run at commit 40cbeb9, and `make formal-long` was not run on this release | `make formal`, `make formal-long` |
 | Line and branch coverage, bound checkers excluded | 90% of lines and of branches | 99.9% of lines (3,928 of 3,930) and 99.9% of branches (1,516 of 1,518), commit 40cbeb9, see Coverage below | `make coverage` |
 | Layout of the D = 8, LEVELS = 3 build, slow and fast corners | every net routed, no router DRC error, no negative setup or hold slack, no max slew, capacitance or fanout violation | met from the start: 0 router DRC errors, setup +110.3 ps (slow) and +873.0 ps (fast), hold +79.3 ps (slow) and +27.1 ps (fast), no max slew, capacitance or fanout violation, 719,350 cells with the 16 macros and without fill and tap cells, 63,673 hold buffers, 19 min and 8.7 GB on 6 cores beside other work (commit 56f901b) | `make pnr` |
