@@ -549,6 +549,8 @@ Weaknesses found and not fixed:
 
 Failing test cases kept in the suite (`dv/known_failures.txt`):
 
+- `make test-top-measure-timeliness` (Timeliness, in `make regress`)
+  fails at seed 3 on the timeliness target, as given under Targets missed.
 - `make test-top-measure-group-races` (GroupFlushFence, in CI) fails on
   the RTL of the next-group prefetch: a timer of block 15, fenced by a fill
   error during a group of 8 blocks while an owner is flushed, ends before
