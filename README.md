@@ -159,7 +159,8 @@ rings.
   those of the group being expired
 - EXPIREs ahead of other work: the window issues a ready EXPIRE first, and
   an EXPIRE that finds no free MSHR waits in the leaf cache for the next one
-  that frees, ahead of commands and prefetches
+  that frees, ahead of commands and prefetches. EXPIRE fills go to the
+  memory's read port first and the other fills oldest first
 
 ## Running the tests
 
