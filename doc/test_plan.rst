@@ -2315,6 +2315,6 @@ top-level model (249 s) and its run of the long coverage cases (768 s)
 were the longest parts. The
 longest simulator targets were test-top-d4l2-generation (158 s),
 test-top-measure-flush (147 s) and test-top-measure-prefetch (140 s). At
-commit 69e7724, with the machine otherwise idle, the same run passed its
+commit 962a13b, with the machine otherwise idle, the same run passed its
 270 checks in 3,950 s with 7,864 s of busy time. On eight cores at commit
 40cbeb9 the 270 checks passed in 1,010 s with 7,758 s of busy time.

@@ -249,7 +249,7 @@ measurement build at seed 1, with 200-cycle reads and write responses and
 | Control outputs out of reset from X, synthesized d4l2 netlist (408,833 cells, commit 56f901b) | all known | known in every cycle of reset and of the 4,000 cycles after it (commit 56f901b) | `make test-gates-reset` |
 | Directed test on the synthesized d4l2 netlist (Statuses) | pass | pass, every response, account and leaf check against the model, ending at 23,740 ns as the RTL run does (650 s, commit 56f901b) | `make test-gates-statuses` |
 | CI time on 8 cores | about half an hour | 1,010 s (17 minutes) for 270 checks, all passing, on a clean clone with an empty HOME at commit 40cbeb9, with two other simulations on the machine for its first minutes (busy time 7,758 s summed over the targets) | `make ci` |
-| CI time on 2 cores (`taskset -c 0,1`, JOBS=2) | at most 100 minutes | 3,950 s (66 minutes) for 270 checks, all passing, on a clean clone with an empty HOME at commit 69e7724, with the machine otherwise idle (busy time 7,864 s). At commit 602aa12 (release 1.2) a run beside design work on the other six cores passed its 262 checks in 3,618 s | `bash .ci/run` |
+| CI time on 2 cores (`taskset -c 0,1`, JOBS=2) | at most 100 minutes | 3,950 s (66 minutes) for 270 checks, all passing, on a clean clone with an empty HOME at commit 962a13b, with the machine otherwise idle (busy time 7,864 s). At commit 602aa12 (release 1.2) a run beside design work on the other six cores passed its 262 checks in 3,618 s | `bash .ci/run` |
 
 At seeds 1, 2 and 3 the steering of the 90%-hit run held the window at
 89.5%, 90.0% and 90.4% hits, at 3.65, 3.58 and 3.59 cycles per command,
